@@ -1,0 +1,1108 @@
+==========================
+Discus-DBA interface
+==========================
+
+Discus-DBA builds the upstream schedule of one 10-gigabit-class PON port, one
+upstream frame at a time. Fronthaul Alloc-IDs are granted from the distributed
+unit's advance reports before their data exists, in pinned sub-frame grants.
+Every other Alloc-ID shares the rest of the frame by status reports. The output
+is a list of allocation records per frame in start-word order, which the framer
+turns into the bandwidth map.
+
+This document is the specification. It gives everything seen at the ports and
+registers, and every rule that decides a record, so that a reference model can
+be written from it alone. Where two requests can meet on one address or
+resource, the outcome is stated, or it is stated that the order is free.
+
+Conventions
+===========
+
+* All numbers are unsigned unless called signed.
+* ``ceil(a / b)`` and ``floor(a / b)`` are exact over the integers, also for a
+  negative ``a``.
+* Frame numbers are 32 bits and wrap. ``a >= b`` on frame numbers means
+  ``(a - b) mod 2**32 < 2**31``, and ``a - b`` means the signed 32-bit
+  difference.
+* A word is the upstream word of the frame (4 bytes). Word positions inside a
+  frame run from 0 to ``FL - 1``.
+* ``OH(p)`` is the burst overhead of burst profile ``p``: guard plus preamble
+  plus delimiter words.
+* Counts of bytes and words held per Alloc-ID are 32 bits. The behaviour with
+  more than ``2**32 - 1`` outstanding bytes on one Alloc-ID is outside the
+  specification.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``ONUS``
+     - 128
+     - ONUs served (8 in the small test build)
+   * - ``ALLOCS``
+     - 512
+     - Alloc-ID table entries
+   * - ``FH_ALLOCS``
+     - 32
+     - fronthaul entries; Alloc-ID table entries 0 to ``FH_ALLOCS - 1`` (1 in the small build)
+   * - ``MAX_SPLITS``
+     - 16
+     - most micro-TDM slots per fronthaul entry and frame (1 in the small build)
+   * - ``LOOKAHEAD`` (L)
+     - 8
+     - frames open for advance reports (2 in the small build)
+   * - ``MAX_RECORDS``
+     - 1,024
+     - most records per frame
+   * - ``REPORT_DEPTH``
+     - 1,024
+     - most advance reports stored per frame
+   * - ``OUTCOME_FRAMES``
+     - 4
+     - frames a fronthaul grant waits for its outcome
+   * - ``QUIET_WINDOWS``
+     - 4
+     - quiet window table entries
+   * - ``PROFILES``
+     - 4
+     - burst profiles
+
+Two builds are tested: the default build, and the small build with
+``ONUS = 8``, ``FH_ALLOCS = 1``, ``MAX_SPLITS = 1`` and ``LOOKAHEAD = 2``.
+
+Ports
+=====
+
+There is one clock and one synchronous, active-low reset. APB runs on the same
+clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - scheduler clock, 533 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - byte address; bits 1:0 are ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - byte strobes, honoured on every writable field
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - accepted and ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - access complete
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - access refused
+   * - ``s_axis_adv_tvalid``, ``s_axis_adv_tready``, ``s_axis_adv_tlast``
+     - in, out, in
+     - 1
+     - advance report stream
+   * - ``s_axis_adv_tdata``
+     - in
+     - 64
+     - advance report beats
+   * - ``s_axis_sts_tvalid``, ``s_axis_sts_tready``, ``s_axis_sts_tlast``
+     - in, out, in
+     - 1
+     - status report and outcome stream
+   * - ``s_axis_sts_tdata``
+     - in
+     - 64
+     - status and outcome beats
+   * - ``m_axis_rec_tvalid``, ``m_axis_rec_tready``, ``m_axis_rec_tlast``
+     - out, in, out
+     - 1
+     - record stream; TLAST on the last beat of a frame's list
+   * - ``m_axis_rec_tdata``
+     - out
+     - 64
+     - record beats
+   * - ``frame_start``
+     - in
+     - 1
+     - one-cycle strobe from the framer
+   * - ``frame_number``
+     - in
+     - 32
+     - number of the frame whose records are wanted now, valid with ``frame_start``
+   * - ``record_deadline``
+     - in
+     - 16
+     - deadline in cycles after the strobe, valid with ``frame_start``
+   * - ``tod``
+     - in
+     - 64
+     - time of day in radio ticks, sampled in the strobe cycle
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+The streams follow AXI4-Stream: a beat moves in a cycle with TVALID and TREADY
+both high, and a source holds TVALID and TDATA until the beat moves. Every
+message on every stream has exactly two beats, with TLAST on the second.
+
+Message formats
+===============
+
+Advance report
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 63:0
+     - ``ARRIVAL``: radio time of the burst's arrival, ticks
+   * - 1
+     - 63:60
+     - ``TYPE``, 1
+   * - 1
+     - 59:56, 47:46, 31:16
+     - reserved, 0
+   * - 1
+     - 55:48
+     - ``ONU``
+   * - 1
+     - 45:32
+     - ``ALLOC_ID``
+   * - 1
+     - 15:0
+     - ``BYTES``, not 0
+
+Status report and outcome
+-------------------------
+
+Beat 0 is common.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 63:60
+     - ``TYPE``: 2 status report, 3 outcome
+   * - 0
+     - 59:48
+     - reserved, 0
+   * - 0
+     - 47:32
+     - ``TAG``, echoed from the grant's record
+   * - 0
+     - 31:0
+     - ``FRAME``, echoed target frame of the grant's record
+   * - 1 (status)
+     - 63:24
+     - reserved, 0
+   * - 1 (status)
+     - 23:0
+     - ``OCCUPANCY``, queued words of the Alloc-ID
+   * - 1 (outcome)
+     - 63:33
+     - reserved, 0
+   * - 1 (outcome)
+     - 32
+     - ``RECEIVED``: 1 burst received, 0 missing
+   * - 1 (outcome)
+     - 31:16
+     - ``GRANTED``, the record's size in words
+   * - 1 (outcome)
+     - 15:0
+     - ``USED``, words of data received in the grant
+
+The burst receiver sends one outcome for every record with a nonzero size that
+carries neither the quiet nor the empty flag. A status report is sent by the
+burst receiver for every status report that arrived inside a grant, with that
+grant's tag and frame.
+
+Record
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 63:32
+     - ``FRAME``, target frame number
+   * - 0
+     - 31:16
+     - ``START``, first word of the grant
+   * - 0
+     - 15:0
+     - ``SIZE``, grant size in words
+   * - 1
+     - 63:56
+     - ``FLAGS``
+   * - 1
+     - 55:48
+     - ``ONU``
+   * - 1
+     - 47:46
+     - ``PROFILE``, burst profile index
+   * - 1
+     - 45:32
+     - ``ALLOC_ID``
+   * - 1
+     - 31:16
+     - reserved, 0
+   * - 1
+     - 15:0
+     - ``TAG``
+
+The grant tag holds the Alloc-ID table index in bits 15:7 and the slot number
+(fronthaul) or fragment number (best effort) in bits 6:0. A quiet window record
+has tag 0, ``ONU`` 255 and ``PROFILE`` 0. The empty record has every field 0
+except ``FRAME`` and ``FLAGS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag bit
+     - name
+     - set on
+   * - 0
+     - ``PINNED``
+     - a fronthaul grant
+   * - 1
+     - ``FIRST``
+     - the first grant of a burst; the burst's overhead occupies the ``OH`` words before ``START``
+   * - 2
+     - ``STATUS_REQUEST``
+     - a poll grant; the ONU sends a status report in it
+   * - 3
+     - ``QUIET``
+     - a quiet window
+   * - 4
+     - ``REPEAT``
+     - a record repeated from the last pinned schedule
+   * - 5
+     - ``COLLISION``
+     - a grant or quiet window involved in a pinned collision
+   * - 6
+     - ``EMPTY``
+     - the empty record
+   * - 7
+     - ``MISS``
+     - every record of a list sent because the deadline passed
+
+Malformed messages
+------------------
+
+A message is the run of beats up to and including the next beat with TLAST. It
+is malformed, dropped and counted if it has other than two beats, its ``TYPE``
+is not the stream's, a reserved bit is set, or a field is out of range: an
+advance report with ``BYTES`` 0 or ``ONU`` at least ``ONUS``; an outcome with
+``USED`` above ``GRANTED`` or a missing outcome with ``USED`` not 0.
+
+Frame timeline
+==============
+
+States
+------
+
+After reset the block runs its initialization walk and then is idle. Software
+writes the configuration, commits it and sets ``CTRL.ENABLE``. The block is
+running from the first strobe after ``ENABLE`` is set. While it is not running,
+strobes are ignored, no records are sent, and every message that arrives is
+accepted and dropped with the ``IDLE_DROP`` counter.
+
+Clearing ``ENABLE`` takes effect after the list being streamed, if any, has
+ended. The block then discards any build, moves every fronthaul byte held in
+banks, carries, scheduled, exposed and backlog accounts to the flushed counts,
+and clears the best-effort demand, deficits and granted history. The inputs are
+held during this walk.
+
+Strobes
+-------
+
+Frame n starts at the strobe carrying ``frame_number`` n. Let p be the number of
+the previous strobe while running. The strobe is:
+
+* the start strobe, if it is the first since ``ENABLE`` was set;
+* a normal strobe, if n = p + 1;
+* a resync, otherwise (a skipped, repeated or earlier number).
+
+A strobe that comes fewer than ``MIN_STROBE_SPACING`` (2,048) cycles after the
+previous accepted strobe is ignored and counted in ``STROBE_EARLY``.
+
+The current frame is the number of the latest accepted strobe. A message belongs
+to the strobe interval in which its last beat is accepted; a beat accepted in
+the strobe's own cycle belongs before that strobe.
+
+Builds
+------
+
+A build computes the list of records of one frame. Builds run one at a time.
+After each accepted strobe with current frame n, the build of frame n + 1 starts
+as soon as the builder is idle and the advance hold below has done its switch
+work. If another strobe comes before that build has started, the build of n + 1
+is never started and the next build is for the newer number plus one. A build
+ends within ``BUILD_BOUND`` (16,384) cycles of its start.
+
+At the start of a build the pending commit, if due, is switched in (see
+`Configuration and commit`_), so the whole build and every conversion after the
+hold use one configuration.
+
+Holds
+-----
+
+From the cycle after an accepted strobe, both input streams are held (TREADY
+low). The advance stream is released when the ingest pipeline has drained, the
+next build has started (with its commit switch and the Alloc-ID table copy
+done), and the exact time of the new current frame has been computed. The
+status stream is released when, in addition, the next build has ended. With no
+overrunning build, the advance hold ends within ``HOLD_BOUND`` (1,024) cycles of
+the strobe.
+
+So every message accepted before strobe n is applied before the build of frame
+n + 1 reads any state, and every message accepted after strobe n is applied
+after that build. A message already in an ingest pipeline at the strobe is
+converted and stored with the frame and configuration of its acceptance.
+
+Emission
+--------
+
+At strobe n the emitter sends the list of frame n:
+
+* a start strobe or a resync sends the empty record for frame n;
+* otherwise, if the build of frame n has ended, its list is sent, and its first
+  beat is valid within 16 cycles of the strobe;
+* otherwise the emitter waits. If that build ends within ``record_deadline``
+  cycles of the strobe, its list is sent when it ends. If not, the deadline is
+  missed: ``DEADLINE_MISS`` is counted and the last pinned schedule is sent
+  instead (see `Deadline and repeat`_). A ``record_deadline`` of 0 decides at
+  the strobe.
+
+A list once begun is finished under any backpressure. A build that ends after
+its frame's deadline has passed, or whose frame was passed by a resync, is
+discarded (see `Ledger`_ for its bytes). A new strobe while a list is still
+streaming is handled when the list ends, and its deadline counts from the
+strobe.
+
+Resync
+------
+
+At a resync to frame n:
+
+* the empty record is sent for frame n and ``RESYNC`` is counted;
+* a build in progress or ended but not sent is discarded when it ends;
+* every bank whose frame is not in n + 1 to n + L + 1 is flushed (its reports
+  count as flushed bytes), and the others are kept;
+* the exact time of frame n is computed before the advance stream is released,
+  and the next build is for n + 1.
+
+A repeated number sends one more empty record and creates no exposure.
+
+Exact time
+==========
+
+Radio time is a 64-bit tick count and PON time is in words. The registers hold
+the frame length ``FL`` (words), the ratio ``NUM / DEN`` (PON words per radio
+tick, 24 bits each, neither 0) and an anchor: frame ``F0`` starts at radio tick
+``A0`` exactly.
+
+Start of a frame
+----------------
+
+The exact radio time of the start of frame n is ``Rint + Rrem / NUM`` with::
+
+    d    = (n - F0) mod 2**32                  (unsigned, 32 bits)
+    P    = d * FL * DEN                        (72 bits)
+    Rint = (A0 + floor(P / NUM)) mod 2**64
+    Rrem = P mod NUM
+
+A radio slot boundary at ``A0 + k * DEN`` ticks lands exactly on word
+``k * NUM`` after the anchor.
+
+Conversion of an advance report
+-------------------------------
+
+A report accepted while frame n is current, with arrival ``T`` and ONU ``o``, is
+converted with the configuration in force at its acceptance::
+
+    D = (T - Rint) mod 2**64, as a signed 64-bit value
+    out of window if D < -2**31 or D >= 2**31
+    x = D * NUM - Rrem                         (signed)
+    w = ceil(x / DEN)                          (first word at or after arrival)
+    v = w + EQD(o)
+    k = floor(v / FL)
+    word = v - k * FL                          (0 <= word < FL)
+
+The target frame is n + k:
+
+* 2 <= k <= L + 1: stored for frame n + k at ``word``;
+* -L <= k <= 1: late; stored for frame n + 2 at word 0 with the late mark, and
+  counted in ``ADV_LATE``;
+* otherwise: out of window, dropped and counted in ``ADV_OUT_OF_WINDOW``.
+
+TOD monitor
+-----------
+
+At each accepted strobe the ``tod`` input is sampled. Once the new frame's exact
+time is known, ``TOD_OFFSET`` is set to ``ceil(x / DEN)`` computed from ``tod``
+as above, saturated to the signed 32-bit range. If its magnitude exceeds
+``TOD_THRESHOLD``, ``TOD_ALARM`` is counted.
+
+Configuration and commit
+========================
+
+Shadow and active copies
+------------------------
+
+Every configuration register and table has a shadow copy, written and read by
+APB, and an active copy, used by the logic. Software writes the shadow copy and
+then writes ``COMMIT`` with the first frame C that must use it. The registers
+``CTRL``, ``COMMIT``, ``TOD_THRESHOLD``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` have
+no shadow copy.
+
+Commit checks
+-------------
+
+A write to ``COMMIT`` while a commit is pending gets PSLVERR and changes
+nothing. Otherwise the write holds PREADY low while the shadow copy is checked
+(at most 64 cycles) and then completes without error. The commit is refused, and
+``COMMIT_REFUSED`` counted, if any of these holds, each with its reason bit in
+``COMMIT_STATUS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason bit
+     - refused when
+   * - ``PASSED``
+     - the block is running and C is not after the frame of the latest started build
+   * - ``RATIO``
+     - ``NUM`` or ``DEN`` is 0
+   * - ``FRAME``
+     - ``FL`` is 0
+   * - ``FRONTHAUL``
+     - an enabled fronthaul entry has ``SPLITS`` of 0 or above ``MAX_SPLITS``, ``ONU`` at least ``ONUS``, ``PHASE`` below ``OH`` of its profile, ``PHASE + (SPLITS - 1) * SPACING`` at least ``FL``, ``SPLITS`` above 1 with ``SPACING`` at most ``OH``, or the same ``ALLOC_ID`` as a lower enabled entry
+   * - ``ONU``
+     - an active ONU has ``EQD`` above ``FL``
+   * - ``QUIET``
+     - enabled quiet windows are not in increasing ``START`` order, overlap, have ``LENGTH`` 0, or end past ``FL``
+   * - ``SCALAR``
+     - ``MIN_GRANT`` or ``WAIT_BIN`` is 0
+
+A refused commit leaves nothing pending. An accepted one sets
+``COMMIT_STATUS.PENDING``.
+
+Switch
+------
+
+While the block is not running, an accepted commit is switched in at once and C
+is ignored. While it is running, the pending commit is switched in at the start
+of the first build whose frame Y satisfies ``Y >= C``, including a build that
+follows a resync. The switch covers every table and register at once: the
+conversion of reports accepted after the hold, the build of Y and every later
+table reader. The flop tables switch in one cycle. Entries of the Alloc-ID table
+written since the last switch are copied to the active copy while the inputs
+and the build wait, in at most ``ALLOCS + 64`` cycles. ``PENDING`` is cleared,
+``EPOCH`` is incremented and the ``COMMIT_DONE`` status bit is set.
+
+A commit write and a build start never overlap: a build start waits for a commit
+access in its wait states, so the ``PASSED`` check always compares against a
+build that has started before the access completes.
+
+Reports already stored keep the conversion they got. Binning, fixed words,
+profiles, quiet windows and everything after use the active configuration of the
+frame being built, so a spacing change takes effect exactly at frame Y.
+
+Generations
+-----------
+
+Each fronthaul entry has a 4-bit generation, incremented at a switch that changes
+its ``ENABLE``, ``ALLOC_ID`` or ``ONU``, or the ``ACTIVE`` bit of its ONU. A
+stored report carries the generation of its entry at conversion. At a switch
+that increments an entry's generation, its carry and backlog are flushed. A
+report whose generation differs from its entry's when its bank is drained is
+flushed. So bytes reported for one Alloc-ID are never granted to another, and an
+ONU deactivated and reactivated gets no grant from reports made before.
+
+An ONU that is not active gets no grant. Its advance reports are dropped and
+counted, and outcomes of its earlier grants are still accounted.
+
+Fronthaul path
+==============
+
+Validation
+----------
+
+An advance report is checked in this order, and the first failing check drops
+it with its counter:
+
+#. the block is running (``IDLE_DROP``);
+#. well formed (``ADV_MALFORMED``);
+#. an enabled fronthaul entry has its ``ALLOC_ID`` (``ADV_UNKNOWN``);
+#. that entry's ``ONU`` equals the report's (``ADV_ONU_MISMATCH``);
+#. that ONU is active (``ADV_ONU_INACTIVE``);
+#. the conversion puts it in window or late (``ADV_OUT_OF_WINDOW``);
+#. the bank of its target frame holds fewer than ``REPORT_DEPTH`` reports
+   (``ADV_BANK_FULL``).
+
+A stored report holds the entry index i, the word, the bytes, the late mark and
+the generation. Its bytes are added to the entry's ``REPORTED`` count.
+
+Binning
+-------
+
+The build of frame Y reads the bank of Y in the order the reports were stored.
+For each report of entry i with a matching generation and an enabled entry, the
+slot is the smallest j in ``0 .. SPLITS_i - 1`` with
+``PHASE_i + j * SPACING_i >= word``. The bytes are added to the demand of slot
+(i, j). If there is no such slot, the bytes go to the carry of entry i for the
+next build. Reports that fail the generation check are flushed.
+
+Slot additions
+--------------
+
+After the drain, slot 0 of each enabled entry i gets the carry left by the
+previous build and the regrant ``min(BACKLOG_i, REGRANT_BOUND_i)`` from the
+ledger.
+
+Split and cap
+-------------
+
+For each enabled entry i the slots are taken in order j = 0 to ``SPLITS_i - 1``,
+with ``s_j = PHASE_i + j * SPACING_i``, ``F = FIXED_WORDS_i``,
+``O = OH(PROFILE_i)`` and ``B`` the slot's demand in bytes plus the excess of
+slot j - 1 (0 for slot 0)::
+
+    cap_j = SPACING_i - O           for j < SPLITS_i - 1
+    cap_j = FL - s_j                for the last slot
+    if F >= cap_j:  words = cap_j; bytes = 0
+    else:           bytes = min(B, 4 * (cap_j - F)); words = ceil(bytes / 4) + F
+    excess = B - bytes
+
+The excess of the last slot goes to the carry of entry i for the next build.
+Every slot gives one pinned item (i, j, ``s_j``, words, bytes, ``cap_j``, ONU,
+profile), also with 0 words. Items are ordered by start word, and by entry
+index at equal start words.
+
+Pinned placement
+----------------
+
+The packer takes the enabled quiet windows and the pinned items in one sequence
+ordered by start word. At an equal start word a quiet window comes first, then
+pinned items by index. A quiet window has a higher priority than every grant,
+and a grant of lower index has a higher priority. The placed items form a stack
+in start order; each has a span, the words it occupies with its overhead.
+``spill_i`` holds bytes of entry i waiting for a later slot, 0 at the start.
+
+For a quiet window q: while the top of the stack ends after ``START_q``, the top
+is cut to end at ``START_q`` (dropped if that leaves no word), both are flagged
+``COLLISION`` and one collision is counted. Then q is pushed with the span
+``[START_q, START_q + LENGTH_q)``.
+
+For a pinned item g of entry i at start s:
+
+#. If ``spill_i`` is not 0 it is added to the item's bytes and the split rule
+   is applied again with the item's ``cap_j``; what does not fit stays in
+   ``spill_i``.
+#. An item with 0 words is skipped.
+#. Membership: if the top of the stack is a grant of the same ONU that ends
+   exactly at s, g joins its burst: its span starts at s and it is not
+   ``FIRST``. Otherwise its span starts at ``a = s - OH`` of its profile and it
+   is ``FIRST``.
+#. While the top of the stack ends after a:
+
+   * if the top has the higher priority, g is dropped, its bytes are added to
+     ``spill_i``, the top is flagged ``COLLISION`` and one collision is counted;
+   * otherwise the top is cut to end at a, both are flagged ``COLLISION`` and
+     one collision is counted. A cut item keeps
+     ``min(bytes, 4 * max(words - F, 0))`` of its bytes for its new size, and
+     the rest goes to its entry's spill. An item left with no word is popped
+     and dropped, and the loop goes on with the new top.
+
+#. If g was not dropped it is pushed with the span ``[a, s + words)``.
+
+At the end of the placement each ``spill_i`` goes to the carry of entry i for
+the next build. The bytes each placed pinned record carries are its entry's
+scheduled bytes for the frame. Every pinned record keeps its start word.
+
+Because of the cap and the commit checks, no pinned span crosses ``FL`` and no
+first span starts before word 0.
+
+Gaps and fill
+-------------
+
+The gaps are the maximal runs of words in ``[0, FL)`` covered by no placed span,
+in increasing order. The best-effort list (below) is placed into them in list
+order. For each list grant of ``W`` words, with the position ``p`` in the
+current gap ``[p, e)``:
+
+#. If the item ending exactly at p is a grant of the same ONU, the fragment
+   joins its burst and needs no overhead; otherwise it needs ``OH`` of the
+   grant's profile.
+#. If ``e - p`` is less than the overhead plus ``MIN_GRANT``, the gap is
+   abandoned and the next gap is taken.
+#. Otherwise a fragment of ``n = min(W, e - p - overhead)`` words is placed at
+   ``p + overhead``, p moves to its end and W decreases by n. A full gap moves
+   to the next one.
+
+A grant's fragments are numbered from 0 in its Alloc-ID's order of placement in
+the frame (saturating at 127). When the gaps run out, the rest of the list is
+not placed. Pinned and quiet records are counted first; a fragment that would
+exceed ``MAX_RECORDS`` records is not placed, the rest of the list is not placed
+and ``RECORD_CAP`` is counted once for the frame. Words not placed return to the
+Alloc-ID's demand and deficit.
+
+Best-effort DBA
+===============
+
+The best-effort Alloc-IDs are the enabled Alloc-ID table entries from
+``FH_ALLOCS`` to ``ALLOCS - 1`` whose ONU is active.
+
+Status demand
+-------------
+
+The DBA keeps, for each best-effort entry, the words placed for it in each of
+the last ``OUTCOME_FRAMES + 1`` built frames. A status report for entry a with
+frame f and occupancy Q:
+
+* is dropped as ``STS_UNKNOWN`` if a is below ``FH_ALLOCS``, not below
+  ``ALLOCS``, or not a best-effort Alloc-ID, or f is after the newest built
+  frame;
+* is dropped as ``STS_STALE`` if f is older than the last ``OUTCOME_FRAMES + 1``
+  built frames;
+* otherwise sets the demand of a to Q less the words placed for a in the built
+  frames after f, or 0 if that is negative.
+
+A later report replaces an earlier one.
+
+Walks
+-----
+
+The capacity ``C`` offered to the DBA is the total length of the gaps. The list
+is built in passes over the best-effort entries, each entry's grants appended in
+the order made. A grant of ``g`` words costs ``g`` plus ``OH`` of its profile
+when its ONU differs from the ONU of the grant before it in the list, and ``C``
+falls by that cost. Every grant is limited by what ``C`` can pay for and by
+``MAXIMUM_a`` less the words already listed for a in this frame.
+
+#. Assured: in index order, each entry with demand gets
+   ``min(demand, ASSURED)``. The walk also sums, per class, the weights of the
+   entries that still have demand.
+#. Polls: in index order, each entry that has had no placed grant for
+   ``POLL_INTERVAL`` frames and none in this list gets ``POLL_WORDS`` with
+   ``STATUS_REQUEST``. ``POLL_INTERVAL`` 0 turns polls off.
+#. Classes 0 to 3 in turn, if the class weight sum ``S`` and ``C`` are not 0:
+   ``r = ceil(C / S)``. The first walk, starting at the rotating start index,
+   adds ``r * WEIGHT_a`` to each deficit, saturating at ``MAXIMUM_a``, and grants
+   ``min(deficit, demand)``, subtracting the grant from the deficit. The second
+   walk, in the same order, grants ``min(demand)`` within the limits above while
+   ``C`` lasts.
+
+Every grant is subtracted from the demand when listed. The start index moves on
+by one best-effort entry every build. The list items carry the entry index, ONU,
+profile, words and the status-request flag.
+
+Deadline and repeat
+===================
+
+The emitter keeps a copy of the pinned and quiet records of the last list sent
+from a build, with the ``EPOCH`` it was built under. When the deadline is
+missed:
+
+* if the copy exists, holds at least one record and was built under the current
+  ``EPOCH``, its records are sent with ``FRAME`` set to the current frame and
+  ``REPEAT`` and ``MISS`` set;
+* otherwise the empty record is sent with ``EMPTY`` and ``MISS``.
+
+A build with no record gives the empty record. After reset and after
+``ENABLE`` is set there is no copy.
+
+Ledger
+======
+
+Every fronthaul byte is in exactly one place: a bank, a carry, a spill, scheduled
+for a built frame, exposed in a sent frame, the backlog, delivered or flushed.
+For each entry, ``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` (mod
+``2**32``) at every cycle, where ``OUTSTANDING`` counts every place but the last
+two.
+
+* The bytes of a build's placed pinned records are scheduled for its frame,
+  with the bytes of each slot tag.
+* When the frame's list is sent from the build, the scheduled bytes of each
+  entry become its exposure for that frame, with the set of its slot tags sent
+  and the bytes of each.
+* A build that is discarded, or an entry with scheduled bytes but no tag in the
+  list actually sent, moves those bytes to the backlog at once, because they
+  were never granted.
+* When a repeated list is sent, each entry with tags in it takes the scheduled
+  bytes of the discarded build as the exposure of the repeated frame, with the
+  repeated records' tags, each capped at the bytes its record carried when it
+  was built; an entry with no tag in it moves them to the backlog.
+* An outcome with frame f and tag (i, j) is matched against the exposure of
+  entry i for frame f. A received burst credits
+  ``min(4 * USED, bytes of tag j, remaining exposure)`` as delivered. A missing
+  burst credits nothing. Either marks the tag received. When every tag of the
+  exposure is received, the remaining exposure moves to the backlog.
+* An outcome for a tag already received is dropped as ``OUT_DUPLICATE``. An
+  outcome for a frame whose exposure was closed is dropped as ``OUT_STALE``. An
+  outcome for a frame or tag never sent is dropped as ``OUT_UNKNOWN``.
+* At strobe n, every exposure of frame f with ``n - f > OUTCOME_FRAMES`` that
+  still has tags outstanding is closed: its remaining bytes are flushed, since
+  they may have been delivered, and ``OUT_TIMEOUT`` is counted.
+* Each build takes the regrant from the backlog as above. Backlog of an entry
+  whose generation changed is flushed instead.
+
+Outcomes of best-effort entries are not matched; they update the statistics
+only.
+
+Statistics
+==========
+
+Per Alloc-ID table index, 48-bit counters wrap: ``GRANTED`` adds the size of
+every record sent for it (repeats included); ``USED`` adds ``USED`` of every
+well-formed outcome with that index; ``UNUSED`` adds ``GRANTED - USED`` of
+every such outcome. An outcome's ledger matching does not affect them.
+
+The wait histogram has 16 bins of bytes. Each report binned into a slot adds
+its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
+carry are added to bin 15.
+
+Error counters are 32 bits, saturate, and are cleared together by
+``CTRL.CLEAR_COUNTERS``.
+
+Registers
+=========
+
+All registers are 32 bits at word-aligned byte addresses. Reads of shadowed
+configuration return the shadow copy. A field not listed reads 0 and ignores
+writes.
+
+Control and status
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x44534331
+   * - 0x0004
+     - ``PARAM0``
+     - RO
+     - [15:0] ``ONUS``, [31:16] ``ALLOCS``
+   * - 0x0008
+     - ``PARAM1``
+     - RO
+     - [7:0] ``FH_ALLOCS``, [15:8] ``MAX_SPLITS``, [23:16] ``LOOKAHEAD``, [31:24] ``OUTCOME_FRAMES``
+   * - 0x000C
+     - ``PARAM2``
+     - RO
+     - [15:0] ``MAX_RECORDS``, [31:16] ``REPORT_DEPTH``
+   * - 0x0010
+     - ``CTRL``
+     - RW
+     - [0] ``ENABLE``; [1] ``CLEAR_COUNTERS``, write 1 to clear every error counter, reads 0
+   * - 0x0014
+     - ``STATUS``
+     - RO
+     - [0] ``INIT_DONE``, [1] ``RUNNING``, [2] ``BUILD_BUSY``
+   * - 0x0018
+     - ``COMMIT``
+     - RW
+     - [31:0] first frame C; a write starts a commit, a read returns the last C written
+   * - 0x001C
+     - ``COMMIT_STATUS``
+     - RO
+     - [0] ``PENDING``, [1] ``REFUSED`` (last commit), [8] ``PASSED``, [9] ``RATIO``, [10] ``FRAME``, [11] ``FRONTHAUL``, [12] ``ONU``, [13] ``QUIET``, [14] ``SCALAR``, [31:16] ``EPOCH``
+   * - 0x0020
+     - ``CURRENT_FRAME``
+     - RO
+     - current frame number
+   * - 0x0024
+     - ``TOD_OFFSET``
+     - RO
+     - signed words
+   * - 0x0028
+     - ``TOD_THRESHOLD``
+     - RW
+     - words
+   * - 0x002C
+     - ``BUILD_CYCLES``
+     - RO
+     - [15:0] cycles of the last build, [31:16] most cycles of any build since reset
+   * - 0x0030
+     - ``IRQ_STATUS``
+     - RW1C
+     - sticky status bits, below
+   * - 0x0034
+     - ``IRQ_ENABLE``
+     - RW
+     - one enable per status bit
+
+``IRQ_STATUS`` bits: [0] ``ADV_DROP`` (any advance drop counter), [1]
+``ADV_LATE``, [2] ``STS_DROP`` (any status or outcome drop counter), [3]
+``COLLISION``, [4] ``DEADLINE_MISS``, [5] ``RECORD_CAP``, [6]
+``COMMIT_REFUSED``, [7] ``RESYNC``, [8] ``TOD_ALARM``, [9] ``COMMIT_DONE``,
+[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``.
+
+Scalars
+-------
+
+All shadowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - fields
+   * - 0x0040
+     - ``FRAME_LENGTH``
+     - [15:0] ``FL``, words
+   * - 0x0044
+     - ``RATIO_NUM``
+     - [23:0] ``NUM``
+   * - 0x0048
+     - ``RATIO_DEN``
+     - [23:0] ``DEN``
+   * - 0x004C
+     - ``ANCHOR_TICK_LO``
+     - ``A0`` [31:0]
+   * - 0x0050
+     - ``ANCHOR_TICK_HI``
+     - ``A0`` [63:32]
+   * - 0x0054
+     - ``ANCHOR_FRAME``
+     - ``F0``
+   * - 0x0058
+     - ``MIN_GRANT``
+     - [15:0] words
+   * - 0x005C
+     - ``POLL``
+     - [15:0] ``POLL_WORDS``, [31:16] ``POLL_INTERVAL`` frames
+   * - 0x0060
+     - ``WAIT_BIN``
+     - [15:0] words per histogram bin
+
+Error counters
+--------------
+
+Read only, at ``0x0100 + 4 * k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - name
+     - k
+     - name
+   * - 0
+     - ``ADV_MALFORMED``
+     - 12
+     - ``OUT_UNKNOWN``
+   * - 1
+     - ``ADV_UNKNOWN``
+     - 13
+     - ``OUT_TIMEOUT``
+   * - 2
+     - ``ADV_ONU_MISMATCH``
+     - 14
+     - ``COLLISION``
+   * - 3
+     - ``ADV_ONU_INACTIVE``
+     - 15
+     - ``DEADLINE_MISS``
+   * - 4
+     - ``ADV_OUT_OF_WINDOW``
+     - 16
+     - ``RECORD_CAP``
+   * - 5
+     - ``ADV_LATE``
+     - 17
+     - ``COMMIT_REFUSED``
+   * - 6
+     - ``ADV_BANK_FULL``
+     - 18
+     - ``RESYNC``
+   * - 7
+     - ``STS_MALFORMED``
+     - 19
+     - ``TOD_ALARM``
+   * - 8
+     - ``STS_UNKNOWN``
+     - 20
+     - ``IDLE_DROP``
+   * - 9
+     - ``STS_STALE``
+     - 21
+     - ``STROBE_EARLY``
+   * - 10
+     - ``OUT_DUPLICATE``
+     - 22
+     - ``FLUSHED_REPORTS``
+   * - 11
+     - ``OUT_STALE``
+     -
+     -
+
+``FLUSHED_REPORTS`` counts stored reports flushed from a bank. ``STS_MALFORMED`` counts malformed messages of both types on the status stream.
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - address
+     - entry stride
+     - words
+   * - fronthaul
+     - 0x0400 + 16 * i, i < ``FH_ALLOCS``
+     - 16
+     - +0 [13:0] ``ALLOC_ID``, [23:16] ``ONU``, [31] ``ENABLE``; +4 [15:0] ``PHASE``, [31:16] ``SPACING``; +8 [4:0] ``SPLITS``, [9:8] ``PROFILE``, [31:16] ``FIXED_WORDS``; +12 [23:0] ``REGRANT_BOUND`` bytes
+   * - ONU
+     - 0x0800 + 4 * o, o < ``ONUS``
+     - 4
+     - [15:0] ``EQD`` words, [31] ``ACTIVE``
+   * - burst profile
+     - 0x0A00 + 4 * p, p < 4
+     - 4
+     - [7:0] ``GUARD``, [15:8] ``PREAMBLE``, [23:16] ``DELIMITER``, words
+   * - quiet window
+     - 0x0A40 + 8 * q, q < 4
+     - 8
+     - +0 [15:0] ``START``, [31:16] ``LENGTH``; +4 [13:0] ``ALLOC_ID``, [31] ``ENABLE``
+   * - ledger
+     - 0x0C00 + 16 * i, i < ``FH_ALLOCS``
+     - 16
+     - RO: +0 ``REPORTED``, +4 ``DELIVERED``, +8 ``FLUSHED``, +12 ``OUTSTANDING`` bytes
+   * - wait histogram
+     - 0x0E00 + 4 * b, b < 16
+     - 4
+     - RO: bytes
+   * - Alloc-ID
+     - 0x2000 + 16 * a, a < ``ALLOCS``
+     - 16
+     - +0 [13:0] ``ALLOC_ID``, [23:16] ``ONU``, [25:24] ``CLASS``, [27:26] ``PROFILE``, [31] ``ENABLE``; +4 [15:0] ``ASSURED``, [31:16] ``MAXIMUM`` words per frame; +8 [7:0] ``WEIGHT``; +12 unmapped
+   * - statistics
+     - 0x8000 + 32 * a, a < ``ALLOCS``
+     - 32
+     - RO: +0 ``GRANTED`` [31:0], +4 [15:0] ``GRANTED`` [47:32], +8 and +12 ``USED``, +16 and +20 ``UNUSED``; +24 and +28 unmapped
+
+Fronthaul, ONU, profile, quiet window, scalar and Alloc-ID fields are shadowed.
+Alloc-ID entries below ``FH_ALLOCS`` are stored but not used. A read of the low
+word of a 48-bit statistics counter latches its high word, which the next read
+of the high word of the same counter returns.
+
+APB
+---
+
+Register and flop-table accesses complete with no wait state. Accesses to the
+Alloc-ID table and statistics add wait states, at most 64. PSLVERR is returned,
+and nothing changes, for:
+
+* an address that is not mapped, in either direction;
+* a write to a read-only register or table;
+* a write to shadowed configuration while a commit is pending;
+* a write to ``COMMIT`` while a commit is pending.
+
+Where APB meets the logic:
+
+* Configuration writes reach only the shadow copy, so they never meet a reader.
+* A statistics or ledger read returns a value from one cycle of the access;
+  which updates of that cycle it includes is free.
+* ``CTRL.CLEAR_COUNTERS`` in the same cycle as a counter event clears the
+  counter and loses that event.
+* ``IRQ_STATUS`` write-one-to-clear in the same cycle as a new event of that bit
+  leaves the bit set.
+
+Where other requests meet
+=========================
+
+* An outcome and the regrant of the same entry: outcomes are applied between
+  builds only (the status hold), so the regrant of build Y sees every outcome
+  accepted before strobe Y - 1 and none after.
+* A status report and a DBA walk: the same holds; a report accepted before
+  strobe Y - 1 is in the demand of build Y.
+* Two advance reports for the same slot: both are added; the order in a bank is
+  the order of acceptance.
+* A strobe during a list: handled when the list ends.
+
+Reset
+=====
+
+There is one clock domain and one reset. While ``rst_n`` is low and until the
+initialization walk ends, no port accepts a transfer: both TREADY outputs and
+``m_axis_rec_tvalid`` are low, and PREADY is low. The walk clears every piece of
+state held in RAM and ends within ``INIT_BOUND`` (2,048) cycles of the reset's
+release, with ``STATUS.INIT_DONE`` set. An APB access that starts in the first
+cycle after reset waits for the walk and then completes. Every register, table,
+counter and the ``EPOCH`` are 0 after reset, and the block is not running.
+
+Figures
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - ``BUILD_BOUND``, longest build
+     - 16,384 cycles
+   * - ``HOLD_BOUND``, advance hold with no overrunning build
+     - 1,024 cycles
+   * - ``MIN_STROBE_SPACING``
+     - 2,048 cycles
+   * - first record beat after the strobe, frame built
+     - 16 cycles
+   * - commit switch, Alloc-ID copy included
+     - ``ALLOCS + 64`` cycles
+   * - commit check wait states
+     - 64 cycles
+   * - ``INIT_BOUND``
+     - 2,048 cycles
+   * - 1,024 records, output ready half the time
+     - within 6,000 cycles of the strobe

@@ -1,0 +1,192 @@
+=============================
+Discus-DBA microarchitecture
+=============================
+
+The block is ten units on one clock, wired in ``dsc_top``. This note gives the
+contract at every boundary between units: what each signal means and when it
+is valid. The behaviour seen at the block's ports is in the interface
+specification; this note only splits it among the units. Field widths and event
+numbers are in ``rtl/dsc_defs.vh``.
+
+General rules
+=============
+
+* One clock, synchronous active-low reset. Every unit resets its control state
+  and reaches a defined idle state in the cycle after reset is released.
+* Units with state in RAM run an initialization walk after reset and then hold
+  ``init_done_<unit>`` high until the next reset. ``init_done`` is the AND of
+  them all. The ingest keeps both TREADY outputs low, the emitter keeps TVALID
+  low and the register unit holds PREADY low until ``init_done``.
+* A pulse is high for exactly one cycle. A level stays until its condition ends.
+* Valid/ready streams follow AXI rules: data is held while valid is high and
+  ready is low, and valid does not wait for ready.
+* Every stream of one build ends with a beat whose ``end`` bit is set. That
+  beat carries no data. A build with no items sends only the end beat.
+
+Configuration
+=============
+
+``dsc_regs`` drives the active configuration on the ``cfg_*`` buses, flattened
+with entry 0 in the low bits. The buses change only at the clock edge that
+raises ``switch_grant``, so in the cycle where ``switch_grant`` is high they
+already hold the new values. ``cfg_profile_overhead`` is guard plus preamble
+plus delimiter of each profile. ``cfg_fh_flush`` is a pulse vector in the
+``switch_grant`` cycle, with a bit set for every fronthaul entry whose
+generation was incremented by that switch.
+
+Commit switch
+-------------
+
+The time base raises ``switch_request`` with ``switch_frame`` (the frame of the
+build about to start) and holds both until ``switch_grant``. The register unit
+answers with a ``switch_grant`` pulse once it has either switched the pending
+commit (when ``switch_frame >= C``, or immediately when nothing is due) and
+finished the Alloc-ID table copy. It records ``switch_frame`` as the latest
+started build for the ``PASSED`` check. While a ``COMMIT`` access is in its
+wait states, ``switch_grant`` is not given.
+
+Alloc-ID table port
+-------------------
+
+``alloc_rd_enable`` with ``alloc_rd_index`` returns the active entry on
+``alloc_rd_data`` two cycles later (RAM latency). Only the DBA reads it, and
+never during a switch. Bits: [13:0] ALLOC_ID, [21:14] ONU, [23:22] CLASS,
+[25:24] PROFILE, [26] ENABLE, [42:27] ASSURED, [58:43] MAXIMUM, [66:59] WEIGHT,
+[71:67] 0.
+
+Counter readout
+---------------
+
+For a read of a counter range the register unit raises ``readout_request`` for
+one cycle with ``readout_address`` (held until the answer). The unit that owns
+the range answers with a ``readout_ack`` pulse and ``readout_data`` within 64
+cycles. The statistics unit owns 0x0100 to 0x01FF, 0x0E00 to 0x0E3F and 0x8000
+to 0xBFFF; the ledger owns 0x0C00 to 0x0DFF. The register unit decides whether
+an address is mapped before it asks.
+
+Events
+------
+
+Each unit drives an ``event_<unit>`` vector of pulses, bit k for error counter
+k, at most one pulse per bit and cycle. The top ORs them into ``event_pulse``
+for the statistics unit (counters) and the register unit (interrupt status).
+Every counter has one source:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - events
+   * - registers
+     - ``COMMIT_REFUSED``
+   * - time base
+     - ``RESYNC``, ``TOD_ALARM``, ``STROBE_EARLY``
+   * - ingest
+     - ``ADV_MALFORMED``, ``ADV_UNKNOWN``, ``ADV_ONU_MISMATCH``, ``ADV_ONU_INACTIVE``, ``ADV_OUT_OF_WINDOW``, ``ADV_LATE``, ``STS_MALFORMED``, ``IDLE_DROP``
+   * - predictor
+     - ``ADV_BANK_FULL``, ``FLUSHED_REPORTS``
+   * - packer
+     - ``COLLISION``, ``RECORD_CAP``
+   * - emitter
+     - ``DEADLINE_MISS``
+   * - ledger
+     - ``OUT_DUPLICATE``, ``OUT_STALE``, ``OUT_UNKNOWN``, ``OUT_TIMEOUT``
+   * - DBA
+     - ``STS_UNKNOWN``, ``STS_STALE``
+
+Frame sequencing
+================
+
+The time base owns the frame sequence.
+
+* ``running`` is high from the first accepted strobe after ``ctrl_enable`` rises
+  until the disable walk ends. ``current_frame`` is the latest accepted strobe's
+  number.
+* ``strobe_event`` pulses one cycle after each accepted ``frame_start`` while
+  running, with ``strobe_kind`` (start, normal, resync), ``strobe_frame`` and
+  ``strobe_deadline`` held until the next one.
+* ``adv_hold`` and ``sts_hold`` are flop outputs, high from the cycle after an
+  accepted ``frame_start``. The ingest ANDs them into TREADY with no register in
+  between, so no beat is accepted in the cycle after the strobe.
+* Before a build starts, the time base waits for ``ingest_drained`` (no advance
+  report between the input and the store write) and ``store_ready`` (the
+  predictor has finished its bank work for the latest strobe), then does the
+  switch handshake and pulses ``build_start`` with ``build_frame``.
+  ``build_frame`` holds until the next ``build_start``.
+* It then computes the exact time of the current frame with the active
+  configuration, samples the TOD result, and lowers ``adv_hold``. ``sts_hold``
+  falls after ``build_done``.
+* ``build_busy`` is high from ``build_start`` to ``build_done``. The build's
+  cycle count goes to ``build_cycles_last`` and ``build_cycles_max``.
+* When ``ctrl_enable`` falls, after the list being sent, the time base pulses
+  ``flush_request``, the predictor flushes every bank and carry, and answers
+  with ``flush_done``.
+
+Exact time conversion
+=====================
+
+The ingest presents an advance report on ``conv_in_valid`` with
+``conv_in_arrival``, ``conv_in_onu`` and 32 bits of ``conv_in_meta`` that ride
+along. The time base returns it on ``conv_out_valid`` a fixed number of cycles
+later, in order, one per cycle, with ``conv_out_class`` (in window, late, out of
+window), ``conv_out_frame`` (the target frame, n + 2 for a late report) and
+``conv_out_word`` (0 for a late report). The conversion uses the current frame,
+its exact time and the active configuration of the cycle in which the report
+entered. There is no backpressure.
+
+Report store
+============
+
+The ingest writes each in-window or late report with a ``store_write_valid``
+pulse carrying the target frame, fronthaul index, word, bytes, late mark and the
+entry's generation. The predictor finds the bank whose frame tag equals
+``store_write_frame``, drops the report with ``ADV_BANK_FULL`` if the bank holds
+``REPORT_DEPTH`` reports, and otherwise stores it and pulses
+``ledger_report_valid`` with its index and bytes. It accepts one write per
+cycle.
+
+At each ``strobe_event`` the predictor lowers ``store_ready``, tags the banks for
+frames ``strobe_frame + 1`` to ``strobe_frame + L + 1``, flushes each bank whose
+frame left that range with reports still in it (a ``ledger_flush_valid`` pulse
+per report and ``FLUSHED_REPORTS``), and raises ``store_ready``.
+
+Build chain
+===========
+
+``build_start`` starts the predictor's drain of the bank of ``build_frame``.
+The chain then streams:
+
+#. predictor to splitter, ``slot``: for each enabled fronthaul entry in index
+   order, its slots in order, with the slot's demand in bytes (slot 0 includes
+   the carry and ``regrant_bytes`` of the entry), then the end beat;
+#. splitter to packer, ``pin``: every slot as a pinned item in start-word order,
+   ties by index, with words, bytes, cap, ONU, profile and whether it is the
+   entry's last slot, then the end beat. The splitter pulses ``carry_*`` with
+   the excess of each entry's last slot;
+#. packer: pinned placement, then a ``dba_start`` pulse with the free words in
+   ``dba_capacity``; the DBA streams its list on ``be`` and ends it with the end
+   beat; the packer fills, pulses ``placed_*`` and ``unplaced_*`` per
+   best-effort grant, ``scheduled_*`` per placed pinned record with its bytes,
+   and ``carry_*`` with each entry's spill;
+#. packer to emitter: ``record_write_valid`` with a record (``FRAME`` is
+   ``build_frame``) for each record of the list in start-word order, with
+   ``record_write_pinned`` for pinned and quiet records; then ``build_done``.
+
+The predictor uses ``regrant_bytes`` (one 32-bit field per fronthaul entry) from
+the cycle after ``build_start``; the ledger has moved those bytes out of the
+backlog at ``build_start``. Carry pulses add to a per-entry carry in the
+predictor that is read by the next build.
+
+Emitter and ledger
+==================
+
+The emitter pulses ``sent_valid`` for each record sent (at its second beat) with
+its frame, tag, size and flags, and ``list_done`` at the end of each list with
+its frame and ``list_source`` (0 build, 1 repeat, 2 empty record). It pulses
+``build_discard`` when a build is discarded; the discarded build's frame is
+``build_frame`` at that moment, or the frame of the build that ends next when a
+build is in progress. The ledger turns these into exposure, backlog and flushes
+as the specification says.
+
+Best-effort grants carry ``be_alloc_id``, ``be_onu`` and ``be_profile``, so the
+packer never reads the Alloc-ID table.
