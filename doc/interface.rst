@@ -582,6 +582,8 @@ it with its counter:
 #. the bank of its target frame holds fewer than ``REPORT_DEPTH`` reports
    (``ADV_BANK_FULL``).
 
+A late report counts in ``ADV_LATE`` also when the bank then drops it.
+
 A stored report holds the entry index i, the word, the bytes, the late mark and
 the generation. Its bytes are added to the entry's ``REPORTED`` count.
 
@@ -683,7 +685,12 @@ current gap ``[p, e)``:
    to the next one.
 
 A grant's fragments are numbered from 0 in its Alloc-ID's order of placement in
-the frame (saturating at 127). When the gaps run out, the rest of the list is
+the frame (saturating at 127). A fill record has the list item's ``ALLOC_ID``,
+ONU and profile, the tag of its entry and fragment, ``FIRST`` when it pays the
+overhead, and ``STATUS_REQUEST`` when the list item has it. A pinned record has
+its fronthaul entry's ``ALLOC_ID``, ONU and profile, the tag of its entry and
+slot, ``PINNED``, and ``FIRST`` and ``COLLISION`` as placed. A quiet window
+record has the window's ``ALLOC_ID``, ``START`` and ``LENGTH``, and ``QUIET``. When the gaps run out, the rest of the list is
 not placed. Pinned and quiet records are counted first; a fragment that would
 exceed ``MAX_RECORDS`` records is not placed, the rest of the list is not placed
 and ``RECORD_CAP`` is counted once for the frame. Words not placed return to the
@@ -716,28 +723,39 @@ Walks
 -----
 
 The capacity ``C`` offered to the DBA is the total length of the gaps. The list
-is built in passes over the best-effort entries, each entry's grants appended in
-the order made. A grant of ``g`` words costs ``g`` plus ``OH`` of its profile
-when its ONU differs from the ONU of the grant before it in the list, and ``C``
-falls by that cost. Every grant is limited by what ``C`` can pay for and by
-``MAXIMUM_a`` less the words already listed for a in this frame.
+is built in passes over the best-effort entries, each grant appended in the
+order made. A grant costs its words plus ``OH`` of its profile when its ONU
+differs from the ONU of the grant before it in the list (the first grant always
+pays it), and ``C`` falls by that cost. A grant is limited to ``C`` less the
+overhead it would pay, and to ``MAXIMUM_a`` less the words already listed for
+entry a in this build. A grant of 0 words is not listed. Every grant is
+subtracted from the demand when listed.
 
 #. Assured: in index order, each entry with demand gets
-   ``min(demand, ASSURED)``. The walk also sums, per class, the weights of the
-   entries that still have demand.
-#. Polls: in index order, each entry that has had no placed grant for
-   ``POLL_INTERVAL`` frames and none in this list gets ``POLL_WORDS`` with
-   ``STATUS_REQUEST``. ``POLL_INTERVAL`` 0 turns polls off.
+   ``min(demand, ASSURED_a)`` within the limits. The walk then sums, per class,
+   the ``WEIGHT`` of the entries that still have demand.
+#. Polls: in index order, each entry that has no grant in the list and is due
+   gets ``POLL_WORDS`` (limited as above) with ``STATUS_REQUEST``. An entry is
+   due when ``POLL_INTERVAL`` or more builds have passed since the last build
+   that placed a grant for it, or when none has since reset. ``POLL_INTERVAL``
+   0 turns polls off.
 #. Classes 0 to 3 in turn, if the class weight sum ``S`` and ``C`` are not 0:
-   ``r = ceil(C / S)``. The first walk, starting at the rotating start index,
-   adds ``r * WEIGHT_a`` to each deficit, saturating at ``MAXIMUM_a``, and grants
-   ``min(deficit, demand)``, subtracting the grant from the deficit. The second
-   walk, in the same order, grants ``min(demand)`` within the limits above while
-   ``C`` lasts.
+   ``r = ceil(C / S)``, with ``C`` taken at the start of the class. The first
+   walk visits the class's entries with demand, starting at the rotating start
+   index and wrapping. It adds ``r * WEIGHT_a`` to the deficit, saturating at
+   ``MAXIMUM_a``, grants ``min(deficit, demand)`` within the limits, and
+   subtracts the grant from the deficit. The second walk, in the same order,
+   grants each entry with demand left ``demand`` within the limits and leaves
+   the deficit alone.
 
-Every grant is subtracted from the demand when listed. The start index moves on
-by one best-effort entry every build. The list items carry the entry index, ONU,
-profile, words and the status-request flag.
+The rotating start index is ``FH_ALLOCS`` after reset and moves on by one entry
+every build, wrapping from ``ALLOCS - 1`` to ``FH_ALLOCS``. The list items carry
+the entry index, ``ALLOC_ID``, ONU, profile, words and the status-request flag.
+Every fragment of a poll grant carries ``STATUS_REQUEST``.
+
+Words of the list that the packer does not place return to the entry's demand
+and to its deficit (saturating at ``MAXIMUM_a``), and are not part of its placed
+words for the frame.
 
 Deadline and repeat
 ===================
