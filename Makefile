@@ -1,0 +1,160 @@
+# Tests plug in without edits here. Unit tests live in dv/unit/<unit>/unit.mk
+# and top-level tests in dv/tests.mk. Each file appends its test names to
+# UNIT_TESTS or TOP_TESTS and sets, for a test NAME:
+#
+#   NAME_TOP      testbench top module
+#   NAME_FILES    .f lists (read with -f, paths from the repository root) and
+#                 sources: RTL, testbench, checkers and their bind files
+#   NAME_SEEDS    fixed seeds, positive integers, one run each
+#   NAME_PARAMS   parameter overrides on the testbench top, as P=V (optional)
+#   NAME_DEFINES  macro definitions, as D or D=V (optional)
+#
+# A run passes when the simulator exits 0 within SIM_TIMEOUT seconds and the
+# last line it prints is "TEST PASSED". A time-out is a failure. A test that
+# is appended to KNOWN_FAILING, with its reason in a comment, still runs and
+# is reported, but does not fail the target.
+#
+#   make lint test elab           what CI runs
+#   make test-NAME [SEED=n]       one test, on all its seeds or on one
+#   make vtest-NAME [SEED=n]      the same testbench under Verilator
+#   make BUILD_DIR=build/x ...    another output folder
+#
+# The builds of dsc_top are rtl/build_<name>.f, which hold the source list
+# and the parameter overrides of that build.
+
+BUILD_DIR ?= build
+SIM_TIMEOUT ?= 600
+VSIM_BUILD_TIMEOUT ?= 900
+SEED ?=
+TOP := dsc_top
+BUILDS := default small
+
+include tools/tools.mk
+
+UNIT_TESTS :=
+TOP_TESTS :=
+KNOWN_FAILING :=
+include $(sort $(wildcard dv/unit/*/unit.mk))
+include dv/tests.mk
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+MODEL_LIST := dv/models/models.f
+MACRO_MODELS := $(sort $(basename $(notdir $(wildcard dv/models/*.v))))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_LINT_FLAGS := --lint-only -Wall
+SLANG_LINT_FLAGS := -Wextra -Werror
+VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal --build-jobs 2
+VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
+VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
+
+.PHONY: all lint elab test vtest tools-check versions clean FORCE
+.SECONDEXPANSION:
+
+all: lint test elab
+
+# HELPERS
+file_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
+seeds_of = $(or $(SEED),$($(1)_SEEDS),none)
+run_results = $(foreach t,$(2),$(foreach s,$(call seeds_of,$(t)),$(BUILD_DIR)/$(1)/$(t)/seed$(s)/result))
+stem_test = $(word 1,$(subst /, ,$(1)))
+stem_seed = $(patsubst seed%,%,$(word 2,$(subst /, ,$(1))))
+
+# $(call judge,test,seed,run folder,command,trailer pattern)
+# Lines matching the trailer pattern, which the simulator itself prints after
+# $finish, are skipped when the last line is read.
+define judge
+mkdir -p $(3); \
+if [ "$(2)" = none ]; then \
+  status="FAIL (no seeds)"; \
+elif [ -z "$($(1)_TOP)" ]; then \
+  status="FAIL (no top)"; \
+else \
+  rc=0; timeout $(SIM_TIMEOUT) $(4) > $(3)/run.log 2>&1 || rc=$$?; \
+  last=$$(grep -v -e '^[[:space:]]*$$' $(if $(5),-e '$(5)') $(3)/run.log | tail -n 1); \
+  if [ $$rc -eq 124 ]; then status="FAIL (time-out after $(SIM_TIMEOUT) s)"; \
+  elif [ $$rc -ne 0 ]; then status="FAIL (exit $$rc)"; \
+  elif [ "$$last" != "TEST PASSED" ]; then status="FAIL (no TEST PASSED line)"; \
+  else status=PASS; fi; \
+fi; \
+case "$$status" in FAIL*) \
+  if [ -n "$(filter $(1),$(KNOWN_FAILING))" ]; then status="KNOWN $${status#FAIL }"; fi;; esac; \
+echo "$$status $(1) seed=$(2) $(3)/run.log" | tee $(3)/result
+endef
+
+# $(call summarize,result files)
+define summarize
+passed=0; failed=0; known=0; \
+for result in $(1); do \
+  case "$$(cut -d' ' -f1 $$result)" in \
+    PASS) passed=$$((passed + 1));; \
+    KNOWN) known=$$((known + 1));; \
+    *) failed=$$((failed + 1));; \
+  esac; \
+done; \
+if [ $$known -gt 0 ]; then echo "$$known known failures (KNOWN_FAILING)"; fi; \
+echo "$$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
+endef
+
+# LINT
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint-verilator-%: FORCE
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(TOP) rtl/lint_waivers.vlt \
+	  -f rtl/build_$*.f -f $(MODEL_LIST)
+
+lint-slang-%: FORCE
+	$(SLANG) $(SLANG_LINT_FLAGS) --top $(TOP) -f rtl/lint_waivers_slang.f \
+	  -f rtl/build_$*.f -f $(MODEL_LIST)
+
+# ELABORATION
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+elab-%: FORCE
+	$(call elab_command,$(TOP),-f rtl/build_$*.f -f $(MODEL_LIST),$(MACRO_MODELS))
+
+# SIMULATION
+test: $(call run_results,sim,$(ALL_TESTS))
+	@$(call summarize,$^)
+
+test-%: $$(call run_results,sim,$$*)
+	@$(if $(filter $*,$(ALL_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
+
+$(BUILD_DIR)/sim/%/result: FORCE
+	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES)))
+
+# VERILATOR SIMULATION
+vtest: $(call run_results,vsim,$(ALL_TESTS))
+	@$(call summarize,$^)
+
+vtest-%: $$(call run_results,vsim,$$*)
+	@$(if $(filter $*,$(ALL_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
+
+# A failed build leaves its exit code in build.status, and every seed of the
+# test then fails on it.
+$(BUILD_DIR)/vsim/%/build.status: FORCE
+	@mkdir -p $(@D); rc=0; \
+	timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(VSIM_FLAGS) --top-module $($*_TOP) \
+	  -Mdir $(@D)/obj -o sim $(foreach p,$($*_PARAMS),-G$(p)) $(foreach d,$($*_DEFINES),+define+$(d)) \
+	  $(call file_args,$($*_FILES)) > $(@D)/build.log 2>&1 || rc=$$?; \
+	echo $$rc > $@; \
+	if [ $$rc -ne 0 ]; then echo "Verilator build of $* failed, see $(@D)/build.log"; fi
+
+$(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.status FORCE
+	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),sh -c '[ "$$(cat $<)" = 0 ] || { echo "build failed: $(<D)/build.log"; exit 1; }; exec $(<D)/obj/sim +verilator+seed+$(call stem_seed,$*) $(VSIM_RUN_FLAGS)',$(VSIM_TRAILER))
+
+# TOOLS
+tools-check:
+	@for tool in $(TOOLS_REQUIRED) $(VERILATOR) $(SLANG) timeout; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+versions:
+	@$(tool_versions); $(VERILATOR) --version; $(SLANG) --version
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:
