@@ -1,0 +1,49 @@
+// Protocol and occupancy checks for dsc_fifo.
+module dsc_fifo_checker #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 4
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_valid,
+    input logic                       s_ready,
+    input logic [          WIDTH-1:0] s_data,
+    input logic                       m_valid,
+    input logic                       m_ready,
+    input logic [          WIDTH-1:0] m_data,
+    input logic [$clog2(DEPTH+1)-1:0] count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // OCCUPANCY
+  assert_count_range :
+  assert property (count <= DEPTH)
+  else $error("fifo count %0d above depth %0d", count, DEPTH);
+
+  assert_no_overflow :
+  assert property (count == DEPTH |-> !s_ready)
+  else $error("fifo full but ready");
+
+  assert_no_underflow :
+  assert property (m_valid == (count != 0))
+  else $error("fifo valid %0b with count %0d", m_valid, count);
+
+  // HANDSHAKES
+  // A producer that withdraws a word against a full FIFO loses it.
+  assert_input_held :
+  assert property (s_valid && !s_ready |=> s_valid && $stable(s_data))
+  else $error("fifo input withdrawn before it was taken");
+
+  assert_output_held :
+  assert property (m_valid && !m_ready |=> m_valid && $stable(m_data))
+  else $error("fifo output changed before it was taken");
+
+  assert_known_control :
+  assert property (!$isunknown({s_valid, m_ready}))
+  else $error("fifo handshake input unknown");
+
+endmodule

@@ -1,0 +1,58 @@
+// Handshake checks for dsc_reg_slice.
+module dsc_reg_slice_checker #(
+    parameter WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_valid,
+    input logic             s_ready,
+    input logic [WIDTH-1:0] s_data,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [WIDTH-1:0] m_data
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HANDSHAKES
+  assert_input_held :
+  assert property (s_valid && !s_ready |=> s_valid && $stable(s_data))
+  else $error("slice input withdrawn before it was taken");
+
+  assert_output_held :
+  assert property (m_valid && !m_ready |=> m_valid && $stable(m_data))
+  else $error("slice output changed before it was taken");
+
+  assert_known_control :
+  assert property (!$isunknown({s_valid, m_ready, s_ready, m_valid}))
+  else $error("slice handshake unknown");
+
+  // OCCUPANCY
+  // The slice holds at most two words, so it may never lose one.
+  logic [1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 2'd0;
+    end else begin
+      held <= held + 2'(s_valid && s_ready) - 2'(m_valid && m_ready);
+    end
+  end
+
+  assert_held_range :
+  assert property (held <= 2)
+  else $error("slice holds %0d words", held);
+
+  assert_valid_when_held :
+  assert property (m_valid == (held != 0))
+  else $error("slice valid %0b with %0d words held", m_valid, held);
+
+  // Ready rises one clock after reset ends.
+  assert_ready_when_room :
+  assert property ($past(rst_n) |-> s_ready == (held != 2))
+  else $error("slice ready %0b with %0d words held", s_ready, held);
+
+endmodule

@@ -1,0 +1,26 @@
+// Simulation model of the one-port PDK macro fakeram_256x128.
+module fakeram_256x128 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [127:0] wd_in,
+    output reg  [127:0] rd_out
+);
+
+  reg [127:0] memory[0:255];
+
+  // The output is unknown after any cycle without a read, so that a user
+  // relying on it holding is caught.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end else begin
+      rd_out <= {128{1'bx}};
+    end
+  end
+
+endmodule

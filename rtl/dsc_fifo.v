@@ -1,0 +1,96 @@
+// First-word-fall-through FIFO in flops.
+module dsc_fifo #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 4
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_valid,
+    output wire                       s_ready,
+    input  wire [          WIDTH-1:0] s_data,
+    output wire                       m_valid,
+    input  wire                       m_ready,
+    output wire [          WIDTH-1:0] m_data,
+    output wire [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam POINTER_WIDTH = $clog2(DEPTH);
+  localparam COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam integer DEPTH_VALUE = DEPTH;
+  localparam [POINTER_WIDTH-1:0] LAST_POINTER = LAST_INDEX[POINTER_WIDTH-1:0];
+  localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH_VALUE[COUNT_WIDTH-1:0];
+  localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
+
+  reg  [        WIDTH-1:0] storage                      [0:DEPTH-1];
+  reg  [POINTER_WIDTH-1:0] write_pointer_reg;
+  reg  [POINTER_WIDTH-1:0] read_pointer_reg;
+  reg  [  COUNT_WIDTH-1:0] count_reg;
+  reg                      s_ready_reg;
+  reg                      m_valid_reg;
+
+  reg  [POINTER_WIDTH-1:0] write_pointer_next;
+  reg  [POINTER_WIDTH-1:0] read_pointer_next;
+  reg  [  COUNT_WIDTH-1:0] count_next;
+
+  wire                     push = s_valid & s_ready_reg;
+  wire                     pop = m_valid_reg & m_ready;
+
+  // POINTERS AND COUNT
+  always @* begin
+    write_pointer_next = write_pointer_reg;
+    read_pointer_next  = read_pointer_reg;
+    count_next         = count_reg;
+
+    if (push) begin
+      write_pointer_next = (write_pointer_reg == LAST_POINTER) ? {POINTER_WIDTH{1'b0}} : write_pointer_reg + 1'b1;
+    end
+    if (pop) begin
+      read_pointer_next = (read_pointer_reg == LAST_POINTER) ? {POINTER_WIDTH{1'b0}} : read_pointer_reg + 1'b1;
+    end
+
+    if (push && !pop) begin
+      count_next = count_reg + COUNT_ONE;
+    end else if (pop && !push) begin
+      count_next = count_reg - COUNT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_reg <= {POINTER_WIDTH{1'b0}};
+      read_pointer_reg  <= {POINTER_WIDTH{1'b0}};
+      count_reg         <= {COUNT_WIDTH{1'b0}};
+      s_ready_reg       <= 1'b0;
+      m_valid_reg       <= 1'b0;
+    end else begin
+      write_pointer_reg <= write_pointer_next;
+      read_pointer_reg  <= read_pointer_next;
+      count_reg         <= count_next;
+      s_ready_reg       <= (count_next != FULL_COUNT);
+      m_valid_reg       <= (count_next != {COUNT_WIDTH{1'b0}});
+    end
+  end
+
+  // STORAGE
+  // The pointer never passes LAST_POINTER. The guard on the read only keeps
+  // the netlist equal to the simulation when DEPTH is not a power of two.
+  always @(posedge clk) begin
+    if (push) begin
+      storage[write_pointer_reg] <= s_data;
+    end
+  end
+
+  generate
+    if ((1 << POINTER_WIDTH) == DEPTH) begin : full_range
+      assign m_data = storage[read_pointer_reg];
+    end else begin : partial_range
+      assign m_data = (read_pointer_reg <= LAST_POINTER) ? storage[read_pointer_reg] : {WIDTH{1'b0}};
+    end
+  endgenerate
+
+  assign s_ready = s_ready_reg;
+  assign m_valid = m_valid_reg;
+  assign count   = count_reg;
+
+endmodule

@@ -1,0 +1,200 @@
+// One-port RAM array tiled from PDK macros, with a registered output mux.
+module dsc_ram_1p_tiles #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 512
+) (
+    input  wire                     clk,
+    input  wire                     enable,
+    input  wire                     write_enable,
+    input  wire [$clog2(DEPTH)-1:0] address,
+    input  wire [        WIDTH-1:0] write_data,
+    output wire [        WIDTH-1:0] read_data
+);
+
+  // MACRO TABLE
+  localparam MACRO_COUNT = 7;
+  localparam HALO = 40;  // 0.1 um, 2 um on each side
+
+  function integer macro_depth;
+    input integer index;
+    begin
+      case (index)
+        0: macro_depth = 512;
+        1: macro_depth = 256;
+        2: macro_depth = 128;
+        3: macro_depth = 256;
+        4: macro_depth = 256;
+        5: macro_depth = 256;
+        default: macro_depth = 2048;
+      endcase
+    end
+  endfunction
+
+  function integer macro_width;
+    input integer index;
+    begin
+      case (index)
+        0: macro_width = 8;
+        1: macro_width = 32;
+        2: macro_width = 64;
+        3: macro_width = 64;
+        4: macro_width = 128;
+        5: macro_width = 256;
+        default: macro_width = 39;
+      endcase
+    end
+  endfunction
+
+  // Placed footprint in 0.1 um squared, halo included
+  function integer macro_area;
+    input integer index;
+    begin
+      case (index)
+        0: macro_area = (42 + HALO) * (420 + HALO);
+        1: macro_area = (84 + HALO) * (420 + HALO);
+        2: macro_area = (167 + HALO) * (216 + HALO);
+        3: macro_area = (167 + HALO) * (420 + HALO);
+        4: macro_area = (167 + HALO) * (840 + HALO);
+        5: macro_area = (333 + HALO) * (840 + HALO);
+        default: macro_area = (203 + HALO) * (1666 + HALO);
+      endcase
+    end
+  endfunction
+
+  // Pick the macro with the smallest placed area over the whole array. A tie
+  // goes to the lower tile count, to keep the output mux small.
+  function integer best_macro;
+    input integer width;
+    input integer depth;
+    integer index;
+    integer tile_count;
+    integer cost;
+    integer best_tiles;
+    integer best_cost;
+    begin
+      best_macro = 0;
+      best_tiles = 0;
+      best_cost  = 0;
+      for (index = 0; index < MACRO_COUNT; index = index + 1) begin
+        tile_count = ((width + macro_width(index) - 1) / macro_width(index)) *
+            ((depth + macro_depth(index) - 1) / macro_depth(index));
+        cost = tile_count * macro_area(index);
+        if (index == 0 || cost < best_cost || (cost == best_cost && tile_count < best_tiles)) begin
+          best_macro = index;
+          best_tiles = tile_count;
+          best_cost  = cost;
+        end
+      end
+    end
+  endfunction
+
+  // GEOMETRY
+  localparam MACRO = best_macro(WIDTH, DEPTH);
+  localparam MACRO_DEPTH = macro_depth(MACRO);
+  localparam MACRO_WIDTH = macro_width(MACRO);
+  localparam MACRO_ADDRESS_WIDTH = $clog2(MACRO_DEPTH);
+  localparam ADDRESS_WIDTH = $clog2(DEPTH);
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+  // ADDRESS AND DATA SPLIT
+  wire [MACRO_ADDRESS_WIDTH-1:0] macro_address;
+  wire [          ROW_WIDTH-1:0] row;
+  wire [       PADDED_WIDTH-1:0] padded_write_data;
+  wire [  ROWS*PADDED_WIDTH-1:0] tile_read_data;
+
+  generate
+    if (ROWS > 1) begin : row_select
+      assign macro_address = address[MACRO_ADDRESS_WIDTH-1:0];
+      assign row = address[ADDRESS_WIDTH-1:MACRO_ADDRESS_WIDTH];
+    end else if (ADDRESS_WIDTH < MACRO_ADDRESS_WIDTH) begin : short_address
+      assign macro_address = {{(MACRO_ADDRESS_WIDTH - ADDRESS_WIDTH) {1'b0}}, address};
+      assign row = 1'b0;
+    end else begin : full_address
+      assign macro_address = address;
+      assign row = 1'b0;
+    end
+
+    if (PADDED_WIDTH > WIDTH) begin : pad
+      assign padded_write_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, write_data};
+    end else begin : no_pad
+      assign padded_write_data = write_data;
+    end
+  endgenerate
+
+  // TILES
+  genvar row_index;
+  genvar column_index;
+  generate
+    for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : tile_row
+      wire row_enable = enable & (row == row_index);
+
+      for (column_index = 0; column_index < COLUMNS; column_index = column_index + 1) begin : tile
+        dsc_ram_1p_macro #(
+            .MACRO_DEPTH(MACRO_DEPTH),
+            .MACRO_WIDTH(MACRO_WIDTH)
+        ) macro (
+            .clk         (clk),
+            .enable      (row_enable),
+            .write_enable(write_enable),
+            .address     (macro_address),
+            .write_data  (padded_write_data[column_index*MACRO_WIDTH+:MACRO_WIDTH]),
+            .read_data   (tile_read_data[(row_index*COLUMNS+column_index)*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+  endgenerate
+
+  // READ PIPELINE
+  reg                     read_pending_reg;
+  reg  [       WIDTH-1:0] read_data_reg;
+  wire [PADDED_WIDTH-1:0] selected_row_data;
+  wire                    read_pending_next = enable & ~write_enable;
+
+  // Not reset because the interface carries no reset. The flag follows
+  // the enable one cycle later, so it is known from the first clock on.
+  always @(posedge clk) begin
+    read_pending_reg <= read_pending_next;
+    if (read_pending_reg) begin
+      read_data_reg <= selected_row_data[WIDTH-1:0];
+    end
+  end
+
+  // The mux is padded to a power of two rows, so that no row number reads
+  // past the array.
+  generate
+    if (ROWS > 1) begin : row_mux
+      localparam MUX_ROWS = 1 << ROW_WIDTH;
+
+      reg  [            ROW_WIDTH-1:0] read_row_reg;
+      wire [MUX_ROWS*PADDED_WIDTH-1:0] mux_data;
+
+      if (MUX_ROWS > ROWS) begin : pad_rows
+        assign mux_data = {{((MUX_ROWS - ROWS) * PADDED_WIDTH) {1'b0}}, tile_read_data};
+      end else begin : full_rows
+        assign mux_data = tile_read_data;
+      end
+
+      always @(posedge clk) begin
+        if (read_pending_next) begin
+          read_row_reg <= row;
+        end
+      end
+
+      assign selected_row_data = mux_data[read_row_reg*PADDED_WIDTH+:PADDED_WIDTH];
+    end else begin : single_row
+      assign selected_row_data = tile_read_data;
+    end
+  endgenerate
+
+  assign read_data = read_data_reg;
+
+  generate
+    if (PADDED_WIDTH > WIDTH) begin : padding_sink
+      wire unused_padding = ^selected_row_data[PADDED_WIDTH-1:WIDTH];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Each waiver names the rule, the file and lines, and the reason.

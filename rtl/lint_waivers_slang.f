@@ -1,0 +1,1 @@
+// Each waiver names the rule and the reason.
