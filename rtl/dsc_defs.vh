@@ -1,5 +1,9 @@
 // Shared field positions, widths and event numbers, included inside module bodies
 
+// Every module includes the whole set and uses only the fields it needs, so
+// unused ones are not reported here.
+/* verilator lint_off UNUSEDPARAM */
+
 // WIDTHS
 localparam integer FRAME_W = 32;
 localparam integer WORD_W = 16;
@@ -90,3 +94,4 @@ localparam integer EV_TOD_ALARM = 19;
 localparam integer EV_IDLE_DROP = 20;
 localparam integer EV_STROBE_EARLY = 21;
 localparam integer EV_FLUSHED_REPORTS = 22;
+/* verilator lint_on UNUSEDPARAM */

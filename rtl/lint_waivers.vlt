@@ -1,3 +1,4 @@
 `verilator_config
 
 // Each waiver names the rule, the file and lines, and the reason.
+
