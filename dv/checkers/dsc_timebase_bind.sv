@@ -1,0 +1,30 @@
+bind dsc_timebase dsc_timebase_checker #(
+    .LOOKAHEAD(LOOKAHEAD)
+) timebase_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctrl_enable(ctrl_enable),
+    .running(running),
+    .current_frame(current_frame),
+    .adv_hold(adv_hold),
+    .sts_hold(sts_hold),
+    .switch_request(switch_request),
+    .switch_frame(switch_frame),
+    .switch_grant(switch_grant),
+    .strobe_event(strobe_event),
+    .strobe_kind(strobe_kind),
+    .build_start(build_start),
+    .build_done(build_done),
+    .build_busy(build_busy),
+    .build_cycles_last(build_cycles_last),
+    .build_cycles_max(build_cycles_max),
+    .flush_request(flush_request),
+    .flush_done(flush_done),
+    .conv_in_valid(conv_in_valid),
+    .conv_out_valid(conv_out_valid),
+    .conv_out_class(conv_out_class),
+    .event_timebase(event_timebase),
+    .engine_start(engine_start),
+    .engine_busy(engine_busy),
+    .engine_time_busy(engine_time_busy)
+);
