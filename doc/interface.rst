@@ -348,8 +348,9 @@ running from the first strobe after ``ENABLE`` is set. While it is not running,
 strobes are ignored, no records are sent, and every message that arrives is
 accepted and dropped with the ``IDLE_DROP`` counter.
 
-Clearing ``ENABLE`` takes effect after the list being streamed, if any, has
-ended. The block then discards any build, moves every fronthaul byte held in
+Clearing ``ENABLE`` stops strobe acceptance at once. A list already begun is
+finished, and a build in progress runs to its end and is discarded. The block
+then moves every fronthaul byte held in
 banks, carries, scheduled, exposed and backlog accounts to the flushed counts,
 and clears the best-effort demand, deficits and granted history. The inputs are
 held during this walk.
@@ -364,8 +365,10 @@ the previous strobe while running. The strobe is:
 * a normal strobe, if n = p + 1;
 * a resync, otherwise (a skipped, repeated or earlier number).
 
-A strobe that comes fewer than ``MIN_STROBE_SPACING`` (2,048) cycles after the
-previous accepted strobe is ignored and counted in ``STROBE_EARLY``.
+While running, a strobe that comes fewer than ``MIN_STROBE_SPACING`` (2,048)
+cycles after the previous accepted strobe is ignored and counted in
+``STROBE_EARLY``. The start strobe is never early. Strobes while not running,
+or after ``ENABLE`` is cleared, are ignored and not counted.
 
 The current frame is the number of the latest accepted strobe. A message belongs
 to the strobe interval in which its last beat is accepted; a beat accepted in
@@ -377,8 +380,10 @@ Builds
 A build computes the list of records of one frame. Builds run one at a time.
 After each accepted strobe with current frame n, the build of frame n + 1 starts
 as soon as the builder is idle and the advance hold below has done its switch
-work. If another strobe comes before that build has started, the build of n + 1
-is never started and the next build is for the newer number plus one. A build
+work. A build counts as started when its commit switch is requested, so a strobe
+that comes during the switch does not cancel it. If another strobe comes before
+the build of n + 1 has started, that build is never started and the next build
+is for the newer number plus one. A build
 ends within ``BUILD_BOUND`` (16,384) cycles of its start.
 
 At the start of a build the pending commit, if due, is switched in (see
@@ -481,7 +486,8 @@ TOD monitor
 -----------
 
 At each accepted strobe the ``tod`` input is sampled. Once the new frame's exact
-time is known, ``TOD_OFFSET`` is set to ``ceil(x / DEN)`` computed from ``tod``
+time is known (after the advance hold of that strobe is released),
+``TOD_OFFSET`` is set to ``ceil(x / DEN)`` computed from ``tod``
 as above, saturated to the signed 32-bit range. If its magnitude exceeds
 ``TOD_THRESHOLD``, ``TOD_ALARM`` is counted.
 
@@ -889,7 +895,7 @@ Control and status
    * - 0x002C
      - ``BUILD_CYCLES``
      - RO
-     - [15:0] cycles of the last build, [31:16] most cycles of any build since reset
+     - [15:0] cycles from the start of the last build to its end, [31:16] most of any build since reset; both saturate at 65,535
    * - 0x0030
      - ``IRQ_STATUS``
      - RW1C

@@ -110,7 +110,10 @@ The time base owns the frame sequence.
   between, so no beat is accepted in the cycle after the strobe.
 * Before a build starts, the time base waits for ``ingest_drained`` (no advance
   report between the input and the store write) and ``store_ready`` (the
-  predictor has finished its bank work for the latest strobe), then does the
+  predictor has finished its bank work for the latest strobe). Both are trusted
+  only from the fourth cycle after a hold rises, so ``store_ready`` must fall by
+  the second cycle after ``strobe_event`` and ``ingest_drained`` by the second
+  cycle after a report's last beat is accepted. The time base then does the
   switch handshake and pulses ``build_start`` with ``build_frame``.
   ``build_frame`` holds until the next ``build_start``.
 * It then computes the exact time of the current frame with the active
@@ -130,7 +133,8 @@ The ingest presents an advance report on ``conv_in_valid`` with
 along. The time base returns it on ``conv_out_valid`` a fixed number of cycles
 later, in order, one per cycle, with ``conv_out_class`` (in window, late, out of
 window), ``conv_out_frame`` (the target frame, n + 2 for a late report) and
-``conv_out_word`` (0 for a late report). The conversion uses the current frame,
+``conv_out_word`` (0 for a late report; both carry no meaning for an
+out-of-window report). The conversion uses the current frame,
 its exact time and the active configuration of the cycle in which the report
 entered. There is no backpressure.
 
