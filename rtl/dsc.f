@@ -9,3 +9,7 @@ rtl/dsc_fifo.v
 rtl/dsc_reg_slice.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
+rtl/dsc_timebase_convert.v
+rtl/dsc_timebase_frame.v
+rtl/dsc_timebase_sequencer.v
+rtl/dsc_timebase.v
