@@ -434,7 +434,7 @@ At a resync to frame n:
 * the empty record is sent for frame n and ``RESYNC`` is counted;
 * a build in progress or ended but not sent is discarded when it ends;
 * every bank whose frame is not in n + 1 to n + L + 1 is flushed (its reports
-  count as flushed bytes), and the others are kept;
+  count as flushed bytes and in ``FLUSHED_REPORTS``), and the others are kept;
 * the exact time of frame n is computed before the advance stream is released,
   and the next build is for n + 1.
 
@@ -489,7 +489,7 @@ At each accepted strobe the ``tod`` input is sampled. Once the new frame's exact
 time is known (after the advance hold of that strobe is released),
 ``TOD_OFFSET`` is set to ``ceil(x / DEN)`` computed from ``tod``
 as above, saturated to the signed 32-bit range. If its magnitude exceeds
-``TOD_THRESHOLD``, ``TOD_ALARM`` is counted.
+``TOD_THRESHOLD`` (unsigned), ``TOD_ALARM`` is counted.
 
 Configuration and commit
 ========================
@@ -596,6 +596,9 @@ the generation. Its bytes are added to the entry's ``REPORTED`` count.
 Binning
 -------
 
+In the build, an enabled entry is one with ``ENABLE`` set whose ONU is active.
+Other entries get no slot and no fixed words.
+
 The build of frame Y reads the bank of Y in the order the reports were stored.
 For each report of entry i with a matching generation and an enabled entry, the
 slot is the smallest j in ``0 .. SPLITS_i - 1`` with
@@ -641,7 +644,8 @@ in start order; each has a span, the words it occupies with its overhead.
 
 For a quiet window q: while the top of the stack ends after ``START_q``, the top
 is cut to end at ``START_q`` (dropped if that leaves no word), both are flagged
-``COLLISION`` and one collision is counted. Then q is pushed with the span
+``COLLISION`` and one collision is counted. The cut grant keeps bytes as in a
+cut by a grant below. Then q is pushed with the span
 ``[START_q, START_q + LENGTH_q)``.
 
 For a pinned item g of entry i at start s:
@@ -743,7 +747,8 @@ subtracted from the demand when listed.
 #. Polls: in index order, each entry that has no grant in the list and is due
    gets ``POLL_WORDS`` (limited as above) with ``STATUS_REQUEST``. An entry is
    due when ``POLL_INTERVAL`` or more builds have passed since the last build
-   that placed a grant for it, or when none has since reset. ``POLL_INTERVAL``
+   that placed a grant for it, or since reset or enable. Discarded builds
+   count. ``POLL_INTERVAL``
    0 turns polls off.
 #. Classes 0 to 3 in turn, if the class weight sum ``S`` and ``C`` are not 0:
    ``r = ceil(C / S)``, with ``C`` taken at the start of the class. The first
@@ -759,9 +764,11 @@ every build, wrapping from ``ALLOCS - 1`` to ``FH_ALLOCS``. The list items carry
 the entry index, ``ALLOC_ID``, ONU, profile, words and the status-request flag.
 Every fragment of a poll grant carries ``STATUS_REQUEST``.
 
-Words of the list that the packer does not place return to the entry's demand
-and to its deficit (saturating at ``MAXIMUM_a``), and are not part of its placed
-words for the frame.
+Words of the list that the packer does not place return to the entry's demand.
+Those of a first class walk grant also return to its deficit (saturating at
+``MAXIMUM_a``). They are not part of its placed words for the frame. An
+Alloc-ID table entry whose ``ONU`` is not below ``ONUS`` is not a best-effort
+Alloc-ID. The rotating start index is kept when ``ENABLE`` is cleared.
 
 Deadline and repeat
 ===================
@@ -804,9 +811,13 @@ two.
   ``min(4 * USED, bytes of tag j, remaining exposure)`` as delivered. A missing
   burst credits nothing. Either marks the tag received. When every tag of the
   exposure is received, the remaining exposure moves to the backlog.
-* An outcome for a tag already received is dropped as ``OUT_DUPLICATE``. An
-  outcome for a frame whose exposure was closed is dropped as ``OUT_STALE``. An
-  outcome for a frame or tag never sent is dropped as ``OUT_UNKNOWN``.
+* An outcome for a tag already received is dropped as ``OUT_DUPLICATE``, also
+  after its exposure closed because every tag arrived. An outcome for a frame
+  closed by the timeout is dropped as ``OUT_STALE``. An outcome for a frame not
+  sent to that entry, or a tag not in it, is dropped as ``OUT_UNKNOWN``.
+* An exposure of an older generation flushes its remaining bytes when it
+  closes. An exposure for a frame number sent again (after a resync to an
+  earlier number) replaces the older one, whose remaining bytes are flushed.
 * At strobe n, every exposure of frame f with ``n - f > OUTCOME_FRAMES`` that
   still has tags outstanding is closed: its remaining bytes are flushed, since
   they may have been delivered, and ``OUT_TIMEOUT`` is counted.
@@ -828,7 +839,8 @@ The wait histogram has 16 bins of bytes. Each report binned into a slot adds
 its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
 carry are added to bin 15.
 
-Error counters are 32 bits, saturate, and are cleared together by
+``GRANTED`` does not count quiet window or empty records. Error counters are 32
+bits, saturate, and are cleared together by
 ``CTRL.CLEAR_COUNTERS``.
 
 Registers
@@ -909,7 +921,9 @@ Control and status
 ``ADV_LATE``, [2] ``STS_DROP`` (any status or outcome drop counter), [3]
 ``COLLISION``, [4] ``DEADLINE_MISS``, [5] ``RECORD_CAP``, [6]
 ``COMMIT_REFUSED``, [7] ``RESYNC``, [8] ``TOD_ALARM``, [9] ``COMMIT_DONE``,
-[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``.
+[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``. ``ADV_DROP`` is set by counters 0
+to 4 and 6, ``STS_DROP`` by counters 7 to 13, and every other bit by the counter
+of its name; ``FLUSHED_REPORTS`` sets no bit.
 
 Scalars
 -------
