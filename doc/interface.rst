@@ -383,8 +383,9 @@ as soon as the builder is idle and the advance hold below has done its switch
 work. A build counts as started when its commit switch is requested, so a strobe
 that comes during the switch does not cancel it. If another strobe comes before
 the build of n + 1 has started, that build is never started and the next build
-is for the newer number plus one. A build
-ends within ``BUILD_BOUND`` (16,384) cycles of its start.
+is for the newer number plus one. At every accepted strobe n, each bank whose
+frame is not in n + 1 to n + L + 1 is flushed, so the reports of a frame whose
+build never started are flushed at the next strobe. A build ends within ``BUILD_BOUND`` (16,384) cycles of its start.
 
 At the start of a build the pending commit, if due, is switched in (see
 `Configuration and commit`_), so the whole build and every conversion after the
@@ -1025,7 +1026,9 @@ Read only, at ``0x0100 + 4 * k``.
      -
      -
 
-``FLUSHED_REPORTS`` counts stored reports flushed from a bank. ``STS_MALFORMED`` counts malformed messages of both types on the status stream.
+``FLUSHED_REPORTS`` counts every stored report that is flushed: at a strobe,
+by the generation check when its bank is drained, or when ``ENABLE`` is
+cleared. ``STS_MALFORMED`` counts malformed messages of both types on the status stream.
 
 Tables
 ------
