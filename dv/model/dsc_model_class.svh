@@ -1,0 +1,147 @@
+// Granted words of one built frame, kept for status reports
+class dsc_history;
+  bit [31:0] frame;
+  int words[];
+endclass
+
+class dsc_model;
+
+  // PARAMETERS
+  int onus;
+  int allocs;
+  int fh_allocs;
+  int max_splits;
+  int lookahead;
+  int max_records;
+  int report_depth;
+  int outcome_frames;
+
+  // CONFIGURATION
+  dsc_config shadow;
+  dsc_config active;
+  bit [3:0] generation[];
+  bit [15:0] epoch;
+  bit commit_pending;
+  bit [31:0] commit_frame;
+  bit [31:0] commit_result;  // REFUSED and reason bits of the last commit
+
+  // CONTROL AND STATUS
+  bit enable;
+  bit running;
+  bit [31:0] current_frame;
+  bit [31:0] tod_threshold;
+  bit [31:0] tod_offset;
+  bit [31:0] irq_status;
+  bit [31:0] irq_enable;
+  bit [31:0] counters[COUNTERS];
+
+  // FRAME TIMELINE
+  bit build_waiting;  // the build after the latest strobe is not yet run
+  bit build_skipped;  // and it will never start
+  bit [31:0] waiting_frame;
+  bit [63:0] tod_sample;
+  bit [31:0] started_frame;  // frame of the latest started build
+  dsc_build unsent;
+  dsc_schedule_copy schedule_copy;
+  record_t last_list[$];
+  dsc_config last_list_config;
+
+  // FRONTHAUL ACCOUNTS
+  dsc_bank banks[bit [31:0]];
+  longint bank_bytes[];
+  longint carry[];
+  longint backlog[];
+  dsc_exposure exposures[bit [47:0]];
+  bit [31:0] reported[];
+  bit [31:0] delivered[];
+  bit [31:0] flushed[];
+
+  // STATISTICS
+  bit [47:0] granted_words[];
+  bit [47:0] used_words[];
+  bit [47:0] unused_words[];
+  bit [31:0] wait_histogram[WAIT_BINS];
+  bit [15:0] latch_value;
+  int latch_address;
+
+  // BEST-EFFORT STATE
+  longint demand[];
+  longint deficit[];
+  int since_placed[];
+  dsc_history history[$];
+  int start_index;
+
+  // API
+  extern function new(int onus, int allocs, int fh_allocs, int max_splits, int lookahead,
+                      int max_records, int report_depth, int outcome_frames);
+  extern function void reset();
+  extern function bit apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+  extern function bit apb_read(bit [15:0] addr, output bit [31:0] data,
+                               output bit [31:0] care_mask);
+  extern function void adv_message(beat_t beats[$]);
+  extern function void sts_message(beat_t beats[$]);
+  extern function void strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0] tod,
+                              build_timing_e timing);
+  extern function void get_list(output record_t records[$]);
+  extern function bit [31:0] counter(int k);
+  extern function void ledger(int index, output bit [31:0] reported, output bit [31:0] delivered,
+                              output bit [31:0] flushed, output bit [31:0] outstanding);
+
+  // TESTBENCH EXTRAS
+  extern function void early_strobe();
+  extern function void build_never_started();
+  extern function bit irq();
+  extern function dsc_config list_config();
+  extern function bit check_list(record_t records[$], output string problem);
+  extern function bit check_records(record_t records[$], dsc_config config_used,
+                                    output string problem);
+  extern function bit check_ledger(output string problem);
+  extern function longint outstanding_bytes(int index);
+
+  // REGISTERS
+  extern function void count(int k);
+  extern function void raise(int bit_index);
+  extern function void start_commit();
+  extern function void switch_config();
+  extern function bit [31:0] read_word(bit [15:0] addr, output bit [31:0] care_mask,
+                                       output bit error);
+  extern function bit write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+
+  // FRAME TIMELINE
+  extern function void run_waiting_build();
+  extern function void take_tod(bit [31:0] frame);
+  extern function void send_list(bit [31:0] frame, build_timing_e timing, bit start_or_resync);
+  extern function void send_built(dsc_build build);
+  extern function void send_repeat(bit [31:0] frame, dsc_build discarded);
+  extern function void discard_build(dsc_build build);
+  extern function void flush_banks_outside(bit [31:0] frame);
+  extern function void stop_running();
+  extern function record_t empty_record(bit [31:0] frame, bit miss);
+
+  // BUILD
+  extern function dsc_build run_build(bit [31:0] frame);
+  extern function void drain_bank(bit [31:0] frame, dsc_config config_used,
+                                  ref longint slot_bytes[], ref longint carry_out[]);
+  extern function void split_slots(dsc_config config_used, ref longint slot_bytes[],
+                                   ref longint carry_out[], ref span_t items[$]);
+  extern function void place_pinned(dsc_config config_used, ref span_t items[$],
+                                    ref span_t placed[$], ref longint carry_out[]);
+  extern function void find_gaps(dsc_config config_used, ref span_t placed[$], ref gap_t gaps[$]);
+  extern function longint list_grant(dsc_config config_used, int index, longint wanted,
+                                     bit status_request, bit from_deficit, ref longint capacity,
+                                     ref int listed[], ref int last_onu, ref list_item_t items[$]);
+  extern function void build_list(dsc_config config_used, longint capacity,
+                                  ref list_item_t items[$]);
+  extern function void fill_gaps(dsc_config config_used, bit [31:0] frame, int pinned_records,
+                                 ref gap_t gaps[$], ref list_item_t items[$],
+                                 ref span_t fragments[$]);
+
+  // LEDGER
+  extern function void flush_bytes(int index, longint bytes);
+  extern function void to_backlog(int index, longint bytes, bit [3:0] from_generation);
+  extern function void expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int]);
+  extern function void close_timeouts(bit [31:0] frame);
+  extern function void apply_outcome(bit [31:0] frame, bit [15:0] tag, bit received, int used);
+  extern function void apply_status(bit [31:0] frame, bit [15:0] tag, int occupancy);
+
+endclass

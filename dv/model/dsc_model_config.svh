@@ -1,0 +1,237 @@
+// One copy of the configuration, shadow or active. The words are held as
+// written over APB, and the decoded fields are refreshed by decode().
+class dsc_config;
+
+  int onus;
+  int allocs;
+  int fh_allocs;
+  int max_splits;
+
+  // APB WORDS
+  bit [31:0] scalar_word[9];
+  bit [31:0] fronthaul_word[];
+  bit [31:0] onu_word[];
+  bit [31:0] profile_word[PROFILES];
+  bit [31:0] quiet_word[2*QUIET_WINDOWS];
+  bit [31:0] alloc_word[];
+
+  // SCALARS
+  int fl;
+  bit [23:0] num;
+  bit [23:0] den;
+  bit [63:0] anchor_tick;
+  bit [31:0] anchor_frame;
+  int min_grant;
+  int poll_words;
+  int poll_interval;
+  int wait_bin;
+
+  // FRONTHAUL TABLE
+  int fh_alloc_id[];
+  int fh_onu[];
+  bit fh_enable[];
+  int fh_phase[];
+  int fh_spacing[];
+  int fh_splits[];
+  int fh_profile[];
+  int fh_fixed[];
+  longint fh_regrant_bound[];
+
+  // ONU, PROFILE AND QUIET TABLES
+  int onu_eqd[];
+  bit onu_active[];
+  int profile_overhead[PROFILES];
+  int quiet_start[QUIET_WINDOWS];
+  int quiet_length[QUIET_WINDOWS];
+  int quiet_alloc_id[QUIET_WINDOWS];
+  bit quiet_enable[QUIET_WINDOWS];
+
+  // ALLOC-ID TABLE
+  int al_alloc_id[];
+  int al_onu[];
+  int al_class[];
+  int al_profile[];
+  bit al_enable[];
+  int al_assured[];
+  int al_maximum[];
+  int al_weight[];
+
+  function new(int onus, int allocs, int fh_allocs, int max_splits);
+    this.onus = onus;
+    this.allocs = allocs;
+    this.fh_allocs = fh_allocs;
+    this.max_splits = max_splits;
+    fronthaul_word = new[4 * fh_allocs];
+    onu_word = new[onus];
+    alloc_word = new[3 * allocs];
+    fh_alloc_id = new[fh_allocs];
+    fh_onu = new[fh_allocs];
+    fh_enable = new[fh_allocs];
+    fh_phase = new[fh_allocs];
+    fh_spacing = new[fh_allocs];
+    fh_splits = new[fh_allocs];
+    fh_profile = new[fh_allocs];
+    fh_fixed = new[fh_allocs];
+    fh_regrant_bound = new[fh_allocs];
+    onu_eqd = new[onus];
+    onu_active = new[onus];
+    al_alloc_id = new[allocs];
+    al_onu = new[allocs];
+    al_class = new[allocs];
+    al_profile = new[allocs];
+    al_enable = new[allocs];
+    al_assured = new[allocs];
+    al_maximum = new[allocs];
+    al_weight = new[allocs];
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (scalar_word[k]) scalar_word[k] = '0;
+    foreach (fronthaul_word[k]) fronthaul_word[k] = '0;
+    foreach (onu_word[k]) onu_word[k] = '0;
+    foreach (profile_word[k]) profile_word[k] = '0;
+    foreach (quiet_word[k]) quiet_word[k] = '0;
+    foreach (alloc_word[k]) alloc_word[k] = '0;
+    decode();
+  endfunction
+
+  function dsc_config copy();
+    dsc_config other;
+    other = new(onus, allocs, fh_allocs, max_splits);
+    other.scalar_word = scalar_word;
+    other.fronthaul_word = fronthaul_word;
+    other.onu_word = onu_word;
+    other.profile_word = profile_word;
+    other.quiet_word = quiet_word;
+    other.alloc_word = alloc_word;
+    other.decode();
+    return other;
+  endfunction
+
+  function void decode();
+    bit [31:0] word;
+    fl = scalar_word[0][15:0];
+    num = scalar_word[1][23:0];
+    den = scalar_word[2][23:0];
+    anchor_tick = {scalar_word[4], scalar_word[3]};
+    anchor_frame = scalar_word[5];
+    min_grant = scalar_word[6][15:0];
+    poll_words = scalar_word[7][15:0];
+    poll_interval = scalar_word[7][31:16];
+    wait_bin = scalar_word[8][15:0];
+
+    for (int i = 0; i < fh_allocs; i++) begin
+      word = fronthaul_word[4*i];
+      fh_alloc_id[i] = word[13:0];
+      fh_onu[i] = word[23:16];
+      fh_enable[i] = word[31];
+      word = fronthaul_word[4*i+1];
+      fh_phase[i] = word[15:0];
+      fh_spacing[i] = word[31:16];
+      word = fronthaul_word[4*i+2];
+      fh_splits[i] = word[4:0];
+      fh_profile[i] = word[9:8];
+      fh_fixed[i] = word[31:16];
+      fh_regrant_bound[i] = fronthaul_word[4*i+3][23:0];
+    end
+
+    for (int o = 0; o < onus; o++) begin
+      onu_eqd[o] = onu_word[o][15:0];
+      onu_active[o] = onu_word[o][31];
+    end
+
+    for (int p = 0; p < PROFILES; p++) begin
+      word = profile_word[p];
+      profile_overhead[p] = int'(word[7:0]) + int'(word[15:8]) + int'(word[23:16]);
+    end
+
+    for (int q = 0; q < QUIET_WINDOWS; q++) begin
+      quiet_start[q] = quiet_word[2*q][15:0];
+      quiet_length[q] = quiet_word[2*q][31:16];
+      quiet_alloc_id[q] = quiet_word[2*q+1][13:0];
+      quiet_enable[q] = quiet_word[2*q+1][31];
+    end
+
+    for (int a = 0; a < allocs; a++) begin
+      word = alloc_word[3*a];
+      al_alloc_id[a] = word[13:0];
+      al_onu[a] = word[23:16];
+      al_class[a] = word[25:24];
+      al_profile[a] = word[27:26];
+      al_enable[a] = word[31];
+      al_assured[a] = alloc_word[3*a+1][15:0];
+      al_maximum[a] = alloc_word[3*a+1][31:16];
+      al_weight[a] = alloc_word[3*a+2][7:0];
+    end
+  endfunction
+
+  // FIELD HELPERS
+  function bit active(int onu);
+    return (onu >= 0) && (onu < onus) && onu_active[onu];
+  endfunction
+
+  function int eqd(int onu);
+    return (onu >= 0 && onu < onus) ? onu_eqd[onu] : 0;
+  endfunction
+
+  function bit fh_live(int i);
+    return fh_enable[i] && active(fh_onu[i]);
+  endfunction
+
+  function int fh_overhead(int i);
+    return profile_overhead[fh_profile[i]];
+  endfunction
+
+  function int slot_start(int i, int j);
+    return fh_phase[i] + j * fh_spacing[i];
+  endfunction
+
+  function bit best_effort(int a);
+    return (a >= fh_allocs) && (a < allocs) && al_enable[a] && active(al_onu[a]);
+  endfunction
+
+  // COMMIT CHECKS
+  // Returns the reason bits of COMMIT_STATUS, all but PASSED.
+  function bit [31:0] check();
+    bit [31:0] reasons;
+    int last_start;
+    int last_end;
+    bit any_window;
+    reasons = '0;
+
+    if (num == 0 || den == 0) reasons[REASON_RATIO] = 1'b1;
+    if (fl == 0) reasons[REASON_FRAME] = 1'b1;
+
+    for (int i = 0; i < fh_allocs; i++) begin
+      if (!fh_enable[i]) continue;
+      if (fh_splits[i] == 0 || fh_splits[i] > max_splits) reasons[REASON_FRONTHAUL] = 1'b1;
+      if (fh_onu[i] >= onus) reasons[REASON_FRONTHAUL] = 1'b1;
+      if (fh_phase[i] < fh_overhead(i)) reasons[REASON_FRONTHAUL] = 1'b1;
+      if (fh_splits[i] > 0 && longint'(fh_phase[i]) + longint'(fh_splits[i] - 1) * fh_spacing[i] >= fl)
+        reasons[REASON_FRONTHAUL] = 1'b1;
+      if (fh_splits[i] > 1 && fh_spacing[i] <= fh_overhead(i)) reasons[REASON_FRONTHAUL] = 1'b1;
+      for (int lower = 0; lower < i; lower++)
+      if (fh_enable[lower] && fh_alloc_id[lower] == fh_alloc_id[i])
+        reasons[REASON_FRONTHAUL] = 1'b1;
+    end
+
+    for (int o = 0; o < onus; o++) if (onu_active[o] && onu_eqd[o] > fl) reasons[REASON_ONU] = 1'b1;
+
+    any_window = 1'b0;
+    for (int q = 0; q < QUIET_WINDOWS; q++) begin
+      if (!quiet_enable[q]) continue;
+      if (quiet_length[q] == 0) reasons[REASON_QUIET] = 1'b1;
+      if (quiet_start[q] + quiet_length[q] > fl) reasons[REASON_QUIET] = 1'b1;
+      if (any_window && quiet_start[q] <= last_start) reasons[REASON_QUIET] = 1'b1;
+      if (any_window && quiet_start[q] < last_end) reasons[REASON_QUIET] = 1'b1;
+      any_window = 1'b1;
+      last_start = quiet_start[q];
+      last_end   = quiet_start[q] + quiet_length[q];
+    end
+
+    if (min_grant == 0 || wait_bin == 0) reasons[REASON_SCALAR] = 1'b1;
+    return reasons;
+  endfunction
+
+endclass

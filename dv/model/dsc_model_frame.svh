@@ -1,0 +1,404 @@
+// STROBES
+function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0] tod,
+                                build_timing_e timing);
+  bit start_or_resync;
+  last_list.delete();
+
+  if (build_waiting && build_skipped) build_waiting = 1'b0;
+  else run_waiting_build();
+
+  if (!enable) return;
+
+  start_or_resync = !running || (frame != current_frame + 32'd1);
+  if (running && start_or_resync) count(RESYNC);
+  running = 1'b1;
+
+  close_timeouts(frame);
+  send_list(frame, timing, start_or_resync);
+  current_frame = frame;
+  flush_banks_outside(frame);
+
+  build_waiting = 1'b1;
+  build_skipped = 1'b0;
+  waiting_frame = frame + 32'd1;
+  tod_sample = tod;
+endfunction
+
+function void dsc_model::early_strobe();
+  if (running) count(STROBE_EARLY);
+endfunction
+
+// The testbench calls this after a strobe whose next build it has kept from
+// starting, because the following strobe comes first.
+function void dsc_model::build_never_started();
+  if (!build_waiting || build_skipped) return;
+  build_skipped = 1'b1;
+  take_tod(current_frame);
+endfunction
+
+function void dsc_model::get_list(output record_t records[$]);
+  records = last_list;
+endfunction
+
+function dsc_config dsc_model::list_config();
+  return last_list_config;
+endfunction
+
+// Every call after a strobe is taken to come after the next build has started,
+// so the build runs here, ahead of the first message or access that follows.
+function void dsc_model::run_waiting_build();
+  if (!build_waiting || build_skipped) return;
+  build_waiting = 1'b0;
+  if (unsent != null) discard_build(unsent);
+  unsent = run_build(waiting_frame);
+  take_tod(current_frame);
+endfunction
+
+// TOD MONITOR
+function void dsc_model::take_tod(bit [31:0] frame);
+  bit [63:0] start_int;
+  bit [23:0] start_rem;
+  longint offset;
+  longint magnitude;
+  if (active.num == 0 || active.den == 0) return;
+  frame_start_time(active.anchor_tick, active.anchor_frame, 16'(active.fl), active.num, active.den,
+                   frame, start_int, start_rem);
+  offset = tod_words(tod_sample - start_int, active.num, active.den, start_rem);
+  tod_offset = offset[31:0];
+  magnitude = (offset < 0) ? -offset : offset;
+  if (magnitude > longint'(tod_threshold)) count(TOD_ALARM);
+endfunction
+
+// EMISSION
+function void dsc_model::send_list(bit [31:0] frame, build_timing_e timing, bit start_or_resync);
+  dsc_build build;
+  build  = unsent;
+  unsent = null;
+
+  if (start_or_resync) begin
+    if (build != null) discard_build(build);
+    last_list.push_back(empty_record(frame, 1'b0));
+    last_list_config = active;
+    return;
+  end
+
+  if (build != null && build.frame == frame && timing == BUILD_ON_TIME) begin
+    send_built(build);
+    return;
+  end
+
+  count(DEADLINE_MISS);
+  if (build != null && build.frame != frame) begin
+    discard_build(build);
+    build = null;
+  end
+  send_repeat(frame, build);
+endfunction
+
+function void dsc_model::send_built(dsc_build build);
+  longint tag_bytes[int];
+  longint bytes;
+  record_t record;
+  bit [7:0] flags;
+
+  schedule_copy = new;
+  schedule_copy.epoch = build.epoch;
+  schedule_copy.config_used = build.config_used;
+  last_list_config = build.config_used;
+
+  if (build.records.size() == 0) last_list.push_back(empty_record(build.frame, 1'b0));
+
+  foreach (build.records[k]) begin
+    record = build.records[k];
+    flags  = record[63:56];
+    last_list.push_back(record);
+    if (!flags[FLAG_QUIET]) granted_words[record[15:7]] += record[79:64];
+    if (flags[FLAG_PINNED] || flags[FLAG_QUIET]) begin
+      schedule_copy.records.push_back(record);
+      schedule_copy.record_bytes.push_back(build.record_bytes[k]);
+    end
+  end
+
+  for (int i = 0; i < fh_allocs; i++) begin
+    tag_bytes.delete();
+    foreach (build.records[k]) begin
+      record = build.records[k];
+      flags  = record[63:56];
+      if (flags[FLAG_PINNED] && record[15:7] == i) tag_bytes[record[6:0]] = build.record_bytes[k];
+    end
+    bytes = build.scheduled[i];
+    if (tag_bytes.num() > 0) expose(i, build.frame, bytes, tag_bytes);
+    else if (bytes != 0) to_backlog(i, bytes, generation[i]);
+  end
+endfunction
+
+function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
+  longint tag_bytes[int];
+  longint bytes;
+  record_t record;
+  bit [7:0] flags;
+
+  if (schedule_copy == null || schedule_copy.records.size() == 0 || schedule_copy.epoch != epoch)
+      begin
+    last_list.push_back(empty_record(frame, 1'b1));
+    last_list_config = active;
+    if (discarded != null) discard_build(discarded);
+    return;
+  end
+
+  last_list_config = schedule_copy.config_used;
+  foreach (schedule_copy.records[k]) begin
+    record = schedule_copy.records[k];
+    record[127:96] = frame;
+    record[56+FLAG_REPEAT] = 1'b1;
+    record[56+FLAG_MISS] = 1'b1;
+    flags = record[63:56];
+    last_list.push_back(record);
+    if (!flags[FLAG_QUIET]) granted_words[record[15:7]] += record[79:64];
+  end
+
+  for (int i = 0; i < fh_allocs; i++) begin
+    tag_bytes.delete();
+    foreach (schedule_copy.records[k]) begin
+      record = schedule_copy.records[k];
+      flags  = record[63:56];
+      if (flags[FLAG_PINNED] && record[15:7] == i)
+        tag_bytes[record[6:0]] = schedule_copy.record_bytes[k];
+    end
+    bytes = (discarded != null) ? discarded.scheduled[i] : 0;
+    if (tag_bytes.num() > 0) expose(i, frame, bytes, tag_bytes);
+    else if (bytes != 0) to_backlog(i, bytes, generation[i]);
+  end
+endfunction
+
+function void dsc_model::discard_build(dsc_build build);
+  for (int i = 0; i < fh_allocs; i++)
+  if (build.scheduled[i] != 0) to_backlog(i, build.scheduled[i], generation[i]);
+endfunction
+
+function record_t dsc_model::empty_record(bit [31:0] frame, bit miss);
+  record_t record;
+  record = '0;
+  record[127:96] = frame;
+  record[56+FLAG_EMPTY] = 1'b1;
+  record[56+FLAG_MISS] = miss;
+  return record;
+endfunction
+
+// BANKS
+function void dsc_model::flush_banks_outside(bit [31:0] frame);
+  bit [31:0] stale[$];
+  int distance;
+  foreach (banks[f]) begin
+    distance = frame_diff(f, frame);
+    if (distance < 1 || distance > lookahead + 1) stale.push_back(f);
+  end
+  foreach (stale[k]) begin
+    foreach (banks[stale[k]].reports[r]) begin
+      flush_bytes(banks[stale[k]].reports[r].index, banks[stale[k]].reports[r].bytes);
+      bank_bytes[banks[stale[k]].reports[r].index] -= banks[stale[k]].reports[r].bytes;
+      count(FLUSHED_REPORTS);
+    end
+    banks.delete(stale[k]);
+  end
+endfunction
+
+// DISABLE
+function void dsc_model::stop_running();
+  run_waiting_build();
+  build_waiting = 1'b0;
+  build_skipped = 1'b0;
+  if (!running) return;
+  running = 1'b0;
+
+  if (unsent != null) begin
+    for (int i = 0; i < fh_allocs; i++) flush_bytes(i, unsent.scheduled[i]);
+    unsent = null;
+  end
+
+  foreach (banks[f]) begin
+    foreach (banks[f].reports[r]) begin
+      flush_bytes(banks[f].reports[r].index, banks[f].reports[r].bytes);
+      bank_bytes[banks[f].reports[r].index] -= banks[f].reports[r].bytes;
+      count(FLUSHED_REPORTS);
+    end
+  end
+  banks.delete();
+  for (int i = 0; i < fh_allocs; i++) begin
+    flush_bytes(i, carry[i]);
+    carry[i] = 0;
+    flush_bytes(i, backlog[i]);
+    backlog[i] = 0;
+  end
+  foreach (exposures[key])
+  if (!exposures[key].closed) flush_bytes(key[47:32], exposures[key].remaining);
+  exposures.delete();
+
+  for (int a = 0; a < allocs; a++) begin
+    demand[a] = 0;
+    deficit[a] = 0;
+    since_placed[a] = 0;
+  end
+  history.delete();
+endfunction
+
+// ADVANCE REPORTS
+function void dsc_model::adv_message(beat_t beats[$]);
+  bit [63:0] arrival;
+  bit [63:0] info;
+  int onu;
+  int alloc_id;
+  longint bytes;
+  int index;
+  bit [63:0] start_int;
+  bit [23:0] start_rem;
+  bit [63:0] delta;
+  longint words;
+  longint shifted;
+  longint k;
+  bit [31:0] target;
+  int word;
+  bit late;
+  stored_report_t report;
+
+  run_waiting_build();
+  if (!running) begin
+    count(IDLE_DROP);
+    return;
+  end
+
+  // Form
+  if (beats.size() != 2) begin
+    count(ADV_MALFORMED);
+    return;
+  end
+  arrival = beats[0];
+  info = beats[1];
+  onu = info[55:48];
+  alloc_id = info[45:32];
+  bytes = info[15:0];
+  if (info[63:60] != 4'd1 || info[59:56] != 0 || info[47:46] != 0 || info[31:16] != 0 ||
+      bytes == 0 || onu >= onus) begin
+    count(ADV_MALFORMED);
+    return;
+  end
+
+  // Entry, ONU and activity
+  index = -1;
+  for (int i = 0; i < fh_allocs; i++)
+  if (active.fh_enable[i] && active.fh_alloc_id[i] == alloc_id) begin
+    index = i;
+    break;
+  end
+  if (index < 0) begin
+    count(ADV_UNKNOWN);
+    return;
+  end
+  if (active.fh_onu[index] != onu) begin
+    count(ADV_ONU_MISMATCH);
+    return;
+  end
+  if (!active.active(onu)) begin
+    count(ADV_ONU_INACTIVE);
+    return;
+  end
+
+  // Conversion
+  if (active.num == 0 || active.den == 0 || active.fl == 0) begin
+    count(ADV_OUT_OF_WINDOW);
+    return;
+  end
+  frame_start_time(active.anchor_tick, active.anchor_frame, 16'(active.fl), active.num, active.den,
+                   current_frame, start_int, start_rem);
+  delta = arrival - start_int;
+  if (longint'(delta) < -64'sd2147483648 || longint'(delta) >= 64'sd2147483648) begin
+    count(ADV_OUT_OF_WINDOW);
+    return;
+  end
+  words = report_words(longint'(delta), active.num, active.den, start_rem);
+  shifted = words + active.eqd(onu);
+  k = floor_div(shifted, active.fl);
+  late = 1'b0;
+  if (k >= 2 && k <= lookahead + 1) begin
+    target = current_frame + 32'(k);
+    word   = int'(shifted - k * active.fl);
+  end else if (k >= -lookahead && k <= 1) begin
+    target = current_frame + 32'd2;
+    word   = 0;
+    late   = 1'b1;
+  end else begin
+    count(ADV_OUT_OF_WINDOW);
+    return;
+  end
+
+  // Bank
+  if (late) count(ADV_LATE);
+  if (!banks.exists(target)) banks[target] = new;
+  if (banks[target].reports.size() >= report_depth) begin
+    count(ADV_BANK_FULL);
+    return;
+  end
+  report.index = index;
+  report.word = word;
+  report.bytes = bytes;
+  report.late = late;
+  report.generation = generation[index];
+  banks[target].reports.push_back(report);
+  reported[index] += 32'(bytes);
+  bank_bytes[index] += bytes;
+endfunction
+
+// STATUS REPORTS AND OUTCOMES
+function void dsc_model::sts_message(beat_t beats[$]);
+  bit [63:0] head;
+  bit [63:0] body;
+  bit [31:0] frame;
+  bit [15:0] tag;
+  int granted;
+  int used;
+  int index;
+
+  run_waiting_build();
+  if (!running) begin
+    count(IDLE_DROP);
+    return;
+  end
+
+  if (beats.size() != 2) begin
+    count(STS_MALFORMED);
+    return;
+  end
+  head  = beats[0];
+  body  = beats[1];
+  frame = head[31:0];
+  tag   = head[47:32];
+  if (head[59:48] != 0) begin
+    count(STS_MALFORMED);
+    return;
+  end
+
+  case (head[63:60])
+    4'd2: begin
+      if (body[63:24] != 0) begin
+        count(STS_MALFORMED);
+        return;
+      end
+      apply_status(frame, tag, body[23:0]);
+    end
+    4'd3: begin
+      granted = body[31:16];
+      used = body[15:0];
+      if (body[63:33] != 0 || used > granted || (!body[32] && used != 0)) begin
+        count(STS_MALFORMED);
+        return;
+      end
+      index = tag[15:7];
+      if (index < allocs) begin
+        used_words[index] += 48'(used);
+        unused_words[index] += 48'(granted - used);
+      end
+      apply_outcome(frame, tag, body[32], used);
+    end
+    default: count(STS_MALFORMED);
+  endcase
+endfunction

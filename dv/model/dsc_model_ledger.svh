@@ -1,0 +1,131 @@
+// ACCOUNT MOVES
+function void dsc_model::flush_bytes(int index, longint bytes);
+  flushed[index] += 32'(bytes);
+endfunction
+
+// Bytes of an older generation never reach the backlog, because they were
+// reported for another Alloc-ID or before a deactivation.
+function void dsc_model::to_backlog(int index, longint bytes, bit [3:0] from_generation);
+  if (bytes == 0) return;
+  if (from_generation != generation[index]) flush_bytes(index, bytes);
+  else backlog[index] += bytes;
+endfunction
+
+// EXPOSURE
+function void dsc_model::expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int]);
+  dsc_exposure exposure;
+  bit [47:0] key;
+  key = {16'(index), frame};
+
+  // A frame number sent twice, after a resync, replaces the older exposure.
+  if (exposures.exists(key) && !exposures[key].closed) flush_bytes(index, exposures[key].remaining);
+
+  exposure = new;
+  exposure.frame = frame;
+  exposure.generation = generation[index];
+  exposure.remaining = bytes;
+  exposure.tag_bytes = tag_bytes;
+  foreach (tag_bytes[j]) exposure.tag_received[j] = 1'b0;
+  exposure.open_tags = tag_bytes.num();
+  exposure.closed = 1'b0;
+  exposures[key] = exposure;
+endfunction
+
+function void dsc_model::close_timeouts(bit [31:0] frame);
+  bit [47:0] expired[$];
+  foreach (exposures[key])
+  if (frame_diff(frame, exposures[key].frame) > outcome_frames) expired.push_back(key);
+  foreach (expired[k]) begin
+    if (!exposures[expired[k]].closed) begin
+      flush_bytes(expired[k][47:32], exposures[expired[k]].remaining);
+      count(OUT_TIMEOUT);
+    end
+    exposures.delete(expired[k]);
+  end
+endfunction
+
+// OUTCOMES
+function void dsc_model::apply_outcome(bit [31:0] frame, bit [15:0] tag, bit received, int used);
+  dsc_exposure exposure;
+  bit [47:0] key;
+  int index;
+  int slot;
+  longint credit;
+  index = tag[15:7];
+  slot  = tag[6:0];
+  if (index >= allocs) begin
+    count(OUT_UNKNOWN);
+    return;
+  end
+  if (index >= fh_allocs) return;
+
+  key = {16'(index), frame};
+  if (!exposures.exists(key)) begin
+    if (frame_diff(current_frame, frame) > outcome_frames) count(OUT_STALE);
+    else count(OUT_UNKNOWN);
+    return;
+  end
+  exposure = exposures[key];
+  if (!exposure.tag_bytes.exists(slot)) begin
+    count(OUT_UNKNOWN);
+    return;
+  end
+  if (exposure.tag_received[slot]) begin
+    count(OUT_DUPLICATE);
+    return;
+  end
+
+  credit = 0;
+  if (received)
+    credit = min2(min2(4 * longint'(used), exposure.tag_bytes[slot]), exposure.remaining);
+  delivered[index] += 32'(credit);
+  exposure.remaining -= credit;
+  exposure.tag_received[slot] = 1'b1;
+  exposure.open_tags--;
+  if (exposure.open_tags == 0) begin
+    to_backlog(index, exposure.remaining, exposure.generation);
+    exposure.remaining = 0;
+    exposure.closed = 1'b1;
+  end
+endfunction
+
+// STATUS REPORTS
+function void dsc_model::apply_status(bit [31:0] frame, bit [15:0] tag, int occupancy);
+  int index;
+  longint later;
+  index = tag[15:7];
+  if (index < fh_allocs || index >= allocs || !active.best_effort(
+          index
+      ) || history.size() == 0 || frame_gt(
+          frame, history[history.size()-1].frame
+      )) begin
+    count(STS_UNKNOWN);
+    return;
+  end
+  if (frame_gt(history[0].frame, frame)) begin
+    count(STS_STALE);
+    return;
+  end
+
+  later = 0;
+  foreach (history[h]) if (frame_gt(history[h].frame, frame)) later += history[h].words[index];
+  demand[index] = max2(longint'(occupancy) - later, 0);
+endfunction
+
+// ACCOUNTS
+function longint dsc_model::outstanding_bytes(int index);
+  longint total;
+  total = bank_bytes[index] + carry[index] + backlog[index];
+  if (unsent != null) total += unsent.scheduled[index];
+  foreach (exposures[key]) if (key[47:32] == index) total += exposures[key].remaining;
+  return total;
+endfunction
+
+function void dsc_model::ledger(int index, output bit [31:0] reported, output bit [31:0] delivered,
+                                output bit [31:0] flushed, output bit [31:0] outstanding);
+  run_waiting_build();
+  reported = this.reported[index];
+  delivered = this.delivered[index];
+  flushed = this.flushed[index];
+  outstanding = 32'(outstanding_bytes(index));
+endfunction

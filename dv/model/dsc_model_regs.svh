@@ -1,0 +1,389 @@
+// CONSTRUCTION AND RESET
+function dsc_model::new(int onus, int allocs, int fh_allocs, int max_splits, int lookahead,
+                        int max_records, int report_depth, int outcome_frames);
+  this.onus = onus;
+  this.allocs = allocs;
+  this.fh_allocs = fh_allocs;
+  this.max_splits = max_splits;
+  this.lookahead = lookahead;
+  this.max_records = max_records;
+  this.report_depth = report_depth;
+  this.outcome_frames = outcome_frames;
+  reset();
+endfunction
+
+function void dsc_model::reset();
+  shadow = new(onus, allocs, fh_allocs, max_splits);
+  active = new(onus, allocs, fh_allocs, max_splits);
+  generation = new[fh_allocs];
+  epoch = '0;
+  commit_pending = 1'b0;
+  commit_frame = '0;
+  commit_result = '0;
+
+  enable = 1'b0;
+  running = 1'b0;
+  current_frame = '0;
+  tod_threshold = '0;
+  tod_offset = '0;
+  irq_status = '0;
+  irq_enable = '0;
+  foreach (counters[k]) counters[k] = '0;
+
+  build_waiting = 1'b0;
+  build_skipped = 1'b0;
+  waiting_frame = '0;
+  tod_sample = '0;
+  started_frame = '0;
+  unsent = null;
+  schedule_copy = null;
+  last_list.delete();
+  last_list_config = active;
+
+  banks.delete();
+  bank_bytes = new[fh_allocs];
+  carry = new[fh_allocs];
+  backlog = new[fh_allocs];
+  exposures.delete();
+  reported = new[fh_allocs];
+  delivered = new[fh_allocs];
+  flushed = new[fh_allocs];
+
+  granted_words = new[allocs];
+  used_words = new[allocs];
+  unused_words = new[allocs];
+  foreach (wait_histogram[b]) wait_histogram[b] = '0;
+  latch_value = '0;
+  latch_address = -1;
+
+  demand = new[allocs];
+  deficit = new[allocs];
+  since_placed = new[allocs];
+  history.delete();
+  start_index = fh_allocs;
+endfunction
+
+// COUNTERS AND STATUS BITS
+function void dsc_model::count(int k);
+  if (counters[k] != 32'hFFFF_FFFF) counters[k]++;
+  case (k)
+    ADV_MALFORMED, ADV_UNKNOWN, ADV_ONU_MISMATCH, ADV_ONU_INACTIVE, ADV_OUT_OF_WINDOW,
+    ADV_BANK_FULL:
+    raise(IRQ_ADV_DROP);
+    ADV_LATE: raise(IRQ_ADV_LATE);
+    STS_MALFORMED, STS_UNKNOWN, STS_STALE, OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN, OUT_TIMEOUT:
+    raise(IRQ_STS_DROP);
+    COLLISION: raise(IRQ_COLLISION);
+    DEADLINE_MISS: raise(IRQ_DEADLINE_MISS);
+    RECORD_CAP: raise(IRQ_RECORD_CAP);
+    COMMIT_REFUSED: raise(IRQ_COMMIT_REFUSED);
+    RESYNC: raise(IRQ_RESYNC);
+    TOD_ALARM: raise(IRQ_TOD_ALARM);
+    IDLE_DROP: raise(IRQ_IDLE_DROP);
+    STROBE_EARLY: raise(IRQ_STROBE_EARLY);
+    default: ;
+  endcase
+endfunction
+
+function void dsc_model::raise(int bit_index);
+  irq_status[bit_index] = 1'b1;
+endfunction
+
+function bit [31:0] dsc_model::counter(int k);
+  run_waiting_build();
+  if (k < 0 || k >= COUNTERS) return '0;
+  return counters[k];
+endfunction
+
+function bit dsc_model::irq();
+  run_waiting_build();
+  return |(irq_status & irq_enable);
+endfunction
+
+// COMMIT
+function void dsc_model::start_commit();
+  bit [31:0] reasons;
+  shadow.decode();
+  reasons = shadow.check();
+  if (running) begin
+    run_waiting_build();
+    if (!frame_gt(commit_frame, started_frame)) reasons[REASON_PASSED] = 1'b1;
+  end
+
+  if (reasons != 0) begin
+    commit_result = reasons;
+    commit_result[COMMIT_REFUSED_BIT] = 1'b1;
+    count(COMMIT_REFUSED);
+    return;
+  end
+
+  commit_result = '0;
+  if (running) commit_pending = 1'b1;
+  else switch_config();
+endfunction
+
+function void dsc_model::switch_config();
+  dsc_config next;
+  bit changed;
+  int onu;
+  shadow.decode();
+  next = shadow.copy();
+  for (int i = 0; i < fh_allocs; i++) begin
+    onu = next.fh_onu[i];
+    changed = (active.fh_enable[i] != next.fh_enable[i]) ||
+              (active.fh_alloc_id[i] != next.fh_alloc_id[i]) ||
+              (active.fh_onu[i] != next.fh_onu[i]) || (active.active(onu) != next.active(onu));
+    if (changed) begin
+      generation[i] = generation[i] + 4'd1;
+      flush_bytes(i, carry[i]);
+      carry[i] = 0;
+      flush_bytes(i, backlog[i]);
+      backlog[i] = 0;
+    end
+  end
+  active = next;
+  commit_pending = 1'b0;
+  epoch = epoch + 16'd1;
+  raise(IRQ_COMMIT_DONE);
+endfunction
+
+// APB
+function bit dsc_model::apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+  return write_word({addr[15:2], 2'b00}, data, strb);
+endfunction
+
+function bit dsc_model::apb_read(bit [15:0] addr, output bit [31:0] data,
+                                 output bit [31:0] care_mask);
+  bit error;
+  data = read_word({addr[15:2], 2'b00}, care_mask, error);
+  if (error) begin
+    data = '0;
+    care_mask = '0;
+  end
+  return error;
+endfunction
+
+function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+  bit [31:0] lanes;
+  bit [31:0] field;
+  int offset;
+  int index;
+  lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+
+  // Control and status
+  case (addr)
+    16'h0010: begin
+      if (strb[0] && data[1]) foreach (counters[k]) counters[k] = '0;
+      if (strb[0] && data[0] && !enable) begin
+        enable = 1'b1;
+        schedule_copy = null;
+      end else if (strb[0] && !data[0] && enable) begin
+        enable = 1'b0;
+        stop_running();
+      end
+      return 1'b0;
+    end
+    16'h0018: begin
+      if (commit_pending) return 1'b1;
+      commit_frame = (commit_frame & ~lanes) | (data & lanes);
+      start_commit();
+      return 1'b0;
+    end
+    16'h0028: begin
+      tod_threshold = (tod_threshold & ~lanes) | (data & lanes);
+      return 1'b0;
+    end
+    16'h0030: begin
+      irq_status = irq_status & ~(data & lanes & IRQ_MASK);
+      return 1'b0;
+    end
+    16'h0034: begin
+      field = lanes & IRQ_MASK;
+      irq_enable = (irq_enable & ~field) | (data & field);
+      return 1'b0;
+    end
+    16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0014, 16'h001C, 16'h0020, 16'h0024, 16'h002C:
+    return 1'b1;
+    default: ;
+  endcase
+
+  // Scalars
+  if (addr >= 16'h0040 && addr <= 16'h0060) begin
+    bit [31:0] scalar_mask[9] = '{
+        32'h0000_FFFF,
+        32'h00FF_FFFF,
+        32'h00FF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF
+    };
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h0040) / 4;
+    field = lanes & scalar_mask[index];
+    shadow.scalar_word[index] = (shadow.scalar_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // Fronthaul table
+  if (addr >= 16'h0400 && addr < 16'h0400 + 16 * fh_allocs) begin
+    bit [31:0] fronthaul_mask[4] = '{32'h80FF_3FFF, 32'hFFFF_FFFF, 32'hFFFF_031F, 32'h00FF_FFFF};
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h0400) / 4;
+    field = lanes & fronthaul_mask[index%4];
+    shadow.fronthaul_word[index] = (shadow.fronthaul_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // ONU table
+  if (addr >= 16'h0800 && addr < 16'h0800 + 4 * onus) begin
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h0800) / 4;
+    field = lanes & 32'h8000_FFFF;
+    shadow.onu_word[index] = (shadow.onu_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // Burst profiles
+  if (addr >= 16'h0A00 && addr < 16'h0A00 + 4 * PROFILES) begin
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h0A00) / 4;
+    field = lanes & 32'h00FF_FFFF;
+    shadow.profile_word[index] = (shadow.profile_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // Quiet windows
+  if (addr >= 16'h0A40 && addr < 16'h0A40 + 8 * QUIET_WINDOWS) begin
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h0A40) / 4;
+    field = lanes & ((index % 2 == 0) ? 32'hFFFF_FFFF : 32'h8000_3FFF);
+    shadow.quiet_word[index] = (shadow.quiet_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // Alloc-ID table
+  if (addr >= 16'h2000 && 32'(addr) < 32'h2000 + 16 * allocs) begin
+    bit [31:0] alloc_mask[3] = '{32'h8FFF_3FFF, 32'hFFFF_FFFF, 32'h0000_00FF};
+    offset = (addr - 16'h2000) % 16;
+    if (offset == 12) return 1'b1;
+    if (commit_pending) return 1'b1;
+    index = 3 * ((addr - 16'h2000) / 16) + offset / 4;
+    field = lanes & alloc_mask[offset/4];
+    shadow.alloc_word[index] = (shadow.alloc_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // Read-only and unmapped space
+  return 1'b1;
+endfunction
+
+function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care_mask,
+                                         output bit error);
+  int offset;
+  int index;
+  bit [47:0] value;
+  bit [31:0] word;
+  bit [31:0] unused_reported;
+  bit [31:0] unused_delivered;
+  bit [31:0] unused_flushed;
+  bit [31:0] unused_outstanding;
+  care_mask = '1;
+  error = 1'b0;
+
+  // Registers that follow the latest strobe see its build started
+  run_waiting_build();
+
+  case (addr)
+    16'h0000: return ID_VALUE;
+    16'h0004: return {16'(allocs), 16'(onus)};
+    16'h0008: return {8'(outcome_frames), 8'(lookahead), 8'(max_splits), 8'(fh_allocs)};
+    16'h000C: return {16'(report_depth), 16'(max_records)};
+    16'h0010: return {31'b0, enable};
+    16'h0014: begin
+      care_mask = 32'h0000_0003;
+      return {30'b0, running, 1'b1};
+    end
+    16'h0018: return commit_frame;
+    16'h001C: begin
+      word = commit_result;
+      word[31:16] = epoch;
+      word[COMMIT_PENDING] = commit_pending;
+      return word;
+    end
+    16'h0020: return current_frame;
+    16'h0024: return tod_offset;
+    16'h0028: return tod_threshold;
+    16'h002C: begin
+      care_mask = '0;
+      return '0;
+    end
+    16'h0030: return irq_status;
+    16'h0034: return irq_enable;
+    default:  ;
+  endcase
+
+  if (addr >= 16'h0040 && addr <= 16'h0060) return shadow.scalar_word[(addr-16'h0040)/4];
+
+  if (addr >= 16'h0100 && addr < 16'h0100 + 4 * COUNTERS) return counters[(addr-16'h0100)/4];
+
+  if (addr >= 16'h0400 && addr < 16'h0400 + 16 * fh_allocs)
+    return shadow.fronthaul_word[(addr-16'h0400)/4];
+
+  if (addr >= 16'h0800 && addr < 16'h0800 + 4 * onus) return shadow.onu_word[(addr-16'h0800)/4];
+
+  if (addr >= 16'h0A00 && addr < 16'h0A00 + 4 * PROFILES)
+    return shadow.profile_word[(addr-16'h0A00)/4];
+
+  if (addr >= 16'h0A40 && addr < 16'h0A40 + 8 * QUIET_WINDOWS)
+    return shadow.quiet_word[(addr-16'h0A40)/4];
+
+  if (addr >= 16'h0C00 && addr < 16'h0C00 + 16 * fh_allocs) begin
+    index = (addr - 16'h0C00) / 16;
+    ledger(index, unused_reported, unused_delivered, unused_flushed, unused_outstanding);
+    case ((addr - 16'h0C00) % 16)
+      0: return unused_reported;
+      4: return unused_delivered;
+      8: return unused_flushed;
+      default: return unused_outstanding;
+    endcase
+  end
+
+  if (addr >= 16'h0E00 && addr < 16'h0E00 + 4 * WAIT_BINS) return wait_histogram[(addr-16'h0E00)/4];
+
+  if (addr >= 16'h2000 && 32'(addr) < 32'h2000 + 16 * allocs) begin
+    offset = (addr - 16'h2000) % 16;
+    if (offset == 12) begin
+      error = 1'b1;
+      return '0;
+    end
+    return shadow.alloc_word[3*((addr-16'h2000)/16)+offset/4];
+  end
+
+  if (addr >= 16'h8000 && 32'(addr) < 32'h8000 + 32 * allocs) begin
+    index  = (addr - 16'h8000) / 32;
+    offset = (addr - 16'h8000) % 32;
+    case (offset / 8)
+      0: value = granted_words[index];
+      1: value = used_words[index];
+      2: value = unused_words[index];
+      default: begin
+        error = 1'b1;
+        return '0;
+      end
+    endcase
+    if (offset % 8 == 0) begin
+      latch_value   = value[47:32];
+      latch_address = int'(addr) + 4;
+      return value[31:0];
+    end
+    if (latch_address == int'(addr)) return {16'b0, latch_value};
+    care_mask = '0;
+    return {16'b0, value[47:32]};
+  end
+
+  error = 1'b1;
+  return '0;
+endfunction

@@ -1,0 +1,80 @@
+// STORED ADVANCE REPORT
+typedef struct {
+  int index;
+  int word;
+  longint bytes;
+  bit late;
+  bit [3:0] generation;
+} stored_report_t;
+
+class dsc_bank;
+  stored_report_t reports[$];
+endclass
+
+// PLACED SPAN
+// A pinned grant, a quiet window or a fill fragment on the frame's timeline.
+typedef struct {
+  bit     quiet;
+  bit     pinned;
+  int     index;           // table index, or quiet window number
+  int     slot;            // slot or fragment number
+  int     start;           // first granted word
+  int     span_start;      // first word with overhead
+  int     words;
+  longint bytes;
+  int     cap;
+  int     fixed;
+  int     onu;
+  int     profile;
+  int     alloc_id;
+  bit     first;
+  bit     status_request;
+  bit     collision;
+} span_t;
+
+// BEST-EFFORT LIST ITEM
+typedef struct {
+  int index;
+  int onu;
+  int profile;
+  int words;
+  bit status_request;
+  int from_demand;
+  int from_deficit;
+} list_item_t;
+
+// GAP
+typedef struct {
+  int start;
+  int stop;
+  int left_onu;  // ONU of the grant ending at start, or -1
+} gap_t;
+
+// EXPOSURE OF ONE ENTRY IN ONE SENT FRAME
+class dsc_exposure;
+  bit [31:0] frame;
+  bit [3:0] generation;
+  longint remaining;
+  longint tag_bytes[int];
+  bit tag_received[int];
+  int open_tags;
+  bit closed;
+endclass
+
+// ONE FRAME'S BUILD
+class dsc_build;
+  bit [31:0] frame;
+  bit [15:0] epoch;
+  dsc_config config_used;
+  record_t records[$];
+  longint record_bytes[$];
+  longint scheduled[];
+endclass
+
+// LAST PINNED SCHEDULE
+class dsc_schedule_copy;
+  bit [15:0] epoch;
+  dsc_config config_used;
+  record_t records[$];
+  longint record_bytes[$];
+endclass

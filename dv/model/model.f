@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/dsc_model_pkg.sv

@@ -1,0 +1,11 @@
+UNIT_TESTS += model_directed
+
+model_directed_TOP := tb_model
+model_directed_FILES := dv/model/model.f dv/model/tests/tb_model.sv
+model_directed_SEEDS := 1
+
+UNIT_TESTS += model_random
+
+model_random_TOP := tb_model_random
+model_random_FILES := dv/model/model.f dv/model/tests/tb_model_random.sv
+model_random_SEEDS := 1 2
