@@ -1,0 +1,21 @@
+bind dsc_emitter dsc_emitter_checker emitter_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .init_done_emitter (init_done_emitter),
+    .running           (running),
+    .build_start       (build_start),
+    .build_done        (build_done),
+    .building          (building_reg),
+    .record_write_valid(record_write_valid),
+    .m_axis_rec_tvalid (m_axis_rec_tvalid),
+    .m_axis_rec_tready (m_axis_rec_tready),
+    .m_axis_rec_tdata  (m_axis_rec_tdata),
+    .m_axis_rec_tlast  (m_axis_rec_tlast),
+    .sent_valid        (sent_valid),
+    .list_done         (list_done),
+    .build_discard     (build_discard),
+    .event_emitter     (event_emitter),
+    .list_active       (list_active_reg),
+    .queue_push        (queue_push),
+    .queue_ready       (unused_queue_ready)
+);

@@ -1,0 +1,121 @@
+// Stream, list and build protocol checks for dsc_emitter.
+module dsc_emitter_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done_emitter,
+    input logic        running,
+    input logic        build_start,
+    input logic        build_done,
+    input logic        building,
+    input logic        record_write_valid,
+    input logic        m_axis_rec_tvalid,
+    input logic        m_axis_rec_tready,
+    input logic [63:0] m_axis_rec_tdata,
+    input logic        m_axis_rec_tlast,
+    input logic        sent_valid,
+    input logic        list_done,
+    input logic        build_discard,
+    input logic [22:0] event_emitter,
+    input logic        list_active,
+    input logic        queue_push,
+    input logic        queue_ready
+);
+
+  localparam int DEADLINE_MISS_BIT = 15;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic second_beat;
+  wire  beat_move = m_axis_rec_tvalid && m_axis_rec_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_beat <= 1'b0;
+    end else if (beat_move) begin
+      second_beat <= !second_beat;
+    end
+  end
+
+  // RESET
+  assert_quiet_after_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !m_axis_rec_tvalid && !sent_valid && !list_done)
+  else $error("emitter output active after a reset cycle");
+
+  assert_init_done_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !init_done_emitter)
+  else $error("init_done_emitter high after a reset cycle");
+
+  // STREAM
+  assert_valid_held :
+  assert property (m_axis_rec_tvalid && !m_axis_rec_tready |=> m_axis_rec_tvalid && $stable(
+      m_axis_rec_tdata
+  ) && $stable(
+      m_axis_rec_tlast
+  ))
+  else $error("record beat changed before it was taken");
+
+  assert_last_on_second_beat :
+  assert property (m_axis_rec_tvalid && m_axis_rec_tlast |-> second_beat)
+  else $error("TLAST on the first beat of a record");
+
+  assert_valid_inside_list :
+  assert property (m_axis_rec_tvalid |-> list_active)
+  else $error("record beat outside a list");
+
+  assert_known_stream :
+  assert property (!$isunknown({m_axis_rec_tvalid, sent_valid, list_done, build_discard}))
+  else $error("emitter control output unknown");
+
+  // LIST EVENTS
+  assert_sent_after_record :
+  assert property (sent_valid |-> $past(beat_move && second_beat))
+  else $error("sent_valid without a record");
+
+  assert_sent_for_record :
+  assert property (beat_move && second_beat |=> sent_valid)
+  else $error("record sent without sent_valid");
+
+  assert_list_done_after_last :
+  assert property (list_done == $past(beat_move && m_axis_rec_tlast))
+  else $error("list_done not one cycle after the last beat");
+
+  assert_discard_alone :
+  assert property (!(list_done && build_discard))
+  else $error("list_done and build_discard in one cycle");
+
+  assert_events :
+  assert property ((event_emitter & ~(23'd1 << DEADLINE_MISS_BIT)) == 23'd0)
+  else $error("emitter event outside DEADLINE_MISS");
+
+  // QUEUE
+  assert_queue_room :
+  assert property (queue_push |-> queue_ready)
+  else $error("prefetch queue pushed while full");
+
+  // BUILD PROTOCOL
+  assert_build_start_idle :
+  assert property (build_start |-> !building && !build_done)
+  else $error("build_start during a build");
+
+  assert_build_done_busy :
+  assert property (build_done |-> building)
+  else $error("build_done without a build");
+
+  assert_record_in_build :
+  assert property (record_write_valid |-> building)
+  else $error("record written outside a build");
+
+  // COVERAGE
+  cover_backpressure :
+  cover property (m_axis_rec_tvalid && !m_axis_rec_tready);
+
+  cover_discard :
+  cover property (build_discard);
+
+  cover_miss :
+  cover property (event_emitter[DEADLINE_MISS_BIT]);
+
+endmodule

@@ -1,0 +1,95 @@
+// Readout and counter checks for dsc_stats.
+module dsc_stats_checker #(
+    parameter int EVENT_COUNT = 23
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done_stats,
+    input logic        clear,
+    input logic [31:0] error_count    [EVENT_COUNT],
+    input logic        readout_request,
+    input logic [15:0] readout_address,
+    input logic        readout_ack,
+    input logic [31:0] readout_data
+);
+
+  localparam int READOUT_BOUND = 64;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic bit owned(logic [15:0] address);
+    return address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10;
+  endfunction
+
+  logic outstanding;
+  logic mine;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+      mine <= 1'b0;
+    end else if (readout_request) begin
+      outstanding <= 1'b1;
+      mine <= owned(readout_address);
+    end else if (readout_ack || (outstanding && !mine)) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  // READOUT
+  assert_answer_bound :
+  assert property (readout_request && owned(
+      readout_address
+  ) && init_done_stats |-> ##[1:READOUT_BOUND] readout_ack)
+  else $error("statistics readout not answered within %0d cycles", READOUT_BOUND);
+
+  assert_answer_after_init :
+  assert property (readout_request && owned(readout_address) |-> s_eventually readout_ack)
+  else $error("statistics readout never answered");
+
+  assert_no_stray_ack :
+  assert property (readout_ack |-> outstanding && mine)
+  else $error("statistics readout answered with no request of its own");
+
+  assert_one_request :
+  assert property (readout_request |-> !outstanding || (readout_ack))
+  else $error("readout request while one is outstanding");
+
+  assert_known_answer :
+  assert property (readout_ack |-> !$isunknown(readout_data))
+  else $error("statistics readout data unknown");
+
+  assert_init_stays :
+  assert property (init_done_stats |=> init_done_stats)
+  else $error("init_done_stats fell without a reset");
+
+  // ERROR COUNTERS
+  // The previous values are kept here rather than taken with $past, which
+  // some tools do not take on an element of an unpacked array.
+  logic [31:0] previous_count[EVENT_COUNT];
+  logic        checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked <= 1'b0;
+    end else begin
+      checked <= !clear;
+    end
+    previous_count <= error_count;
+  end
+
+  for (genvar k = 0; k < EVENT_COUNT; k++) begin : counter
+    assert_saturate :
+    assert property (checked && previous_count[k] == 32'hFFFF_FFFF |-> error_count[k] == 32'hFFFF_FFFF)
+    else $error("error counter %0d wrapped", k);
+
+    assert_step :
+    assert property (checked |-> error_count[k] == previous_count[k] ||
+                     error_count[k] == previous_count[k] + 32'd1)
+    else $error("error counter %0d moved by other than one without a clear", k);
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+# Statistics: counters, histogram and per-Alloc-ID words with readout under load
+STATS_RTL := $(filter-out $(shell cat rtl/dsc.f 2>/dev/null),rtl/dsc_stats_bank.v rtl/dsc_stats.v)
+STATS_FILES := $(COMMON_FILES) $(STATS_RTL) \
+  dv/checkers/dsc_stats_bank_checker.sv dv/checkers/dsc_stats_bank_bind.sv \
+  dv/checkers/dsc_stats_checker.sv dv/checkers/dsc_stats_bind.sv \
+  dv/unit/stats/tb_dsc_stats.sv
+
+UNIT_TESTS += stats stats_small
+
+stats_TOP := tb_dsc_stats
+stats_FILES := $(STATS_FILES)
+stats_SEEDS := 1 2 3
+
+# 64 entries, so one counter RAM is flops and the other a macro
+stats_small_TOP := tb_dsc_stats
+stats_small_FILES := $(STATS_FILES)
+stats_small_SEEDS := 4
+stats_small_PARAMS := ALLOCS=64
