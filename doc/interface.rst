@@ -421,6 +421,14 @@ At strobe n the emitter sends the list of frame n:
   instead (see `Deadline and repeat`_). A ``record_deadline`` of 0 decides at
   the strobe.
 
+A build is in time if it ends no more than ``record_deadline`` cycles after the
+cycle of ``frame_start``; a build ending in that cycle counts as 0 cycles. The
+emitter keeps one strobe waiting: if a strobe comes while an earlier one has not
+begun its list, the earlier one gets no list, ``DEADLINE_MISS`` is counted for
+it and its build is discarded. A build that starts while one list is streaming
+and another ended build waits for its list has no buffer, and is discarded when
+it ends.
+
 A list once begun is finished under any backpressure. A build that ends after
 its frame's deadline has passed, or whose frame was passed by a resync, is
 discarded (see `Ledger`_ for its bytes). A new strobe while a list is still
@@ -783,8 +791,9 @@ missed:
   ``REPEAT`` and ``MISS`` set;
 * otherwise the empty record is sent with ``EMPTY`` and ``MISS``.
 
-A build with no record gives the empty record. After reset and after
-``ENABLE`` is set there is no copy.
+A build with no record gives the empty record with ``EMPTY``, and replaces the
+copy with an empty one, so a later miss sends the empty record with ``EMPTY``
+and ``MISS``. After reset and after ``ENABLE`` is set there is no copy.
 
 Ledger
 ======
@@ -1074,9 +1083,11 @@ Tables
      - RO: +0 ``GRANTED`` [31:0], +4 [15:0] ``GRANTED`` [47:32], +8 and +12 ``USED``, +16 and +20 ``UNUSED``; +24 and +28 unmapped
 
 Fronthaul, ONU, profile, quiet window, scalar and Alloc-ID fields are shadowed.
-Alloc-ID entries below ``FH_ALLOCS`` are stored but not used. A read of the low
-word of a 48-bit statistics counter latches its high word, which the next read
-of the high word of the same counter returns.
+Alloc-ID entries below ``FH_ALLOCS`` are stored but not used. There is one latch for the
+high words of the 48-bit statistics counters. A read of a low word replaces it
+with that counter's high word. The next read of the high word of the same
+counter returns the latched value and empties the latch. A high-word read of
+another counter returns the live value and leaves the latch alone.
 
 APB
 ---

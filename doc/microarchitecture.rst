@@ -184,12 +184,18 @@ predictor that is read by the next build.
 Emitter and ledger
 ==================
 
-The emitter pulses ``sent_valid`` for each record sent (at its second beat) with
-its frame, tag, size and flags, and ``list_done`` at the end of each list with
-its frame and ``list_source`` (0 build, 1 repeat, 2 empty record). It pulses
-``build_discard`` when a build is discarded; the discarded build's frame is
-``build_frame`` at that moment, or the frame of the build that ends next when a
-build is in progress. The ledger turns these into exposure, backlog and flushes
+The emitter pulses ``sent_valid`` for each record sent, one cycle after its
+second beat moves, with its frame, tag, size and flags, and ``list_done`` with
+the last ``sent_valid`` of each list, with its frame and ``list_source`` (0
+build, 1 repeat, 2 empty record). It pulses ``build_discard`` when a build is
+discarded, only after that build has ended, with the discarded frame on
+``list_frame`` and never in the same cycle as ``list_done``. ``build_frame`` may
+already belong to a newer build then, so the ledger takes the frame from
+``list_frame``.
+
+The statistics readout borrows an update slot when it must: each counter RAM
+sees at most one update every two cycles from the two-beat streams, so an APB
+read finds a free cycle well within the 64-cycle bound. The ledger turns these into exposure, backlog and flushes
 as the specification says.
 
 Best-effort grants carry ``be_alloc_id``, ``be_onu`` and ``be_profile``, so the

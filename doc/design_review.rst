@@ -1,0 +1,125 @@
+=============
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only the
+requirements and the plan. Each finding below was shown with a concrete
+failing case. The fixes are in the specification. The last column names the
+test or run that covers the case; where that test does not exist yet, or does
+not pass yet, it says so.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A pinned grant at phase 0 puts its guard and preamble on the last words of the previous frame, already used by that frame's fill, so two bursts overlap.
+     - serious
+     - Every span with its overhead lies in [0, FL); a commit with an enabled phase below its profile's overhead is refused.
+     - ``regs`` (refusal); ``packer`` (first span at or after word 0); top test ``edge_of_frame``
+   * - A collision cuts or drops the first grant of a same-ONU pair that the splitter had already merged into one burst, so the second grant has no overhead reserved.
+     - serious
+     - Burst membership is decided in the packer after cuts and drops.
+     - ``packer`` directed cases; top test ``collision_eqd``
+   * - Closing a frame by counting outcomes lets a duplicated "missing" outcome close it early and regrant delivered bytes.
+     - serious
+     - Outcomes are matched by frame and tag against the tags sent; duplicates are dropped and counted; a frame closes when every tag is in.
+     - ``ledger`` unit test
+   * - A skipped or repeated frame number leaves old reports in a reused bank, converts reports one frame off and creates exposure twice.
+     - serious
+     - Resync rule: empty record, flush of banks outside the new window, discard of the build in progress, exact time recomputed before the inputs are released, no exposure for a repeated number.
+     - ``timebase`` sequencer test; ``predictor`` bank test; top test ``resync``
+   * - With short strobe spacing the tables switch in mid-build, and a deadline miss repeats a schedule built under old tables, granting a deactivated ONU.
+     - serious
+     - The switch happens when the build of the commit frame starts; the saved schedule keeps its epoch, and a miss after a switch sends the empty record.
+     - ``emitter`` unit test; top test ``miss_after_commit``
+   * - A status report reflects the queue before grants already built, so overwriting the demand grants the same words twice.
+     - serious
+     - Demand is the reported occupancy less the words placed in later built frames, from a per-entry history; older reports are stale.
+     - not built yet: the best-effort DBA; the rule is specified and a top test is planned
+   * - Idle Alloc-IDs never get a poll while others are backlogged, or polls exceed the capacity.
+     - serious
+     - Polls are taken right after the assured walk, before any class share.
+     - not built yet: the best-effort DBA
+   * - Repeated weight-sized class passes need up to 32 walks of 512 entries per class and break the build bound.
+     - serious
+     - Per class, ``r = ceil(C / S)`` from the sequential divider, one walk granting ``r`` weights and one walk handing out the rest.
+     - not built yet: the best-effort DBA
+   * - A tournament tree over 32 leaves needs several cycles per grant.
+     - serious
+     - A 2:1 merge network with small FIFOs at each node, one grant per cycle.
+     - ``splitter`` throughput test
+   * - Forwarding only back-to-back hits on the slot demand RAM loses bytes of reports two or three entries apart.
+     - serious
+     - Every read-modify-write on RAM forwards from every write still in flight.
+     - ``predictor`` distance test; top test ``slot_distance``
+   * - Built but unsent bytes have no ledger place, so conservation fails between build and emission.
+     - minor
+     - A scheduled account per frame, moved to exposure when sent.
+     - ``ledger`` unit test
+   * - Statistics RAM is oversubscribed by record and outcome updates plus APB.
+     - minor
+     - Separate RAMs for granted and for used and unused counters, APB reads in idle cycles with a bound.
+     - ``stats`` unit test
+   * - The one-port active Alloc-ID table has two readers during the fill.
+     - minor
+     - The DBA's list carries ONU, profile and Alloc-ID.
+     - by construction: the packer has no table port
+   * - Packer lists are missing from the RAM plan.
+     - minor
+     - A 1R1W list RAM.
+     - ``packer`` unit test
+   * - DBA deficits grow without bound and wrap.
+     - minor
+     - Deficits saturate at the entry's maximum.
+     - not built yet: the best-effort DBA
+   * - A dropped pinned grant's bytes wait a whole frame.
+     - minor
+     - Unplaced bytes move to the entry's next slot in the frame, and only after the last slot to the carry.
+     - ``packer`` unit test
+   * - DBA words that the packer cannot place leak from demand.
+     - minor
+     - Unplaced words return to demand and deficit; the status stream stays held until the fill ends.
+     - not built yet: the best-effort DBA
+   * - The exact time of the first frame after a ratio or anchor switch must use the new values.
+     - minor
+     - The exact time is computed after the switch, from the active values.
+     - ``timebase`` conversion test; top test ``commit_in_flight``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - One slot's used words, fixed words included, are credited against another slot's lost bytes, so a missing slot is never regranted; rounding over 16 slots does the same.
+     - serious
+     - The ledger keeps the bytes each sent slot tag carries and caps each outcome's credit at them.
+     - ``ledger`` unit test
+   * - After a deadline miss, bytes scheduled for an entry that has no tag in the repeated list (or in the empty record) are flushed as possibly delivered, although they were never granted.
+     - serious
+     - Scheduled bytes of an entry with no tag in the list actually sent move to the backlog at once.
+     - ``ledger`` unit test
+   * - Reassigning a fronthaul entry to another Alloc-ID or ONU hands the old Alloc-ID's stored reports, carry and backlog to the new one; so does a deactivation and reactivation within the lookahead.
+     - serious
+     - A generation per entry, changed with its Alloc-ID, ONU, enable or its ONU's active bit, stored with each report; mismatches and the entry's carry and backlog are flushed.
+     - ``regs`` generation test; ``predictor`` generation flush; top test ``reassign``
+   * - A resync that skips the commit frame leaves the commit pending for ever and every later shadow write refused.
+     - serious
+     - A pending commit switches at the first build whose frame is at or after the commit frame, wrap-safe, including the build after a resync.
+     - ``regs`` commit test; top test ``resync``
+   * - Reserving one overhead per candidate before the DBA walks leaves a large part of the frame idle and misses the 97% efficiency target.
+     - serious
+     - Overhead is charged as each grant that opens a burst is listed.
+     - not built yet: the best-effort DBA; the efficiency test is written and listed as a known failure
