@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/dsc_ingest_adv.v
+rtl/dsc_ingest_sts.v
+rtl/dsc_ingest.v
