@@ -399,8 +399,9 @@ low). The advance stream is released when the ingest pipeline has drained, the
 next build has started (with its commit switch and the Alloc-ID table copy
 done), and the exact time of the new current frame has been computed. The
 status stream is released when, in addition, the next build has ended. With no
-overrunning build, the advance hold ends within ``HOLD_BOUND`` (1,024) cycles of
-the strobe.
+overrunning build and no stored report flushed at the strobe, the advance hold
+ends within ``HOLD_BOUND`` (1,024) cycles of the strobe; each stored report
+flushed at the strobe adds one cycle.
 
 So every message accepted before strobe n is applied before the build of frame
 n + 1 reads any state, and every message accepted after strobe n is applied

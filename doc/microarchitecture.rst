@@ -153,6 +153,16 @@ At each ``strobe_event`` the predictor lowers ``store_ready``, tags the banks fo
 frames ``strobe_frame + 1`` to ``strobe_frame + L + 1``, flushes each bank whose
 frame left that range with reports still in it (a ``ledger_flush_valid`` pulse
 per report and ``FLUSHED_REPORTS``), and raises ``store_ready``.
+A write that arrives after the rotation for a frame that left the window at
+that strobe is counted (``ledger_report_valid``) and flushed at once
+(``ledger_flush_valid``, ``FLUSHED_REPORTS``).
+
+``status_valid`` and ``outcome_valid`` pulse in the cycle after the last beat is
+accepted. A message accepted in a strobe's own cycle therefore pulses with
+``strobe_event`` and is applied before that strobe's timeout check. When both
+streams end an idle message in one cycle, the second ``IDLE_DROP`` pulse follows
+later, so the count stays exact. ``flush_request`` is given only while no build
+is in progress.
 
 Build chain
 ===========
