@@ -1,0 +1,261 @@
+// Handshake, stack and record-list checks for dsc_packer.
+module dsc_packer_checker #(
+    parameter int MAX_RECORDS = 1024,
+    parameter int STACK_DEPTH = 516,
+    parameter int CACHE_DEPTH = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         build_start,
+    input logic         build_done,
+    input logic         dba_start,
+    input logic [ 15:0] cfg_frame_length,
+    input logic [ 39:0] cfg_profile_overhead,
+    input logic         s_pin_valid,
+    input logic         s_pin_ready,
+    input logic         s_pin_end,
+    input logic [  4:0] s_pin_index,
+    input logic [ 15:0] s_pin_start,
+    input logic [ 15:0] s_pin_words,
+    input logic [ 15:0] s_pin_cap,
+    input logic [ 31:0] s_pin_bytes,
+    input logic [  1:0] s_pin_profile,
+    input logic         s_be_valid,
+    input logic         s_be_ready,
+    input logic         s_be_end,
+    input logic [ 15:0] s_be_words,
+    input logic         record_write_valid,
+    input logic [127:0] record_write_data,
+    input logic         record_write_pinned,
+    // Placement internals
+    input logic [  3:0] pinned_state,
+    input logic [  2:0] cache_count,
+    input logic [  9:0] base,
+    input logic         push,
+    input logic         pop,
+    input logic         cut,
+    input logic         drop,
+    input logic         evict,
+    input logic         refill_land,
+    input logic         refill_arrive,
+    input logic         spill_add_valid,
+    input logic         split_write,
+    input logic         waiting_refill,
+    input logic         stack_read_enable,
+    input logic [  9:0] stack_read_address,
+    input logic         stack_write_enable,
+    input logic [  9:0] stack_write_address,
+    input logic [ 91:0] top_item,
+    input logic [ 15:0] top_end,
+    input logic [ 15:0] second_end,
+    // Fill internals
+    input logic         fill_abandon,
+    input logic         fill_fragment,
+    input logic         fill_joins,
+    input logic         fill_gap_full,
+    input logic         record_cap
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire pin_take = s_pin_valid & s_pin_ready;
+  wire [15:0] top_start = top_item[37:22];
+  wire [9:0] top_overhead = top_item[1] ? cfg_profile_overhead[top_item[21:20]*10+:10] : 10'd0;
+  wire [15:0] top_span_start = top_start - {6'd0, top_overhead};
+  wire be_take = s_be_valid & s_be_ready;
+  wire [9:0] pin_overhead = cfg_profile_overhead[s_pin_profile*10+:10];
+
+  // HANDSHAKES
+  assert_pin_held :
+  assert property (s_pin_valid && !s_pin_ready |=> s_pin_valid &&
+      $stable({s_pin_end, s_pin_index, s_pin_start, s_pin_words, s_pin_cap, s_pin_bytes}))
+  else $error("pinned item withdrawn before it was taken");
+
+  assert_be_held :
+  assert property (s_be_valid && !s_be_ready |=> s_be_valid && $stable({s_be_end, s_be_words}))
+  else $error("list grant withdrawn before it was taken");
+
+  assert_known_control :
+  assert property (!$isunknown({s_pin_valid, s_be_valid, build_start, s_pin_ready, s_be_ready,
+                               record_write_valid, build_done, dba_start}))
+  else $error("packer control unknown");
+
+  // PINNED ITEM CONTRACT
+  // The splitter's cap and the commit checks keep every span in the frame.
+  logic        pin_open_reg;
+  logic [15:0] pin_start_reg;
+  logic [ 4:0] pin_index_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pin_open_reg <= 1'b0;
+    end else if (pin_take) begin
+      pin_open_reg  <= ~s_pin_end;
+      pin_start_reg <= s_pin_start;
+      pin_index_reg <= s_pin_index;
+    end
+  end
+
+  assert_pin_order :
+  assert property (pin_take && !s_pin_end && pin_open_reg |-> s_pin_start > pin_start_reg ||
+      (s_pin_start == pin_start_reg && s_pin_index > pin_index_reg))
+  else $error("pinned item at %0d out of start order", s_pin_start);
+
+  assert_pin_in_frame :
+  assert property (pin_take && !s_pin_end |-> s_pin_start >= {6'd0, pin_overhead} &&
+      {1'b0, s_pin_start} + {1'b0, s_pin_cap} <= {1'b0, cfg_frame_length} && s_pin_words <= s_pin_cap
+      && s_pin_bytes <= {14'd0, s_pin_words, 2'b00})
+  else $error("pinned item at %0d words %0d cap %0d bytes %0d breaks the split rule",
+              s_pin_start, s_pin_words, s_pin_cap, s_pin_bytes);
+
+  // BUILD SEQUENCE
+  logic building_reg;
+  logic dba_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      building_reg <= 1'b0;
+      dba_seen_reg <= 1'b0;
+    end else begin
+      if (build_start) begin
+        building_reg <= 1'b1;
+        dba_seen_reg <= 1'b0;
+      end else if (build_done) begin
+        building_reg <= 1'b0;
+      end
+      if (dba_start) dba_seen_reg <= 1'b1;
+    end
+  end
+
+  assert_start_when_idle :
+  assert property (build_start |-> !building_reg)
+  else $error("build started while the packer builds");
+
+  assert_done_after_list :
+  assert property (build_done |-> building_reg && dba_seen_reg)
+  else $error("build done without a build or a list");
+
+  assert_one_list :
+  assert property (dba_start |-> building_reg && !dba_seen_reg)
+  else $error("second dba_start in one build");
+
+  // RECORD LIST
+  // Spans apart, overhead included, inside the frame, and a grant without
+  // FIRST continues the burst of the record before it.
+  logic        list_open_reg;
+  logic [15:0] list_end_reg;
+  logic        list_grant_reg;
+  logic [ 7:0] list_onu_reg;
+  logic [10:0] list_count_reg;
+
+  wire  [15:0] record_start = record_write_data[95:80];
+  wire  [15:0] record_size = record_write_data[79:64];
+  wire  [ 7:0] record_flags = record_write_data[63:56];
+  wire  [ 7:0] record_onu = record_write_data[55:48];
+  wire  [ 1:0] record_profile = record_write_data[47:46];
+  wire  [ 9:0] record_overhead = record_flags[1] ? cfg_profile_overhead[record_profile*10+:10] : 10'd0;
+  wire         record_grant = ~record_flags[3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      list_open_reg  <= 1'b0;
+      list_count_reg <= '0;
+    end else if (record_write_valid) begin
+      list_open_reg  <= 1'b1;
+      list_end_reg   <= record_start + record_size;
+      list_grant_reg <= record_grant;
+      list_onu_reg   <= record_onu;
+      list_count_reg <= list_count_reg + 11'd1;
+    end
+  end
+
+  assert_record_apart :
+  assert property (record_write_valid |-> {6'd0, record_overhead} <= record_start &&
+      (!list_open_reg || record_start - {6'd0, record_overhead} >= list_end_reg))
+  else $error("record at %0d overlaps the span before it", record_start);
+
+  assert_record_in_frame :
+  assert property (record_write_valid |-> record_size != 0 &&
+      {1'b0, record_start} + {1'b0, record_size} <= {1'b0, cfg_frame_length})
+  else $error("record at %0d size %0d leaves the frame", record_start, record_size);
+
+  assert_burst_continues :
+  assert property (record_write_valid && record_grant && !record_flags[1] |->
+      list_open_reg && list_grant_reg && list_onu_reg == record_onu && list_end_reg == record_start)
+  else $error("record at %0d joins no burst", record_start);
+
+  assert_pinned_kind :
+  assert property (record_write_valid |-> record_write_pinned == (record_flags[0] | record_flags[3]))
+  else $error("pinned mark disagrees with the flags");
+
+  assert_record_count :
+  assert property (record_write_valid |-> list_count_reg < MAX_RECORDS)
+  else $error("more than %0d records", MAX_RECORDS);
+
+  // STACK
+  assert_stack_size :
+  assert property ({7'd0, cache_count} + base <= STACK_DEPTH && cache_count <= CACHE_DEPTH)
+  else $error("stack past its depth");
+
+  assert_stack_ordered :
+  assert property (cache_count >= 2 |-> second_end <= top_span_start && top_span_start <= top_end)
+  else $error("top of stack overlaps the item below");
+
+  assert_ram_ports_apart :
+  assert property (stack_read_enable && stack_write_enable |-> stack_read_address != stack_write_address)
+  else $error("stack RAM read and write of one address");
+
+  assert_spill_writes_apart :
+  assert property (!(spill_add_valid && split_write))
+  else $error("spill add and re-split write in one cycle");
+
+  assert_one_stack_step :
+  assert property ($onehot0({push, pop}) && (!cut || push))
+  else $error("push and pop in one cycle");
+
+  // COVERAGE
+  cover_cut : cover property (cut);
+  cover_drop : cover property (drop);
+  cover_pop : cover property (pop);
+  cover_pop_chain : cover property (pop ##1 pop ##1 pop ##1 pop ##1 pop);
+  cover_evict : cover property (evict);
+  cover_refill : cover property (refill_land);
+  cover_wait : cover property (waiting_refill);
+  cover_resplit : cover property (split_write);
+  cover_abandon : cover property (fill_abandon);
+  cover_join : cover property (fill_fragment && fill_joins);
+  cover_gap_full : cover property (fill_gap_full);
+  cover_cap : cover property (record_cap);
+
+  int count_cut = 0;
+  int count_drop = 0;
+  int count_pop = 0;
+  int count_evict = 0;
+  int count_refill = 0;
+  int count_refill_lost = 0;
+  int count_wait = 0;
+  int count_resplit = 0;
+  int count_abandon = 0;
+  int count_join = 0;
+  int count_gap_full = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      count_cut <= count_cut + int'(cut);
+      count_drop <= count_drop + int'(drop);
+      count_pop <= count_pop + int'(pop);
+      count_evict <= count_evict + int'(evict);
+      count_refill <= count_refill + int'(refill_land);
+      count_refill_lost <= count_refill_lost + int'(refill_arrive && !refill_land);
+      count_wait <= count_wait + int'(waiting_refill);
+      count_resplit <= count_resplit + int'(split_write);
+      count_abandon <= count_abandon + int'(fill_abandon);
+      count_join <= count_join + int'(fill_fragment && fill_joins);
+      count_gap_full <= count_gap_full + int'(fill_gap_full);
+    end
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+bind dsc_splitter dsc_splitter_checker #(
+    .FH_ALLOCS(FH_ALLOCS)
+) splitter_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_frame_length(cfg_frame_length),
+    .cfg_fh_splits   (cfg_fh_splits),
+    .s_slot_valid    (s_slot_valid),
+    .s_slot_ready    (s_slot_ready),
+    .s_slot_end      (s_slot_end),
+    .s_slot_index    (s_slot_index),
+    .s_slot_number   (s_slot_number),
+    .s_slot_bytes    (s_slot_bytes),
+    .carry_valid     (carry_valid),
+    .m_pin_valid     (m_pin_valid),
+    .m_pin_ready     (m_pin_ready),
+    .m_pin_end       (m_pin_end),
+    .m_pin_index     (m_pin_index),
+    .m_pin_slot      (m_pin_slot),
+    .m_pin_last_slot (m_pin_last_slot),
+    .m_pin_start     (m_pin_start),
+    .m_pin_words     (m_pin_words),
+    .m_pin_cap       (m_pin_cap),
+    .m_pin_bytes     (m_pin_bytes),
+    .fetch_item      (fetch_item),
+    .root_written    (root_written),
+    .output_push     (fetch2_valid_reg),
+    .output_room     (out_ready),
+    .pipeline_busy   (|{s0_valid_reg, s1_valid_reg, s2_valid_reg, s3_valid_reg, s4_valid_reg,
+                        s5_valid_reg, s6_valid_reg, s7_valid_reg, s8_valid_reg, s9_valid_reg})
+);

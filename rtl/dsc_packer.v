@@ -1,0 +1,291 @@
+// Timeline packer: pinned placement, gap fill and the record list of one build.
+module dsc_packer #(
+    parameter integer FH_ALLOCS   = 32,
+    parameter integer MAX_RECORDS = 1024,
+    parameter integer MAX_SPLITS  = 16,
+    parameter integer CACHE_DEPTH = 4
+) (
+    input  wire clk,
+    input  wire rst_n,
+    output wire init_done_packer,
+
+    // Build chain
+    input  wire        build_start,
+    input  wire [31:0] build_frame,
+    output wire        build_done,
+
+    // Active configuration
+    input wire [            15:0] cfg_frame_length,
+    input wire [            15:0] cfg_min_grant,
+    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
+    input wire [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
+    input wire [            39:0] cfg_profile_overhead,
+    input wire [             3:0] cfg_quiet_enable,
+    input wire [            63:0] cfg_quiet_start,
+    input wire [            63:0] cfg_quiet_length,
+    input wire [            55:0] cfg_quiet_alloc_id,
+
+    // Pinned items in start-word order
+    input  wire        s_pin_valid,
+    output wire        s_pin_ready,
+    input  wire        s_pin_end,
+    input  wire [ 4:0] s_pin_index,
+    input  wire [ 3:0] s_pin_slot,
+    input  wire        s_pin_last_slot,
+    input  wire [15:0] s_pin_start,
+    input  wire [15:0] s_pin_words,
+    input  wire [15:0] s_pin_cap,
+    input  wire [31:0] s_pin_bytes,
+    input  wire [ 7:0] s_pin_onu,
+    input  wire [ 1:0] s_pin_profile,
+
+    // Spill of each entry for the next build
+    output wire        carry_valid,
+    output wire [ 4:0] carry_index,
+    output wire [31:0] carry_bytes,
+
+    // Best-effort list
+    output wire        dba_start,
+    output wire [31:0] dba_capacity,
+    input  wire        s_be_valid,
+    output wire        s_be_ready,
+    input  wire        s_be_end,
+    input  wire [ 8:0] s_be_index,
+    input  wire [13:0] s_be_alloc_id,
+    input  wire [ 7:0] s_be_onu,
+    input  wire [ 1:0] s_be_profile,
+    input  wire [15:0] s_be_words,
+    input  wire        s_be_status_request,
+    output wire        unplaced_valid,
+    output wire [ 8:0] unplaced_index,
+    output wire [15:0] unplaced_words,
+    output wire        placed_valid,
+    output wire [ 8:0] placed_index,
+    output wire [15:0] placed_words,
+
+    // Placed pinned bytes per slot tag
+    output wire        scheduled_valid,
+    output wire [ 4:0] scheduled_index,
+    output wire [ 3:0] scheduled_slot,
+    output wire [31:0] scheduled_bytes,
+
+    // Records into the emitter's build buffer
+    output wire         record_write_valid,
+    output wire [127:0] record_write_data,
+    output wire         record_write_pinned,
+
+    output wire [22:0] event_packer
+);
+
+  `include "dsc_defs.vh"
+
+  localparam integer STACK_DEPTH = FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS;
+  localparam integer STACK_W = 92;
+  localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
+  localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_PLACE = 2'd1;
+  localparam [1:0] ST_FILL = 2'd2;
+
+  reg  [1:0] state_reg;
+  reg  [1:0] state_next;
+
+  wire       placed;
+  wire       carry_done;
+  wire       fill_done;
+  wire       collision;
+  wire       record_cap;
+
+  // The stack list RAM needs no clearing: every entry is written before it is
+  // read, so the packer is ready one cycle after reset.
+  reg        init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= 1'b1;
+    end
+  end
+
+  assign init_done_packer = init_done_reg;
+
+  // BUILD SEQUENCE
+  reg  build_done_reg;
+  wire place_start = (state_reg == ST_IDLE) & build_start;
+  wire fill_finished = (state_reg == ST_FILL) & fill_done & carry_done;
+
+  always @* begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE:  if (build_start) state_next = ST_PLACE;
+      ST_PLACE: if (placed) state_next = ST_FILL;
+      ST_FILL:  if (fill_finished) state_next = ST_IDLE;
+      default:  state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_IDLE;
+      build_done_reg <= 1'b0;
+    end else begin
+      state_reg      <= state_next;
+      build_done_reg <= fill_finished;
+    end
+  end
+
+  assign build_done = build_done_reg;
+
+  // CAPACITY
+  wire [SIZE_W-1:0] stack_size;
+  wire [WORD_W-1:0] occupied_words;
+  reg               dba_start_reg;
+  reg  [      31:0] dba_capacity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dba_start_reg <= 1'b0;
+    end else begin
+      dba_start_reg <= placed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (placed) begin
+      dba_capacity_reg <= {16'd0, cfg_frame_length - occupied_words};
+    end
+  end
+
+  assign dba_start    = dba_start_reg;
+  assign dba_capacity = dba_capacity_reg;
+
+  // STACK LIST RAM
+  wire                 pinned_read_enable;
+  wire [ADDRESS_W-1:0] pinned_read_address;
+  wire                 fill_read_enable;
+  wire [ADDRESS_W-1:0] fill_read_address;
+  wire                 stack_write_enable;
+  wire [ADDRESS_W-1:0] stack_write_address;
+  wire [  STACK_W-1:0] stack_write_data;
+  wire [  STACK_W-1:0] stack_read_data;
+  wire                 fill_reads = state_reg == ST_FILL;
+
+  dsc_ram_1r1w #(
+      .WIDTH(STACK_W),
+      .DEPTH(STACK_DEPTH)
+  ) stack_ram (
+      .clk          (clk),
+      .read_enable  (fill_reads ? fill_read_enable : pinned_read_enable),
+      .read_address (fill_reads ? fill_read_address : pinned_read_address),
+      .read_data    (stack_read_data),
+      .write_enable (stack_write_enable),
+      .write_address(stack_write_address),
+      .write_data   (stack_write_data)
+  );
+
+  // PINNED PLACEMENT
+  dsc_packer_pinned #(
+      .FH_ALLOCS  (FH_ALLOCS),
+      .STACK_DEPTH(STACK_DEPTH),
+      .CACHE_DEPTH(CACHE_DEPTH),
+      .STACK_W    (STACK_W)
+  ) pinned (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (place_start),
+      .cfg_fh_fixed_words  (cfg_fh_fixed_words),
+      .cfg_profile_overhead(cfg_profile_overhead),
+      .cfg_quiet_enable    (cfg_quiet_enable),
+      .cfg_quiet_start     (cfg_quiet_start),
+      .cfg_quiet_length    (cfg_quiet_length),
+      .s_pin_valid         (s_pin_valid),
+      .s_pin_ready         (s_pin_ready),
+      .s_pin_end           (s_pin_end),
+      .s_pin_index         (s_pin_index),
+      .s_pin_slot          (s_pin_slot),
+      .s_pin_start         (s_pin_start),
+      .s_pin_words         (s_pin_words),
+      .s_pin_cap           (s_pin_cap),
+      .s_pin_bytes         (s_pin_bytes),
+      .s_pin_onu           (s_pin_onu),
+      .s_pin_profile       (s_pin_profile),
+      .stack_read_enable   (pinned_read_enable),
+      .stack_read_address  (pinned_read_address),
+      .stack_read_data     (stack_read_data),
+      .stack_write_enable  (stack_write_enable),
+      .stack_write_address (stack_write_address),
+      .stack_write_data    (stack_write_data),
+      .placed              (placed),
+      .stack_size          (stack_size),
+      .occupied_words      (occupied_words),
+      .carry_done          (carry_done),
+      .collision           (collision),
+      .carry_valid         (carry_valid),
+      .carry_index         (carry_index),
+      .carry_bytes         (carry_bytes)
+  );
+
+  // GAP FILL AND RECORDS
+  dsc_packer_fill #(
+      .FH_ALLOCS  (FH_ALLOCS),
+      .MAX_RECORDS(MAX_RECORDS),
+      .STACK_DEPTH(STACK_DEPTH),
+      .STACK_W    (STACK_W)
+  ) fill (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (placed),
+      .stack_size          (stack_size),
+      .build_frame         (build_frame),
+      .done                (fill_done),
+      .cfg_frame_length    (cfg_frame_length),
+      .cfg_min_grant       (cfg_min_grant),
+      .cfg_profile_overhead(cfg_profile_overhead),
+      .cfg_fh_alloc_id     (cfg_fh_alloc_id),
+      .cfg_quiet_alloc_id  (cfg_quiet_alloc_id),
+      .stack_read_enable   (fill_read_enable),
+      .stack_read_address  (fill_read_address),
+      .stack_read_data     (stack_read_data),
+      .s_be_valid          (s_be_valid),
+      .s_be_ready          (s_be_ready),
+      .s_be_end            (s_be_end),
+      .s_be_index          (s_be_index),
+      .s_be_alloc_id       (s_be_alloc_id),
+      .s_be_onu            (s_be_onu),
+      .s_be_profile        (s_be_profile),
+      .s_be_words          (s_be_words),
+      .s_be_status_request (s_be_status_request),
+      .unplaced_valid      (unplaced_valid),
+      .unplaced_index      (unplaced_index),
+      .unplaced_words      (unplaced_words),
+      .placed_valid        (placed_valid),
+      .placed_index        (placed_index),
+      .placed_words        (placed_words),
+      .scheduled_valid     (scheduled_valid),
+      .scheduled_index     (scheduled_index),
+      .scheduled_slot      (scheduled_slot),
+      .scheduled_bytes     (scheduled_bytes),
+      .record_write_valid  (record_write_valid),
+      .record_write_data   (record_write_data),
+      .record_write_pinned (record_write_pinned),
+      .record_cap          (record_cap)
+  );
+
+  // EVENTS
+  reg [EVENT_COUNT-1:0] events;
+
+  always @* begin
+    events                = {EVENT_COUNT{1'b0}};
+    events[EV_COLLISION]  = collision;
+    events[EV_RECORD_CAP] = record_cap;
+  end
+
+  assign event_packer = events;
+
+  // The slot stream marks each entry's last slot for other consumers; the
+  // placement takes spills to the carry only after the last item.
+  wire unused_last_slot = s_pin_last_slot;
+
+endmodule

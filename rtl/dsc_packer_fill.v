@@ -1,0 +1,710 @@
+// Gap fill with the best-effort list, and the record list in start-word order.
+module dsc_packer_fill #(
+    parameter integer FH_ALLOCS   = 32,
+    parameter integer MAX_RECORDS = 1024,
+    parameter integer STACK_DEPTH = 516,
+    parameter integer STACK_W     = 92
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire start,
+    input wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
+    input wire [31:0] build_frame,
+    output wire done,
+
+    // Active configuration
+    input wire [            15:0] cfg_frame_length,
+    input wire [            15:0] cfg_min_grant,
+    input wire [            39:0] cfg_profile_overhead,
+    input wire [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
+    input wire [            55:0] cfg_quiet_alloc_id,
+
+    // Stack list RAM
+    output wire                           stack_read_enable,
+    output wire [$clog2(STACK_DEPTH)-1:0] stack_read_address,
+    input  wire [            STACK_W-1:0] stack_read_data,
+
+    // Best-effort list
+    input  wire        s_be_valid,
+    output wire        s_be_ready,
+    input  wire        s_be_end,
+    input  wire [ 8:0] s_be_index,
+    input  wire [13:0] s_be_alloc_id,
+    input  wire [ 7:0] s_be_onu,
+    input  wire [ 1:0] s_be_profile,
+    input  wire [15:0] s_be_words,
+    input  wire        s_be_status_request,
+
+    output wire        unplaced_valid,
+    output wire [ 8:0] unplaced_index,
+    output wire [15:0] unplaced_words,
+    output wire        placed_valid,
+    output wire [ 8:0] placed_index,
+    output wire [15:0] placed_words,
+
+    output wire        scheduled_valid,
+    output wire [ 4:0] scheduled_index,
+    output wire [ 3:0] scheduled_slot,
+    output wire [31:0] scheduled_bytes,
+
+    output wire         record_write_valid,
+    output wire [127:0] record_write_data,
+    output wire         record_write_pinned,
+    output wire         record_cap
+);
+
+  `include "dsc_defs.vh"
+
+  localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
+  localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
+  localparam integer ITEM_BYTES_W = WORD_W + 2;
+  localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
+  localparam integer ENTRY_DEPTH = 8;
+  localparam integer FRAGMENT_TABLE = 1 << INDEX_W;
+  localparam [TAG_SUB_W-1:0] FRAGMENT_LAST = {TAG_SUB_W{1'b1}};
+
+  // Stack item layout, as written by the placement
+  localparam integer ITEM_QUIET = 0;
+  localparam integer ITEM_FIRST = 1;
+  localparam integer ITEM_COLLISION = 2;
+  localparam integer ITEM_INDEX_LSB = 3;
+  localparam integer ITEM_SLOT_LSB = 8;
+  localparam integer ITEM_ONU_LSB = 12;
+  localparam integer ITEM_PROFILE_LSB = 20;
+  localparam integer ITEM_START_LSB = 22;
+  localparam integer ITEM_WORDS_LSB = 38;
+  localparam integer ITEM_BYTES_LSB = 54;
+  localparam integer ITEM_W = 72;  // the fill needs no more than these
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_WAIT_ENTRY = 3'd1;
+  localparam [2:0] ST_EVAL = 3'd2;
+  localparam [2:0] ST_PLACE = 3'd3;
+  localparam [2:0] ST_FINISH = 3'd4;
+  localparam [2:0] ST_DRAIN = 3'd5;
+  localparam [2:0] ST_DONE = 3'd6;
+
+  localparam [SIZE_W-1:0] SIZE_ONE = 1;
+  localparam integer RECORD_LIMIT = MAX_RECORDS;
+
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+
+  // Per-entry tables padded to every index value, so that no read passes the end
+  localparam integer INDEX_SLOTS = 1 << FH_INDEX_W;
+
+  wire [INDEX_SLOTS*ALLOC_ID_W-1:0] alloc_id_table;
+
+  generate
+    if (FH_ALLOCS < INDEX_SLOTS) begin : pad_tables
+      assign alloc_id_table = {{((INDEX_SLOTS - FH_ALLOCS) * ALLOC_ID_W) {1'b0}}, cfg_fh_alloc_id};
+    end else begin : full_tables
+      assign alloc_id_table = cfg_fh_alloc_id;
+    end
+  endgenerate
+
+  // STACK READOUT
+  // Each entry is a gap and the stack item after it. The final entry is the
+  // gap up to the frame end, with no item.
+  reg              issue_active_reg;
+  reg [SIZE_W-1:0] issue_position_reg;
+  reg [SIZE_W-1:0] issue_size_reg;
+  reg              read1_valid_reg;
+  reg              read1_last_reg;
+  reg              read2_valid_reg;
+  reg              read2_last_reg;
+  reg              gap_valid_reg;
+  reg              gap_last_reg;
+  reg [ITEM_W-1:0] gap_item_reg;
+  reg [WORD_W-1:0] gap_span_start_reg;
+  reg [WORD_W-1:0] gap_end_word_reg;
+  reg [WORD_W-1:0] previous_end_reg;
+
+  localparam integer ENTRY_W = 1 + 3 * WORD_W + ITEM_W;
+  localparam [3:0] ENTRY_CREDITS = ENTRY_DEPTH[3:0];
+
+  wire [3:0] entry_count;
+  wire entry_ready;
+  wire entry_valid;
+  wire [ENTRY_W-1:0] entry_data;
+  wire entry_take;
+  wire [               3:0] readout_in_flight = {3'b000, read1_valid_reg} +
+      {3'b000, read2_valid_reg} + {3'b000, gap_valid_reg};
+  wire readout_room = (entry_count + readout_in_flight) < ENTRY_CREDITS;
+  wire issue = issue_active_reg & readout_room;
+  wire issue_last = issue_position_reg == issue_size_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_active_reg <= 1'b0;
+    end else if (start) begin
+      issue_active_reg <= 1'b1;
+    end else if (issue && issue_last) begin
+      issue_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      issue_position_reg <= {SIZE_W{1'b0}};
+      issue_size_reg     <= stack_size;
+    end else if (issue) begin
+      issue_position_reg <= issue_position_reg + SIZE_ONE;
+    end
+  end
+
+  // The RAM has no reset, so its enable is held low through reset.
+  assign stack_read_enable  = rst_n & issue & ~issue_last;
+  assign stack_read_address = issue_position_reg[ADDRESS_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read1_valid_reg <= 1'b0;
+      read2_valid_reg <= 1'b0;
+      gap_valid_reg   <= 1'b0;
+    end else begin
+      read1_valid_reg <= issue;
+      read2_valid_reg <= read1_valid_reg;
+      gap_valid_reg   <= read2_valid_reg;
+    end
+  end
+
+  wire                  read_first = stack_read_data[ITEM_FIRST];
+  wire [    WORD_W-1:0] read_start = stack_read_data[ITEM_START_LSB+:WORD_W];
+  wire [    WORD_W-1:0] read_words = stack_read_data[ITEM_WORDS_LSB+:WORD_W];
+  wire [ PROFILE_W-1:0] read_profile = stack_read_data[ITEM_PROFILE_LSB+:PROFILE_W];
+  wire [OVERHEAD_W-1:0] read_overhead = cfg_profile_overhead[read_profile*OVERHEAD_W+:OVERHEAD_W];
+
+  always @(posedge clk) begin
+    read1_last_reg <= issue_last;
+    read2_last_reg <= read1_last_reg;
+    if (read2_valid_reg) begin
+      gap_last_reg <= read2_last_reg;
+      gap_item_reg <= stack_read_data[ITEM_W-1:0];
+      gap_span_start_reg <= read_first ?
+          read_start - {{(WORD_W - OVERHEAD_W) {1'b0}}, read_overhead} : read_start;
+      gap_end_word_reg <= read_start + read_words;
+    end
+  end
+
+  wire [WORD_W-1:0] gap_end = gap_last_reg ? cfg_frame_length : gap_span_start_reg;
+  wire [WORD_W-1:0] gap_room = gap_end - previous_end_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      previous_end_reg <= {WORD_W{1'b0}};
+    end else if (gap_valid_reg) begin
+      previous_end_reg <= gap_end_word_reg;
+    end
+  end
+
+  dsc_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ENTRY_DEPTH)
+  ) entry_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(gap_valid_reg),
+      .s_ready(entry_ready),
+      .s_data ({gap_last_reg, previous_end_reg, gap_end, gap_room, gap_item_reg}),
+      .m_valid(entry_valid),
+      .m_ready(entry_take),
+      .m_data (entry_data),
+      .count  (entry_count)
+  );
+
+  // BEST-EFFORT INPUT
+  wire       be_take;
+  wire       be_stage_load;
+  reg        be_accept_reg;
+  wire       be_fifo_ready;
+  wire       be_fifo_valid;
+  wire [1:0] be_fifo_count;
+  localparam integer BE_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
+  wire [BE_W-1:0] be_fifo_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_accept_reg <= 1'b0;
+    end else if (start) begin
+      be_accept_reg <= 1'b1;
+    end else if (s_be_valid & s_be_ready & s_be_end) begin
+      be_accept_reg <= 1'b0;
+    end
+  end
+
+  assign s_be_ready = be_fifo_ready & be_accept_reg;
+
+  dsc_fifo #(
+      .WIDTH(BE_W),
+      .DEPTH(2)
+  ) be_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_be_valid & be_accept_reg),
+      .s_ready(be_fifo_ready),
+      .s_data({
+        s_be_end, s_be_index, s_be_alloc_id, s_be_onu, s_be_profile, s_be_words, s_be_status_request
+      }),
+      .m_valid(be_fifo_valid),
+      .m_ready(be_stage_load),
+      .m_data(be_fifo_data),
+      .count(be_fifo_count)
+  );
+
+  // Next grant, with its overhead and the room it needs with that overhead
+  reg                  be_valid_reg;
+  reg                  be_end_reg;
+  reg [   INDEX_W-1:0] be_index_reg;
+  reg [ALLOC_ID_W-1:0] be_alloc_id_reg;
+  reg [     ONU_W-1:0] be_onu_reg;
+  reg [ PROFILE_W-1:0] be_profile_reg;
+  reg [    WORD_W-1:0] be_words_reg;
+  reg                  be_status_reg;
+  reg [OVERHEAD_W-1:0] be_overhead_reg;
+  reg [      WORD_W:0] be_need_reg;  // OH + MIN_GRANT
+
+  assign be_stage_load = ~be_valid_reg | be_take;
+  wire [PROFILE_W-1:0] be_fifo_profile = be_fifo_data[1+WORD_W+:PROFILE_W];
+  wire [OVERHEAD_W-1:0] be_fifo_overhead = cfg_profile_overhead[be_fifo_profile*OVERHEAD_W+:OVERHEAD_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_valid_reg <= 1'b0;
+    end else if (be_stage_load) begin
+      be_valid_reg <= be_fifo_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (be_stage_load && be_fifo_valid) begin
+      {be_end_reg, be_index_reg, be_alloc_id_reg, be_onu_reg, be_profile_reg, be_words_reg,
+       be_status_reg} <= be_fifo_data;
+      be_overhead_reg <= be_fifo_overhead;
+      be_need_reg <= {1'b0, cfg_min_grant} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
+    end
+  end
+
+  wire be_grant = be_valid_reg & ~be_end_reg & (be_words_reg != {WORD_W{1'b0}});
+  wire be_skip = be_valid_reg & ~be_end_reg & (be_words_reg == {WORD_W{1'b0}});
+
+  // CURRENT ENTRY
+  reg current_last_reg;
+  reg [WORD_W-1:0] current_position_reg;  // p
+  reg [WORD_W-1:0] current_gap_end_reg;  // e
+  reg [WORD_W-1:0] current_room_reg;  // e - p
+  reg [ITEM_W-1:0] current_item_reg;
+  reg before_grant_reg;  // the item ending at p is a grant
+  reg [ONU_W-1:0] before_onu_reg;
+
+  wire current_quiet = current_item_reg[ITEM_QUIET];
+  wire [FH_INDEX_W-1:0] current_index = current_item_reg[ITEM_INDEX_LSB+:FH_INDEX_W];
+  wire [SLOT_W-1:0] current_slot = current_item_reg[ITEM_SLOT_LSB+:SLOT_W];
+  wire [ONU_W-1:0] current_onu = current_item_reg[ITEM_ONU_LSB+:ONU_W];
+  wire [ITEM_BYTES_W-1:0] current_bytes = current_item_reg[ITEM_BYTES_LSB+:ITEM_BYTES_W];
+
+  // CURRENT GRANT
+  reg grant_valid_reg;
+  reg [INDEX_W-1:0] grant_index_reg;
+  reg [ALLOC_ID_W-1:0] grant_alloc_id_reg;
+  reg [ONU_W-1:0] grant_onu_reg;
+  reg [PROFILE_W-1:0] grant_profile_reg;
+  reg [WORD_W-1:0] grant_words_reg;  // still to place
+  reg [WORD_W-1:0] grant_total_reg;
+  reg [WORD_W-1:0] grant_placed_reg;
+  reg grant_status_reg;
+  reg [OVERHEAD_W-1:0] grant_overhead_reg;
+  reg [WORD_W:0] grant_need_reg;
+  reg [TAG_SUB_W-1:0] grant_fragment_reg;
+
+  // Fragment numbers per Alloc-ID index, cleared per build by the mark bits
+  reg [TAG_SUB_W-1:0] fragment_number_reg[0:FRAGMENT_TABLE-1];
+  reg [FRAGMENT_TABLE-1:0] fragment_mark_reg;
+
+  // EVALUATION RESULTS
+  reg eval_join_reg;
+  reg [WORD_W-1:0] eval_avail_reg;  // room after the overhead
+  reg [WORD_W-1:0] eval_start_reg;  // fragment start
+
+  // FILL STATE
+  reg list_done_reg;
+  reg stop_reg;  // gaps or record budget exhausted
+  reg [RECORD_COUNT_W-1:0] fragment_budget_reg;
+
+  // GAP EVALUATION
+  wire joins_burst = before_grant_reg & (before_onu_reg == grant_onu_reg);
+  wire [WORD_W:0] need = joins_burst ? {1'b0, cfg_min_grant} : grant_need_reg;
+  wire fits = {1'b0, current_room_reg} >= need;
+  wire [WORD_W-1:0] overhead_words = {{(WORD_W - OVERHEAD_W) {1'b0}}, grant_overhead_reg};
+
+  // FRAGMENT PLACEMENT
+  wire [WORD_W:0] leftover = {1'b0, eval_avail_reg} - {1'b0, grant_words_reg};
+  wire take_all = ~leftover[WORD_W];
+  wire [WORD_W-1:0] fragment_words = take_all ? grant_words_reg : eval_avail_reg;
+  wire budget_spent = fragment_budget_reg == {RECORD_COUNT_W{1'b0}};
+  wire [   TAG_SUB_W-1:0] fragment_following = (grant_fragment_reg == FRAGMENT_LAST) ?
+      FRAGMENT_LAST : grant_fragment_reg + 1'b1;
+
+  // Fragment number of the grant being loaded; the current grant's newest
+  // number is forwarded because its table write lands at the same edge.
+  wire [   TAG_SUB_W-1:0] fragment_table = fragment_mark_reg[be_index_reg] ?
+      fragment_number_reg[be_index_reg] : {TAG_SUB_W{1'b0}};
+
+  reg load_grant;
+  reg release_grant;  // with placed and unplaced pulses
+  reg place_fragment;
+  reg finish_entry;
+  reg take_entry;
+  reg set_stop;
+  reg cap_event;
+  reg drain_grant;
+  reg be_consume;
+
+  wire [TAG_SUB_W-1:0] load_fragment = (place_fragment && grant_index_reg == be_index_reg) ?
+      fragment_following : fragment_table;
+
+  // CONTROL
+  always @* begin
+    state_next     = state_reg;
+    load_grant     = 1'b0;
+    release_grant  = 1'b0;
+    place_fragment = 1'b0;
+    finish_entry   = 1'b0;
+    take_entry     = 1'b0;
+    set_stop       = 1'b0;
+    cap_event      = 1'b0;
+    drain_grant    = 1'b0;
+    be_consume     = 1'b0;
+
+    // After a stop the rest of the list is returned unplaced, one grant a cycle.
+    if (stop_reg && be_valid_reg && !be_end_reg) begin
+      drain_grant = be_grant;
+      be_consume  = 1'b1;
+    end
+
+    case (state_reg)
+      ST_IDLE, ST_DONE: begin
+        if (start) begin
+          state_next = ST_WAIT_ENTRY;
+        end
+      end
+
+      ST_WAIT_ENTRY: begin
+        if (entry_valid) begin
+          take_entry = 1'b1;
+          state_next = ST_EVAL;
+        end
+      end
+
+      ST_EVAL: begin
+        if (stop_reg || (list_done_reg && !grant_valid_reg)) begin
+          finish_entry = 1'b1;
+        end else if (!grant_valid_reg) begin
+          if (be_valid_reg) begin
+            be_consume = 1'b1;
+            load_grant = be_grant;
+          end
+        end else if (fits) begin
+          state_next = ST_PLACE;
+        end else begin
+          // Too short for this grant: the gap is abandoned.
+          finish_entry = 1'b1;
+        end
+      end
+
+      ST_PLACE: begin
+        if (budget_spent) begin
+          cap_event     = 1'b1;
+          set_stop      = 1'b1;
+          release_grant = 1'b1;
+          state_next    = ST_EVAL;
+        end else begin
+          place_fragment = 1'b1;
+          if (take_all) begin
+            release_grant = 1'b1;
+            if (be_grant) begin
+              be_consume = 1'b1;
+              load_grant = 1'b1;
+            end
+            state_next = ST_EVAL;
+          end else begin
+            state_next = ST_FINISH;
+          end
+        end
+      end
+
+      ST_FINISH: begin
+        finish_entry = 1'b1;
+      end
+
+      ST_DRAIN: begin
+        if (list_done_reg && !grant_valid_reg && !be_valid_reg) begin
+          state_next = ST_DONE;
+        end
+      end
+
+      default: state_next = ST_IDLE;
+    endcase
+
+    // Finishing an entry writes its item and moves to the next gap. Past the
+    // last gap a grant still open has nowhere to go.
+    if (finish_entry) begin
+      if (current_last_reg) begin
+        state_next = ST_DRAIN;
+        if (grant_valid_reg && !stop_reg) begin
+          set_stop      = 1'b1;
+          release_grant = 1'b1;
+        end else if (!stop_reg && !list_done_reg) begin
+          set_stop = 1'b1;
+        end
+      end else if (entry_valid) begin
+        take_entry = 1'b1;
+        state_next = ST_EVAL;
+      end else begin
+        state_next = ST_WAIT_ENTRY;
+      end
+    end
+
+    // After a stop the end beat is taken in any state.
+    if (stop_reg && be_valid_reg && be_end_reg) begin
+      be_consume = 1'b1;
+    end
+  end
+
+  assign entry_take = take_entry;
+  assign be_take    = be_consume;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  // FILL REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_done_reg   <= 1'b0;
+      stop_reg        <= 1'b0;
+      grant_valid_reg <= 1'b0;
+    end else if (start) begin
+      list_done_reg   <= 1'b0;
+      stop_reg        <= 1'b0;
+      grant_valid_reg <= 1'b0;
+    end else begin
+      if (be_consume && be_end_reg) begin
+        list_done_reg <= 1'b1;
+      end
+      if (set_stop) begin
+        stop_reg <= 1'b1;
+      end
+      if (load_grant) begin
+        grant_valid_reg <= 1'b1;
+      end else if (release_grant) begin
+        grant_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      fragment_budget_reg <= RECORD_LIMIT[RECORD_COUNT_W-1:0] -
+          {{(RECORD_COUNT_W - SIZE_W) {1'b0}}, stack_size};
+    end else if (place_fragment) begin
+      fragment_budget_reg <= fragment_budget_reg - 1'b1;
+    end
+  end
+
+  // Grant registers
+  always @(posedge clk) begin
+    if (load_grant) begin
+      grant_index_reg    <= be_index_reg;
+      grant_alloc_id_reg <= be_alloc_id_reg;
+      grant_onu_reg      <= be_onu_reg;
+      grant_profile_reg  <= be_profile_reg;
+      grant_words_reg    <= be_words_reg;
+      grant_total_reg    <= be_words_reg;
+      grant_placed_reg   <= {WORD_W{1'b0}};
+      grant_status_reg   <= be_status_reg;
+      grant_overhead_reg <= be_overhead_reg;
+      grant_need_reg     <= be_need_reg;
+      grant_fragment_reg <= load_fragment;
+    end else if (place_fragment) begin
+      grant_words_reg    <= grant_words_reg - eval_avail_reg;
+      grant_placed_reg   <= grant_placed_reg + eval_avail_reg;
+      grant_fragment_reg <= fragment_following;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_EVAL) begin
+      eval_join_reg  <= joins_burst;
+      eval_avail_reg <= joins_burst ? current_room_reg : current_room_reg - overhead_words;
+      eval_start_reg <= joins_burst ? current_position_reg : current_position_reg + overhead_words;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      fragment_mark_reg <= {FRAGMENT_TABLE{1'b0}};
+    end else if (place_fragment) begin
+      fragment_mark_reg[grant_index_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (place_fragment) begin
+      fragment_number_reg[grant_index_reg] <= fragment_following;
+    end
+  end
+
+  // Entry registers
+  wire              entry_last = entry_data[ENTRY_W-1];
+  wire [WORD_W-1:0] entry_position = entry_data[ITEM_W+3*WORD_W-1-:WORD_W];
+  wire [WORD_W-1:0] entry_gap_end = entry_data[ITEM_W+2*WORD_W-1-:WORD_W];
+  wire [WORD_W-1:0] entry_room = entry_data[ITEM_W+WORD_W-1-:WORD_W];
+
+  always @(posedge clk) begin
+    if (take_entry) begin
+      current_last_reg     <= entry_last;
+      current_position_reg <= entry_position;
+      current_gap_end_reg  <= entry_gap_end;
+      current_room_reg     <= entry_room;
+      current_item_reg     <= entry_data[ITEM_W-1:0];
+    end else if (place_fragment) begin
+      if (take_all) begin
+        current_position_reg <= eval_start_reg + grant_words_reg;
+        current_room_reg     <= leftover[WORD_W-1:0];
+      end else begin
+        current_position_reg <= current_gap_end_reg;
+        current_room_reg     <= {WORD_W{1'b0}};
+      end
+    end
+  end
+
+  // The item ending at p: none at word 0, then each written item or fragment.
+  always @(posedge clk) begin
+    if (start) begin
+      before_grant_reg <= 1'b0;
+      before_onu_reg   <= {ONU_W{1'b0}};
+    end else if (place_fragment) begin
+      before_grant_reg <= 1'b1;
+      before_onu_reg   <= grant_onu_reg;
+    end else if (finish_entry && !current_last_reg) begin
+      before_grant_reg <= ~current_quiet;
+      before_onu_reg   <= current_onu;
+    end
+  end
+
+  // RECORDS
+  wire [WORD_W-1:0] current_start = current_item_reg[ITEM_START_LSB+:WORD_W];
+  wire [WORD_W-1:0] current_words = current_item_reg[ITEM_WORDS_LSB+:WORD_W];
+  wire [PROFILE_W-1:0] current_profile = current_item_reg[ITEM_PROFILE_LSB+:PROFILE_W];
+  wire [ALLOC_ID_W-1:0] current_fh_alloc_id = alloc_id_table[current_index*ALLOC_ID_W+:ALLOC_ID_W];
+  wire [ALLOC_ID_W-1:0] current_quiet_alloc_id = cfg_quiet_alloc_id[current_index[1:0]*ALLOC_ID_W+:ALLOC_ID_W];
+
+  reg [7:0] item_flags;
+  reg [7:0] fragment_flags;
+  reg [RECORD_W-1:0] item_record;
+  reg [RECORD_W-1:0] fragment_record;
+
+  always @* begin
+    item_flags = 8'd0;
+    item_flags[FLAG_PINNED] = ~current_quiet;
+    item_flags[FLAG_FIRST] = current_item_reg[ITEM_FIRST];
+    item_flags[FLAG_QUIET] = current_quiet;
+    item_flags[FLAG_COLLISION] = current_item_reg[ITEM_COLLISION];
+
+    fragment_flags = 8'd0;
+    fragment_flags[FLAG_FIRST] = ~eval_join_reg;
+    fragment_flags[FLAG_STATUS_REQUEST] = grant_status_reg;
+
+    item_record = {RECORD_W{1'b0}};
+    item_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
+    item_record[REC_START_LSB+:WORD_W] = current_start;
+    item_record[REC_SIZE_LSB+:WORD_W] = current_words;
+    item_record[REC_FLAGS_LSB+:8] = item_flags;
+    item_record[REC_ONU_LSB+:ONU_W] = current_quiet ? {ONU_W{1'b1}} : current_onu;
+    item_record[REC_PROFILE_LSB+:PROFILE_W] = current_quiet ? {PROFILE_W{1'b0}} : current_profile;
+    item_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = current_quiet ? current_quiet_alloc_id : current_fh_alloc_id;
+    item_record[REC_TAG_LSB+:TAG_W] = current_quiet ? {TAG_W{1'b0}} :
+        {{(INDEX_W - FH_INDEX_W) {1'b0}}, current_index, {(TAG_SUB_W - SLOT_W) {1'b0}}, current_slot};
+
+    fragment_record = {RECORD_W{1'b0}};
+    fragment_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
+    fragment_record[REC_START_LSB+:WORD_W] = eval_start_reg;
+    fragment_record[REC_SIZE_LSB+:WORD_W] = fragment_words;
+    fragment_record[REC_FLAGS_LSB+:8] = fragment_flags;
+    fragment_record[REC_ONU_LSB+:ONU_W] = grant_onu_reg;
+    fragment_record[REC_PROFILE_LSB+:PROFILE_W] = grant_profile_reg;
+    fragment_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = grant_alloc_id_reg;
+    fragment_record[REC_TAG_LSB+:TAG_W] = {grant_index_reg, grant_fragment_reg};
+  end
+
+  reg record_valid_reg;
+  reg record_pinned_reg;
+  reg [RECORD_W-1:0] record_data_reg;
+  reg scheduled_valid_reg;
+  reg [FH_INDEX_W-1:0] scheduled_index_reg;
+  reg [SLOT_W-1:0] scheduled_slot_reg;
+  reg [ITEM_BYTES_W-1:0] scheduled_bytes_reg;
+  reg placed_valid_reg;
+  reg [INDEX_W-1:0] placed_index_reg;
+  reg [WORD_W-1:0] placed_words_reg;
+  reg unplaced_valid_reg;
+  reg [INDEX_W-1:0] unplaced_index_reg;
+  reg [WORD_W-1:0] unplaced_words_reg;
+  reg record_cap_reg;
+
+  wire item_written = finish_entry & ~current_last_reg;
+  wire [WORD_W-1:0] release_placed = (place_fragment && take_all) ? grant_total_reg : grant_placed_reg;
+  wire release_unplaced = release_grant & ~(place_fragment & take_all);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_reg    <= 1'b0;
+      scheduled_valid_reg <= 1'b0;
+      placed_valid_reg    <= 1'b0;
+      unplaced_valid_reg  <= 1'b0;
+      record_cap_reg      <= 1'b0;
+    end else begin
+      record_valid_reg    <= item_written | place_fragment;
+      scheduled_valid_reg <= item_written & ~current_quiet;
+      placed_valid_reg    <= release_grant & (release_placed != {WORD_W{1'b0}});
+      unplaced_valid_reg  <= (release_unplaced & (grant_words_reg != {WORD_W{1'b0}})) | drain_grant;
+      record_cap_reg      <= cap_event;
+    end
+  end
+
+  always @(posedge clk) begin
+    record_pinned_reg   <= item_written;
+    record_data_reg     <= place_fragment ? fragment_record : item_record;
+    scheduled_index_reg <= current_index;
+    scheduled_slot_reg  <= current_slot;
+    scheduled_bytes_reg <= current_bytes;
+    placed_index_reg    <= grant_index_reg;
+    placed_words_reg    <= release_placed;
+    unplaced_index_reg  <= drain_grant ? be_index_reg : grant_index_reg;
+    unplaced_words_reg  <= drain_grant ? be_words_reg : grant_words_reg;
+  end
+
+  assign record_write_valid = record_valid_reg;
+  assign record_write_data = record_data_reg;
+  assign record_write_pinned = record_pinned_reg;
+  assign scheduled_valid = scheduled_valid_reg;
+  assign scheduled_index = scheduled_index_reg;
+  assign scheduled_slot = scheduled_slot_reg;
+  assign scheduled_bytes = {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, scheduled_bytes_reg};
+  assign placed_valid = placed_valid_reg;
+  assign placed_index = placed_index_reg;
+  assign placed_words = placed_words_reg;
+  assign unplaced_valid = unplaced_valid_reg;
+  assign unplaced_index = unplaced_index_reg;
+  assign unplaced_words = unplaced_words_reg;
+  assign record_cap = record_cap_reg;
+  assign done = state_reg == ST_DONE;
+
+  wire unused_fill = ^{stack_read_data[STACK_W-1:ITEM_W], entry_ready, be_fifo_count, be_skip};
+
+endmodule

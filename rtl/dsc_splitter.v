@@ -1,0 +1,759 @@
+// Micro-TDM splitter: capped pinned items from slot demand, merged in start-word order.
+module dsc_splitter #(
+    parameter integer FH_ALLOCS  = 32,
+    parameter integer MAX_SPLITS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Active configuration
+    input wire [            15:0] cfg_frame_length,
+    input wire [ FH_ALLOCS*8-1:0] cfg_fh_onu,
+    input wire [FH_ALLOCS*16-1:0] cfg_fh_phase,
+    input wire [FH_ALLOCS*16-1:0] cfg_fh_spacing,
+    input wire [ FH_ALLOCS*5-1:0] cfg_fh_splits,
+    input wire [ FH_ALLOCS*2-1:0] cfg_fh_profile,
+    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
+    input wire [            39:0] cfg_profile_overhead,
+
+    // Slot demand in entry and slot order
+    input  wire        s_slot_valid,
+    output wire        s_slot_ready,
+    input  wire        s_slot_end,
+    input  wire [ 4:0] s_slot_index,
+    input  wire [ 3:0] s_slot_number,
+    input  wire [31:0] s_slot_bytes,
+
+    // Excess of each entry's last slot
+    output wire        carry_valid,
+    output wire [ 4:0] carry_index,
+    output wire [31:0] carry_bytes,
+
+    // Pinned items in start-word order
+    output wire        m_pin_valid,
+    input  wire        m_pin_ready,
+    output wire        m_pin_end,
+    output wire [ 4:0] m_pin_index,
+    output wire [ 3:0] m_pin_slot,
+    output wire        m_pin_last_slot,
+    output wire [15:0] m_pin_start,
+    output wire [15:0] m_pin_words,
+    output wire [15:0] m_pin_cap,
+    output wire [31:0] m_pin_bytes,
+    output wire [ 7:0] m_pin_onu,
+    output wire [ 1:0] m_pin_profile
+);
+
+  `include "dsc_defs.vh"
+
+  // GEOMETRY
+  localparam integer LEAF_BITS = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 0;
+  localparam integer LEAVES = 1 << LEAF_BITS;
+  localparam integer SLOT_BITS = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 0;
+  localparam integer ADDRESS_W = (LEAF_BITS + SLOT_BITS > 0) ? LEAF_BITS + SLOT_BITS : 1;
+  localparam integer PAYLOAD_DEPTH = 1 << ADDRESS_W;
+  localparam integer ITEM_BYTES_W = WORD_W + 2;  // a slot carries at most 4 * cap bytes
+  localparam integer PAYLOAD_W = 2 * WORD_W + ITEM_BYTES_W;
+  localparam integer WIDE_ADDRESS_W = FH_INDEX_W + SLOT_W;
+
+  // Merge keys: end flag, start word, entry index, slot
+  localparam integer KEY_SLOT_LSB = 0;
+  localparam integer KEY_INDEX_LSB = SLOT_W;
+  localparam integer KEY_START_LSB = SLOT_W + FH_INDEX_W;
+  localparam integer KEY_W = WORD_W + FH_INDEX_W + SLOT_W + 1;
+  localparam integer KEY_END_BIT = KEY_W - 1;
+
+  // Output FIFO words
+  localparam integer OUT_PROFILE_LSB = 0;
+  localparam integer OUT_ONU_LSB = OUT_PROFILE_LSB + PROFILE_W;
+  localparam integer OUT_BYTES_LSB = OUT_ONU_LSB + ONU_W;
+  localparam integer OUT_CAP_LSB = OUT_BYTES_LSB + ITEM_BYTES_W;
+  localparam integer OUT_WORDS_LSB = OUT_CAP_LSB + WORD_W;
+  localparam integer OUT_START_LSB = OUT_WORDS_LSB + WORD_W;
+  localparam integer OUT_LAST_BIT = OUT_START_LSB + WORD_W;
+  localparam integer OUT_SLOT_LSB = OUT_LAST_BIT + 1;
+  localparam integer OUT_INDEX_LSB = OUT_SLOT_LSB + SLOT_W;
+  localparam integer OUT_END_BIT = OUT_INDEX_LSB + FH_INDEX_W;
+  localparam integer OUT_W = OUT_END_BIT + 1;
+  localparam integer OUT_DEPTH = 4;
+  localparam [2:0] OUT_CREDITS = OUT_DEPTH[2:0];
+
+  localparam [1:0] LEAF_IDLE = 2'd0;
+  localparam [1:0] LEAF_ACTIVE = 2'd1;
+  localparam [1:0] LEAF_ENDED = 2'd2;
+  localparam [1:0] LEAF_DONE = 2'd3;
+
+  // Per-entry tables padded to every index value, so that no read passes the end
+  localparam integer INDEX_SLOTS = 1 << FH_INDEX_W;
+
+  wire [INDEX_SLOTS*SPLITS_W-1:0] splits_table;
+  wire [INDEX_SLOTS*PROFILE_W-1:0] profile_table;
+  wire [INDEX_SLOTS*WORD_W-1:0] phase_table;
+  wire [INDEX_SLOTS*WORD_W-1:0] spacing_table;
+  wire [INDEX_SLOTS*WORD_W-1:0] fixed_table;
+  wire [INDEX_SLOTS*ONU_W-1:0] onu_table;
+
+  generate
+    if (FH_ALLOCS < INDEX_SLOTS) begin : pad_tables
+      assign splits_table = {{((INDEX_SLOTS - FH_ALLOCS) * SPLITS_W) {1'b0}}, cfg_fh_splits};
+      assign profile_table = {{((INDEX_SLOTS - FH_ALLOCS) * PROFILE_W) {1'b0}}, cfg_fh_profile};
+      assign phase_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_phase};
+      assign spacing_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_spacing};
+      assign fixed_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_fixed_words};
+      assign onu_table = {{((INDEX_SLOTS - FH_ALLOCS) * ONU_W) {1'b0}}, cfg_fh_onu};
+    end else begin : full_tables
+      assign splits_table = cfg_fh_splits;
+      assign profile_table = cfg_fh_profile;
+      assign phase_table = cfg_fh_phase;
+      assign spacing_table = cfg_fh_spacing;
+      assign fixed_table = cfg_fh_fixed_words;
+      assign onu_table = cfg_fh_onu;
+    end
+  endgenerate
+
+  // INPUT HANDSHAKE
+  // The input closes after the end beat until that build's end beat has left,
+  // so the leaves and the payload buffer hold one build at a time.
+  reg  ready_reg;
+  reg  busy_reg;
+  wire in_take = s_slot_valid & ready_reg;
+  wire out_end_taken;
+  wire busy_next = (busy_reg | (in_take & s_slot_end)) & ~out_end_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      ready_reg <= 1'b0;
+    end else begin
+      busy_reg  <= busy_next;
+      ready_reg <= ~busy_next;
+    end
+  end
+
+  assign s_slot_ready = ready_reg;
+
+  // STAGE 0: INPUT REGISTER
+  reg                  s0_valid_reg;
+  reg                  s0_end_reg;
+  reg [FH_INDEX_W-1:0] s0_index_reg;
+  reg [    SLOT_W-1:0] s0_slot_reg;
+  reg [   BYTES_W-1:0] s0_bytes_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid_reg <= 1'b0;
+    end else begin
+      s0_valid_reg <= in_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_take) begin
+      s0_end_reg   <= s_slot_end;
+      s0_index_reg <= s_slot_index;
+      s0_slot_reg  <= s_slot_number;
+      s0_bytes_reg <= s_slot_bytes;
+    end
+  end
+
+  // STAGE 1: ENTRY CONFIGURATION
+  reg                   s1_valid_reg;
+  reg                   s1_end_reg;
+  reg  [FH_INDEX_W-1:0] s1_index_reg;
+  reg  [    SLOT_W-1:0] s1_slot_reg;
+  reg  [   BYTES_W-1:0] s1_bytes_reg;
+  reg                   s1_last_reg;
+  reg  [    WORD_W-1:0] s1_phase_reg;
+  reg  [    WORD_W-1:0] s1_spacing_reg;
+  reg  [    WORD_W-1:0] s1_fixed_reg;
+  reg  [OVERHEAD_W-1:0] s1_overhead_reg;
+
+  wire [  SPLITS_W-1:0] s0_splits = splits_table[s0_index_reg*SPLITS_W+:SPLITS_W];
+  wire [ PROFILE_W-1:0] s0_profile = profile_table[s0_index_reg*PROFILE_W+:PROFILE_W];
+  wire [  SPLITS_W-1:0] s0_slot_count = {{(SPLITS_W - SLOT_W) {1'b0}}, s0_slot_reg} + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= s0_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s0_valid_reg) begin
+      s1_end_reg      <= s0_end_reg;
+      s1_index_reg    <= s0_index_reg;
+      s1_slot_reg     <= s0_slot_reg;
+      s1_bytes_reg    <= s0_bytes_reg;
+      s1_last_reg     <= (s0_slot_count == s0_splits);
+      s1_phase_reg    <= phase_table[s0_index_reg*WORD_W+:WORD_W];
+      s1_spacing_reg  <= spacing_table[s0_index_reg*WORD_W+:WORD_W];
+      s1_fixed_reg    <= fixed_table[s0_index_reg*WORD_W+:WORD_W];
+      s1_overhead_reg <= cfg_profile_overhead[s0_profile*OVERHEAD_W+:OVERHEAD_W];
+    end
+  end
+
+  // STAGE 2: SLOT START
+  // The start register doubles as the running sum of the spacing, because the
+  // slots of one entry pass this stage back to back in slot order.
+  reg                  s2_valid_reg;
+  reg                  s2_end_reg;
+  reg [FH_INDEX_W-1:0] s2_index_reg;
+  reg [    SLOT_W-1:0] s2_slot_reg;
+  reg [   BYTES_W-1:0] s2_bytes_reg;
+  reg                  s2_last_reg;
+  reg [    WORD_W-1:0] s2_fixed_reg;
+  reg [    WORD_W-1:0] s2_start_reg;
+  reg [    WORD_W-1:0] s2_inner_cap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_end_reg <= s1_end_reg;
+      s2_index_reg <= s1_index_reg;
+      s2_slot_reg <= s1_slot_reg;
+      s2_bytes_reg <= s1_bytes_reg;
+      s2_last_reg <= s1_last_reg;
+      s2_fixed_reg <= s1_fixed_reg;
+      s2_start_reg     <= (s1_slot_reg == {SLOT_W{1'b0}}) ? s1_phase_reg : s2_start_reg + s1_spacing_reg;
+      s2_inner_cap_reg <= s1_spacing_reg - {{(WORD_W - OVERHEAD_W) {1'b0}}, s1_overhead_reg};
+    end
+  end
+
+  // STAGE 3: CAP
+  reg                  s3_valid_reg;
+  reg                  s3_end_reg;
+  reg [FH_INDEX_W-1:0] s3_index_reg;
+  reg [    SLOT_W-1:0] s3_slot_reg;
+  reg [   BYTES_W-1:0] s3_bytes_reg;
+  reg                  s3_last_reg;
+  reg [    WORD_W-1:0] s3_fixed_reg;
+  reg [    WORD_W-1:0] s3_cap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_end_reg   <= s2_end_reg;
+      s3_index_reg <= s2_index_reg;
+      s3_slot_reg  <= s2_slot_reg;
+      s3_bytes_reg <= s2_bytes_reg;
+      s3_last_reg  <= s2_last_reg;
+      s3_fixed_reg <= s2_fixed_reg;
+      s3_cap_reg   <= s2_last_reg ? cfg_frame_length - s2_start_reg : s2_inner_cap_reg;
+    end
+  end
+
+  // STAGE 4: ROOM FOR DATA
+  reg                   s4_valid_reg;
+  reg                   s4_end_reg;
+  reg  [FH_INDEX_W-1:0] s4_index_reg;
+  reg  [    SLOT_W-1:0] s4_slot_reg;
+  reg  [   BYTES_W-1:0] s4_bytes_reg;
+  reg                   s4_last_reg;
+  reg  [    WORD_W-1:0] s4_fixed_reg;
+  reg  [    WORD_W-1:0] s4_cap_reg;
+  reg  [    WORD_W-1:0] s4_room_reg;  // cap - F, when positive
+  reg                   s4_fixed_covers_reg;  // F >= cap
+
+  wire [      WORD_W:0] s3_room = {1'b0, s3_cap_reg} - {1'b0, s3_fixed_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      s4_end_reg          <= s3_end_reg;
+      s4_index_reg        <= s3_index_reg;
+      s4_slot_reg         <= s3_slot_reg;
+      s4_bytes_reg        <= s3_bytes_reg;
+      s4_last_reg         <= s3_last_reg;
+      s4_fixed_reg        <= s3_fixed_reg;
+      s4_cap_reg          <= s3_cap_reg;
+      s4_room_reg         <= s3_room[WORD_W-1:0];
+      s4_fixed_covers_reg <= (s3_fixed_reg >= s3_cap_reg);
+    end
+  end
+
+  // STAGE 5: BYTE LIMIT
+  localparam integer DELTA_W = BYTES_W + 2;
+
+  reg s5_valid_reg;
+  reg s5_end_reg;
+  reg [FH_INDEX_W-1:0] s5_index_reg;
+  reg [SLOT_W-1:0] s5_slot_reg;
+  reg [BYTES_W-1:0] s5_bytes_reg;
+  reg s5_last_reg;
+  reg [WORD_W-1:0] s5_fixed_reg;
+  reg [WORD_W-1:0] s5_cap_reg;
+  reg s5_fixed_covers_reg;
+  reg [DELTA_W-1:0] s5_delta_reg;  // bytes - limit, signed
+
+  wire [ITEM_BYTES_W-1:0] s4_limit = s4_fixed_covers_reg ? {ITEM_BYTES_W{1'b0}} : {s4_room_reg, 2'b00};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid_reg <= 1'b0;
+    end else begin
+      s5_valid_reg <= s4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid_reg) begin
+      s5_end_reg          <= s4_end_reg;
+      s5_index_reg        <= s4_index_reg;
+      s5_slot_reg         <= s4_slot_reg;
+      s5_bytes_reg        <= s4_bytes_reg;
+      s5_last_reg         <= s4_last_reg;
+      s5_fixed_reg        <= s4_fixed_reg;
+      s5_cap_reg          <= s4_cap_reg;
+      s5_fixed_covers_reg <= s4_fixed_covers_reg;
+      s5_delta_reg        <= {2'b00, s4_bytes_reg} - {{(DELTA_W - ITEM_BYTES_W) {1'b0}}, s4_limit};
+    end
+  end
+
+  // STAGE 6: EXCESS CHAIN
+  // excess(j) = max(excess(j-1) + bytes(j) - limit(j), 0) is the only loop, one
+  // add wide.
+  reg s6_valid_reg;
+  reg s6_end_reg;
+  reg [FH_INDEX_W-1:0] s6_index_reg;
+  reg [SLOT_W-1:0] s6_slot_reg;
+  reg s6_last_reg;
+  reg [WORD_W-1:0] s6_fixed_reg;
+  reg [WORD_W-1:0] s6_cap_reg;
+  reg s6_fixed_covers_reg;
+  reg [BYTES_W:0] s6_total_reg;  // bytes plus the excess brought in
+  reg [BYTES_W-1:0] s6_excess_reg;
+
+  wire [BYTES_W-1:0] s5_excess_in = (s5_slot_reg == {SLOT_W{1'b0}}) ? {BYTES_W{1'b0}} : s6_excess_reg;
+  wire [DELTA_W-1:0] s5_excess_sum = {2'b00, s5_excess_in} + s5_delta_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s6_valid_reg <= 1'b0;
+    end else begin
+      s6_valid_reg <= s5_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s5_valid_reg) begin
+      s6_end_reg <= s5_end_reg;
+      s6_index_reg <= s5_index_reg;
+      s6_slot_reg <= s5_slot_reg;
+      s6_last_reg <= s5_last_reg;
+      s6_fixed_reg <= s5_fixed_reg;
+      s6_cap_reg <= s5_cap_reg;
+      s6_fixed_covers_reg <= s5_fixed_covers_reg;
+      s6_total_reg <= {1'b0, s5_bytes_reg} + {1'b0, s5_excess_in};
+      s6_excess_reg <= s5_excess_sum[DELTA_W-1] ? {BYTES_W{1'b0}} : s5_excess_sum[BYTES_W-1:0];
+    end
+  end
+
+  // STAGE 7: PLACED BYTES AND CARRY
+  reg                     s7_valid_reg;
+  reg                     s7_end_reg;
+  reg  [  FH_INDEX_W-1:0] s7_index_reg;
+  reg  [      SLOT_W-1:0] s7_slot_reg;
+  reg  [      WORD_W-1:0] s7_fixed_reg;
+  reg  [      WORD_W-1:0] s7_cap_reg;
+  reg                     s7_fixed_covers_reg;
+  reg  [ITEM_BYTES_W-1:0] s7_bytes_reg;
+  reg                     carry_valid_reg;
+  reg  [  FH_INDEX_W-1:0] carry_index_reg;
+  reg  [     BYTES_W-1:0] carry_bytes_reg;
+
+  wire [       BYTES_W:0] s6_placed = s6_total_reg - {1'b0, s6_excess_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s7_valid_reg    <= 1'b0;
+      carry_valid_reg <= 1'b0;
+    end else begin
+      s7_valid_reg    <= s6_valid_reg;
+      carry_valid_reg <= s6_valid_reg & ~s6_end_reg & s6_last_reg & (|s6_excess_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s6_valid_reg) begin
+      s7_end_reg          <= s6_end_reg;
+      s7_index_reg        <= s6_index_reg;
+      s7_slot_reg         <= s6_slot_reg;
+      s7_fixed_reg        <= s6_fixed_reg;
+      s7_cap_reg          <= s6_cap_reg;
+      s7_fixed_covers_reg <= s6_fixed_covers_reg;
+      s7_bytes_reg        <= s6_placed[ITEM_BYTES_W-1:0];
+      carry_index_reg     <= s6_index_reg;
+      carry_bytes_reg     <= s6_excess_reg;
+    end
+  end
+
+  assign carry_valid = carry_valid_reg;
+  assign carry_index = carry_index_reg;
+  assign carry_bytes = carry_bytes_reg;
+
+  // STAGE 8: DATA WORDS
+  reg                    s8_valid_reg;
+  reg                    s8_end_reg;
+  reg [  FH_INDEX_W-1:0] s8_index_reg;
+  reg [      SLOT_W-1:0] s8_slot_reg;
+  reg [      WORD_W-1:0] s8_fixed_reg;
+  reg [      WORD_W-1:0] s8_cap_reg;
+  reg                    s8_fixed_covers_reg;
+  reg [ITEM_BYTES_W-1:0] s8_bytes_reg;
+  reg [      WORD_W-1:0] s8_data_words_reg;  // ceil(bytes / 4)
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s8_valid_reg <= 1'b0;
+    end else begin
+      s8_valid_reg <= s7_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s7_valid_reg) begin
+      s8_end_reg <= s7_end_reg;
+      s8_index_reg <= s7_index_reg;
+      s8_slot_reg <= s7_slot_reg;
+      s8_fixed_reg <= s7_fixed_reg;
+      s8_cap_reg <= s7_cap_reg;
+      s8_fixed_covers_reg <= s7_fixed_covers_reg;
+      s8_bytes_reg <= s7_bytes_reg;
+      s8_data_words_reg   <= s7_bytes_reg[ITEM_BYTES_W-1:2] + {{(WORD_W - 1) {1'b0}}, |s7_bytes_reg[1:0]};
+    end
+  end
+
+  // STAGE 9: GRANT WORDS
+  reg s9_valid_reg;
+  reg s9_end_reg;
+  reg [FH_INDEX_W-1:0] s9_index_reg;
+  reg [SLOT_W-1:0] s9_slot_reg;
+  reg [PAYLOAD_W-1:0] s9_payload_reg;
+
+  wire [WORD_W-1:0] s8_words = s8_fixed_covers_reg ? s8_cap_reg : s8_data_words_reg + s8_fixed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s9_valid_reg <= 1'b0;
+    end else begin
+      s9_valid_reg <= s8_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s8_valid_reg) begin
+      s9_end_reg     <= s8_end_reg;
+      s9_index_reg   <= s8_index_reg;
+      s9_slot_reg    <= s8_slot_reg;
+      s9_payload_reg <= {s8_words, s8_cap_reg, s8_bytes_reg};
+    end
+  end
+
+  // PAYLOAD BUFFER
+  // Items are written in entry and slot order, so the last address written
+  // tells which items the merge may fetch.
+  reg written_any_reg;
+  reg written_all_reg;
+  reg [FH_INDEX_W-1:0] written_index_reg;
+  reg [SLOT_W-1:0] written_slot_reg;
+
+  // The RAM has no reset, so its enables are held low through reset.
+  wire payload_write = rst_n & s9_valid_reg & ~s9_end_reg;
+  wire [WIDE_ADDRESS_W-1:0] write_wide_address =
+      ({{SLOT_W{1'b0}}, s9_index_reg} << SLOT_BITS) | {{FH_INDEX_W{1'b0}}, s9_slot_reg};
+
+  wire fetch;
+  wire fetch_item;
+  wire [FH_INDEX_W-1:0] root_index;
+  wire [SLOT_W-1:0] root_slot;
+  wire [WIDE_ADDRESS_W-1:0] read_wide_address =
+      ({{SLOT_W{1'b0}}, root_index} << SLOT_BITS) | {{FH_INDEX_W{1'b0}}, root_slot};
+  wire [PAYLOAD_W-1:0] payload_read_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_any_reg <= 1'b0;
+      written_all_reg <= 1'b0;
+    end else if (out_end_taken) begin
+      written_any_reg <= 1'b0;
+      written_all_reg <= 1'b0;
+    end else begin
+      written_any_reg <= written_any_reg | payload_write;
+      written_all_reg <= written_all_reg | (s9_valid_reg & s9_end_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (payload_write) begin
+      written_index_reg <= s9_index_reg;
+      written_slot_reg  <= s9_slot_reg;
+    end
+  end
+
+  dsc_ram_1r1w #(
+      .WIDTH(PAYLOAD_W),
+      .DEPTH(PAYLOAD_DEPTH)
+  ) payload_ram (
+      .clk          (clk),
+      .read_enable  (fetch_item),
+      .read_address (read_wide_address[ADDRESS_W-1:0]),
+      .read_data    (payload_read_data),
+      .write_enable (payload_write),
+      .write_address(write_wide_address[ADDRESS_W-1:0]),
+      .write_data   (s9_payload_reg)
+  );
+
+  // MERGE TREE
+  // Heap numbering: node p merges positions 2p and 2p+1, entry k sits at leaf
+  // position LEAVES + k and the root is position 1. A leaf makes its entry's
+  // slot starts from the configuration, so only keys move through the tree.
+  wire [2*LEAVES-1:1] tree_valid;
+  wire [2*LEAVES-1:1] tree_ready;
+  wire [2*LEAVES*KEY_W-1:KEY_W] tree_data;
+
+  genvar leaf;
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : leaves
+      localparam integer POSITION = LEAVES + leaf;
+      localparam [FH_INDEX_W-1:0] LEAF_INDEX = leaf;
+
+      if (leaf < FH_ALLOCS) begin : entry
+        reg  [         1:0] state_reg;
+        reg  [  WORD_W-1:0] start_reg;
+        reg  [  SLOT_W-1:0] slot_reg;
+        reg  [SPLITS_W-1:0] remaining_reg;
+
+        wire                pop = tree_valid[POSITION] & tree_ready[POSITION];
+        wire                arrive = s0_valid_reg & ~s0_end_reg & (s0_index_reg == LEAF_INDEX);
+        wire                later_entry;
+        wire                passed = s0_valid_reg & (s0_end_reg | later_entry);
+
+        if (leaf + 1 < (1 << FH_INDEX_W)) begin : below_top
+          assign later_entry = s0_index_reg > LEAF_INDEX;
+        end else begin : top
+          assign later_entry = 1'b0;
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            state_reg <= LEAF_IDLE;
+          end else begin
+            case (state_reg)
+              LEAF_IDLE: begin
+                if (arrive) begin
+                  state_reg <= LEAF_ACTIVE;
+                end else if (passed) begin
+                  state_reg <= LEAF_ENDED;
+                end
+              end
+              LEAF_ACTIVE: begin
+                if (pop && remaining_reg == {{(SPLITS_W - 1) {1'b0}}, 1'b1}) begin
+                  state_reg <= LEAF_ENDED;
+                end
+              end
+              LEAF_ENDED: begin
+                if (pop) begin
+                  state_reg <= LEAF_DONE;
+                end
+              end
+              default: begin
+                if (out_end_taken) begin
+                  state_reg <= LEAF_IDLE;
+                end
+              end
+            endcase
+          end
+        end
+
+        always @(posedge clk) begin
+          if (state_reg == LEAF_IDLE) begin
+            start_reg     <= cfg_fh_phase[leaf*WORD_W+:WORD_W];
+            slot_reg      <= {SLOT_W{1'b0}};
+            remaining_reg <= cfg_fh_splits[leaf*SPLITS_W+:SPLITS_W];
+          end else if (pop) begin
+            start_reg     <= start_reg + cfg_fh_spacing[leaf*WORD_W+:WORD_W];
+            slot_reg      <= slot_reg + 1'b1;
+            remaining_reg <= remaining_reg - 1'b1;
+          end
+        end
+
+        assign tree_valid[POSITION] = (state_reg == LEAF_ACTIVE) | (state_reg == LEAF_ENDED);
+        assign tree_data[POSITION*KEY_W+:KEY_W] = {
+          state_reg == LEAF_ENDED, start_reg, LEAF_INDEX, slot_reg
+        };
+
+      end else begin : padding
+        assign tree_valid[POSITION] = 1'b1;
+        assign tree_data[POSITION*KEY_W+:KEY_W] = {1'b1, {(KEY_W - 1) {1'b0}}};
+        wire unused_ready = tree_ready[POSITION];
+      end
+    end
+  endgenerate
+
+  genvar node;
+  generate
+    for (node = 1; node < LEAVES; node = node + 1) begin : nodes
+      dsc_merge_node #(
+          .DATA_W (KEY_W),
+          .KEY_LSB(KEY_START_LSB),
+          .KEY_W  (WORD_W)
+      ) merge (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_left_valid (tree_valid[2*node]),
+          .s_left_ready (tree_ready[2*node]),
+          .s_left_data  (tree_data[2*node*KEY_W+:KEY_W]),
+          .s_right_valid(tree_valid[2*node+1]),
+          .s_right_ready(tree_ready[2*node+1]),
+          .s_right_data (tree_data[(2*node+1)*KEY_W+:KEY_W]),
+          .m_valid      (tree_valid[node]),
+          .m_ready      (tree_ready[node]),
+          .m_data       (tree_data[node*KEY_W+:KEY_W])
+      );
+    end
+  endgenerate
+
+  // FETCH
+  // Reads go out only while the output FIFO has room for every item in
+  // flight, so the FIFO never refuses a word. The end beat also waits for the
+  // input end beat to pass the last stage, so the pipeline is empty when the
+  // build closes and the write marks are cleared.
+  wire [ KEY_W-1:0] root_data = tree_data[KEY_W+:KEY_W];
+  wire              root_end = root_data[KEY_END_BIT];
+  wire [WORD_W-1:0] root_start = root_data[KEY_START_LSB+:WORD_W];
+
+  assign root_index = root_data[KEY_INDEX_LSB+:FH_INDEX_W];
+  assign root_slot  = root_data[KEY_SLOT_LSB+:SLOT_W];
+
+  reg fetch1_valid_reg;
+  reg fetch1_end_reg;
+  reg [FH_INDEX_W-1:0] fetch1_index_reg;
+  reg [SLOT_W-1:0] fetch1_slot_reg;
+  reg [WORD_W-1:0] fetch1_start_reg;
+  reg fetch2_valid_reg;
+  reg fetch2_end_reg;
+  reg [FH_INDEX_W-1:0] fetch2_index_reg;
+  reg [SLOT_W-1:0] fetch2_slot_reg;
+  reg [WORD_W-1:0] fetch2_start_reg;
+  reg fetch2_last_reg;
+  reg [ONU_W-1:0] fetch2_onu_reg;
+  reg [PROFILE_W-1:0] fetch2_profile_reg;
+
+  wire [2:0] out_count;
+  wire out_ready;
+  wire [2:0] fetch_in_flight = {2'b00, fetch1_valid_reg} + {2'b00, fetch2_valid_reg};
+  wire [2:0] fetch_credit_used = out_count + fetch_in_flight;
+  wire fetch_room = fetch_credit_used < OUT_CREDITS;
+  wire       root_written = written_all_reg |
+      (written_any_reg & ({root_index, root_slot} <= {written_index_reg, written_slot_reg}));
+
+  assign fetch         = tree_valid[1] & fetch_room & (root_end ? written_all_reg : root_written);
+  assign fetch_item    = rst_n & fetch & ~root_end;
+  assign tree_ready[1] = fetch;
+
+  wire [SPLITS_W-1:0] fetch1_splits = splits_table[fetch1_index_reg*SPLITS_W+:SPLITS_W];
+  wire [SPLITS_W-1:0] fetch1_slot_count = {{(SPLITS_W - SLOT_W) {1'b0}}, fetch1_slot_reg} + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch1_valid_reg <= 1'b0;
+      fetch2_valid_reg <= 1'b0;
+    end else begin
+      fetch1_valid_reg <= fetch;
+      fetch2_valid_reg <= fetch1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch) begin
+      fetch1_end_reg   <= root_end;
+      fetch1_index_reg <= root_index;
+      fetch1_slot_reg  <= root_slot;
+      fetch1_start_reg <= root_start;
+    end
+    if (fetch1_valid_reg) begin
+      fetch2_end_reg     <= fetch1_end_reg;
+      fetch2_index_reg   <= fetch1_index_reg;
+      fetch2_slot_reg    <= fetch1_slot_reg;
+      fetch2_start_reg   <= fetch1_start_reg;
+      fetch2_last_reg    <= (fetch1_slot_count == fetch1_splits);
+      fetch2_onu_reg     <= onu_table[fetch1_index_reg*ONU_W+:ONU_W];
+      fetch2_profile_reg <= profile_table[fetch1_index_reg*PROFILE_W+:PROFILE_W];
+    end
+  end
+
+  // OUTPUT FIFO
+  wire [OUT_W-1:0] out_push_data = {
+    fetch2_end_reg,
+    fetch2_index_reg,
+    fetch2_slot_reg,
+    fetch2_last_reg,
+    fetch2_start_reg,
+    payload_read_data,
+    fetch2_onu_reg,
+    fetch2_profile_reg
+  };
+  wire [OUT_W-1:0] out_data;
+
+  dsc_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) output_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fetch2_valid_reg),
+      .s_ready(out_ready),
+      .s_data (out_push_data),
+      .m_valid(m_pin_valid),
+      .m_ready(m_pin_ready),
+      .m_data (out_data),
+      .count  (out_count)
+  );
+
+  assign out_end_taken = m_pin_valid & m_pin_ready & out_data[OUT_END_BIT];
+
+  assign m_pin_end = out_data[OUT_END_BIT];
+  assign m_pin_index = out_data[OUT_INDEX_LSB+:FH_INDEX_W];
+  assign m_pin_slot = out_data[OUT_SLOT_LSB+:SLOT_W];
+  assign m_pin_last_slot = out_data[OUT_LAST_BIT];
+  assign m_pin_start = out_data[OUT_START_LSB+:WORD_W];
+  assign m_pin_words = out_data[OUT_WORDS_LSB+:WORD_W];
+  assign m_pin_cap = out_data[OUT_CAP_LSB+:WORD_W];
+  assign m_pin_bytes = {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, out_data[OUT_BYTES_LSB+:ITEM_BYTES_W]};
+  assign m_pin_onu = out_data[OUT_ONU_LSB+:ONU_W];
+  assign m_pin_profile = out_data[OUT_PROFILE_LSB+:PROFILE_W];
+
+  wire unused_splitter = ^{
+    out_ready,
+    s6_placed[BYTES_W:ITEM_BYTES_W],
+    s3_room[WORD_W],
+    s5_excess_sum[DELTA_W-2:BYTES_W],
+    write_wide_address,
+    read_wide_address,
+    s0_bytes_reg[0]
+  };
+
+endmodule
