@@ -654,8 +654,10 @@ in start order; each has a span, the words it occupies with its overhead.
 
 For a quiet window q: while the top of the stack ends after ``START_q``, the top
 is cut to end at ``START_q`` (dropped if that leaves no word), both are flagged
-``COLLISION`` and one collision is counted. The cut grant keeps bytes as in a
-cut by a grant below. Then q is pushed with the span
+``COLLISION`` and one collision is counted. A grant cut by a quiet window keeps
+``min(bytes, 4 * max(words - F, 0))`` of its bytes and the rest goes to its
+entry's spill; a grant left with no word is popped and all its bytes go to the
+spill. Then q is pushed with the span
 ``[START_q, START_q + LENGTH_q)``.
 
 For a pinned item g of entry i at start s:
@@ -711,7 +713,7 @@ overhead, and ``STATUS_REQUEST`` when the list item has it. A pinned record has
 its fronthaul entry's ``ALLOC_ID``, ONU and profile, the tag of its entry and
 slot, ``PINNED``, and ``FIRST`` and ``COLLISION`` as placed. A quiet window
 record has the window's ``ALLOC_ID``, ``START`` and ``LENGTH``, and ``QUIET``. When the gaps run out, the rest of the list is
-not placed. Pinned and quiet records are counted first; a fragment that would
+not placed. A list grant of 0 words is skipped. Pinned and quiet records are counted first; a fragment that would
 exceed ``MAX_RECORDS`` records is not placed, the rest of the list is not placed
 and ``RECORD_CAP`` is counted once for the frame. Words not placed return to the
 Alloc-ID's demand and deficit.

@@ -179,9 +179,10 @@ The chain then streams:
    the excess of each entry's last slot;
 #. packer: pinned placement, then a ``dba_start`` pulse with the free words in
    ``dba_capacity``; the DBA streams its list on ``be`` and ends it with the end
-   beat; the packer fills, pulses ``placed_*`` and ``unplaced_*`` per
-   best-effort grant, ``scheduled_*`` per placed pinned record with its bytes,
-   and ``carry_*`` with each entry's spill;
+   beat; the packer fills, pulses ``placed_*`` once per list grant that
+   placed at least one word and ``unplaced_*`` once per list grant with words
+   left (both may come in one cycle), ``scheduled_*`` per placed pinned record with its bytes,
+   and ``carry_*`` with each entry's nonzero spill;
 #. packer to emitter: ``record_write_valid`` with a record (``FRAME`` is
    ``build_frame``) for each record of the list in start-word order, with
    ``record_write_pinned`` for pinned and quiet records; then ``build_done``.
