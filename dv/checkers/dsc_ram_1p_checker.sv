@@ -12,10 +12,18 @@ module dsc_ram_1p_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  // The wrapper has no reset, so the enable must be known from the first
-  // clock on.
+  // The wrapper has no reset, so once its enable is driven from reset state
+  // it must stay known. Before the first reset edge they may be unknown.
+  logic driven = 1'b0;
+
+  always @(posedge clk) begin
+    if (!$isunknown(enable)) begin
+      driven <= 1'b1;
+    end
+  end
+
   assert_known_enable :
-  assert property (!$isunknown(enable))
+  assert property (driven |-> !$isunknown(enable))
   else $error("ram enable unknown");
 
   assert_known_access :

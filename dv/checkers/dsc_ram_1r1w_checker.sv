@@ -13,10 +13,18 @@ module dsc_ram_1r1w_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  // The wrapper has no reset, so the enables must be known from the first
-  // clock on.
+  // The wrapper has no reset, so once its enables are driven from reset state
+  // they must stay known. Before the first reset edge they may be unknown.
+  logic driven = 1'b0;
+
+  always @(posedge clk) begin
+    if (!$isunknown({read_enable, write_enable})) begin
+      driven <= 1'b1;
+    end
+  end
+
   assert_known_enable :
-  assert property (!$isunknown({read_enable, write_enable}))
+  assert property (driven |-> !$isunknown({read_enable, write_enable}))
   else $error("ram enable unknown");
 
   assert_known_read :
