@@ -149,6 +149,7 @@ endfunction
 
 // APB
 function bit dsc_model::apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+  run_waiting_build();
   return write_word({addr[15:2], 2'b00}, data, strb);
 endfunction
 

@@ -67,9 +67,11 @@ function automatic longint tod_words(bit [63:0] delta, bit [23:0] num, bit [23:0
   bit [127:0] magnitude;
   bit [127:0] scaled;
   bit [127:0] words;
+  bit [63:0] negated;
   longint limit;
   negative  = delta[63];
-  magnitude = negative ? 128'(-delta) : 128'(delta);
+  negated   = -delta;
+  magnitude = negative ? 128'(negated) : 128'(delta);
   if (negative && delta == 64'h8000_0000_0000_0000) magnitude = 128'h8000_0000_0000_0000;
   scaled = magnitude * 128'(num);
   if (!negative && scaled < 128'(start_rem)) begin
