@@ -385,7 +385,10 @@ that comes during the switch does not cancel it. If another strobe comes before
 the build of n + 1 has started, that build is never started and the next build
 is for the newer number plus one. At every accepted strobe n, each bank whose
 frame is not in n + 1 to n + L + 1 is flushed, so the reports of a frame whose
-build never started are flushed at the next strobe. A build ends within ``BUILD_BOUND`` (16,384) cycles of its start.
+build never started are flushed at the next strobe. A build ends within ``BUILD_BOUND`` (16,384) cycles of its start. The bank is
+drained at one report per cycle and the slots are walked at one per cycle, so a
+build whose bank holds R reports, with S slots of enabled entries, takes at
+least R + S cycles.
 
 At the start of a build the pending commit, if due, is switched in (see
 `Configuration and commit`_), so the whole build and every conversion after the
@@ -548,8 +551,9 @@ A refused commit leaves nothing pending. An accepted one sets
 Switch
 ------
 
-While the block is not running, an accepted commit is switched in at once and C
-is ignored. While it is running, the pending commit is switched in at the start
+While the block is not running, an accepted commit is switched in within
+``ALLOCS + 64`` cycles of the access and C is ignored; ``PENDING`` reads 1 until
+then. While it is running, the pending commit is switched in at the start
 of the first build whose frame Y satisfies ``Y >= C``, including a build that
 follows a resync. The switch covers every table and register at once: the
 conversion of reports accepted after the hold, the build of Y and every later
