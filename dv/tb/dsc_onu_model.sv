@@ -1,0 +1,137 @@
+`timescale 1ns / 1ps
+
+module dsc_onu_model #(
+    parameter int ALLOCS = 512,
+    parameter int FH_ALLOCS = 32
+);
+
+  import dsc_tb_pkg::*;
+
+  typedef struct {
+    bit [31:0]   frame;     // frame and word at which the data is at the OLT
+    int          word;
+    int unsigned bytes;
+    bit          timely;    // reported at least one lookahead ahead
+  } chunk_t;
+
+  chunk_t      chunks[FH_ALLOCS][$];
+  int unsigned backlog[ALLOCS];          // best-effort queue, words
+
+  // Own accounting per fronthaul entry, bytes
+  longint      reported[FH_ALLOCS];
+  longint      sent[FH_ALLOCS];
+  longint      lost[FH_ALLOCS];
+
+  int unsigned dropout_percent;
+
+  // Fronthaul wait measurement
+  bit          measure_wait;
+  int          wait_frame_length;
+  int          wait_limit[FH_ALLOCS];
+  longint      wait_bytes;
+  longint      wait_late_bytes;
+  int unsigned wait_misses_printed;
+
+  initial clear();
+
+  function automatic void clear();
+    foreach (chunks[i]) chunks[i].delete();
+    foreach (backlog[a]) backlog[a] = 0;
+    foreach (reported[i]) begin
+      reported[i] = 0;
+      sent[i] = 0;
+      lost[i] = 0;
+      wait_limit[i] = 0;
+    end
+    dropout_percent = 0;
+    measure_wait = 0;
+    wait_frame_length = 0;
+    wait_bytes = 0;
+    wait_late_bytes = 0;
+    wait_misses_printed = 0;
+  endfunction
+
+  // Data that an advance report announced, kept in arrival order
+  function automatic void add_chunk(int entry, bit [31:0] frame, int word, int unsigned bytes,
+                                    bit timely);
+    chunk_t chunk;
+    int position;
+    chunk.frame = frame;
+    chunk.word = word;
+    chunk.bytes = bytes;
+    chunk.timely = timely;
+    position = chunks[entry].size();
+    while (position > 0 && later(chunks[entry][position-1], frame, word)) position--;
+    chunks[entry].insert(position, chunk);
+    reported[entry] += bytes;
+  endfunction
+
+  function automatic bit later(chunk_t chunk, bit [31:0] frame, int word);
+    int d;
+    d = frame_diff(chunk.frame, frame);
+    return d > 0 || (d == 0 && chunk.word > word);
+  endfunction
+
+  function automatic longint queued(int entry);
+    longint total;
+    total = 0;
+    for (int c = 0; c < chunks[entry].size(); c++) total += chunks[entry][c].bytes;
+    return total;
+  endfunction
+
+  // PINNED GRANT
+  // The ONU sends every byte that has reached it by the grant's start, up to
+  // the grant's size. A dropped burst sends nothing and keeps its data.
+  function automatic void serve_pinned(int entry, bit [31:0] frame, int start, int size,
+                                       output bit received, output int used_words);
+    longint capacity, burst;
+    received = ($urandom_range(99) >= dropout_percent);
+    used_words = 0;
+    if (!received) return;
+    capacity = 4 * longint'(size);
+    burst = 0;
+    while (capacity > 0 && chunks[entry].size() != 0 && !later(chunks[entry][0], frame, start))
+    begin
+      longint take;
+      take = chunks[entry][0].bytes;
+      if (take > capacity) take = capacity;
+      if (measure_wait && chunks[entry][0].timely) record_wait(entry, chunks[entry][0], frame,
+                                                                 start, take);
+      chunks[entry][0].bytes -= int'(take);
+      if (chunks[entry][0].bytes == 0) void'(chunks[entry].pop_front());
+      capacity -= take;
+      burst += take;
+    end
+    sent[entry] += burst;
+    used_words = int'((burst + 3) / 4);
+  endfunction
+
+  function automatic void record_wait(int entry, chunk_t chunk, bit [31:0] frame, int start,
+                                      longint bytes);
+    longint wait_words;
+    wait_words = longint'(frame_diff(frame, chunk.frame)) * wait_frame_length + start - chunk.word;
+    wait_bytes += bytes;
+    if (wait_words > wait_limit[entry]) begin
+      wait_late_bytes += bytes;
+      if (wait_misses_printed < 20) begin
+        $display("fronthaul wait miss: entry %0d, %0d bytes at frame %0d word %0d granted at frame %0d word %0d, wait %0d words, limit %0d",
+                 entry, bytes, chunk.frame, chunk.word, frame, start, wait_words,
+                 wait_limit[entry]);
+        wait_misses_printed++;
+      end
+    end
+  endfunction
+
+  // BEST-EFFORT GRANT
+  function automatic int serve_best_effort(int entry, int size);
+    int used;
+    used = (backlog[entry] < size) ? backlog[entry] : size;
+    backlog[entry] -= used;
+    return used;
+  endfunction
+
+  function automatic void arrive_best_effort(int entry, int unsigned words);
+    backlog[entry] += words;
+  endfunction
+
+endmodule

@@ -1,0 +1,626 @@
+// CONSTANTS
+localparam int COPY_BOUND = ALLOCS + 64;
+localparam int APB_GUARD = 100;          // no access starts this close before a strobe
+localparam int SETTLE_CYCLES = 64;
+
+typedef struct {
+  bit         immediate;
+  bit [31:0]  first;
+  tb_config_t cfg;
+} stimulus_config_t;
+
+// STATE
+tb_config_t       cfg;                 // the configuration the test is building
+tb_config_t       zero_config;         // never written
+tb_config_t       written;             // the shadow copy as written
+stimulus_config_t stimulus_history[$];
+int unsigned      tb_errors;
+bit               ledger_checks;       // ledger registers and counters are compared
+bit [31:0]        current_frame;
+bit               have_frame;
+bit               running;
+
+// Strobe schedule. Each bound is the cycle by which a build has surely ended,
+// from the specification's HOLD_BOUND and BUILD_BOUND.
+longint           last_strobe_cycle;
+int unsigned      lists_before_last_strobe;
+longint           build_end_bound;     // build of the last strobed frame
+int unsigned      flush_allowance;     // hold cycles for reports flushed at the last strobe
+longint           planned_strobe_cycle;
+bit               strobe_planned;
+longint           apb_free_cycle;      // accesses wait until this cycle after a strobe
+int unsigned      post_strobe_guard;
+int unsigned      strobe_margin_max;
+int unsigned      deadline_mode;       // 0 random, 1 fixed
+bit [15:0]        fixed_deadline;
+int unsigned      tod_jitter;
+bit               tod_manual;          // the test drives TOD itself
+longint           tod_offset_ticks;    // added to the TOD of every strobe
+longint           watchdog_limit;
+int unsigned      frames_run;
+
+initial begin
+  tb_errors = 0;
+  ledger_checks = 0;
+  post_strobe_guard = HOLD_BOUND + 16;
+  strobe_margin_max = 200;
+  deadline_mode = 0;
+  fixed_deadline = 0;
+  tod_jitter = 16;
+  tod_manual = 0;
+  tod_offset_ticks = 0;
+  frames_run = 0;
+  watchdog_limit = WATCHDOG;
+  void'($value$plusargs("watchdog=%d", watchdog_limit));
+  if ($test$plusargs("ledger")) ledger_checks = 1;
+  clear_schedule();
+end
+
+function automatic void clear_schedule();
+  have_frame = 0;
+  running = 0;
+  current_frame = 0;
+  last_strobe_cycle = -1;
+  lists_before_last_strobe = 0;
+  build_end_bound = 0;
+  flush_allowance = 0;
+  planned_strobe_cycle = 0;
+  strobe_planned = 0;
+  apb_free_cycle = 0;
+  strobe_missed = 1'b0;
+  strobe_prompt = 1'b0;
+endfunction
+
+function automatic longint now();
+  return framer.cycle;
+endfunction
+
+// APB WINDOWS
+// Commit switches, the PASSED check and the counters of a build follow the
+// start of the build after a strobe, which the model places at the strobe.
+// Accesses therefore keep clear of a strobe until that build has surely
+// started: the strobe is handled once the lists before it are out.
+always @(posedge clk) begin
+  longint free;
+  free = apb_free_cycle;
+  if (lists_before_last_strobe > 0) begin
+    if (scoreboard.list_end_cycles.size() < lists_before_last_strobe) free = framer.cycle + 2;
+    else if (scoreboard.list_end_cycles[lists_before_last_strobe-1] + post_strobe_guard > free)
+      free = scoreboard.list_end_cycles[lists_before_last_strobe-1] + post_strobe_guard;
+  end
+  apb_hold <= (framer.cycle + 1 < free) ||
+      (strobe_planned && framer.cycle + APB_GUARD >= planned_strobe_cycle);
+end
+
+// WATCHDOG
+// Besides the overall limit, an expected list must make progress: the block
+// owes a list for no longer than a stalled build and deadline could explain.
+localparam longint STALL_LIMIT = 4 * BUILD_BOUND + 65536;
+longint last_progress;
+
+initial last_progress = 0;
+
+always @(posedge clk) begin
+  if (framer.cycle > watchdog_limit)
+    $fatal(1, "watchdog: %0d cycles passed, the test hangs", watchdog_limit);
+  if (scoreboard.expected.size() == 0 || (rec_tvalid && rec_tready) || !rst_n)
+    last_progress <= framer.cycle;
+  else if (framer.cycle - last_progress > STALL_LIMIT && framer.ready_mode != framer.READY_STALL)
+    $fatal(1, "watchdog: no record beat for %0d cycles while a list is owed", STALL_LIMIT);
+end
+
+function automatic void tb_fail(string text);
+  tb_errors++;
+  $error("%s", text);
+endfunction
+
+task automatic wait_cycles(input int cycles);
+  repeat (cycles) @(posedge clk);
+endtask
+
+// APB ACCESS
+// Every access is checked by the scoreboard against the model.
+task automatic write(input bit [15:0] addr, input bit [31:0] data, input bit [3:0] strb = 4'hF);
+  bit err;
+  apb.write(addr, data, err, strb);
+endtask
+
+task automatic read(input bit [15:0] addr, output bit [31:0] data);
+  bit err;
+  apb.read(addr, data, err);
+endtask
+
+task automatic write_checked(input bit [15:0] addr, input bit [31:0] data, input bit expect_error,
+                             input bit [3:0] strb = 4'hF);
+  bit err;
+  apb.write(addr, data, err, strb);
+  if (err !== expect_error)
+    tb_fail($sformatf("write 0x%04h: PSLVERR %b, the test expected %b", addr, err, expect_error));
+endtask
+
+// RESET
+task automatic reset_dut(input int cycles = 10);
+  rst_n <= 1'b0;
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1'b1;
+  clear_schedule();
+  cfg = zero_config;
+  written = cfg;
+  stimulus_history.delete();
+  receiver.onus.clear();
+  @(posedge clk);
+endtask
+
+task automatic wait_init();
+  bit [31:0] status;
+  int polls;
+  polls = 0;
+  do begin
+    read(REG_STATUS, status);
+    polls++;
+    if (polls > INIT_BOUND) begin
+      tb_fail("INIT_DONE never set");
+      return;
+    end
+  end while (!status[STATUS_INIT_DONE]);
+endtask
+
+// CONFIGURATION
+// A working configuration: one upstream frame of 38,880 words at a ratio of
+// 81 words per 320 radio ticks, every fronthaul entry spread over the frame.
+function automatic void default_config(input int fh_entries, input int splits,
+                                       input bit [31:0] first_frame);
+  int fl, width;
+  cfg = zero_config;
+  fl = 38880;
+  cfg.timing.fl = 16'(fl);
+  cfg.timing.num = 24'd81;
+  cfg.timing.den = 24'd320;
+  cfg.timing.a0 = {24'($urandom()), $urandom()};
+  cfg.timing.f0 = first_frame;
+  cfg.min_grant = 16'd8;
+  cfg.poll_words = 16'd16;
+  cfg.poll_interval = 16'd0;
+  cfg.wait_bin = 16'd256;
+  cfg.guard[0] = 8'd4;
+  cfg.preamble[0] = 8'd8;
+  cfg.delimiter[0] = 8'd2;
+  cfg.guard[1] = 8'd8;
+  cfg.preamble[1] = 8'd16;
+  cfg.delimiter[1] = 8'd4;
+  cfg.guard[2] = 8'd2;
+  cfg.preamble[2] = 8'd4;
+  cfg.delimiter[2] = 8'd1;
+  cfg.guard[3] = 8'd16;
+  cfg.preamble[3] = 8'd20;
+  cfg.delimiter[3] = 8'd4;
+  for (int o = 0; o < ONUS; o++) begin
+    cfg.onu_active[o] = 1;
+    cfg.onu_eqd[o] = 16'($urandom_range(3000));
+  end
+  if (splits > MAX_SPLITS) splits = MAX_SPLITS;
+  if (fh_entries > FH_ALLOCS) fh_entries = FH_ALLOCS;
+  width = (fl / splits) / (fh_entries > 0 ? fh_entries : 1);
+  for (int i = 0; i < fh_entries; i++) begin
+    cfg.fh_enable[i] = 1;
+    cfg.fh_alloc_id[i] = 14'(1000 + 7 * i);
+    cfg.fh_onu[i] = 8'(i % ONUS);
+    cfg.fh_profile[i] = 2'(i % 3);
+    cfg.fh_splits[i] = 5'(splits);
+    cfg.fh_spacing[i] = 16'(fl / splits);
+    cfg.fh_phase[i] = 16'(profile_overhead(cfg, cfg.fh_profile[i]) + 2 + i * width);
+    cfg.fh_fixed[i] = 16'(0);
+    cfg.fh_regrant[i] = 24'd0;
+  end
+endfunction
+
+// Writes every word of the configuration that differs from the shadow copy
+task automatic write_config(input bit all_words = 0);
+  bit [15:0] addrs[$], old_addrs[$];
+  bit [31:0] words[$], old_words[$];
+  config_words(cfg, ONUS, FH_ALLOCS, addrs, words);
+  config_words(written, ONUS, FH_ALLOCS, old_addrs, old_words);
+  foreach (addrs[w]) if (all_words || words[w] != old_words[w]) write_checked(addrs[w], words[w], 0);
+  written = cfg;
+endtask
+
+task automatic write_alloc(input int index, input bit [13:0] alloc_id, input bit [7:0] onu,
+                           input bit [1:0] class_index, input bit [1:0] profile, input bit enable,
+                           input bit [15:0] assured, input bit [15:0] maximum,
+                           input bit [7:0] weight);
+  bit [15:0] base;
+  base = TABLE_ALLOC + 16'(16 * index);
+  write(base, {enable, 3'd0, profile, class_index, onu, 2'd0, alloc_id});
+  write(base + 4, {maximum, assured});
+  write(base + 8, {24'd0, weight});
+endtask
+
+// Commit C; while not running the switch is at once
+task automatic commit(input bit [31:0] first, input bit expect_refused = 0);
+  bit [31:0] status;
+  bit err;
+  stimulus_config_t entry;
+  apb.write(REG_COMMIT, first, err);
+  if (err) begin
+    tb_fail($sformatf("commit for frame %0d refused with PSLVERR", first));
+    return;
+  end
+  // While not running the switch follows the access, within the copy time
+  if (!running) wait_cycles(COPY_BOUND + 16);
+  read(REG_COMMIT_STATUS, status);
+  if (status[COMMIT_REFUSED] != expect_refused)
+    tb_fail($sformatf("commit for frame %0d: REFUSED %b, the test expected %b (status 0x%08h)",
+                      first, status[COMMIT_REFUSED], expect_refused, status));
+  if (status[COMMIT_REFUSED]) return;
+  entry.immediate = !running;
+  entry.first = first;
+  entry.cfg = cfg;
+  stimulus_history.push_back(entry);
+endtask
+
+// The configuration that converts reports accepted now, and the one that
+// builds frame f
+function automatic tb_config_t config_for(bit [31:0] frame);
+  for (int h = stimulus_history.size() - 1; h >= 0; h--)
+    if (stimulus_history[h].immediate || frame_diff(frame, stimulus_history[h].first) >= 0)
+      return stimulus_history[h].cfg;
+  return cfg;
+endfunction
+
+function automatic tb_config_t active_config();
+  return config_for(current_frame + 1);
+endfunction
+
+// New ratio from frame C on, anchored at the old start of C so that time
+// runs on without a jump of more than one tick
+function automatic void change_ratio(input bit [23:0] num, input bit [23:0] den,
+                                     input bit [31:0] first);
+  bit [63:0] rint;
+  bit [23:0] rrem;
+  frame_start_time(cfg.timing, first, rint, rrem);
+  cfg.timing.a0 = rint;
+  cfg.timing.f0 = first;
+  cfg.timing.num = num;
+  cfg.timing.den = den;
+endfunction
+
+// New slot layout for the entries in use: SPLITS slots spread over the
+// frame, every entry in its own stretch of each spacing
+function automatic void change_spacing(input int entries, input int splits);
+  int fl, width;
+  fl = int'(cfg.timing.fl);
+  if (splits > MAX_SPLITS) splits = MAX_SPLITS;
+  width = (fl / splits) / entries;
+  for (int i = 0; i < entries; i++) begin
+    cfg.fh_splits[i] = 5'(splits);
+    cfg.fh_spacing[i] = 16'(fl / splits);
+    cfg.fh_phase[i] = 16'(profile_overhead(cfg, cfg.fh_profile[i]) + 2 + i * width +
+                          $urandom_range(width / 4));
+  end
+endfunction
+
+// A random configuration that passes the commit checks: slots of each entry
+// within its own stretch of the spacing, or anywhere when `overlap` is set
+function automatic void random_layout(input int entries, input bit overlap);
+  int fl;
+  fl = int'(cfg.timing.fl);
+  for (int i = 0; i < FH_ALLOCS; i++) begin
+    int splits, spacing, overhead, width, phase_max;
+    cfg.fh_enable[i] = (i < entries);
+    cfg.fh_alloc_id[i] = 14'(1000 + 7 * i);
+    if (i >= entries) continue;
+    cfg.fh_profile[i] = 2'($urandom_range(3));
+    overhead = profile_overhead(cfg, cfg.fh_profile[i]);
+    splits = $urandom_range(MAX_SPLITS, 1);
+    spacing = fl / splits - $urandom_range(50);
+    if (spacing <= overhead) spacing = overhead + 1;
+    width = overlap ? spacing : spacing / entries;
+    phase_max = fl - 1 - (splits - 1) * spacing;
+    cfg.fh_splits[i] = 5'(splits);
+    cfg.fh_spacing[i] = 16'(spacing);
+    cfg.fh_phase[i] = 16'(overhead + (overlap ? 0 : i * width) +
+                          $urandom_range(width > overhead + 2 ? width - overhead - 2 : 0));
+    if (cfg.fh_phase[i] > phase_max) cfg.fh_phase[i] = 16'(phase_max);
+    cfg.fh_fixed[i] = ($urandom_range(3) == 0) ? 16'($urandom_range(12)) : 16'd0;
+  end
+endfunction
+
+function automatic void random_ratio(input bit [31:0] first);
+  bit [23:0] num, den;
+  if ($urandom_range(1)) begin
+    num = 24'($urandom_range(120, 50));
+    den = 24'($urandom_range(500, 200));
+  end else begin
+    num = 24'($urandom_range(2000000, 1000000));
+    den = 24'($urandom_range(16000000, 2 * int'(num)));
+  end
+  change_ratio(num, den, first);
+endfunction
+
+function automatic void random_delays(input int changes);
+  repeat (changes) cfg.onu_eqd[$urandom_range(ONUS - 1)] = 16'($urandom_range(int'(cfg.timing.fl)));
+endfunction
+
+function automatic void random_quiet_windows();
+  int start;
+  start = 0;
+  for (int q = 0; q < 4; q++) begin
+    cfg.quiet_enable[q] = ($urandom_range(2) == 0);
+    start += $urandom_range(9000, 100);
+    cfg.quiet_start[q] = 16'(start);
+    cfg.quiet_length[q] = 16'($urandom_range(40, 1));
+    cfg.quiet_alloc_id[q] = 14'($urandom_range(16383));
+    start += 40;
+  end
+endfunction
+
+task automatic enable();
+  write(REG_CTRL, 32'h1);
+endtask
+
+// Configure, commit at once and enable; the first strobe follows
+task automatic bring_up(input int fh_entries, input int splits, input bit [31:0] first_frame);
+  wait_init();
+  default_config(fh_entries, splits, first_frame);
+  write_config(1);
+  commit(first_frame);
+  enable();
+  current_frame = first_frame - 1;
+endtask
+
+// STROBES
+function automatic bit [15:0] pick_deadline();
+  int choice;
+  if (deadline_mode == 1) return fixed_deadline;
+  choice = $urandom_range(9);
+  if (choice < 3) return 16'd0;
+  if (choice < 6) return 16'($urandom_range(2000));
+  return 16'($urandom());
+endfunction
+
+// TOD near the exact start of the frame
+task automatic set_tod(input bit [31:0] frame);
+  tb_config_t c;
+  bit [63:0] rint;
+  bit [23:0] rrem;
+  int jitter;
+  if (tod_manual) return;
+  c = config_for(frame);
+  frame_start_time(c.timing, frame, rint, rrem);
+  jitter = $urandom_range(2 * tod_jitter) - int'(tod_jitter);
+  tod_source.set(rint + 64'(longint'(jitter) + tod_offset_ticks));
+endtask
+
+// Strobe frame `number`. Without a spacing the strobe comes at the earliest
+// cycle at which the specification's bounds still put the build before the
+// deadline. With a spacing it comes that many cycles after the last strobe,
+// and `missed` says how the test built it.
+task automatic strobe_frame(input bit [31:0] number, input int deadline = -1,
+                            input int spacing = -1, input bit missed = 0);
+  bit [15:0] chosen_deadline;
+  longint handled, bound, target;
+  bit prompt;
+
+  // Strobe of the previous frame is handled when the lists before it end
+  if (last_strobe_cycle >= 0) begin
+    while (scoreboard.list_end_cycles.size() < lists_before_last_strobe) @(posedge clk);
+    handled = last_strobe_cycle;
+    if (lists_before_last_strobe > 0 &&
+        scoreboard.list_end_cycles[lists_before_last_strobe-1] > handled)
+      handled = scoreboard.list_end_cycles[lists_before_last_strobe-1];
+    bound = handled + HOLD_BOUND + longint'(flush_allowance);
+    if (build_end_bound + COPY_BOUND > bound) bound = build_end_bound + COPY_BOUND;
+    bound += BUILD_BOUND;
+  end else begin
+    bound = 0;
+  end
+
+  chosen_deadline = (deadline >= 0) ? 16'(deadline) : pick_deadline();
+  if (spacing >= 0) begin
+    target = last_strobe_cycle + spacing;
+  end else begin
+    target = now() + 2;
+    if (last_strobe_cycle >= 0 && target < last_strobe_cycle + MIN_STROBE_SPACING)
+      target = last_strobe_cycle + MIN_STROBE_SPACING;
+    if (target < build_end_bound) target = build_end_bound;
+    if (target < bound - longint'(chosen_deadline)) target = bound - longint'(chosen_deadline);
+    target += longint'($urandom_range(strobe_margin_max));
+  end
+  prompt = (spacing < 0) && (target >= bound);
+
+  planned_strobe_cycle = target;
+  strobe_planned = 1;
+  set_tod(number);
+  while (now() + 1 < target || apb.busy) @(posedge clk);
+  strobe_missed <= missed;
+  strobe_prompt <= prompt;
+  lists_before_last_strobe = scoreboard.list_end_cycles.size() + scoreboard.expected.size();
+  // Each report flushed at the strobe lengthens the hold by a cycle. Only a
+  // resync or a build that never started leaves banks to flush.
+  flush_allowance = (have_frame && (number != current_frame + 1 || missed)) ?
+      REPORT_DEPTH * (LOOKAHEAD + 1) : 0;
+  framer.strobe(number, chosen_deadline);
+  last_strobe_cycle = framer.last_strobe_cycle;
+  strobe_planned = 0;
+  apb_free_cycle = last_strobe_cycle + post_strobe_guard + longint'(flush_allowance);
+  if (bound + COPY_BOUND + 16 > apb_free_cycle) apb_free_cycle = bound + COPY_BOUND + 16;
+  build_end_bound = bound;
+  current_frame = number;
+  have_frame = 1;
+  running = 1;
+  frames_run++;
+endtask
+
+// A strobe too soon after the last one, which the block ignores
+task automatic early_strobe(input int spacing, input bit [31:0] number);
+  while (now() + 1 < last_strobe_cycle + spacing || apb.busy) @(posedge clk);
+  framer.strobe(number, pick_deadline());
+endtask
+
+task automatic next_frame(input int deadline = -1);
+  strobe_frame(current_frame + 1, deadline);
+endtask
+
+// Waits until every build so far has surely ended and the inputs are quiet
+task automatic settle();
+  longint bound;
+  while (scoreboard.list_end_cycles.size() < lists_before_last_strobe) @(posedge clk);
+  bound = build_end_bound;
+  if (last_strobe_cycle >= 0 && last_strobe_cycle + HOLD_BOUND + BUILD_BOUND > bound)
+    bound = last_strobe_cycle + HOLD_BOUND + BUILD_BOUND;
+  while (now() < bound) @(posedge clk);
+  quiet_inputs();
+endtask
+
+task automatic quiet_inputs();
+  int idle_cycles;
+  idle_cycles = 0;
+  while (idle_cycles < SETTLE_CYCLES) begin
+    @(posedge clk);
+    if (du.idle() && receiver.stream.idle() && !rec_tvalid) idle_cycles++;
+    else idle_cycles = 0;
+  end
+endtask
+
+// ADVANCE REPORTS
+// A report whose data reaches the OLT at word `word` of frame `frame`
+task automatic report_at(input int entry, input bit [31:0] frame, input int word,
+                         input int bytes, input bit timely = 1);
+  tb_config_t c;
+  bit [63:0] arrival;
+  int unsigned eqd;
+  c = active_config();
+  eqd = c.onu_eqd[c.fh_onu[entry]];
+  while (!arrival_for(c.timing, frame, word, eqd, $urandom_range(999) / 1000.0, arrival)) begin
+    word++;
+    if (word >= int'(c.timing.fl)) begin
+      word = 0;
+      frame++;
+    end
+  end
+  du.send_report(c.fh_onu[entry], c.fh_alloc_id[entry], arrival, 16'(bytes));
+  receiver.onus.add_chunk(entry, frame, word, bytes, timely);
+endtask
+
+// Random reports for the enabled entries with active ONUs, at least two
+// frames ahead
+task automatic random_reports(input int count, input int bytes_max = 1200);
+  tb_config_t c;
+  int candidates[$];
+  int k_low, k;
+  c = active_config();
+  for (int i = 0; i < FH_ALLOCS; i++)
+    if (c.fh_enable[i] && c.onu_active[c.fh_onu[i]]) candidates.push_back(i);
+  if (candidates.size() == 0) return;
+  k_low = (LOOKAHEAD + 1 < 3) ? LOOKAHEAD + 1 : 3;
+  repeat (count) begin
+    int entry;
+    entry = candidates[$urandom_range(candidates.size() - 1)];
+    k = $urandom_range(LOOKAHEAD + 1, k_low);
+    report_at(entry, current_frame + k, $urandom_range(int'(c.timing.fl) - 1),
+              $urandom_range(bytes_max, 1));
+  end
+endtask
+
+task automatic wait_reports_sent();
+  while (!du.idle()) @(posedge clk);
+endtask
+
+// Frames of random reports
+task automatic run_frames(input int frames, input int reports_per_frame, input int bytes_max = 1200);
+  repeat (frames) begin
+    next_frame();
+    random_reports(reports_per_frame, bytes_max);
+  end
+endtask
+
+function automatic int frame_count(input int default_frames);
+  int frames;
+  frames = (FRAMES > 0) ? FRAMES : default_frames;
+  void'($value$plusargs("frames=%d", frames));
+  return frames;
+endfunction
+
+// The records the block sent for frame f, for the tests' own checks
+function automatic bit sent_records(bit [31:0] frame, output tb_record_t records[$]);
+  records.delete();
+  if (!scoreboard.recent.exists(frame)) return 0;
+  records = scoreboard.recent[frame];
+  return 1;
+endfunction
+
+// The pinned record of entry i and slot j in frame f, if sent
+function automatic bit find_pinned(bit [31:0] frame, int entry, int slot, output tb_record_t found);
+  tb_record_t records[$];
+  void'(sent_records(frame, records));
+  foreach (records[r])
+    if (rec_flags(records[r])[FLAG_PINNED] && rec_entry(records[r]) == entry &&
+        rec_slot(records[r]) == slot) begin
+      found = records[r];
+      return 1;
+    end
+  return 0;
+endfunction
+
+// The make target of a test declared for both builds
+function automatic string make_target(input string base);
+  return (BUILD_NAME == "small") ? {"test-", base, "_small"} : {"test-", base};
+endfunction
+
+// CHECKS
+task automatic expect_counter(input int k, input bit [31:0] value);
+  bit [31:0] seen;
+  read(REG_COUNTER_BASE + 16'(4 * k), seen);
+  if (seen != value)
+    tb_fail($sformatf("counter %s reads %0d, the test expected %0d", counter_name(k), seen, value));
+endtask
+
+task automatic check_counters();
+  bit [31:0] value;
+  for (int k = 0; k < COUNTERS; k++) begin
+    if (!ledger_checks && LEDGER_COUNTERS[k]) continue;
+    read(REG_COUNTER_BASE + 16'(4 * k), value);
+  end
+endtask
+
+task automatic read_counter(input int k, output bit [31:0] value);
+  read(REG_COUNTER_BASE + 16'(4 * k), value);
+endtask
+
+// Conservation of fronthaul bytes, on the block's registers and against the
+// ONU models' own accounting
+task automatic check_ledger(input bit all_reports_stored = 1);
+  bit [31:0] reported, delivered, flushed, outstanding;
+  for (int i = 0; i < FH_ALLOCS; i++) begin
+    read(TABLE_LEDGER + 16'(16 * i), reported);
+    read(TABLE_LEDGER + 16'(16 * i + 4), delivered);
+    read(TABLE_LEDGER + 16'(16 * i + 8), flushed);
+    read(TABLE_LEDGER + 16'(16 * i + 12), outstanding);
+    if (32'(delivered + flushed + outstanding) != reported)
+      tb_fail($sformatf("entry %0d: delivered %0d + flushed %0d + outstanding %0d != reported %0d",
+                        i, delivered, flushed, outstanding, reported));
+    if (all_reports_stored && reported != 32'(receiver.onus.reported[i]))
+      tb_fail($sformatf("entry %0d: REPORTED %0d, the ONU reported %0d bytes", i, reported,
+                        receiver.onus.reported[i]));
+    if (longint'(delivered) > receiver.onus.sent[i])
+      tb_fail($sformatf("entry %0d: DELIVERED %0d, the ONU sent %0d bytes", i, delivered,
+                        receiver.onus.sent[i]));
+  end
+endtask
+
+// Every list sent, every counter read back, then the verdict
+task automatic finish_test();
+  longint give_up;
+  give_up = now() + 4 * BUILD_BOUND;
+  while ((scoreboard.expected.size() != 0 || rec_tvalid) && now() < give_up) @(posedge clk);
+  settle();
+  check_counters();
+  if (ledger_checks) check_ledger(0);
+  wait_cycles(4);
+  scoreboard.final_check();
+  $display("frames strobed: %0d, cycles: %0d, build %s", frames_run, now(), BUILD_NAME);
+  if (scoreboard.errors != 0 || tb_errors != 0)
+    $fatal(1, "TEST FAILED: %0d scoreboard and %0d test errors", scoreboard.errors, tb_errors);
+  $display("TEST PASSED");
+  $finish;
+endtask
