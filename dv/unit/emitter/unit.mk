@@ -1,6 +1,5 @@
 # Record emitter: lists, deadline, repeat and discards against a list model
-EMITTER_RTL := $(filter-out $(shell cat rtl/dsc.f 2>/dev/null),rtl/dsc_emitter.v)
-EMITTER_FILES := $(COMMON_FILES) $(EMITTER_RTL) \
+EMITTER_FILES := $(COMMON_FILES) \
   dv/checkers/dsc_emitter_checker.sv dv/checkers/dsc_emitter_bind.sv \
   dv/unit/emitter/tb_dsc_emitter.sv
 

@@ -1,6 +1,5 @@
 # Statistics: counters, histogram and per-Alloc-ID words with readout under load
-STATS_RTL := $(filter-out $(shell cat rtl/dsc.f 2>/dev/null),rtl/dsc_stats_bank.v rtl/dsc_stats.v)
-STATS_FILES := $(COMMON_FILES) $(STATS_RTL) \
+STATS_FILES := $(COMMON_FILES) \
   dv/checkers/dsc_stats_bank_checker.sv dv/checkers/dsc_stats_bank_bind.sv \
   dv/checkers/dsc_stats_checker.sv dv/checkers/dsc_stats_bind.sv \
   dv/unit/stats/tb_dsc_stats.sv

@@ -1,0 +1,135 @@
+// APB, commit switch, readout and copy checks for dsc_regs.
+module dsc_regs_checker #(
+    parameter integer ALLOCS   = 512,
+    parameter integer CONFIG_W = 32,
+    parameter integer IRQ_BITS = 12
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_apb_psel,
+    input logic                s_apb_penable,
+    input logic                s_apb_pwrite,
+    input logic [        15:0] s_apb_paddr,
+    input logic                s_apb_pready,
+    input logic                s_apb_pslverr,
+    input logic                init_done,
+    input logic                running,
+    input logic                switch_request,
+    input logic                switch_grant,
+    input logic                readout_request,
+    input logic [        15:0] readout_address,
+    input logic                readout_waiting,
+    input logic                stats_readout_ack,
+    input logic                ledger_readout_ack,
+    input logic                alloc_rd_enable,
+    input logic                copy_write,
+    input logic                switch_prepare,
+    input logic                switch_apply,
+    input logic                unrequested_apply,
+    input logic                pending,
+    input logic                refused,
+    input logic [CONFIG_W-1:0] active_config,
+    input logic [IRQ_BITS-1:0] irq_set,
+    input logic [IRQ_BITS-1:0] irq_status
+);
+
+  localparam logic [15:0] COMMIT_ADDRESS = 16'h0018;
+  localparam integer WAIT_BOUND = 64;
+  localparam integer SWITCH_BOUND = ALLOCS + 64;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB
+  assert_ready_in_access :
+  assert property (s_apb_pready |-> s_apb_psel)
+  else $error("regs PREADY outside an access");
+
+  assert_error_with_ready :
+  assert property (s_apb_pslverr |-> s_apb_pready)
+  else $error("regs PSLVERR without PREADY");
+
+  assert_ready_after_init :
+  assert property (!init_done |-> !s_apb_pready)
+  else $error("regs PREADY before the initialization walk ended");
+
+  assert_ready_single :
+  assert property (s_apb_pready |=> !s_apb_pready)
+  else $error("regs PREADY held for two cycles");
+
+  // The master counts wait states from its first access-phase cycle.
+  assert_wait_bound :
+  assert property ($rose(
+      s_apb_psel && s_apb_penable && init_done
+  ) |-> ##[0:WAIT_BOUND] s_apb_pready)
+  else $error("regs access took more than %0d wait states", WAIT_BOUND);
+
+  assert_request_stable :
+  assert property (s_apb_psel && s_apb_penable && !s_apb_pready |=> $stable(
+      {s_apb_pwrite, s_apb_paddr}
+  ))
+  else $error("regs APB address changed inside an access");
+
+  // COMMIT SWITCH
+  assert_grant_answers_request :
+  assert property (switch_grant |-> switch_request)
+  else $error("regs switch_grant without switch_request");
+
+  assert_grant_pulse :
+  assert property (switch_grant |=> !switch_grant)
+  else $error("regs switch_grant longer than one cycle");
+
+  assert_no_grant_in_commit_wait :
+  assert property (s_apb_psel && s_apb_penable && !s_apb_pready && s_apb_pwrite &&
+                   ({s_apb_paddr[15:2], 2'b00} == COMMIT_ADDRESS) |-> !switch_grant)
+  else $error("regs switch_grant inside the wait states of a COMMIT access");
+
+  assert_switch_bound :
+  assert property (switch_prepare |-> ##[1:SWITCH_BOUND] switch_apply)
+  else $error("regs switch took more than %0d cycles", SWITCH_BOUND);
+
+  // While running, the active copy moves only with switch_grant, except for a switch
+  // that began while the block was not running and had no request to answer.
+  assert_config_moves_with_grant :
+  assert property (running && !switch_grant && !$past(unrequested_apply) |-> $stable(active_config))
+  else $error("regs active configuration changed without switch_grant");
+
+  assert_pending_or_refused :
+  assert property (!(pending && refused))
+  else $error("regs commit both pending and refused");
+
+  assert_no_read_during_copy :
+  assert property (copy_write |-> !alloc_rd_enable)
+  else $error("regs Alloc-ID read port used during the switch copy");
+
+  // READOUT
+  assert_readout_pulse :
+  assert property (readout_request |=> !readout_request)
+  else $error("regs readout_request longer than one cycle");
+
+  assert_readout_answered :
+  assert property (readout_request |-> ##[0:WAIT_BOUND] (stats_readout_ack || ledger_readout_ack))
+  else $error("regs readout not answered within %0d cycles", WAIT_BOUND);
+
+  assert_readout_address_held :
+  assert property (readout_waiting && $past(readout_waiting) |-> $stable(readout_address))
+  else $error("regs readout address changed before the answer");
+
+  // INTERRUPT STATUS
+  // A write-one-to-clear never wins over an event of the same cycle.
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < IRQ_BITS; bit_index = bit_index + 1) begin : irq_bit
+      assert_event_sets_status :
+      assert property (irq_set[bit_index] |=> irq_status[bit_index])
+      else $error("regs IRQ_STATUS bit %0d lost an event", bit_index);
+    end
+  endgenerate
+
+  assert_known_outputs :
+  assert property (!$isunknown({s_apb_pready, s_apb_pslverr, switch_grant, readout_request}))
+  else $error("regs control output unknown");
+
+endmodule

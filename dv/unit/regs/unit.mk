@@ -1,0 +1,33 @@
+# Register unit: register map, commit checks and switch, Alloc-ID copy, readout
+REGS_FILES := rtl/dsc.f dv/models/models.f dv/checkers/common.f \
+  dv/checkers/dsc_regs_checker.sv dv/checkers/dsc_regs_bind.sv dv/unit/regs/tb_dsc_regs.sv
+
+UNIT_TESTS += regs regs_small regs_header
+
+regs_TOP := tb_dsc_regs
+regs_FILES := $(REGS_FILES)
+regs_SEEDS := 1 2 3
+
+regs_small_TOP := tb_dsc_regs
+regs_small_FILES := $(REGS_FILES)
+regs_small_SEEDS := 4 5
+regs_small_PARAMS := ONUS=8 FH_ALLOCS=1 MAX_SPLITS=1 LOOKAHEAD=2
+
+# The C register header compiles cleanly and holds a few known addresses. This
+# test runs the C compiler instead of the simulator, in both flavours.
+REGS_HEADER_CC ?= cc -std=c99 -Wall -Werror -fsyntax-only
+regs_header_TOP := header_check
+regs_header_SEEDS := 1
+
+define regs_header_check
+@mkdir -p $(@D); \
+if $(REGS_HEADER_CC) -Isw dv/unit/regs/header_check.c > $(@D)/run.log 2>&1; then \
+  status=PASS; else status="FAIL (compile)"; fi; \
+echo "$$status regs_header seed=$(patsubst seed%,%,$*) $(@D)/run.log" | tee $@
+endef
+
+$(BUILD_DIR)/sim/regs_header/%/result: FORCE
+	$(regs_header_check)
+
+$(BUILD_DIR)/vsim/regs_header/%/result: FORCE
+	$(regs_header_check)
