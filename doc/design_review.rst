@@ -22,11 +22,11 @@ First review
    * - A pinned grant at phase 0 puts its guard and preamble on the last words of the previous frame, already used by that frame's fill, so two bursts overlap.
      - serious
      - Every span with its overhead lies in [0, FL); a commit with an enabled phase below its profile's overhead is refused.
-     - ``regs`` (refusal); ``packer`` (first span at or after word 0); top test ``edge_of_frame``
+     - ``regs`` (refusal); ``packer`` (first span at or after word 0); top test ``frame_edges``
    * - A collision cuts or drops the first grant of a same-ONU pair that the splitter had already merged into one burst, so the second grant has no overhead reserved.
      - serious
      - Burst membership is decided in the packer after cuts and drops.
-     - ``packer`` directed cases; top test ``collision_eqd``
+     - ``packer`` directed cases; top test ``pinned_collision``
    * - Closing a frame by counting outcomes lets a duplicated "missing" outcome close it early and regrant delivered bytes.
      - serious
      - Outcomes are matched by frame and tag against the tags sent; duplicates are dropped and counted; a frame closes when every tag is in.
@@ -38,7 +38,7 @@ First review
    * - With short strobe spacing the tables switch in mid-build, and a deadline miss repeats a schedule built under old tables, granting a deactivated ONU.
      - serious
      - The switch happens when the build of the commit frame starts; the saved schedule keeps its epoch, and a miss after a switch sends the empty record.
-     - ``emitter`` unit test; top test ``miss_after_commit``
+     - ``emitter`` unit test; top test ``deadline_miss``
    * - A status report reflects the queue before grants already built, so overwriting the demand grants the same words twice.
      - serious
      - Demand is the reported occupancy less the words placed in later built frames, from a per-entry history; older reports are stale.
@@ -58,7 +58,7 @@ First review
    * - Forwarding only back-to-back hits on the slot demand RAM loses bytes of reports two or three entries apart.
      - serious
      - Every read-modify-write on RAM forwards from every write still in flight.
-     - ``predictor`` distance test; top test ``slot_distance``
+     - ``predictor`` distance test; top test ``slot_forwarding``
    * - Built but unsent bytes have no ledger place, so conservation fails between build and emission.
      - minor
      - A scheduled account per frame, moved to exposure when sent.

@@ -531,7 +531,7 @@ nothing. Otherwise the write holds PREADY low while the shadow copy is checked
    * - reason bit
      - refused when
    * - ``PASSED``
-     - the block is running and C is not after the frame of the latest started build
+     - the block is running, a build has started since it began running, and C is not after the frame of that latest started build
    * - ``RATIO``
      - ``NUM`` or ``DEN`` is 0
    * - ``FRAME``
@@ -545,7 +545,9 @@ nothing. Otherwise the write holds PREADY low while the shadow copy is checked
    * - ``SCALAR``
      - ``MIN_GRANT`` or ``WAIT_BIN`` is 0
 
-A refused commit leaves nothing pending. An accepted one sets
+A write to ``COMMIT`` merges its enabled bytes into the last C written and always
+starts a commit; a refused commit still updates the value read back. A refused
+commit leaves nothing pending. An accepted one sets
 ``COMMIT_STATUS.PENDING``.
 
 Switch
@@ -553,13 +555,15 @@ Switch
 
 While the block is not running, an accepted commit is switched in within
 ``ALLOCS + 64`` cycles of the access and C is ignored; ``PENDING`` reads 1 until
-then. While it is running, the pending commit is switched in at the start
+then. A commit still pending when the block stops running is switched in the
+same way. While it is running, the pending commit is switched in at the start
 of the first build whose frame Y satisfies ``Y >= C``, including a build that
 follows a resync. The switch covers every table and register at once: the
 conversion of reports accepted after the hold, the build of Y and every later
 table reader. The flop tables switch in one cycle. Entries of the Alloc-ID table
 written since the last switch are copied to the active copy while the inputs
-and the build wait, in at most ``ALLOCS + 64`` cycles. ``PENDING`` is cleared,
+and the build wait, in at most ``ALLOCS + 64`` cycles counted from the build's
+switch request (or from the end of a ``COMMIT`` access that holds it back). ``PENDING`` is cleared,
 ``EPOCH`` is incremented and the ``COMMIT_DONE`` status bit is set.
 
 A commit write and a build start never overlap: a build start waits for a commit
@@ -575,7 +579,8 @@ Generations
 
 Each fronthaul entry has a 4-bit generation, incremented at a switch that changes
 its ``ENABLE``, ``ALLOC_ID`` or ``ONU``, or the ``ACTIVE`` bit of its ONU. A
-stored report carries the generation of its entry at conversion. At a switch
+stored report carries the generation of its entry at conversion. An entry whose ``ONU`` is not below
+``ONUS`` takes no ``ACTIVE`` change into its generation. At a switch
 that increments an entry's generation, its carry and backlog are flushed. A
 report whose generation differs from its entry's when its bank is drained is
 flushed. So bytes reported for one Alloc-ID are never granted to another, and an
@@ -1100,7 +1105,11 @@ APB
 ---
 
 Register and flop-table accesses complete with no wait state. Accesses to the
-Alloc-ID table and statistics add wait states, at most 64. PSLVERR is returned,
+Alloc-ID table, the counter ranges (error counters, ledger, wait histogram and
+statistics) and writes to ``COMMIT`` add wait states, at most 64. A write takes
+effect at the clock edge that completes the access, and "the same cycle" below
+means that edge. An access still held by the master when a reset ends is served
+from its start once the initialization walk ends. PSLVERR is returned,
 and nothing changes, for:
 
 * an address that is not mapped, in either direction;

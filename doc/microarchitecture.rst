@@ -42,7 +42,11 @@ build about to start) and holds both until ``switch_grant``. The register unit
 answers with a ``switch_grant`` pulse once it has either switched the pending
 commit (when ``switch_frame >= C``, or immediately when nothing is due) and
 finished the Alloc-ID table copy. It records ``switch_frame`` as the latest
-started build for the ``PASSED`` check. While a ``COMMIT`` access is in its
+started build for the ``PASSED`` check. A switch made while the block is not
+running changes the ``cfg_*`` buses and pulses ``cfg_fh_flush`` with no
+``switch_grant``; a ``switch_request`` that arrives during it is granted with
+it. ``cfg_fh_eligible`` marks the enabled entries whose ONU is active; the
+predictor walks only those. While a ``COMMIT`` access is in its
 wait states, ``switch_grant`` is not given.
 
 Alloc-ID table port
