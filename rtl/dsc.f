@@ -9,7 +9,31 @@ rtl/dsc_fifo.v
 rtl/dsc_reg_slice.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
+rtl/dsc_regs_config.v
+rtl/dsc_regs_check.v
+rtl/dsc_regs_alloc.v
+rtl/dsc_regs.v
 rtl/dsc_timebase_convert.v
 rtl/dsc_timebase_frame.v
 rtl/dsc_timebase_sequencer.v
 rtl/dsc_timebase.v
+rtl/dsc_ingest_adv.v
+rtl/dsc_ingest_sts.v
+rtl/dsc_ingest.v
+rtl/dsc_predictor_store.v
+rtl/dsc_predictor_starts.v
+rtl/dsc_predictor_slots.v
+rtl/dsc_predictor_carry.v
+rtl/dsc_predictor.v
+rtl/dsc_merge_node.v
+rtl/dsc_splitter.v
+rtl/dsc_packer_head.v
+rtl/dsc_packer_pinned.v
+rtl/dsc_packer_fill.v
+rtl/dsc_packer.v
+rtl/dsc_dba.v
+rtl/dsc_emitter.v
+rtl/dsc_ledger.v
+rtl/dsc_stats_bank.v
+rtl/dsc_stats.v
+rtl/dsc_top.v

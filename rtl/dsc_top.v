@@ -68,6 +68,7 @@ module dsc_top #(
   wire [                        31:0] cfg_tod_threshold;
   wire [                 EPOCH_W-1:0] cfg_epoch;
   wire [               FH_ALLOCS-1:0] cfg_fh_enable;
+  wire [               FH_ALLOCS-1:0] cfg_fh_eligible;
   wire [    FH_ALLOCS*ALLOC_ID_W-1:0] cfg_fh_alloc_id;
   wire [         FH_ALLOCS*ONU_W-1:0] cfg_fh_onu;
   wire [        FH_ALLOCS*WORD_W-1:0] cfg_fh_phase;
@@ -332,6 +333,7 @@ module dsc_top #(
       .cfg_tod_threshold(cfg_tod_threshold),
       .cfg_epoch(cfg_epoch),
       .cfg_fh_enable(cfg_fh_enable),
+      .cfg_fh_eligible(cfg_fh_eligible),
       .cfg_fh_alloc_id(cfg_fh_alloc_id),
       .cfg_fh_onu(cfg_fh_onu),
       .cfg_fh_phase(cfg_fh_phase),
@@ -487,7 +489,7 @@ module dsc_top #(
       .build_start(build_start),
       .build_frame(build_frame),
       .cfg_wait_bin(cfg_wait_bin),
-      .cfg_fh_enable(cfg_fh_enable),
+      .cfg_fh_enable(cfg_fh_eligible),
       .cfg_fh_phase(cfg_fh_phase),
       .cfg_fh_spacing(cfg_fh_spacing),
       .cfg_fh_splits(cfg_fh_splits),
@@ -560,6 +562,7 @@ module dsc_top #(
   // TIMELINE PACKER
   dsc_packer #(
       .FH_ALLOCS  (FH_ALLOCS),
+      .MAX_SPLITS (MAX_SPLITS),
       .MAX_RECORDS(MAX_RECORDS)
   ) u_packer (
       .clk(clk),
@@ -629,6 +632,7 @@ module dsc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done_dba(init_done_dba),
+      .running(running),
       .build_start(build_start),
       .build_frame(build_frame),
       .cfg_onu_active(cfg_onu_active),
@@ -664,7 +668,8 @@ module dsc_top #(
 
   // RECORD EMITTER
   dsc_emitter #(
-      .MAX_RECORDS(MAX_RECORDS)
+      .MAX_RECORDS(MAX_RECORDS),
+      .COPY_RECORDS(FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS)
   ) u_emitter (
       .clk(clk),
       .rst_n(rst_n),
@@ -706,6 +711,7 @@ module dsc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done_ledger(init_done_ledger),
+      .running(running),
       .build_start(build_start),
       .build_frame(build_frame),
       .build_done(build_done),
