@@ -31,6 +31,10 @@ rtl/dsc_packer_head.v
 rtl/dsc_packer_pinned.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer.v
+rtl/dsc_dba_walk.v
+rtl/dsc_dba_prep.v
+rtl/dsc_dba_status.v
+rtl/dsc_dba_placed.v
 rtl/dsc_dba.v
 rtl/dsc_emitter.v
 rtl/dsc_ledger.v

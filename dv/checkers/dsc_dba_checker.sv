@@ -1,0 +1,232 @@
+// Handshake, port-sharing and pipeline checks for dsc_dba.
+module dsc_dba_checker #(
+    parameter int ALLOCS     = 512,
+    parameter int FH_ALLOCS  = 32,
+    parameter int SLOTS      = 5,
+    parameter int LIST_DEPTH = 16
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done,
+    input logic        build_start,
+    input logic        dba_start,
+    input logic        status_valid,
+    input logic        placed_valid,
+    input logic        unplaced_valid,
+    input logic        m_be_valid,
+    input logic        m_be_ready,
+    input logic        m_be_end,
+    input logic [ 8:0] m_be_index,
+    input logic [15:0] m_be_words,
+    input logic [50:0] m_be_data,
+    input logic [ 3:0] state,
+    // Submodule handshakes
+    input logic        prep_busy,
+    input logic        prep_running,
+    input logic        clear_start,
+    input logic        prep_start,
+    input logic        walk_start,
+    input logic        walk_issuing,
+    input logic        divide_start,
+    input logic        divide_busy,
+    input logic        end_push,
+    // Port users
+    input logic        prep_read,
+    input logic        prep_write,
+    input logic        walk_read,
+    input logic        walk_write,
+    input logic        status_alloc_read,
+    input logic        status_demand_write,
+    input logic        placed_history_read,
+    input logic        placed_history_write,
+    input logic        placed_unplaced_read,
+    input logic        placed_unplaced_write,
+    // Walk pipeline
+    input logic        issue,
+    input logic [ 8:0] issue_index,
+    input logic        state_write,
+    input logic [ 8:0] state_write_index,
+    input logic        item_push,
+    input logic        list_ready,
+    input logic [ 4:0] list_count,
+    input logic [16:0] capacity,
+    input logic        list_begin,
+    input logic        product_valid,
+    input logic        share_at_product,
+    // Preparation
+    input logic        prep_deficit_write,
+    input logic [15:0] prep_deficit,
+    input logic [15:0] prep_deficit_return,
+    // Status history ring
+    input logic [ 2:0] newest_slot
+);
+
+  localparam logic [3:0] ST_IDLE = 4'd1;
+  localparam logic [3:0] ST_ASSURED = 4'd5;
+  localparam logic [3:0] ST_END = 4'd12;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // LIST HANDSHAKE
+  assert_list_held :
+  assert property (m_be_valid && !m_be_ready |=> m_be_valid && $stable(m_be_data))
+  else $error("dba list beat withdrawn or changed before it was taken");
+
+  assert_list_words :
+  assert property (m_be_valid && !m_be_end |-> m_be_words != 16'd0)
+  else $error("dba list item with no words");
+
+  assert_list_index :
+  assert property (m_be_valid && !m_be_end |-> m_be_index >= FH_ALLOCS && m_be_index < ALLOCS)
+  else $error("dba list index %0d outside the best-effort entries", m_be_index);
+
+  assert_quiet_before_init :
+  assert property (!init_done |-> !m_be_valid && !issue)
+  else $error("dba list or walk before the initialization walk ended");
+
+  // One list per dba_start, ended by exactly one end beat
+  logic list_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_open <= 1'b0;
+    end else if (dba_start) begin
+      list_open <= 1'b1;
+    end else if (m_be_valid && m_be_ready && m_be_end) begin
+      list_open <= 1'b0;
+    end
+  end
+
+  assert_start_once :
+  assert property (dba_start |-> !list_open)
+  else $error("dba_start while a list is still open");
+
+  assert_beat_in_list :
+  assert property (m_be_valid |-> list_open)
+  else $error("dba list beat with no list open");
+
+  // Status reports arrive between builds only
+  assert_status_between_builds :
+  assert property (status_valid |-> state == ST_IDLE)
+  else $error("status report while the dba is not idle (state %0d)", state);
+
+  // SUBMODULE HANDSHAKES
+  assert_prep_start_idle :
+  assert property ((clear_start || prep_start) |-> !prep_running)
+  else $error("dba clear or preparation started while one runs");
+
+  assert_walk_start_idle :
+  assert property (walk_start |-> !$past(walk_issuing))
+  else $error("dba walk started while another still issues");
+
+  assert_divide_start_idle :
+  assert property (divide_start |-> !divide_busy)
+  else $error("dba divider started while busy");
+
+  assert_end_alone :
+  assert property (end_push |-> !item_push && list_ready)
+  else $error("dba end beat pushed beside an item or into a full list");
+
+  // PORT SHARING
+  assert_demand_state_read :
+  assert property ($onehot0({prep_read, walk_read}))
+  else $error("dba demand and state RAMs read by two users");
+
+  assert_history_read :
+  assert property ($onehot0({prep_read, status_alloc_read, placed_history_read}))
+  else $error("dba history RAM read by two users");
+
+  assert_unplaced_read :
+  assert property ($onehot0({prep_read, placed_unplaced_read}))
+  else $error("dba unplaced RAM read by two users");
+
+  assert_table_read :
+  assert property ($onehot0({walk_read, status_alloc_read}))
+  else $error("Alloc-ID table read by two dba users");
+
+  assert_demand_write :
+  assert property ($onehot0({prep_write, walk_write, status_demand_write}))
+  else $error("dba demand RAM written by two users");
+
+  assert_history_write :
+  assert property ($onehot0({prep_write, placed_history_write}))
+  else $error("dba history RAM written by two users");
+
+  assert_unplaced_write :
+  assert property ($onehot0({prep_write, placed_unplaced_write}))
+  else $error("dba unplaced RAM written by two users");
+
+  assert_results_outside_prep :
+  assert property ((placed_valid || unplaced_valid) |-> !prep_busy)
+  else $error("placement result during a clear or preparation walk");
+
+  // WALK PIPELINE
+  // An entry read by a walk is written back nine cycles later, and nothing
+  // else may write it in between, the read cycle included.
+  localparam int HOLD = 9;
+  logic [HOLD-1:1] held_valid;
+  logic [8:0] held_index[1:HOLD-1];
+  logic held_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+    end else begin
+      held_valid <= {held_valid[HOLD-2:1], issue};
+    end
+    held_index[1] <= issue_index;
+    for (int k = 2; k < HOLD; k++) held_index[k] <= held_index[k-1];
+  end
+
+  always_comb begin
+    held_hit = issue && issue_index == state_write_index;
+    for (int k = 1; k < HOLD; k++) begin
+      if (held_valid[k] && held_index[k] == state_write_index) held_hit = 1'b1;
+    end
+  end
+
+  assert_no_write_in_flight :
+  assert property (state_write |-> !held_hit)
+  else $error("dba state entry %0d written while a walk holds it", state_write_index);
+
+  assert_push_room :
+  assert property (item_push |-> list_ready)
+  else $error("dba list item pushed into a full FIFO");
+
+  assert_list_count :
+  assert property (list_count <= LIST_DEPTH)
+  else $error("dba list FIFO count %0d", list_count);
+
+  assert_capacity_falls :
+  assert property (!list_begin |=> capacity <= $past(capacity))
+  else $error("dba capacity rose within a list");
+
+  assert_product_aligned :
+  assert property (product_valid == share_at_product)
+  else $error("deficit share product not aligned with its entry");
+
+  // PREPARATION
+  assert_deficit_return_fits :
+  assert property (prep_deficit_write |-> ({1'b0, prep_deficit} + {1'b0, prep_deficit_return}) <= 17'h0FFFF)
+  else $error("returned deficit carries out of 16 bits");
+
+  // HISTORY RING
+  assert_slot_range :
+  assert property (newest_slot < SLOTS)
+  else $error("granted history slot %0d", newest_slot);
+
+  // COVER POINTS
+  cover_start_during_prep :
+  cover property (dba_start && prep_busy);
+  cover_build_during_clear :
+  cover property (build_start && state == 4'd2);
+  cover_walk_blocked :
+  cover property (state >= ST_ASSURED && !issue && walk_issuing);
+  cover_results_in_walks :
+  cover property (placed_valid && state >= ST_ASSURED && state <= ST_END);
+  cover_idle_status :
+  cover property (status_valid && state == ST_IDLE);
+
+endmodule

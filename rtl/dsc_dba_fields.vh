@@ -1,0 +1,50 @@
+// Field positions of the DBA state words, the Alloc-ID table entry and the list item
+
+// Each DBA module includes the whole set and uses only the fields it needs.
+/* verilator lint_off UNUSEDPARAM */
+
+// ALLOC-ID TABLE ENTRY
+localparam integer ENTRY_ALLOC_ID_LSB = 0;
+localparam integer ENTRY_ONU_LSB = 14;
+localparam integer ENTRY_CLASS_LSB = 22;
+localparam integer ENTRY_PROFILE_LSB = 24;
+localparam integer ENTRY_ENABLE_BIT = 26;
+localparam integer ENTRY_ASSURED_LSB = 27;
+localparam integer ENTRY_MAXIMUM_LSB = 43;
+localparam integer ENTRY_WEIGHT_LSB = 59;
+
+// DEMAND WORD
+// FRESH marks a status report since the last preparation walk, so the
+// returned words of the last build are not added to its demand.
+localparam integer DEMAND_W = 24;
+localparam integer DEMAND_FRESH_BIT = 24;
+localparam integer DEMAND_WORD_W = 25;
+
+// STATE WORD
+// LISTED, TAKEN, SHARED and REST hold words of the current build: all words
+// listed, words taken from demand, words of the first and of the second class
+// walk. They are cleared by the preparation walk.
+localparam integer STATE_DEFICIT_LSB = 0;
+localparam integer STATE_LISTED_LSB = 16;
+localparam integer STATE_TAKEN_LSB = 32;
+localparam integer STATE_SHARED_LSB = 48;
+localparam integer STATE_REST_LSB = 64;
+localparam integer STATE_SINCE_LSB = 80;
+localparam integer STATE_WORD_W = 96;
+
+// WALK KINDS
+localparam [1:0] WALK_ASSURED = 2'd0;
+localparam [1:0] WALK_POLL = 2'd1;
+localparam [1:0] WALK_SHARE = 2'd2;  // first class walk, r weights of deficit
+localparam [1:0] WALK_REST = 2'd3;  // second class walk, what is left
+
+// LIST ITEM
+localparam integer ITEM_REQUEST_BIT = 0;
+localparam integer ITEM_WORDS_LSB = 1;
+localparam integer ITEM_PROFILE_LSB = 17;
+localparam integer ITEM_ONU_LSB = 19;
+localparam integer ITEM_ALLOC_ID_LSB = 27;
+localparam integer ITEM_INDEX_LSB = 41;
+localparam integer ITEM_END_BIT = 50;
+localparam integer ITEM_W = 51;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,194 @@
+// Placed words into the granted history slot of the build, unplaced words into their count.
+module dsc_dba_placed #(
+    parameter integer ALLOCS         = 512,
+    parameter integer OUTCOME_FRAMES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [2:0] slot,  // history slot of the build
+    output wire       busy,  // a result not yet written
+
+    // Placement results
+    input wire        placed_valid,
+    input wire [ 8:0] placed_index,
+    input wire [15:0] placed_words,
+    input wire        unplaced_valid,
+    input wire [ 8:0] unplaced_index,
+    input wire [15:0] unplaced_words,
+
+    // Granted history RAM
+    output wire                             history_read_enable,
+    output wire [                      8:0] history_read_index,
+    input  wire [16*(OUTCOME_FRAMES+1)-1:0] history_read_data,
+    output wire                             history_write_enable,
+    output wire [                      8:0] history_write_index,
+    output wire [16*(OUTCOME_FRAMES+1)-1:0] history_write_data,
+
+    // Unplaced count RAM
+    output wire        unplaced_read_enable,
+    output wire [ 8:0] unplaced_read_index,
+    input  wire [15:0] unplaced_read_data,
+    output wire        unplaced_write_enable,
+    output wire [ 8:0] unplaced_write_index,
+    output wire [15:0] unplaced_write_data
+);
+
+  `include "dsc_defs.vh"
+
+  localparam integer SLOTS = OUTCOME_FRAMES + 1;
+  localparam integer HISTORY_W = WORD_W * SLOTS;
+  localparam integer LIMIT_VALUE = ALLOCS;
+  localparam [INDEX_W:0] INDEX_LIMIT = LIMIT_VALUE[INDEX_W:0];
+
+  integer position;
+
+  // PLACED LANE
+  // Stage 2 adds to the read word and stage 3 writes it. The read data of
+  // stage 2 misses the writes of its own cycle and the two before, so those
+  // three are forwarded, the newest first.
+  wire placed_take = placed_valid & ({1'b0, placed_index} < INDEX_LIMIT);
+
+  reg [SLOTS-1:0] slot_select_reg;  // one-hot copy, held for the build
+  always @(posedge clk) begin
+    for (position = 0; position < SLOTS; position = position + 1) begin
+      slot_select_reg[position] <= slot == position[2:0];
+    end
+  end
+
+  reg placed1_valid_reg;
+  reg placed2_valid_reg;
+  reg [INDEX_W-1:0] placed1_index_reg;
+  reg [INDEX_W-1:0] placed2_index_reg;
+  reg [WORD_W-1:0] placed1_words_reg;
+  reg [WORD_W-1:0] placed2_words_reg;
+
+  reg history_write_reg;
+  reg history_older1_reg;
+  reg history_older2_reg;
+  reg [INDEX_W-1:0] history_write_index_reg;
+  reg [INDEX_W-1:0] history_older1_index_reg;
+  reg [INDEX_W-1:0] history_older2_index_reg;
+  reg [HISTORY_W-1:0] history_write_data_reg;
+  reg [HISTORY_W-1:0] history_older1_data_reg;
+  reg [HISTORY_W-1:0] history_older2_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      placed1_valid_reg  <= 1'b0;
+      placed2_valid_reg  <= 1'b0;
+      history_write_reg  <= 1'b0;
+      history_older1_reg <= 1'b0;
+      history_older2_reg <= 1'b0;
+    end else begin
+      placed1_valid_reg  <= placed_take;
+      placed2_valid_reg  <= placed1_valid_reg;
+      history_write_reg  <= placed2_valid_reg;
+      history_older1_reg <= history_write_reg;
+      history_older2_reg <= history_older1_reg;
+    end
+  end
+
+  wire [HISTORY_W-1:0] history_current =
+      (history_write_reg && history_write_index_reg == placed2_index_reg) ?
+      history_write_data_reg :
+      (history_older1_reg && history_older1_index_reg == placed2_index_reg) ?
+      history_older1_data_reg :
+      (history_older2_reg && history_older2_index_reg == placed2_index_reg) ?
+      history_older2_data_reg : history_read_data;
+
+  reg [HISTORY_W-1:0] history_next;
+  always @* begin
+    for (position = 0; position < SLOTS; position = position + 1) begin
+      history_next[position*WORD_W+:WORD_W] = history_current[position*WORD_W+:WORD_W] +
+          (slot_select_reg[position] ? placed2_words_reg : {WORD_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    placed1_index_reg        <= placed_index;
+    placed1_words_reg        <= placed_words;
+    placed2_index_reg        <= placed1_index_reg;
+    placed2_words_reg        <= placed1_words_reg;
+    history_write_index_reg  <= placed2_index_reg;
+    history_write_data_reg   <= history_next;
+    history_older1_index_reg <= history_write_index_reg;
+    history_older1_data_reg  <= history_write_data_reg;
+    history_older2_index_reg <= history_older1_index_reg;
+    history_older2_data_reg  <= history_older1_data_reg;
+  end
+
+  // UNPLACED LANE
+  wire unplaced_take = unplaced_valid & ({1'b0, unplaced_index} < INDEX_LIMIT);
+
+  reg unplaced1_valid_reg;
+  reg unplaced2_valid_reg;
+  reg [INDEX_W-1:0] unplaced1_index_reg;
+  reg [INDEX_W-1:0] unplaced2_index_reg;
+  reg [WORD_W-1:0] unplaced1_words_reg;
+  reg [WORD_W-1:0] unplaced2_words_reg;
+
+  reg unplaced_write_reg;
+  reg unplaced_older1_reg;
+  reg unplaced_older2_reg;
+  reg [INDEX_W-1:0] unplaced_write_index_reg;
+  reg [INDEX_W-1:0] unplaced_older1_index_reg;
+  reg [INDEX_W-1:0] unplaced_older2_index_reg;
+  reg [WORD_W-1:0] unplaced_write_data_reg;
+  reg [WORD_W-1:0] unplaced_older1_data_reg;
+  reg [WORD_W-1:0] unplaced_older2_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unplaced1_valid_reg <= 1'b0;
+      unplaced2_valid_reg <= 1'b0;
+      unplaced_write_reg  <= 1'b0;
+      unplaced_older1_reg <= 1'b0;
+      unplaced_older2_reg <= 1'b0;
+    end else begin
+      unplaced1_valid_reg <= unplaced_take;
+      unplaced2_valid_reg <= unplaced1_valid_reg;
+      unplaced_write_reg  <= unplaced2_valid_reg;
+      unplaced_older1_reg <= unplaced_write_reg;
+      unplaced_older2_reg <= unplaced_older1_reg;
+    end
+  end
+
+  wire [WORD_W-1:0] unplaced_current =
+      (unplaced_write_reg && unplaced_write_index_reg == unplaced2_index_reg) ?
+      unplaced_write_data_reg :
+      (unplaced_older1_reg && unplaced_older1_index_reg == unplaced2_index_reg) ?
+      unplaced_older1_data_reg :
+      (unplaced_older2_reg && unplaced_older2_index_reg == unplaced2_index_reg) ?
+      unplaced_older2_data_reg : unplaced_read_data;
+
+  always @(posedge clk) begin
+    unplaced1_index_reg       <= unplaced_index;
+    unplaced1_words_reg       <= unplaced_words;
+    unplaced2_index_reg       <= unplaced1_index_reg;
+    unplaced2_words_reg       <= unplaced1_words_reg;
+    unplaced_write_index_reg  <= unplaced2_index_reg;
+    unplaced_write_data_reg   <= unplaced_current + unplaced2_words_reg;
+    unplaced_older1_index_reg <= unplaced_write_index_reg;
+    unplaced_older1_data_reg  <= unplaced_write_data_reg;
+    unplaced_older2_index_reg <= unplaced_older1_index_reg;
+    unplaced_older2_data_reg  <= unplaced_older1_data_reg;
+  end
+
+  // OUTPUTS
+  assign busy = placed_valid | placed1_valid_reg | placed2_valid_reg | history_write_reg |
+      unplaced_valid | unplaced1_valid_reg | unplaced2_valid_reg | unplaced_write_reg;
+
+  assign history_read_enable = placed_take;
+  assign history_read_index = placed_index;
+  assign history_write_enable = history_write_reg;
+  assign history_write_index = history_write_index_reg;
+  assign history_write_data = history_write_data_reg;
+
+  assign unplaced_read_enable = unplaced_take;
+  assign unplaced_read_index = unplaced_index;
+  assign unplaced_write_enable = unplaced_write_reg;
+  assign unplaced_write_index = unplaced_write_index_reg;
+  assign unplaced_write_data = unplaced_write_data_reg;
+
+endmodule

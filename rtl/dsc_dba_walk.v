@@ -1,0 +1,585 @@
+// DBA walk pipeline: one Alloc-ID entry per cycle, each grant charged against the capacity in list order.
+module dsc_dba_walk #(
+    parameter integer ONUS         = 128,
+    parameter integer ALLOCS       = 512,
+    parameter integer FH_ALLOCS    = 32,
+    parameter integer WEIGHT_SUM_W = 17,
+    parameter integer LIST_DEPTH   = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Control
+    input  wire                      list_begin,
+    input  wire [              16:0] list_capacity,
+    input  wire                      walk_start,
+    input  wire [               1:0] walk_kind,
+    input  wire [               1:0] walk_class,
+    input  wire [              15:0] walk_share,
+    input  wire [               8:0] walk_first,
+    output wire                      walk_issuing,
+    output wire                      walk_empty,
+    output wire [              16:0] capacity_left,
+    output wire [4*WEIGHT_SUM_W-1:0] weight_sums,
+    input  wire                      end_push,
+    output wire                      end_room,
+
+    // Configuration
+    input wire [ONUS-1:0] cfg_onu_active,
+    input wire [    15:0] cfg_poll_words,
+    input wire [    15:0] cfg_poll_interval,
+    input wire [    39:0] cfg_profile_overhead,
+
+    // Alloc-ID table
+    output wire        alloc_rd_enable,
+    output wire [ 8:0] alloc_rd_index,
+    input  wire [71:0] alloc_rd_data,
+
+    // Demand and state RAMs
+    output wire        demand_read_enable,
+    output wire [ 8:0] demand_read_index,
+    input  wire [24:0] demand_read_data,
+    output wire        demand_write_enable,
+    output wire [ 8:0] demand_write_index,
+    output wire [24:0] demand_write_data,
+    output wire        state_read_enable,
+    output wire [ 8:0] state_read_index,
+    input  wire [95:0] state_read_data,
+    output wire        state_write_enable,
+    output wire [ 8:0] state_write_index,
+    output wire [95:0] state_write_data,
+
+    // Best-effort list
+    output wire        m_be_valid,
+    input  wire        m_be_ready,
+    output wire        m_be_end,
+    output wire [ 8:0] m_be_index,
+    output wire [13:0] m_be_alloc_id,
+    output wire [ 7:0] m_be_onu,
+    output wire [ 1:0] m_be_profile,
+    output wire [15:0] m_be_words,
+    output wire        m_be_status_request
+);
+
+  `include "dsc_defs.vh"
+  `include "dsc_dba_fields.vh"
+
+  // SIZES
+  localparam integer CAPACITY_W = WORD_W + 1;
+  localparam integer SHARE_W = 16;
+  localparam integer PRODUCT_W = SHARE_W + WEIGHT_W;
+  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer WRITE_STAGE = 9;  // stage of the RAM write and the list push
+  localparam integer ONU_SPACE = 1 << ONU_W;
+  localparam integer ENTRIES = ALLOCS - FH_ALLOCS;
+  localparam integer LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
+  localparam integer FLIGHT_W = $clog2(WRITE_STAGE + 1);
+  localparam integer ROOM_W = (LIST_COUNT_W > FLIGHT_W) ? LIST_COUNT_W + 1 : FLIGHT_W + 1;
+
+  localparam integer FIRST_VALUE = FH_ALLOCS;
+  localparam integer LAST_VALUE = ALLOCS - 1;
+  localparam integer LEFT_VALUE = ENTRIES - 1;
+  localparam [INDEX_W-1:0] FIRST_INDEX = FIRST_VALUE[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_VALUE[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] LEFT_ALL = LEFT_VALUE[INDEX_W-1:0];
+  localparam [ROOM_W-1:0] LIST_LIMIT = LIST_DEPTH[ROOM_W-1:0];
+  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
+
+  integer stage;
+
+  wire [ONU_SPACE-1:0] onu_active_all;
+  generate
+    if (ONUS < ONU_SPACE) begin : onu_pad
+      assign onu_active_all = {{(ONU_SPACE - ONUS) {1'b0}}, cfg_onu_active};
+    end else begin : onu_full
+      assign onu_active_all = cfg_onu_active[ONU_SPACE-1:0];
+    end
+  endgenerate
+
+  // CAPACITY AND LIST STATE
+  reg [CAPACITY_W-1:0] capacity_reg;
+  reg [ONU_W-1:0] last_onu_reg;
+  reg last_valid_reg;  // a grant is listed already
+
+  wire list_ready;
+  wire [LIST_COUNT_W-1:0] list_count;
+
+  // ISSUE
+  reg issue_active_reg;
+  reg [INDEX_W-1:0] issue_index_reg;
+  reg [INDEX_W-1:0] issue_left_reg;  // entries after this one
+  reg [1:0] issue_kind_reg;
+  reg [1:0] issue_class_reg;
+  reg [SHARE_W-1:0] share_reg;
+  reg [FLIGHT_W-1:0] flight_reg;  // entries issued and not yet past the write stage
+
+  // Flow through the stages; entry k of each array is stage k
+  reg [WRITE_STAGE:1] flow_valid_reg;
+  reg [INDEX_W-1:0] flow_index_reg[1:WRITE_STAGE];
+  reg [1:0] flow_kind_reg[1:WRITE_STAGE];
+  reg [1:0] flow_class_reg[1:2];
+
+  // A walk reads an entry only when no write to it is still in flight, so a
+  // walk that starts while the previous one drains sees its result. With more
+  // entries than stages this never holds a read back.
+  reg [WRITE_STAGE:1] hazard;
+  always @* begin
+    for (stage = 1; stage <= WRITE_STAGE; stage = stage + 1) begin
+      hazard[stage] = flow_valid_reg[stage] & (flow_index_reg[stage] == issue_index_reg);
+    end
+  end
+
+  wire capacity_spent = capacity_reg == {CAPACITY_W{1'b0}};
+  wire stop_early = (issue_kind_reg != WALK_SHARE) & capacity_spent;
+  wire [ROOM_W-1:0] reserved = {{(ROOM_W - FLIGHT_W) {1'b0}}, flight_reg} +
+      {{(ROOM_W - LIST_COUNT_W) {1'b0}}, list_count};
+  wire list_room = reserved < LIST_LIMIT;
+  wire issue = issue_active_reg & ~stop_early & ~(|hazard) & list_room;
+  wire issue_last = issue_left_reg == {INDEX_W{1'b0}};
+  wire leave = flow_valid_reg[WRITE_STAGE];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_active_reg <= 1'b0;
+      flight_reg       <= {FLIGHT_W{1'b0}};
+    end else begin
+      if (walk_start) begin
+        issue_active_reg <= 1'b1;
+      end else if (issue_active_reg && (stop_early || (issue && issue_last))) begin
+        issue_active_reg <= 1'b0;
+      end
+      if (issue && !leave) begin
+        flight_reg <= flight_reg + FLIGHT_ONE;
+      end else if (!issue && leave) begin
+        flight_reg <= flight_reg - FLIGHT_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_start) begin
+      issue_kind_reg <= walk_kind;
+      issue_class_reg <= walk_class;
+      share_reg <= walk_share;
+      issue_left_reg <= LEFT_ALL;
+      issue_index_reg <= (walk_kind == WALK_SHARE || walk_kind == WALK_REST) ? walk_first : FIRST_INDEX;
+    end else if (issue) begin
+      issue_left_reg  <= issue_left_reg - 1'b1;
+      issue_index_reg <= (issue_index_reg == LAST_INDEX) ? FIRST_INDEX : issue_index_reg + 1'b1;
+    end
+  end
+
+  // STAGE FLOW
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flow_valid_reg <= {WRITE_STAGE{1'b0}};
+    end else begin
+      flow_valid_reg <= {flow_valid_reg[WRITE_STAGE-1:1], issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    flow_index_reg[1] <= issue_index_reg;
+    flow_kind_reg[1]  <= issue_kind_reg;
+    flow_class_reg[1] <= issue_class_reg;
+    flow_class_reg[2] <= flow_class_reg[1];
+    for (stage = 2; stage <= WRITE_STAGE; stage = stage + 1) begin
+      flow_index_reg[stage] <= flow_index_reg[stage-1];
+      flow_kind_reg[stage]  <= flow_kind_reg[stage-1];
+    end
+  end
+
+  // STAGE 2: ENTRY DECODE
+  wire [ALLOC_ID_W-1:0] entry_alloc_id = alloc_rd_data[ENTRY_ALLOC_ID_LSB+:ALLOC_ID_W];
+  wire [ONU_W-1:0] entry_onu = alloc_rd_data[ENTRY_ONU_LSB+:ONU_W];
+  wire [CLASS_W-1:0] entry_class = alloc_rd_data[ENTRY_CLASS_LSB+:CLASS_W];
+  wire [PROFILE_W-1:0] entry_profile = alloc_rd_data[ENTRY_PROFILE_LSB+:PROFILE_W];
+  wire entry_enable = alloc_rd_data[ENTRY_ENABLE_BIT];
+  wire [WORD_W-1:0] entry_assured = alloc_rd_data[ENTRY_ASSURED_LSB+:WORD_W];
+  wire [WORD_W-1:0] entry_maximum = alloc_rd_data[ENTRY_MAXIMUM_LSB+:WORD_W];
+  wire [WEIGHT_W-1:0] entry_weight = alloc_rd_data[ENTRY_WEIGHT_LSB+:WEIGHT_W];
+
+  wire [DEMAND_W-1:0] read_demand = demand_read_data[DEMAND_W-1:0];
+  wire [WORD_W-1:0] read_listed = state_read_data[STATE_LISTED_LSB+:WORD_W];
+  wire [WORD_W-1:0] read_since = state_read_data[STATE_SINCE_LSB+:WORD_W];
+
+  wire [1:0] decode_kind = flow_kind_reg[2];
+  wire best_effort = entry_enable & onu_active_all[entry_onu];
+  wire has_demand = read_demand != {DEMAND_W{1'b0}};
+  wire in_class = entry_class == flow_class_reg[2];
+  wire poll_due = (cfg_poll_interval != {WORD_W{1'b0}}) & (read_since >= cfg_poll_interval) &
+      (read_listed == {WORD_W{1'b0}});
+
+  reg decode_eligible;
+  reg [DEMAND_W-1:0] decode_base;
+  always @* begin
+    case (decode_kind)
+      WALK_ASSURED: begin
+        decode_eligible = best_effort & has_demand;
+        decode_base = (read_demand > {{(DEMAND_W - WORD_W) {1'b0}}, entry_assured}) ?
+            {{(DEMAND_W - WORD_W) {1'b0}}, entry_assured} : read_demand;
+      end
+      WALK_POLL: begin
+        decode_eligible = best_effort & poll_due;
+        decode_base = {{(DEMAND_W - WORD_W) {1'b0}}, cfg_poll_words};
+      end
+      default: begin
+        decode_eligible = best_effort & in_class & has_demand;
+        decode_base = read_demand;
+      end
+    endcase
+  end
+
+  // Room under the maximum; LISTED never exceeds it within one build
+  wire [WORD_W:0] room_difference = {1'b0, entry_maximum} - {1'b0, read_listed};
+  wire [WORD_W-1:0] decode_room = room_difference[WORD_W] ? {WORD_W{1'b0}} :
+      room_difference[WORD_W-1:0];
+  wire [OVERHEAD_W-1:0] decode_overhead = cfg_profile_overhead[entry_profile*OVERHEAD_W+:OVERHEAD_W];
+
+  // Deficit share r * WEIGHT, ready in stage 5
+  wire product_valid;
+  wire [PRODUCT_W-1:0] product;
+  wire product_tag;
+
+  dsc_mult #(
+      .A_WIDTH  (SHARE_W),
+      .B_WIDTH  (WEIGHT_W),
+      .TAG_WIDTH(1)
+  ) share_mult (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (flow_valid_reg[2] & (decode_kind == WALK_SHARE)),
+      .in_a       (share_reg),
+      .in_b       (entry_weight),
+      .in_tag     (1'b0),
+      .out_valid  (product_valid),
+      .out_product(product),
+      .out_tag    (product_tag)
+  );
+
+  // RIDING FIELDS
+  // The entry fields and the demand and state words ride from stage 3 to the
+  // write stage in one bundle. Only the deficit in it changes on the way.
+  localparam integer RIDE_STATE_LSB = 0;
+  localparam integer RIDE_DEMAND_LSB = RIDE_STATE_LSB + STATE_WORD_W;
+  localparam integer RIDE_MAXIMUM_LSB = RIDE_DEMAND_LSB + DEMAND_WORD_W;
+  localparam integer RIDE_WEIGHT_LSB = RIDE_MAXIMUM_LSB + WORD_W;
+  localparam integer RIDE_CLASS_LSB = RIDE_WEIGHT_LSB + WEIGHT_W;
+  localparam integer RIDE_PROFILE_LSB = RIDE_CLASS_LSB + CLASS_W;
+  localparam integer RIDE_ONU_LSB = RIDE_PROFILE_LSB + PROFILE_W;
+  localparam integer RIDE_ALLOC_ID_LSB = RIDE_ONU_LSB + ONU_W;
+  localparam integer RIDE_ELIGIBLE_BIT = RIDE_ALLOC_ID_LSB + ALLOC_ID_W;
+  localparam integer RIDE_W = RIDE_ELIGIBLE_BIT + 1;
+
+  reg [RIDE_W-1:0] ride_reg[3:WRITE_STAGE];
+
+  // Stage 6 saturates the deficit for the first class walk.
+  wire [WORD_W-1:0] deficit_full;
+
+  always @(posedge clk) begin
+    ride_reg[3] <= {
+      decode_eligible,
+      entry_alloc_id,
+      entry_onu,
+      entry_profile,
+      entry_class,
+      entry_weight,
+      entry_maximum,
+      demand_read_data,
+      state_read_data
+    };
+    for (stage = 4; stage <= WRITE_STAGE; stage = stage + 1) begin
+      ride_reg[stage] <= ride_reg[stage-1];
+    end
+    if (flow_kind_reg[6] == WALK_SHARE) begin
+      ride_reg[7][RIDE_STATE_LSB+STATE_DEFICIT_LSB+:WORD_W] <= deficit_full;
+    end
+  end
+
+  // STAGE 3: WANT OF THE WALKS WITHOUT A DEFICIT
+  reg [DEMAND_W-1:0] s3_base_reg;
+  reg [WORD_W-1:0] s3_room_reg;
+  reg [OVERHEAD_W-1:0] s3_overhead_reg;
+
+  always @(posedge clk) begin
+    s3_base_reg     <= decode_base;
+    s3_room_reg     <= decode_room;
+    s3_overhead_reg <= decode_overhead;
+  end
+
+  wire base_above_room = (s3_base_reg[DEMAND_W-1:WORD_W] != {(DEMAND_W - WORD_W) {1'b0}}) |
+      (s3_base_reg[WORD_W-1:0] > s3_room_reg);
+  wire [WORD_W-1:0] plain_want = base_above_room ? s3_room_reg : s3_base_reg[WORD_W-1:0];
+
+  // Want, room and overhead wait here for the deficit share
+  reg [WORD_W-1:0] plain_want_reg[4:6];
+  reg [WORD_W-1:0] room_reg[4:6];
+  reg [OVERHEAD_W-1:0] overhead_reg[4:7];
+
+  always @(posedge clk) begin
+    plain_want_reg[4] <= plain_want;
+    room_reg[4] <= s3_room_reg;
+    overhead_reg[4] <= s3_overhead_reg;
+    for (stage = 5; stage <= 6; stage = stage + 1) begin
+      plain_want_reg[stage] <= plain_want_reg[stage-1];
+      room_reg[stage] <= room_reg[stage-1];
+    end
+    for (stage = 5; stage <= 7; stage = stage + 1) begin
+      overhead_reg[stage] <= overhead_reg[stage-1];
+    end
+  end
+
+  // STAGE 5: DEFICIT PLUS ITS SHARE, NOT YET SATURATED
+  wire [WORD_W-1:0] s5_deficit = ride_reg[5][RIDE_STATE_LSB+STATE_DEFICIT_LSB+:WORD_W];
+  wire [PRODUCT_W-1:0] s5_product = (flow_kind_reg[5] == WALK_SHARE) ? product : {PRODUCT_W{1'b0}};
+  wire [SUM_W-1:0] deficit_sum = {{(SUM_W - WORD_W) {1'b0}}, s5_deficit} + {1'b0, s5_product};
+
+  reg [SUM_W-1:0] s6_sum_reg;
+  always @(posedge clk) begin
+    s6_sum_reg <= deficit_sum;
+  end
+
+  // STAGE 6: SATURATED DEFICIT AND THE FIRST CLASS WALK'S WANT
+  // The room is at most the maximum, so the want takes the unsaturated sum
+  // and the three compares run side by side.
+  wire [DEMAND_W-1:0] s6_demand = ride_reg[6][RIDE_DEMAND_LSB+:DEMAND_W];
+  wire [WORD_W-1:0] s6_maximum = ride_reg[6][RIDE_MAXIMUM_LSB+:WORD_W];
+  wire [SUM_W-1:0] s6_demand_wide = {{(SUM_W - DEMAND_W) {1'b0}}, s6_demand};
+  wire [SUM_W-1:0] s6_room_wide = {{(SUM_W - WORD_W) {1'b0}}, room_reg[6]};
+  wire [SUM_W-1:0] s6_maximum_wide = {{(SUM_W - WORD_W) {1'b0}}, s6_maximum};
+  wire sum_below_demand = s6_sum_reg < s6_demand_wide;
+  wire sum_below_room = s6_sum_reg < s6_room_wide;
+  wire demand_below_room = s6_demand_wide < s6_room_wide;
+  assign deficit_full = (s6_sum_reg > s6_maximum_wide) ? s6_maximum : s6_sum_reg[WORD_W-1:0];
+
+  reg [WORD_W-1:0] share_want;
+  always @* begin
+    if (sum_below_demand && sum_below_room) begin
+      share_want = s6_sum_reg[WORD_W-1:0];
+    end else if (demand_below_room) begin
+      share_want = s6_demand[WORD_W-1:0];
+    end else begin
+      share_want = room_reg[6];
+    end
+  end
+
+  reg [WORD_W-1:0] s7_want_reg;
+  always @(posedge clk) begin
+    s7_want_reg <= (flow_kind_reg[6] == WALK_SHARE) ? share_want : plain_want_reg[6];
+  end
+
+  // STAGE 7: COST OF OPENING A BURST, AND THE ONU COMPARES FOR THE LOOP
+  // The ONU listed last when this entry reaches the loop is the ONU of the
+  // entry ahead if that one is granted, else the one listed last now.
+  wire [ONU_W-1:0] s7_onu = ride_reg[7][RIDE_ONU_LSB+:ONU_W];
+  wire [ONU_W-1:0] s8_onu = ride_reg[8][RIDE_ONU_LSB+:ONU_W];
+  wire [WORD_W:0] first_cost = {1'b0, s7_want_reg} +
+      {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, overhead_reg[7]};
+  wire [OVERHEAD_W:0] overhead_plus_one = {1'b0, overhead_reg[7]} + 1'b1;
+  wire onu_as_ahead = s7_onu == s8_onu;
+  wire onu_as_last = last_valid_reg & (s7_onu == last_onu_reg);
+  wire candidate = flow_valid_reg[7] & ride_reg[7][RIDE_ELIGIBLE_BIT] &
+      (s7_want_reg != {WORD_W{1'b0}});
+
+  reg s8_candidate_reg;
+  reg s8_as_ahead_reg;
+  reg s8_as_last_reg;
+  reg [WORD_W-1:0] s8_want_reg;
+  reg [WORD_W:0] s8_first_cost_reg;
+  reg [OVERHEAD_W-1:0] s8_overhead_reg;
+  reg [OVERHEAD_W:0] s8_overhead1_reg;
+
+  always @(posedge clk) begin
+    s8_candidate_reg  <= candidate;
+    s8_as_ahead_reg   <= onu_as_ahead;
+    s8_as_last_reg    <= onu_as_last;
+    s8_want_reg       <= s7_want_reg;
+    s8_first_cost_reg <= first_cost;
+    s8_overhead_reg   <= overhead_reg[7];
+    s8_overhead1_reg  <= overhead_plus_one;
+  end
+
+  // STAGE 8: GRANT AGAINST THE CAPACITY
+  // The capacity is the only state carried from one entry to the next. Every
+  // difference is formed in parallel, so the loop holds one 18-bit
+  // subtraction and the selects around it.
+  localparam integer DIFF_W = CAPACITY_W + 1;
+
+  reg s9_granted_reg;
+  reg [WORD_W-1:0] s9_grant_reg;
+  wire same_onu = s9_granted_reg ? s8_as_ahead_reg : s8_as_last_reg;
+  wire [DIFF_W-1:0] capacity_wide = {1'b0, capacity_reg};
+  wire [DIFF_W-1:0] after_join = capacity_wide - {{(DIFF_W - WORD_W) {1'b0}}, s8_want_reg};
+  wire [DIFF_W-1:0] after_open = capacity_wide - {{(DIFF_W - WORD_W - 1) {1'b0}}, s8_first_cost_reg};
+  wire [WORD_W-1:0] open_left = capacity_reg[WORD_W-1:0] -
+      {{(WORD_W - OVERHEAD_W) {1'b0}}, s8_overhead_reg};
+  wire [DIFF_W-1:0] open_check = capacity_wide - {{(DIFF_W - OVERHEAD_W - 1) {1'b0}}, s8_overhead1_reg};
+
+  wire fits = same_onu ? ~after_join[CAPACITY_W] : ~after_open[CAPACITY_W];
+  wire above_overhead = same_onu ? ~capacity_spent : ~open_check[CAPACITY_W];
+  // A partial grant is below the want, so 16 bits hold it.
+  wire [WORD_W-1:0] partial_grant = same_onu ? capacity_reg[WORD_W-1:0] : open_left;
+  wire [CAPACITY_W-1:0] fit_left = same_onu ? after_join[CAPACITY_W-1:0] :
+      after_open[CAPACITY_W-1:0];
+  wire granted = s8_candidate_reg & (fits | above_overhead);
+  wire [WORD_W-1:0] grant = fits ? s8_want_reg : partial_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capacity_reg   <= {CAPACITY_W{1'b0}};
+      last_onu_reg   <= {ONU_W{1'b0}};
+      last_valid_reg <= 1'b0;
+    end else if (list_begin) begin
+      capacity_reg   <= list_capacity;
+      last_valid_reg <= 1'b0;
+    end else if (granted) begin
+      capacity_reg   <= fits ? fit_left : {CAPACITY_W{1'b0}};
+      last_onu_reg   <= s8_onu;
+      last_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    s9_granted_reg <= granted;
+    s9_grant_reg   <= granted ? grant : {WORD_W{1'b0}};
+  end
+
+  // STAGE 9: WRITE BACK AND LIST PUSH
+  // A poll may take more words than the demand holds; it takes the demand to
+  // 0 and counts only what it took as taken from demand.
+  wire [RIDE_W-1:0] s9_ride = ride_reg[WRITE_STAGE];
+  wire [DEMAND_WORD_W-1:0] s9_demand_word = s9_ride[RIDE_DEMAND_LSB+:DEMAND_WORD_W];
+  wire [STATE_WORD_W-1:0] s9_state = s9_ride[RIDE_STATE_LSB+:STATE_WORD_W];
+  wire [WORD_W-1:0] s9_maximum = s9_ride[RIDE_MAXIMUM_LSB+:WORD_W];
+  wire [1:0] write_kind = flow_kind_reg[WRITE_STAGE];
+  wire write_valid = flow_valid_reg[WRITE_STAGE] & s9_ride[RIDE_ELIGIBLE_BIT];
+  wire [DEMAND_W-1:0] s9_demand = s9_demand_word[DEMAND_W-1:0];
+  wire [DEMAND_W:0] demand_difference = {1'b0, s9_demand} -
+      {{(DEMAND_W + 1 - WORD_W) {1'b0}}, s9_grant_reg};
+  wire demand_short = demand_difference[DEMAND_W];
+  wire [DEMAND_W-1:0] demand_after = demand_short ? {DEMAND_W{1'b0}} :
+      demand_difference[DEMAND_W-1:0];
+
+  wire [WORD_W-1:0] s9_listed = s9_state[STATE_LISTED_LSB+:WORD_W];
+  wire [WORD_W-1:0] s9_taken = s9_state[STATE_TAKEN_LSB+:WORD_W];
+  wire [WORD_W-1:0] s9_shared = s9_state[STATE_SHARED_LSB+:WORD_W];
+  wire [WORD_W-1:0] s9_rest = s9_state[STATE_REST_LSB+:WORD_W];
+  wire [WORD_W-1:0] s9_since = s9_state[STATE_SINCE_LSB+:WORD_W];
+
+  wire [WORD_W-1:0] taken_after = (write_kind != WALK_POLL) ? s9_taken + s9_grant_reg :
+      demand_short ? s9_demand[WORD_W-1:0] : s9_grant_reg;
+  // Every listed grant leaves the deficit at most the maximum, which matters
+  // only when a commit has lowered the maximum below it.
+  wire [WORD_W-1:0] s9_deficit = s9_state[STATE_DEFICIT_LSB+:WORD_W];
+  wire [WORD_W-1:0] deficit_kept = (s9_granted_reg && s9_deficit > s9_maximum) ? s9_maximum :
+      s9_deficit;
+  wire [WORD_W-1:0] deficit_after = (write_kind == WALK_SHARE) ? s9_deficit - s9_grant_reg :
+      deficit_kept;
+  wire [WORD_W-1:0] listed_after = s9_listed + s9_grant_reg;
+  wire [WORD_W-1:0] shared_after = (write_kind == WALK_SHARE) ? s9_grant_reg : s9_shared;
+  wire [WORD_W-1:0] rest_after = (write_kind == WALK_REST) ? s9_grant_reg : s9_rest;
+
+  assign demand_write_enable = write_valid;
+  assign demand_write_index = flow_index_reg[WRITE_STAGE];
+  assign demand_write_data = {s9_demand_word[DEMAND_FRESH_BIT], demand_after};
+  assign state_write_enable = write_valid;
+  assign state_write_index = flow_index_reg[WRITE_STAGE];
+  assign state_write_data = {
+    s9_since, rest_after, shared_after, taken_after, listed_after, deficit_after
+  };
+
+  wire item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
+  wire [ITEM_W-1:0] item = {
+    1'b0,
+    flow_index_reg[WRITE_STAGE],
+    s9_ride[RIDE_ALLOC_ID_LSB+:ALLOC_ID_W],
+    s9_ride[RIDE_ONU_LSB+:ONU_W],
+    s9_ride[RIDE_PROFILE_LSB+:PROFILE_W],
+    s9_grant_reg,
+    write_kind == WALK_POLL
+  };
+  wire [ITEM_W-1:0] end_item = {1'b1, {(ITEM_W - 1) {1'b0}}};
+
+  // STAGE 10: CLASS WEIGHT SUMS
+  // The assured walk sums the weight of every entry left with demand.
+  reg s10_add_reg;
+  reg [CLASS_W-1:0] s10_class_reg;
+  reg [WEIGHT_W-1:0] s10_weight_reg;
+  reg [WEIGHT_SUM_W-1:0] sum_reg[0:3];
+
+  wire demand_left = s9_demand != {{(DEMAND_W - WORD_W) {1'b0}}, s9_grant_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s10_add_reg <= 1'b0;
+    end else begin
+      s10_add_reg <= write_valid & (write_kind == WALK_ASSURED) & demand_left;
+    end
+  end
+
+  always @(posedge clk) begin
+    s10_class_reg  <= s9_ride[RIDE_CLASS_LSB+:CLASS_W];
+    s10_weight_reg <= s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        sum_reg[stage] <= {WEIGHT_SUM_W{1'b0}};
+      end
+    end else if (list_begin) begin
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        sum_reg[stage] <= {WEIGHT_SUM_W{1'b0}};
+      end
+    end else if (s10_add_reg) begin
+      sum_reg[s10_class_reg] <= sum_reg[s10_class_reg] +
+          {{(WEIGHT_SUM_W - WEIGHT_W) {1'b0}}, s10_weight_reg};
+    end
+  end
+
+  // LIST FIFO
+  // Every entry in flight holds a place, so a push never meets a full FIFO.
+  wire list_valid;
+  wire [ITEM_W-1:0] list_data;
+
+  dsc_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(LIST_DEPTH)
+  ) list_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(item_push | end_push),
+      .s_ready(list_ready),
+      .s_data (end_push ? end_item : item),
+      .m_valid(list_valid),
+      .m_ready(m_be_ready),
+      .m_data (list_data),
+      .count  (list_count)
+  );
+
+  // OUTPUTS
+  assign walk_issuing = issue_active_reg | walk_start;
+  assign walk_empty = ~issue_active_reg & (flight_reg == {FLIGHT_W{1'b0}}) & ~s10_add_reg;
+  assign capacity_left = capacity_reg;
+  assign weight_sums = {sum_reg[3], sum_reg[2], sum_reg[1], sum_reg[0]};
+  assign end_room = list_ready & (flight_reg == {FLIGHT_W{1'b0}});
+
+  assign alloc_rd_enable = issue;
+  assign alloc_rd_index = issue_index_reg;
+  assign demand_read_enable = issue;
+  assign demand_read_index = issue_index_reg;
+  assign state_read_enable = issue;
+  assign state_read_index = issue_index_reg;
+
+  assign m_be_valid = list_valid;
+  assign m_be_end = list_data[ITEM_END_BIT];
+  assign m_be_index = list_data[ITEM_INDEX_LSB+:INDEX_W];
+  assign m_be_alloc_id = list_data[ITEM_ALLOC_ID_LSB+:ALLOC_ID_W];
+  assign m_be_onu = list_data[ITEM_ONU_LSB+:ONU_W];
+  assign m_be_profile = list_data[ITEM_PROFILE_LSB+:PROFILE_W];
+  assign m_be_words = list_data[ITEM_WORDS_LSB+:WORD_W];
+  assign m_be_status_request = list_data[ITEM_REQUEST_BIT];
+
+  wire unused = &{1'b0, product_valid, product_tag};
+
+endmodule
