@@ -741,10 +741,10 @@ the last ``OUTCOME_FRAMES + 1`` built frames. A status report for entry a with
 frame f and occupancy Q:
 
 * is dropped as ``STS_UNKNOWN`` if a is below ``FH_ALLOCS``, not below
-  ``ALLOCS``, or not a best-effort Alloc-ID, or f is after the newest built
-  frame;
-* is dropped as ``STS_STALE`` if f is older than the last ``OUTCOME_FRAMES + 1``
-  built frames;
+  ``ALLOCS``, or not a best-effort Alloc-ID, if no build has run since reset or
+  the last disable, or if f is after the frame of the latest build;
+* is dropped as ``STS_STALE`` if f is before the frame of the oldest of the last
+  ``OUTCOME_FRAMES + 1`` builds (discarded builds included);
 * otherwise sets the demand of a to Q less the words placed for a in the built
   frames after f, or 0 if that is negative.
 
@@ -768,7 +768,7 @@ subtracted from the demand when listed.
 #. Polls: in index order, each entry that has no grant in the list and is due
    gets ``POLL_WORDS`` (limited as above) with ``STATUS_REQUEST``. An entry is
    due when ``POLL_INTERVAL`` or more builds have passed since the last build
-   that placed a grant for it, or since reset or enable. Discarded builds
+   that placed a grant for it or, if none has, since reset or the last disable. Discarded builds
    count. ``POLL_INTERVAL``
    0 turns polls off.
 #. Classes 0 to 3 in turn, if the class weight sum ``S`` and ``C`` are not 0:
@@ -785,11 +785,12 @@ every build, wrapping from ``ALLOCS - 1`` to ``FH_ALLOCS``. The list items carry
 the entry index, ``ALLOC_ID``, ONU, profile, words and the status-request flag.
 Every fragment of a poll grant carries ``STATUS_REQUEST``.
 
-Words of the list that the packer does not place return to the entry's demand.
-Those of a first class walk grant also return to its deficit (saturating at
-``MAXIMUM_a``). They are not part of its placed words for the frame. An
+Words of a list item that the packer does not place return to where the item
+took them: to the demand, up to the words the item took from it, and for an
+item of the first class walk to the deficit. At each list item's return the
+deficit saturates at ``MAXIMUM_a``, also when no word returns. They are not part of its placed words for the frame. An
 Alloc-ID table entry whose ``ONU`` is not below ``ONUS`` is not a best-effort
-Alloc-ID. The rotating start index is kept when ``ENABLE`` is cleared.
+Alloc-ID. A disable does not move the rotating start index.
 
 Deadline and repeat
 ===================

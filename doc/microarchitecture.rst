@@ -213,5 +213,10 @@ sees at most one update every two cycles from the two-beat streams, so an APB
 read finds a free cycle well within the 64-cycle bound. The ledger turns these into exposure, backlog and flushes
 as the specification says.
 
+``status_valid`` comes only while the DBA is idle, between the last placement
+result of one build and the next ``build_start``. The placed and unplaced pulses
+of a build end before ``build_done``, come per list item in list order, and may
+share a cycle.
+
 Best-effort grants carry ``be_alloc_id``, ``be_onu`` and ``be_profile``, so the
 packer never reads the Alloc-ID table.
