@@ -50,7 +50,6 @@ module dsc_regs_check #(
   localparam integer STEP_W = 6;
   localparam integer SPAN_W = WORD_W + SPLITS_W + 1;
   localparam integer SPAN_STAGES = SPLITS_W;  // one shifted add per multiplier bit
-  localparam integer PAIRS = QUIET_WINDOWS * QUIET_WINDOWS;
 
   input wire clk;
   input wire rst_n;
@@ -201,7 +200,6 @@ module dsc_regs_check #(
 
   // STAGE 2: FIELD CHECKS, ALIAS COMPARES, FIRST SHIFTED ADD
   reg s2_valid_reg;
-  reg s2_span_check_reg;
   reg s2_field_bad_reg;
   reg s2_onu_bad_reg;
   reg [FH_ALLOCS-1:0] s2_alias_reg;
@@ -238,13 +236,11 @@ module dsc_regs_check #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
-      s2_span_check_reg <= 1'b0;
       s2_field_bad_reg <= 1'b0;
       s2_onu_bad_reg <= 1'b0;
       s2_alias_reg <= {FH_ALLOCS{1'b0}};
     end else begin
       s2_valid_reg <= s1_valid_reg;
-      s2_span_check_reg <= fh_enabled;
       s2_field_bad_reg <= fh_enabled && (splits_bad || onu_range_bad || phase_bad || spacing_bad);
       s2_onu_bad_reg <= s1_valid_reg && onu_bad_next;
       s2_alias_reg <= fh_enabled ? alias_next : {FH_ALLOCS{1'b0}};
