@@ -203,24 +203,6 @@ module dsc_regs_config #(
   reg [QUIET_WINDOWS*WORD_W-1:0] active_quiet_length_reg;
   reg [QUIET_WINDOWS*ALLOC_ID_W-1:0] active_quiet_alloc_id_reg;
 
-  // ELIGIBLE ENTRIES
-  // Registered from the shadow copy, which is frozen for at least two cycles
-  // before any switch, so the switch takes a settled value.
-  wire [255:0] shadow_onu_active_wide = {{(256 - ONUS) {1'b0}}, shadow_onu_active_reg};
-
-  generate
-    for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_eligible
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          shadow_fh_eligible_reg[g] <= 1'b0;
-        end else begin
-          shadow_fh_eligible_reg[g] <= shadow_fh_enable_reg[g] &
-              shadow_onu_active_wide[shadow_fh_onu_reg[g*ONU_W+:ONU_W]];
-        end
-      end
-    end
-  endgenerate
-
   // GENERATION BUMP
   reg [ONUS-1:0] onu_changed_reg;
   reg [FH_ALLOCS-1:0] fh_changed_reg;
@@ -476,6 +458,24 @@ module dsc_regs_config #(
             shadow_quiet_length_reg[g*WORD_W+:WORD_W] <= write_data[31:16];
             shadow_quiet_start_reg[g*WORD_W+:WORD_W]  <= write_data[15:0];
           end
+        end
+      end
+    end
+  endgenerate
+
+  // ELIGIBLE ENTRIES
+  // Registered from the shadow copy, which is frozen for at least two cycles
+  // before any switch, so the switch takes a settled value.
+  wire [255:0] shadow_onu_active_wide = {{(256 - ONUS) {1'b0}}, shadow_onu_active_reg};
+
+  generate
+    for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_eligible
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_fh_eligible_reg[g] <= 1'b0;
+        end else begin
+          shadow_fh_eligible_reg[g] <= shadow_fh_enable_reg[g] &
+              shadow_onu_active_wide[shadow_fh_onu_reg[g*ONU_W+:ONU_W]];
         end
       end
     end
