@@ -37,7 +37,13 @@ rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
 rtl/dsc_dba.v
 rtl/dsc_emitter.v
+rtl/dsc_ledger_queue.v
+rtl/dsc_ledger_lookup.v
+rtl/dsc_ledger_builds.v
+rtl/dsc_ledger_exposure.v
+rtl/dsc_ledger_control.v
 rtl/dsc_ledger.v
 rtl/dsc_stats_bank.v
 rtl/dsc_stats.v
+rtl/dsc_reset_stage.v
 rtl/dsc_top.v
