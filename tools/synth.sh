@@ -1,0 +1,70 @@
+#!/bin/sh
+set -u
+
+if [ $# -lt 2 ]; then
+  echo "usage: tools/synth.sh OUTPUT_FOLDER OPTIONS.. (the options of tools/synth.tcl)" >&2
+  exit 2
+fi
+out=$1
+shift
+mkdir -p "$out"
+rm -f "$out"/*.rpt "$out/summary.txt"
+log=$out/synth.log
+
+status=0
+gatesyn tools/synth.tcl -out "$out" "$@" > "$log" 2>&1 || status=$?
+
+fail() {
+  echo "FAIL $1" | tee -a "$out/summary.txt"
+  echo "see $log"
+  exit 1
+}
+
+if [ $status -ne 0 ]; then
+  grep '^ERROR' "$log" | head -n 20
+  fail "synthesis exited with $status"
+fi
+for report in results cells timing estimate memories; do
+  [ -s "$out/$report.rpt" ] || fail "no $report.rpt"
+done
+
+# RESULT LINE
+# The note gives cells, registers, area and the slack by the layout estimate.
+result=$(grep '^Note: \[FLOW-040\]' "$log" | tail -n 1)
+[ -n "$result" ] || fail "no result note (FLOW-040) in the log"
+cells=$(echo "$result" | sed -n 's/.*\] \([0-9]*\) cells.*/\1/p')
+registers=$(echo "$result" | sed -n 's/.* \([0-9]*\) of them registers.*/\1/p')
+area=$(echo "$result" | sed -n 's/.*area \([0-9.]*\);.*/\1/p')
+if echo "$result" | grep -q 'is met with'; then
+  slack=$(echo "$result" | sed -n 's/.*met with \([0-9]*\) ps to spare.*/\1/p')
+elif echo "$result" | grep -q 'is missed by'; then
+  missed=$(echo "$result" | sed -n 's/.*missed by \([0-9]*\) ps.*/\1/p')
+  slack=${missed:+-$missed}
+elif echo "$result" | grep -q 'period comes to'; then
+  spare=$(echo "$result" | sed -n 's/.*period comes to \([0-9]*\) ps under a clock of \([0-9]*\) ps.*/\2 - \1/p')
+  slack=${spare:+$(( $spare ))}
+else
+  slack=
+fi
+ideal_slack=$(sed -n 's/^worst slack //p' "$out/results.rpt")
+headroom=$(sed -n 's/^Note: \[FLOW-041\].*would have some \([0-9]*\) ps to spare.*/\1/p' "$log")
+latches=$(awk '$3 ~ /^D[HL]Lx/ { count += $1 } END { print count + 0 }' "$out/cells.rpt")
+warnings=$(grep -c '^Warning' "$log")
+
+{
+  echo "cells $cells"
+  echo "registers $registers"
+  echo "area $area"
+  echo "slack_estimate ${slack:-unknown}"
+  echo "slack_ideal_clock $ideal_slack"
+  echo "speed_headroom ${headroom:-none}"
+  echo "latches $latches"
+  echo "warnings $warnings"
+} >> "$out/summary.txt"
+cat "$out/summary.txt"
+
+# VERDICT
+[ -n "$cells" ] && [ -n "$registers" ] && [ -n "$slack" ] || fail "result note not understood: $result"
+[ "$latches" -eq 0 ] || fail "$latches latches mapped"
+[ "$slack" -ge 0 ] || fail "clock missed by ${slack#-} ps (paths in $out/estimate.rpt)"
+echo "PASS synthesis of $out"
