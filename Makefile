@@ -8,6 +8,10 @@
 #   NAME_SEEDS    fixed seeds, positive integers, one run each
 #   NAME_PARAMS   parameter overrides on the testbench top, as P=V (optional)
 #   NAME_DEFINES  macro definitions, as D or D=V (optional)
+#   NAME_RANDOM_INIT  a module whose instances start from a random two-state
+#                 value drawn from the seed, instead of unknown (optional)
+#
+# Tests appended to LONG_TESTS run only by name, never in make test.
 #
 # A run passes when the simulator exits 0 within SIM_TIMEOUT seconds and the
 # last line it prints is "TEST PASSED". A time-out is a failure. A test that
@@ -30,10 +34,12 @@ TOP := dsc_top
 BUILDS := default small
 
 include tools/tools.mk
+include tools/synth.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
 KNOWN_FAILING :=
+LONG_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include dv/tests.mk
 
@@ -49,7 +55,7 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
-.PHONY: all lint elab test vtest tools-check versions clean FORCE
+.PHONY: all lint elab synth test vtest tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -115,22 +121,28 @@ elab: $(foreach b,$(BUILDS),elab-$(b))
 elab-%: FORCE
 	$(call elab_command,$(TOP),-f rtl/build_$*.f -f $(MODEL_LIST),$(MACRO_MODELS))
 
+# SYNTHESIS
+synth: synth-default
+
+synth-%: FORCE
+	$(call synth_command,$(if $(filter $*,$(BUILDS)),$(TOP),$*),$(if $(filter $*,$(BUILDS)),-f rtl/build_$*.f,-f rtl/dsc.f),$(BUILD_DIR)/synth/$*,$(MACRO_MODELS))
+
 # SIMULATION
 test: $(call run_results,sim,$(ALL_TESTS))
 	@$(call summarize,$^)
 
 test-%: $$(call run_results,sim,$$*)
-	@$(if $(filter $*,$(ALL_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
+	@$(if $(filter $*,$(ALL_TESTS) $(LONG_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
 
 $(BUILD_DIR)/sim/%/result: FORCE
-	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES)))
+	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT)))
 
 # VERILATOR SIMULATION
 vtest: $(call run_results,vsim,$(ALL_TESTS))
 	@$(call summarize,$^)
 
 vtest-%: $$(call run_results,vsim,$$*)
-	@$(if $(filter $*,$(ALL_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
+	@$(if $(filter $*,$(ALL_TESTS) $(LONG_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
 
 # A failed build leaves its exit code in build.status, and every seed of the
 # test then fails on it.

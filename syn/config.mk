@@ -1,0 +1,44 @@
+export PLATFORM = asap7
+
+# BUILD
+# DSC_BUILD picks one of rtl/build_<name>.f, whose -G lines become the top
+# parameters. The small build is the one that is placed and routed whole.
+DSC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DSC_BUILD ?= default
+DSC_BUILD_WORDS := $(shell cat $(DSC_ROOT)/rtl/build_$(DSC_BUILD).f)
+DSC_SOURCES := $(filter %.v,$(shell cat $(DSC_ROOT)/rtl/dsc.f))
+
+export DESIGN_NAME = dsc_top
+export DESIGN_NICKNAME = dsc_top_$(DSC_BUILD)
+export VERILOG_FILES = $(addprefix $(DSC_ROOT)/,$(DSC_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(DSC_ROOT)/rtl
+export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(DSC_BUILD_WORDS))))
+export SDC_FILE = $(DSC_ROOT)/syn/dsc_top.sdc
+
+# RAM MACROS
+# The RAM wrappers map arrays over 4,096 bits to these; smaller ones stay
+# flip-flops.
+DSC_MACROS = fakeram_512x8 fakeram7_256x32 fakeram7_128x64 fakeram_256x64 \
+  fakeram_256x128 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(DSC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DSC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# The macros have abstract views only.
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macro files time in ns and the cells in ps, so the cells come first.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2

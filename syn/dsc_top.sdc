@@ -1,0 +1,24 @@
+# Times in ps, the unit of the ASAP7 standard-cell Liberty files
+
+set clock_period 1876
+set io_max_share 0.30
+set io_min_share 0.05
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# PORT DELAYS
+# The reset is an ordinary synchronous input and takes the same delays as
+# the data ports. Every block is taken to change its outputs no sooner than
+# 5% of the period after the clock edge: the inputs assume it, and the
+# negative minimum output delay makes the outputs keep it.
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max [expr {$clock_period * $io_max_share}] -clock clk $data_inputs
+set_input_delay -min [expr {$clock_period * $io_min_share}] -clock clk $data_inputs
+set_output_delay -max [expr {$clock_period * $io_max_share}] -clock clk $data_outputs
+set_output_delay -min [expr {-$clock_period * $io_min_share}] -clock clk $data_outputs
+
+# PORT ELECTRICALS
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
