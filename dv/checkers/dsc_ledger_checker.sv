@@ -1,0 +1,244 @@
+// Byte conservation, hand-off timing and readout checks for dsc_ledger.
+module dsc_ledger_checker #(
+    parameter int FH_ALLOCS = 32,
+    parameter int OUTCOME_FRAMES = 4,
+    parameter int CONTEXTS = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done_ledger,
+
+    // Ports of the ledger
+    input logic                    ledger_report_valid,
+    input logic [             4:0] ledger_report_index,
+    input logic [            15:0] ledger_report_bytes,
+    input logic                    ledger_flush_valid,
+    input logic [             4:0] ledger_flush_index,
+    input logic [            31:0] ledger_flush_bytes,
+    input logic                    scheduled_valid,
+    input logic [             4:0] scheduled_index,
+    input logic [            31:0] scheduled_bytes,
+    input logic                    build_start,
+    input logic                    build_done,
+    input logic [   FH_ALLOCS-1:0] cfg_fh_flush,
+    input logic [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
+    input logic [FH_ALLOCS*32-1:0] regrant_bytes,
+    input logic                    outcome_valid,
+    input logic                    readout_request,
+    input logic [            15:0] readout_address,
+    input logic                    readout_ack,
+    input logic [            22:0] event_ledger,
+
+    // Accounts and places inside the ledger
+    input logic [                   FH_ALLOCS*32-1:0] reported,
+    input logic [                   FH_ALLOCS*32-1:0] delivered,
+    input logic [                   FH_ALLOCS*32-1:0] flushed_bank,
+    input logic [                   FH_ALLOCS*32-1:0] flushed_own,
+    input logic [                   FH_ALLOCS*32-1:0] backlog,
+    input logic [          CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals,
+    input logic [(OUTCOME_FRAMES+1)*FH_ALLOCS*18-1:0] exposure_remaining,
+    input logic [   (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] exposure_open,
+    input logic                                       delivered_valid,
+    input logic [                                4:0] delivered_index,
+    input logic [                               17:0] delivered_bytes,
+    input logic                                       closed_valid,
+    input logic [                                4:0] closed_index,
+    input logic [                               17:0] closed_bytes,
+    input logic                                       building_valid,
+    input logic                                       queue_overflow
+);
+
+  localparam int SLOTS = OUTCOME_FRAMES + 1;
+  localparam int READOUT_LIMIT = 64;
+  localparam int OUTCOME_TO_START = 6;
+  localparam int OUTCOME_TO_FLUSH = 5;
+  localparam logic [22:0] LEDGER_EVENTS = 23'h003C00;  // OUT_DUPLICATE to OUT_TIMEOUT
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // BYTES OUTSIDE THE LEDGER
+  // Banks, carries and spills live in other units. Their content per entry is
+  // counted here from the pulses, taken one cycle later as the ledger does.
+  logic        report_seen;
+  logic [ 4:0] report_entry;
+  logic [31:0] report_amount;
+  logic        flush_seen;
+  logic [ 4:0] flush_entry;
+  logic [31:0] flush_amount;
+  logic        schedule_seen;
+  logic [ 4:0] schedule_entry;
+  logic [31:0] schedule_amount;
+  logic        start_seen;
+  logic [31:0] outside         [FH_ALLOCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_seen   <= 1'b0;
+      flush_seen    <= 1'b0;
+      schedule_seen <= 1'b0;
+      start_seen    <= 1'b0;
+      for (int i = 0; i < FH_ALLOCS; i++) outside[i] <= '0;
+    end else begin
+      report_seen     <= ledger_report_valid;
+      report_entry    <= ledger_report_index;
+      report_amount   <= 32'(ledger_report_bytes);
+      flush_seen      <= ledger_flush_valid;
+      flush_entry     <= ledger_flush_index;
+      flush_amount    <= ledger_flush_bytes;
+      schedule_seen   <= scheduled_valid;
+      schedule_entry  <= scheduled_index;
+      schedule_amount <= scheduled_bytes;
+      start_seen      <= build_start;
+      for (int i = 0; i < FH_ALLOCS; i++) begin
+        outside[i] <= outside[i] +
+            ((report_seen && report_entry == i) ? report_amount : 32'd0) -
+            ((flush_seen && flush_entry == i) ? flush_amount : 32'd0) -
+            ((schedule_seen && schedule_entry == i) ? schedule_amount : 32'd0) +
+            (start_seen ? regrant_bytes[i*32+:32] : 32'd0);
+      end
+    end
+  end
+
+  // CONSERVATION
+  // REPORTED = DELIVERED + FLUSHED + OUTSTANDING for every entry, where
+  // OUTSTANDING is the ledger's own places (backlog, scheduled totals,
+  // exposure and the credit or closure on its way to the accounts) plus the
+  // bytes counted outside.
+  logic [31:0] own        [FH_ALLOCS];
+  logic [31:0] outstanding[FH_ALLOCS];
+  logic [31:0] right_side [FH_ALLOCS];
+
+  always_comb begin
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      own[i] = backlog[i*32+:32];
+      for (int c = 0; c < CONTEXTS; c++) own[i] += 32'(scheduled_totals[(c*FH_ALLOCS+i)*18+:18]);
+      for (int s = 0; s < SLOTS; s++) own[i] += 32'(exposure_remaining[(s*FH_ALLOCS+i)*18+:18]);
+      if (delivered_valid && delivered_index == i) own[i] += 32'(delivered_bytes);
+      if (closed_valid && closed_index == i) own[i] += 32'(closed_bytes);
+      outstanding[i] = own[i] + outside[i] + (start_seen ? regrant_bytes[i*32+:32] : 32'd0);
+      right_side[i] = delivered[i*32+:32] + flushed_bank[i*32+:32] + flushed_own[i*32+:32] +
+          outstanding[i];
+    end
+  end
+
+  for (genvar gi = 0; gi < FH_ALLOCS; gi++) begin : entry
+    assert_conservation :
+    assert property (reported[gi*32+:32] == right_side[gi])
+    else
+      $error(
+          "entry %0d: REPORTED %0d but DELIVERED %0d + FLUSHED %0d + OUTSTANDING %0d",
+          gi,
+          reported[gi*32+:32],
+          delivered[gi*32+:32],
+          flushed_bank[gi*32+:32] + flushed_own[gi*32+:32],
+          outstanding[gi]
+      );
+
+    // the bytes counted outside never go below zero
+    assert_outside_bytes :
+    assert property (!outside[gi][31])
+    else $error("entry %0d: more bytes scheduled or flushed than reported", gi);
+
+    assert_regrant_bound :
+    assert property (start_seen |-> regrant_bytes[gi*32+:32] <= 32'(cfg_fh_regrant_bound[gi*24+:24]))
+    else $error("entry %0d: regrant above its bound", gi);
+
+    for (genvar gs = 0; gs < SLOTS; gs++) begin : slot
+      assert_closed_exposure_empty :
+      assert property (!exposure_open[gs*FH_ALLOCS+gi] |->
+                       exposure_remaining[(gs*FH_ALLOCS+gi)*18+:18] == '0)
+      else $error("entry %0d: bytes left in closed exposure slot %0d", gi, gs);
+    end
+  end
+
+  // HAND-OFF TIMING
+  logic build_active;
+  int   since_outcome;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      build_active  <= 1'b0;
+      since_outcome <= OUTCOME_TO_START;
+    end else begin
+      if (build_start) build_active <= 1'b1;
+      else if (build_done) build_active <= 1'b0;
+      if (outcome_valid) since_outcome <= 1;
+      else if (since_outcome < OUTCOME_TO_START) since_outcome <= since_outcome + 1;
+    end
+  end
+
+  assert_scheduled_in_build :
+  assert property (scheduled_valid |-> build_active)
+  else $error("scheduled bytes outside a build");
+
+  assert_scheduled_width :
+  assert property (scheduled_valid |-> scheduled_bytes < 32'h4_0000)
+  else $error("scheduled bytes of one record above 4 * 65535");
+
+  assert_outcome_outside_build :
+  assert property (outcome_valid |-> !build_active && !build_start)
+  else $error("outcome during a build");
+
+  assert_outcome_before_start :
+  assert property (build_start |-> since_outcome >= OUTCOME_TO_START)
+  else $error("build start within %0d cycles of an outcome", OUTCOME_TO_START);
+
+  assert_outcome_before_flush :
+  assert property (|cfg_fh_flush |-> since_outcome >= OUTCOME_TO_FLUSH)
+  else $error("generation flush within %0d cycles of an outcome", OUTCOME_TO_FLUSH);
+
+  assert_closure_not_at_switch :
+  assert property ((build_start || |cfg_fh_flush) |-> !closed_valid)
+  else $error("outcome closure in a regrant or flush cycle");
+
+  assert_context_for_build :
+  assert property (build_start |=> building_valid)
+  else $error("no build context free at build start");
+
+  assert_queue_never_full :
+  assert property (!queue_overflow)
+  else $error("list event queue overflowed");
+
+  // READOUT
+  logic waiting;
+  int   wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting     <= 1'b0;
+      wait_cycles <= 0;
+    end else if (readout_request && readout_address[15:9] == 7'h06) begin
+      waiting     <= 1'b1;
+      wait_cycles <= 0;
+    end else if (readout_ack) begin
+      waiting <= 1'b0;
+    end else if (waiting) begin
+      wait_cycles <= wait_cycles + 1;
+    end
+  end
+
+  assert_readout_answered :
+  assert property (waiting |-> wait_cycles < READOUT_LIMIT)
+  else $error("ledger readout not answered within %0d cycles", READOUT_LIMIT);
+
+  assert_ack_for_request :
+  assert property (readout_ack |-> waiting)
+  else $error("readout_ack without a ledger request");
+
+  // EVENTS AND RESET
+  assert_ledger_events_only :
+  assert property ((event_ledger & ~LEDGER_EVENTS) == '0)
+  else $error("ledger pulsed an event it does not own");
+
+  assert_known_outputs :
+  assert property (!$isunknown({event_ledger, readout_ack, regrant_bytes, init_done_ledger}))
+  else $error("ledger output unknown");
+
+  assert_init_done_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !init_done_ledger)
+  else $error("init_done_ledger high after a reset cycle");
+
+endmodule

@@ -1,0 +1,508 @@
+// DIRECTED CASES
+// Each case starts from reset at frame 100 with the start strobe and its empty
+// record, and ends at a checkpoint against the model. The named figures are
+// also checked against hand-worked values.
+
+localparam int R = 0;  // REPORTED field
+localparam int D = 1;  // DELIVERED
+localparam int FL = 2;  // FLUSHED
+localparam int O = 3;  // OUTSTANDING
+
+logic [31:0] frame_now;
+
+task automatic begin_case(string name);
+  $display("case: %s", name);
+  for (int i = 0; i < entry_count; i++) cfg_fh_regrant_bound[i*24+:24] = 24'hFF_FFFF;
+  apply_reset(3);
+  frame_now = 32'd100;
+  strobe(frame_now);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+endtask
+
+// Strobe of the next frame and the list of its build.
+task automatic next_frame_with_list(tag_queue_t tags);
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  send_build_list(frame_now, tags, 2);
+  drain();
+endtask
+
+task automatic build_next(logic [FH_ALLOCS-1:0] flush_mask, bit new_bounds);
+  start_build(frame_now + 1, flush_mask, new_bounds);
+endtask
+
+function automatic tag_queue_t tags_of(int index, int first, int count);
+  tag_queue_t tags;
+  for (int j = first; j < first + count; j++) tags.push_back(make_tag(index, j));
+  return tags;
+endfunction
+
+function automatic tag_queue_t join_tags(tag_queue_t a, tag_queue_t b);
+  tag_queue_t tags;
+  tags = a;
+  foreach (b[n]) tags.push_back(b[n]);
+  return tags;
+endfunction
+
+// Second review, case 1: one slot received with more used words than its
+// bytes, the other missing. Only the slot's bytes are credited and the
+// missing slot's bytes are regranted.
+task automatic case_used_above_slot();
+  int second;
+  begin_case("received slot above its bytes, missing slot regranted");
+  second = (MAX_SPLITS > 1) ? 1 : 0;
+  model_report_queue(0, 300);
+  build_next('0, 1'b0);
+  schedule(0, 0, 100);
+  if (second != 0) schedule(0, second, 200);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, second + 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 60);
+  if (second != 0) send_outcome(frame_now, 0, second, 1'b0, 0);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("case 1 regrant", regrant_bytes[31:0], (second != 0) ? 200 : 0);
+  end_build();
+  expect_counter("case 1", 0, D, 100);
+  checkpoint("case 1");
+endtask
+
+// Rounding: slots of 401 bytes are granted 101 words and used in full, which
+// earns 401 bytes each. One slot is missing and regranted.
+task automatic case_rounding();
+  tag_queue_t tags;
+  begin_case("rounding of 401-byte slots, one missing");
+  model_report_queue(0, 401 * MAX_SPLITS);
+  build_next('0, 1'b0);
+  for (int j = 0; j < split_count; j++) schedule(0, j, 401);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, MAX_SPLITS));
+  for (int j = 0; j < split_count; j++) begin
+    if (j == MAX_SPLITS - 1) send_outcome(frame_now, 0, j, 1'b0, 0);
+    else send_outcome(frame_now, 0, j, 1'b1, 101);
+  end
+  drain();
+  build_next('0, 1'b0);
+  expect_value("rounding regrant", regrant_bytes[31:0], 401);
+  end_build();
+  expect_counter("rounding", 0, D, 401 * (MAX_SPLITS - 1));
+  checkpoint("rounding");
+endtask
+
+// Second review, case 2: an entry with scheduled bytes but no tag in a
+// repeated list, and an empty record sent for a miss after a commit. Both
+// move the discarded build's bytes to the backlog at once.
+task automatic case_repeat_without_entry();
+  int other;
+  begin_case("entry without a tag in a repeated list");
+  other = (FH_ALLOCS > 1) ? 1 : 0;
+  model_report_queue(0, 500);
+  if (other != 0) model_report_queue(other, 500);
+  build_next('0, 1'b0);
+  schedule(other, 0, 100);
+  end_build();
+  next_frame_with_list(tags_of(other, 0, 1));
+
+  // the build of the next frame misses its deadline and the copy repeats
+  build_next('0, 1'b0);
+  schedule(0, 0, 150);
+  if (other != 0) schedule(other, 0, 120);
+  end_build();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  send_repeat_list(frame_now);
+  drain();
+
+  // a miss after a commit sends the empty record, and all of the build goes
+  // to the backlog
+  build_next('0, 1'b0);
+  if (other != 0) expect_value("entry 0 regrant after the repeat", regrant_bytes[31:0], 150);
+  schedule(0, 0, 77);
+  end_build();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  send_empty_list(frame_now, 1'b1);
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant after the empty record", regrant_bytes[31:0], 77);
+  end_build();
+  checkpoint("case 2");
+endtask
+
+// Second review, case 3: a generation change flushes the backlog, and an
+// exposure of the old generation that closes later is flushed as well.
+task automatic case_generation_change();
+  begin_case("generation change flushes backlog and old exposure");
+  model_report_queue(0, 1000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 300);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b0, 0);
+  drain();
+
+  // new backlog of 300; an exposure of 200 stays open over the switch
+  set_bound(0, 0);
+  build_next('0, 1'b1);
+  schedule(0, 0, 200);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  set_bound(0, 24'hFF_FFFF);
+  build_next(1, 1'b1);
+  expect_value("regrant after the generation change", regrant_bytes[31:0], 0);
+  end_build();
+  send_outcome(frame_now, 0, 0, 1'b1, 10);
+  drain();
+  expect_counter("case 3", 0, FL, 300 + 160);
+  build_next('0, 1'b0);
+  expect_value("regrant of the flushed exposure", regrant_bytes[31:0], 0);
+  end_build();
+  checkpoint("case 3");
+endtask
+
+// Duplicate, stale and unknown outcomes, and best-effort outcomes ignored.
+task automatic case_dropped_outcomes();
+  int last_slot;
+  begin_case("duplicate, stale and unknown outcomes");
+  last_slot = MAX_SPLITS - 1;
+  model_report_queue(0, 2000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 400);
+  if (last_slot > 0) schedule(0, last_slot, 400);
+  end_build();
+  next_frame_with_list((last_slot > 0) ? join_tags(tags_of(0, 0, 1), tags_of(0, last_slot, 1)
+                       ) : tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 50);
+  send_outcome(frame_now, 0, 0, 1'b1, 50);  // duplicate
+  send_outcome(frame_now + 7, 0, 0, 1'b1, 1);  // frame never sent
+  send_outcome(frame_now - 1, 0, 0, 1'b1, 1);  // sent, with no pinned record
+  send_outcome(frame_now - 20, 0, 0, 1'b1, 1);  // long closed
+  send_outcome(frame_now, 0, MAX_SPLITS, 1'b1, 1);  // slot beyond the splits
+  send_outcome(frame_now, FH_ALLOCS, 0, 1'b1, 1);  // best effort, ignored
+  if (MAX_SPLITS > 2) send_outcome(frame_now, 0, 1, 1'b0, 0);  // tag never sent
+  drain();
+  expect_value("duplicates", m_duplicate, 1);
+  expect_value("stale", m_stale, 1);
+  expect_value("unknown", m_unknown, (MAX_SPLITS > 2) ? 4 : 3);
+  checkpoint("dropped outcomes");
+
+  // an outcome of a frame closed after the limit is stale
+  for (int n = 0; n <= OUTCOME_FRAMES; n++) begin
+    frame_now = frame_now + 1;
+    strobe(frame_now);
+    send_empty_list(frame_now, 1'b0);
+    drain();
+  end
+  send_outcome(frame_now - OUTCOME_FRAMES - 1, 0, last_slot, 1'b1, 1);
+  drain();
+  expect_value("stale after closing", m_stale, 2);
+  checkpoint("closed frame");
+endtask
+
+// A repeated list with more grants than the discarded build: the exposure is
+// the build's bytes, each tag capped by its bytes from the copied build, and
+// it closes only when every repeated tag is received.
+task automatic case_repeat_more_grants();
+  int tags;
+  begin_case("repeat with more grants than the discarded build");
+  tags = (MAX_SPLITS >= 4) ? 4 : MAX_SPLITS;
+  model_report_queue(0, 1000);
+  build_next('0, 1'b0);
+  for (int j = 0; j < tags; j++) schedule(0, j, 100);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, tags));
+  for (int j = 0; j < tags; j++) send_outcome(frame_now, 0, j, 1'b1, 25);
+  drain();
+
+  build_next('0, 1'b0);
+  schedule(0, 0, 50);
+  end_build();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  send_repeat_list(frame_now);
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  drain();
+  send_outcome(frame_now, 0, 0, 1'b0, 0);
+  if (tags > 1) send_outcome(frame_now, 0, 1, 1'b1, 5);
+  if (tags > 2) send_outcome(frame_now, 0, 2, 1'b0, 0);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant while a repeated tag is open", regrant_bytes[31:0],
+               (tags == 1) ? 50 : ((tags > 3) ? 0 : 30));
+  end_build();
+  if (tags > 3) send_outcome(frame_now, 0, 3, 1'b0, 0);
+  drain();
+  build_next('0, 1'b0);
+  end_build();
+  checkpoint("repeat with more grants");
+endtask
+
+// Timeout: an exposure with a tag outstanding stays open for OUTCOME_FRAMES
+// frames and is flushed at the next strobe.
+task automatic case_timeout();
+  logic [31:0] exposed;
+  begin_case("timeout after OUTCOME_FRAMES");
+  model_report_queue(0, 1000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 250);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  exposed = frame_now;
+  for (int n = 1; n <= OUTCOME_FRAMES; n++) begin
+    frame_now = frame_now + 1;
+    strobe(frame_now);
+    send_empty_list(frame_now, 1'b0);
+    drain();
+  end
+  checkpoint("before the timeout");
+  expect_value("timeouts before the limit", seen_timeout, 0);
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  checkpoint("after the timeout");
+  expect_value("timeouts after the limit", seen_timeout, 1);
+  expect_counter("timeout", 0, FL, 250);
+  send_outcome(exposed, 0, 0, 1'b1, 10);
+  drain();
+  expect_value("stale after the timeout", m_stale, 1);
+  checkpoint("outcome after the timeout");
+endtask
+
+// Regrant bound: a backlog of 1000 bytes leaves 300 per build.
+task automatic case_regrant_bound();
+  longint expected[5] = '{300, 300, 300, 100, 0};
+  tag_queue_t none;
+  begin_case("regrant bound");
+  model_report_queue(0, 1000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 1000);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b0, 0);
+  drain();
+  set_bound(0, 300);
+  for (int n = 0; n < 5; n++) begin
+    build_next('0, n == 0);
+    expect_value($sformatf("bounded regrant %0d", n), regrant_bytes[31:0], expected[n]);
+    end_build();
+    // the regrant comes back as a carry, never scheduled here
+    frame_now = frame_now + 1;
+    strobe(frame_now);
+    send_build_list(frame_now, none, 1);
+    drain();
+  end
+  checkpoint("regrant bound");
+endtask
+
+// A build still running when its frame misses: the repeated list links its
+// entries, bytes scheduled afterwards join the exposure and the discard comes
+// after the list.
+task automatic case_repeat_during_build();
+  begin_case("repeat while the missed build runs");
+  model_report_queue(0, 3000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 200);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 50);
+  drain();
+
+  build_next('0, 1'b0);
+  schedule(0, 0, 300);
+  while (sched_queue.size() > 0) cycle();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  send_repeat_list(frame_now);
+  while (emit_queue.size() > 0) cycle();
+  if (MAX_SPLITS > 1) schedule(0, 1, 400);
+  else schedule(0, 0, 400);
+  end_build();
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  drain();
+  send_outcome(frame_now, 0, 0, 1'b1, 1000);
+  drain();
+  expect_counter("repeat during build", 0, D, 200 + 200);
+  build_next('0, 1'b0);
+  expect_value("regrant after the linked repeat", regrant_bytes[31:0], 500);
+  end_build();
+  checkpoint("repeat during build");
+endtask
+
+// A discard of the missed build ahead of its repeated list waits for the list.
+task automatic case_discard_before_repeat();
+  begin_case("discard ahead of the repeated list");
+  model_report_queue(0, 3000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 200);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 50);
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 333);
+  end_build();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  idle(40);
+  send_repeat_list(frame_now);
+  drain();
+  send_outcome(frame_now, 0, 0, 1'b1, 20);
+  drain();
+  expect_counter("discard before repeat", 0, D, 200 + 80);
+  checkpoint("discard before repeat");
+endtask
+
+// Readout corners: an access in the first cycle after reset, an entry past
+// the fronthaul entries and an address outside the ledger's range.
+task automatic case_readout();
+  logic [31:0] value;
+  $display("case: readout");
+  rst_n   = 1'b0;
+  running = 1'b0;
+  repeat (3) cycle();
+  // the request is sampled with the first high reset input
+  rst_n = 1'b1;
+  model_reset();
+  readout_request = 1'b1;
+  readout_address = 16'h0C00 + 16'(16 * (FH_ALLOCS - 1) + 4);
+  cycle();
+  if (!init_done_ledger) fail("init_done_ledger low in the first cycle after reset");
+  for (int n = 0; n <= READOUT_LIMIT && !readout_ack; n++) cycle();
+  if (!readout_ack || readout_data !== 32'd0) fail("readout in the first cycle after reset");
+  if (FH_ALLOCS < 32) begin
+    read_counter(FH_ALLOCS, 0, value);
+    if (value !== 32'd0) fail("readout past the fronthaul entries not zero");
+  end
+  expect_no_answer(16'h0BFC);
+  expect_no_answer(16'h0E00);
+  expect_no_answer(16'h8000);
+endtask
+
+// Disable: every byte the ledger holds is flushed when running falls, and a
+// build discarded afterwards goes to the flushed count, not the backlog.
+task automatic case_disable();
+  begin_case("disable flushes scheduled, exposed and backlog bytes");
+  model_report_queue(0, 4000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  if (MAX_SPLITS > 1) schedule(0, 1, 300);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, (MAX_SPLITS > 1) ? 2 : 1));
+  send_outcome(frame_now, 0, 0, 1'b0, 0);
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 700);
+  end_build();
+  pend_stop = 1'b1;
+  cycle();
+  idle(3);
+  emit(EK_DISCARD, frame_now + 1, '0, '0, 0);
+  drain();
+  checkpoint("after the disable");
+  expect_counter("disable", 0, O, m_pool[0]);
+
+  // running again from a start strobe, with nothing left to regrant
+  frame_now = 32'd500;
+  strobe(frame_now);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant after the disable", regrant_bytes[31:0], 0);
+  schedule(0, 0, 100);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 25);
+  drain();
+  checkpoint("running again");
+endtask
+
+// A resync far back keeps the frames after it open, with no timeout. The
+// next frame sent finds no free slot and gives them up, flushed.
+task automatic case_far_resync();
+  logic [31:0] top;
+  begin_case("resync far back gives up the later frames");
+  model_report_queue(0, 6000);
+  for (int n = 0; n <= OUTCOME_FRAMES; n++) begin
+    build_next('0, 1'b0);
+    schedule(0, 0, 100 + n);
+    end_build();
+    next_frame_with_list(tags_of(0, 0, 1));
+  end
+  top = frame_now;
+  frame_now = frame_now - OUTCOME_FRAMES - 6;
+  strobe(frame_now);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  checkpoint("after the resync back");
+  expect_value("timeouts at the resync back", seen_timeout, 0);
+  build_next('0, 1'b0);
+  schedule(0, 0, 77);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(top, 0, 0, 1'b1, 10);
+  send_outcome(frame_now, 0, 0, 1'b1, 10);
+  drain();
+  checkpoint("later frames given up");
+  expect_value("timeouts after giving up", seen_timeout, 0);
+endtask
+
+// A frame sent again after a resync back replaces its older exposure, whose
+// remaining bytes are flushed with no timeout.
+task automatic case_frame_sent_again();
+  begin_case("frame sent again replaces its exposure");
+  model_report_queue(0, 3000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 400);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  build_next('0, 1'b0);
+  schedule(0, 0, 250);
+  end_build();
+  frame_now = frame_now - 1;
+  strobe(frame_now);
+  send_empty_list(frame_now, 1'b0);
+  emit(EK_DISCARD, frame_now + 2, '0, '0, 0);
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 150);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 1000);
+  drain();
+  expect_counter("frame sent again", 0, D, 150);
+  checkpoint("frame sent again");
+  expect_value("timeouts when a frame is sent again", seen_timeout, 0);
+endtask
+
+task automatic model_report_queue(int index, longint bytes);
+  bytes_t item;
+  while (bytes > 0) begin
+    item.index = index;
+    item.bytes = (bytes > 60000) ? 60000 : bytes;
+    report_queue.push_back(item);
+    bytes -= item.bytes;
+  end
+  while (report_queue.size() > 0) cycle();
+endtask
+
+task automatic run_directed();
+  case_readout();
+  case_used_above_slot();
+  case_rounding();
+  case_repeat_without_entry();
+  case_generation_change();
+  case_dropped_outcomes();
+  case_repeat_more_grants();
+  case_timeout();
+  case_regrant_bound();
+  case_repeat_during_build();
+  case_discard_before_repeat();
+  case_disable();
+  case_far_resync();
+  case_frame_sent_again();
+endtask

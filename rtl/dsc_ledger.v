@@ -1,0 +1,656 @@
+// Regrant ledger: byte accounts per fronthaul entry, exposure matching and regrant within a bound.
+module dsc_ledger #(
+    parameter integer FH_ALLOCS = 32,
+    parameter integer MAX_SPLITS = 16,
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer CONTEXTS = 6,
+    parameter integer QUEUE_DEPTH = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    output wire init_done_ledger,
+
+    // Build and frame sequence
+    input wire        running,
+    input wire        build_start,
+    input wire [31:0] build_frame,
+    input wire        build_done,
+    input wire        strobe_event,
+    input wire [31:0] strobe_frame,
+    input wire        switch_grant,
+
+    // Configuration
+    input wire [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
+    input wire [   FH_ALLOCS-1:0] cfg_fh_flush,
+
+    // Byte events
+    input wire        ledger_report_valid,
+    input wire [ 4:0] ledger_report_index,
+    input wire [15:0] ledger_report_bytes,
+    input wire        ledger_flush_valid,
+    input wire [ 4:0] ledger_flush_index,
+    input wire [31:0] ledger_flush_bytes,
+    input wire        splitter_carry_valid,
+    input wire [ 4:0] splitter_carry_index,
+    input wire [31:0] splitter_carry_bytes,
+    input wire        packer_carry_valid,
+    input wire [ 4:0] packer_carry_index,
+    input wire [31:0] packer_carry_bytes,
+    input wire        scheduled_valid,
+    input wire [ 4:0] scheduled_index,
+    input wire [ 3:0] scheduled_slot,
+    input wire [31:0] scheduled_bytes,
+
+    // Lists sent
+    input wire        sent_valid,
+    input wire [31:0] sent_frame,
+    input wire [15:0] sent_tag,
+    input wire [ 7:0] sent_flags,
+    input wire        list_done,
+    input wire [31:0] list_frame,
+    input wire [ 1:0] list_source,
+    input wire        build_discard,
+
+    // Outcomes
+    input wire        outcome_valid,
+    input wire [ 8:0] outcome_index,
+    input wire [ 6:0] outcome_slot,
+    input wire [31:0] outcome_frame,
+    input wire        outcome_received,
+    input wire [15:0] outcome_used,
+
+    output wire [FH_ALLOCS*32-1:0] regrant_bytes,
+
+    // Counter readout
+    input  wire        readout_request,
+    input  wire [15:0] readout_address,
+    output wire        readout_ack,
+    output wire [31:0] readout_data,
+
+    output wire [22:0] event_ledger
+);
+
+  `include "dsc_defs.vh"
+
+  // SIZES
+  localparam integer SLOTS = OUTCOME_FRAMES + 1;
+  localparam integer SLOT_INDEX_W = $clog2(SLOTS);
+  localparam integer CONTEXT_W = $clog2(CONTEXTS);
+  localparam integer FRAME_BYTES_W = 18;
+  localparam [6:0] LEDGER_PAGE = 7'h06;  // 0x0C00 to 0x0DFF
+
+  // READOUT FIELDS
+  localparam [1:0] FIELD_REPORTED = 2'd0;
+  localparam [1:0] FIELD_DELIVERED = 2'd1;
+  localparam [1:0] FIELD_FLUSHED = 2'd2;
+
+  // Bytes in banks, carries and spills are held by the predictor, splitter and
+  // packer. The ledger holds only its own places (scheduled, exposed, backlog)
+  // and sees the rest as REPORTED less its places, DELIVERED and FLUSHED, so the
+  // carry pulses are not needed here.
+  wire unused_inputs = &{
+    1'b0,
+    splitter_carry_valid,
+    splitter_carry_index,
+    splitter_carry_bytes,
+    packer_carry_valid,
+    packer_carry_index,
+    packer_carry_bytes,
+    scheduled_bytes[BYTES_W-1:FRAME_BYTES_W],
+    readout_address[1:0]
+  };
+
+  // INPUT REGISTERS
+  reg report_valid_reg;
+  reg [4:0] report_index_reg;
+  reg [15:0] report_bytes_reg;
+  reg bank_flush_valid_reg;
+  reg [4:0] bank_flush_index_reg;
+  reg [31:0] bank_flush_bytes_reg;
+  reg scheduled_valid_reg;
+  reg [4:0] scheduled_index_reg;
+  reg [3:0] scheduled_slot_reg;
+  reg [FRAME_BYTES_W-1:0] scheduled_bytes_reg;
+  reg [31:0] current_frame_reg;
+  reg init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid_reg     <= 1'b0;
+      bank_flush_valid_reg <= 1'b0;
+      scheduled_valid_reg  <= 1'b0;
+      current_frame_reg    <= 32'd0;
+      init_done_reg        <= 1'b0;
+    end else begin
+      report_valid_reg     <= ledger_report_valid;
+      bank_flush_valid_reg <= ledger_flush_valid;
+      scheduled_valid_reg  <= scheduled_valid;
+      init_done_reg        <= 1'b1;
+      if (strobe_event) begin
+        current_frame_reg <= strobe_frame;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    report_index_reg     <= ledger_report_index;
+    report_bytes_reg     <= ledger_report_bytes;
+    bank_flush_index_reg <= ledger_flush_index;
+    bank_flush_bytes_reg <= ledger_flush_bytes;
+    scheduled_index_reg  <= scheduled_index;
+    scheduled_slot_reg   <= scheduled_slot;
+    scheduled_bytes_reg  <= scheduled_bytes[FRAME_BYTES_W-1:0];
+  end
+
+  // A commit while the block is stopped flushes with no switch_grant, so the
+  // flush pulses are taken on their own.
+  wire [                       FH_ALLOCS-1:0] generation_flush = cfg_fh_flush;
+  wire                                        unused_switch_grant = switch_grant;
+  wire                                        backlog_flush;
+  wire                                        accounts_busy = (|generation_flush) | build_start;
+
+  // EXPOSURE WIRES
+  wire                                        list_open;
+  wire [                    SLOT_INDEX_W-1:0] list_slot;
+  wire                                        allocate_valid;
+  wire [                    SLOT_INDEX_W-1:0] allocate_slot;
+  wire [                                31:0] allocate_frame;
+  wire                                        closing_valid;
+  wire [                    SLOT_INDEX_W-1:0] closing_slot;
+  wire                                        first_valid;
+  wire [                    SLOT_INDEX_W-1:0] first_slot;
+  wire [                                 4:0] first_index;
+  wire [                   FRAME_BYTES_W-1:0] first_bytes;
+  wire                                        first_stale;
+  wire                                        copy_valid;
+  wire [                    SLOT_INDEX_W-1:0] copy_slot;
+  wire [                                 4:0] copy_index;
+  wire [                                 3:0] copy_tag;
+  wire [                   FRAME_BYTES_W-1:0] copy_bytes;
+  wire                                        add_valid;
+  wire [                    SLOT_INDEX_W-1:0] add_slot;
+  wire                                        add_live;
+  wire [                       FH_ALLOCS-1:0] add_mask;
+  wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] add_bytes;
+  wire [                       FH_ALLOCS-1:0] add_stale;
+  wire                                        check_valid;
+  wire [                    SLOT_INDEX_W-1:0] check_slot;
+  wire                                        close_valid;
+  wire [                    SLOT_INDEX_W-1:0] close_slot;
+  wire [                           SLOTS-1:0] slot_valid;
+  wire [                        SLOTS*32-1:0] slot_frame;
+  wire [                           SLOTS-1:0] slot_closing;
+  wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_backlog;
+  wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_flush;
+  wire [                       FH_ALLOCS-1:0] timeout_mask;
+  wire                                        delivered_valid;
+  wire [                                 4:0] delivered_index;
+  wire [                   FRAME_BYTES_W-1:0] delivered_bytes;
+  wire                                        closed_valid;
+  wire [                                 4:0] closed_index;
+  wire [                   FRAME_BYTES_W-1:0] closed_bytes;
+  wire                                        closed_flush;
+  wire                                        event_duplicate;
+  wire                                        event_stale;
+  wire                                        event_unknown;
+  wire                                        outcome_busy;
+  wire [                           SLOTS-1:0] outcome_slot_busy;
+  wire                                        commit_valid;
+  wire [                    SLOT_INDEX_W-1:0] commit_slot;
+  wire [                                 4:0] commit_index;
+  wire [   SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_remaining;
+  wire [                 SLOTS*FH_ALLOCS-1:0] exposure_open;
+
+  // BUILD CONTEXTS
+  wire                                        take_valid;
+  wire [                       CONTEXT_W-1:0] take_context;
+  wire [                                 4:0] take_index;
+  wire                                        take_link;
+  wire [                    SLOT_INDEX_W-1:0] take_exposure;
+  wire [                   FRAME_BYTES_W-1:0] take_bytes;
+  wire                                        take_stale;
+  wire                                        release_valid;
+  wire [                       CONTEXT_W-1:0] release_context;
+  wire                                        release_keep;
+  wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] release_bytes;
+  wire [                       FH_ALLOCS-1:0] release_stale;
+  wire [                       FH_ALLOCS-1:0] release_linked;
+  wire [                    SLOT_INDEX_W-1:0] release_exposure;
+  wire                                        defer_valid;
+  wire [                       CONTEXT_W-1:0] defer_context;
+  wire [                      CONTEXTS*3-1:0] context_state;
+  wire [                     CONTEXTS*32-1:0] context_frame;
+  wire [           CONTEXTS*SLOT_INDEX_W-1:0] context_exposure;
+  wire [               CONTEXTS*CONTEXTS-1:0] context_older;
+  wire                                        last_valid;
+  wire [                       CONTEXT_W-1:0] last_context;
+  wire                                        building_valid;
+  wire                                        read_enable;
+  wire [                       CONTEXT_W-1:0] read_context;
+  wire [                                 4:0] read_index;
+  wire [                                 3:0] read_slot;
+  wire [                   FRAME_BYTES_W-1:0] read_data;
+  wire [CONTEXTS*FH_ALLOCS*FRAME_BYTES_W-1:0] scheduled_totals;
+
+  dsc_ledger_builds #(
+      .FH_ALLOCS     (FH_ALLOCS),
+      .MAX_SPLITS    (MAX_SPLITS),
+      .CONTEXTS      (CONTEXTS),
+      .EXPOSURE_SLOTS(SLOTS)
+  ) u_builds (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .build_start     (build_start),
+      .build_frame     (build_frame),
+      .build_done      (build_done),
+      .generation_flush(generation_flush),
+      .scheduled_valid (scheduled_valid_reg),
+      .scheduled_index (scheduled_index_reg),
+      .scheduled_slot  (scheduled_slot_reg),
+      .scheduled_bytes (scheduled_bytes_reg),
+      .take_valid      (take_valid),
+      .take_context    (take_context),
+      .take_index      (take_index),
+      .take_link       (take_link),
+      .take_exposure   (take_exposure),
+      .take_bytes      (take_bytes),
+      .take_stale      (take_stale),
+      .release_valid   (release_valid),
+      .release_context (release_context),
+      .release_keep    (release_keep),
+      .release_bytes   (release_bytes),
+      .release_stale   (release_stale),
+      .release_linked  (release_linked),
+      .release_exposure(release_exposure),
+      .defer_valid     (defer_valid),
+      .defer_context   (defer_context),
+      .timeout_valid   (close_valid),
+      .timeout_slot    (close_slot),
+      .timeout_entries (timeout_mask),
+      .context_state   (context_state),
+      .context_frame   (context_frame),
+      .context_exposure(context_exposure),
+      .context_older   (context_older),
+      .last_valid      (last_valid),
+      .last_context    (last_context),
+      .building_valid  (building_valid),
+      .read_enable     (read_enable),
+      .read_context    (read_context),
+      .read_index      (read_index),
+      .read_slot       (read_slot),
+      .read_data       (read_data),
+      .scheduled_totals(scheduled_totals)
+  );
+
+  // EXPOSURE AND OUTCOMES
+  dsc_ledger_exposure #(
+      .FH_ALLOCS     (FH_ALLOCS),
+      .MAX_SPLITS    (MAX_SPLITS),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+  ) u_exposure (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .outcome_valid    (outcome_valid),
+      .outcome_index    (outcome_index),
+      .outcome_slot     (outcome_slot),
+      .outcome_frame    (outcome_frame),
+      .outcome_received (outcome_received),
+      .outcome_used     (outcome_used),
+      .current_frame    (current_frame_reg),
+      .generation_flush (generation_flush),
+      .list_open        (list_open),
+      .list_slot        (list_slot),
+      .allocate_valid   (allocate_valid),
+      .allocate_slot    (allocate_slot),
+      .allocate_frame   (allocate_frame),
+      .closing_valid    (closing_valid),
+      .closing_slot     (closing_slot),
+      .first_valid      (first_valid),
+      .first_slot       (first_slot),
+      .first_index      (first_index),
+      .first_bytes      (first_bytes),
+      .first_stale      (first_stale),
+      .copy_valid       (copy_valid),
+      .copy_slot        (copy_slot),
+      .copy_index       (copy_index),
+      .copy_tag         (copy_tag),
+      .copy_bytes       (copy_bytes),
+      .add_valid        (add_valid),
+      .add_slot         (add_slot),
+      .add_live         (add_live),
+      .add_mask         (add_mask),
+      .add_bytes        (add_bytes),
+      .add_stale        (add_stale),
+      .check_valid      (check_valid),
+      .check_slot       (check_slot),
+      .close_valid      (close_valid),
+      .close_slot       (close_slot),
+      .slot_valid       (slot_valid),
+      .slot_frame       (slot_frame),
+      .slot_closing     (slot_closing),
+      .move_backlog     (exposure_backlog),
+      .move_flush       (exposure_flush),
+      .timeout_mask     (timeout_mask),
+      .delivered_valid  (delivered_valid),
+      .delivered_index  (delivered_index),
+      .delivered_bytes  (delivered_bytes),
+      .closed_valid     (closed_valid),
+      .closed_index     (closed_index),
+      .closed_bytes     (closed_bytes),
+      .closed_flush     (closed_flush),
+      .event_duplicate  (event_duplicate),
+      .event_stale      (event_stale),
+      .event_unknown    (event_unknown),
+      .outcome_busy     (outcome_busy),
+      .outcome_slot_busy(outcome_slot_busy),
+      .commit_valid     (commit_valid),
+      .commit_slot      (commit_slot),
+      .commit_index     (commit_index),
+      .remaining        (exposure_remaining),
+      .open             (exposure_open)
+  );
+
+  // LIST SEQUENCING
+  wire [FH_ALLOCS*FRAME_BYTES_W-1:0] control_backlog;
+  wire [FH_ALLOCS*FRAME_BYTES_W-1:0] control_flush;
+  wire                               event_timeout;
+  wire                               queue_overflow;
+
+  dsc_ledger_control #(
+      .FH_ALLOCS     (FH_ALLOCS),
+      .MAX_SPLITS    (MAX_SPLITS),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .CONTEXTS      (CONTEXTS),
+      .QUEUE_DEPTH   (QUEUE_DEPTH)
+  ) u_control (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sent_valid       (sent_valid),
+      .sent_frame       (sent_frame),
+      .sent_tag         (sent_tag),
+      .sent_flags       (sent_flags),
+      .list_done        (list_done),
+      .list_frame       (list_frame),
+      .list_source      (list_source),
+      .build_discard    (build_discard),
+      .strobe_event     (strobe_event),
+      .strobe_frame     (strobe_frame),
+      .running          (running),
+      .accounts_busy    (accounts_busy),
+      .backlog_flush    (backlog_flush),
+      .context_state    (context_state),
+      .context_frame    (context_frame),
+      .context_exposure (context_exposure),
+      .context_older    (context_older),
+      .last_valid       (last_valid),
+      .last_context     (last_context),
+      .take_valid       (take_valid),
+      .take_context     (take_context),
+      .take_index       (take_index),
+      .take_link        (take_link),
+      .take_exposure    (take_exposure),
+      .take_bytes       (take_bytes),
+      .take_stale       (take_stale),
+      .release_valid    (release_valid),
+      .release_context  (release_context),
+      .release_keep     (release_keep),
+      .release_bytes    (release_bytes),
+      .release_stale    (release_stale),
+      .release_linked   (release_linked),
+      .release_exposure (release_exposure),
+      .defer_valid      (defer_valid),
+      .defer_context    (defer_context),
+      .read_enable      (read_enable),
+      .read_context     (read_context),
+      .read_index       (read_index),
+      .read_slot        (read_slot),
+      .read_data        (read_data),
+      .slot_valid       (slot_valid),
+      .slot_frame       (slot_frame),
+      .slot_closing     (slot_closing),
+      .outcome_busy     (outcome_busy),
+      .outcome_slot_busy(outcome_slot_busy),
+      .commit_valid     (commit_valid),
+      .commit_slot      (commit_slot),
+      .commit_index     (commit_index),
+      .timeout_mask     (timeout_mask),
+      .list_open        (list_open),
+      .list_slot        (list_slot),
+      .allocate_valid   (allocate_valid),
+      .allocate_slot    (allocate_slot),
+      .allocate_frame   (allocate_frame),
+      .closing_valid    (closing_valid),
+      .closing_slot     (closing_slot),
+      .first_valid      (first_valid),
+      .first_slot       (first_slot),
+      .first_index      (first_index),
+      .first_bytes      (first_bytes),
+      .first_stale      (first_stale),
+      .copy_valid       (copy_valid),
+      .copy_slot        (copy_slot),
+      .copy_index       (copy_index),
+      .copy_tag         (copy_tag),
+      .copy_bytes       (copy_bytes),
+      .add_valid        (add_valid),
+      .add_slot         (add_slot),
+      .add_live         (add_live),
+      .add_mask         (add_mask),
+      .add_bytes        (add_bytes),
+      .add_stale        (add_stale),
+      .check_valid      (check_valid),
+      .check_slot       (check_slot),
+      .close_valid      (close_valid),
+      .close_slot       (close_slot),
+      .move_backlog     (control_backlog),
+      .move_flush       (control_flush),
+      .event_timeout    (event_timeout),
+      .queue_overflow   (queue_overflow)
+  );
+
+  // ACCOUNTS PER ENTRY
+  // A list step and an outcome closure can both move bytes into the backlog
+  // or the flushed count in one cycle. A generation flush and a regrant take
+  // the whole cycle: list steps wait, and the time base keeps them at least
+  // five cycles after the last outcome, so no closure is on its way.
+  wire [FH_ALLOCS*32-1:0] reported_flat;
+  wire [FH_ALLOCS*32-1:0] delivered_flat;
+  wire [FH_ALLOCS*32-1:0] flushed_bank_flat;
+  wire [FH_ALLOCS*32-1:0] flushed_own_flat;
+  wire [FH_ALLOCS*32-1:0] backlog_flat;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : account
+      localparam [4:0] ENTRY_ID = gi;
+
+      reg [BYTES_W-1:0] reported_reg;
+      reg [BYTES_W-1:0] delivered_reg;
+      reg [BYTES_W-1:0] flushed_bank_reg;
+      reg [BYTES_W-1:0] flushed_own_reg;
+      reg [BYTES_W-1:0] backlog_reg;
+      reg [BYTES_W-1:0] regrant_reg;
+
+      wire report_hit = report_valid_reg && report_index_reg == ENTRY_ID;
+      wire bank_hit = bank_flush_valid_reg && bank_flush_index_reg == ENTRY_ID;
+      wire delivered_hit = delivered_valid && delivered_index == ENTRY_ID;
+      wire closed_hit = closed_valid && closed_index == ENTRY_ID;
+
+      // A list step moves an entry's bytes one way only. While the block is
+      // stopped nothing reaches the backlog, so those bytes are flushed.
+      wire [FRAME_BYTES_W-1:0] list_backlog =
+          exposure_backlog[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
+          control_backlog[gi*FRAME_BYTES_W+:FRAME_BYTES_W];
+      wire [FRAME_BYTES_W-1:0] list_to_backlog = running ? list_backlog : {FRAME_BYTES_W{1'b0}};
+      wire [FRAME_BYTES_W-1:0] list_to_flush =
+          exposure_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
+          control_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
+          (running ? {FRAME_BYTES_W{1'b0}} : list_backlog);
+      wire [FRAME_BYTES_W-1:0] closure_to_backlog =
+          (closed_hit && !closed_flush && running) ? closed_bytes : {FRAME_BYTES_W{1'b0}};
+      wire [FRAME_BYTES_W-1:0] closure_to_flush =
+          (closed_hit && (closed_flush || !running)) ? closed_bytes : {FRAME_BYTES_W{1'b0}};
+
+      // regrant, with one subtraction deciding between the bound and the backlog
+      wire [REGRANT_W-1:0] bound = cfg_fh_regrant_bound[gi*REGRANT_W+:REGRANT_W];
+      wire [BYTES_W:0] beyond_bound = {1'b0, backlog_reg} -
+          {{(BYTES_W + 1 - REGRANT_W) {1'b0}}, bound};
+      wire under_bound = beyond_bound[BYTES_W];
+
+      wire [BYTES_W-1:0] flush_addend = (generation_flush[gi] || backlog_flush) ? backlog_reg :
+          {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, list_to_flush};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reported_reg     <= {BYTES_W{1'b0}};
+          delivered_reg    <= {BYTES_W{1'b0}};
+          flushed_bank_reg <= {BYTES_W{1'b0}};
+          flushed_own_reg  <= {BYTES_W{1'b0}};
+          backlog_reg      <= {BYTES_W{1'b0}};
+          regrant_reg      <= {BYTES_W{1'b0}};
+        end else begin
+          if (report_hit) begin
+            reported_reg <= reported_reg + {{(BYTES_W - REPORT_BYTES_W) {1'b0}}, report_bytes_reg};
+          end
+          if (bank_hit) begin
+            flushed_bank_reg <= flushed_bank_reg + bank_flush_bytes_reg;
+          end
+          if (delivered_hit) begin
+            delivered_reg <= delivered_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, delivered_bytes};
+          end
+
+          // three inputs, so one carry-save level ahead of the adder
+          flushed_own_reg <= flushed_own_reg + flush_addend +
+              {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_to_flush};
+
+          if (generation_flush[gi] || backlog_flush) begin
+            backlog_reg <= {BYTES_W{1'b0}};
+          end else if (build_start) begin
+            backlog_reg <= under_bound ? {BYTES_W{1'b0}} : beyond_bound[BYTES_W-1:0];
+            regrant_reg <= under_bound ? backlog_reg : {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
+          end else begin
+            backlog_reg <= backlog_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, list_to_backlog} +
+                {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_to_backlog};
+          end
+        end
+      end
+
+      assign reported_flat[gi*BYTES_W+:BYTES_W] = reported_reg;
+      assign delivered_flat[gi*BYTES_W+:BYTES_W] = delivered_reg;
+      assign flushed_bank_flat[gi*BYTES_W+:BYTES_W] = flushed_bank_reg;
+      assign flushed_own_flat[gi*BYTES_W+:BYTES_W] = flushed_own_reg;
+      assign backlog_flat[gi*BYTES_W+:BYTES_W] = backlog_reg;
+      assign regrant_bytes[gi*BYTES_W+:BYTES_W] = regrant_reg;
+    end
+  endgenerate
+
+  // COUNTER READOUT
+  // The four counts of an entry are taken in one cycle, then FLUSHED and
+  // OUTSTANDING are formed over two more stages.
+  reg            request_reg;
+  reg     [ 4:0] request_entry_reg;
+  reg     [ 1:0] request_field_reg;
+  reg            sample_valid_reg;
+  reg     [ 1:0] sample_field_reg;
+  reg     [31:0] sample_reported_reg;
+  reg     [31:0] sample_delivered_reg;
+  reg     [31:0] sample_flushed_bank_reg;
+  reg     [31:0] sample_flushed_own_reg;
+  reg            sum_valid_reg;
+  reg     [ 1:0] sum_field_reg;
+  reg     [31:0] sum_reported_reg;
+  reg     [31:0] sum_delivered_reg;
+  reg     [31:0] sum_flushed_reg;
+  reg     [31:0] sum_left_reg;
+  reg            ack_reg;
+  reg     [31:0] data_reg;
+
+  reg     [31:0] entry_reported;
+  reg     [31:0] entry_delivered;
+  reg     [31:0] entry_flushed_bank;
+  reg     [31:0] entry_flushed_own;
+  integer        e;
+
+  always @* begin
+    entry_reported     = 32'd0;
+    entry_delivered    = 32'd0;
+    entry_flushed_bank = 32'd0;
+    entry_flushed_own  = 32'd0;
+    for (e = 0; e < FH_ALLOCS; e = e + 1) begin
+      if (request_entry_reg == e[4:0]) begin
+        entry_reported     = reported_flat[e*BYTES_W+:BYTES_W];
+        entry_delivered    = delivered_flat[e*BYTES_W+:BYTES_W];
+        entry_flushed_bank = flushed_bank_flat[e*BYTES_W+:BYTES_W];
+        entry_flushed_own  = flushed_own_flat[e*BYTES_W+:BYTES_W];
+      end
+    end
+  end
+
+  reg [31:0] answer;
+
+  always @* begin
+    case (sum_field_reg)
+      FIELD_REPORTED:  answer = sum_reported_reg;
+      FIELD_DELIVERED: answer = sum_delivered_reg;
+      FIELD_FLUSHED:   answer = sum_flushed_reg;
+      default:         answer = sum_left_reg - sum_flushed_reg;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_reg      <= 1'b0;
+      sample_valid_reg <= 1'b0;
+      sum_valid_reg    <= 1'b0;
+      ack_reg          <= 1'b0;
+      data_reg         <= 32'd0;
+    end else begin
+      request_reg      <= readout_request && (readout_address[15:9] == LEDGER_PAGE);
+      sample_valid_reg <= request_reg;
+      sum_valid_reg    <= sample_valid_reg;
+      ack_reg          <= sum_valid_reg;
+      if (sum_valid_reg) begin
+        data_reg <= answer;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    request_entry_reg       <= readout_address[8:4];
+    request_field_reg       <= readout_address[3:2];
+    sample_field_reg        <= request_field_reg;
+    sample_reported_reg     <= entry_reported;
+    sample_delivered_reg    <= entry_delivered;
+    sample_flushed_bank_reg <= entry_flushed_bank;
+    sample_flushed_own_reg  <= entry_flushed_own;
+    sum_field_reg           <= sample_field_reg;
+    sum_reported_reg        <= sample_reported_reg;
+    sum_delivered_reg       <= sample_delivered_reg;
+    sum_flushed_reg         <= sample_flushed_bank_reg + sample_flushed_own_reg;
+    sum_left_reg            <= sample_reported_reg - sample_delivered_reg;
+  end
+
+  // Places and flags that only the bound checker watches
+  wire unused_checker_views = &{
+    1'b0,
+    building_valid,
+    scheduled_totals,
+    exposure_remaining,
+    exposure_open,
+    queue_overflow,
+    backlog_flat
+  };
+
+  // EVENTS
+  wire [EVENT_COUNT-1:0] event_bits = ({{(EVENT_COUNT - 1) {1'b0}}, event_duplicate} << EV_OUT_DUPLICATE) |
+      ({{(EVENT_COUNT - 1) {1'b0}}, event_stale} << EV_OUT_STALE) |
+      ({{(EVENT_COUNT - 1) {1'b0}}, event_unknown} << EV_OUT_UNKNOWN) |
+      ({{(EVENT_COUNT - 1) {1'b0}}, event_timeout} << EV_OUT_TIMEOUT);
+
+  // OUTPUTS
+  assign init_done_ledger = init_done_reg;
+  assign readout_ack      = ack_reg;
+  assign readout_data     = data_reg;
+  assign event_ledger     = event_bits;
+
+endmodule

@@ -1,0 +1,322 @@
+// Ledger build contexts: scheduled bytes per entry and per slot tag of every build in flight.
+module dsc_ledger_builds #(
+    parameter integer FH_ALLOCS = 32,
+    parameter integer MAX_SPLITS = 16,
+    parameter integer CONTEXTS = 6,
+    parameter integer EXPOSURE_SLOTS = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Build sequence
+    input wire                 build_start,
+    input wire [         31:0] build_frame,
+    input wire                 build_done,
+    input wire [FH_ALLOCS-1:0] generation_flush,
+
+    // Scheduled bytes, registered by the caller
+    input wire        scheduled_valid,
+    input wire [ 4:0] scheduled_index,
+    input wire [ 3:0] scheduled_slot,
+    input wire [17:0] scheduled_bytes,
+
+    // First tag of an entry in a list
+    input  wire                              take_valid,
+    input  wire [      $clog2(CONTEXTS)-1:0] take_context,
+    input  wire [                       4:0] take_index,
+    input  wire                              take_link,
+    input  wire [$clog2(EXPOSURE_SLOTS)-1:0] take_exposure,
+    output reg  [                      17:0] take_bytes,
+    output reg                               take_stale,
+
+    // Release of a whole context
+    input  wire                              release_valid,
+    input  wire [      $clog2(CONTEXTS)-1:0] release_context,
+    input  wire                              release_keep,
+    output reg  [          FH_ALLOCS*18-1:0] release_bytes,
+    output reg  [             FH_ALLOCS-1:0] release_stale,    // flush instead of backlog
+    output reg  [             FH_ALLOCS-1:0] release_linked,
+    output reg  [$clog2(EXPOSURE_SLOTS)-1:0] release_exposure,
+
+    input wire                        defer_valid,
+    input wire [$clog2(CONTEXTS)-1:0] defer_context,
+
+    // Exposure slot closed by a timeout, with the entries it flushed
+    input wire                              timeout_valid,
+    input wire [$clog2(EXPOSURE_SLOTS)-1:0] timeout_slot,
+    input wire [             FH_ALLOCS-1:0] timeout_entries,
+
+    // Context table
+    output wire [CONTEXTS*3-1:0] context_state,
+    output wire [CONTEXTS*32-1:0] context_frame,
+    output wire [CONTEXTS*$clog2(EXPOSURE_SLOTS)-1:0] context_exposure,
+    output wire [CONTEXTS*CONTEXTS-1:0] context_older,  // c*CONTEXTS+d: c came before d
+    output wire last_valid,
+    output wire [$clog2(CONTEXTS)-1:0] last_context,
+    output wire building_valid,
+
+    // Tag bytes, two cycles of read latency
+    input  wire                        read_enable,
+    input  wire [$clog2(CONTEXTS)-1:0] read_context,
+    input  wire [                 4:0] read_index,
+    input  wire [                 3:0] read_slot,
+    output wire [                17:0] read_data,
+
+    // Scheduled totals, context c entry i at (c * FH_ALLOCS + i) * 18
+    output wire [CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals
+);
+
+  // SIZES
+  localparam integer ENTRY_W = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
+  localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
+  localparam integer CONTEXT_W = $clog2(CONTEXTS);
+  localparam integer EXPOSURE_W = $clog2(EXPOSURE_SLOTS);
+  localparam integer FRAME_BYTES_W = 18;  // bytes of one entry in one frame, at most 4 * 65535
+  localparam integer STATE_W = 3;
+  localparam integer TABLE_DEPTH = CONTEXTS << (ENTRY_W + TAG_SLOT_W);
+  localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
+
+  // CONTEXT STATES
+  localparam [STATE_W-1:0] CONTEXT_FREE = 3'd0;
+  localparam [STATE_W-1:0] CONTEXT_BUILDING = 3'd1;
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 3'd2;
+  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 3'd3;
+  localparam [STATE_W-1:0] CONTEXT_LAST = 3'd4;
+
+  integer c;
+  integer i;
+
+  // index and slot bits beyond the table, present only in the small build
+  wire unused_address_bits = &{1'b0, scheduled_slot, read_index, read_slot};
+
+  // STATE
+  reg [STATE_W-1:0] state_reg[0:CONTEXTS-1];
+  reg [31:0] frame_reg[0:CONTEXTS-1];
+  reg [FH_ALLOCS-1:0] stale_reg[0:CONTEXTS-1];
+  reg [FH_ALLOCS-1:0] linked_reg[0:CONTEXTS-1];
+  reg [FH_ALLOCS-1:0] timed_out_reg[0:CONTEXTS-1];
+  reg [CONTEXTS-1:0] older_reg[0:CONTEXTS-1];
+  reg [EXPOSURE_W-1:0] exposure_reg[0:CONTEXTS-1];
+  reg [STATE_W-1:0] state_next[0:CONTEXTS-1];
+
+  reg building_valid_reg;
+  reg [CONTEXT_W-1:0] building_context_reg;
+  reg last_valid_reg;
+  reg [CONTEXT_W-1:0] last_context_reg;
+
+  // ALLOCATION
+  // The lowest free context takes the build. With none free, the context of
+  // the last sent list is given up, because it only caps repeated grants.
+  reg free_found;
+  reg [CONTEXT_W-1:0] free_context;
+
+  always @* begin
+    free_found   = 1'b0;
+    free_context = {CONTEXT_W{1'b0}};
+    for (c = CONTEXTS - 1; c >= 0; c = c - 1) begin
+      if (state_reg[c] == CONTEXT_FREE) begin
+        free_found   = 1'b1;
+        free_context = c[CONTEXT_W-1:0];
+      end
+    end
+  end
+
+  wire evict_last = ~free_found & last_valid_reg;
+  wire allocate = build_start & (free_found | last_valid_reg);
+  wire [CONTEXT_W-1:0] allocate_context = free_found ? free_context : last_context_reg;
+
+  // CONTEXT STATE
+  always @* begin
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      state_next[c] = state_reg[c];
+
+      if (build_done && building_valid_reg && building_context_reg == c[CONTEXT_W-1:0] &&
+          state_reg[c] == CONTEXT_BUILDING) begin
+        state_next[c] = CONTEXT_ENDED;
+      end
+
+      if (defer_valid && defer_context == c[CONTEXT_W-1:0]) begin
+        state_next[c] = CONTEXT_DEFERRED;
+      end
+
+      // a new last list frees the context of the previous one
+      if (release_valid && release_keep && last_valid_reg &&
+          last_context_reg == c[CONTEXT_W-1:0] && release_context != c[CONTEXT_W-1:0]) begin
+        state_next[c] = CONTEXT_FREE;
+      end
+
+      if (release_valid && release_context == c[CONTEXT_W-1:0]) begin
+        state_next[c] = release_keep ? CONTEXT_LAST : CONTEXT_FREE;
+      end
+
+      // a build that never saw build_done ends when the next one starts
+      if (build_start && state_reg[c] == CONTEXT_BUILDING) begin
+        state_next[c] = CONTEXT_ENDED;
+      end
+
+      if (allocate && allocate_context == c[CONTEXT_W-1:0]) begin
+        state_next[c] = CONTEXT_BUILDING;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        state_reg[c]    <= CONTEXT_FREE;
+        frame_reg[c]    <= 32'd0;
+        stale_reg[c]    <= {FH_ALLOCS{1'b0}};
+        linked_reg[c]   <= {FH_ALLOCS{1'b0}};
+        timed_out_reg[c] <= {FH_ALLOCS{1'b0}};
+        older_reg[c]    <= {CONTEXTS{1'b0}};
+        exposure_reg[c] <= {EXPOSURE_W{1'b0}};
+      end
+      building_valid_reg   <= 1'b0;
+      building_context_reg <= {CONTEXT_W{1'b0}};
+      last_valid_reg       <= 1'b0;
+      last_context_reg     <= {CONTEXT_W{1'b0}};
+    end else begin
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        state_reg[c] <= state_next[c];
+
+        if (allocate && allocate_context == c[CONTEXT_W-1:0]) begin
+          frame_reg[c]     <= build_frame;
+          stale_reg[c]     <= {FH_ALLOCS{1'b0}};
+          linked_reg[c]    <= {FH_ALLOCS{1'b0}};
+          timed_out_reg[c] <= {FH_ALLOCS{1'b0}};
+        end else begin
+          if (timeout_valid && exposure_reg[c] == timeout_slot) begin
+            timed_out_reg[c] <= timed_out_reg[c] | (linked_reg[c] & timeout_entries);
+          end
+          stale_reg[c] <= stale_reg[c] | generation_flush;
+          for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+            if (take_valid && take_link && take_context == c[CONTEXT_W-1:0] &&
+                take_index == i[4:0]) begin
+              linked_reg[c][i] <= 1'b1;
+            end
+          end
+        end
+
+        if (take_valid && take_link && take_context == c[CONTEXT_W-1:0]) begin
+          exposure_reg[c] <= take_exposure;
+        end
+
+        // allocation order, so that two builds of one frame after a resync
+        // can be told apart
+        if (allocate && allocate_context == c[CONTEXT_W-1:0]) begin
+          older_reg[c] <= {CONTEXTS{1'b0}};
+        end else if (allocate) begin
+          older_reg[c][allocate_context] <= 1'b1;
+        end
+      end
+
+      if (build_start) begin
+        building_valid_reg   <= allocate;
+        building_context_reg <= allocate_context;
+      end else if (build_done) begin
+        building_valid_reg <= 1'b0;
+      end
+
+      if ((evict_last && build_start) ||
+          (release_valid && !release_keep && release_context == last_context_reg)) begin
+        last_valid_reg <= 1'b0;
+      end else if (release_valid && release_keep) begin
+        last_valid_reg   <= 1'b1;
+        last_context_reg <= release_context;
+      end
+    end
+  end
+
+  // SCHEDULED TOTALS
+  // A take or a release empties a total while a scheduled pulse of the same
+  // cycle still lands, so no byte is lost when a repeated list links an entry
+  // of a build in progress.
+  genvar gc, gi;
+  generate
+    for (gc = 0; gc < CONTEXTS; gc = gc + 1) begin : context_totals
+      localparam [CONTEXT_W-1:0] CONTEXT_ID = gc;
+
+      for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : entry_total
+        localparam [4:0] ENTRY_ID = gi;
+
+        reg [FRAME_BYTES_W-1:0] total_reg;
+
+        wire add = scheduled_valid && building_valid_reg && building_context_reg == CONTEXT_ID &&
+            scheduled_index == ENTRY_ID;
+        wire empty = (take_valid && take_context == CONTEXT_ID && take_index == ENTRY_ID) ||
+            (release_valid && release_context == CONTEXT_ID);
+        wire [FRAME_BYTES_W-1:0] kept = empty ? {FRAME_BYTES_W{1'b0}} : total_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            total_reg <= {FRAME_BYTES_W{1'b0}};
+          end else begin
+            total_reg <= kept + (add ? scheduled_bytes : {FRAME_BYTES_W{1'b0}});
+          end
+        end
+
+        assign scheduled_totals[(gc*FH_ALLOCS+gi)*FRAME_BYTES_W+:FRAME_BYTES_W] = total_reg;
+      end
+    end
+  endgenerate
+
+  // TAKE AND RELEASE VIEWS
+  always @* begin
+    take_bytes       = {FRAME_BYTES_W{1'b0}};
+    take_stale       = 1'b0;
+    release_bytes    = {(FH_ALLOCS * FRAME_BYTES_W) {1'b0}};
+    release_stale    = {FH_ALLOCS{1'b0}};
+    release_linked   = {FH_ALLOCS{1'b0}};
+    release_exposure = {EXPOSURE_W{1'b0}};
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+        if (take_context == c[CONTEXT_W-1:0] && take_index == i[4:0]) begin
+          take_bytes = scheduled_totals[(c*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
+          take_stale = stale_reg[c][i];
+        end
+      end
+      if (release_context == c[CONTEXT_W-1:0]) begin
+        release_bytes    = scheduled_totals[c*FH_ALLOCS*FRAME_BYTES_W+:FH_ALLOCS*FRAME_BYTES_W];
+        release_stale    = stale_reg[c] | timed_out_reg[c];
+        release_linked   = linked_reg[c];
+        release_exposure = exposure_reg[c];
+      end
+    end
+  end
+
+  // TAG BYTES
+  wire [TABLE_ADDRESS_W-1:0] write_address = {
+    building_context_reg, scheduled_index[ENTRY_W-1:0], scheduled_slot[TAG_SLOT_W-1:0]
+  };
+  wire [TABLE_ADDRESS_W-1:0] read_address = {
+    read_context, read_index[ENTRY_W-1:0], read_slot[TAG_SLOT_W-1:0]
+  };
+
+  dsc_ram_1r1w #(
+      .WIDTH(FRAME_BYTES_W),
+      .DEPTH(TABLE_DEPTH)
+  ) u_tag_bytes (
+      .clk          (clk),
+      .read_enable  (rst_n & read_enable),
+      .read_address (read_address),
+      .read_data    (read_data),
+      .write_enable (rst_n & scheduled_valid & building_valid_reg),
+      .write_address(write_address),
+      .write_data   (scheduled_bytes)
+  );
+
+  // OUTPUTS
+  generate
+    for (gc = 0; gc < CONTEXTS; gc = gc + 1) begin : context_view
+      assign context_state[gc*STATE_W+:STATE_W] = state_reg[gc];
+      assign context_frame[gc*32+:32] = frame_reg[gc];
+      assign context_exposure[gc*EXPOSURE_W+:EXPOSURE_W] = exposure_reg[gc];
+      assign context_older[gc*CONTEXTS+:CONTEXTS] = older_reg[gc];
+    end
+  endgenerate
+
+  assign last_valid     = last_valid_reg;
+  assign last_context   = last_context_reg;
+  assign building_valid = building_valid_reg;
+
+endmodule

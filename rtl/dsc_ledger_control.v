@@ -1,0 +1,784 @@
+// Ledger list sequencing: sent records, list ends, discards and strobe closures in arrival order.
+module dsc_ledger_control #(
+    parameter integer FH_ALLOCS = 32,
+    parameter integer MAX_SPLITS = 16,
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer CONTEXTS = 6,
+    parameter integer QUEUE_DEPTH = 16  // a power of two
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Lists sent, discards and strobes
+    input wire        sent_valid,
+    input wire [31:0] sent_frame,
+    input wire [15:0] sent_tag,
+    input wire [ 7:0] sent_flags,
+    input wire        list_done,
+    input wire [31:0] list_frame,
+    input wire [ 1:0] list_source,
+    input wire        build_discard,
+    input wire        strobe_event,
+    input wire [31:0] strobe_frame,
+    input wire        running,
+
+    // High in a cycle where the accounts take a generation flush or a regrant
+    input wire accounts_busy,
+
+    // Every backlog byte to the flushed count, at the end of a stop
+    output wire backlog_flush,
+
+    // Build contexts
+    input  wire [                       CONTEXTS*3-1:0] context_state,
+    input  wire [                      CONTEXTS*32-1:0] context_frame,
+    input  wire [CONTEXTS*$clog2(OUTCOME_FRAMES+1)-1:0] context_exposure,
+    input  wire [                CONTEXTS*CONTEXTS-1:0] context_older,
+    input  wire                                         last_valid,
+    input  wire [                 $clog2(CONTEXTS)-1:0] last_context,
+    output wire                                         take_valid,
+    output wire [                 $clog2(CONTEXTS)-1:0] take_context,
+    output wire [                                  4:0] take_index,
+    output wire                                         take_link,
+    output wire [         $clog2(OUTCOME_FRAMES+1)-1:0] take_exposure,
+    input  wire [                                 17:0] take_bytes,
+    input  wire                                         take_stale,
+    output wire                                         release_valid,
+    output wire [                 $clog2(CONTEXTS)-1:0] release_context,
+    output wire                                         release_keep,
+    input  wire [                     FH_ALLOCS*18-1:0] release_bytes,
+    input  wire [                        FH_ALLOCS-1:0] release_stale,
+    input  wire [                        FH_ALLOCS-1:0] release_linked,
+    input  wire [         $clog2(OUTCOME_FRAMES+1)-1:0] release_exposure,
+    output wire                                         defer_valid,
+    output wire [                 $clog2(CONTEXTS)-1:0] defer_context,
+    output wire                                         read_enable,
+    output wire [                 $clog2(CONTEXTS)-1:0] read_context,
+    output wire [                                  4:0] read_index,
+    output wire [                                  3:0] read_slot,
+    input  wire [                                 17:0] read_data,
+
+    // Exposure
+    input  wire [            OUTCOME_FRAMES:0] slot_valid,
+    input  wire [   (OUTCOME_FRAMES+1)*32-1:0] slot_frame,
+    input  wire [            OUTCOME_FRAMES:0] slot_closing,
+    input  wire                                outcome_busy,
+    input  wire [            OUTCOME_FRAMES:0] outcome_slot_busy,
+    input  wire                                commit_valid,
+    input  wire [$clog2(OUTCOME_FRAMES+1)-1:0] commit_slot,
+    input  wire [                         4:0] commit_index,
+    input  wire [               FH_ALLOCS-1:0] timeout_mask,
+    output wire                                list_open,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
+    output wire                                allocate_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
+    output wire [                        31:0] allocate_frame,
+    output wire                                closing_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] closing_slot,
+    output wire                                first_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
+    output wire [                         4:0] first_index,
+    output wire [                        17:0] first_bytes,
+    output wire                                first_stale,
+    output wire                                copy_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
+    output wire [                         4:0] copy_index,
+    output wire [                         3:0] copy_tag,
+    output wire [                        17:0] copy_bytes,
+    output wire                                add_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
+    output wire                                add_live,
+    output wire [               FH_ALLOCS-1:0] add_mask,
+    output wire [            FH_ALLOCS*18-1:0] add_bytes,
+    output wire [               FH_ALLOCS-1:0] add_stale,
+    output wire                                check_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
+    output wire                                close_valid,
+    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
+
+    // Released bytes that no exposure takes
+    output reg [FH_ALLOCS*18-1:0] move_backlog,
+    output reg [FH_ALLOCS*18-1:0] move_flush,
+
+    output wire event_timeout,
+    output wire queue_overflow
+);
+
+  `include "dsc_defs.vh"
+
+  // SIZES
+  localparam integer SLOTS = OUTCOME_FRAMES + 1;
+  localparam integer SLOT_INDEX_W = $clog2(SLOTS);
+  localparam integer CONTEXT_W = $clog2(CONTEXTS);
+  localparam integer STATE_W = 3;
+  localparam integer FRAME_BYTES_W = 18;
+  localparam integer TIMEOUT_COUNT_W = $clog2(SLOTS * FH_ALLOCS + 1) + 1;
+  localparam integer POP_W = $clog2(FH_ALLOCS + 1);
+  localparam [8:0] ENTRY_LIMIT = FH_ALLOCS[8:0];
+  localparam [6:0] TAG_LIMIT = MAX_SPLITS[6:0];
+  localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
+
+  // CONTEXT STATES, AS IN THE BUILD CONTEXTS
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 3'd2;
+  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 3'd3;
+  localparam [STATE_W-1:0] CONTEXT_LAST = 3'd4;
+
+  // LIST SOURCES
+  localparam [1:0] SOURCE_BUILD = 2'd0;
+
+  // QUEUE ENTRY
+  localparam integer E_SENT = 0;
+  localparam integer E_REPEAT = 1;
+  localparam integer E_INDEX_LSB = 2;  // 5 bits
+  localparam integer E_TAG_LSB = 7;  // 4 bits
+  localparam integer E_SENT_FRAME_LSB = 11;
+  localparam integer E_DONE = 43;
+  localparam integer E_DISCARD = 44;
+  localparam integer E_SOURCE_LSB = 45;  // 2 bits
+  localparam integer E_LIST_FRAME_LSB = 47;
+  localparam integer E_STROBE = 79;
+  localparam integer E_STROBE_FRAME_LSB = 80;
+  localparam integer E_STOP = 112;
+  localparam integer ENTRY_BITS = 113;
+
+  // PHASES OF A QUEUE ENTRY, AS BIT POSITIONS
+  localparam integer PHASES = 9;
+  localparam integer P_OPEN = 0;
+  localparam integer P_RECORD = 1;
+  localparam integer P_CHECK = 2;
+  localparam integer P_CONTEXT = 3;
+  localparam integer P_DISCARD = 4;
+  localparam integer P_STROBE = 5;
+  localparam integer P_RELEASE = 6;
+  localparam integer P_CLOSE = 7;
+  localparam integer P_STOP = 8;
+
+  // STOP STEPS: every slot, then every context, then the backlog
+  localparam integer STOP_STEPS = SLOTS + CONTEXTS + 1;
+  localparam integer STOP_W = $clog2(STOP_STEPS);
+
+  integer s;
+  integer c;
+  integer i;
+
+  // EVENT QUEUE
+  // A list still ending after a stop has had its bytes flushed, so its
+  // records are left out.
+  reg running_reg;
+  wire stop = running_reg & ~running;
+  wire sent_relevant = sent_valid && running && sent_flags[FLAG_PINNED] &&
+      (sent_tag[TAG_W-1:TAG_SUB_W] < ENTRY_LIMIT) && (sent_tag[TAG_SUB_W-1:0] < TAG_LIMIT);
+  wire queue_push = sent_relevant | list_done | build_discard | strobe_event | stop;
+
+  wire [ENTRY_BITS-1:0] queue_in = {
+    stop,
+    strobe_frame,
+    strobe_event,
+    list_frame,
+    list_source,
+    build_discard,
+    list_done,
+    sent_frame,
+    sent_tag[3:0],
+    sent_tag[11:7],
+    sent_flags[FLAG_REPEAT],
+    sent_relevant
+  };
+
+  wire head_valid;
+  wire [ENTRY_BITS-1:0] head_reg;
+  wire head_pop;
+  wire queue_lost;
+
+  dsc_ledger_queue #(
+      .WIDTH(ENTRY_BITS),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (queue_push),
+      .s_data  (queue_in),
+      .m_valid (head_valid),
+      .m_ready (head_pop),
+      .m_data  (head_reg),
+      .overflow(queue_lost)
+  );
+
+  wire                    e_sent = head_valid & head_reg[E_SENT];
+  wire                    e_repeat = head_reg[E_REPEAT];
+  wire [             4:0] e_index = head_reg[E_INDEX_LSB+:5];
+  wire [             3:0] e_tag = head_reg[E_TAG_LSB+:4];
+  wire [            31:0] e_sent_frame = head_reg[E_SENT_FRAME_LSB+:32];
+  wire                    e_done = head_valid & head_reg[E_DONE];
+  wire                    e_discard = head_valid & head_reg[E_DISCARD];
+  wire [             1:0] e_source = head_reg[E_SOURCE_LSB+:2];
+  wire [            31:0] e_list_frame = head_reg[E_LIST_FRAME_LSB+:32];
+  wire                    e_strobe = head_valid & head_reg[E_STROBE];
+  wire [            31:0] e_strobe_frame = head_reg[E_STROBE_FRAME_LSB+:32];
+  wire                    e_stop = head_valid & head_reg[E_STOP];
+
+  // LIST STATE
+  reg                     list_open_reg;
+  reg  [            31:0] list_frame_reg;
+  reg                     list_repeat_reg;
+  reg                     list_slot_valid_reg;
+  reg  [SLOT_INDEX_W-1:0] list_slot_reg;
+  reg                     list_context_valid_reg;
+  reg  [   CONTEXT_W-1:0] list_context_reg;
+  reg  [   FH_ALLOCS-1:0] seen_reg;
+
+  reg  [            31:0] current_reg;
+  reg                     pending_reg;  // the list of the current frame has not ended
+  reg  [       SLOTS-1:0] close_flags_reg;
+  reg  [      PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
+
+  // build of the frame of each of the last two strobes, which a repeated list
+  // of that frame takes even after a resync has started a newer build of it
+  reg  [             1:0] bind_valid_reg;
+  reg  [            31:0] bind_frame_reg                                              [0:1];
+  reg  [   CONTEXT_W-1:0] bind_context_reg                                            [0:1];
+
+  reg  [      STOP_W-1:0] stop_step_reg;
+
+  // frames after the current one, given up when a new frame needs a slot
+  reg                     evict_looked_reg;
+  reg  [       SLOTS-1:0] evict_flags_reg;
+
+  // build bound to the list that has just ended, at its first pinned record
+  reg                     end_context_valid_reg;
+  reg  [   CONTEXT_W-1:0] end_context_reg;
+
+  // result of the lookup cycle of a context phase
+  reg                     looked_reg;
+  reg                     found_reg;
+  reg  [   CONTEXT_W-1:0] target_reg;
+  reg                     defer_reg;
+  reg                     live_reg;
+
+  // LOOKUPS
+  wire                    open_context_found;
+  wire [   CONTEXT_W-1:0] open_context;
+  wire                    repeat_context_found;
+  wire [   CONTEXT_W-1:0] bind_context;
+  wire                    ended_found;
+  wire [   CONTEXT_W-1:0] list_pick;
+  wire [   CONTEXT_W-1:0] discard_pick;
+  wire                    deferred_found;
+  wire [   CONTEXT_W-1:0] deferred_context;
+  wire                    orphan_found;
+  wire [   CONTEXT_W-1:0] orphan_context;
+  wire                    strobe_context_found;
+  wire [   CONTEXT_W-1:0] strobe_context;
+  wire                    slot_match_found;
+  wire [SLOT_INDEX_W-1:0] slot_match;
+  wire                    slot_free_found;
+  wire [SLOT_INDEX_W-1:0] slot_free;
+  wire                    close_found;
+  wire [SLOT_INDEX_W-1:0] close_target;
+  wire [       SLOTS-1:0] close_flags_next;
+  wire [       SLOTS-1:0] future;
+  wire                    evict_found;
+  wire [SLOT_INDEX_W-1:0] evict_target;
+
+  dsc_ledger_lookup #(
+      .CONTEXTS      (CONTEXTS),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+  ) u_lookup (
+      .context_state   (context_state),
+      .context_frame   (context_frame),
+      .context_older   (context_older),
+      .slot_valid      (slot_valid),
+      .slot_frame      (slot_frame),
+      .slot_closing    (slot_closing),
+      .sent_frame      (e_sent_frame),
+      .list_frame      (e_list_frame),
+      .strobe_frame    (e_strobe_frame),
+      .current_frame   (current_reg),
+      .list_open       (list_open_reg),
+      .open_frame      (list_frame_reg),
+      .bind_valid      (bind_valid_reg),
+      .bind_frame      ({bind_frame_reg[1], bind_frame_reg[0]}),
+      .bind_context    ({bind_context_reg[1], bind_context_reg[0]}),
+      .close_flags     (close_flags_reg),
+      .evict_flags     (evict_flags_reg),
+      .open_found      (open_context_found),
+      .open_context    (open_context),
+      .repeat_found    (repeat_context_found),
+      .repeat_context  (bind_context),
+      .ended_found     (ended_found),
+      .list_context    (list_pick),
+      .discard_context (discard_pick),
+      .deferred_found  (deferred_found),
+      .deferred_context(deferred_context),
+      .orphan_found    (orphan_found),
+      .orphan_context  (orphan_context),
+      .strobe_found    (strobe_context_found),
+      .strobe_context  (strobe_context),
+      .slot_match_found(slot_match_found),
+      .slot_match      (slot_match),
+      .slot_free_found (slot_free_found),
+      .slot_free       (slot_free),
+      .close_found     (close_found),
+      .close_target    (close_target),
+      .close_flags_next(close_flags_next),
+      .future          (future),
+      .evict_found     (evict_found),
+      .evict_target    (evict_target)
+  );
+
+  // COPY PIPE
+  // A sent tag is marked two cycles after its record, when its bytes arrive
+  // from the build context, so an outcome never sees the mark before the bytes.
+  reg                     copy1_valid_reg;
+  reg                     copy1_zero_reg;
+  reg  [SLOT_INDEX_W-1:0] copy1_slot_reg;
+  reg  [             4:0] copy1_index_reg;
+  reg  [             3:0] copy1_tag_reg;
+  reg                     copy2_valid_reg;
+  reg                     copy2_zero_reg;
+  reg  [SLOT_INDEX_W-1:0] copy2_slot_reg;
+  reg  [             4:0] copy2_index_reg;
+  reg  [             3:0] copy2_tag_reg;
+
+  wire                    copy_busy = copy1_valid_reg | copy2_valid_reg;
+
+  // PHASE SELECTION
+  wire                    first_tag = ~|(seen_reg & (ONE_ENTRY << e_index));
+  wire                    list_live = list_open_reg & list_slot_valid_reg;
+
+  wire [      PHASES-1:0] fixed_phases;
+  assign fixed_phases[P_OPEN]    = e_sent & ~list_open_reg;
+  assign fixed_phases[P_RECORD]  = e_sent;
+  assign fixed_phases[P_CHECK]   = e_done;
+  assign fixed_phases[P_CONTEXT] = e_done;
+  assign fixed_phases[P_DISCARD] = e_discard;
+  assign fixed_phases[P_STROBE]  = e_strobe;
+  assign fixed_phases[P_RELEASE] = e_strobe;
+  assign fixed_phases[P_CLOSE]   = e_strobe & close_found;
+  assign fixed_phases[P_STOP]    = e_stop;
+
+  wire [PHASES-1:0] phases_left = fixed_phases & ~phase_done_reg;
+  wire [PHASES-1:0] phase = phases_left & (~phases_left + 1'b1);
+  wire phase_found = |phases_left;
+
+  wire in_open = phase[P_OPEN];
+  wire in_record = phase[P_RECORD];
+  wire in_check = phase[P_CHECK];
+  wire in_context = phase[P_CONTEXT];
+  wire in_discard = phase[P_DISCARD];
+  wire in_strobe = phase[P_STROBE];
+  wire in_release = phase[P_RELEASE];
+  wire in_close = phase[P_CLOSE];
+  wire in_stop = phase[P_STOP];
+
+  // A new frame with no free slot first gives up every frame after the
+  // current one: a lookup cycle marks them, then they close one a cycle.
+  wire evict_lookup = in_open & ~slot_match_found & ~slot_free_found & ~evict_looked_reg;
+  wire evict_act = in_open & evict_looked_reg & evict_found;
+
+  // stop steps
+  wire [STOP_W-1:0] stop_step = stop_step_reg;
+  wire stop_in_slots = (stop_step < SLOTS[STOP_W-1:0]);
+  wire stop_in_contexts = ~stop_in_slots & (stop_step < STOP_STEPS[STOP_W-1:0] - 1'b1);
+  wire stop_at_end = ~stop_in_slots & ~stop_in_contexts;
+  wire [SLOT_INDEX_W-1:0] stop_slot = stop_step[SLOT_INDEX_W-1:0];
+  wire [CONTEXT_W-1:0] stop_context = stop_step[CONTEXT_W-1:0] - SLOTS[CONTEXT_W-1:0];
+  reg stop_slot_valid;
+  reg stop_context_held;
+
+  always @* begin
+    stop_slot_valid   = 1'b0;
+    stop_context_held = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (stop_slot == s[SLOT_INDEX_W-1:0]) stop_slot_valid = slot_valid[s];
+    end
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      if (stop_context == c[CONTEXT_W-1:0]) begin
+        stop_context_held = context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
+            context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED ||
+            context_state[c*STATE_W+:STATE_W] == CONTEXT_LAST;
+      end
+    end
+  end
+
+  // CONTEXT PHASES
+  // A list end, a discard and the strobe's release of deferred builds first
+  // look their context up and register it, then act on it in a later cycle,
+  // so the frame compares stay off the paths into the accounts. Only the
+  // ledger's own steps move a context out of the states looked for.
+  wire                 in_lookup_phase = in_context | in_discard | in_release;
+  wire                 lookup = in_lookup_phase & ~looked_reg;
+  wire                 act = in_lookup_phase & looked_reg;
+  wire                 context_build = e_source == SOURCE_BUILD;
+
+  reg                  lookup_found;
+  reg  [CONTEXT_W-1:0] lookup_target;
+
+  always @* begin
+    lookup_found  = orphan_found;
+    lookup_target = orphan_context;
+    if (in_context && context_build && end_context_valid_reg) begin
+      lookup_found  = 1'b1;
+      lookup_target = end_context_reg;
+    end else if (in_context) begin
+      lookup_found  = context_build ? ended_found : deferred_found;
+      lookup_target = context_build ? list_pick : deferred_context;
+    end else if (in_discard) begin
+      lookup_found  = ended_found;
+      lookup_target = discard_pick;
+    end
+  end
+
+  // the repeated exposure that the context linked still holds its frame
+  reg [SLOT_INDEX_W-1:0] lookup_exposure;
+  reg [            31:0] lookup_frame;
+  reg                    lookup_live;
+
+  always @* begin
+    lookup_exposure = {SLOT_INDEX_W{1'b0}};
+    lookup_frame    = 32'd0;
+    lookup_live     = 1'b0;
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      if (lookup_target == c[CONTEXT_W-1:0]) begin
+        lookup_exposure = context_exposure[c*SLOT_INDEX_W+:SLOT_INDEX_W];
+        lookup_frame    = context_frame[c*32+:32];
+      end
+    end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (lookup_exposure == s[SLOT_INDEX_W-1:0]) begin
+        lookup_live = slot_valid[s] && slot_frame[s*32+:32] == lookup_frame;
+      end
+    end
+  end
+
+  // The list end of a build keeps its context as the last list for repeats.
+  // A discard of the current frame's build waits for that frame's list, which
+  // may repeat the last list and take the discarded bytes as its exposure.
+  wire stop_release = in_stop & stop_in_contexts & stop_context_held;
+  wire release_want = (act & found_reg & ~defer_reg) | stop_release;
+  wire accounts_free = ~accounts_busy;
+
+  // slot flags at a slot index, with the indexes past the last slot reading 0
+  function slot_flag;
+    input [SLOTS-1:0] flags;
+    input [SLOT_INDEX_W-1:0] index;
+    integer a;
+    begin
+      slot_flag = 1'b0;
+      for (a = 0; a < SLOTS; a = a + 1) begin
+        if (index == a[SLOT_INDEX_W-1:0]) slot_flag = flags[a];
+      end
+    end
+  endfunction
+
+  wire list_slot_busy = slot_flag(outcome_slot_busy, list_slot_reg);
+  wire list_slot_closing = slot_flag(slot_closing, list_slot_reg);
+  wire release_go = accounts_free & ~(|release_linked & slot_flag(
+      outcome_slot_busy, release_exposure
+  ));
+
+  // BLOCKING
+  wire record_entry_busy = commit_valid && commit_slot == list_slot_reg && commit_index == e_index;
+  wire record_go = ~(list_slot_valid_reg & first_tag) | (~record_entry_busy & accounts_free);
+  wire check_go = ~list_live | (~copy_busy & ~list_slot_busy & accounts_free);
+  wire close_here = list_live && list_slot_reg == close_target;
+  wire close_go = close_here | (~outcome_busy & ~copy_busy & ~accounts_busy);
+  wire evict_go = ~outcome_busy & ~copy_busy & ~accounts_busy;
+  wire stop_go = ~outcome_busy & ~copy_busy & ~accounts_busy;
+
+  reg phase_go;
+
+  always @* begin
+    phase_go = 1'b1;
+    if (in_record) begin
+      phase_go = record_go;
+    end else if (in_check) begin
+      phase_go = check_go;
+    end else if (evict_act) begin
+      phase_go = evict_go;
+    end else if (in_stop) begin
+      phase_go = stop_go;
+    end else if (release_want) begin
+      phase_go = release_go;
+    end else if (in_close) begin
+      phase_go = close_go;
+    end
+  end
+
+  // A step ends a phase. A lookup that found something to act on, the act of
+  // a release, a close or a give-up, which repeat until nothing is left, and
+  // every stop step but the last do not.
+  wire go = phase_found & phase_go;
+  wire step = go & ~(lookup & (lookup_found | ~in_release)) & ~(act & in_release) & ~in_close &
+      ~evict_lookup & ~evict_act & ~(in_stop & ~stop_at_end);
+  wire close_step = go & in_close;
+
+  // The entry leaves with its last fixed phase. A strobe entry leaves in the
+  // cycle after its close loop ends, when no phase is left.
+  wire [PHASES-1:0] fixed_after = fixed_phases & ~(phase | (phase - 1'b1));
+  wire leave_with_step = step && !e_strobe && !(|fixed_after);
+  wire stop_step_go = go & in_stop;
+  assign head_pop = head_valid & (~phase_found | leave_with_step);
+
+  // COMMANDS
+  wire record_step = go & in_record;
+  wire record_first = record_step & first_tag & list_slot_valid_reg;
+  wire [CONTEXT_W-1:0] copy_source = list_repeat_reg ? last_context : list_context_reg;
+  wire copy_source_valid = list_repeat_reg ? last_valid : list_context_valid_reg;
+
+  assign take_valid = record_first & list_context_valid_reg;
+  assign take_context = list_context_reg;
+  assign take_index = e_index;
+  assign take_link = list_repeat_reg;
+  assign take_exposure = list_slot_reg;
+
+  assign first_valid = record_first;
+  assign first_slot = list_slot_reg;
+  assign first_index = e_index;
+  assign first_bytes = list_context_valid_reg ? take_bytes : {FRAME_BYTES_W{1'b0}};
+  assign first_stale = list_context_valid_reg & take_stale;
+
+  assign read_enable = record_step & list_slot_valid_reg & copy_source_valid;
+  assign read_context = copy_source;
+  assign read_index = e_index;
+  assign read_slot = e_tag;
+
+  assign allocate_valid = step & in_open & ~slot_match_found & slot_free_found;
+  assign allocate_slot = slot_free;
+  assign allocate_frame = e_sent_frame;
+
+  assign check_valid = go & in_check & list_live & ~list_slot_closing;
+  assign check_slot = list_slot_reg;
+
+  assign closing_valid = close_step & close_here;
+  assign closing_slot = close_target;
+
+  // a slot whose closure waited for its list closes at the list end
+  wire close_at_end = go & in_check & list_live & list_slot_closing;
+  wire close_at_strobe = close_step & ~close_here;
+  wire close_evicted = go & evict_act;
+  wire close_stopped = stop_step_go & stop_in_slots & stop_slot_valid;
+  assign close_valid = close_at_end | close_at_strobe | close_evicted | close_stopped;
+  wire close_quiet = close_evicted | close_stopped;  // no timeout is counted
+  assign close_slot = close_at_end ? list_slot_reg :
+      (close_evicted ? evict_target : (close_stopped ? stop_slot : close_target));
+  assign backlog_flush = stop_step_go & stop_at_end;
+
+  wire release_step = go & release_want;
+  assign release_valid = release_step;
+  assign release_context = stop_release ? stop_context : target_reg;
+  assign release_keep = in_context & context_build;
+  assign defer_valid = go & act & found_reg & defer_reg;
+  assign defer_context = target_reg;
+
+  assign add_valid = release_step & |release_linked;
+  assign add_slot = release_exposure;
+  assign add_live = live_reg;
+  assign add_mask = release_linked;
+  assign add_bytes = release_bytes;
+  assign add_stale = release_stale;
+
+  assign copy_valid = copy2_valid_reg;
+  assign copy_slot = copy2_slot_reg;
+  assign copy_index = copy2_index_reg;
+  assign copy_tag = copy2_tag_reg;
+  assign copy_bytes = copy2_zero_reg ? {FRAME_BYTES_W{1'b0}} : read_data;
+
+  assign list_open = list_live;
+  assign list_slot = list_slot_reg;
+
+  // RELEASED BYTES OUTSIDE ANY EXPOSURE
+  always @* begin
+    move_backlog = {(FH_ALLOCS * FRAME_BYTES_W) {1'b0}};
+    move_flush   = {(FH_ALLOCS * FRAME_BYTES_W) {1'b0}};
+    for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+      if (release_step && !release_linked[i]) begin
+        if (release_stale[i]) begin
+          move_flush[i*FRAME_BYTES_W+:FRAME_BYTES_W] = release_bytes[i*FRAME_BYTES_W+:FRAME_BYTES_W];
+        end else begin
+          move_backlog[i*FRAME_BYTES_W+:FRAME_BYTES_W] = release_bytes[i*FRAME_BYTES_W+:FRAME_BYTES_W];
+        end
+      end
+    end
+  end
+
+  // STATE UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_open_reg          <= 1'b0;
+      list_frame_reg         <= 32'd0;
+      list_repeat_reg        <= 1'b0;
+      list_slot_valid_reg    <= 1'b0;
+      list_slot_reg          <= {SLOT_INDEX_W{1'b0}};
+      list_context_valid_reg <= 1'b0;
+      list_context_reg       <= {CONTEXT_W{1'b0}};
+      seen_reg               <= {FH_ALLOCS{1'b0}};
+      current_reg            <= 32'd0;
+      pending_reg            <= 1'b0;
+      close_flags_reg        <= {SLOTS{1'b0}};
+      phase_done_reg         <= {PHASES{1'b0}};
+      looked_reg             <= 1'b0;
+      found_reg              <= 1'b0;
+      target_reg             <= {CONTEXT_W{1'b0}};
+      defer_reg              <= 1'b0;
+      live_reg               <= 1'b0;
+      bind_valid_reg         <= 2'b00;
+      end_context_valid_reg  <= 1'b0;
+      running_reg            <= 1'b0;
+      stop_step_reg          <= {STOP_W{1'b0}};
+      evict_looked_reg       <= 1'b0;
+      evict_flags_reg        <= {SLOTS{1'b0}};
+      end_context_reg        <= {CONTEXT_W{1'b0}};
+      bind_frame_reg[0]      <= 32'd0;
+      bind_frame_reg[1]      <= 32'd0;
+      bind_context_reg[0]    <= {CONTEXT_W{1'b0}};
+      bind_context_reg[1]    <= {CONTEXT_W{1'b0}};
+    end else begin
+      if (head_pop) begin
+        phase_done_reg <= {PHASES{1'b0}};
+      end else if (step) begin
+        phase_done_reg <= phase_done_reg | phase | (phase - 1'b1);
+      end
+
+      running_reg <= running;
+
+      if (go && evict_lookup) begin
+        evict_looked_reg <= 1'b1;
+        evict_flags_reg  <= future;
+      end else if (go && evict_act) begin
+        evict_flags_reg[evict_target] <= 1'b0;
+      end else if (step && in_open) begin
+        evict_looked_reg <= 1'b0;
+      end
+
+      if (stop_step_go) begin
+        stop_step_reg <= stop_at_end ? {STOP_W{1'b0}} : stop_step_reg + 1'b1;
+      end
+
+      if (go && lookup && (lookup_found || !in_release)) begin
+        looked_reg <= 1'b1;
+        found_reg  <= lookup_found;
+        target_reg <= lookup_target;
+        defer_reg  <= in_discard && e_list_frame == current_reg && pending_reg;
+        live_reg   <= lookup_live;
+      end else if (go && act) begin
+        looked_reg <= 1'b0;
+      end
+
+      if (step && in_open) begin
+        list_open_reg          <= 1'b1;
+        list_frame_reg         <= e_sent_frame;
+        list_repeat_reg        <= e_repeat;
+        list_slot_valid_reg    <= slot_match_found | slot_free_found;
+        list_slot_reg          <= slot_match_found ? slot_match : slot_free;
+        list_context_valid_reg <= e_repeat ? repeat_context_found : open_context_found;
+        list_context_reg       <= e_repeat ? bind_context : open_context;
+        seen_reg               <= {FH_ALLOCS{1'b0}};
+      end
+
+      if (record_step) begin
+        seen_reg <= seen_reg | (ONE_ENTRY << e_index);
+      end
+
+      if (go && in_check) begin
+        list_open_reg <= 1'b0;
+        end_context_valid_reg <= list_open_reg && list_context_valid_reg && !list_repeat_reg &&
+            list_frame_reg == e_list_frame;
+        end_context_reg <= list_context_reg;
+      end
+
+      if (go && act && in_context && e_list_frame == current_reg) begin
+        pending_reg <= 1'b0;
+      end
+
+      if (go && in_strobe) begin
+        current_reg         <= e_strobe_frame;
+        pending_reg         <= 1'b1;
+        close_flags_reg     <= close_flags_next;
+        bind_valid_reg      <= {bind_valid_reg[0], strobe_context_found};
+        bind_frame_reg[0]   <= e_strobe_frame;
+        bind_frame_reg[1]   <= bind_frame_reg[0];
+        bind_context_reg[0] <= strobe_context;
+        bind_context_reg[1] <= bind_context_reg[0];
+      end
+
+      if (close_step) begin
+        close_flags_reg[close_target] <= 1'b0;
+      end
+
+      // a stop leaves no list, strobe or binding behind
+      if (stop_step_go && stop_at_end) begin
+        list_open_reg         <= 1'b0;
+        pending_reg           <= 1'b0;
+        close_flags_reg       <= {SLOTS{1'b0}};
+        bind_valid_reg        <= 2'b00;
+        end_context_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // COPY PIPE REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy1_valid_reg <= 1'b0;
+      copy2_valid_reg <= 1'b0;
+    end else begin
+      copy1_valid_reg <= record_step & list_slot_valid_reg;
+      copy2_valid_reg <= copy1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy1_zero_reg  <= ~copy_source_valid;
+    copy1_slot_reg  <= list_slot_reg;
+    copy1_index_reg <= e_index;
+    copy1_tag_reg   <= e_tag;
+    copy2_zero_reg  <= copy1_zero_reg;
+    copy2_slot_reg  <= copy1_slot_reg;
+    copy2_index_reg <= copy1_index_reg;
+    copy2_tag_reg   <= copy1_tag_reg;
+  end
+
+  // TIMEOUT EVENTS
+  // Every entry closed with tags outstanding counts once, one pulse a cycle.
+  function [POP_W-1:0] ones;
+    input [FH_ALLOCS-1:0] bits;
+    integer b;
+    begin
+      ones = {POP_W{1'b0}};
+      for (b = 0; b < FH_ALLOCS; b = b + 1) begin
+        ones = ones + {{(POP_W - 1) {1'b0}}, bits[b]};
+      end
+    end
+  endfunction
+
+  reg  [      FH_ALLOCS-1:0] timeout_bits_reg;
+  reg  [          POP_W-1:0] timeout_ones_reg;
+  reg  [TIMEOUT_COUNT_W-1:0] timeout_count_reg;
+  reg                        timeout_pulse_reg;
+  reg                        overflow_reg;
+
+  wire                       timeout_any = (timeout_count_reg != {TIMEOUT_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_bits_reg  <= {FH_ALLOCS{1'b0}};
+      timeout_ones_reg  <= {POP_W{1'b0}};
+      timeout_count_reg <= {TIMEOUT_COUNT_W{1'b0}};
+      timeout_pulse_reg <= 1'b0;
+      overflow_reg      <= 1'b0;
+    end else begin
+      timeout_bits_reg <= (close_valid && !close_quiet) ? timeout_mask : {FH_ALLOCS{1'b0}};
+      timeout_ones_reg <= ones(timeout_bits_reg);
+      timeout_count_reg <= timeout_count_reg + {{(TIMEOUT_COUNT_W - POP_W) {1'b0}}, timeout_ones_reg} -
+          {{(TIMEOUT_COUNT_W - 1) {1'b0}}, timeout_any};
+      timeout_pulse_reg <= timeout_any;
+      if (queue_lost) begin
+        overflow_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign event_timeout  = timeout_pulse_reg;
+  assign queue_overflow = overflow_reg;
+
+endmodule

@@ -1,0 +1,212 @@
+// Ledger lookups of build contexts and exposure slots by frame for the list sequencing.
+module dsc_ledger_lookup #(
+    parameter integer CONTEXTS = 6,
+    parameter integer OUTCOME_FRAMES = 4
+) (
+    // Build contexts
+    input wire [       CONTEXTS*3-1:0] context_state,
+    input wire [      CONTEXTS*32-1:0] context_frame,
+    input wire [CONTEXTS*CONTEXTS-1:0] context_older,
+
+    // Exposure slots
+    input wire [         OUTCOME_FRAMES:0] slot_valid,
+    input wire [(OUTCOME_FRAMES+1)*32-1:0] slot_frame,
+    input wire [         OUTCOME_FRAMES:0] slot_closing,
+
+    // Frames of the queue head and the sequencing state
+    input wire [                  31:0] sent_frame,
+    input wire [                  31:0] list_frame,
+    input wire [                  31:0] strobe_frame,
+    input wire [                  31:0] current_frame,
+    input wire                          list_open,
+    input wire [                  31:0] open_frame,
+    input wire [                   1:0] bind_valid,
+    input wire [                  63:0] bind_frame,     // newer strobe in the low half
+    input wire [2*$clog2(CONTEXTS)-1:0] bind_context,
+    input wire [      OUTCOME_FRAMES:0] close_flags,
+    input wire [      OUTCOME_FRAMES:0] evict_flags,
+
+    // Contexts
+    output wire                        open_found,        // ended build for a sent record
+    output wire [$clog2(CONTEXTS)-1:0] open_context,
+    output wire                        repeat_found,      // build bound to a repeated list
+    output wire [$clog2(CONTEXTS)-1:0] repeat_context,
+    output wire                        ended_found,       // ended build of a list end or discard
+    output wire [$clog2(CONTEXTS)-1:0] list_context,
+    output wire [$clog2(CONTEXTS)-1:0] discard_context,
+    output wire                        deferred_found,
+    output wire [$clog2(CONTEXTS)-1:0] deferred_context,
+    output wire                        orphan_found,      // deferred build whose list is not open
+    output wire [$clog2(CONTEXTS)-1:0] orphan_context,
+    output wire                        strobe_found,      // build of a strobe's frame
+    output wire [$clog2(CONTEXTS)-1:0] strobe_context,
+
+    // Slots
+    output reg                                slot_match_found,
+    output reg [$clog2(OUTCOME_FRAMES+1)-1:0] slot_match,
+    output reg                                slot_free_found,
+    output reg [$clog2(OUTCOME_FRAMES+1)-1:0] slot_free,
+    output reg                                close_found,
+    output reg [$clog2(OUTCOME_FRAMES+1)-1:0] close_target,
+    output reg [            OUTCOME_FRAMES:0] close_flags_next,
+    output reg [            OUTCOME_FRAMES:0] future,
+    output reg                                evict_found,
+    output reg [$clog2(OUTCOME_FRAMES+1)-1:0] evict_target
+);
+
+  localparam integer SLOTS = OUTCOME_FRAMES + 1;
+  localparam integer SLOT_INDEX_W = $clog2(SLOTS);
+  localparam integer CONTEXT_W = $clog2(CONTEXTS);
+  localparam integer STATE_W = 3;
+  localparam [31:0] AGE_LIMIT = OUTCOME_FRAMES;
+
+  // CONTEXT STATES, AS IN THE BUILD CONTEXTS
+  localparam [STATE_W-1:0] CONTEXT_BUILDING = 3'd1;
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 3'd2;
+  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 3'd3;
+
+  integer c;
+  integer s;
+
+  // CONTEXT CANDIDATES
+  reg [CONTEXTS-1:0] sent_ended;
+  reg [CONTEXTS-1:0] list_ended;
+  reg [CONTEXTS-1:0] list_deferred;
+  reg [CONTEXTS-1:0] orphans;
+  reg [CONTEXTS-1:0] strobe_live;
+
+  always @* begin
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      sent_ended[c] = context_frame[c*32+:32] == sent_frame &&
+          context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED;
+      list_ended[c] = context_frame[c*32+:32] == list_frame &&
+          context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED;
+      list_deferred[c] = context_frame[c*32+:32] == list_frame &&
+          context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED;
+      orphans[c] = context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED &&
+          !(list_open && context_frame[c*32+:32] == open_frame);
+      // the build of a frame starts before that frame's strobe
+      strobe_live[c] = context_frame[c*32+:32] == strobe_frame &&
+          (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
+           context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
+           context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED);
+    end
+  end
+
+  // After a resync to an earlier number two ended builds can share a frame.
+  // The older one waits for its discard, while a list sent from a build is
+  // the newer one's.
+  function [CONTEXTS-1:0] newest;
+    input [CONTEXTS-1:0] candidates;
+    input [CONTEXTS*CONTEXTS-1:0] older;
+    integer a;
+    integer b;
+    begin
+      newest = candidates;
+      for (a = 0; a < CONTEXTS; a = a + 1) begin
+        for (b = 0; b < CONTEXTS; b = b + 1) begin
+          if (candidates[b] && older[a*CONTEXTS+b]) newest[a] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function [CONTEXTS-1:0] oldest;
+    input [CONTEXTS-1:0] candidates;
+    input [CONTEXTS*CONTEXTS-1:0] older;
+    integer a;
+    integer b;
+    begin
+      oldest = candidates;
+      for (a = 0; a < CONTEXTS; a = a + 1) begin
+        for (b = 0; b < CONTEXTS; b = b + 1) begin
+          if (candidates[b] && older[b*CONTEXTS+a]) oldest[a] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function [CONTEXT_W-1:0] index_of;
+    input [CONTEXTS-1:0] bits;
+    integer a;
+    begin
+      index_of = {CONTEXT_W{1'b0}};
+      for (a = CONTEXTS - 1; a >= 0; a = a - 1) begin
+        if (bits[a]) index_of = a[CONTEXT_W-1:0];
+      end
+    end
+  endfunction
+
+  assign open_found       = |sent_ended;
+  assign open_context     = index_of(newest(sent_ended, context_older));
+  assign ended_found      = |list_ended;
+  assign list_context     = index_of(newest(list_ended, context_older));
+  assign discard_context  = index_of(oldest(list_ended, context_older));
+  assign deferred_found   = |list_deferred;
+  assign deferred_context = index_of(list_deferred);
+  assign orphan_found     = |orphans;
+  assign orphan_context   = index_of(orphans);
+  assign strobe_found     = |strobe_live;
+  assign strobe_context   = index_of(newest(strobe_live, context_older));
+
+  // BUILD BOUND TO A REPEATED LIST
+  wire bind_newer = bind_valid[0] && bind_frame[31:0] == sent_frame;
+  wire bind_older = bind_valid[1] && bind_frame[63:32] == sent_frame;
+  wire [CONTEXT_W-1:0] bound = bind_newer ? bind_context[CONTEXT_W-1:0] :
+      bind_context[2*CONTEXT_W-1:CONTEXT_W];
+  reg bound_live;
+
+  always @* begin
+    bound_live = 1'b0;
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      if (bound == c[CONTEXT_W-1:0]) begin
+        bound_live = context_frame[c*32+:32] == sent_frame &&
+            (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
+             context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
+             context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED);
+      end
+    end
+  end
+
+  assign repeat_found   = (bind_newer | bind_older) & bound_live;
+  assign repeat_context = bound;
+
+  // SLOTS
+  reg [31:0] strobe_age[0:SLOTS-1];
+  reg [31:0] ahead     [0:SLOTS-1];
+
+  always @* begin
+    slot_match_found = 1'b0;
+    slot_match       = {SLOT_INDEX_W{1'b0}};
+    slot_free_found  = 1'b0;
+    slot_free        = {SLOT_INDEX_W{1'b0}};
+    close_found      = 1'b0;
+    close_target     = {SLOT_INDEX_W{1'b0}};
+    evict_found      = 1'b0;
+    evict_target     = {SLOT_INDEX_W{1'b0}};
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (slot_valid[s] && !slot_closing[s] && slot_frame[s*32+:32] == sent_frame) begin
+        slot_match_found = 1'b1;
+        slot_match       = s[SLOT_INDEX_W-1:0];
+      end
+      if (!slot_valid[s]) begin
+        slot_free_found = 1'b1;
+        slot_free       = s[SLOT_INDEX_W-1:0];
+      end
+      if (close_flags[s]) begin
+        close_found  = 1'b1;
+        close_target = s[SLOT_INDEX_W-1:0];
+      end
+      if (evict_flags[s]) begin
+        evict_found  = 1'b1;
+        evict_target = s[SLOT_INDEX_W-1:0];
+      end
+      // the signed n - f, so the frames after n stay open
+      strobe_age[s] = strobe_frame - slot_frame[s*32+:32];
+      close_flags_next[s] = slot_valid[s] && !strobe_age[s][31] && (strobe_age[s] > AGE_LIMIT);
+      ahead[s] = slot_frame[s*32+:32] - current_frame;
+      future[s] = slot_valid[s] && !slot_closing[s] && !ahead[s][31] && (ahead[s] != 32'd0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+// Ledger event queue that takes an event in every cycle and keeps its head in a register.
+module dsc_ledger_queue #(
+    parameter integer WIDTH = 113,
+    parameter integer DEPTH = 16    // a power of two
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire             s_valid,
+    input wire [WIDTH-1:0] s_data,
+
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data,
+
+    output wire overflow  // an event was lost
+);
+
+  localparam integer POINTER_W = $clog2(DEPTH);
+  localparam integer COUNT_W = $clog2(DEPTH + 1);
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
+
+  // The sources of these events cannot wait, so the queue is ready from the
+  // first cycle after reset and only reports an overflow. The head sits in
+  // its own register to keep the storage read off the paths that follow.
+  reg  [    WIDTH-1:0] storage                                                        [0:DEPTH-1];
+  reg  [POINTER_W-1:0] write_pointer_reg;
+  reg  [POINTER_W-1:0] read_pointer_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+  reg                  head_valid_reg;
+  reg  [    WIDTH-1:0] head_reg;
+
+  wire                 head_load = ~head_valid_reg | m_ready;
+  wire                 storage_empty = (count_reg == {COUNT_W{1'b0}});
+  wire                 take = head_load & ~storage_empty;
+  wire                 bypass = head_load & storage_empty & s_valid;
+  wire                 write = s_valid & ~bypass & ((count_reg != FULL_COUNT) | take);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_reg <= {POINTER_W{1'b0}};
+      read_pointer_reg  <= {POINTER_W{1'b0}};
+      count_reg         <= {COUNT_W{1'b0}};
+      head_valid_reg    <= 1'b0;
+    end else begin
+      if (write) begin
+        write_pointer_reg <= write_pointer_reg + 1'b1;
+      end
+      if (take) begin
+        read_pointer_reg <= read_pointer_reg + 1'b1;
+      end
+      if (write && !take) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (take && !write) begin
+        count_reg <= count_reg - 1'b1;
+      end
+      if (head_load) begin
+        head_valid_reg <= take | bypass;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write) begin
+      storage[write_pointer_reg] <= s_data;
+    end
+    if (take) begin
+      head_reg <= storage[read_pointer_reg];
+    end else if (bypass) begin
+      head_reg <= s_data;
+    end
+  end
+
+  assign m_valid  = head_valid_reg;
+  assign m_data   = head_reg;
+  assign overflow = s_valid & ~write & ~bypass;
+
+endmodule
