@@ -42,15 +42,15 @@ First review
    * - A status report reflects the queue before grants already built, so overwriting the demand grants the same words twice.
      - serious
      - Demand is the reported occupancy less the words placed in later built frames, from a per-entry history; older reports are stale.
-     - not built yet: the best-effort DBA; the rule is specified and a top test is planned
+     - ``dba`` unit test (status reports two frames behind)
    * - Idle Alloc-IDs never get a poll while others are backlogged, or polls exceed the capacity.
      - serious
      - Polls are taken right after the assured walk, before any class share.
-     - not built yet: the best-effort DBA
+     - ``dba`` unit test
    * - Repeated weight-sized class passes need up to 32 walks of 512 entries per class and break the build bound.
      - serious
      - Per class, ``r = ceil(C / S)`` from the sequential divider, one walk granting ``r`` weights and one walk handing out the rest.
-     - not built yet: the best-effort DBA
+     - ``dba`` unit test (two walks per class); top test ``upstream_efficiency``
    * - A tournament tree over 32 leaves needs several cycles per grant.
      - serious
      - A 2:1 merge network with small FIFOs at each node, one grant per cycle.
@@ -78,7 +78,7 @@ First review
    * - DBA deficits grow without bound and wrap.
      - minor
      - Deficits saturate at the entry's maximum.
-     - not built yet: the best-effort DBA
+     - ``dba`` unit test
    * - A dropped pinned grant's bytes wait a whole frame.
      - minor
      - Unplaced bytes move to the entry's next slot in the frame, and only after the last slot to the carry.
@@ -86,7 +86,7 @@ First review
    * - DBA words that the packer cannot place leak from demand.
      - minor
      - Unplaced words return to demand and deficit; the status stream stays held until the fill ends.
-     - not built yet: the best-effort DBA
+     - ``dba`` unit test; top test ``best_effort_fill``
    * - The exact time of the first frame after a ratio or anchor switch must use the new values.
      - minor
      - The exact time is computed after the switch, from the active values.
@@ -122,4 +122,4 @@ Second review
    * - Reserving one overhead per candidate before the DBA walks leaves a large part of the frame idle and misses the 97% efficiency target.
      - serious
      - Overhead is charged as each grant that opens a burst is listed.
-     - not built yet: the best-effort DBA; the efficiency test is written and listed as a known failure
+     - ``dba`` unit test (120 backlogged entries of class 0); top test ``upstream_efficiency``

@@ -850,6 +850,31 @@ two.
 Outcomes of best-effort entries are not matched; they update the statistics
 only.
 
+Corner cases of the ledger:
+
+* An outcome with no exposure is ``OUT_STALE`` if ``n - f > OUTCOME_FRAMES``
+  (signed, n the current frame) and ``OUT_UNKNOWN`` otherwise.
+* An entry's exposure is created at the entry's first pinned record in a sent
+  list, replacing an older exposure of that frame. A strobe that closes a frame
+  whose list is still being sent closes it at the list's end.
+* A repeated list of frame n takes the build of frame n that existed at strobe
+  n. Bytes that the build schedules after an entry's first repeated tag join
+  that exposure while it is open; after it closes they follow the closure.
+* After a resync to an earlier number two ended builds can share a frame number.
+  A discard concerns the older one, and a list sent from a build the newer one.
+* The ledger holds exposures of at most ``OUTCOME_FRAMES + 1`` frames. Only
+  after a resync back by more than ``OUTCOME_FRAMES`` can a list find no room;
+  it then flushes, without ``OUT_TIMEOUT``, every exposure of a frame after the
+  current one, and if there is still no room its scheduled bytes go to the
+  backlog at the list's end.
+* When the block stops running, open exposures (without ``OUT_TIMEOUT``), held
+  builds and the backlog are flushed. While it is not running, bytes bound for
+  the backlog are flushed and sent records are ignored.
+
+The burst receiver sends the outcomes and status reports of a list no sooner
+than 64 cycles after the list's last beat. The ONUs transmit in the frame the
+list describes, so a real receiver is far slower than that.
+
 Statistics
 ==========
 

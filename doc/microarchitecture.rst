@@ -218,5 +218,12 @@ result of one build and the next ``build_start``. The placed and unplaced pulses
 of a build end before ``build_done``, come per list item in list order, and may
 share a cycle.
 
+The ledger needs ``outcome_valid`` at least 5 cycles before any
+``cfg_fh_flush`` and 6 cycles before ``build_start``; the time base's hold gives
+this. The ledger flushes an entry's backlog on ``cfg_fh_flush`` alone, since a
+commit while stopped flushes with no ``switch_grant``. ``scheduled_bytes`` and an
+entry's total scheduled bytes per frame stay below ``2**18``, because a slot
+never carries more than four bytes per word of its cap.
+
 Best-effort grants carry ``be_alloc_id``, ``be_onu`` and ``be_profile``, so the
 packer never reads the Alloc-ID table.
