@@ -45,5 +45,4 @@ rtl/dsc_ledger_control.v
 rtl/dsc_ledger.v
 rtl/dsc_stats_bank.v
 rtl/dsc_stats.v
-rtl/dsc_reset_stage.v
 rtl/dsc_top.v

@@ -53,92 +53,6 @@ module dsc_top #(
 
   `include "dsc_defs.vh"
 
-  // RESET DISTRIBUTION
-  // Each unit takes the reset through its own register stage. The port reset
-  // also gates the handshake outputs, so nothing is accepted or offered in the
-  // cycle before a unit sees its reset.
-  wire rst_n_regs;
-  wire rst_n_timebase;
-  wire rst_n_ingest;
-  wire rst_n_predictor;
-  wire rst_n_splitter;
-  wire rst_n_packer;
-  wire rst_n_dba;
-  wire rst_n_emitter;
-  wire rst_n_ledger;
-  wire rst_n_stats;
-  wire regs_pready;
-  wire regs_irq;
-  wire ingest_adv_tready;
-  wire ingest_sts_tready;
-  wire emitter_rec_tvalid;
-
-  assign s_apb_pready = regs_pready & rst_n;
-  assign irq = regs_irq & rst_n;
-  assign s_axis_adv_tready = ingest_adv_tready & rst_n;
-  assign s_axis_sts_tready = ingest_sts_tready & rst_n;
-  assign m_axis_rec_tvalid = emitter_rec_tvalid & rst_n;
-
-  dsc_reset_stage u_reset_regs (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_regs)
-  );
-
-  dsc_reset_stage u_reset_timebase (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_timebase)
-  );
-
-  dsc_reset_stage u_reset_ingest (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_ingest)
-  );
-
-  dsc_reset_stage u_reset_predictor (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_predictor)
-  );
-
-  dsc_reset_stage u_reset_splitter (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_splitter)
-  );
-
-  dsc_reset_stage u_reset_packer (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_packer)
-  );
-
-  dsc_reset_stage u_reset_dba (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_dba)
-  );
-
-  dsc_reset_stage u_reset_emitter (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_emitter)
-  );
-
-  dsc_reset_stage u_reset_ledger (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_ledger)
-  );
-
-  dsc_reset_stage u_reset_stats (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_n_stats)
-  );
-
   // ACTIVE CONFIGURATION
   wire                                ctrl_enable;
   wire                                ctrl_clear_counters;
@@ -371,7 +285,7 @@ module dsc_top #(
       .OUTCOME_FRAMES(OUTCOME_FRAMES)
   ) u_regs (
       .clk(clk),
-      .rst_n(rst_n_regs),
+      .rst_n(rst_n),
       .s_apb_psel(s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite(s_apb_pwrite),
@@ -380,9 +294,9 @@ module dsc_top #(
       .s_apb_pstrb(s_apb_pstrb),
       .s_apb_pprot(s_apb_pprot),
       .s_apb_prdata(s_apb_prdata),
-      .s_apb_pready(regs_pready),
+      .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
-      .irq(regs_irq),
+      .irq(irq),
       .init_done(init_done),
       .init_done_regs(init_done_regs),
       .running(running),
@@ -445,7 +359,7 @@ module dsc_top #(
       .LOOKAHEAD(LOOKAHEAD)
   ) u_timebase (
       .clk(clk),
-      .rst_n(rst_n_timebase),
+      .rst_n(rst_n),
       .frame_start(frame_start),
       .frame_number(frame_number),
       .record_deadline(record_deadline),
@@ -500,13 +414,13 @@ module dsc_top #(
       .FH_ALLOCS(FH_ALLOCS)
   ) u_ingest (
       .clk(clk),
-      .rst_n(rst_n_ingest),
+      .rst_n(rst_n),
       .s_axis_adv_tvalid(s_axis_adv_tvalid),
-      .s_axis_adv_tready(ingest_adv_tready),
+      .s_axis_adv_tready(s_axis_adv_tready),
       .s_axis_adv_tdata(s_axis_adv_tdata),
       .s_axis_adv_tlast(s_axis_adv_tlast),
       .s_axis_sts_tvalid(s_axis_sts_tvalid),
-      .s_axis_sts_tready(ingest_sts_tready),
+      .s_axis_sts_tready(s_axis_sts_tready),
       .s_axis_sts_tdata(s_axis_sts_tdata),
       .s_axis_sts_tlast(s_axis_sts_tlast),
       .init_done(init_done),
@@ -557,7 +471,7 @@ module dsc_top #(
       .REPORT_DEPTH(REPORT_DEPTH)
   ) u_predictor (
       .clk(clk),
-      .rst_n(rst_n_predictor),
+      .rst_n(rst_n),
       .init_done_predictor(init_done_predictor),
       .strobe_event(strobe_event),
       .strobe_kind(strobe_kind),
@@ -613,7 +527,7 @@ module dsc_top #(
       .MAX_SPLITS(MAX_SPLITS)
   ) u_splitter (
       .clk(clk),
-      .rst_n(rst_n_splitter),
+      .rst_n(rst_n),
       .cfg_frame_length(cfg_frame_length),
       .cfg_fh_onu(cfg_fh_onu),
       .cfg_fh_phase(cfg_fh_phase),
@@ -652,7 +566,7 @@ module dsc_top #(
       .MAX_RECORDS(MAX_RECORDS)
   ) u_packer (
       .clk(clk),
-      .rst_n(rst_n_packer),
+      .rst_n(rst_n),
       .init_done_packer(init_done_packer),
       .build_start(build_start),
       .build_frame(build_frame),
@@ -716,7 +630,7 @@ module dsc_top #(
       .OUTCOME_FRAMES(OUTCOME_FRAMES)
   ) u_dba (
       .clk(clk),
-      .rst_n(rst_n_dba),
+      .rst_n(rst_n),
       .init_done_dba(init_done_dba),
       .running(running),
       .build_start(build_start),
@@ -754,11 +668,11 @@ module dsc_top #(
 
   // RECORD EMITTER
   dsc_emitter #(
-      .MAX_RECORDS (MAX_RECORDS),
+      .MAX_RECORDS(MAX_RECORDS),
       .COPY_RECORDS(FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS)
   ) u_emitter (
       .clk(clk),
-      .rst_n(rst_n_emitter),
+      .rst_n(rst_n),
       .init_done_emitter(init_done_emitter),
       .running(running),
       .cfg_epoch(cfg_epoch),
@@ -772,7 +686,7 @@ module dsc_top #(
       .record_write_valid(record_write_valid),
       .record_write_data(record_write_data),
       .record_write_pinned(record_write_pinned),
-      .m_axis_rec_tvalid(emitter_rec_tvalid),
+      .m_axis_rec_tvalid(m_axis_rec_tvalid),
       .m_axis_rec_tready(m_axis_rec_tready),
       .m_axis_rec_tdata(m_axis_rec_tdata),
       .m_axis_rec_tlast(m_axis_rec_tlast),
@@ -795,7 +709,7 @@ module dsc_top #(
       .OUTCOME_FRAMES(OUTCOME_FRAMES)
   ) u_ledger (
       .clk(clk),
-      .rst_n(rst_n_ledger),
+      .rst_n(rst_n),
       .init_done_ledger(init_done_ledger),
       .running(running),
       .build_start(build_start),
@@ -849,7 +763,7 @@ module dsc_top #(
       .ALLOCS(ALLOCS)
   ) u_stats (
       .clk(clk),
-      .rst_n(rst_n_stats),
+      .rst_n(rst_n),
       .init_done_stats(init_done_stats),
       .ctrl_clear_counters(ctrl_clear_counters),
       .event_pulse(event_pulse),

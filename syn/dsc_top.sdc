@@ -7,8 +7,8 @@ set io_min_share 0.05
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # PORT DELAYS
-# The reset is an ordinary synchronous input and takes the same delays as
-# the data ports. Every block is taken to change its outputs no sooner than
+# The reset is a synchronous input and takes the same delays as the data
+# ports. Every block is taken to change its outputs no sooner than
 # 5% of the period after the clock edge: the inputs assume it, and the
 # negative minimum output delay makes the outputs keep it.
 set data_inputs [all_inputs -no_clocks]
@@ -22,3 +22,9 @@ set_output_delay -min [expr {-$clock_period * $io_min_share}] -clock clk $data_o
 # PORT ELECTRICALS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
+
+# RESET NET
+# The reset reaches about 70,000 flops, and its tree is built during layout,
+# so before placement it is timed as an ideal net and only its data pins
+# count. After placement the tree is real and is timed like any other net.
+set_ideal_network [get_ports rst_n]
