@@ -24,7 +24,6 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
 # RESET NET
-# The reset reaches about 70,000 flops, and its tree is built during layout,
-# so before placement it is timed as an ideal net and only its data pins
-# count. After placement the tree is real and is timed like any other net.
+# The reset reaches about 70,000 flops, and its buffer tree is built during
+# layout, so synthesis times it as an ideal net and only its data pins count.
 set_ideal_network [get_ports rst_n]
