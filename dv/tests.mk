@@ -47,7 +47,19 @@ TOP_TESTS += \
   best_effort_fill \
   best_effort_fill_small \
   upstream_efficiency \
-  upstream_efficiency_small
+  upstream_efficiency_small \
+  entry_reassign \
+  entry_reassign_small \
+  resync_commit \
+  resync_commit_small \
+  ledger_slot_credit \
+  miss_backlog \
+  record_deadline_full \
+  reset_pulse \
+  reset_pulse_small \
+  fronthaul_path_random_state \
+  reset_random_state \
+  random_traffic_small_random_state
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
 $(eval $(call top_test,fronthaul_path_small,small,fronthaul_path,1,))
@@ -85,6 +97,40 @@ $(eval $(call top_test,best_effort_fill,default,best_effort_fill,1,))
 $(eval $(call top_test,best_effort_fill_small,small,best_effort_fill,1,))
 $(eval $(call top_test,upstream_efficiency,default,upstream_efficiency,1,))
 $(eval $(call top_test,upstream_efficiency_small,small,upstream_efficiency,1,))
+$(eval $(call top_test,entry_reassign,default,entry_reassign,1,))
+$(eval $(call top_test,entry_reassign_small,small,entry_reassign,1,))
+$(eval $(call top_test,resync_commit,default,resync_commit,1,))
+$(eval $(call top_test,resync_commit_small,small,resync_commit,1,))
+
+# The small build has one slot per frame, so no slot's outcome can be
+# credited against another slot's bytes.
+$(eval $(call top_test,ledger_slot_credit,default,ledger_slot_credit,1,))
+
+# A miss is forced by a strobe at MIN_STROBE_SPACING with deadline 0 after a
+# full bank. The specification's lower bound of that build, R + S cycles, stays
+# below the spacing (1,024 + 512 in the default build), so the test follows the
+# block and fails if no miss happens. The small build (1,024 + 1) is not run.
+$(eval $(call top_test,miss_backlog,default,miss_backlog,1,))
+
+# Pinned and best-effort records up to MAX_RECORDS; the small build's one
+# pinned grant leaves the count to the fill alone.
+$(eval $(call top_test,record_deadline_full,default,record_deadline_full,1,))
+
+# A reset of one cycle. The cycle after it still shows the record beat of
+# before the reset, with TVALID high, and the units reset a cycle late.
+$(eval $(call top_test,reset_pulse,default,reset_pulse,1,))
+$(eval $(call top_test,reset_pulse_small,small,reset_pulse,1,))
+KNOWN_FAILING += reset_pulse reset_pulse_small
+
+# The block starts from a random two-state value in every flop and RAM bit
+# instead of unknown, so nothing may rely on initial values.
+$(eval $(call top_test,fronthaul_path_random_state,default,fronthaul_path,4,))
+$(eval $(call top_test,reset_random_state,small,reset,7,))
+$(eval $(call top_test,random_traffic_small_random_state,small,random_traffic,6,))
+fronthaul_path_random_state_RANDOM_INIT := dsc_top
+reset_random_state_RANDOM_INIT := dsc_top
+random_traffic_small_random_state_RANDOM_INIT := dsc_top
+
 $(eval $(call top_test,random_long,default,random_traffic,3,FRAMES=2000 WATCHDOG=60000000))
 
 # Long runs, outside make test

@@ -181,6 +181,7 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
       end else if (strb[0] && !data[0] && enable) begin
         enable = 1'b0;
         stop_running();
+        if (commit_pending) switch_config();
       end
       return 1'b0;
     end

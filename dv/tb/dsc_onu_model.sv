@@ -66,6 +66,19 @@ module dsc_onu_model #(
     reported[entry] += bytes;
   endfunction
 
+  // Data that will never be granted, because its reports were flushed
+  function automatic longint forget(int entry, bit [31:0] first_frame);
+    chunk_t kept[$];
+    longint dropped;
+    dropped = 0;
+    for (int c = 0; c < chunks[entry].size(); c++) begin
+      if (frame_diff(chunks[entry][c].frame, first_frame) >= 0) dropped += chunks[entry][c].bytes;
+      else kept.push_back(chunks[entry][c]);
+    end
+    chunks[entry] = kept;
+    return dropped;
+  endfunction
+
   function automatic bit later(chunk_t chunk, bit [31:0] frame, int word);
     int d;
     d = frame_diff(chunk.frame, frame);

@@ -39,7 +39,8 @@ module dsc_scoreboard #(
     input logic [63:0] tod,
     input logic        irq,
     input logic        strobe_missed,   // the test built this strobe to miss its deadline
-    input logic        strobe_prompt    // the frame is built before the strobe
+    input logic        strobe_prompt,   // the frame is built before the strobe
+    input logic        strobe_open      // the specification leaves this strobe's timing open
 );
 
   import dsc_tb_pkg::*;
@@ -89,6 +90,7 @@ module dsc_scoreboard #(
   // Configuration mirror for the invariants
   bit [31:0]   shadow[bit [15:0]];
   config_t     history[$];
+  int          build_config[bit [31:0]];  // history entry that built each frame
   bit          commit_pending;
   bit [31:0]   commit_frame;
   config_t     pending_config;
@@ -97,6 +99,16 @@ module dsc_scoreboard #(
   // First beat promise
   bit          first_beat_due;
   longint      first_beat_deadline;
+
+  // A strobe whose build may or may not end in time. The model hears of it
+  // once the first record of its list shows which way the block went.
+  bit          undecided;
+  bit [31:0]   undecided_frame;
+  bit [15:0]   undecided_deadline;
+  bit [63:0]   undecided_tod;
+  longint      undecided_cycle;
+  int unsigned open_strobes;
+  int unsigned open_misses;
 
   // Results
   int unsigned errors;
@@ -127,6 +139,8 @@ module dsc_scoreboard #(
     list_latency_records = 0;
     invariant_lists = 0;
     pinned_checked = 0;
+    open_strobes = 0;
+    open_misses = 0;
     cycle = 0;
     in_reset = 0;
     reset_edges = 0;
@@ -155,11 +169,13 @@ module dsc_scoreboard #(
     early_strobes = 0;
     shadow.delete();
     history.delete();
+    build_config.delete();
     commit_pending = 0;
     commit_frame = 0;
     irq_enable = 0;
     first_beat_due = 0;
     last_rec_stalled = 0;
+    undecided = 0;
   endfunction
 
   // CONFIGURATION MIRROR
@@ -177,9 +193,16 @@ module dsc_scoreboard #(
     return shadow.exists(addr) ? shadow[addr] : 32'h0;
   endfunction
 
+  // The configuration that built frame f. A resync to an earlier number
+  // builds old numbers under newer tables, so the frame's own build decides.
   function automatic void config_for_frame(bit [31:0] frame, output config_t found,
                                            output bit ok);
     ok = 0;
+    if (build_config.exists(frame)) begin
+      found = history[build_config[frame]];
+      ok = 1;
+      return;
+    end
     for (int h = history.size() - 1; h >= 0; h--) begin
       if (history[h].immediate || frame_diff(frame, history[h].first) >= 0) begin
         found = history[h];
@@ -235,6 +258,12 @@ module dsc_scoreboard #(
         if (addr == REG_CTRL && apb_pstrb[0]) begin
           enabled = apb_pwdata[CTRL_ENABLE];
           if (!enabled) running = 0;
+          // A commit still pending when the block stops is switched at once
+          if (!enabled && commit_pending) begin
+            pending_config.immediate = 1;
+            history.push_back(pending_config);
+            commit_pending = 0;
+          end
         end
         if (addr == REG_IRQ_ENABLE) irq_enable = apply_strobes(irq_enable, apb_pwdata, apb_pstrb);
         if (addr == REG_COMMIT) commit_seen(model_commit_value());
@@ -261,9 +290,8 @@ module dsc_scoreboard #(
 
   // STROBE
   function automatic void strobe_seen();
-    record_t list[$];
-    expected_t entry;
     bit normal;
+    if (undecided) fail("a strobe came before the list of an undecided strobe began");
     // The model sees no cycle times, so the testbench tells it of early strobes
     if (running && last_accepted_strobe >= 0 &&
         cycle - last_accepted_strobe < MIN_STROBE_SPACING) begin
@@ -272,9 +300,6 @@ module dsc_scoreboard #(
       return;
     end
     normal = running && have_strobe && frame_number == previous_frame + 1;
-    model.strobe(frame_number, record_deadline, tod, strobe_missed ? BUILD_MISSED : BUILD_ON_TIME);
-    model_strobes++;
-    model.get_list(list);
     if (enabled) begin
       last_accepted_strobe = cycle;
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
@@ -285,17 +310,52 @@ module dsc_scoreboard #(
       running = 1;
       have_strobe = 1;
       previous_frame = frame_number;
+      if (history.size() != 0) build_config[frame_number + 1] = history.size() - 1;
     end
-    if (list.size() == 0) return;
-    entry.records = list;
-    entry.strobe_cycle = cycle;
-    entry.frame = frame_number;
-    expected.push_back(entry);
+    if (strobe_open && normal) begin
+      undecided = 1;
+      undecided_frame = frame_number;
+      undecided_deadline = record_deadline;
+      undecided_tod = tod;
+      undecided_cycle = cycle;
+      open_strobes++;
+      return;
+    end
+    model_strobe(frame_number, record_deadline, tod, strobe_missed, cycle);
     if (normal && !strobe_missed && strobe_prompt && expected.size() == 1 && rec_list.size() == 0
         && !rec_have_beat0) begin
       first_beat_due = 1;
       first_beat_deadline = cycle + FIRST_BEAT_BOUND;
     end
+  endfunction
+
+  function automatic void model_strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0] sample,
+                                       bit missed, longint strobe_cycle);
+    record_t list[$];
+    expected_t entry;
+    model.strobe(frame, deadline, sample, missed ? BUILD_MISSED : BUILD_ON_TIME);
+    model_strobes++;
+    model.get_list(list);
+    if (list.size() == 0) return;
+    entry.records = list;
+    entry.strobe_cycle = strobe_cycle;
+    entry.frame = frame;
+    expected.push_back(entry);
+  endfunction
+
+  // The first record of the undecided strobe's list carries MISS exactly when
+  // the block missed the deadline.
+  function automatic void decide(bit missed);
+    undecided = 0;
+    if (missed) open_misses++;
+    model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle);
+  endfunction
+
+  // Any other model call must wait for the decision
+  function automatic void before_model_call(string what);
+    if (!undecided) return;
+    fail($sformatf("%s while the timing of strobe %0d is undecided", what, undecided_frame));
+    decide(0);
   endfunction
 
   // RECORDS
@@ -477,6 +537,7 @@ module dsc_scoreboard #(
       if (adv_tvalid && adv_tready) begin
         adv_beats.push_back(adv_tdata);
         if (adv_tlast) begin
+          before_model_call("advance message");
           model.adv_message(adv_beats);
           adv_messages++;
           adv_beats.delete();
@@ -485,12 +546,16 @@ module dsc_scoreboard #(
       if (sts_tvalid && sts_tready) begin
         sts_beats.push_back(sts_tdata);
         if (sts_tlast) begin
+          before_model_call("status message");
           model.sts_message(sts_beats);
           sts_messages++;
           sts_beats.delete();
         end
       end
-      if (apb_psel && apb_penable && apb_pready) apb_done();
+      if (apb_psel && apb_penable && apb_pready) begin
+        before_model_call("APB access");
+        apb_done();
+      end
       if (frame_start) strobe_seen();
 
       // Record stream
@@ -512,6 +577,8 @@ module dsc_scoreboard #(
           rec_have_beat0 = 1;
           if (rec_tlast) fail("TLAST on the first beat of a record");
         end else begin
+          if (undecided && expected.size() == 0 && rec_list.size() == 0)
+            decide(rec_tdata[56+FLAG_MISS]);
           rec_list.push_back({rec_beat0, rec_tdata});
           rec_have_beat0 = 0;
           if (rec_list.size() > MAX_RECORDS)
@@ -527,6 +594,7 @@ module dsc_scoreboard #(
 
   // END OF TEST
   function automatic void final_check();
+    if (undecided) fail($sformatf("no list for the undecided strobe %0d", undecided_frame));
     if (expected.size() != 0)
       fail($sformatf("%0d expected lists never sent, the first for strobe %0d", expected.size(),
                      expected[0].frame));

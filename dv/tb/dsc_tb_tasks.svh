@@ -14,6 +14,10 @@ tb_config_t       cfg;                 // the configuration the test is building
 tb_config_t       zero_config;         // never written
 tb_config_t       written;             // the shadow copy as written
 stimulus_config_t stimulus_history[$];
+tb_config_t       built_config;        // switched in at the latest started build
+bit               built_config_valid;
+stimulus_config_t waiting_commit;      // accepted while running, not yet switched
+bit               commit_waiting;
 int unsigned      tb_errors;
 bit               ledger_checks;       // ledger registers and counters are compared
 bit [31:0]        current_frame;
@@ -69,6 +73,9 @@ function automatic void clear_schedule();
   apb_free_cycle = 0;
   strobe_missed = 1'b0;
   strobe_prompt = 1'b0;
+  strobe_open = 1'b0;
+  built_config_valid = 0;
+  commit_waiting = 0;
 endfunction
 
 function automatic longint now();
@@ -256,15 +263,31 @@ task automatic commit(input bit [31:0] first, input bit expect_refused = 0);
   entry.first = first;
   entry.cfg = cfg;
   stimulus_history.push_back(entry);
+  if (entry.immediate) begin
+    built_config = cfg;
+    built_config_valid = 1;
+  end else begin
+    waiting_commit = entry;
+    commit_waiting = 1;
+  end
 endtask
 
-// The configuration that converts reports accepted now, and the one that
-// builds frame f
+// The configuration of the build of frame f, which starts after the next
+// strobe. Configurations follow the switches in time, since a resync to an
+// earlier number builds old frame numbers under the newer tables.
 function automatic tb_config_t config_for(bit [31:0] frame);
-  for (int h = stimulus_history.size() - 1; h >= 0; h--)
-    if (stimulus_history[h].immediate || frame_diff(frame, stimulus_history[h].first) >= 0)
-      return stimulus_history[h].cfg;
+  if (commit_waiting && frame_diff(frame, waiting_commit.first) >= 0) return waiting_commit.cfg;
+  if (built_config_valid) return built_config;
   return cfg;
+endfunction
+
+// The switch at the build that an accepted strobe of frame n starts
+function automatic void build_started(bit [31:0] number);
+  if (commit_waiting && frame_diff(number + 1, waiting_commit.first) >= 0) begin
+    built_config = waiting_commit.cfg;
+    built_config_valid = 1;
+    commit_waiting = 0;
+  end
 endfunction
 
 function automatic tb_config_t active_config();
@@ -385,7 +408,7 @@ task automatic set_tod(input bit [31:0] frame);
   bit [23:0] rrem;
   int jitter;
   if (tod_manual) return;
-  c = config_for(frame);
+  c = config_for(frame + 1);
   frame_start_time(c.timing, frame, rint, rrem);
   jitter = $urandom_range(2 * tod_jitter) - int'(tod_jitter);
   tod_source.set(rint + 64'(longint'(jitter) + tod_offset_ticks));
@@ -394,9 +417,11 @@ endtask
 // Strobe frame `number`. Without a spacing the strobe comes at the earliest
 // cycle at which the specification's bounds still put the build before the
 // deadline. With a spacing it comes that many cycles after the last strobe,
-// and `missed` says how the test built it.
+// and `missed` says how the test built it. An open strobe is one whose
+// timing the specification does not decide; the scoreboard follows the block.
 task automatic strobe_frame(input bit [31:0] number, input int deadline = -1,
-                            input int spacing = -1, input bit missed = 0);
+                            input int spacing = -1, input bit missed = 0,
+                            input bit open_timing = 0);
   bit [15:0] chosen_deadline;
   longint handled, bound, target;
   bit prompt;
@@ -434,12 +459,14 @@ task automatic strobe_frame(input bit [31:0] number, input int deadline = -1,
   while (now() + 1 < target || apb.busy) @(posedge clk);
   strobe_missed <= missed;
   strobe_prompt <= prompt;
+  strobe_open <= open_timing;
   lists_before_last_strobe = scoreboard.list_end_cycles.size() + scoreboard.expected.size();
   // Each report flushed at the strobe lengthens the hold by a cycle. Only a
   // resync or a build that never started leaves banks to flush.
-  flush_allowance = (have_frame && (number != current_frame + 1 || missed)) ?
+  flush_allowance = (have_frame && (number != current_frame + 1 || missed || open_timing)) ?
       REPORT_DEPTH * (LOOKAHEAD + 1) : 0;
   framer.strobe(number, chosen_deadline);
+  build_started(number);
   last_strobe_cycle = framer.last_strobe_cycle;
   strobe_planned = 0;
   apb_free_cycle = last_strobe_cycle + post_strobe_guard + longint'(flush_allowance);
@@ -449,6 +476,20 @@ task automatic strobe_frame(input bit [31:0] number, input int deadline = -1,
   have_frame = 1;
   running = 1;
   frames_run++;
+endtask
+
+// Strobe n + 1 at MIN_STROBE_SPACING after strobe n with deadline 0. The
+// build of n + 1, started after strobe n, takes at least R + S cycles, which
+// stays below the spacing even with a full bank and every slot of the default
+// build (1,024 + 512), so the specification does not decide the miss. Returns
+// whether the block missed, once the list has begun.
+task automatic open_strobe(output bit missed);
+  int unsigned misses_before, strobes_before;
+  misses_before = scoreboard.open_misses;
+  strobes_before = scoreboard.open_strobes;
+  strobe_frame(current_frame + 1, 0, MIN_STROBE_SPACING, 0, 1);
+  while (scoreboard.open_strobes == strobes_before || scoreboard.undecided) @(posedge clk);
+  missed = (scoreboard.open_misses != misses_before);
 endtask
 
 // A strobe too soon after the last one, which the block ignores

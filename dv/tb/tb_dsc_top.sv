@@ -103,6 +103,7 @@ module tb_dsc_top #(
   logic apb_hold;
   logic strobe_missed;
   logic strobe_prompt;
+  logic strobe_open;
 
   dsc_apb_master apb (
       .clk    (clk),
@@ -201,7 +202,8 @@ module tb_dsc_top #(
       .tod            (tod),
       .irq            (irq),
       .strobe_missed  (strobe_missed),
-      .strobe_prompt  (strobe_prompt)
+      .strobe_prompt  (strobe_prompt),
+      .strobe_open    (strobe_open)
   );
 
   dsc_test test ();

@@ -12,14 +12,15 @@ module dsc_test;
   endtask
 
   // Strobe n comes on time and starts the build of n + 1 with a full bank.
-  // Strobe n + 1 follows after MIN_STROBE_SPACING with deadline 0, before that
-  // build can end.
+  // Strobe n + 1 follows after MIN_STROBE_SPACING with deadline 0. The
+  // specification's lower bound of that build stays below the spacing, so
+  // the block decides; the case needs the miss.
   task automatic forced_miss(int entries);
-    bit [31:0] frame;
-    frame = tb_dsc_top.current_frame;
-    tb_dsc_top.strobe_frame(frame + 1);
-    tb_dsc_top.strobe_frame(frame + 2, 0, MIN_STROBE_SPACING, 1);
-    misses++;
+    bit missed;
+    tb_dsc_top.next_frame();
+    tb_dsc_top.open_strobe(missed);
+    if (missed) misses++;
+    else tb_dsc_top.tb_fail("the build of a full bank ended within MIN_STROBE_SPACING, so the miss this case needs did not happen");
     tb_dsc_top.random_reports(2 * entries);
     tb_dsc_top.run_frames(3, 2 * entries);
   endtask
