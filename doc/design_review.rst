@@ -106,19 +106,19 @@ Second review
    * - One slot's used words, fixed words included, are credited against another slot's lost bytes, so a missing slot is never regranted; rounding over 16 slots does the same.
      - serious
      - The ledger keeps the bytes each sent slot tag carries and caps each outcome's credit at them.
-     - ``ledger`` unit test
+     - ``ledger`` unit test; top test ``ledger_slot_credit``
    * - After a deadline miss, bytes scheduled for an entry that has no tag in the repeated list (or in the empty record) are flushed as possibly delivered, although they were never granted.
      - serious
      - Scheduled bytes of an entry with no tag in the list actually sent move to the backlog at once.
-     - ``ledger`` unit test
+     - ``ledger`` unit test; top test ``miss_backlog``
    * - Reassigning a fronthaul entry to another Alloc-ID or ONU hands the old Alloc-ID's stored reports, carry and backlog to the new one; so does a deactivation and reactivation within the lookahead.
      - serious
      - A generation per entry, changed with its Alloc-ID, ONU, enable or its ONU's active bit, stored with each report; mismatches and the entry's carry and backlog are flushed.
-     - ``regs`` generation test; ``predictor`` generation flush; top test ``reassign``
+     - ``regs`` generation test; ``predictor`` generation flush; top test ``entry_reassign``
    * - A resync that skips the commit frame leaves the commit pending for ever and every later shadow write refused.
      - serious
      - A pending commit switches at the first build whose frame is at or after the commit frame, wrap-safe, including the build after a resync.
-     - ``regs`` commit test; top test ``resync``
+     - ``regs`` commit test; top test ``resync_commit``
    * - Reserving one overhead per candidate before the DBA walks leaves a large part of the frame idle and misses the 97% efficiency target.
      - serious
      - Overhead is charged as each grant that opens a burst is listed.
