@@ -1,0 +1,72 @@
+============
+Known issues
+============
+
+Each line is a failing test, a missed target, a feature not yet built or a
+weakness found by a probe or by reading, with its reason. Work may land with
+them; a release may not.
+
+Failing tests
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - reason
+   * - ``reset_pulse``, ``reset_pulse_small``
+     - A reset of exactly one cycle in mid-traffic trips the ingest, statistics,
+       FIFO and emitter checkers a few cycles later; resets of several cycles
+       pass (``reset``). The cause is not yet found. The test stays in
+       ``KNOWN_FAILING``.
+
+Not built or not run
+====================
+
+* The per-landing targets ``coverage``, ``formal`` and ``mutants`` are not in
+  the flow yet. Line and branch coverage has not been measured, no SymbiYosys
+  proof has been run, and the ledger's conservation is checked only by its
+  concurrent assertion and the tests.
+* Place and route (``make pnr``) is not in the flow. A trial layout of the small
+  build reached detailed routing but left DRC violations at the pins of the
+  ``fakeregfile_128x64`` macros (5,918 with a macro halo of 2 um, 1,987 with
+  10 um) and stopped in the final report step. The equivalence check and
+  gate-level simulation have not been run.
+* ``make synth`` of the default build missed 1,876 ps by 1,097 ps before the
+  reset net was taken as ideal; the worst path was then in the ledger (a wide
+  select into a 32-bit add). The figure after the ledger's pipeline change is in
+  the README when measured. Synthesis does not time hold.
+* ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
+  specification's lower bound of a build does not exceed the minimum strobe
+  spacing, so no test can force a miss from the specification alone. The tests
+  accept the miss or the build from the list's ``MISS`` flag, as an open
+  strobe, and fail if the case they need did not happen.
+* ``ledger_slot_credit`` runs on the default build only, because the small
+  build has one slot per frame.
+* Under Verilator, the top-level tests run with random start values stop at the
+  first clock edge on unit checkers; the Poppy runs from a random two-state
+  start pass. The Verilator runs pass with ``+verilator+rand+reset+0``.
+
+Weaknesses
+==========
+
+* The packer's pinned placement takes up to about 3,650 cycles in a frame where
+  every item collides, against the architecture's 530-cycle budget; the build
+  stays under ``BUILD_BOUND``. The fill takes two cycles per fragment.
+* The predictor rebuilds its slot-start table after every switch grant, which
+  is every build: 129 cycles in the default build before the drain.
+* The register unit's Alloc-ID copy visits all entries whenever any entry is
+  dirty, so one table write costs about 512 cycles at the next switch.
+* A counter readout has no time-out: if the owning unit never answered, the
+  APB access would hang. Every owner answers within 64 cycles by design.
+* The time base trusts the ingest's and predictor's ready levels from the
+  fourth cycle after a hold rises, a timing contract between units that a
+  checker watches.
+* The ledger's list-end closure path and its fallback when all six build
+  contexts are in use are never exercised by the tests.
+* The ledger needs ``outcome_valid`` at least 5 cycles before a flush and 6
+  before a build start; the time base meets this with about one cycle to
+  spare.
+* Several units write field widths as literals (``[15:0]``, ``[4:0]``) where
+  the shared definitions name them.
