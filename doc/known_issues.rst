@@ -9,17 +9,7 @@ them; a release may not.
 Failing tests
 =============
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - test
-     - reason
-   * - ``reset_pulse``, ``reset_pulse_small``
-     - A reset of exactly one cycle in mid-traffic trips the ingest, statistics,
-       FIFO and emitter checkers a few cycles later; resets of several cycles
-       pass (``reset``). The cause is not yet found. The test stays in
-       ``KNOWN_FAILING``.
+None: every test in ``make test`` passes, and ``KNOWN_FAILING`` is empty.
 
 Not built or not run
 ====================
@@ -44,9 +34,6 @@ Not built or not run
   strobe, and fail if the case they need did not happen.
 * ``ledger_slot_credit`` runs on the default build only, because the small
   build has one slot per frame.
-* Under Verilator, the top-level tests run with random start values stop at the
-  first clock edge on unit checkers; the Poppy runs from a random two-state
-  start pass. The Verilator runs pass with ``+verilator+rand+reset+0``.
 
 Weaknesses
 ==========

@@ -116,11 +116,9 @@ $(eval $(call top_test,miss_backlog,default,miss_backlog,1,))
 # pinned grant leaves the count to the fill alone.
 $(eval $(call top_test,record_deadline_full,default,record_deadline_full,1,))
 
-# A reset of one cycle. The cycle after it still shows the record beat of
-# before the reset, with TVALID high, and the units reset a cycle late.
+# A reset of one cycle after the walk, between frames and in mid-list.
 $(eval $(call top_test,reset_pulse,default,reset_pulse,1,))
 $(eval $(call top_test,reset_pulse_small,small,reset_pulse,1,))
-KNOWN_FAILING += reset_pulse reset_pulse_small
 
 # The block starts from a random two-state value in every flop and RAM bit
 # instead of unknown, so nothing may rely on initial values.

@@ -731,7 +731,9 @@ module dsc_emitter #(
 
   // OUTPUTS
   assign init_done_emitter = init_done_reg;
-  assign m_axis_rec_tvalid = tvalid_reg;
+  // TVALID is gated with the reset so that the first reset cycle, which the
+  // registers only clear at its end, shows no beat either.
+  assign m_axis_rec_tvalid = rst_n & tvalid_reg;
   assign m_axis_rec_tdata  = tdata_reg;
   assign m_axis_rec_tlast  = tlast_reg;
   assign sent_valid        = sent_valid_reg;

@@ -750,8 +750,10 @@ module dsc_regs #(
 
   // OUTPUTS
   assign s_apb_prdata = prdata_reg;
-  assign s_apb_pready = pready_reg;
-  assign s_apb_pslverr = pslverr_reg;
+  // PREADY is gated with the reset, which clears the register only at the end
+  // of the first reset cycle.
+  assign s_apb_pready = rst_n & pready_reg;
+  assign s_apb_pslverr = rst_n & pslverr_reg;
   assign irq = |(irq_status_reg & irq_enable_reg);
   assign event_regs = {
     {(EVENT_COUNT - EV_COMMIT_REFUSED - 1) {1'b0}}, refused_event_reg, {EV_COMMIT_REFUSED{1'b0}}

@@ -68,7 +68,7 @@ module dsc_dba_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // LIST HANDSHAKE
   assert_list_held :

@@ -15,7 +15,7 @@ module dsc_divider_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // Users must wait for the divider, since a start while busy is dropped.
   assert_start_when_idle :

@@ -26,7 +26,11 @@ module dsc_emitter_checker (
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A reset of one cycle is released at the edge that samples it low, where the
+  // current value is already high. The sampled term disables that edge too.
+  default disable iff (!rst_n || !$sampled(
+      rst_n
+  ));
 
   logic second_beat;
   wire  beat_move = m_axis_rec_tvalid && m_axis_rec_tready;
@@ -43,6 +47,10 @@ module dsc_emitter_checker (
   assert_quiet_after_reset :
   assert property (disable iff (1'b0) !rst_n |=> !m_axis_rec_tvalid && !sent_valid && !list_done)
   else $error("emitter output active after a reset cycle");
+
+  assert_valid_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !m_axis_rec_tvalid)
+  else $error("record TVALID high in reset");
 
   assert_init_done_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !init_done_emitter)

@@ -17,7 +17,11 @@ module dsc_fifo_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A reset of one cycle is released at the edge that samples it low, where the
+  // current value is already high. The sampled term disables that edge too.
+  default disable iff (!rst_n || !$sampled(
+      rst_n
+  ));
 
   // OCCUPANCY
   assert_count_range :

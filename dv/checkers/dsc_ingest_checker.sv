@@ -29,7 +29,11 @@ module dsc_ingest_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A reset of one cycle is released at the edge that samples it low, where the
+  // current value is already high. The sampled term disables that edge too.
+  default disable iff (!rst_n || !$sampled(
+      rst_n
+  ));
 
   // READY
   // No register sits between the holds and TREADY.

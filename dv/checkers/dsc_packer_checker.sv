@@ -59,7 +59,7 @@ module dsc_packer_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   wire pin_take = s_pin_valid & s_pin_ready;
   wire [15:0] top_start = top_item[37:22];

@@ -53,7 +53,7 @@ module dsc_predictor_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // SLOT STREAM
   assert_slot_held :

@@ -15,7 +15,7 @@ module dsc_reg_slice_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // HANDSHAKES
   assert_input_held :

@@ -40,7 +40,7 @@ module dsc_regs_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // APB
   assert_ready_in_access :

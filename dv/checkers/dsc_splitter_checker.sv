@@ -33,7 +33,7 @@ module dsc_splitter_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   wire slot_take = s_slot_valid & s_slot_ready;
   wire pin_take = m_pin_valid & m_pin_ready;

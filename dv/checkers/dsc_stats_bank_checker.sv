@@ -22,7 +22,7 @@ module dsc_stats_bank_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // QUEUE
   assert_queue_room :

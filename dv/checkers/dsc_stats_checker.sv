@@ -18,7 +18,11 @@ module dsc_stats_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A reset of one cycle is released at the edge that samples it low, where the
+  // current value is already high. The sampled term disables that edge too.
+  default disable iff (!rst_n || !$sampled(
+      rst_n
+  ));
 
   function automatic bit owned(logic [15:0] address);
     return address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10;

@@ -54,7 +54,7 @@ module dsc_timebase_checker #(
 
   always_ff @(posedge clk) reset_done <= rst_n;
 
-  default disable iff (!rst_n || !reset_done);
+  default disable iff (!rst_n || !$sampled(rst_n) || !reset_done);
 
   // Reports between the conversion input and output
   int in_flight;
