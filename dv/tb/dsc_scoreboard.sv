@@ -66,6 +66,7 @@ module dsc_scoreboard #(
   longint      cycle;
   bit          in_reset;
   int unsigned reset_edges;
+  bit powered_up = 1'b0;  // a reset has ended since time 0
   bit [63:0]   adv_beats[$];
   bit [63:0]   sts_beats[$];
   bit [63:0]   rec_beat0;
@@ -525,13 +526,15 @@ module dsc_scoreboard #(
       end
       in_reset = 1;
       reset_edges++;
-      // The first reset edge is where the outputs become known
-      if (reset_edges > 1 && (adv_tready !== 1'b0 || sts_tready !== 1'b0 || rec_tvalid !== 1'b0 ||
+      // Only the first edge of the power-up reset may show unknown outputs;
+      // every edge of a later reset, also of a one-cycle one, is checked.
+      if ((reset_edges > 1 || powered_up) && (adv_tready !== 1'b0 || sts_tready !== 1'b0 || rec_tvalid !== 1'b0 ||
           apb_pready !== 1'b0))
         fail($sformatf("port active in reset: adv_tready %b sts_tready %b rec_tvalid %b pready %b",
                        adv_tready, sts_tready, rec_tvalid, apb_pready));
     end else begin
       in_reset = 0;
+      powered_up = 1'b1;
 
       // Messages before a strobe of the same cycle
       if (adv_tvalid && adv_tready) begin
