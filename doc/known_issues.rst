@@ -34,6 +34,11 @@ Not built or not run
   strobe, and fail if the case they need did not happen.
 * ``ledger_slot_credit`` runs on the default build only, because the small
   build has one slot per frame.
+* CI runs the tests in the simulator only. Under Verilator with random start
+  values, ``make vtest`` was run for the unit tests by their designers and, at
+  the top level, for ``fronthaul_path``, ``fronthaul_path_small`` and
+  ``reset``, which pass; the other top-level tests were not run under
+  Verilator in this landing.
 
 Weaknesses
 ==========
