@@ -78,6 +78,8 @@ module dsc_ledger #(
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
   localparam integer FRAME_BYTES_W = 18;
+  localparam integer HALF_W = BYTES_W / 2;
+  localparam integer READOUT_ENTRIES = 32;
   localparam [6:0] LEDGER_PAGE = 7'h06;  // 0x0C00 to 0x0DFF
 
   // READOUT FIELDS
@@ -213,6 +215,8 @@ module dsc_ledger #(
   wire                                        release_valid;
   wire [                       CONTEXT_W-1:0] release_context;
   wire                                        release_keep;
+  wire [                       CONTEXT_W-1:0] release_pick;
+  wire                                        release_wait;
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] release_bytes;
   wire [                       FH_ALLOCS-1:0] release_stale;
   wire [                       FH_ALLOCS-1:0] release_linked;
@@ -259,6 +263,8 @@ module dsc_ledger #(
       .release_valid   (release_valid),
       .release_context (release_context),
       .release_keep    (release_keep),
+      .release_pick    (release_pick),
+      .release_wait    (release_wait),
       .release_bytes   (release_bytes),
       .release_stale   (release_stale),
       .release_linked  (release_linked),
@@ -395,6 +401,8 @@ module dsc_ledger #(
       .release_valid    (release_valid),
       .release_context  (release_context),
       .release_keep     (release_keep),
+      .release_pick     (release_pick),
+      .release_wait     (release_wait),
       .release_bytes    (release_bytes),
       .release_stale    (release_stale),
       .release_linked   (release_linked),
@@ -449,15 +457,22 @@ module dsc_ledger #(
   );
 
   // ACCOUNTS PER ENTRY
-  // A list step and an outcome closure can both move bytes into the backlog
-  // or the flushed count in one cycle. A generation flush and a regrant take
-  // the whole cycle: list steps wait, and the time base keeps them at least
-  // five cycles after the last outcome, so no closure is on its way.
+  // List steps and outcome closures are registered with their target before
+  // the accounts add them, so every account adds registered operands only.
+  // A generation flush or the backlog flush at the end of a stop acts on the
+  // backlog one cycle after its pulse. List steps wait in the pulse cycle, and
+  // the time base keeps a flush at least five cycles after the last outcome,
+  // so nothing is on its way to the backlog when the flush acts. A flush that
+  // acts in the build_start cycle leaves nothing to regrant. A regrant takes
+  // the backlog in the build_start cycle, and list bytes bound for the
+  // backlog wait in their register for that cycle.
   wire [FH_ALLOCS*32-1:0] reported_flat;
   wire [FH_ALLOCS*32-1:0] delivered_flat;
   wire [FH_ALLOCS*32-1:0] flushed_bank_flat;
   wire [FH_ALLOCS*32-1:0] flushed_own_flat;
   wire [FH_ALLOCS*32-1:0] backlog_flat;
+  wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
+  wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
 
   genvar gi;
   generate
@@ -471,6 +486,12 @@ module dsc_ledger #(
       reg [BYTES_W-1:0] backlog_reg;
       reg [BYTES_W-1:0] regrant_reg;
 
+      reg [FRAME_BYTES_W-1:0] move_backlog_reg;
+      reg [FRAME_BYTES_W-1:0] move_flush_reg;
+      reg [FRAME_BYTES_W-1:0] closure_backlog_reg;
+      reg [FRAME_BYTES_W-1:0] closure_flush_reg;
+      reg flush_act_reg;
+
       wire report_hit = report_valid_reg && report_index_reg == ENTRY_ID;
       wire bank_hit = bank_flush_valid_reg && bank_flush_index_reg == ENTRY_ID;
       wire delivered_hit = delivered_valid && delivered_index == ENTRY_ID;
@@ -481,24 +502,48 @@ module dsc_ledger #(
       wire [FRAME_BYTES_W-1:0] list_backlog =
           exposure_backlog[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
           control_backlog[gi*FRAME_BYTES_W+:FRAME_BYTES_W];
-      wire [FRAME_BYTES_W-1:0] list_to_backlog = running ? list_backlog : {FRAME_BYTES_W{1'b0}};
-      wire [FRAME_BYTES_W-1:0] list_to_flush =
+      wire [FRAME_BYTES_W-1:0] list_flush =
           exposure_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
-          control_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
-          (running ? {FRAME_BYTES_W{1'b0}} : list_backlog);
-      wire [FRAME_BYTES_W-1:0] closure_to_backlog =
-          (closed_hit && !closed_flush && running) ? closed_bytes : {FRAME_BYTES_W{1'b0}};
-      wire [FRAME_BYTES_W-1:0] closure_to_flush =
-          (closed_hit && (closed_flush || !running)) ? closed_bytes : {FRAME_BYTES_W{1'b0}};
+          control_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W];
+      wire closure_to_flush = closed_flush || !running;
 
-      // regrant, with one subtraction deciding between the bound and the backlog
+      // moves and closures, registered by target
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          move_backlog_reg    <= {FRAME_BYTES_W{1'b0}};
+          move_flush_reg      <= {FRAME_BYTES_W{1'b0}};
+          closure_backlog_reg <= {FRAME_BYTES_W{1'b0}};
+          closure_flush_reg   <= {FRAME_BYTES_W{1'b0}};
+          flush_act_reg       <= 1'b0;
+        end else begin
+          if (!build_start) begin
+            move_backlog_reg <= running ? list_backlog : {FRAME_BYTES_W{1'b0}};
+          end
+          move_flush_reg <= list_flush | (running ? {FRAME_BYTES_W{1'b0}} : list_backlog);
+          closure_backlog_reg <= (closed_hit && !closure_to_flush) ? closed_bytes :
+              {FRAME_BYTES_W{1'b0}};
+          closure_flush_reg <= (closed_hit && closure_to_flush) ? closed_bytes :
+              {FRAME_BYTES_W{1'b0}};
+          flush_act_reg <= generation_flush[gi] | backlog_flush;
+        end
+      end
+
+      wire [BYTES_W-1:0] flush_addend = flush_act_reg ? backlog_reg :
+          {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_flush_reg};
+
+      // Regrant, with one subtraction deciding between the bound and the
+      // backlog. The subtraction is split in halves, and the high half is
+      // formed for both borrows of the low half, which keeps the carry chain
+      // short enough for the cycle.
       wire [REGRANT_W-1:0] bound = cfg_fh_regrant_bound[gi*REGRANT_W+:REGRANT_W];
-      wire [BYTES_W:0] beyond_bound = {1'b0, backlog_reg} -
-          {{(BYTES_W + 1 - REGRANT_W) {1'b0}}, bound};
+      wire [HALF_W:0] beyond_low = {1'b0, backlog_reg[HALF_W-1:0]} - {1'b0, bound[HALF_W-1:0]};
+      wire [HALF_W:0] beyond_high_clear = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} -
+          {{(BYTES_W - REGRANT_W + 1) {1'b0}}, bound[REGRANT_W-1:HALF_W]};
+      wire [HALF_W:0] beyond_high_borrow = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} +
+          {1'b1, {(BYTES_W - REGRANT_W) {1'b1}}, ~bound[REGRANT_W-1:HALF_W]};
+      wire [HALF_W:0] beyond_high = beyond_low[HALF_W] ? beyond_high_borrow : beyond_high_clear;
+      wire [BYTES_W:0] beyond_bound = {beyond_high, beyond_low[HALF_W-1:0]};
       wire under_bound = beyond_bound[BYTES_W];
-
-      wire [BYTES_W-1:0] flush_addend = (generation_flush[gi] || backlog_flush) ? backlog_reg :
-          {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, list_to_flush};
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -521,16 +566,23 @@ module dsc_ledger #(
 
           // three inputs, so one carry-save level ahead of the adder
           flushed_own_reg <= flushed_own_reg + flush_addend +
-              {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_to_flush};
+              {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_flush_reg};
 
-          if (generation_flush[gi] || backlog_flush) begin
+          if (flush_act_reg) begin
             backlog_reg <= {BYTES_W{1'b0}};
           end else if (build_start) begin
             backlog_reg <= under_bound ? {BYTES_W{1'b0}} : beyond_bound[BYTES_W-1:0];
-            regrant_reg <= under_bound ? backlog_reg : {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
           end else begin
-            backlog_reg <= backlog_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, list_to_backlog} +
-                {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_to_backlog};
+            backlog_reg <= backlog_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_backlog_reg} +
+                {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_backlog_reg};
+          end
+
+          if (build_start) begin
+            if (flush_act_reg) begin
+              regrant_reg <= {BYTES_W{1'b0}};
+            end else begin
+              regrant_reg <= under_bound ? backlog_reg : {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
+            end
           end
         end
       end
@@ -540,60 +592,95 @@ module dsc_ledger #(
       assign flushed_bank_flat[gi*BYTES_W+:BYTES_W] = flushed_bank_reg;
       assign flushed_own_flat[gi*BYTES_W+:BYTES_W] = flushed_own_reg;
       assign backlog_flat[gi*BYTES_W+:BYTES_W] = backlog_reg;
+      assign moving_flat[gi*2*FRAME_BYTES_W+:2*FRAME_BYTES_W] = {move_flush_reg, move_backlog_reg};
+      assign closing_flat[gi*2*FRAME_BYTES_W+:2*FRAME_BYTES_W] = {
+        closure_flush_reg, closure_backlog_reg
+      };
       assign regrant_bytes[gi*BYTES_W+:BYTES_W] = regrant_reg;
     end
   endgenerate
 
   // COUNTER READOUT
-  // The four counts of an entry are taken in one cycle, then FLUSHED and
-  // OUTSTANDING are formed over two more stages.
-  reg            request_reg;
-  reg     [ 4:0] request_entry_reg;
-  reg     [ 1:0] request_field_reg;
-  reg            sample_valid_reg;
-  reg     [ 1:0] sample_field_reg;
-  reg     [31:0] sample_reported_reg;
-  reg     [31:0] sample_delivered_reg;
-  reg     [31:0] sample_flushed_bank_reg;
-  reg     [31:0] sample_flushed_own_reg;
-  reg            sum_valid_reg;
-  reg     [ 1:0] sum_field_reg;
-  reg     [31:0] sum_reported_reg;
-  reg     [31:0] sum_delivered_reg;
-  reg     [31:0] sum_flushed_reg;
-  reg     [31:0] sum_left_reg;
-  reg            ack_reg;
-  reg     [31:0] data_reg;
+  // The four counts of an entry are taken in one cycle. FLUSHED and
+  // OUTSTANDING are then formed in halves over three more stages, so each
+  // stage holds 16-bit additions only.
+  reg                                  request_reg;
+  reg  [                          4:0] request_entry_reg;
+  reg  [                          1:0] request_field_reg;
+  reg                                  sample_valid_reg;
+  reg  [                          1:0] sample_field_reg;
+  reg  [                         31:0] sample_reported_reg;
+  reg  [                         31:0] sample_delivered_reg;
+  reg  [                         31:0] sample_flushed_bank_reg;
+  reg  [                         31:0] sample_flushed_own_reg;
+  reg                                  low_valid_reg;
+  reg  [                          1:0] low_field_reg;
+  reg  [                         31:0] low_reported_reg;
+  reg  [                         31:0] low_delivered_reg;
+  reg  [                   HALF_W-1:0] low_bank_high_reg;
+  reg  [                   HALF_W-1:0] low_own_high_reg;
+  reg  [                     HALF_W:0] low_flushed_reg;  // carry on top
+  reg  [                     HALF_W:0] low_left_reg;  // borrow on top
+  reg                                  high_valid_reg;
+  reg  [                          1:0] high_field_reg;
+  reg  [                         31:0] high_reported_reg;
+  reg  [                         31:0] high_delivered_reg;
+  reg  [                         31:0] high_flushed_reg;
+  reg  [                   HALF_W-1:0] high_left_reg;  // high half
+  reg  [                     HALF_W:0] high_outstanding_reg;  // low half, borrow on top
+  reg                                  ack_reg;
+  reg  [                         31:0] data_reg;
 
-  reg     [31:0] entry_reported;
-  reg     [31:0] entry_delivered;
-  reg     [31:0] entry_flushed_bank;
-  reg     [31:0] entry_flushed_own;
-  integer        e;
+  // every readout address names one of 32 entries, those past FH_ALLOCS read 0
+  wire [READOUT_ENTRIES*4*BYTES_W-1:0] counts;
 
-  always @* begin
-    entry_reported     = 32'd0;
-    entry_delivered    = 32'd0;
-    entry_flushed_bank = 32'd0;
-    entry_flushed_own  = 32'd0;
-    for (e = 0; e < FH_ALLOCS; e = e + 1) begin
-      if (request_entry_reg == e[4:0]) begin
-        entry_reported     = reported_flat[e*BYTES_W+:BYTES_W];
-        entry_delivered    = delivered_flat[e*BYTES_W+:BYTES_W];
-        entry_flushed_bank = flushed_bank_flat[e*BYTES_W+:BYTES_W];
-        entry_flushed_own  = flushed_own_flat[e*BYTES_W+:BYTES_W];
+  generate
+    for (gi = 0; gi < READOUT_ENTRIES; gi = gi + 1) begin : readout_entry
+      if (gi < FH_ALLOCS) begin : held
+        assign counts[gi*4*BYTES_W+:4*BYTES_W] = {
+          flushed_own_flat[gi*BYTES_W+:BYTES_W],
+          flushed_bank_flat[gi*BYTES_W+:BYTES_W],
+          delivered_flat[gi*BYTES_W+:BYTES_W],
+          reported_flat[gi*BYTES_W+:BYTES_W]
+        };
+      end else begin : empty
+        assign counts[gi*4*BYTES_W+:4*BYTES_W] = {(4 * BYTES_W) {1'b0}};
       end
     end
-  end
+  endgenerate
+
+  wire [4*BYTES_W-1:0] entry_counts = counts[request_entry_reg*4*BYTES_W+:4*BYTES_W];
+  wire [BYTES_W-1:0] entry_reported = entry_counts[0+:BYTES_W];
+  wire [BYTES_W-1:0] entry_delivered = entry_counts[BYTES_W+:BYTES_W];
+  wire [BYTES_W-1:0] entry_flushed_bank = entry_counts[2*BYTES_W+:BYTES_W];
+  wire [BYTES_W-1:0] entry_flushed_own = entry_counts[3*BYTES_W+:BYTES_W];
+
+  // low halves
+  wire [HALF_W:0] flushed_low = {1'b0, sample_flushed_bank_reg[HALF_W-1:0]} +
+      {1'b0, sample_flushed_own_reg[HALF_W-1:0]};
+  wire [HALF_W:0] left_low = {1'b0, sample_reported_reg[HALF_W-1:0]} -
+      {1'b0, sample_delivered_reg[HALF_W-1:0]};
+
+  // high halves of FLUSHED and REPORTED less DELIVERED, low half of OUTSTANDING
+  wire [HALF_W-1:0] flushed_high = low_bank_high_reg + low_own_high_reg +
+      {{(HALF_W - 1) {1'b0}}, low_flushed_reg[HALF_W]};
+  wire [HALF_W-1:0] left_high = low_reported_reg[BYTES_W-1:HALF_W] -
+      low_delivered_reg[BYTES_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, low_left_reg[HALF_W]};
+  wire [HALF_W:0] outstanding_low = {1'b0, low_left_reg[HALF_W-1:0]} -
+      {1'b0, low_flushed_reg[HALF_W-1:0]};
+
+  // high half of OUTSTANDING
+  wire [HALF_W-1:0] outstanding_high = high_left_reg -
+      high_flushed_reg[BYTES_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, high_outstanding_reg[HALF_W]};
 
   reg [31:0] answer;
 
   always @* begin
-    case (sum_field_reg)
-      FIELD_REPORTED:  answer = sum_reported_reg;
-      FIELD_DELIVERED: answer = sum_delivered_reg;
-      FIELD_FLUSHED:   answer = sum_flushed_reg;
-      default:         answer = sum_left_reg - sum_flushed_reg;
+    case (high_field_reg)
+      FIELD_REPORTED:  answer = high_reported_reg;
+      FIELD_DELIVERED: answer = high_delivered_reg;
+      FIELD_FLUSHED:   answer = high_flushed_reg;
+      default:         answer = {outstanding_high, high_outstanding_reg[HALF_W-1:0]};
     endcase
   end
 
@@ -601,15 +688,17 @@ module dsc_ledger #(
     if (!rst_n) begin
       request_reg      <= 1'b0;
       sample_valid_reg <= 1'b0;
-      sum_valid_reg    <= 1'b0;
+      low_valid_reg    <= 1'b0;
+      high_valid_reg   <= 1'b0;
       ack_reg          <= 1'b0;
       data_reg         <= 32'd0;
     end else begin
       request_reg      <= readout_request && (readout_address[15:9] == LEDGER_PAGE);
       sample_valid_reg <= request_reg;
-      sum_valid_reg    <= sample_valid_reg;
-      ack_reg          <= sum_valid_reg;
-      if (sum_valid_reg) begin
+      low_valid_reg    <= sample_valid_reg;
+      high_valid_reg   <= low_valid_reg;
+      ack_reg          <= high_valid_reg;
+      if (high_valid_reg) begin
         data_reg <= answer;
       end
     end
@@ -623,11 +712,19 @@ module dsc_ledger #(
     sample_delivered_reg    <= entry_delivered;
     sample_flushed_bank_reg <= entry_flushed_bank;
     sample_flushed_own_reg  <= entry_flushed_own;
-    sum_field_reg           <= sample_field_reg;
-    sum_reported_reg        <= sample_reported_reg;
-    sum_delivered_reg       <= sample_delivered_reg;
-    sum_flushed_reg         <= sample_flushed_bank_reg + sample_flushed_own_reg;
-    sum_left_reg            <= sample_reported_reg - sample_delivered_reg;
+    low_field_reg           <= sample_field_reg;
+    low_reported_reg        <= sample_reported_reg;
+    low_delivered_reg       <= sample_delivered_reg;
+    low_bank_high_reg       <= sample_flushed_bank_reg[BYTES_W-1:HALF_W];
+    low_own_high_reg        <= sample_flushed_own_reg[BYTES_W-1:HALF_W];
+    low_flushed_reg         <= flushed_low;
+    low_left_reg            <= left_low;
+    high_field_reg          <= low_field_reg;
+    high_reported_reg       <= low_reported_reg;
+    high_delivered_reg      <= low_delivered_reg;
+    high_flushed_reg        <= {flushed_high, low_flushed_reg[HALF_W-1:0]};
+    high_left_reg           <= left_high;
+    high_outstanding_reg    <= outstanding_low;
   end
 
   // Places and flags that only the bound checker watches
@@ -638,7 +735,9 @@ module dsc_ledger #(
     exposure_remaining,
     exposure_open,
     queue_overflow,
-    backlog_flat
+    backlog_flat,
+    moving_flat,
+    closing_flat
   };
 
   // EVENTS

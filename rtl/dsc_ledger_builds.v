@@ -29,11 +29,14 @@ module dsc_ledger_builds #(
     output reg  [                      17:0] take_bytes,
     output reg                               take_stale,
 
-    // Release of a whole context
+    // Release of a whole context. Its scheduled totals are picked a cycle
+    // ahead by release_pick, the context to be released in the next cycle.
     input  wire                              release_valid,
     input  wire [      $clog2(CONTEXTS)-1:0] release_context,
     input  wire                              release_keep,
-    output reg  [          FH_ALLOCS*18-1:0] release_bytes,
+    input  wire [      $clog2(CONTEXTS)-1:0] release_pick,
+    output wire                              release_wait,     // the picked totals are behind
+    output wire [          FH_ALLOCS*18-1:0] release_bytes,
     output reg  [             FH_ALLOCS-1:0] release_stale,    // flush instead of backlog
     output reg  [             FH_ALLOCS-1:0] release_linked,
     output reg  [$clog2(EXPOSURE_SLOTS)-1:0] release_exposure,
@@ -75,6 +78,9 @@ module dsc_ledger_builds #(
   localparam integer STATE_W = 3;
   localparam integer TABLE_DEPTH = CONTEXTS << (ENTRY_W + TAG_SLOT_W);
   localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
+  localparam integer CONTEXT_SPAN = 1 << CONTEXT_W;
+  localparam integer ENTRY_SPAN = 1 << ENTRY_W;
+  localparam integer ROW_W = FH_ALLOCS * FRAME_BYTES_W;
 
   // CONTEXT STATES
   localparam [STATE_W-1:0] CONTEXT_FREE = 3'd0;
@@ -245,13 +251,14 @@ module dsc_ledger_builds #(
             scheduled_index == ENTRY_ID;
         wire empty = (take_valid && take_context == CONTEXT_ID && take_index == ENTRY_ID) ||
             (release_valid && release_context == CONTEXT_ID);
-        wire [FRAME_BYTES_W-1:0] kept = empty ? {FRAME_BYTES_W{1'b0}} : total_reg;
+        wire [FRAME_BYTES_W-1:0] added = add ? scheduled_bytes : {FRAME_BYTES_W{1'b0}};
 
+        // the sum is formed from registers alone and the late empty picks
         always @(posedge clk) begin
           if (!rst_n) begin
             total_reg <= {FRAME_BYTES_W{1'b0}};
           end else begin
-            total_reg <= kept + (add ? scheduled_bytes : {FRAME_BYTES_W{1'b0}});
+            total_reg <= empty ? added : total_reg + added;
           end
         end
 
@@ -261,22 +268,70 @@ module dsc_ledger_builds #(
   endgenerate
 
   // TAKE AND RELEASE VIEWS
+  // Context rows at power-of-two strides, so that a take and the release
+  // pick read them through plain multiplexers.
+  wire [CONTEXT_SPAN*ROW_W-1:0] total_rows;
+  wire [CONTEXT_SPAN*FH_ALLOCS-1:0] stale_rows;
+
+  generate
+    for (gc = 0; gc < CONTEXT_SPAN; gc = gc + 1) begin : padded_context
+      if (gc < CONTEXTS) begin : held
+        assign total_rows[gc*ROW_W+:ROW_W] = scheduled_totals[gc*ROW_W+:ROW_W];
+        assign stale_rows[gc*FH_ALLOCS+:FH_ALLOCS] = stale_reg[gc];
+      end else begin : empty
+        assign total_rows[gc*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+        assign stale_rows[gc*FH_ALLOCS+:FH_ALLOCS] = {FH_ALLOCS{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [ROW_W-1:0] take_row = total_rows[take_context*ROW_W+:ROW_W];
+  wire [FH_ALLOCS-1:0] take_stale_row = stale_rows[take_context*FH_ALLOCS+:FH_ALLOCS];
+  wire [ENTRY_SPAN*FRAME_BYTES_W-1:0] take_row_padded;
+  wire [ENTRY_SPAN-1:0] take_stale_padded;
+
+  generate
+    if (ENTRY_SPAN > FH_ALLOCS) begin : take_padded
+      assign take_row_padded   = {{((ENTRY_SPAN - FH_ALLOCS) * FRAME_BYTES_W) {1'b0}}, take_row};
+      assign take_stale_padded = {{(ENTRY_SPAN - FH_ALLOCS) {1'b0}}, take_stale_row};
+    end else begin : take_whole
+      assign take_row_padded   = take_row;
+      assign take_stale_padded = take_stale_row;
+    end
+  endgenerate
+
   always @* begin
-    take_bytes       = {FRAME_BYTES_W{1'b0}};
-    take_stale       = 1'b0;
-    release_bytes    = {(FH_ALLOCS * FRAME_BYTES_W) {1'b0}};
+    take_bytes = take_row_padded[take_index[ENTRY_W-1:0]*FRAME_BYTES_W+:FRAME_BYTES_W];
+    take_stale = take_stale_padded[take_index[ENTRY_W-1:0]];
+  end
+
+  // The picked totals are registered. No scheduled pulse reaches a context
+  // that is held for a release, except the last one of a build that has just
+  // ended, so the release waits for a cycle after a pulse into the pick.
+  reg [ROW_W-1:0] pick_bytes_reg;
+  reg             pick_behind_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_behind_reg <= 1'b0;
+    end else begin
+      pick_behind_reg <= scheduled_valid && building_valid_reg && building_context_reg == release_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    pick_bytes_reg <= total_rows[release_pick*ROW_W+:ROW_W];
+  end
+
+  assign release_bytes = pick_bytes_reg;
+  assign release_wait  = pick_behind_reg;
+
+  always @* begin
     release_stale    = {FH_ALLOCS{1'b0}};
     release_linked   = {FH_ALLOCS{1'b0}};
     release_exposure = {EXPOSURE_W{1'b0}};
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
-        if (take_context == c[CONTEXT_W-1:0] && take_index == i[4:0]) begin
-          take_bytes = scheduled_totals[(c*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
-          take_stale = stale_reg[c][i];
-        end
-      end
       if (release_context == c[CONTEXT_W-1:0]) begin
-        release_bytes    = scheduled_totals[c*FH_ALLOCS*FRAME_BYTES_W+:FH_ALLOCS*FRAME_BYTES_W];
         release_stale    = stale_reg[c] | timed_out_reg[c];
         release_linked   = linked_reg[c];
         release_exposure = exposure_reg[c];

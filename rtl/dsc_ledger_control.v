@@ -45,6 +45,8 @@ module dsc_ledger_control #(
     output wire                                         release_valid,
     output wire [                 $clog2(CONTEXTS)-1:0] release_context,
     output wire                                         release_keep,
+    output wire [                 $clog2(CONTEXTS)-1:0] release_pick,
+    input  wire                                         release_wait,
     input  wire [                     FH_ALLOCS*18-1:0] release_bytes,
     input  wire [                        FH_ALLOCS-1:0] release_stale,
     input  wire [                        FH_ALLOCS-1:0] release_linked,
@@ -141,16 +143,17 @@ module dsc_ledger_control #(
   localparam integer ENTRY_BITS = 113;
 
   // PHASES OF A QUEUE ENTRY, AS BIT POSITIONS
-  localparam integer PHASES = 9;
+  localparam integer PHASES = 10;
   localparam integer P_OPEN = 0;
   localparam integer P_RECORD = 1;
   localparam integer P_CHECK = 2;
   localparam integer P_CONTEXT = 3;
   localparam integer P_DISCARD = 4;
-  localparam integer P_STROBE = 5;
-  localparam integer P_RELEASE = 6;
-  localparam integer P_CLOSE = 7;
-  localparam integer P_STOP = 8;
+  localparam integer P_AGE = 5;
+  localparam integer P_STROBE = 6;
+  localparam integer P_RELEASE = 7;
+  localparam integer P_CLOSE = 8;
+  localparam integer P_STOP = 9;
 
   // STOP STEPS: every slot, then every context, then the backlog
   localparam integer STOP_STEPS = SLOTS + CONTEXTS + 1;
@@ -240,6 +243,7 @@ module dsc_ledger_control #(
   reg  [      STOP_W-1:0] stop_step_reg;
 
   // frames after the current one, given up when a new frame needs a slot
+  reg                     evict_aged_reg;
   reg                     evict_looked_reg;
   reg  [       SLOTS-1:0] evict_flags_reg;
 
@@ -253,6 +257,36 @@ module dsc_ledger_control #(
   reg  [   CONTEXT_W-1:0] target_reg;
   reg                     defer_reg;
   reg                     live_reg;
+
+  // SLOT FRAME AGES
+  // The strobe age of every slot frame and its lead over the current frame
+  // are formed in halves: the low halves and their borrows are registered,
+  // and the high halves follow in the next cycle. A strobe spends its age
+  // phase and a give-up its first cycle on the low halves, and neither the
+  // slots nor the frames change in that cycle.
+  wire [    SLOTS*32-1:0] strobe_age_flat;
+  wire [    SLOTS*32-1:0] ahead_flat;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : slot_age
+      wire [31:0] frame = slot_frame[gs*32+:32];
+
+      reg  [16:0] strobe_low_reg;  // borrow on top
+      reg  [16:0] ahead_low_reg;
+
+      always @(posedge clk) begin
+        strobe_low_reg <= {1'b0, e_strobe_frame[15:0]} - {1'b0, frame[15:0]};
+        ahead_low_reg  <= {1'b0, frame[15:0]} - {1'b0, current_reg[15:0]};
+      end
+
+      wire [15:0] strobe_high = e_strobe_frame[31:16] - frame[31:16] - {15'd0, strobe_low_reg[16]};
+      wire [15:0] ahead_high = frame[31:16] - current_reg[31:16] - {15'd0, ahead_low_reg[16]};
+
+      assign strobe_age_flat[gs*32+:32] = {strobe_high, strobe_low_reg[15:0]};
+      assign ahead_flat[gs*32+:32]      = {ahead_high, ahead_low_reg[15:0]};
+    end
+  endgenerate
 
   // LOOKUPS
   wire                    open_context_found;
@@ -292,7 +326,8 @@ module dsc_ledger_control #(
       .sent_frame      (e_sent_frame),
       .list_frame      (e_list_frame),
       .strobe_frame    (e_strobe_frame),
-      .current_frame   (current_reg),
+      .strobe_age      (strobe_age_flat),
+      .ahead           (ahead_flat),
       .list_open       (list_open_reg),
       .open_frame      (list_frame_reg),
       .bind_valid      (bind_valid_reg),
@@ -351,6 +386,7 @@ module dsc_ledger_control #(
   assign fixed_phases[P_CHECK]   = e_done;
   assign fixed_phases[P_CONTEXT] = e_done;
   assign fixed_phases[P_DISCARD] = e_discard;
+  assign fixed_phases[P_AGE]     = e_strobe;
   assign fixed_phases[P_STROBE]  = e_strobe;
   assign fixed_phases[P_RELEASE] = e_strobe;
   assign fixed_phases[P_CLOSE]   = e_strobe & close_found;
@@ -371,8 +407,11 @@ module dsc_ledger_control #(
   wire in_stop = phase[P_STOP];
 
   // A new frame with no free slot first gives up every frame after the
-  // current one: a lookup cycle marks them, then they close one a cycle.
-  wire evict_lookup = in_open & ~slot_match_found & ~slot_free_found & ~evict_looked_reg;
+  // current one: a cycle registers the slot frames' lead over the current
+  // frame, a lookup cycle marks them, then they close one a cycle.
+  wire evict_wanted = in_open & ~slot_match_found & ~slot_free_found & ~evict_looked_reg;
+  wire evict_age = evict_wanted & ~evict_aged_reg;
+  wire evict_lookup = evict_wanted & evict_aged_reg;
   wire evict_act = in_open & evict_looked_reg & evict_found;
 
   // stop steps
@@ -472,7 +511,7 @@ module dsc_ledger_control #(
 
   wire list_slot_busy = slot_flag(outcome_slot_busy, list_slot_reg);
   wire list_slot_closing = slot_flag(slot_closing, list_slot_reg);
-  wire release_go = accounts_free & ~(|release_linked & slot_flag(
+  wire release_go = accounts_free & ~release_wait & ~(|release_linked & slot_flag(
       outcome_slot_busy, release_exposure
   ));
 
@@ -509,7 +548,7 @@ module dsc_ledger_control #(
   // every stop step but the last do not.
   wire go = phase_found & phase_go;
   wire step = go & ~(lookup & (lookup_found | ~in_release)) & ~(act & in_release) & ~in_close &
-      ~evict_lookup & ~evict_act & ~(in_stop & ~stop_at_end);
+      ~evict_age & ~evict_lookup & ~evict_act & ~(in_stop & ~stop_at_end);
   wire close_step = go & in_close;
 
   // The entry leaves with its last fixed phase. A strobe entry leaves in the
@@ -563,9 +602,25 @@ module dsc_ledger_control #(
       (close_evicted ? evict_target : (close_stopped ? stop_slot : close_target));
   assign backlog_flush = stop_step_go & stop_at_end;
 
+  // The context to release is always target_reg. A stop steps it through
+  // the contexts one step ahead, so the build contexts pick their totals a
+  // cycle early.
+  wire [CONTEXT_W-1:0] stop_next_step = stop_step[CONTEXT_W-1:0] + 1'b1;
+  reg  [CONTEXT_W-1:0] target_next;
+
+  always @* begin
+    target_next = target_reg;
+    if (go && lookup && (lookup_found || !in_release)) begin
+      target_next = lookup_target;
+    end else if (stop_step_go && !stop_at_end) begin
+      target_next = stop_next_step - SLOTS[CONTEXT_W-1:0];
+    end
+  end
+
   wire release_step = go & release_want;
   assign release_valid = release_step;
-  assign release_context = stop_release ? stop_context : target_reg;
+  assign release_context = target_reg;
+  assign release_pick = target_next;
   assign release_keep = in_context & context_build;
   assign defer_valid = go & act & found_reg & defer_reg;
   assign defer_context = target_reg;
@@ -625,6 +680,7 @@ module dsc_ledger_control #(
       end_context_valid_reg  <= 1'b0;
       running_reg            <= 1'b0;
       stop_step_reg          <= {STOP_W{1'b0}};
+      evict_aged_reg         <= 1'b0;
       evict_looked_reg       <= 1'b0;
       evict_flags_reg        <= {SLOTS{1'b0}};
       end_context_reg        <= {CONTEXT_W{1'b0}};
@@ -641,12 +697,15 @@ module dsc_ledger_control #(
 
       running_reg <= running;
 
-      if (go && evict_lookup) begin
+      if (go && evict_age) begin
+        evict_aged_reg <= 1'b1;
+      end else if (go && evict_lookup) begin
         evict_looked_reg <= 1'b1;
         evict_flags_reg  <= future;
       end else if (go && evict_act) begin
         evict_flags_reg[evict_target] <= 1'b0;
       end else if (step && in_open) begin
+        evict_aged_reg   <= 1'b0;
         evict_looked_reg <= 1'b0;
       end
 
@@ -654,10 +713,11 @@ module dsc_ledger_control #(
         stop_step_reg <= stop_at_end ? {STOP_W{1'b0}} : stop_step_reg + 1'b1;
       end
 
+      target_reg <= target_next;
+
       if (go && lookup && (lookup_found || !in_release)) begin
         looked_reg <= 1'b1;
         found_reg  <= lookup_found;
-        target_reg <= lookup_target;
         defer_reg  <= in_discard && e_list_frame == current_reg && pending_reg;
         live_reg   <= lookup_live;
       end else if (go && act) begin

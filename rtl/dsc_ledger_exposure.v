@@ -90,6 +90,10 @@ module dsc_ledger_exposure #(
   localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
   localparam integer FRAME_BYTES_W = 18;
   localparam integer TABLE_DEPTH = SLOTS << (ENTRY_W + TAG_SLOT_W);
+  localparam integer SLOT_SPAN = 1 << SLOT_INDEX_W;
+  localparam integer ENTRY_SPAN = 1 << ENTRY_W;
+  localparam integer TAG_SPAN = 1 << TAG_SLOT_W;
+  localparam integer ROW_W = 1 + 2 * MAX_SPLITS + FRAME_BYTES_W;  // stale, received, sent, bytes
   localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
   localparam [8:0] ENTRY_LIMIT = FH_ALLOCS[8:0];
   localparam [6:0] TAG_LIMIT = MAX_SPLITS[6:0];
@@ -137,7 +141,10 @@ module dsc_ledger_exposure #(
     end
   end
 
-  // OUTCOME STAGE 1: slot match, sent mark and tag bytes read
+  // OUTCOME STAGE 1: slot match, sent marks and tag bytes read
+  // The sent mark of the tag is taken from every slot here, and the slot
+  // that matched picks its mark in the next stage, so the frame compare and
+  // the mark select do not follow each other.
   reg                                   x1_valid_reg;
   reg  [                           4:0] x1_index_reg;
   reg  [                           6:0] x1_tag_reg;
@@ -150,19 +157,26 @@ module dsc_ledger_exposure #(
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] received_flat;
   wire [           SLOTS*FH_ALLOCS-1:0] stale_flat;
 
+  // Sent marks and exposure rows at power-of-two strides, so that the
+  // outcome stages pick them with plain multiplexers.
+  wire [ SLOTS*ENTRY_SPAN*TAG_SPAN-1:0] sent_marks;
+  wire [SLOT_SPAN*ENTRY_SPAN*ROW_W-1:0] rows;
+
   reg  [                     SLOTS-1:0] x1_match;
   reg                                   x1_hit;
   reg  [              SLOT_INDEX_W-1:0] x1_slot;
-  reg                                   x1_sent;
+  reg  [                     SLOTS-1:0] x1_sent;
+  reg  [       ENTRY_SPAN*TAG_SPAN-1:0] x1_slot_marks;
 
   wire                                  x1_tag_ok = (x1_tag_reg < TAG_LIMIT);
   wire [                TAG_SLOT_W-1:0] x1_tag_slot = x1_tag_reg[TAG_SLOT_W-1:0];
-  wire [                MAX_SPLITS-1:0] x1_tag_mask = ONE_TAG << x1_tag_slot;
+  wire [        ENTRY_W+TAG_SLOT_W-1:0] x1_mark = {x1_index_reg[ENTRY_W-1:0], x1_tag_slot};
 
   always @* begin
-    x1_hit  = 1'b0;
+    x1_hit = 1'b0;
     x1_slot = {SLOT_INDEX_W{1'b0}};
-    x1_sent = 1'b0;
+    x1_sent = {SLOTS{1'b0}};
+    x1_slot_marks = {(ENTRY_SPAN * TAG_SPAN) {1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       x1_match[s] = slot_valid_reg[s] && !slot_closing_reg[s] && slot_frame_reg[s] == x1_frame_reg;
     end
@@ -173,16 +187,14 @@ module dsc_ledger_exposure #(
       end
     end
     for (s = 0; s < SLOTS; s = s + 1) begin
-      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
-        if (x1_match[s] && x1_index_reg == i[4:0] && x1_tag_ok) begin
-          x1_sent = x1_sent | (|(sent_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS] & x1_tag_mask));
-        end
-      end
+      x1_slot_marks = sent_marks[s*ENTRY_SPAN*TAG_SPAN+:ENTRY_SPAN*TAG_SPAN];
+      x1_sent[s] = x1_slot_marks[x1_mark];
     end
   end
 
   wire x1_read = rst_n & x1_valid_reg & x1_hit & x1_tag_ok;
-  wire [31:0] x1_age = x1_current_reg - x1_frame_reg;
+  // the age n - f in halves, the high half in the next stage
+  wire [16:0] x1_age_low = {1'b0, x1_current_reg[15:0]} - {1'b0, x1_frame_reg[15:0]};
   wire [TABLE_ADDRESS_W-1:0] x1_address = {x1_slot, x1_index_reg[ENTRY_W-1:0], x1_tag_slot};
 
   always @(posedge clk) begin
@@ -208,15 +220,30 @@ module dsc_ledger_exposure #(
   reg [TAG_SLOT_W-1:0] x2_tag_reg;
   reg [SLOT_INDEX_W-1:0] x2_slot_reg;
   reg x2_hit_reg;
-  reg x2_known_reg;
-  reg [31:0] x2_age_reg;
+  reg x2_tag_ok_reg;
+  reg [SLOTS-1:0] x2_sent_reg;
+  reg [16:0] x2_age_low_reg;  // borrow on top
+  reg [15:0] x2_current_high_reg;
+  reg [15:0] x2_frame_high_reg;
   reg x2_received_reg;
   reg [15:0] x2_used_reg;
 
+  reg x2_sent;
+
+  always @* begin
+    x2_sent = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (x2_slot_reg == s[SLOT_INDEX_W-1:0]) x2_sent = x2_sent_reg[s];
+    end
+  end
+
   // A frame after the current one counts as never sent, not as stale.
-  wire x2_too_old = !x2_age_reg[31] && (x2_age_reg > AGE_LIMIT);
+  wire [15:0] x2_age_high = x2_current_high_reg - x2_frame_high_reg - {15'd0, x2_age_low_reg[16]};
+  wire [31:0] x2_age = {x2_age_high, x2_age_low_reg[15:0]};
+  wire x2_known = x2_tag_ok_reg & x2_sent;
+  wire x2_too_old = !x2_age[31] && (x2_age > AGE_LIMIT);
   wire [1:0] x2_class = !x2_hit_reg ? (x2_too_old ? CLASS_STALE : CLASS_UNKNOWN) :
-      (x2_known_reg ? CLASS_MATCH : CLASS_UNKNOWN);
+      (x2_known ? CLASS_MATCH : CLASS_UNKNOWN);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -227,50 +254,38 @@ module dsc_ledger_exposure #(
   end
 
   always @(posedge clk) begin
-    x2_index_reg    <= x1_index_reg;
-    x2_tag_reg      <= x1_tag_slot;
-    x2_slot_reg     <= x1_slot;
-    x2_hit_reg      <= x1_hit;
-    x2_known_reg    <= x1_tag_ok & x1_sent;
-    x2_age_reg      <= x1_age;
-    x2_received_reg <= x1_received_reg;
-    x2_used_reg     <= x1_used_reg;
+    x2_index_reg        <= x1_index_reg;
+    x2_tag_reg          <= x1_tag_slot;
+    x2_slot_reg         <= x1_slot;
+    x2_hit_reg          <= x1_hit;
+    x2_tag_ok_reg       <= x1_tag_ok;
+    x2_sent_reg         <= x1_sent;
+    x2_age_low_reg      <= x1_age_low;
+    x2_current_high_reg <= x1_current_reg[31:16];
+    x2_frame_high_reg   <= x1_frame_reg[31:16];
+    x2_received_reg     <= x1_received_reg;
+    x2_used_reg         <= x1_used_reg;
   end
 
   // OUTCOME STAGE 3: duplicate check, credit and exposure update
-  reg                                      x3_valid_reg;
-  reg  [                              1:0] x3_class_reg;
-  reg  [                              4:0] x3_index_reg;
-  reg  [                   TAG_SLOT_W-1:0] x3_tag_reg;
-  reg  [                 SLOT_INDEX_W-1:0] x3_slot_reg;
-  reg                                      x3_received_reg;
-  reg  [                             15:0] x3_used_reg;
+  reg x3_valid_reg;
+  reg [1:0] x3_class_reg;
+  reg [4:0] x3_index_reg;
+  reg [TAG_SLOT_W-1:0] x3_tag_reg;
+  reg [SLOT_INDEX_W-1:0] x3_slot_reg;
+  reg x3_received_reg;
+  reg [15:0] x3_used_reg;
 
-  wire [                FRAME_BYTES_W-1:0] tag_bytes;
+  wire [FRAME_BYTES_W-1:0] tag_bytes;
   wire [SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] remaining_flat;
-  wire [              SLOTS*FH_ALLOCS-1:0] open_flat;
+  wire [SLOTS*FH_ALLOCS-1:0] open_flat;
 
-  reg  [                FRAME_BYTES_W-1:0] x3_remaining;
-  reg  [                   MAX_SPLITS-1:0] x3_sent_row;
-  reg  [                   MAX_SPLITS-1:0] x3_received_row;
-  reg                                      x3_stale;
-
-  always @* begin
-    x3_remaining    = {FRAME_BYTES_W{1'b0}};
-    x3_sent_row     = {MAX_SPLITS{1'b0}};
-    x3_received_row = {MAX_SPLITS{1'b0}};
-    x3_stale        = 1'b0;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
-        if (x3_slot_reg == s[SLOT_INDEX_W-1:0] && x3_index_reg == i[4:0]) begin
-          x3_remaining    = remaining_flat[(s*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
-          x3_sent_row     = sent_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS];
-          x3_received_row = received_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS];
-          x3_stale        = stale_flat[s*FH_ALLOCS+i];
-        end
-      end
-    end
-  end
+  wire [SLOT_INDEX_W+ENTRY_W-1:0] x3_row_index = {x3_slot_reg, x3_index_reg[ENTRY_W-1:0]};
+  wire [ROW_W-1:0] x3_row = rows[x3_row_index*ROW_W+:ROW_W];
+  wire [FRAME_BYTES_W-1:0] x3_remaining = x3_row[FRAME_BYTES_W-1:0];
+  wire [MAX_SPLITS-1:0] x3_sent_row = x3_row[FRAME_BYTES_W+:MAX_SPLITS];
+  wire [MAX_SPLITS-1:0] x3_received_row = x3_row[FRAME_BYTES_W+MAX_SPLITS+:MAX_SPLITS];
+  wire x3_stale = x3_row[ROW_W-1];
 
   wire [MAX_SPLITS-1:0] x3_tag_mask = ONE_TAG << x3_tag_reg;
   wire x3_duplicate = |(x3_received_row & x3_tag_mask);
@@ -459,41 +474,80 @@ module dsc_ledger_exposure #(
     end
   endgenerate
 
+  // PADDED VIEWS
+  generate
+    for (gs = 0; gs < SLOT_SPAN; gs = gs + 1) begin : padded_slot
+      for (gi = 0; gi < ENTRY_SPAN; gi = gi + 1) begin : padded_entry
+        localparam integer PAD = gs * ENTRY_SPAN + gi;
+        localparam integer FLAT = gs * FH_ALLOCS + gi;
+
+        if (gs < SLOTS && gi < FH_ALLOCS) begin : held
+          assign rows[PAD*ROW_W+:ROW_W] = {
+            stale_flat[FLAT],
+            received_flat[FLAT*MAX_SPLITS+:MAX_SPLITS],
+            sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS],
+            remaining_flat[FLAT*FRAME_BYTES_W+:FRAME_BYTES_W]
+          };
+        end else begin : empty
+          assign rows[PAD*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+        end
+
+        if (gs < SLOTS && gi < FH_ALLOCS && TAG_SPAN > MAX_SPLITS) begin : marks_padded
+          assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {
+            {(TAG_SPAN - MAX_SPLITS) {1'b0}}, sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS]
+          };
+        end else if (gs < SLOTS && gi < FH_ALLOCS) begin : marks
+          assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS];
+        end else if (gs < SLOTS) begin : marks_empty
+          assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {TAG_SPAN{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
   // BYTES LEAVING THROUGH COMMANDS
-  reg add_open;
+  // At most one command moves bytes in a cycle, each from one slot, so the
+  // moves are gathered with OR rather than chosen in turn.
+  reg                     add_open;
+  reg                     take_first;
+  reg                     take_check;
+  reg                     take_close;
+  reg                     take_add;
+  reg [FRAME_BYTES_W-1:0] slot_bytes;
+  reg [FRAME_BYTES_W-1:0] entry_backlog;
+  reg [FRAME_BYTES_W-1:0] entry_flush;
 
   always @* begin
     move_backlog = {(FH_ALLOCS * FRAME_BYTES_W) {1'b0}};
     move_flush   = {(FH_ALLOCS * FRAME_BYTES_W) {1'b0}};
     timeout_mask = {FH_ALLOCS{1'b0}};
     for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+      entry_backlog = {FRAME_BYTES_W{1'b0}};
+      entry_flush   = {FRAME_BYTES_W{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (open_flat[s*FH_ALLOCS+i]) begin
-          // replaced exposure of a frame sent again
-          if (first_valid && first_slot == s[SLOT_INDEX_W-1:0] && first_index == i[4:0]) begin
-            move_flush[i*FRAME_BYTES_W+:FRAME_BYTES_W] =
-                remaining_flat[(s*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
-          end
+        slot_bytes = remaining_flat[(s*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
 
-          // every sent tag received once the list has ended
-          if (check_valid && check_slot == s[SLOT_INDEX_W-1:0] &&
-              ~|(sent_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS] &
-                 ~received_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS])) begin
-            if (stale_flat[s*FH_ALLOCS+i]) begin
-              move_flush[i*FRAME_BYTES_W+:FRAME_BYTES_W] =
-                  remaining_flat[(s*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
-            end else begin
-              move_backlog[i*FRAME_BYTES_W+:FRAME_BYTES_W] =
-                  remaining_flat[(s*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
-            end
-          end
+        // replaced exposure of a frame sent again
+        take_first = open_flat[s*FH_ALLOCS+i] && first_valid &&
+            first_slot == s[SLOT_INDEX_W-1:0] && first_index == i[4:0];
 
-          // closed slot: timeout, giving up or stop
-          if (close_valid && close_slot == s[SLOT_INDEX_W-1:0]) begin
-            move_flush[i*FRAME_BYTES_W+:FRAME_BYTES_W] =
-                remaining_flat[(s*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
-            timeout_mask[i] = 1'b1;
-          end
+        // every sent tag received once the list has ended
+        take_check = open_flat[s*FH_ALLOCS+i] && check_valid &&
+            check_slot == s[SLOT_INDEX_W-1:0] &&
+            ~|(sent_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS] &
+               ~received_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS]);
+
+        // closed slot: timeout, giving up or stop
+        take_close = open_flat[s*FH_ALLOCS+i] && close_valid && close_slot == s[SLOT_INDEX_W-1:0];
+
+        if (take_first || take_close || (take_check && stale_flat[s*FH_ALLOCS+i])) begin
+          entry_flush = entry_flush | slot_bytes;
+        end
+        if (take_check && !stale_flat[s*FH_ALLOCS+i]) begin
+          entry_backlog = entry_backlog | slot_bytes;
+        end
+        if (take_close) begin
+          timeout_mask[i] = 1'b1;
         end
       end
 
@@ -502,13 +556,16 @@ module dsc_ledger_exposure #(
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (add_slot == s[SLOT_INDEX_W-1:0]) add_open = open_flat[s*FH_ALLOCS+i];
       end
-      if (add_valid && add_mask[i] && !(add_live && add_open)) begin
-        if (add_stale[i]) begin
-          move_flush[i*FRAME_BYTES_W+:FRAME_BYTES_W] = add_bytes[i*FRAME_BYTES_W+:FRAME_BYTES_W];
-        end else begin
-          move_backlog[i*FRAME_BYTES_W+:FRAME_BYTES_W] = add_bytes[i*FRAME_BYTES_W+:FRAME_BYTES_W];
-        end
+      take_add = add_valid && add_mask[i] && !(add_live && add_open);
+      if (take_add && add_stale[i]) begin
+        entry_flush = entry_flush | add_bytes[i*FRAME_BYTES_W+:FRAME_BYTES_W];
       end
+      if (take_add && !add_stale[i]) begin
+        entry_backlog = entry_backlog | add_bytes[i*FRAME_BYTES_W+:FRAME_BYTES_W];
+      end
+
+      move_backlog[i*FRAME_BYTES_W+:FRAME_BYTES_W] = entry_backlog;
+      move_flush[i*FRAME_BYTES_W+:FRAME_BYTES_W]   = entry_flush;
     end
   end
 
@@ -538,7 +595,9 @@ module dsc_ledger_exposure #(
 
   assign outcome_busy    = x1_valid_reg | x2_valid_reg | x3_valid_reg | x4_delivered_reg |
       x4_closed_reg;
-  assign commit_valid = x3_commit;
+  // An outcome that may commit in this cycle, duplicate or not, so that a
+  // record step waits on registers alone.
+  assign commit_valid = x3_candidate;
   assign commit_slot = x3_slot_reg;
   assign commit_index = x3_index_reg;
 

@@ -17,14 +17,18 @@ module dsc_ledger_lookup #(
     input wire [                  31:0] sent_frame,
     input wire [                  31:0] list_frame,
     input wire [                  31:0] strobe_frame,
-    input wire [                  31:0] current_frame,
     input wire                          list_open,
     input wire [                  31:0] open_frame,
     input wire [                   1:0] bind_valid,
-    input wire [                  63:0] bind_frame,     // newer strobe in the low half
+    input wire [                  63:0] bind_frame,    // newer strobe in the low half
     input wire [2*$clog2(CONTEXTS)-1:0] bind_context,
     input wire [      OUTCOME_FRAMES:0] close_flags,
     input wire [      OUTCOME_FRAMES:0] evict_flags,
+
+    // Slot frame ages: strobe frame less slot frame, and slot frame less
+    // current frame
+    input wire [(OUTCOME_FRAMES+1)*32-1:0] strobe_age,
+    input wire [(OUTCOME_FRAMES+1)*32-1:0] ahead,
 
     // Contexts
     output wire                        open_found,        // ended build for a sent record
@@ -172,9 +176,6 @@ module dsc_ledger_lookup #(
   assign repeat_context = bound;
 
   // SLOTS
-  reg [31:0] strobe_age[0:SLOTS-1];
-  reg [31:0] ahead     [0:SLOTS-1];
-
   always @* begin
     slot_match_found = 1'b0;
     slot_match       = {SLOT_INDEX_W{1'b0}};
@@ -202,10 +203,10 @@ module dsc_ledger_lookup #(
         evict_target = s[SLOT_INDEX_W-1:0];
       end
       // the signed n - f, so the frames after n stay open
-      strobe_age[s] = strobe_frame - slot_frame[s*32+:32];
-      close_flags_next[s] = slot_valid[s] && !strobe_age[s][31] && (strobe_age[s] > AGE_LIMIT);
-      ahead[s] = slot_frame[s*32+:32] - current_frame;
-      future[s] = slot_valid[s] && !slot_closing[s] && !ahead[s][31] && (ahead[s] != 32'd0);
+      close_flags_next[s] = slot_valid[s] && !strobe_age[s*32+31] &&
+          (strobe_age[s*32+:32] > AGE_LIMIT);
+      future[s] = slot_valid[s] && !slot_closing[s] && !ahead[s*32+31] &&
+          (ahead[s*32+:32] != 32'd0);
     end
   end
 

@@ -39,6 +39,8 @@ bind dsc_ledger dsc_ledger_checker #(
     .closed_valid        (closed_valid),
     .closed_index        (closed_index),
     .closed_bytes        (closed_bytes),
+    .moving              (moving_flat),
+    .closing             (closing_flat),
     .building_valid      (building_valid),
     .queue_overflow      (queue_overflow)
 );

@@ -44,6 +44,8 @@ module dsc_ledger_checker #(
     input logic                                       closed_valid,
     input logic [                                4:0] closed_index,
     input logic [                               17:0] closed_bytes,
+    input logic [                 FH_ALLOCS*2*18-1:0] moving,
+    input logic [                 FH_ALLOCS*2*18-1:0] closing,
     input logic                                       building_valid,
     input logic                                       queue_overflow
 );
@@ -57,7 +59,7 @@ module dsc_ledger_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !$sampled(rst_n));
 
   // BYTES OUTSIDE THE LEDGER
   // Banks, carries and spills live in other units. Their content per entry is
@@ -105,8 +107,8 @@ module dsc_ledger_checker #(
   // CONSERVATION
   // REPORTED = DELIVERED + FLUSHED + OUTSTANDING for every entry, where
   // OUTSTANDING is the ledger's own places (backlog, scheduled totals,
-  // exposure and the credit or closure on its way to the accounts) plus the
-  // bytes counted outside.
+  // exposure, the credit or closure on its way to the accounts and the list
+  // and closure bytes registered ahead of them) plus the bytes counted outside.
   logic [31:0] own        [FH_ALLOCS];
   logic [31:0] outstanding[FH_ALLOCS];
   logic [31:0] right_side [FH_ALLOCS];
@@ -118,6 +120,9 @@ module dsc_ledger_checker #(
       for (int s = 0; s < SLOTS; s++) own[i] += 32'(exposure_remaining[(s*FH_ALLOCS+i)*18+:18]);
       if (delivered_valid && delivered_index == i) own[i] += 32'(delivered_bytes);
       if (closed_valid && closed_index == i) own[i] += 32'(closed_bytes);
+      for (int k = 0; k < 2; k++) begin
+        own[i] += 32'(moving[(2*i+k)*18+:18]) + 32'(closing[(2*i+k)*18+:18]);
+      end
       outstanding[i] = own[i] + outside[i] + (start_seen ? regrant_bytes[i*32+:32] : 32'd0);
       right_side[i] = delivered[i*32+:32] + flushed_bank[i*32+:32] + flushed_own[i*32+:32] +
           outstanding[i];
@@ -193,6 +198,19 @@ module dsc_ledger_checker #(
   assert_closure_not_at_switch :
   assert property ((build_start || |cfg_fh_flush) |-> !closed_valid)
   else $error("outcome closure in a regrant or flush cycle");
+
+  // A flush acts on the backlog one cycle after its pulse, and a regrant in
+  // the build_start cycle, so no closure may still be on its way then.
+  logic flush_seen_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_seen_last <= 1'b0;
+    else flush_seen_last <= |cfg_fh_flush;
+  end
+
+  assert_closure_landed :
+  assert property ((build_start || flush_seen_last) |-> closing == '0)
+  else $error("outcome closure not yet in the accounts at a regrant or flush");
 
   assert_context_for_build :
   assert property (build_start |=> building_valid)
