@@ -23,10 +23,11 @@ Not built or not run
   ``fakeregfile_128x64`` macros (5,918 with a macro halo of 2 um, 1,987 with
   10 um) and stopped in the final report step. The equivalence check and
   gate-level simulation have not been run.
-* ``make synth`` of the default build missed 1,876 ps by 1,097 ps before the
-  reset net was taken as ideal; the worst path was then in the ledger (a wide
-  select into a 32-bit add). The figure after the ledger's pipeline change is in
-  the README when measured. Synthesis does not time hold.
+* ``make synth`` of the default build meets 1,876 ps only by the synthesis
+  tool's layout estimate (+3 ps); timed with ideal clocks the same netlist
+  shows -856 ps, and the worst estimated path is a 32-bit frame subtract in the
+  predictor's report store. The reset net is timed as ideal before layout.
+  Synthesis does not time hold.
 * ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
   specification's lower bound of a build does not exceed the minimum strobe
   spacing, so no test can force a miss from the specification alone. The tests
