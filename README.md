@@ -79,7 +79,7 @@ the requirements.
 | synthesis, default build, slow corner | 1,876 ps met with +3 ps by the layout estimate (ideal clocks: -856 ps); 321,867 cells, 73,179 registers, 117,490 um2 | 533 MHz | `make synth` |
 
 `make lint test elab` passed with 131 test runs, 0 failed, on an 8-core
-machine in about 6 minutes; on 2 cores expect about four times that.
+machine in 3 to 6 minutes; on 2 cores expect about four times that.
 The synthesis figure is the synthesis tool's pre-layout estimate; layout,
 equivalence, coverage, formal proofs and mutants have not been run (see the
 known issues).
