@@ -1170,7 +1170,8 @@ Reset
 
 There is one clock domain and one reset. While ``rst_n`` is low and until the
 initialization walk ends, no port accepts a transfer: both TREADY outputs and
-``m_axis_rec_tvalid`` are low, and PREADY is low. The walk clears every piece of
+``m_axis_rec_tvalid`` are low, and PREADY is low. A reset of one cycle is a
+full reset. The walk clears every piece of
 state held in RAM and ends within ``INIT_BOUND`` (2,048) cycles of the reset's
 release, with ``STATUS.INIT_DONE`` set. An APB access that starts in the first
 cycle after reset waits for the walk and then completes. Every register, table,
