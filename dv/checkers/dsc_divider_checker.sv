@@ -15,7 +15,15 @@ module dsc_divider_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || !$sampled(rst_n));
+  // A reset of one cycle is already released when the assertions look at the
+  // edge that sampled it low, so a flag set by that edge disables it too.
+  logic reset_edge = 1'b0;
+
+  always @(posedge clk) begin
+    reset_edge <= !rst_n;
+  end
+
+  default disable iff (!rst_n || reset_edge);
 
   // Users must wait for the divider, since a start while busy is dropped.
   assert_start_when_idle :

@@ -29,11 +29,15 @@ module dsc_ingest_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  // A reset of one cycle is released at the edge that samples it low, where the
-  // current value is already high. The sampled term disables that edge too.
-  default disable iff (!rst_n || !$sampled(
-      rst_n
-  ));
+  // A reset of one cycle is already released when the assertions look at the
+  // edge that sampled it low, so a flag set by that edge disables it too.
+  logic reset_edge = 1'b0;
+
+  always @(posedge clk) begin
+    reset_edge <= !rst_n;
+  end
+
+  default disable iff (!rst_n || reset_edge);
 
   // READY
   // No register sits between the holds and TREADY.

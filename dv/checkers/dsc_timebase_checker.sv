@@ -54,7 +54,15 @@ module dsc_timebase_checker #(
 
   always_ff @(posedge clk) reset_done <= rst_n;
 
-  default disable iff (!rst_n || !$sampled(rst_n) || !reset_done);
+  // A reset of one cycle is already released when the assertions look at the
+  // edge that sampled it low, so a flag set by that edge disables it too.
+  logic reset_edge = 1'b0;
+
+  always @(posedge clk) begin
+    reset_edge <= !rst_n;
+  end
+
+  default disable iff (!rst_n || reset_edge || !reset_done);
 
   // Reports between the conversion input and output
   int in_flight;
