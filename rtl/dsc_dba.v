@@ -68,6 +68,9 @@ module dsc_dba #(
   localparam integer ADDRESS_W = $clog2(ALLOCS);
   localparam integer CAPACITY_W = WORD_W + 1;
   localparam integer SHARE_W = 16;
+  localparam integer SLOT_INDEX_W = 3;  // history slot
+  localparam integer CLASS_COUNT_W = 3;
+  localparam integer CAPACITY_IN_W = 32;
 
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LAST_VALUE = ALLOCS - 1;
@@ -91,7 +94,7 @@ module dsc_dba #(
   localparam [3:0] ST_REST = 4'd11;
   localparam [3:0] ST_END = 4'd12;
 
-  localparam [2:0] CLASSES_DONE = 3'd4;
+  localparam [CLASS_COUNT_W-1:0] CLASSES_DONE = 3'd4;
 
   // SUBMODULE WIRES
   wire prep_busy;
@@ -122,7 +125,7 @@ module dsc_dba #(
   wire [INDEX_W-1:0] walk_state_write_index;
   wire [STATE_WORD_W-1:0] walk_state_write_data;
 
-  wire [2:0] history_slot;
+  wire [SLOT_INDEX_W-1:0] history_slot;
   wire history_any;
   wire status_busy;
   wire placed_busy;
@@ -161,7 +164,7 @@ module dsc_dba #(
   reg [FRAME_W-1:0] frame_reg;
   reg [CAPACITY_W-1:0] capacity_reg;
   reg [INDEX_W-1:0] start_index_reg;
-  reg [2:0] class_reg;
+  reg [CLASS_COUNT_W-1:0] class_reg;
   reg [SHARE_W-1:0] share_reg;
 
   // Pulses to the submodules, one cycle after the state change
@@ -186,13 +189,13 @@ module dsc_dba #(
 
   // The gaps lie inside one frame, so the capacity is below 2**16; a larger
   // value is taken as the 17-bit limit.
-  wire capacity_large = dba_capacity[31:CAPACITY_W] != {(32 - CAPACITY_W) {1'b0}};
+  wire capacity_large = dba_capacity[CAPACITY_IN_W-1:CAPACITY_W] != {(CAPACITY_IN_W - CAPACITY_W) {1'b0}};
   wire divide_done;
   wire [CAPACITY_W-1:0] quotient;
   wire [WEIGHT_SUM_W-1:0] remainder;
   wire divide_busy;
 
-  wire [WEIGHT_SUM_W-1:0] class_sum = weight_sums[class_reg[1:0]*WEIGHT_SUM_W+:WEIGHT_SUM_W];
+  wire [WEIGHT_SUM_W-1:0] class_sum = weight_sums[class_reg[CLASS_W-1:0]*WEIGHT_SUM_W+:WEIGHT_SUM_W];
   wire polls_on = cfg_poll_interval != {WORD_W{1'b0}};
   wire capacity_spent = capacity_left == {CAPACITY_W{1'b0}};
 
@@ -411,8 +414,8 @@ module dsc_dba #(
   // PREPARATION AND CLEAR WALKS
   // The slot ring moves on in the cycle of prep_go, so the preparation sees
   // the new build's slot and remembers the previous one here.
-  reg [2:0] previous_slot_reg;
-  reg       previous_valid_reg;
+  reg [SLOT_INDEX_W-1:0] previous_slot_reg;
+  reg                    previous_valid_reg;
 
   always @(posedge clk) begin
     if (prep_go) begin
@@ -462,7 +465,7 @@ module dsc_dba #(
       .list_capacity       (capacity_reg),
       .walk_start          (walk_start_reg),
       .walk_kind           (walk_kind_reg),
-      .walk_class          (class_reg[1:0]),
+      .walk_class          (class_reg[CLASS_W-1:0]),
       .walk_share          (share_reg),
       .walk_first          (start_index_reg),
       .walk_issuing        (walk_issuing),

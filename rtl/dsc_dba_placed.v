@@ -38,6 +38,7 @@ module dsc_dba_placed #(
 
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer HISTORY_W = WORD_W * SLOTS;
+  localparam integer SLOT_INDEX_W = 3;  // history slot
   localparam integer LIMIT_VALUE = ALLOCS;
   localparam [INDEX_W:0] INDEX_LIMIT = LIMIT_VALUE[INDEX_W:0];
 
@@ -52,7 +53,7 @@ module dsc_dba_placed #(
   reg [SLOTS-1:0] slot_select_reg;  // one-hot copy, held for the build
   always @(posedge clk) begin
     for (position = 0; position < SLOTS; position = position + 1) begin
-      slot_select_reg[position] <= slot == position[2:0];
+      slot_select_reg[position] <= slot == position[SLOT_INDEX_W-1:0];
     end
   end
 

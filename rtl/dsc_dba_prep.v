@@ -37,24 +37,25 @@ module dsc_dba_prep #(
 
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer HISTORY_W = WORD_W * SLOTS;
+  localparam integer SLOT_INDEX_W = 3;  // history slot
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LAST_VALUE = ALLOCS - 1;
   localparam [INDEX_W-1:0] FIRST_INDEX = FIRST_VALUE[INDEX_W-1:0];
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_VALUE[INDEX_W-1:0];
   localparam [WORD_W-1:0] SINCE_LIMIT = {WORD_W{1'b1}};
 
-  integer               slot;
+  integer                    slot;
 
   // WALK
-  reg                   active_reg;
-  reg                   clearing_reg;
-  reg     [INDEX_W-1:0] index_reg;
-  reg     [        2:0] slot_reg;
-  reg     [        2:0] previous_slot_reg;
-  reg                   previous_valid_reg;
+  reg                        active_reg;
+  reg                        clearing_reg;
+  reg     [     INDEX_W-1:0] index_reg;
+  reg     [SLOT_INDEX_W-1:0] slot_reg;
+  reg     [SLOT_INDEX_W-1:0] previous_slot_reg;
+  reg                        previous_valid_reg;
 
-  wire                  step = active_reg;
-  wire                  step_last = index_reg == LAST_INDEX;
+  wire                       step = active_reg;
+  wire                       step_last = index_reg == LAST_INDEX;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -128,7 +129,7 @@ module dsc_dba_prep #(
   always @* begin
     previous_placed = {WORD_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (previous_slot_reg == slot[2:0]) begin
+      if (previous_slot_reg == slot[SLOT_INDEX_W-1:0]) begin
         previous_placed = history_read_data[slot*WORD_W+:WORD_W];
       end
     end
@@ -192,7 +193,7 @@ module dsc_dba_prep #(
   always @* begin
     history_next = p4_history_reg;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (slot_reg == slot[2:0]) begin
+      if (slot_reg == slot[SLOT_INDEX_W-1:0]) begin
         history_next[slot*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       end
     end

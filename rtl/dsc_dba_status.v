@@ -47,11 +47,12 @@ module dsc_dba_status #(
   localparam integer HISTORY_W = WORD_W * SLOTS;
   localparam integer LEVELS = $clog2(SLOTS);
   localparam integer LATER_W = WORD_W + LEVELS;
+  localparam integer SLOT_INDEX_W = 3;  // history slot
   localparam integer ONU_SPACE = 1 << ONU_W;
   localparam integer LAST_SLOT_VALUE = SLOTS - 1;
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LIMIT_VALUE = ALLOCS;
-  localparam [2:0] LAST_SLOT = LAST_SLOT_VALUE[2:0];
+  localparam [SLOT_INDEX_W-1:0] LAST_SLOT = LAST_SLOT_VALUE[SLOT_INDEX_W-1:0];
   localparam [INDEX_W:0] FIRST_INDEX = FIRST_VALUE[INDEX_W:0];
   localparam [INDEX_W:0] INDEX_LIMIT = LIMIT_VALUE[INDEX_W:0];
 
@@ -72,14 +73,14 @@ module dsc_dba_status #(
   // is full and the one after the newest from then on.
   reg [FRAME_W-1:0] frame_reg[0:SLOTS-1];
   reg [SLOTS-1:0] slot_valid_reg;
-  reg [2:0] newest_reg;
+  reg [SLOT_INDEX_W-1:0] newest_reg;
   reg [FRAME_W-1:0] newest_frame_reg;
   reg [FRAME_W-1:0] oldest_frame_reg;
 
   wire ring_full = &slot_valid_reg;
   wire any_built = |slot_valid_reg;
-  wire [2:0] next_slot = !any_built ? 3'd0 : (newest_reg == LAST_SLOT) ? 3'd0 : newest_reg + 1'b1;
-  wire [2:0] after_next = (next_slot == LAST_SLOT) ? 3'd0 : next_slot + 1'b1;
+  wire [SLOT_INDEX_W-1:0] next_slot = !any_built ? 3'd0 : (newest_reg == LAST_SLOT) ? 3'd0 : newest_reg + 1'b1;
+  wire [SLOT_INDEX_W-1:0] after_next = (next_slot == LAST_SLOT) ? 3'd0 : next_slot + 1'b1;
 
   // Once the ring is full, the new build takes the oldest slot and the slot
   // after it holds the oldest frame.
@@ -90,7 +91,7 @@ module dsc_dba_status #(
       oldest_after_begin = history_frame;
     end else if (ring_full) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (after_next == slot[2:0]) begin
+        if (after_next == slot[SLOT_INDEX_W-1:0]) begin
           oldest_after_begin = frame_reg[slot];
         end
       end
@@ -113,7 +114,7 @@ module dsc_dba_status #(
   always @(posedge clk) begin
     if (history_begin) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (next_slot == slot[2:0]) begin
+        if (next_slot == slot[SLOT_INDEX_W-1:0]) begin
           frame_reg[slot] <= history_frame;
         end
       end

@@ -109,7 +109,7 @@ module dsc_dba_walk #(
   reg [INDEX_W-1:0] issue_index_reg;
   reg [INDEX_W-1:0] issue_left_reg;  // entries after this one
   reg [1:0] issue_kind_reg;
-  reg [1:0] issue_class_reg;
+  reg [CLASS_W-1:0] issue_class_reg;
   reg [SHARE_W-1:0] share_reg;
   reg [FLIGHT_W-1:0] flight_reg;  // entries issued and not yet past the write stage
 
@@ -117,7 +117,7 @@ module dsc_dba_walk #(
   reg [WRITE_STAGE:1] flow_valid_reg;
   reg [INDEX_W-1:0] flow_index_reg[1:WRITE_STAGE];
   reg [1:0] flow_kind_reg[1:WRITE_STAGE];
-  reg [1:0] flow_class_reg[1:2];
+  reg [CLASS_W-1:0] flow_class_reg[1:2];
 
   // A walk reads an entry only when no write to it is still in flight, so a
   // walk that starts while the previous one drains sees its result. With more

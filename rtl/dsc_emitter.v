@@ -55,6 +55,7 @@ module dsc_emitter #(
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer QUEUE_W = RECORD_W + 1;
   localparam integer BEAT_W = RECORD_W / 2;
+  localparam integer FLAGS_W = 8;
 
   localparam [COUNT_W-1:0] FULL_COUNT = MAX_RECORDS[COUNT_W-1:0];
   localparam [COPY_COUNT_W-1:0] COPY_FULL_COUNT = COPY_RECORDS[COPY_COUNT_W-1:0];
@@ -89,10 +90,11 @@ module dsc_emitter #(
   localparam integer DISCARD_BUFFER0 = 0;
   localparam integer DISCARD_BUFFER1 = 1;
   localparam integer DISCARD_END = 2;
+  localparam integer DISCARD_SLOTS = 3;
 
-  localparam [7:0] FLAGS_EMPTY = 8'd1 << FLAG_EMPTY;
-  localparam [7:0] FLAGS_MISS = 8'd1 << FLAG_MISS;
-  localparam [7:0] FLAGS_REPEAT = 8'd1 << FLAG_REPEAT;
+  localparam [FLAGS_W-1:0] FLAGS_EMPTY = 8'd1 << FLAG_EMPTY;
+  localparam [FLAGS_W-1:0] FLAGS_MISS = 8'd1 << FLAG_MISS;
+  localparam [FLAGS_W-1:0] FLAGS_REPEAT = 8'd1 << FLAG_REPEAT;
 
   // STATE
   reg init_done_reg;
@@ -135,7 +137,7 @@ module dsc_emitter #(
   reg [1:0] list_read_reg;
   reg list_buffer_reg;
   reg [FRAME_W-1:0] list_frame_reg;
-  reg [7:0] list_flags_reg;
+  reg [FLAGS_W-1:0] list_flags_reg;
   reg [COUNT_W-1:0] reads_left_reg;
   reg [ADDRESS_W-1:0] read_address_reg;
   reg list_active_next;
@@ -143,7 +145,7 @@ module dsc_emitter #(
   reg [1:0] list_read_next;
   reg list_buffer_next;
   reg [FRAME_W-1:0] list_frame_next;
-  reg [7:0] list_flags_next;
+  reg [FLAGS_W-1:0] list_flags_next;
   reg [COUNT_W-1:0] reads_left_next;
   reg [ADDRESS_W-1:0] read_address_next;
 
@@ -167,24 +169,24 @@ module dsc_emitter #(
   reg [FRAME_W-1:0] meta_frame_reg;
   reg [TAG_W-1:0] meta_tag_reg;
   reg [WORD_W-1:0] meta_words_reg;
-  reg [7:0] meta_flags_reg;
+  reg [FLAGS_W-1:0] meta_flags_reg;
 
   reg sent_valid_reg;
   reg [FRAME_W-1:0] sent_frame_reg;
   reg [TAG_W-1:0] sent_tag_reg;
   reg [WORD_W-1:0] sent_words_reg;
-  reg [7:0] sent_flags_reg;
+  reg [FLAGS_W-1:0] sent_flags_reg;
   reg list_done_reg;
   reg [FRAME_W-1:0] list_frame_out_reg;
   reg [1:0] list_source_out_reg;
   reg build_discard_reg;
   reg deadline_miss_reg;
 
-  reg [2:0] discard_pending_reg;
-  reg [FRAME_W-1:0] discard_frame_reg[0:2];
-  reg [2:0] discard_pending_next;
-  reg [FRAME_W-1:0] discard_frame_next[0:2];
-  reg [2:0] discard_grant;
+  reg [DISCARD_SLOTS-1:0] discard_pending_reg;
+  reg [FRAME_W-1:0] discard_frame_reg[0:DISCARD_SLOTS-1];
+  reg [DISCARD_SLOTS-1:0] discard_pending_next;
+  reg [FRAME_W-1:0] discard_frame_next[0:DISCARD_SLOTS-1];
+  reg [DISCARD_SLOTS-1:0] discard_grant;
 
   // RAM PORTS
   wire [RECORD_W-1:0] buffer0_read_data;
@@ -537,11 +539,12 @@ module dsc_emitter #(
       READ_COPY: begin
         pipe2_record = copy_read_data;
         pipe2_record[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
-        pipe2_record[REC_FLAGS_LSB+:8] = copy_read_data[REC_FLAGS_LSB+:8] | list_flags_reg;
+        pipe2_record[REC_FLAGS_LSB+:FLAGS_W] =
+            copy_read_data[REC_FLAGS_LSB+:FLAGS_W] | list_flags_reg;
       end
       default: begin
         pipe2_record[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
-        pipe2_record[REC_FLAGS_LSB+:8] = list_flags_reg;
+        pipe2_record[REC_FLAGS_LSB+:FLAGS_W] = list_flags_reg;
       end
     endcase
   end
@@ -690,7 +693,7 @@ module dsc_emitter #(
         half_reg   <= ~half_reg;
         if (half_reg) begin
           meta_tag_reg   <= queue_m_data[REC_TAG_LSB+:TAG_W];
-          meta_flags_reg <= queue_m_data[REC_FLAGS_LSB+:8];
+          meta_flags_reg <= queue_m_data[REC_FLAGS_LSB+:FLAGS_W];
         end else begin
           meta_frame_reg <= queue_m_data[REC_FRAME_LSB+:FRAME_W];
           meta_words_reg <= queue_m_data[REC_SIZE_LSB+:WORD_W];

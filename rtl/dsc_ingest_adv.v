@@ -63,6 +63,9 @@ module dsc_ingest_adv #(
   localparam integer GROUPS = (FH_ALLOCS + GROUP - 1) / GROUP;
   localparam integer PADDED = GROUPS * GROUP;
   localparam integer POSITION_W = 3;
+  localparam integer BEAT_W = 64;
+  localparam integer TYPE_W = 4;
+  localparam integer META_W = 32;
   localparam integer ONU_LIMIT = (ONUS < 256) ? ONUS : 256;
   localparam [ONU_W:0] ONU_LIMIT_VALUE = ONU_LIMIT[ONU_W:0];
 
@@ -71,7 +74,7 @@ module dsc_ingest_adv #(
   localparam integer ONU_LSB = 48;
   localparam integer ALLOC_ID_LSB = 32;
   localparam integer BYTES_LSB = 0;
-  localparam [63:0] RESERVED_MASK = 64'h0F00_C000_FFFF_0000;
+  localparam [BEAT_W-1:0] RESERVED_MASK = 64'h0F00_C000_FFFF_0000;
 
   // CONVERSION META
   localparam integer META_BYTES_LSB = 0;
@@ -85,12 +88,12 @@ module dsc_ingest_adv #(
   localparam [IN_FLIGHT_W-1:0] IN_FLIGHT_ONE = 1;
 
   // FRAMING
-  reg  [ 1:0] beats_reg;
-  reg  [ 1:0] beats_next;
-  reg  [63:0] first_beat_reg;
+  reg  [       1:0] beats_reg;
+  reg  [       1:0] beats_next;
+  reg  [BEAT_W-1:0] first_beat_reg;
 
-  wire        accept = s_axis_tvalid & s_axis_tready;
-  wire        message_end = accept & s_axis_tlast;
+  wire              accept = s_axis_tvalid & s_axis_tready;
+  wire              message_end = accept & s_axis_tlast;
 
   assign s_axis_tready = rst_n & init_done & ~adv_hold;
 
@@ -118,11 +121,11 @@ module dsc_ingest_adv #(
   end
 
   // PARSE STAGE
-  reg        parse_valid_reg;
-  reg        parse_idle_reg;
-  reg        parse_framed_reg;  // exactly two beats
-  reg [63:0] parse_arrival_reg;
-  reg [63:0] parse_beat_reg;
+  reg              parse_valid_reg;
+  reg              parse_idle_reg;
+  reg              parse_framed_reg;  // exactly two beats
+  reg [TIME_W-1:0] parse_arrival_reg;
+  reg [BEAT_W-1:0] parse_beat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +145,7 @@ module dsc_ingest_adv #(
   end
 
   // CHECK STAGE
-  wire [3:0] report_type = parse_beat_reg[TYPE_LSB+:4];
+  wire [TYPE_W-1:0] report_type = parse_beat_reg[TYPE_LSB+:TYPE_W];
   wire [ONU_W-1:0] report_onu = parse_beat_reg[ONU_LSB+:ONU_W];
   wire [ALLOC_ID_W-1:0] report_alloc_id = parse_beat_reg[ALLOC_ID_LSB+:ALLOC_ID_W];
   wire [REPORT_BYTES_W-1:0] report_bytes = parse_beat_reg[BYTES_LSB+:REPORT_BYTES_W];
@@ -182,7 +185,7 @@ module dsc_ingest_adv #(
   reg [        PADDED-1:0] check_alloc_hit_reg;
   reg [        PADDED-1:0] check_owned_reg;  // Alloc-ID and ONU both match
   reg                      check_onu_active_reg;
-  reg [              63:0] check_arrival_reg;
+  reg [        TIME_W-1:0] check_arrival_reg;
   reg [         ONU_W-1:0] check_onu_reg;
   reg [REPORT_BYTES_W-1:0] check_bytes_reg;
 
@@ -250,7 +253,7 @@ module dsc_ingest_adv #(
   reg [  GROUPS*POSITION_W-1:0] reduce_position_reg;
   reg [GROUPS*GENERATION_W-1:0] reduce_generation_reg;
   reg                           reduce_onu_active_reg;
-  reg [                   63:0] reduce_arrival_reg;
+  reg [             TIME_W-1:0] reduce_arrival_reg;
   reg [              ONU_W-1:0] reduce_onu_reg;
   reg [     REPORT_BYTES_W-1:0] reduce_bytes_reg;
 
@@ -333,16 +336,16 @@ module dsc_ingest_adv #(
   end
 
   // CONVERSION HAND-OFF
-  reg [63:0] convert_arrival_reg;
-  reg [ONU_W-1:0] convert_onu_reg;
-  reg [31:0] convert_meta_reg;
+  reg [TIME_W-1:0] convert_arrival_reg;
+  reg [ ONU_W-1:0] convert_onu_reg;
+  reg [META_W-1:0] convert_meta_reg;
 
   always @(posedge clk) begin
     if (decide_convert) begin
       convert_arrival_reg <= reduce_arrival_reg;
       convert_onu_reg <= reduce_onu_reg;
       convert_meta_reg <= {
-        {(32 - META_USED_W) {1'b0}}, entry_generation, entry_index, reduce_bytes_reg
+        {(META_W - META_USED_W) {1'b0}}, entry_generation, entry_index, reduce_bytes_reg
       };
     end
   end
@@ -411,7 +414,7 @@ module dsc_ingest_adv #(
     end
   end
 
-  wire unused_meta = &{1'b0, conv_out_meta[31:META_USED_W]};
+  wire unused_meta = &{1'b0, conv_out_meta[META_W-1:META_USED_W]};
 
   assign store_write_valid = store_valid_reg;
   assign store_write_frame = store_frame_reg;

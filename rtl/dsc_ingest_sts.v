@@ -36,31 +36,34 @@ module dsc_ingest_sts (
 
   `include "dsc_defs.vh"
 
+  localparam integer BEAT_W = 64;
+  localparam integer TYPE_W = 4;
+
   // BEAT 0 FIELDS
   localparam integer TYPE_LSB = 60;
   localparam integer TAG_LSB = 32;
   localparam integer FRAME_LSB = 0;
-  localparam [63:0] HEADER_RESERVED_MASK = 64'h0FFF_0000_0000_0000;
+  localparam [BEAT_W-1:0] HEADER_RESERVED_MASK = 64'h0FFF_0000_0000_0000;
 
   // BEAT 1 FIELDS
   localparam integer OCCUPANCY_LSB = 0;
   localparam integer RECEIVED_BIT = 32;
   localparam integer GRANTED_LSB = 16;
   localparam integer USED_LSB = 0;
-  localparam [63:0] STATUS_RESERVED_MASK = 64'hFFFF_FFFF_FF00_0000;
-  localparam [63:0] OUTCOME_RESERVED_MASK = 64'hFFFF_FFFE_0000_0000;
+  localparam [BEAT_W-1:0] STATUS_RESERVED_MASK = 64'hFFFF_FFFF_FF00_0000;
+  localparam [BEAT_W-1:0] OUTCOME_RESERVED_MASK = 64'hFFFF_FFFE_0000_0000;
 
   localparam [1:0] BEATS_NONE = 2'd0;
   localparam [1:0] BEATS_ONE = 2'd1;
   localparam [1:0] BEATS_MANY = 2'd2;
 
   // FRAMING
-  reg  [ 1:0] beats_reg;
-  reg  [ 1:0] beats_next;
-  reg  [63:0] header_reg;
+  reg  [       1:0] beats_reg;
+  reg  [       1:0] beats_next;
+  reg  [BEAT_W-1:0] header_reg;
 
-  wire        accept = s_axis_tvalid & s_axis_tready;
-  wire        message_end = accept & s_axis_tlast;
+  wire              accept = s_axis_tvalid & s_axis_tready;
+  wire              message_end = accept & s_axis_tlast;
 
   assign s_axis_tready = rst_n & init_done & ~sts_hold;
 
@@ -90,7 +93,7 @@ module dsc_ingest_sts (
   // CHECKS
   // The message is checked in the cycle its last beat is accepted, so that an
   // outcome accepted in a strobe's cycle reaches the ledger with the strobe event.
-  wire [3:0] message_type = header_reg[TYPE_LSB+:4];
+  wire [TYPE_W-1:0] message_type = header_reg[TYPE_LSB+:TYPE_W];
   wire is_status = (message_type == TYPE_STATUS);
   wire is_outcome = (message_type == TYPE_OUTCOME);
   wire header_reserved = |(header_reg & HEADER_RESERVED_MASK);

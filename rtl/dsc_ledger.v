@@ -80,12 +80,18 @@ module dsc_ledger #(
   localparam integer FRAME_BYTES_W = 18;
   localparam integer HALF_W = BYTES_W / 2;
   localparam integer READOUT_ENTRIES = 32;
-  localparam [6:0] LEDGER_PAGE = 7'h06;  // 0x0C00 to 0x0DFF
+  localparam integer STATE_W = 3;
+  localparam integer PAGE_W = 7;
+  localparam integer PAGE_LSB = 9;
+  localparam integer ENTRY_LSB = 4;
+  localparam integer FIELD_W = 2;
+  localparam integer FIELD_LSB = 2;
+  localparam [PAGE_W-1:0] LEDGER_PAGE = 7'h06;  // 0x0C00 to 0x0DFF
 
   // READOUT FIELDS
-  localparam [1:0] FIELD_REPORTED = 2'd0;
-  localparam [1:0] FIELD_DELIVERED = 2'd1;
-  localparam [1:0] FIELD_FLUSHED = 2'd2;
+  localparam [FIELD_W-1:0] FIELD_REPORTED = 2'd0;
+  localparam [FIELD_W-1:0] FIELD_DELIVERED = 2'd1;
+  localparam [FIELD_W-1:0] FIELD_FLUSHED = 2'd2;
 
   // Bytes in banks, carries and spills are held by the predictor, splitter and
   // packer. The ledger holds only its own places (scheduled, exposed, backlog)
@@ -100,21 +106,21 @@ module dsc_ledger #(
     packer_carry_index,
     packer_carry_bytes,
     scheduled_bytes[BYTES_W-1:FRAME_BYTES_W],
-    readout_address[1:0]
+    readout_address[FIELD_LSB-1:0]
   };
 
   // INPUT REGISTERS
   reg report_valid_reg;
-  reg [4:0] report_index_reg;
-  reg [15:0] report_bytes_reg;
+  reg [FH_INDEX_W-1:0] report_index_reg;
+  reg [REPORT_BYTES_W-1:0] report_bytes_reg;
   reg bank_flush_valid_reg;
-  reg [4:0] bank_flush_index_reg;
-  reg [31:0] bank_flush_bytes_reg;
+  reg [FH_INDEX_W-1:0] bank_flush_index_reg;
+  reg [BYTES_W-1:0] bank_flush_bytes_reg;
   reg scheduled_valid_reg;
-  reg [4:0] scheduled_index_reg;
-  reg [3:0] scheduled_slot_reg;
+  reg [FH_INDEX_W-1:0] scheduled_index_reg;
+  reg [SLOT_W-1:0] scheduled_slot_reg;
   reg [FRAME_BYTES_W-1:0] scheduled_bytes_reg;
-  reg [31:0] current_frame_reg;
+  reg [FRAME_W-1:0] current_frame_reg;
   reg init_done_reg;
 
   always @(posedge clk) begin
@@ -157,18 +163,18 @@ module dsc_ledger #(
   wire [                    SLOT_INDEX_W-1:0] list_slot;
   wire                                        allocate_valid;
   wire [                    SLOT_INDEX_W-1:0] allocate_slot;
-  wire [                                31:0] allocate_frame;
+  wire [                         FRAME_W-1:0] allocate_frame;
   wire                                        closing_valid;
   wire [                    SLOT_INDEX_W-1:0] closing_slot;
   wire                                        first_valid;
   wire [                    SLOT_INDEX_W-1:0] first_slot;
-  wire [                                 4:0] first_index;
+  wire [                      FH_INDEX_W-1:0] first_index;
   wire [                   FRAME_BYTES_W-1:0] first_bytes;
   wire                                        first_stale;
   wire                                        copy_valid;
   wire [                    SLOT_INDEX_W-1:0] copy_slot;
-  wire [                                 4:0] copy_index;
-  wire [                                 3:0] copy_tag;
+  wire [                      FH_INDEX_W-1:0] copy_index;
+  wire [                          SLOT_W-1:0] copy_tag;
   wire [                   FRAME_BYTES_W-1:0] copy_bytes;
   wire                                        add_valid;
   wire [                    SLOT_INDEX_W-1:0] add_slot;
@@ -181,16 +187,16 @@ module dsc_ledger #(
   wire                                        close_valid;
   wire [                    SLOT_INDEX_W-1:0] close_slot;
   wire [                           SLOTS-1:0] slot_valid;
-  wire [                        SLOTS*32-1:0] slot_frame;
+  wire [                   SLOTS*FRAME_W-1:0] slot_frame;
   wire [                           SLOTS-1:0] slot_closing;
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_backlog;
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_flush;
   wire [                       FH_ALLOCS-1:0] timeout_mask;
   wire                                        delivered_valid;
-  wire [                                 4:0] delivered_index;
+  wire [                      FH_INDEX_W-1:0] delivered_index;
   wire [                   FRAME_BYTES_W-1:0] delivered_bytes;
   wire                                        closed_valid;
-  wire [                                 4:0] closed_index;
+  wire [                      FH_INDEX_W-1:0] closed_index;
   wire [                   FRAME_BYTES_W-1:0] closed_bytes;
   wire                                        closed_flush;
   wire                                        event_duplicate;
@@ -200,14 +206,14 @@ module dsc_ledger #(
   wire [                           SLOTS-1:0] outcome_slot_busy;
   wire                                        commit_valid;
   wire [                    SLOT_INDEX_W-1:0] commit_slot;
-  wire [                                 4:0] commit_index;
+  wire [                      FH_INDEX_W-1:0] commit_index;
   wire [   SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_remaining;
   wire [                 SLOTS*FH_ALLOCS-1:0] exposure_open;
 
   // BUILD CONTEXTS
   wire                                        take_valid;
   wire [                       CONTEXT_W-1:0] take_context;
-  wire [                                 4:0] take_index;
+  wire [                      FH_INDEX_W-1:0] take_index;
   wire                                        take_link;
   wire [                    SLOT_INDEX_W-1:0] take_exposure;
   wire [                   FRAME_BYTES_W-1:0] take_bytes;
@@ -223,8 +229,8 @@ module dsc_ledger #(
   wire [                    SLOT_INDEX_W-1:0] release_exposure;
   wire                                        defer_valid;
   wire [                       CONTEXT_W-1:0] defer_context;
-  wire [                      CONTEXTS*3-1:0] context_state;
-  wire [                     CONTEXTS*32-1:0] context_frame;
+  wire [                CONTEXTS*STATE_W-1:0] context_state;
+  wire [                CONTEXTS*FRAME_W-1:0] context_frame;
   wire [           CONTEXTS*SLOT_INDEX_W-1:0] context_exposure;
   wire [               CONTEXTS*CONTEXTS-1:0] context_older;
   wire                                        last_valid;
@@ -232,8 +238,8 @@ module dsc_ledger #(
   wire                                        building_valid;
   wire                                        read_enable;
   wire [                       CONTEXT_W-1:0] read_context;
-  wire [                                 4:0] read_index;
-  wire [                                 3:0] read_slot;
+  wire [                      FH_INDEX_W-1:0] read_index;
+  wire [                          SLOT_W-1:0] read_slot;
   wire [                   FRAME_BYTES_W-1:0] read_data;
   wire [CONTEXTS*FH_ALLOCS*FRAME_BYTES_W-1:0] scheduled_totals;
 
@@ -466,18 +472,18 @@ module dsc_ledger #(
   // acts in the build_start cycle leaves nothing to regrant. A regrant takes
   // the backlog in the build_start cycle, and list bytes bound for the
   // backlog wait in their register for that cycle.
-  wire [FH_ALLOCS*32-1:0] reported_flat;
-  wire [FH_ALLOCS*32-1:0] delivered_flat;
-  wire [FH_ALLOCS*32-1:0] flushed_bank_flat;
-  wire [FH_ALLOCS*32-1:0] flushed_own_flat;
-  wire [FH_ALLOCS*32-1:0] backlog_flat;
+  wire [FH_ALLOCS*BYTES_W-1:0] reported_flat;
+  wire [FH_ALLOCS*BYTES_W-1:0] delivered_flat;
+  wire [FH_ALLOCS*BYTES_W-1:0] flushed_bank_flat;
+  wire [FH_ALLOCS*BYTES_W-1:0] flushed_own_flat;
+  wire [FH_ALLOCS*BYTES_W-1:0] backlog_flat;
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
 
   genvar gi;
   generate
     for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : account
-      localparam [4:0] ENTRY_ID = gi;
+      localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
 
       reg [BYTES_W-1:0] reported_reg;
       reg [BYTES_W-1:0] delivered_reg;
@@ -605,31 +611,31 @@ module dsc_ledger #(
   // OUTSTANDING are then formed in halves over three more stages, so each
   // stage holds 16-bit additions only.
   reg                                  request_reg;
-  reg  [                          4:0] request_entry_reg;
-  reg  [                          1:0] request_field_reg;
+  reg  [               FH_INDEX_W-1:0] request_entry_reg;
+  reg  [                  FIELD_W-1:0] request_field_reg;
   reg                                  sample_valid_reg;
-  reg  [                          1:0] sample_field_reg;
-  reg  [                         31:0] sample_reported_reg;
-  reg  [                         31:0] sample_delivered_reg;
-  reg  [                         31:0] sample_flushed_bank_reg;
-  reg  [                         31:0] sample_flushed_own_reg;
+  reg  [                  FIELD_W-1:0] sample_field_reg;
+  reg  [                  BYTES_W-1:0] sample_reported_reg;
+  reg  [                  BYTES_W-1:0] sample_delivered_reg;
+  reg  [                  BYTES_W-1:0] sample_flushed_bank_reg;
+  reg  [                  BYTES_W-1:0] sample_flushed_own_reg;
   reg                                  low_valid_reg;
-  reg  [                          1:0] low_field_reg;
-  reg  [                         31:0] low_reported_reg;
-  reg  [                         31:0] low_delivered_reg;
+  reg  [                  FIELD_W-1:0] low_field_reg;
+  reg  [                  BYTES_W-1:0] low_reported_reg;
+  reg  [                  BYTES_W-1:0] low_delivered_reg;
   reg  [                   HALF_W-1:0] low_bank_high_reg;
   reg  [                   HALF_W-1:0] low_own_high_reg;
   reg  [                     HALF_W:0] low_flushed_reg;  // carry on top
   reg  [                     HALF_W:0] low_left_reg;  // borrow on top
   reg                                  high_valid_reg;
-  reg  [                          1:0] high_field_reg;
-  reg  [                         31:0] high_reported_reg;
-  reg  [                         31:0] high_delivered_reg;
-  reg  [                         31:0] high_flushed_reg;
+  reg  [                  FIELD_W-1:0] high_field_reg;
+  reg  [                  BYTES_W-1:0] high_reported_reg;
+  reg  [                  BYTES_W-1:0] high_delivered_reg;
+  reg  [                  BYTES_W-1:0] high_flushed_reg;
   reg  [                   HALF_W-1:0] high_left_reg;  // high half
   reg  [                     HALF_W:0] high_outstanding_reg;  // low half, borrow on top
   reg                                  ack_reg;
-  reg  [                         31:0] data_reg;
+  reg  [                  BYTES_W-1:0] data_reg;
 
   // every readout address names one of 32 entries, those past FH_ALLOCS read 0
   wire [READOUT_ENTRIES*4*BYTES_W-1:0] counts;
@@ -673,7 +679,7 @@ module dsc_ledger #(
   wire [HALF_W-1:0] outstanding_high = high_left_reg -
       high_flushed_reg[BYTES_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, high_outstanding_reg[HALF_W]};
 
-  reg [31:0] answer;
+  reg [BYTES_W-1:0] answer;
 
   always @* begin
     case (high_field_reg)
@@ -693,7 +699,7 @@ module dsc_ledger #(
       ack_reg          <= 1'b0;
       data_reg         <= 32'd0;
     end else begin
-      request_reg      <= readout_request && (readout_address[15:9] == LEDGER_PAGE);
+      request_reg      <= readout_request && (readout_address[PAGE_LSB+:PAGE_W] == LEDGER_PAGE);
       sample_valid_reg <= request_reg;
       low_valid_reg    <= sample_valid_reg;
       high_valid_reg   <= low_valid_reg;
@@ -705,8 +711,8 @@ module dsc_ledger #(
   end
 
   always @(posedge clk) begin
-    request_entry_reg       <= readout_address[8:4];
-    request_field_reg       <= readout_address[3:2];
+    request_entry_reg       <= readout_address[ENTRY_LSB+:FH_INDEX_W];
+    request_field_reg       <= readout_address[FIELD_LSB+:FIELD_W];
     sample_field_reg        <= request_field_reg;
     sample_reported_reg     <= entry_reported;
     sample_delivered_reg    <= entry_delivered;

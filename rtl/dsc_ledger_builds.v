@@ -69,6 +69,8 @@ module dsc_ledger_builds #(
     output wire [CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals
 );
 
+  `include "dsc_defs.vh"
+
   // SIZES
   localparam integer ENTRY_W = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
   localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
@@ -97,7 +99,7 @@ module dsc_ledger_builds #(
 
   // STATE
   reg [STATE_W-1:0] state_reg[0:CONTEXTS-1];
-  reg [31:0] frame_reg[0:CONTEXTS-1];
+  reg [FRAME_W-1:0] frame_reg[0:CONTEXTS-1];
   reg [FH_ALLOCS-1:0] stale_reg[0:CONTEXTS-1];
   reg [FH_ALLOCS-1:0] linked_reg[0:CONTEXTS-1];
   reg [FH_ALLOCS-1:0] timed_out_reg[0:CONTEXTS-1];
@@ -197,7 +199,7 @@ module dsc_ledger_builds #(
           stale_reg[c] <= stale_reg[c] | generation_flush;
           for (i = 0; i < FH_ALLOCS; i = i + 1) begin
             if (take_valid && take_link && take_context == c[CONTEXT_W-1:0] &&
-                take_index == i[4:0]) begin
+                take_index == i[FH_INDEX_W-1:0]) begin
               linked_reg[c][i] <= 1'b1;
             end
           end
@@ -243,7 +245,7 @@ module dsc_ledger_builds #(
       localparam [CONTEXT_W-1:0] CONTEXT_ID = gc;
 
       for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : entry_total
-        localparam [4:0] ENTRY_ID = gi;
+        localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
 
         reg [FRAME_BYTES_W-1:0] total_reg;
 
@@ -364,7 +366,7 @@ module dsc_ledger_builds #(
   generate
     for (gc = 0; gc < CONTEXTS; gc = gc + 1) begin : context_view
       assign context_state[gc*STATE_W+:STATE_W] = state_reg[gc];
-      assign context_frame[gc*32+:32] = frame_reg[gc];
+      assign context_frame[gc*FRAME_W+:FRAME_W] = frame_reg[gc];
       assign context_exposure[gc*EXPOSURE_W+:EXPOSURE_W] = exposure_reg[gc];
       assign context_older[gc*CONTEXTS+:CONTEXTS] = older_reg[gc];
     end

@@ -113,10 +113,12 @@ module dsc_ledger_control #(
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
   localparam integer STATE_W = 3;
   localparam integer FRAME_BYTES_W = 18;
+  localparam integer HALF_W = FRAME_W / 2;
+  localparam integer SOURCE_W = 2;
   localparam integer TIMEOUT_COUNT_W = $clog2(SLOTS * FH_ALLOCS + 1) + 1;
   localparam integer POP_W = $clog2(FH_ALLOCS + 1);
-  localparam [8:0] ENTRY_LIMIT = FH_ALLOCS[8:0];
-  localparam [6:0] TAG_LIMIT = MAX_SPLITS[6:0];
+  localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
+  localparam [TAG_SUB_W-1:0] TAG_LIMIT = MAX_SPLITS[TAG_SUB_W-1:0];
   localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
@@ -125,7 +127,7 @@ module dsc_ledger_control #(
   localparam [STATE_W-1:0] CONTEXT_LAST = 3'd4;
 
   // LIST SOURCES
-  localparam [1:0] SOURCE_BUILD = 2'd0;
+  localparam [SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
 
   // QUEUE ENTRY
   localparam integer E_SENT = 0;
@@ -181,8 +183,8 @@ module dsc_ledger_control #(
     build_discard,
     list_done,
     sent_frame,
-    sent_tag[3:0],
-    sent_tag[11:7],
+    sent_tag[SLOT_W-1:0],
+    sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W],
     sent_flags[FLAG_REPEAT],
     sent_relevant
   };
@@ -206,57 +208,57 @@ module dsc_ledger_control #(
       .overflow(queue_lost)
   );
 
-  wire                    e_sent = head_valid & head_reg[E_SENT];
-  wire                    e_repeat = head_reg[E_REPEAT];
-  wire [             4:0] e_index = head_reg[E_INDEX_LSB+:5];
-  wire [             3:0] e_tag = head_reg[E_TAG_LSB+:4];
-  wire [            31:0] e_sent_frame = head_reg[E_SENT_FRAME_LSB+:32];
-  wire                    e_done = head_valid & head_reg[E_DONE];
-  wire                    e_discard = head_valid & head_reg[E_DISCARD];
-  wire [             1:0] e_source = head_reg[E_SOURCE_LSB+:2];
-  wire [            31:0] e_list_frame = head_reg[E_LIST_FRAME_LSB+:32];
-  wire                    e_strobe = head_valid & head_reg[E_STROBE];
-  wire [            31:0] e_strobe_frame = head_reg[E_STROBE_FRAME_LSB+:32];
-  wire                    e_stop = head_valid & head_reg[E_STOP];
+  wire                     e_sent = head_valid & head_reg[E_SENT];
+  wire                     e_repeat = head_reg[E_REPEAT];
+  wire [   FH_INDEX_W-1:0] e_index = head_reg[E_INDEX_LSB+:FH_INDEX_W];
+  wire [       SLOT_W-1:0] e_tag = head_reg[E_TAG_LSB+:SLOT_W];
+  wire [      FRAME_W-1:0] e_sent_frame = head_reg[E_SENT_FRAME_LSB+:FRAME_W];
+  wire                     e_done = head_valid & head_reg[E_DONE];
+  wire                     e_discard = head_valid & head_reg[E_DISCARD];
+  wire [     SOURCE_W-1:0] e_source = head_reg[E_SOURCE_LSB+:SOURCE_W];
+  wire [      FRAME_W-1:0] e_list_frame = head_reg[E_LIST_FRAME_LSB+:FRAME_W];
+  wire                     e_strobe = head_valid & head_reg[E_STROBE];
+  wire [      FRAME_W-1:0] e_strobe_frame = head_reg[E_STROBE_FRAME_LSB+:FRAME_W];
+  wire                     e_stop = head_valid & head_reg[E_STOP];
 
   // LIST STATE
-  reg                     list_open_reg;
-  reg  [            31:0] list_frame_reg;
-  reg                     list_repeat_reg;
-  reg                     list_slot_valid_reg;
-  reg  [SLOT_INDEX_W-1:0] list_slot_reg;
-  reg                     list_context_valid_reg;
-  reg  [   CONTEXT_W-1:0] list_context_reg;
-  reg  [   FH_ALLOCS-1:0] seen_reg;
+  reg                      list_open_reg;
+  reg  [      FRAME_W-1:0] list_frame_reg;
+  reg                      list_repeat_reg;
+  reg                      list_slot_valid_reg;
+  reg  [ SLOT_INDEX_W-1:0] list_slot_reg;
+  reg                      list_context_valid_reg;
+  reg  [    CONTEXT_W-1:0] list_context_reg;
+  reg  [    FH_ALLOCS-1:0] seen_reg;
 
-  reg  [            31:0] current_reg;
-  reg                     pending_reg;  // the list of the current frame has not ended
-  reg  [       SLOTS-1:0] close_flags_reg;
-  reg  [      PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
+  reg  [      FRAME_W-1:0] current_reg;
+  reg                      pending_reg;  // the list of the current frame has not ended
+  reg  [        SLOTS-1:0] close_flags_reg;
+  reg  [       PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
 
   // build of the frame of each of the last two strobes, which a repeated list
   // of that frame takes even after a resync has started a newer build of it
-  reg  [             1:0] bind_valid_reg;
-  reg  [            31:0] bind_frame_reg                                              [0:1];
-  reg  [   CONTEXT_W-1:0] bind_context_reg                                            [0:1];
+  reg  [              1:0] bind_valid_reg;
+  reg  [      FRAME_W-1:0] bind_frame_reg                                              [0:1];
+  reg  [    CONTEXT_W-1:0] bind_context_reg                                            [0:1];
 
-  reg  [      STOP_W-1:0] stop_step_reg;
+  reg  [       STOP_W-1:0] stop_step_reg;
 
   // frames after the current one, given up when a new frame needs a slot
-  reg                     evict_aged_reg;
-  reg                     evict_looked_reg;
-  reg  [       SLOTS-1:0] evict_flags_reg;
+  reg                      evict_aged_reg;
+  reg                      evict_looked_reg;
+  reg  [        SLOTS-1:0] evict_flags_reg;
 
   // build bound to the list that has just ended, at its first pinned record
-  reg                     end_context_valid_reg;
-  reg  [   CONTEXT_W-1:0] end_context_reg;
+  reg                      end_context_valid_reg;
+  reg  [    CONTEXT_W-1:0] end_context_reg;
 
   // result of the lookup cycle of a context phase
-  reg                     looked_reg;
-  reg                     found_reg;
-  reg  [   CONTEXT_W-1:0] target_reg;
-  reg                     defer_reg;
-  reg                     live_reg;
+  reg                      looked_reg;
+  reg                      found_reg;
+  reg  [    CONTEXT_W-1:0] target_reg;
+  reg                      defer_reg;
+  reg                      live_reg;
 
   // SLOT FRAME AGES
   // The strobe age of every slot frame and its lead over the current frame
@@ -264,27 +266,29 @@ module dsc_ledger_control #(
   // and the high halves follow in the next cycle. A strobe spends its age
   // phase and a give-up its first cycle on the low halves, and neither the
   // slots nor the frames change in that cycle.
-  wire [    SLOTS*32-1:0] strobe_age_flat;
-  wire [    SLOTS*32-1:0] ahead_flat;
+  wire [SLOTS*FRAME_W-1:0] strobe_age_flat;
+  wire [SLOTS*FRAME_W-1:0] ahead_flat;
 
   genvar gs;
   generate
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : slot_age
-      wire [31:0] frame = slot_frame[gs*32+:32];
+      wire [FRAME_W-1:0] frame = slot_frame[gs*FRAME_W+:FRAME_W];
 
-      reg  [16:0] strobe_low_reg;  // borrow on top
-      reg  [16:0] ahead_low_reg;
+      reg [HALF_W:0] strobe_low_reg;  // borrow on top
+      reg [HALF_W:0] ahead_low_reg;
 
       always @(posedge clk) begin
-        strobe_low_reg <= {1'b0, e_strobe_frame[15:0]} - {1'b0, frame[15:0]};
-        ahead_low_reg  <= {1'b0, frame[15:0]} - {1'b0, current_reg[15:0]};
+        strobe_low_reg <= {1'b0, e_strobe_frame[HALF_W-1:0]} - {1'b0, frame[HALF_W-1:0]};
+        ahead_low_reg  <= {1'b0, frame[HALF_W-1:0]} - {1'b0, current_reg[HALF_W-1:0]};
       end
 
-      wire [15:0] strobe_high = e_strobe_frame[31:16] - frame[31:16] - {15'd0, strobe_low_reg[16]};
-      wire [15:0] ahead_high = frame[31:16] - current_reg[31:16] - {15'd0, ahead_low_reg[16]};
+      wire [HALF_W-1:0] strobe_high = e_strobe_frame[FRAME_W-1:HALF_W] - frame[FRAME_W-1:HALF_W] -
+          {{(HALF_W - 1) {1'b0}}, strobe_low_reg[HALF_W]};
+      wire [HALF_W-1:0] ahead_high = frame[FRAME_W-1:HALF_W] - current_reg[FRAME_W-1:HALF_W] -
+          {{(HALF_W - 1) {1'b0}}, ahead_low_reg[HALF_W]};
 
-      assign strobe_age_flat[gs*32+:32] = {strobe_high, strobe_low_reg[15:0]};
-      assign ahead_flat[gs*32+:32]      = {ahead_high, ahead_low_reg[15:0]};
+      assign strobe_age_flat[gs*FRAME_W+:FRAME_W] = {strobe_high, strobe_low_reg[HALF_W-1:0]};
+      assign ahead_flat[gs*FRAME_W+:FRAME_W]      = {ahead_high, ahead_low_reg[HALF_W-1:0]};
     end
   endgenerate
 
@@ -366,13 +370,13 @@ module dsc_ledger_control #(
   reg                     copy1_valid_reg;
   reg                     copy1_zero_reg;
   reg  [SLOT_INDEX_W-1:0] copy1_slot_reg;
-  reg  [             4:0] copy1_index_reg;
-  reg  [             3:0] copy1_tag_reg;
+  reg  [  FH_INDEX_W-1:0] copy1_index_reg;
+  reg  [      SLOT_W-1:0] copy1_tag_reg;
   reg                     copy2_valid_reg;
   reg                     copy2_zero_reg;
   reg  [SLOT_INDEX_W-1:0] copy2_slot_reg;
-  reg  [             4:0] copy2_index_reg;
-  reg  [             3:0] copy2_tag_reg;
+  reg  [  FH_INDEX_W-1:0] copy2_index_reg;
+  reg  [      SLOT_W-1:0] copy2_tag_reg;
 
   wire                    copy_busy = copy1_valid_reg | copy2_valid_reg;
 
@@ -469,7 +473,7 @@ module dsc_ledger_control #(
 
   // the repeated exposure that the context linked still holds its frame
   reg [SLOT_INDEX_W-1:0] lookup_exposure;
-  reg [            31:0] lookup_frame;
+  reg [     FRAME_W-1:0] lookup_frame;
   reg                    lookup_live;
 
   always @* begin
@@ -479,12 +483,12 @@ module dsc_ledger_control #(
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       if (lookup_target == c[CONTEXT_W-1:0]) begin
         lookup_exposure = context_exposure[c*SLOT_INDEX_W+:SLOT_INDEX_W];
-        lookup_frame    = context_frame[c*32+:32];
+        lookup_frame    = context_frame[c*FRAME_W+:FRAME_W];
       end
     end
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (lookup_exposure == s[SLOT_INDEX_W-1:0]) begin
-        lookup_live = slot_valid[s] && slot_frame[s*32+:32] == lookup_frame;
+        lookup_live = slot_valid[s] && slot_frame[s*FRAME_W+:FRAME_W] == lookup_frame;
       end
     end
   end

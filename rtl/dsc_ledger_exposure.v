@@ -83,38 +83,41 @@ module dsc_ledger_exposure #(
     output wire [   (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] open
 );
 
+  `include "dsc_defs.vh"
+
   // SIZES
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer ENTRY_W = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
   localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
   localparam integer FRAME_BYTES_W = 18;
+  localparam integer HALF_W = FRAME_W / 2;
   localparam integer TABLE_DEPTH = SLOTS << (ENTRY_W + TAG_SLOT_W);
   localparam integer SLOT_SPAN = 1 << SLOT_INDEX_W;
   localparam integer ENTRY_SPAN = 1 << ENTRY_W;
   localparam integer TAG_SPAN = 1 << TAG_SLOT_W;
   localparam integer ROW_W = 1 + 2 * MAX_SPLITS + FRAME_BYTES_W;  // stale, received, sent, bytes
   localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
-  localparam [8:0] ENTRY_LIMIT = FH_ALLOCS[8:0];
-  localparam [6:0] TAG_LIMIT = MAX_SPLITS[6:0];
+  localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
+  localparam [TAG_SUB_W-1:0] TAG_LIMIT = MAX_SPLITS[TAG_SUB_W-1:0];
   localparam [MAX_SPLITS-1:0] ONE_TAG = 1;
-  localparam [31:0] AGE_LIMIT = OUTCOME_FRAMES;
+  localparam [FRAME_W-1:0] AGE_LIMIT = OUTCOME_FRAMES;
 
   // OUTCOME CLASSES
   localparam [1:0] CLASS_MATCH = 2'd0;
   localparam [1:0] CLASS_STALE = 2'd1;
   localparam [1:0] CLASS_UNKNOWN = 2'd2;
 
-  integer             s;
-  integer             i;
+  integer               s;
+  integer               i;
 
   // tag slot bits above MAX_SPLITS, present only in the small build
-  wire                unused_copy_tag = &{1'b0, copy_tag};
+  wire                  unused_copy_tag = &{1'b0, copy_tag};
 
   // SLOT TABLE
-  reg     [SLOTS-1:0] slot_valid_reg;
-  reg     [SLOTS-1:0] slot_closing_reg;
-  reg     [     31:0] slot_frame_reg                      [0:SLOTS-1];
+  reg     [  SLOTS-1:0] slot_valid_reg;
+  reg     [  SLOTS-1:0] slot_closing_reg;
+  reg     [FRAME_W-1:0] slot_frame_reg                      [0:SLOTS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -146,12 +149,12 @@ module dsc_ledger_exposure #(
   // that matched picks its mark in the next stage, so the frame compare and
   // the mark select do not follow each other.
   reg                                   x1_valid_reg;
-  reg  [                           4:0] x1_index_reg;
-  reg  [                           6:0] x1_tag_reg;
-  reg  [                          31:0] x1_frame_reg;
-  reg  [                          31:0] x1_current_reg;
+  reg  [                FH_INDEX_W-1:0] x1_index_reg;
+  reg  [                 TAG_SUB_W-1:0] x1_tag_reg;
+  reg  [                   FRAME_W-1:0] x1_frame_reg;
+  reg  [                   FRAME_W-1:0] x1_current_reg;
   reg                                   x1_received_reg;
-  reg  [                          15:0] x1_used_reg;
+  reg  [                    WORD_W-1:0] x1_used_reg;
 
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] sent_flat;
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] received_flat;
@@ -194,7 +197,8 @@ module dsc_ledger_exposure #(
 
   wire x1_read = rst_n & x1_valid_reg & x1_hit & x1_tag_ok;
   // the age n - f in halves, the high half in the next stage
-  wire [16:0] x1_age_low = {1'b0, x1_current_reg[15:0]} - {1'b0, x1_frame_reg[15:0]};
+  wire [HALF_W:0] x1_age_low = {1'b0, x1_current_reg[HALF_W-1:0]} -
+      {1'b0, x1_frame_reg[HALF_W-1:0]};
   wire [TABLE_ADDRESS_W-1:0] x1_address = {x1_slot, x1_index_reg[ENTRY_W-1:0], x1_tag_slot};
 
   always @(posedge clk) begin
@@ -206,7 +210,7 @@ module dsc_ledger_exposure #(
   end
 
   always @(posedge clk) begin
-    x1_index_reg    <= outcome_index[4:0];
+    x1_index_reg    <= outcome_index[FH_INDEX_W-1:0];
     x1_tag_reg      <= outcome_slot;
     x1_frame_reg    <= outcome_frame;
     x1_current_reg  <= current_frame;
@@ -216,17 +220,17 @@ module dsc_ledger_exposure #(
 
   // OUTCOME STAGE 2: class
   reg x2_valid_reg;
-  reg [4:0] x2_index_reg;
+  reg [FH_INDEX_W-1:0] x2_index_reg;
   reg [TAG_SLOT_W-1:0] x2_tag_reg;
   reg [SLOT_INDEX_W-1:0] x2_slot_reg;
   reg x2_hit_reg;
   reg x2_tag_ok_reg;
   reg [SLOTS-1:0] x2_sent_reg;
-  reg [16:0] x2_age_low_reg;  // borrow on top
-  reg [15:0] x2_current_high_reg;
-  reg [15:0] x2_frame_high_reg;
+  reg [HALF_W:0] x2_age_low_reg;  // borrow on top
+  reg [HALF_W-1:0] x2_current_high_reg;
+  reg [HALF_W-1:0] x2_frame_high_reg;
   reg x2_received_reg;
-  reg [15:0] x2_used_reg;
+  reg [WORD_W-1:0] x2_used_reg;
 
   reg x2_sent;
 
@@ -238,10 +242,11 @@ module dsc_ledger_exposure #(
   end
 
   // A frame after the current one counts as never sent, not as stale.
-  wire [15:0] x2_age_high = x2_current_high_reg - x2_frame_high_reg - {15'd0, x2_age_low_reg[16]};
-  wire [31:0] x2_age = {x2_age_high, x2_age_low_reg[15:0]};
+  wire [HALF_W-1:0] x2_age_high = x2_current_high_reg - x2_frame_high_reg -
+      {{(HALF_W - 1) {1'b0}}, x2_age_low_reg[HALF_W]};
+  wire [FRAME_W-1:0] x2_age = {x2_age_high, x2_age_low_reg[HALF_W-1:0]};
   wire x2_known = x2_tag_ok_reg & x2_sent;
-  wire x2_too_old = !x2_age[31] && (x2_age > AGE_LIMIT);
+  wire x2_too_old = !x2_age[FRAME_W-1] && (x2_age > AGE_LIMIT);
   wire [1:0] x2_class = !x2_hit_reg ? (x2_too_old ? CLASS_STALE : CLASS_UNKNOWN) :
       (x2_known ? CLASS_MATCH : CLASS_UNKNOWN);
 
@@ -261,8 +266,8 @@ module dsc_ledger_exposure #(
     x2_tag_ok_reg       <= x1_tag_ok;
     x2_sent_reg         <= x1_sent;
     x2_age_low_reg      <= x1_age_low;
-    x2_current_high_reg <= x1_current_reg[31:16];
-    x2_frame_high_reg   <= x1_frame_reg[31:16];
+    x2_current_high_reg <= x1_current_reg[FRAME_W-1:HALF_W];
+    x2_frame_high_reg   <= x1_frame_reg[FRAME_W-1:HALF_W];
     x2_received_reg     <= x1_received_reg;
     x2_used_reg         <= x1_used_reg;
   end
@@ -270,11 +275,11 @@ module dsc_ledger_exposure #(
   // OUTCOME STAGE 3: duplicate check, credit and exposure update
   reg x3_valid_reg;
   reg [1:0] x3_class_reg;
-  reg [4:0] x3_index_reg;
+  reg [FH_INDEX_W-1:0] x3_index_reg;
   reg [TAG_SLOT_W-1:0] x3_tag_reg;
   reg [SLOT_INDEX_W-1:0] x3_slot_reg;
   reg x3_received_reg;
-  reg [15:0] x3_used_reg;
+  reg [WORD_W-1:0] x3_used_reg;
 
   wire [FRAME_BYTES_W-1:0] tag_bytes;
   wire [SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] remaining_flat;
@@ -342,7 +347,7 @@ module dsc_ledger_exposure #(
   // OUTCOME STAGE 4: credit and closure towards the accounts
   reg                     x4_delivered_reg;
   reg                     x4_closed_reg;
-  reg [              4:0] x4_index_reg;
+  reg [   FH_INDEX_W-1:0] x4_index_reg;
   reg [FRAME_BYTES_W-1:0] x4_credit_reg;
   reg [FRAME_BYTES_W-1:0] x4_left_reg;
   reg                     x4_flush_reg;
@@ -400,7 +405,7 @@ module dsc_ledger_exposure #(
       wire add_here = add_valid && add_slot == SLOT_ID && add_live;
 
       for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : exposure_entry
-        localparam [4:0] ENTRY_ID = gi;
+        localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
         localparam integer FLAT = gs * FH_ALLOCS + gi;
 
         reg [FRAME_BYTES_W-1:0] remaining_reg;
@@ -529,7 +534,7 @@ module dsc_ledger_exposure #(
 
         // replaced exposure of a frame sent again
         take_first = open_flat[s*FH_ALLOCS+i] && first_valid &&
-            first_slot == s[SLOT_INDEX_W-1:0] && first_index == i[4:0];
+            first_slot == s[SLOT_INDEX_W-1:0] && first_index == i[FH_INDEX_W-1:0];
 
         // every sent tag received once the list has ended
         take_check = open_flat[s*FH_ALLOCS+i] && check_valid &&
@@ -572,7 +577,7 @@ module dsc_ledger_exposure #(
   // OUTPUTS
   generate
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : slot_view
-      assign slot_frame[gs*32+:32] = slot_frame_reg[gs];
+      assign slot_frame[gs*FRAME_W+:FRAME_W] = slot_frame_reg[gs];
       assign outcome_slot_busy[gs] = (x1_valid_reg && x1_match[gs]) ||
           (x2_valid_reg && x2_hit_reg && x2_slot_reg == gs) ||
           (x3_valid_reg && x3_class_reg == CLASS_MATCH && x3_slot_reg == gs);

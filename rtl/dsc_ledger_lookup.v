@@ -58,11 +58,13 @@ module dsc_ledger_lookup #(
     output reg [$clog2(OUTCOME_FRAMES+1)-1:0] evict_target
 );
 
+  `include "dsc_defs.vh"
+
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
   localparam integer STATE_W = 3;
-  localparam [31:0] AGE_LIMIT = OUTCOME_FRAMES;
+  localparam [FRAME_W-1:0] AGE_LIMIT = OUTCOME_FRAMES;
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
   localparam [STATE_W-1:0] CONTEXT_BUILDING = 3'd1;
@@ -81,16 +83,16 @@ module dsc_ledger_lookup #(
 
   always @* begin
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      sent_ended[c] = context_frame[c*32+:32] == sent_frame &&
+      sent_ended[c] = context_frame[c*FRAME_W+:FRAME_W] == sent_frame &&
           context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED;
-      list_ended[c] = context_frame[c*32+:32] == list_frame &&
+      list_ended[c] = context_frame[c*FRAME_W+:FRAME_W] == list_frame &&
           context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED;
-      list_deferred[c] = context_frame[c*32+:32] == list_frame &&
+      list_deferred[c] = context_frame[c*FRAME_W+:FRAME_W] == list_frame &&
           context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED;
       orphans[c] = context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED &&
-          !(list_open && context_frame[c*32+:32] == open_frame);
+          !(list_open && context_frame[c*FRAME_W+:FRAME_W] == open_frame);
       // the build of a frame starts before that frame's strobe
-      strobe_live[c] = context_frame[c*32+:32] == strobe_frame &&
+      strobe_live[c] = context_frame[c*FRAME_W+:FRAME_W] == strobe_frame &&
           (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
            context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
            context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED);
@@ -154,8 +156,8 @@ module dsc_ledger_lookup #(
   assign strobe_context   = index_of(newest(strobe_live, context_older));
 
   // BUILD BOUND TO A REPEATED LIST
-  wire bind_newer = bind_valid[0] && bind_frame[31:0] == sent_frame;
-  wire bind_older = bind_valid[1] && bind_frame[63:32] == sent_frame;
+  wire bind_newer = bind_valid[0] && bind_frame[FRAME_W-1:0] == sent_frame;
+  wire bind_older = bind_valid[1] && bind_frame[2*FRAME_W-1:FRAME_W] == sent_frame;
   wire [CONTEXT_W-1:0] bound = bind_newer ? bind_context[CONTEXT_W-1:0] :
       bind_context[2*CONTEXT_W-1:CONTEXT_W];
   reg bound_live;
@@ -164,7 +166,7 @@ module dsc_ledger_lookup #(
     bound_live = 1'b0;
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       if (bound == c[CONTEXT_W-1:0]) begin
-        bound_live = context_frame[c*32+:32] == sent_frame &&
+        bound_live = context_frame[c*FRAME_W+:FRAME_W] == sent_frame &&
             (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
              context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
              context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED);
@@ -186,7 +188,7 @@ module dsc_ledger_lookup #(
     evict_found      = 1'b0;
     evict_target     = {SLOT_INDEX_W{1'b0}};
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (slot_valid[s] && !slot_closing[s] && slot_frame[s*32+:32] == sent_frame) begin
+      if (slot_valid[s] && !slot_closing[s] && slot_frame[s*FRAME_W+:FRAME_W] == sent_frame) begin
         slot_match_found = 1'b1;
         slot_match       = s[SLOT_INDEX_W-1:0];
       end
@@ -203,10 +205,10 @@ module dsc_ledger_lookup #(
         evict_target = s[SLOT_INDEX_W-1:0];
       end
       // the signed n - f, so the frames after n stay open
-      close_flags_next[s] = slot_valid[s] && !strobe_age[s*32+31] &&
-          (strobe_age[s*32+:32] > AGE_LIMIT);
-      future[s] = slot_valid[s] && !slot_closing[s] && !ahead[s*32+31] &&
-          (ahead[s*32+:32] != 32'd0);
+      close_flags_next[s] = slot_valid[s] && !strobe_age[s*FRAME_W+FRAME_W-1] &&
+          (strobe_age[s*FRAME_W+:FRAME_W] > AGE_LIMIT);
+      future[s] = slot_valid[s] && !slot_closing[s] && !ahead[s*FRAME_W+FRAME_W-1] &&
+          (ahead[s*FRAME_W+:FRAME_W] != 32'd0);
     end
   end
 

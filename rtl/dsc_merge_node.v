@@ -19,24 +19,25 @@ module dsc_merge_node #(
 
   localparam integer END_BIT = DATA_W - 1;
   localparam integer FIFO_DEPTH = 2;
+  localparam integer FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
-  wire              fifo_ready;
-  wire [       1:0] fifo_count;
+  wire                    fifo_ready;
+  wire [FIFO_COUNT_W-1:0] fifo_count;
 
-  wire              left_end = s_left_data[END_BIT];
-  wire              right_end = s_right_data[END_BIT];
-  wire [ KEY_W-1:0] left_key = s_left_data[KEY_LSB+:KEY_W];
-  wire [ KEY_W-1:0] right_key = s_right_data[KEY_LSB+:KEY_W];
-  wire              both = s_left_valid & s_right_valid;
+  wire                    left_end = s_left_data[END_BIT];
+  wire                    right_end = s_right_data[END_BIT];
+  wire [       KEY_W-1:0] left_key = s_left_data[KEY_LSB+:KEY_W];
+  wire [       KEY_W-1:0] right_key = s_right_data[KEY_LSB+:KEY_W];
+  wire                    both = s_left_valid & s_right_valid;
 
   // SELECTION
   // The left input holds the lower entry indices, so it wins a tie.
-  wire              left_first = left_key <= right_key;
-  wire              take_left = both & ~left_end & (right_end | left_first);
-  wire              take_right = both & ~right_end & (left_end | ~left_first);
-  wire              take_end = both & left_end & right_end;
-  wire              push = fifo_ready & (take_left | take_right | take_end);
-  wire [DATA_W-1:0] push_data = take_right ? s_right_data : s_left_data;
+  wire                    left_first = left_key <= right_key;
+  wire                    take_left = both & ~left_end & (right_end | left_first);
+  wire                    take_right = both & ~right_end & (left_end | ~left_first);
+  wire                    take_end = both & left_end & right_end;
+  wire                    push = fifo_ready & (take_left | take_right | take_end);
+  wire [      DATA_W-1:0] push_data = take_right ? s_right_data : s_left_data;
 
   assign s_left_ready  = fifo_ready & (take_left | take_end);
   assign s_right_ready = fifo_ready & (take_right | take_end);

@@ -83,6 +83,7 @@ module dsc_packer #(
   localparam integer STACK_W = 92;
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
+  localparam integer CAPACITY_W = 32;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_PLACE = 2'd1;
@@ -139,10 +140,10 @@ module dsc_packer #(
   assign build_done = build_done_reg;
 
   // CAPACITY
-  wire [SIZE_W-1:0] stack_size;
-  wire [WORD_W-1:0] occupied_words;
-  reg               dba_start_reg;
-  reg  [      31:0] dba_capacity_reg;
+  wire [    SIZE_W-1:0] stack_size;
+  wire [    WORD_W-1:0] occupied_words;
+  reg                   dba_start_reg;
+  reg  [CAPACITY_W-1:0] dba_capacity_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,7 +155,7 @@ module dsc_packer #(
 
   always @(posedge clk) begin
     if (placed) begin
-      dba_capacity_reg <= {16'd0, cfg_frame_length - occupied_words};
+      dba_capacity_reg <= {{(CAPACITY_W - WORD_W) {1'b0}}, cfg_frame_length - occupied_words};
     end
   end
 

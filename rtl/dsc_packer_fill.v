@@ -60,6 +60,11 @@ module dsc_packer_fill #(
   localparam integer ITEM_BYTES_W = WORD_W + 2;
   localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
   localparam integer ENTRY_DEPTH = 8;
+  localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
+  localparam integer BE_DEPTH = 2;
+  localparam integer BE_COUNT_W = $clog2(BE_DEPTH + 1);
+  localparam integer QUIET_SELECT_W = $clog2(QUIET_WINDOWS);
+  localparam integer FLAGS_W = 8;
   localparam integer FRAGMENT_TABLE = 1 << INDEX_W;
   localparam [TAG_SUB_W-1:0] FRAGMENT_LAST = {TAG_SUB_W{1'b1}};
 
@@ -121,15 +126,15 @@ module dsc_packer_fill #(
   reg [WORD_W-1:0] previous_end_reg;
 
   localparam integer ENTRY_W = 1 + 3 * WORD_W + ITEM_W;
-  localparam [3:0] ENTRY_CREDITS = ENTRY_DEPTH[3:0];
+  localparam [ENTRY_COUNT_W-1:0] ENTRY_CREDITS = ENTRY_DEPTH[ENTRY_COUNT_W-1:0];
 
-  wire [3:0] entry_count;
+  wire [ENTRY_COUNT_W-1:0] entry_count;
   wire entry_ready;
   wire entry_valid;
   wire [ENTRY_W-1:0] entry_data;
   wire entry_take;
-  wire [               3:0] readout_in_flight = {3'b000, read1_valid_reg} +
-      {3'b000, read2_valid_reg} + {3'b000, gap_valid_reg};
+  wire [ENTRY_COUNT_W-1:0] readout_in_flight = {{(ENTRY_COUNT_W - 1) {1'b0}}, read1_valid_reg} +
+      {{(ENTRY_COUNT_W - 1) {1'b0}}, read2_valid_reg} + {{(ENTRY_COUNT_W - 1) {1'b0}}, gap_valid_reg};
   wire readout_room = (entry_count + readout_in_flight) < ENTRY_CREDITS;
   wire issue = issue_active_reg & readout_room;
   wire issue_last = issue_position_reg == issue_size_reg;
@@ -214,12 +219,12 @@ module dsc_packer_fill #(
   );
 
   // BEST-EFFORT INPUT
-  wire       be_take;
-  wire       be_stage_load;
-  reg        be_accept_reg;
-  wire       be_fifo_ready;
-  wire       be_fifo_valid;
-  wire [1:0] be_fifo_count;
+  wire                  be_take;
+  wire                  be_stage_load;
+  reg                   be_accept_reg;
+  wire                  be_fifo_ready;
+  wire                  be_fifo_valid;
+  wire [BE_COUNT_W-1:0] be_fifo_count;
   localparam integer BE_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
   wire [BE_W-1:0] be_fifo_data;
 
@@ -237,7 +242,7 @@ module dsc_packer_fill #(
 
   dsc_fifo #(
       .WIDTH(BE_W),
-      .DEPTH(2)
+      .DEPTH(BE_DEPTH)
   ) be_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -602,21 +607,21 @@ module dsc_packer_fill #(
   wire [WORD_W-1:0] current_words = current_item_reg[ITEM_WORDS_LSB+:WORD_W];
   wire [PROFILE_W-1:0] current_profile = current_item_reg[ITEM_PROFILE_LSB+:PROFILE_W];
   wire [ALLOC_ID_W-1:0] current_fh_alloc_id = alloc_id_table[current_index*ALLOC_ID_W+:ALLOC_ID_W];
-  wire [ALLOC_ID_W-1:0] current_quiet_alloc_id = cfg_quiet_alloc_id[current_index[1:0]*ALLOC_ID_W+:ALLOC_ID_W];
+  wire [ALLOC_ID_W-1:0] current_quiet_alloc_id = cfg_quiet_alloc_id[current_index[QUIET_SELECT_W-1:0]*ALLOC_ID_W+:ALLOC_ID_W];
 
-  reg [7:0] item_flags;
-  reg [7:0] fragment_flags;
+  reg [FLAGS_W-1:0] item_flags;
+  reg [FLAGS_W-1:0] fragment_flags;
   reg [RECORD_W-1:0] item_record;
   reg [RECORD_W-1:0] fragment_record;
 
   always @* begin
-    item_flags = 8'd0;
+    item_flags = {FLAGS_W{1'b0}};
     item_flags[FLAG_PINNED] = ~current_quiet;
     item_flags[FLAG_FIRST] = current_item_reg[ITEM_FIRST];
     item_flags[FLAG_QUIET] = current_quiet;
     item_flags[FLAG_COLLISION] = current_item_reg[ITEM_COLLISION];
 
-    fragment_flags = 8'd0;
+    fragment_flags = {FLAGS_W{1'b0}};
     fragment_flags[FLAG_FIRST] = ~eval_join_reg;
     fragment_flags[FLAG_STATUS_REQUEST] = grant_status_reg;
 
@@ -624,7 +629,7 @@ module dsc_packer_fill #(
     item_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
     item_record[REC_START_LSB+:WORD_W] = current_start;
     item_record[REC_SIZE_LSB+:WORD_W] = current_words;
-    item_record[REC_FLAGS_LSB+:8] = item_flags;
+    item_record[REC_FLAGS_LSB+:FLAGS_W] = item_flags;
     item_record[REC_ONU_LSB+:ONU_W] = current_quiet ? {ONU_W{1'b1}} : current_onu;
     item_record[REC_PROFILE_LSB+:PROFILE_W] = current_quiet ? {PROFILE_W{1'b0}} : current_profile;
     item_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = current_quiet ? current_quiet_alloc_id : current_fh_alloc_id;
@@ -635,7 +640,7 @@ module dsc_packer_fill #(
     fragment_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
     fragment_record[REC_START_LSB+:WORD_W] = eval_start_reg;
     fragment_record[REC_SIZE_LSB+:WORD_W] = fragment_words;
-    fragment_record[REC_FLAGS_LSB+:8] = fragment_flags;
+    fragment_record[REC_FLAGS_LSB+:FLAGS_W] = fragment_flags;
     fragment_record[REC_ONU_LSB+:ONU_W] = grant_onu_reg;
     fragment_record[REC_PROFILE_LSB+:PROFILE_W] = grant_profile_reg;
     fragment_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = grant_alloc_id_reg;

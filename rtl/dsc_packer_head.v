@@ -71,12 +71,14 @@ module dsc_packer_head #(
 
   // INPUT FIFO
   localparam integer PIN_W = 1 + FH_INDEX_W + SLOT_W + 3 * WORD_W + ITEM_BYTES_W + ONU_W + PROFILE_W;
+  localparam integer PIN_DEPTH = 2;
+  localparam integer PIN_COUNT_W = $clog2(PIN_DEPTH + 1);
 
   reg accept_reg;  // open from start to the end beat
   wire pin_fifo_ready;
   wire pin_fifo_valid;
   wire [PIN_W-1:0] pin_fifo_data;
-  wire [1:0] pin_fifo_count;
+  wire [PIN_COUNT_W-1:0] pin_fifo_count;
   wire pipe_advance;
 
   wire [PIN_W-1:0] pin_in_data = {
@@ -105,7 +107,7 @@ module dsc_packer_head #(
 
   dsc_fifo #(
       .WIDTH(PIN_W),
-      .DEPTH(2)
+      .DEPTH(PIN_DEPTH)
   ) pin_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -260,9 +262,11 @@ module dsc_packer_head #(
   // QUIET WINDOWS
   // The enabled windows are in start order (a commit check), so the lowest
   // pending window is always the next one.
-  reg [         3:0] quiet_pending_reg;
-  reg [4*WORD_W-1:0] quiet_end_reg;
-  reg [         1:0] quiet_select;
+  localparam integer QUIET_SELECT_W = $clog2(QUIET_WINDOWS);
+
+  reg [QUIET_WINDOWS-1:0] quiet_pending_reg;
+  reg [QUIET_WINDOWS*WORD_W-1:0] quiet_end_reg;
+  reg [QUIET_SELECT_W-1:0] quiet_select;
 
   always @* begin
     casez (quiet_pending_reg)
@@ -295,7 +299,7 @@ module dsc_packer_head #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      quiet_pending_reg <= 4'd0;
+      quiet_pending_reg <= {QUIET_WINDOWS{1'b0}};
     end else if (start) begin
       quiet_pending_reg <= cfg_quiet_enable;
     end else if (quiet_take) begin
@@ -306,7 +310,7 @@ module dsc_packer_head #(
   assign m_head_valid = p3_valid_reg;
   assign m_head_end = ~choose_quiet & p3_end_reg;
   assign m_head_quiet = choose_quiet;
-  assign m_head_index = choose_quiet ? {{(FH_INDEX_W - 2) {1'b0}}, quiet_select} : p3_index_reg;
+  assign m_head_index = choose_quiet ? {{(FH_INDEX_W - QUIET_SELECT_W) {1'b0}}, quiet_select} : p3_index_reg;
   assign m_head_slot = choose_quiet ? {SLOT_W{1'b0}} : p3_slot_reg;
   assign m_head_onu = choose_quiet ? {ONU_W{1'b1}} : p3_onu_reg;
   assign m_head_profile = choose_quiet ? {PROFILE_W{1'b0}} : p3_profile_reg;

@@ -71,7 +71,8 @@ module dsc_predictor_slots #(
   localparam integer DEMAND_ADDRESS_W = $clog2(DEMAND_DEPTH);
   localparam integer ROW_W = MAX_SPLITS * WORD_W;
   localparam integer BIN_LIMIT = HIST_BINS - 1;  // multiples of WAIT_BIN compared
-  localparam integer MULTIPLE_W = WORD_W + 4;
+  localparam integer BIN_W = 4;
+  localparam integer MULTIPLE_W = WORD_W + BIN_W;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam integer SLOT_ITEM_W = 1 + FH_INDEX_W + SLOT_W + BYTES_W;
@@ -80,7 +81,7 @@ module dsc_predictor_slots #(
   localparam integer LAST_DEMAND_VALUE = DEMAND_DEPTH - 1;
   localparam [FH_INDEX_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[FH_INDEX_W-1:0];
   localparam [DEMAND_ADDRESS_W-1:0] LAST_DEMAND = LAST_DEMAND_VALUE[DEMAND_ADDRESS_W-1:0];
-  localparam [3:0] LAST_MULTIPLE = BIN_LIMIT[3:0];
+  localparam [BIN_W-1:0] LAST_MULTIPLE = BIN_LIMIT[BIN_W-1:0];
   localparam [SPLITS_W-1:0] SPLITS_LIMIT = MAX_SPLITS[SPLITS_W-1:0];
   localparam [FIFO_COUNT_W:0] FIFO_FULL = FIFO_DEPTH[FIFO_COUNT_W:0];
 
@@ -407,19 +408,19 @@ module dsc_predictor_slots #(
   end
 
   // Wait histogram event, with carried bytes in the last bin
-  reg [3:0] reached_bin;
+  reg [BIN_W-1:0] reached_bin;
 
   always @* begin
     reached_bin = 4'd0;
     for (bin = 0; bin < BIN_LIMIT; bin = bin + 1) begin
       if (acc2_reached_reg[bin]) begin
-        reached_bin = bin[3:0] + 4'd1;
+        reached_bin = bin[BIN_W-1:0] + 4'd1;
       end
     end
   end
 
   reg                      wait_valid_reg;
-  reg [               3:0] wait_bin_reg;
+  reg [         BIN_W-1:0] wait_bin_reg;
   reg [REPORT_BYTES_W-1:0] wait_bytes_reg;
 
   always @(posedge clk) begin

@@ -33,13 +33,14 @@ module dsc_predictor_starts #(
   localparam integer STARTS_ADDRESS_W = $clog2(STARTS_DEPTH);
   localparam integer ROW_W = MAX_SPLITS * WORD_W;
   localparam integer BIN_LIMIT = HIST_BINS - 1;
-  localparam integer MULTIPLE_W = WORD_W + 4;
+  localparam integer BIN_W = 4;
+  localparam integer MULTIPLE_W = WORD_W + BIN_W;
 
   localparam integer LAST_ENTRY_VALUE = FH_ALLOCS - 1;
   localparam integer LAST_STEP_VALUE = ROW_STEPS - 1;
   localparam [FH_INDEX_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[FH_INDEX_W-1:0];
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_VALUE[STEP_W-1:0];
-  localparam [3:0] LAST_MULTIPLE = BIN_LIMIT[3:0];
+  localparam [BIN_W-1:0] LAST_MULTIPLE = BIN_LIMIT[BIN_W-1:0];
 
   integer                        lane;
   integer                        lane_step;
@@ -153,10 +154,10 @@ module dsc_predictor_starts #(
 
   // MULTIPLES OF WAIT_BIN
   reg  [BIN_LIMIT*MULTIPLE_W-1:0] multiples_reg;
-  reg  [                     3:0] multiple_count_reg;
+  reg  [               BIN_W-1:0] multiple_count_reg;
   reg                             multiples_busy_reg;
   reg  [          MULTIPLE_W-1:0] multiple_sum_reg;
-  wire [          MULTIPLE_W-1:0] multiple_next = multiple_sum_reg + {4'd0, cfg_wait_bin};
+  wire [          MULTIPLE_W-1:0] multiple_next = multiple_sum_reg + {{BIN_W{1'b0}}, cfg_wait_bin};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,7 +179,7 @@ module dsc_predictor_starts #(
 
   always @(posedge clk) begin
     for (multiple = 0; multiple < BIN_LIMIT; multiple = multiple + 1) begin
-      if (multiples_busy_reg && !switch_grant && multiple_count_reg == multiple[3:0]) begin
+      if (multiples_busy_reg && !switch_grant && multiple_count_reg == multiple[BIN_W-1:0]) begin
         multiples_reg[multiple*MULTIPLE_W+:MULTIPLE_W] <= multiple_next;
       end
     end

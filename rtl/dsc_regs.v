@@ -80,6 +80,15 @@ module dsc_regs #(
 
   `include "dsc_defs.vh"
 
+  // APB BUS
+  localparam integer ADDR_W = 16;
+  localparam integer DATA_W = 32;
+  localparam integer STRB_W = DATA_W / 8;
+
+  // STATUS FIELDS
+  localparam integer TOD_W = 32;
+  localparam integer CYCLES_W = 16;
+
   // CONTROL REGISTER OFFSETS (word index)
   localparam [3:0] REG_ID = 4'd0;
   localparam [3:0] REG_PARAM0 = 4'd1;
@@ -96,11 +105,11 @@ module dsc_regs #(
   localparam [3:0] REG_IRQ_STATUS = 4'd12;
   localparam [3:0] REG_IRQ_ENABLE = 4'd13;
 
-  localparam [31:0] ID_VALUE = 32'h4453_4331;
-  localparam [31:0] PARAM0_VALUE = ALLOCS * 65536 + ONUS;
-  localparam [31:0] PARAM1_VALUE = OUTCOME_FRAMES * 16777216 + LOOKAHEAD * 65536 +
+  localparam [DATA_W-1:0] ID_VALUE = 32'h4453_4331;
+  localparam [DATA_W-1:0] PARAM0_VALUE = ALLOCS * 65536 + ONUS;
+  localparam [DATA_W-1:0] PARAM1_VALUE = OUTCOME_FRAMES * 16777216 + LOOKAHEAD * 65536 +
       MAX_SPLITS * 256 + FH_ALLOCS;
-  localparam [31:0] PARAM2_VALUE = REPORT_DEPTH * 65536 + MAX_RECORDS;
+  localparam [DATA_W-1:0] PARAM2_VALUE = REPORT_DEPTH * 65536 + MAX_RECORDS;
 
   // IRQ STATUS BITS
   localparam integer IRQ_BITS = 12;
@@ -142,11 +151,11 @@ module dsc_regs #(
   input wire s_apb_psel;
   input wire s_apb_penable;
   input wire s_apb_pwrite;
-  input wire [15:0] s_apb_paddr;
-  input wire [31:0] s_apb_pwdata;
-  input wire [3:0] s_apb_pstrb;
+  input wire [ADDR_W-1:0] s_apb_paddr;
+  input wire [DATA_W-1:0] s_apb_pwdata;
+  input wire [STRB_W-1:0] s_apb_pstrb;
   input wire [2:0] s_apb_pprot;
-  output wire [31:0] s_apb_prdata;
+  output wire [DATA_W-1:0] s_apb_prdata;
   output wire s_apb_pready;
   output wire s_apb_pslverr;
   output wire irq;
@@ -157,9 +166,9 @@ module dsc_regs #(
   input wire running;
   input wire build_busy;
   input wire [FRAME_W-1:0] current_frame;
-  input wire [31:0] tod_offset;
-  input wire [15:0] build_cycles_last;
-  input wire [15:0] build_cycles_max;
+  input wire [TOD_W-1:0] tod_offset;
+  input wire [CYCLES_W-1:0] build_cycles_last;
+  input wire [CYCLES_W-1:0] build_cycles_max;
   input wire [EVENT_COUNT-1:0] event_pulse;
   output wire [EVENT_COUNT-1:0] event_regs;
 
@@ -170,11 +179,11 @@ module dsc_regs #(
 
   // Counter readout
   output wire readout_request;
-  output wire [15:0] readout_address;
+  output wire [ADDR_W-1:0] readout_address;
   input wire stats_readout_ack;
-  input wire [31:0] stats_readout_data;
+  input wire [DATA_W-1:0] stats_readout_data;
   input wire ledger_readout_ack;
-  input wire [31:0] ledger_readout_data;
+  input wire [DATA_W-1:0] ledger_readout_data;
 
   // Alloc-ID table read port (active copy)
   input wire alloc_rd_enable;
@@ -193,7 +202,7 @@ module dsc_regs #(
   output wire [WORD_W-1:0] cfg_poll_words;
   output wire [WORD_W-1:0] cfg_poll_interval;
   output wire [WORD_W-1:0] cfg_wait_bin;
-  output wire [31:0] cfg_tod_threshold;
+  output wire [TOD_W-1:0] cfg_tod_threshold;
   output wire [EPOCH_W-1:0] cfg_epoch;
   output wire [FH_ALLOCS-1:0] cfg_fh_enable;
   output wire [FH_ALLOCS-1:0] cfg_fh_eligible;
@@ -217,20 +226,20 @@ module dsc_regs #(
 
   // STATE
   reg [2:0] apb_state_reg;
-  reg [31:0] prdata_reg;
+  reg [DATA_W-1:0] prdata_reg;
   reg pready_reg;
   reg pslverr_reg;
   reg readout_request_reg;
-  reg [15:0] readout_address_reg;
+  reg [ADDR_W-1:0] readout_address_reg;
   reg readout_ledger_reg;
   reg check_start_reg;
   reg control_write_reg;
   reg config_write_reg;
-  reg [31:0] write_data_reg;
+  reg [DATA_W-1:0] write_data_reg;
 
   reg ctrl_enable_reg;
   reg clear_counters_reg;
-  reg [31:0] tod_threshold_reg;
+  reg [TOD_W-1:0] tod_threshold_reg;
   reg [IRQ_BITS-1:0] irq_status_reg;
   reg [IRQ_BITS-1:0] irq_enable_reg;
 
@@ -253,10 +262,10 @@ module dsc_regs #(
 
   // SUBMODULE SIGNALS
   wire config_hit;
-  wire [31:0] config_read_data;
+  wire [DATA_W-1:0] config_read_data;
   wire config_write;
   wire alloc_done;
-  wire [31:0] alloc_read_data;
+  wire [DATA_W-1:0] alloc_read_data;
   wire copy_done;
   wire check_done;
   wire [REASONS-1:0] check_reasons;
@@ -281,8 +290,8 @@ module dsc_regs #(
   wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_length;
 
   // ADDRESS DECODE
-  wire [15:0] address = {s_apb_paddr[15:2], 2'b00};
-  wire [31:0] byte_mask = {
+  wire [ADDR_W-1:0] address = {s_apb_paddr[ADDR_W-1:2], 2'b00};
+  wire [DATA_W-1:0] byte_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };
 
@@ -302,7 +311,7 @@ module dsc_regs #(
 
   reg control_mapped;
   reg control_writable;
-  reg [31:0] control_data;
+  reg [DATA_W-1:0] control_data;
 
   always @* begin
     control_mapped   = control_region;
@@ -348,13 +357,13 @@ module dsc_regs #(
   // except after a reset in mid-access. Register and flop-table accesses then finish
   // in the next cycle with no wait state, and their writes take effect at that edge.
   wire access_start = (apb_state_reg == AP_IDLE) & s_apb_psel & init_done;
-  wire [31:0] merge_base = control_mapped ? control_data : config_read_data;
-  wire [31:0] merged = (merge_base & ~byte_mask) | (s_apb_pwdata & byte_mask);
+  wire [DATA_W-1:0] merge_base = control_mapped ? control_data : config_read_data;
+  wire [DATA_W-1:0] merged = (merge_base & ~byte_mask) | (s_apb_pwdata & byte_mask);
   wire commit_write = control_mapped & (control_offset == REG_COMMIT) & s_apb_pwrite;
 
   reg [2:0] dispatch_state;
   reg dispatch_error;
-  reg [31:0] dispatch_data;
+  reg [DATA_W-1:0] dispatch_data;
   reg dispatch_control_write;
   reg dispatch_config_write;
 
@@ -408,7 +417,7 @@ module dsc_regs #(
   assign config_write = (apb_state_reg == AP_DONE) & config_write_reg;
   wire control_write_now = (apb_state_reg == AP_DONE) & control_write_reg;
   wire readout_ack = readout_ledger_reg ? ledger_readout_ack : stats_readout_ack;
-  wire [31:0] readout_data = readout_ledger_reg ? ledger_readout_data : stats_readout_data;
+  wire [DATA_W-1:0] readout_data = readout_ledger_reg ? ledger_readout_data : stats_readout_data;
 
   // APB SEQUENCE
   always @(posedge clk) begin
@@ -638,7 +647,7 @@ module dsc_regs #(
   ) u_config (
       .clk(clk),
       .rst_n(rst_n),
-      .address(address[15:2]),
+      .address(address[ADDR_W-1:2]),
       .hit(config_hit),
       .read_data(config_read_data),
       .write_enable(config_write),

@@ -24,6 +24,8 @@ module dsc_regs_alloc #(
   `include "dsc_defs.vh"
 
   localparam integer ADDR_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
+  localparam integer DATA_W = 32;
+  localparam integer WAIT_W = 6;
 
   // ENTRY LAYOUT
   localparam integer E_ALLOC_ID_LSB = 0;
@@ -50,10 +52,10 @@ module dsc_regs_alloc #(
   input wire apb_write;
   input wire [INDEX_W-1:0] apb_index;
   input wire [1:0] apb_word;
-  input wire [31:0] apb_write_data;
-  input wire [31:0] apb_byte_mask;
+  input wire [DATA_W-1:0] apb_write_data;
+  input wire [DATA_W-1:0] apb_byte_mask;
   output reg apb_done;
-  output reg [31:0] apb_read_data;
+  output reg [DATA_W-1:0] apb_read_data;
 
   // Switch copy
   input wire copy_start;
@@ -97,7 +99,7 @@ module dsc_regs_alloc #(
 
   // APB ACCESS
   reg [1:0] apb_state_reg;
-  reg [5:0] apb_wait_reg;
+  reg [WAIT_W-1:0] apb_wait_reg;
 
   wire [ADDR_W-1:0] apb_address = apb_index[ADDR_W-1:0];
   wire walk_wants_port = walk_active_reg & dirty_reg[walk_index_reg];
@@ -149,8 +151,8 @@ module dsc_regs_alloc #(
   );
 
   // WORD VIEW AND MERGE
-  reg [31:0] entry_word;
-  reg [31:0] merged_word;
+  reg [DATA_W-1:0] entry_word;
+  reg [DATA_W-1:0] merged_word;
 
   always @* begin
     case (apb_word)
@@ -175,17 +177,17 @@ module dsc_regs_alloc #(
     merged_entry = {{(ALLOC_ENTRY_W - E_USED_W) {1'b0}}, shadow_read_data[E_USED_W-1:0]};
     case (apb_word)
       2'd0: begin
-        merged_entry[E_ALLOC_ID_LSB+:ALLOC_ID_W] = merged_word[13:0];
+        merged_entry[E_ALLOC_ID_LSB+:ALLOC_ID_W] = merged_word[ALLOC_ID_W-1:0];
         merged_entry[E_ONU_LSB+:ONU_W] = merged_word[23:16];
         merged_entry[E_CLASS_LSB+:CLASS_W] = merged_word[25:24];
         merged_entry[E_PROFILE_LSB+:PROFILE_W] = merged_word[27:26];
         merged_entry[E_ENABLE] = merged_word[31];
       end
       2'd1: begin
-        merged_entry[E_ASSURED_LSB+:WORD_W] = merged_word[15:0];
-        merged_entry[E_MAXIMUM_LSB+:WORD_W] = merged_word[31:16];
+        merged_entry[E_ASSURED_LSB+:WORD_W] = merged_word[WORD_W-1:0];
+        merged_entry[E_MAXIMUM_LSB+:WORD_W] = merged_word[DATA_W-1:WORD_W];
       end
-      default: merged_entry[E_WEIGHT_LSB+:WEIGHT_W] = merged_word[7:0];
+      default: merged_entry[E_WEIGHT_LSB+:WEIGHT_W] = merged_word[WEIGHT_W-1:0];
     endcase
   end
 

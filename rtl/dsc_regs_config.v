@@ -62,31 +62,36 @@ module dsc_regs_config #(
 
   `include "dsc_defs.vh"
 
+  // APB BUS
+  localparam integer ADDR_W = 16;
+  localparam integer DATA_W = 32;
+
   // ADDRESS MAP
-  localparam [15:0] ADDR_FRAME_LENGTH = 16'h0040;
-  localparam [15:0] ADDR_RATIO_NUM = 16'h0044;
-  localparam [15:0] ADDR_RATIO_DEN = 16'h0048;
-  localparam [15:0] ADDR_ANCHOR_TICK_LO = 16'h004C;
-  localparam [15:0] ADDR_ANCHOR_TICK_HI = 16'h0050;
-  localparam [15:0] ADDR_ANCHOR_FRAME = 16'h0054;
-  localparam [15:0] ADDR_MIN_GRANT = 16'h0058;
-  localparam [15:0] ADDR_POLL = 16'h005C;
-  localparam [15:0] ADDR_WAIT_BIN = 16'h0060;
+  localparam [ADDR_W-1:0] ADDR_FRAME_LENGTH = 16'h0040;
+  localparam [ADDR_W-1:0] ADDR_RATIO_NUM = 16'h0044;
+  localparam [ADDR_W-1:0] ADDR_RATIO_DEN = 16'h0048;
+  localparam [ADDR_W-1:0] ADDR_ANCHOR_TICK_LO = 16'h004C;
+  localparam [ADDR_W-1:0] ADDR_ANCHOR_TICK_HI = 16'h0050;
+  localparam [ADDR_W-1:0] ADDR_ANCHOR_FRAME = 16'h0054;
+  localparam [ADDR_W-1:0] ADDR_MIN_GRANT = 16'h0058;
+  localparam [ADDR_W-1:0] ADDR_POLL = 16'h005C;
+  localparam [ADDR_W-1:0] ADDR_WAIT_BIN = 16'h0060;
   localparam [5:0] FH_REGION = 6'h01;  // 0x0400
   localparam [6:0] ONU_REGION = 7'h04;  // 0x0800
   localparam [11:0] PROFILE_REGION = 12'h0A0;  // 0x0A00
   localparam [10:0] QUIET_REGION = 11'h052;  // 0x0A40
   localparam integer GUARD_W = 8;
+  localparam integer ONU_IDS = 1 << ONU_W;
 
   input wire clk;
   input wire rst_n;
 
   // APB side
-  input wire [15:2] address;  // word address
+  input wire [ADDR_W-1:2] address;  // word address
   output reg hit;
-  output reg [31:0] read_data;
+  output reg [DATA_W-1:0] read_data;
   input wire write_enable;
-  input wire [31:0] write_data;
+  input wire [DATA_W-1:0] write_data;
 
   // Switch steps
   input wire prepare;
@@ -210,7 +215,7 @@ module dsc_regs_config #(
   reg prepare_second_reg;
 
   // ADDRESS DECODE
-  wire [13:0] word_address = address[15:2];
+  wire [ADDR_W-3:0] word_address = address[ADDR_W-1:2];
   wire [5:0] fh_index = address[9:4];
   wire [1:0] fh_word = address[3:2];
   wire [6:0] onu_index = address[8:2];
@@ -226,32 +231,32 @@ module dsc_regs_config #(
   integer i;
 
   reg scalar_hit;
-  reg [31:0] scalar_data;
-  reg [31:0] fh_data;
-  reg [31:0] onu_data;
-  reg [31:0] profile_data;
-  reg [31:0] quiet_data;
+  reg [DATA_W-1:0] scalar_data;
+  reg [DATA_W-1:0] fh_data;
+  reg [DATA_W-1:0] onu_data;
+  reg [DATA_W-1:0] profile_data;
+  reg [DATA_W-1:0] quiet_data;
 
   // READ VIEW
   always @* begin
     scalar_hit  = 1'b1;
     scalar_data = 32'd0;
     case (word_address)
-      ADDR_FRAME_LENGTH[15:2]: scalar_data = {16'd0, shadow_frame_length_reg};
-      ADDR_RATIO_NUM[15:2]: scalar_data = {8'd0, shadow_ratio_num_reg};
-      ADDR_RATIO_DEN[15:2]: scalar_data = {8'd0, shadow_ratio_den_reg};
-      ADDR_ANCHOR_TICK_LO[15:2]: scalar_data = shadow_anchor_tick_reg[31:0];
-      ADDR_ANCHOR_TICK_HI[15:2]: scalar_data = shadow_anchor_tick_reg[63:32];
-      ADDR_ANCHOR_FRAME[15:2]: scalar_data = shadow_anchor_frame_reg;
-      ADDR_MIN_GRANT[15:2]: scalar_data = {16'd0, shadow_min_grant_reg};
-      ADDR_POLL[15:2]: scalar_data = {shadow_poll_interval_reg, shadow_poll_words_reg};
-      ADDR_WAIT_BIN[15:2]: scalar_data = {16'd0, shadow_wait_bin_reg};
+      ADDR_FRAME_LENGTH[ADDR_W-1:2]: scalar_data = {16'd0, shadow_frame_length_reg};
+      ADDR_RATIO_NUM[ADDR_W-1:2]: scalar_data = {8'd0, shadow_ratio_num_reg};
+      ADDR_RATIO_DEN[ADDR_W-1:2]: scalar_data = {8'd0, shadow_ratio_den_reg};
+      ADDR_ANCHOR_TICK_LO[ADDR_W-1:2]: scalar_data = shadow_anchor_tick_reg[DATA_W-1:0];
+      ADDR_ANCHOR_TICK_HI[ADDR_W-1:2]: scalar_data = shadow_anchor_tick_reg[TIME_W-1:DATA_W];
+      ADDR_ANCHOR_FRAME[ADDR_W-1:2]: scalar_data = shadow_anchor_frame_reg;
+      ADDR_MIN_GRANT[ADDR_W-1:2]: scalar_data = {16'd0, shadow_min_grant_reg};
+      ADDR_POLL[ADDR_W-1:2]: scalar_data = {shadow_poll_interval_reg, shadow_poll_words_reg};
+      ADDR_WAIT_BIN[ADDR_W-1:2]: scalar_data = {16'd0, shadow_wait_bin_reg};
       default: scalar_hit = 1'b0;
     endcase
   end
 
   // Entry selects are AND-OR trees, so no index reaches past a table
-  reg [31:0] fh_words[0:3];
+  reg [DATA_W-1:0] fh_words[0:3];
   reg fh_selected;
   reg onu_selected;
 
@@ -262,24 +267,24 @@ module dsc_regs_config #(
     fh_words[3] = 32'd0;
     for (i = 0; i < FH_ALLOCS; i = i + 1) begin
       fh_selected = {26'd0, fh_index} == i;
-      fh_words[0] = fh_words[0] | ({32{fh_selected}} & {
+      fh_words[0] = fh_words[0] | ({DATA_W{fh_selected}} & {
         shadow_fh_enable_reg[i],
         7'd0,
         shadow_fh_onu_reg[i*ONU_W+:ONU_W],
         2'd0,
         shadow_fh_alloc_id_reg[i*ALLOC_ID_W+:ALLOC_ID_W]
       });
-      fh_words[1] = fh_words[1] | ({32{fh_selected}} & {
+      fh_words[1] = fh_words[1] | ({DATA_W{fh_selected}} & {
         shadow_fh_spacing_reg[i*WORD_W+:WORD_W], shadow_fh_phase_reg[i*WORD_W+:WORD_W]
       });
-      fh_words[2] = fh_words[2] | ({32{fh_selected}} & {
+      fh_words[2] = fh_words[2] | ({DATA_W{fh_selected}} & {
         shadow_fh_fixed_words_reg[i*WORD_W+:WORD_W],
         6'd0,
         shadow_fh_profile_reg[i*PROFILE_W+:PROFILE_W],
         3'd0,
         shadow_fh_splits_reg[i*SPLITS_W+:SPLITS_W]
       });
-      fh_words[3] = fh_words[3] | ({32{fh_selected}} & {
+      fh_words[3] = fh_words[3] | ({DATA_W{fh_selected}} & {
         8'd0, shadow_fh_regrant_bound_reg[i*REGRANT_W+:REGRANT_W]
       });
     end
@@ -290,7 +295,7 @@ module dsc_regs_config #(
     onu_data = 32'd0;
     for (i = 0; i < ONUS; i = i + 1) begin
       onu_selected = {25'd0, onu_index} == i;
-      onu_data = onu_data | ({32{onu_selected}} & {
+      onu_data = onu_data | ({DATA_W{onu_selected}} & {
         shadow_onu_active_reg[i], 15'd0, shadow_onu_eqd_reg[i*WORD_W+:WORD_W]
       });
     end
@@ -355,18 +360,18 @@ module dsc_regs_config #(
       shadow_wait_bin_reg      <= {WORD_W{1'b0}};
     end else if (scalar_write) begin
       case (word_address)
-        ADDR_FRAME_LENGTH[15:2]: shadow_frame_length_reg <= write_data[WORD_W-1:0];
-        ADDR_RATIO_NUM[15:2]: shadow_ratio_num_reg <= write_data[RATIO_W-1:0];
-        ADDR_RATIO_DEN[15:2]: shadow_ratio_den_reg <= write_data[RATIO_W-1:0];
-        ADDR_ANCHOR_TICK_LO[15:2]: shadow_anchor_tick_reg[31:0] <= write_data;
-        ADDR_ANCHOR_TICK_HI[15:2]: shadow_anchor_tick_reg[63:32] <= write_data;
-        ADDR_ANCHOR_FRAME[15:2]: shadow_anchor_frame_reg <= write_data;
-        ADDR_MIN_GRANT[15:2]: shadow_min_grant_reg <= write_data[WORD_W-1:0];
-        ADDR_POLL[15:2]: begin
-          shadow_poll_words_reg    <= write_data[15:0];
-          shadow_poll_interval_reg <= write_data[31:16];
+        ADDR_FRAME_LENGTH[ADDR_W-1:2]: shadow_frame_length_reg <= write_data[WORD_W-1:0];
+        ADDR_RATIO_NUM[ADDR_W-1:2]: shadow_ratio_num_reg <= write_data[RATIO_W-1:0];
+        ADDR_RATIO_DEN[ADDR_W-1:2]: shadow_ratio_den_reg <= write_data[RATIO_W-1:0];
+        ADDR_ANCHOR_TICK_LO[ADDR_W-1:2]: shadow_anchor_tick_reg[DATA_W-1:0] <= write_data;
+        ADDR_ANCHOR_TICK_HI[ADDR_W-1:2]: shadow_anchor_tick_reg[TIME_W-1:DATA_W] <= write_data;
+        ADDR_ANCHOR_FRAME[ADDR_W-1:2]: shadow_anchor_frame_reg <= write_data;
+        ADDR_MIN_GRANT[ADDR_W-1:2]: shadow_min_grant_reg <= write_data[WORD_W-1:0];
+        ADDR_POLL[ADDR_W-1:2]: begin
+          shadow_poll_words_reg    <= write_data[WORD_W-1:0];
+          shadow_poll_interval_reg <= write_data[DATA_W-1:WORD_W];
         end
-        ADDR_WAIT_BIN[15:2]: shadow_wait_bin_reg <= write_data[WORD_W-1:0];
+        ADDR_WAIT_BIN[ADDR_W-1:2]: shadow_wait_bin_reg <= write_data[WORD_W-1:0];
         default: ;
       endcase
     end
@@ -392,18 +397,19 @@ module dsc_regs_config #(
             2'd0: begin
               shadow_fh_enable_reg[g] <= write_data[31];
               shadow_fh_onu_reg[g*ONU_W+:ONU_W] <= write_data[23:16];
-              shadow_fh_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= write_data[13:0];
+              shadow_fh_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= write_data[ALLOC_ID_W-1:0];
             end
             2'd1: begin
-              shadow_fh_spacing_reg[g*WORD_W+:WORD_W] <= write_data[31:16];
-              shadow_fh_phase_reg[g*WORD_W+:WORD_W]   <= write_data[15:0];
+              shadow_fh_spacing_reg[g*WORD_W+:WORD_W] <= write_data[DATA_W-1:WORD_W];
+              shadow_fh_phase_reg[g*WORD_W+:WORD_W]   <= write_data[WORD_W-1:0];
             end
             2'd2: begin
-              shadow_fh_fixed_words_reg[g*WORD_W+:WORD_W] <= write_data[31:16];
+              shadow_fh_fixed_words_reg[g*WORD_W+:WORD_W] <= write_data[DATA_W-1:WORD_W];
               shadow_fh_profile_reg[g*PROFILE_W+:PROFILE_W] <= write_data[9:8];
-              shadow_fh_splits_reg[g*SPLITS_W+:SPLITS_W] <= write_data[4:0];
+              shadow_fh_splits_reg[g*SPLITS_W+:SPLITS_W] <= write_data[SPLITS_W-1:0];
             end
-            default: shadow_fh_regrant_bound_reg[g*REGRANT_W+:REGRANT_W] <= write_data[23:0];
+            default:
+            shadow_fh_regrant_bound_reg[g*REGRANT_W+:REGRANT_W] <= write_data[REGRANT_W-1:0];
           endcase
         end
       end
@@ -416,7 +422,7 @@ module dsc_regs_config #(
           shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
         end else if (onu_select[g]) begin
           shadow_onu_active_reg[g] <= write_data[31];
-          shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= write_data[15:0];
+          shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= write_data[WORD_W-1:0];
         end
       end
     end
@@ -430,7 +436,7 @@ module dsc_regs_config #(
           shadow_profile_overhead_reg[g*OVERHEAD_W+:OVERHEAD_W] <= {OVERHEAD_W{1'b0}};
         end else begin
           if (profile_select[g]) begin
-            shadow_profile_guard_reg[g*GUARD_W+:GUARD_W] <= write_data[7:0];
+            shadow_profile_guard_reg[g*GUARD_W+:GUARD_W] <= write_data[GUARD_W-1:0];
             shadow_profile_preamble_reg[g*GUARD_W+:GUARD_W] <= write_data[15:8];
             shadow_profile_delimiter_reg[g*GUARD_W+:GUARD_W] <= write_data[23:16];
           end
@@ -453,10 +459,10 @@ module dsc_regs_config #(
         end else if (quiet_select[g]) begin
           if (quiet_word) begin
             shadow_quiet_enable_reg[g] <= write_data[31];
-            shadow_quiet_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= write_data[13:0];
+            shadow_quiet_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= write_data[ALLOC_ID_W-1:0];
           end else begin
-            shadow_quiet_length_reg[g*WORD_W+:WORD_W] <= write_data[31:16];
-            shadow_quiet_start_reg[g*WORD_W+:WORD_W]  <= write_data[15:0];
+            shadow_quiet_length_reg[g*WORD_W+:WORD_W] <= write_data[DATA_W-1:WORD_W];
+            shadow_quiet_start_reg[g*WORD_W+:WORD_W]  <= write_data[WORD_W-1:0];
           end
         end
       end
@@ -466,7 +472,7 @@ module dsc_regs_config #(
   // ELIGIBLE ENTRIES
   // Registered from the shadow copy, which is frozen for at least two cycles
   // before any switch, so the switch takes a settled value.
-  wire [255:0] shadow_onu_active_wide = {{(256 - ONUS) {1'b0}}, shadow_onu_active_reg};
+  wire [ONU_IDS-1:0] shadow_onu_active_wide = {{(ONU_IDS - ONUS) {1'b0}}, shadow_onu_active_reg};
 
   generate
     for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_eligible
@@ -485,7 +491,7 @@ module dsc_regs_config #(
   // Two steps ahead of the switch: field changes and the ONU ACTIVE changes first, then
   // each entry picks the change of its new ONU. The shadow copy is frozen while a
   // commit is pending and the active copy changes only at the switch.
-  wire [255:0] onu_changed_wide = {{(256 - ONUS) {1'b0}}, onu_changed_reg};
+  wire [  ONU_IDS-1:0] onu_changed_wide = {{(ONU_IDS - ONUS) {1'b0}}, onu_changed_reg};
   wire [FH_ALLOCS-1:0] fh_field_changed;
   wire [FH_ALLOCS-1:0] fh_onu_changed;
 

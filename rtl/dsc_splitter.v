@@ -76,7 +76,8 @@ module dsc_splitter #(
   localparam integer OUT_END_BIT = OUT_INDEX_LSB + FH_INDEX_W;
   localparam integer OUT_W = OUT_END_BIT + 1;
   localparam integer OUT_DEPTH = 4;
-  localparam [2:0] OUT_CREDITS = OUT_DEPTH[2:0];
+  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [OUT_COUNT_W-1:0] OUT_CREDITS = OUT_DEPTH[OUT_COUNT_W-1:0];
 
   localparam [1:0] LEAF_IDLE = 2'd0;
   localparam [1:0] LEAF_ACTIVE = 2'd1;
@@ -662,10 +663,11 @@ module dsc_splitter #(
   reg [ONU_W-1:0] fetch2_onu_reg;
   reg [PROFILE_W-1:0] fetch2_profile_reg;
 
-  wire [2:0] out_count;
+  wire [OUT_COUNT_W-1:0] out_count;
   wire out_ready;
-  wire [2:0] fetch_in_flight = {2'b00, fetch1_valid_reg} + {2'b00, fetch2_valid_reg};
-  wire [2:0] fetch_credit_used = out_count + fetch_in_flight;
+  wire [OUT_COUNT_W-1:0] fetch_in_flight = {{(OUT_COUNT_W - 1) {1'b0}}, fetch1_valid_reg} +
+      {{(OUT_COUNT_W - 1) {1'b0}}, fetch2_valid_reg};
+  wire [OUT_COUNT_W-1:0] fetch_credit_used = out_count + fetch_in_flight;
   wire fetch_room = fetch_credit_used < OUT_CREDITS;
   wire       root_written = written_all_reg |
       (written_any_reg & ({root_index, root_slot} <= {written_index_reg, written_slot_reg}));

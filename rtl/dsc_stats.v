@@ -40,6 +40,9 @@ module dsc_stats #(
   // SIZES
   localparam integer COUNTER_W = 32;
   localparam integer WIDE_W = 48;
+  localparam integer ADDR_W = 16;
+  localparam integer DATA_W = 32;
+  localparam integer BIN_W = $clog2(HIST_BINS);
   localparam integer WIDE_HIGH_W = WIDE_W - COUNTER_W;
   localparam integer ALLOC_INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
   localparam [COUNTER_W-1:0] COUNTER_MAX = {COUNTER_W{1'b1}};
@@ -64,7 +67,7 @@ module dsc_stats #(
 
   // WAIT HISTOGRAM
   reg wait_valid_reg;
-  reg [3:0] wait_bin_reg;
+  reg [BIN_W-1:0] wait_bin_reg;
   reg [REPORT_BYTES_W-1:0] wait_bytes_reg;
   reg [COUNTER_W-1:0] histogram_reg[0:HIST_BINS-1];
   wire [      COUNTER_W-1:0] histogram_sum = histogram_reg[wait_bin_reg] +
@@ -72,13 +75,13 @@ module dsc_stats #(
 
   // READOUT
   reg request_reg;
-  reg [15:2] address_reg;  // byte offset ignored
+  reg [ADDR_W-1:2] address_reg;  // byte offset ignored
   reg waiting_reg;
   reg [1:0] waiting_kind_reg;
   reg waiting_high_reg;
   reg [INDEX_W-1:0] waiting_index_reg;
   reg ack_reg;
-  reg [31:0] data_reg;
+  reg [DATA_W-1:0] data_reg;
 
   // HIGH-WORD LATCH
   reg latch_valid_reg;
@@ -107,7 +110,7 @@ module dsc_stats #(
 
   // READOUT DECODE
   wire [5:0] counter_number = address_reg[7:2];
-  wire [3:0] histogram_number = address_reg[5:2];
+  wire [BIN_W-1:0] histogram_number = address_reg[5:2];
   wire [INDEX_W-1:0] statistics_index = address_reg[13:5];
   wire [2:0] statistics_word = address_reg[4:2];
   wire in_counters = (address_reg[15:8] == COUNTER_PAGE);
@@ -129,7 +132,7 @@ module dsc_stats #(
   wire granted_read_request = request_ram & (statistics_kind == KIND_GRANTED);
   wire used_read_request = request_ram & (statistics_kind != KIND_GRANTED);
 
-  reg [31:0] flop_data;
+  reg [DATA_W-1:0] flop_data;
   always @* begin
     flop_data = 32'd0;
     if (in_counters) begin
@@ -243,16 +246,17 @@ module dsc_stats #(
       // readout
       request_reg <= readout_request;
       if (readout_request) begin
-        address_reg <= readout_address[15:2];
+        address_reg <= readout_address[ADDR_W-1:2];
       end
 
       ack_reg <= request_flop | request_latch | ram_answer;
       if (request_flop) begin
         data_reg <= flop_data;
       end else if (request_latch) begin
-        data_reg <= {{(32 - WIDE_HIGH_W) {1'b0}}, latch_high_reg};
+        data_reg <= {{(DATA_W - WIDE_HIGH_W) {1'b0}}, latch_high_reg};
       end else if (ram_answer) begin
-        data_reg <= waiting_high_reg ? {{(32 - WIDE_HIGH_W) {1'b0}}, ram_value[WIDE_W-1:COUNTER_W]} :
+        data_reg <= waiting_high_reg ?
+            {{(DATA_W - WIDE_HIGH_W) {1'b0}}, ram_value[WIDE_W-1:COUNTER_W]} :
             ram_value[COUNTER_W-1:0];
       end
 

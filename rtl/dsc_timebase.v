@@ -83,17 +83,20 @@ module dsc_timebase #(
   localparam integer SPAN_W = $clog2((LOOKAHEAD + 3) * 65536);
   localparam integer QUOTIENT_W = SPAN_W + 1;
   localparam integer VALUE_W = SPAN_W + 3;
+  localparam integer REM_W = RATIO_W + 2;
+  localparam integer DEN_BITS_W = 5;
+  localparam integer SAT_MASK_W = 56;
 
   // SEQUENCER
-  wire [63:0] tod_sample;
-  wire        engine_start;
-  wire        engine_fresh;
-  wire        engine_busy;
-  wire        engine_time_busy;
-  wire        time_done;
-  wire        resync_event;
-  wire        early_event;
-  wire        tod_alarm;
+  wire [TIME_W-1:0] tod_sample;
+  wire              engine_start;
+  wire              engine_fresh;
+  wire              engine_busy;
+  wire              engine_time_busy;
+  wire              time_done;
+  wire              resync_event;
+  wire              early_event;
+  wire              tod_alarm;
 
   dsc_timebase_sequencer #(
       .MIN_STROBE_SPACING(MIN_STROBE_SPACING),
@@ -139,18 +142,18 @@ module dsc_timebase #(
   assign strobe_frame = current_frame;
 
   // FRAME TIME ENGINE
-  wire [                     63:0] ctx_rint;
-  wire [                     23:0] ctx_rrem;
-  wire [                     23:0] ctx_num;
-  wire [                     23:0] ctx_den;
-  wire [                     25:0] ctx_den_minus_one;
-  wire [                     25:0] ctx_den_twice_minus_one;
+  wire [               TIME_W-1:0] ctx_rint;
+  wire [              RATIO_W-1:0] ctx_rrem;
+  wire [              RATIO_W-1:0] ctx_num;
+  wire [              RATIO_W-1:0] ctx_den;
+  wire [                REM_W-1:0] ctx_den_minus_one;
+  wire [                REM_W-1:0] ctx_den_twice_minus_one;
   wire [           QUOTIENT_W-1:0] ctx_recip;
-  wire [                      4:0] ctx_shift;
-  wire [                     55:0] ctx_sat_mask;
+  wire [           DEN_BITS_W-1:0] ctx_shift;
+  wire [           SAT_MASK_W-1:0] ctx_sat_mask;
   wire [              VALUE_W-1:0] ctx_multiple_low;
   wire [(LOOKAHEAD+1)*VALUE_W-1:0] ctx_multiples;
-  wire [         LOOKAHEAD*32-1:0] ctx_frames;
+  wire [    LOOKAHEAD*FRAME_W-1:0] ctx_frames;
 
   dsc_timebase_frame #(
       .LOOKAHEAD (LOOKAHEAD),

@@ -46,12 +46,13 @@ module dsc_timebase_convert #(
   localparam integer DIVIDEND_W = RATIO_W + SPAN_W;
   localparam integer REM_W = RATIO_W + 2;
   localparam integer META_W = 32;
+  localparam integer HALF_W = TIME_W / 2;  // split subtract of arrival and Rint
 
   // INPUT REGISTERS
-  reg        in_valid_reg;
-  reg [63:0] in_arrival_reg;
-  reg [ 7:0] in_onu_reg;
-  reg [31:0] in_meta_reg;
+  reg              in_valid_reg;
+  reg [TIME_W-1:0] in_arrival_reg;
+  reg [ ONU_W-1:0] in_onu_reg;
+  reg [META_W-1:0] in_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -65,14 +66,14 @@ module dsc_timebase_convert #(
   end
 
   // DISTANCE, LOW WORD
-  wire [32:0] distance_low = {1'b0, in_arrival_reg[31:0]} - {1'b0, ctx_rint[31:0]};
+  wire [HALF_W:0] distance_low = {1'b0, in_arrival_reg[HALF_W-1:0]} - {1'b0, ctx_rint[HALF_W-1:0]};
 
-  reg         low_valid_reg;
-  reg  [31:0] low_distance_reg;
-  reg         low_borrow_reg;
-  reg  [31:0] low_arrival_high_reg;
-  reg  [ 7:0] low_onu_reg;
-  reg  [31:0] low_meta_reg;
+  reg low_valid_reg;
+  reg [HALF_W-1:0] low_distance_reg;
+  reg low_borrow_reg;
+  reg [HALF_W-1:0] low_arrival_high_reg;
+  reg [ONU_W-1:0] low_onu_reg;
+  reg [META_W-1:0] low_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -80,21 +81,21 @@ module dsc_timebase_convert #(
     end else begin
       low_valid_reg <= in_valid_reg;
     end
-    low_distance_reg <= distance_low[31:0];
-    low_borrow_reg <= distance_low[32];
-    low_arrival_high_reg <= in_arrival_reg[63:32];
+    low_distance_reg <= distance_low[HALF_W-1:0];
+    low_borrow_reg <= distance_low[HALF_W];
+    low_arrival_high_reg <= in_arrival_reg[TIME_W-1:HALF_W];
     low_onu_reg <= in_onu_reg;
     low_meta_reg <= in_meta_reg;
   end
 
   // DISTANCE, HIGH WORD
-  wire [31:0] distance_high = low_arrival_high_reg - ctx_rint[63:32] - {31'd0, low_borrow_reg};
+  wire [HALF_W-1:0] distance_high = low_arrival_high_reg - ctx_rint[TIME_W-1:HALF_W] - {31'd0, low_borrow_reg};
 
-  reg         high_valid_reg;
-  reg  [31:0] high_distance_low_reg;
-  reg  [31:0] high_distance_high_reg;
-  reg  [ 7:0] high_onu_reg;
-  reg  [31:0] high_meta_reg;
+  reg high_valid_reg;
+  reg [HALF_W-1:0] high_distance_low_reg;
+  reg [HALF_W-1:0] high_distance_high_reg;
+  reg [ONU_W-1:0] high_onu_reg;
+  reg [META_W-1:0] high_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -113,14 +114,14 @@ module dsc_timebase_convert #(
   // unsigned, so a negative D is corrected by NUM * 2^32 afterwards.
   localparam integer SCALE_TAG_W = META_W + ONU_W + 2;
 
-  wire                   distance_negative = high_distance_low_reg[31];
-  wire                   distance_outside = (high_distance_high_reg != {32{distance_negative}});
+  wire                   distance_negative = high_distance_low_reg[HALF_W-1];
+  wire                   distance_outside = (high_distance_high_reg != {HALF_W{distance_negative}});
   wire                   scale_valid;
-  wire [           55:0] scale_product;
+  wire [        X_W-1:0] scale_product;
   wire [SCALE_TAG_W-1:0] scale_tag;
 
   dsc_mult #(
-      .A_WIDTH  (32),
+      .A_WIDTH  (HALF_W),
       .B_WIDTH  (RATIO_W),
       .TAG_WIDTH(SCALE_TAG_W)
   ) u_scale (
@@ -136,21 +137,21 @@ module dsc_timebase_convert #(
   );
 
   wire [META_W-1:0] scale_meta = scale_tag[SCALE_TAG_W-1-:META_W];
-  wire [ ONU_W-1:0] scale_onu = scale_tag[2+:ONU_W];
-  wire              scale_outside = scale_tag[1];
-  wire              scale_negative = scale_tag[0];
+  wire [ONU_W-1:0] scale_onu = scale_tag[2+:ONU_W];
+  wire scale_outside = scale_tag[1];
+  wire scale_negative = scale_tag[0];
 
   // x = D * NUM - Rrem, LOW WORD AND HIGH CORRECTION
-  wire [      32:0] offset_low = {1'b0, scale_product[31:0]} - {9'd0, ctx_rrem};
-  wire [      23:0] offset_high = scale_product[55:32] - (scale_negative ? ctx_num : 24'd0);
+  wire [HALF_W:0] offset_low = {1'b0, scale_product[HALF_W-1:0]} - {9'd0, ctx_rrem};
+  wire [RATIO_W-1:0] offset_high = scale_product[X_W-1:HALF_W] - (scale_negative ? ctx_num : 24'd0);
 
-  reg               offset_valid_reg;
-  reg  [      31:0] offset_low_reg;
-  reg               offset_borrow_reg;
-  reg  [      23:0] offset_high_reg;
-  reg               offset_outside_reg;
-  reg  [ ONU_W-1:0] offset_onu_reg;
-  reg  [META_W-1:0] offset_meta_reg;
+  reg offset_valid_reg;
+  reg [HALF_W-1:0] offset_low_reg;
+  reg offset_borrow_reg;
+  reg [RATIO_W-1:0] offset_high_reg;
+  reg offset_outside_reg;
+  reg [ONU_W-1:0] offset_onu_reg;
+  reg [META_W-1:0] offset_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,8 +159,8 @@ module dsc_timebase_convert #(
     end else begin
       offset_valid_reg <= scale_valid;
     end
-    offset_low_reg <= offset_low[31:0];
-    offset_borrow_reg <= offset_low[32];
+    offset_low_reg <= offset_low[HALF_W-1:0];
+    offset_borrow_reg <= offset_low[HALF_W];
     offset_high_reg <= offset_high;
     offset_outside_reg <= scale_outside;
     offset_onu_reg <= scale_onu;
@@ -167,13 +168,13 @@ module dsc_timebase_convert #(
   end
 
   // x, HIGH WORD
-  wire [      23:0] x_high = offset_high_reg - {23'd0, offset_borrow_reg};
+  wire [RATIO_W-1:0] x_high = offset_high_reg - {23'd0, offset_borrow_reg};
 
-  reg               x_valid_reg;
-  reg  [   X_W-1:0] x_reg;
-  reg               x_outside_reg;
-  reg  [ ONU_W-1:0] x_onu_reg;
-  reg  [META_W-1:0] x_meta_reg;
+  reg                x_valid_reg;
+  reg  [    X_W-1:0] x_reg;
+  reg                x_outside_reg;
+  reg  [  ONU_W-1:0] x_onu_reg;
+  reg  [ META_W-1:0] x_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -333,14 +334,14 @@ module dsc_timebase_convert #(
   localparam integer ONU_INDEX_W = (ONUS > 1) ? $clog2(ONUS) : 1;
   localparam integer ONU_SLOTS = 1 << ONU_INDEX_W;
 
-  wire [ONU_SLOTS*16-1:0] eqd_table;
-  wire [ ONU_INDEX_W-1:0] eqd_index = step_onu_reg[ONU_INDEX_W-1:0];
-  wire                    onu_known = ({24'd0, step_onu_reg} < ONUS);
-  wire [            15:0] onu_eqd = onu_known ? eqd_table[eqd_index*16+:16] : 16'd0;
+  wire [ONU_SLOTS*WORD_W-1:0] eqd_table;
+  wire [     ONU_INDEX_W-1:0] eqd_index = step_onu_reg[ONU_INDEX_W-1:0];
+  wire                        onu_known = ({24'd0, step_onu_reg} < ONUS);
+  wire [          WORD_W-1:0] onu_eqd = onu_known ? eqd_table[eqd_index*WORD_W+:WORD_W] : 16'd0;
 
   generate
     if (ONU_SLOTS > ONUS) begin : eqd_padded
-      assign eqd_table = {{((ONU_SLOTS - ONUS) * 16) {1'b0}}, cfg_onu_eqd};
+      assign eqd_table = {{((ONU_SLOTS - ONUS) * WORD_W) {1'b0}}, cfg_onu_eqd};
     end else begin : eqd_exact
       assign eqd_table = cfg_onu_eqd;
     end
@@ -348,7 +349,7 @@ module dsc_timebase_convert #(
 
   reg arrival_valid_reg;
   reg [VALUE_W-1:0] arrival_reg;
-  reg [15:0] arrival_eqd_reg;
+  reg [WORD_W-1:0] arrival_eqd_reg;
   reg arrival_outside_reg;
   reg [META_W-1:0] arrival_meta_reg;
 
@@ -365,7 +366,7 @@ module dsc_timebase_convert #(
   end
 
   // EQUALIZED WORD
-  wire [VALUE_W-1:0] equalized = arrival_reg + {{(VALUE_W - 16) {1'b0}}, arrival_eqd_reg};
+  wire [VALUE_W-1:0] equalized = arrival_reg + {{(VALUE_W - WORD_W) {1'b0}}, arrival_eqd_reg};
 
   reg                equalized_valid_reg;
   reg  [VALUE_W-1:0] equalized_reg;
@@ -428,14 +429,14 @@ module dsc_timebase_convert #(
   // TARGET FRAME AND WORD
   integer select_index;
   reg [VALUE_W-1:0] selected_multiple;
-  reg [31:0] selected_frame;
+  reg [FRAME_W-1:0] selected_frame;
   always @* begin
     selected_multiple = {VALUE_W{1'b0}};
-    selected_frame = ctx_frames[31:0];
+    selected_frame = ctx_frames[FRAME_W-1:0];
     for (select_index = 0; select_index < LOOKAHEAD; select_index = select_index + 1) begin
       if (compare_at_least_reg[select_index] && !compare_at_least_reg[select_index+1]) begin
         selected_multiple = selected_multiple | ctx_multiples[select_index*VALUE_W+:VALUE_W];
-        selected_frame = ctx_frames[select_index*32+:32];
+        selected_frame = ctx_frames[select_index*FRAME_W+:FRAME_W];
       end
     end
   end
@@ -447,8 +448,8 @@ module dsc_timebase_convert #(
 
   reg out_valid_reg;
   reg [1:0] out_class_reg;
-  reg [31:0] out_frame_reg;
-  reg [15:0] out_word_reg;
+  reg [FRAME_W-1:0] out_frame_reg;
+  reg [WORD_W-1:0] out_word_reg;
   reg [META_W-1:0] out_meta_reg;
 
   always @(posedge clk) begin
@@ -460,16 +461,16 @@ module dsc_timebase_convert #(
     out_meta_reg <= compare_meta_reg;
     if (target_outside) begin
       out_class_reg <= CONV_OUT_OF_WINDOW;
-      out_frame_reg <= ctx_frames[31:0];
+      out_frame_reg <= ctx_frames[FRAME_W-1:0];
       out_word_reg  <= 16'd0;
     end else if (target_late) begin
       out_class_reg <= CONV_LATE;
-      out_frame_reg <= ctx_frames[31:0];
+      out_frame_reg <= ctx_frames[FRAME_W-1:0];
       out_word_reg  <= 16'd0;
     end else begin
       out_class_reg <= CONV_IN_WINDOW;
       out_frame_reg <= selected_frame;
-      out_word_reg  <= target_word[15:0];
+      out_word_reg  <= target_word[WORD_W-1:0];
     end
   end
 
@@ -480,6 +481,6 @@ module dsc_timebase_convert #(
   assign conv_out_meta  = out_meta_reg;
 
   wire unused_convert = ^{estimate_shifted[DIVIDEND_W-1:QUOTIENT_W], estimate_product[QUOTIENT_W-1:0],
-      check_product[QUOTIENT_W+RATIO_W-1:REM_W], target_word[VALUE_W-1:16]};
+      check_product[QUOTIENT_W+RATIO_W-1:REM_W], target_word[VALUE_W-1:WORD_W]};
 
 endmodule

@@ -51,81 +51,89 @@ module dsc_timebase_frame #(
   localparam integer TIME_NUM_W = 72;
   localparam integer AUX_NUM_W = MULT_P_W;
   localparam integer LOOP_W = $clog2(LOOKAHEAD + 3);
+  localparam integer HALF_W = TIME_W / 2;  // halves of the split TOD adds
+  localparam integer OFFSET_W = 32;
+  localparam integer DEN_BITS_W = 5;
+  localparam integer SHIFT_SUM_W = DEN_BITS_W + 1;
+  localparam integer REM_W = RATIO_W + 2;
+  localparam integer LENGTH_PRODUCT_W = FRAME_W + WORD_W;
+  localparam integer SAT_MASK_W = 56;
+  localparam integer STATE_W = 5;
   localparam [LOOP_W-1:0] LOOP_ONE = 1;
   localparam [LOOP_W-1:0] LOOP_FIRST_KEPT = 2;
   localparam [LOOP_W-1:0] LOOP_LOW_LAST = LOOKAHEAD[LOOP_W-1:0];
   localparam [LOOP_W-1:0] LOOP_FRAME_LAST = LOOKAHEAD[LOOP_W-1:0] + 1;
   localparam [LOOP_W-1:0] LOOP_LAST = LOOKAHEAD[LOOP_W-1:0] + 2;
-  localparam [31:0] OFFSET_MAX = 32'h7FFF_FFFF;
-  localparam [31:0] OFFSET_MIN_MAGNITUDE = 32'h8000_0000;
+  localparam [OFFSET_W-1:0] OFFSET_MAX = 32'h7FFF_FFFF;
+  localparam [OFFSET_W-1:0] OFFSET_MIN_MAGNITUDE = 32'h8000_0000;
 
   // STATES
-  localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_PREP = 5'd1;
-  localparam [4:0] ST_LENGTH = 5'd2;
-  localparam [4:0] ST_LENGTH_WAIT = 5'd3;
-  localparam [4:0] ST_SCALE = 5'd4;
-  localparam [4:0] ST_SCALE_WAIT = 5'd5;
-  localparam [4:0] ST_DIVIDE = 5'd6;
-  localparam [4:0] ST_ANCHOR_LOW = 5'd7;
-  localparam [4:0] ST_ANCHOR_HIGH = 5'd8;
-  localparam [4:0] ST_CONSTANTS = 5'd9;
-  localparam [4:0] ST_TOD_LOW = 5'd10;
-  localparam [4:0] ST_TOD_HIGH = 5'd11;
-  localparam [4:0] ST_ABS_LOW = 5'd12;
-  localparam [4:0] ST_ABS_HIGH = 5'd13;
-  localparam [4:0] ST_TOD_MULT = 5'd14;
-  localparam [4:0] ST_TOD_MULT_WAIT = 5'd15;
-  localparam [4:0] ST_ADJUST_0 = 5'd16;
-  localparam [4:0] ST_ADJUST_1 = 5'd17;
-  localparam [4:0] ST_ADJUST_2 = 5'd18;
-  localparam [4:0] ST_FLIP = 5'd19;
-  localparam [4:0] ST_TOD_DIVIDE = 5'd20;
-  localparam [4:0] ST_TOD_DIVIDE_WAIT = 5'd21;
-  localparam [4:0] ST_ROUND = 5'd22;
-  localparam [4:0] ST_SATURATE = 5'd23;
-  localparam [4:0] ST_OFFSET = 5'd24;
+  localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_W-1:0] ST_PREP = 5'd1;
+  localparam [STATE_W-1:0] ST_LENGTH = 5'd2;
+  localparam [STATE_W-1:0] ST_LENGTH_WAIT = 5'd3;
+  localparam [STATE_W-1:0] ST_SCALE = 5'd4;
+  localparam [STATE_W-1:0] ST_SCALE_WAIT = 5'd5;
+  localparam [STATE_W-1:0] ST_DIVIDE = 5'd6;
+  localparam [STATE_W-1:0] ST_ANCHOR_LOW = 5'd7;
+  localparam [STATE_W-1:0] ST_ANCHOR_HIGH = 5'd8;
+  localparam [STATE_W-1:0] ST_CONSTANTS = 5'd9;
+  localparam [STATE_W-1:0] ST_TOD_LOW = 5'd10;
+  localparam [STATE_W-1:0] ST_TOD_HIGH = 5'd11;
+  localparam [STATE_W-1:0] ST_ABS_LOW = 5'd12;
+  localparam [STATE_W-1:0] ST_ABS_HIGH = 5'd13;
+  localparam [STATE_W-1:0] ST_TOD_MULT = 5'd14;
+  localparam [STATE_W-1:0] ST_TOD_MULT_WAIT = 5'd15;
+  localparam [STATE_W-1:0] ST_ADJUST_0 = 5'd16;
+  localparam [STATE_W-1:0] ST_ADJUST_1 = 5'd17;
+  localparam [STATE_W-1:0] ST_ADJUST_2 = 5'd18;
+  localparam [STATE_W-1:0] ST_FLIP = 5'd19;
+  localparam [STATE_W-1:0] ST_TOD_DIVIDE = 5'd20;
+  localparam [STATE_W-1:0] ST_TOD_DIVIDE_WAIT = 5'd21;
+  localparam [STATE_W-1:0] ST_ROUND = 5'd22;
+  localparam [STATE_W-1:0] ST_SATURATE = 5'd23;
+  localparam [STATE_W-1:0] ST_OFFSET = 5'd24;
 
-  reg  [                      4:0] state_reg;
-  reg  [                      4:0] state_next;
+  reg  [              STATE_W-1:0] state_reg;
+  reg  [              STATE_W-1:0] state_next;
 
   // LATCHED INPUTS
-  reg  [                     31:0] frame_reg;
-  reg  [                     15:0] length_reg;
-  reg  [                     23:0] num_reg;
-  reg  [                     23:0] den_reg;
-  reg  [                     63:0] anchor_tick_reg;
-  reg  [                     31:0] anchor_frame_reg;
-  reg  [                     63:0] tod_reg;
+  reg  [              FRAME_W-1:0] frame_reg;
+  reg  [               WORD_W-1:0] length_reg;
+  reg  [              RATIO_W-1:0] num_reg;
+  reg  [              RATIO_W-1:0] den_reg;
+  reg  [               TIME_W-1:0] anchor_tick_reg;
+  reg  [              FRAME_W-1:0] anchor_frame_reg;
+  reg  [               TIME_W-1:0] tod_reg;
 
   // WORKING REGISTERS
-  reg  [                     31:0] distance_reg;  // frames since the anchor
-  reg  [                      4:0] den_bits_reg;  // bit length of DEN
-  reg  [                     47:0] length_product_reg;
+  reg  [              FRAME_W-1:0] distance_reg;  // frames since the anchor
+  reg  [           DEN_BITS_W-1:0] den_bits_reg;  // bit length of DEN
+  reg  [     LENGTH_PRODUCT_W-1:0] length_product_reg;
   reg                              carry_reg;
-  reg  [                     31:0] tod_low_reg;
-  reg  [                     31:0] tod_high_reg;
+  reg  [               HALF_W-1:0] tod_low_reg;
+  reg  [               HALF_W-1:0] tod_high_reg;
   reg                              tod_negative_reg;
   reg  [             MULT_P_W-1:0] product_reg;
   reg  [            AUX_NUM_W-1:0] magnitude_reg;
   reg                              result_negative_reg;
   reg                              recip_ready_reg;
   reg                              quotient_large_reg;
-  reg  [                     31:0] rounded_reg;
-  reg  [                     31:0] offset_magnitude_reg;
+  reg  [             OFFSET_W-1:0] rounded_reg;
+  reg  [             OFFSET_W-1:0] offset_magnitude_reg;
 
   // RESULTS
-  reg  [                     63:0] rint_reg;
-  reg  [                     23:0] rrem_reg;
-  reg  [                     25:0] den_minus_one_reg;
-  reg  [                     25:0] den_twice_minus_one_reg;
+  reg  [               TIME_W-1:0] rint_reg;
+  reg  [              RATIO_W-1:0] rrem_reg;
+  reg  [                REM_W-1:0] den_minus_one_reg;
+  reg  [                REM_W-1:0] den_twice_minus_one_reg;
   reg  [           QUOTIENT_W-1:0] recip_reg;
-  reg  [                      4:0] shift_reg;
-  reg  [                     55:0] sat_mask_reg;
+  reg  [           DEN_BITS_W-1:0] shift_reg;
+  reg  [           SAT_MASK_W-1:0] sat_mask_reg;
   reg  [              VALUE_W-1:0] multiple_low_reg;
   reg  [(LOOKAHEAD+1)*VALUE_W-1:0] multiples_reg;
-  reg  [         LOOKAHEAD*32-1:0] frames_reg;
-  reg  [                     31:0] tod_offset_reg;
+  reg  [    LOOKAHEAD*FRAME_W-1:0] frames_reg;
+  reg  [             OFFSET_W-1:0] tod_offset_reg;
   reg                              tod_alarm_reg;
 
   // SHARED MULTIPLIER
@@ -202,14 +210,14 @@ module dsc_timebase_frame #(
   // RECIPROCAL AND TOD DIVIDER
   // The reciprocal is floor((2^s - 1) / DEN) with s = bit length of DEN plus
   // SPAN_W, so a product with it is the exact quotient or one less.
-  wire [          5:0] recip_shift = {1'b0, den_bits_reg} + SPAN_W[5:0];
-  wire [AUX_NUM_W-1:0] recip_numerator = ~({AUX_NUM_W{1'b1}} << recip_shift);
-  wire                 aux_start_recip = (state_reg == ST_LENGTH);
-  wire                 aux_start_tod = (state_reg == ST_TOD_DIVIDE);
-  wire                 aux_busy;
-  wire                 aux_done;
-  wire [AUX_NUM_W-1:0] aux_quotient;
-  wire [  RATIO_W-1:0] aux_remainder;
+  wire [SHIFT_SUM_W-1:0] recip_shift = {1'b0, den_bits_reg} + SPAN_W[SHIFT_SUM_W-1:0];
+  wire [  AUX_NUM_W-1:0] recip_numerator = ~({AUX_NUM_W{1'b1}} << recip_shift);
+  wire                   aux_start_recip = (state_reg == ST_LENGTH);
+  wire                   aux_start_tod = (state_reg == ST_TOD_DIVIDE);
+  wire                   aux_busy;
+  wire                   aux_done;
+  wire [  AUX_NUM_W-1:0] aux_quotient;
+  wire [    RATIO_W-1:0] aux_remainder;
 
   dsc_divider #(
       .NUMERATOR_WIDTH  (AUX_NUM_W),
@@ -227,13 +235,13 @@ module dsc_timebase_frame #(
   );
 
   // BIT LENGTH OF DEN
-  reg [4:0] den_bits;
+  reg [DEN_BITS_W-1:0] den_bits;
   integer bit_index;
   always @* begin
     den_bits = 5'd1;
     for (bit_index = 1; bit_index < RATIO_W; bit_index = bit_index + 1) begin
       if (den_reg[bit_index]) begin
-        den_bits = bit_index[4:0] + 5'd1;
+        den_bits = bit_index[DEN_BITS_W-1:0] + 5'd1;
       end
     end
   end
@@ -242,11 +250,11 @@ module dsc_timebase_frame #(
   reg                loop_active_reg;
   reg  [ LOOP_W-1:0] loop_count_reg;
   reg  [VALUE_W-1:0] loop_sum_reg;
-  reg  [       31:0] loop_frame_reg;
-  wire [VALUE_W-1:0] loop_length = {{(VALUE_W - 16) {1'b0}}, length_reg};
+  reg  [FRAME_W-1:0] loop_frame_reg;
+  wire [VALUE_W-1:0] loop_length = {{(VALUE_W - WORD_W) {1'b0}}, length_reg};
   wire [VALUE_W-1:0] loop_sum_next = loop_sum_reg + loop_length;
   wire [VALUE_W-1:0] loop_low_next = multiple_low_reg - loop_length;
-  wire [       31:0] loop_frame_next = loop_frame_reg + 32'd1;
+  wire [FRAME_W-1:0] loop_frame_next = loop_frame_reg + 32'd1;
   wire               loop_last = loop_active_reg & (loop_count_reg == LOOP_LAST);
 
   always @(posedge clk) begin
@@ -257,7 +265,7 @@ module dsc_timebase_frame #(
       loop_frame_reg <= 32'd0;
       multiple_low_reg <= {VALUE_W{1'b0}};
       multiples_reg <= {((LOOKAHEAD + 1) * VALUE_W) {1'b0}};
-      frames_reg <= {(LOOKAHEAD * 32) {1'b0}};
+      frames_reg <= {(LOOKAHEAD * FRAME_W) {1'b0}};
     end else if (state_reg == ST_LENGTH) begin
       loop_active_reg <= 1'b1;
       loop_count_reg <= LOOP_ONE;
@@ -278,34 +286,34 @@ module dsc_timebase_frame #(
         multiples_reg <= {loop_sum_next, multiples_reg[(LOOKAHEAD+1)*VALUE_W-1:VALUE_W]};
       end
       if (loop_count_reg >= LOOP_FIRST_KEPT && loop_count_reg <= LOOP_FRAME_LAST) begin
-        frames_reg <= {loop_frame_next, frames_reg[LOOKAHEAD*32-1:32]};
+        frames_reg <= {loop_frame_next, frames_reg[LOOKAHEAD*FRAME_W-1:FRAME_W]};
       end
     end
   end
 
   // TOD ARITHMETIC
-  wire [32:0] tod_low_difference = {1'b0, tod_reg[31:0]} - {1'b0, rint_reg[31:0]};
-  wire [31:0] tod_high_difference = tod_reg[63:32] - rint_reg[63:32] - {31'd0, carry_reg};
-  wire [32:0] abs_low_sum = {1'b0, ~tod_low_reg} + 33'd1;
-  wire [31:0] abs_high_sum = ~tod_high_reg + {31'd0, carry_reg};
+  wire [HALF_W:0] tod_low_difference = {1'b0, tod_reg[HALF_W-1:0]} - {1'b0, rint_reg[HALF_W-1:0]};
+  wire [HALF_W-1:0] tod_high_difference = tod_reg[TIME_W-1:HALF_W] - rint_reg[TIME_W-1:HALF_W] - {31'd0, carry_reg};
+  wire [HALF_W:0] abs_low_sum = {1'b0, ~tod_low_reg} + 33'd1;
+  wire [HALF_W-1:0] abs_high_sum = ~tod_high_reg + {31'd0, carry_reg};
 
   // Chunks of the product plus or minus Rrem, low chunk first
-  wire [32:0] adjust_0 = tod_negative_reg ? ({1'b0, product_reg[31:0]} + {9'd0, rrem_reg}) :
-      ({1'b0, product_reg[31:0]} - {9'd0, rrem_reg});
-  wire [32:0] adjust_1 = tod_negative_reg ?
-      ({1'b0, product_reg[63:32]} + {32'd0, carry_reg}) :
-      ({1'b0, product_reg[63:32]} - {32'd0, carry_reg});
-  wire [24:0] adjust_2 = tod_negative_reg ?
-      ({1'b0, product_reg[87:64]} + {24'd0, carry_reg}) :
-      ({1'b0, product_reg[87:64]} - {24'd0, carry_reg});
-  wire [31:0] flip_difference = {8'd0, rrem_reg} - product_reg[31:0];
+  wire [HALF_W:0] adjust_0 = tod_negative_reg ? ({1'b0, product_reg[HALF_W-1:0]} + {9'd0, rrem_reg}) :
+      ({1'b0, product_reg[HALF_W-1:0]} - {9'd0, rrem_reg});
+  wire [HALF_W:0] adjust_1 = tod_negative_reg ?
+      ({1'b0, product_reg[TIME_W-1:HALF_W]} + {32'd0, carry_reg}) :
+      ({1'b0, product_reg[TIME_W-1:HALF_W]} - {32'd0, carry_reg});
+  wire [RATIO_W:0] adjust_2 = tod_negative_reg ?
+      ({1'b0, product_reg[MULT_P_W-1:TIME_W]} + {24'd0, carry_reg}) :
+      ({1'b0, product_reg[MULT_P_W-1:TIME_W]} - {24'd0, carry_reg});
+  wire [HALF_W-1:0] flip_difference = {8'd0, rrem_reg} - product_reg[HALF_W-1:0];
 
   wire remainder_nonzero = (aux_remainder != {RATIO_W{1'b0}});
-  wire quotient_large = |aux_quotient[AUX_NUM_W-1:31];
-  wire [31:0] rounded_sum = {1'b0, aux_quotient[30:0]} +
+  wire quotient_large = |aux_quotient[AUX_NUM_W-1:OFFSET_W-1];
+  wire [OFFSET_W-1:0] rounded_sum = {1'b0, aux_quotient[OFFSET_W-2:0]} +
       {31'd0, ~result_negative_reg & remainder_nonzero};
-  wire [31:0] negated_offset = ~offset_magnitude_reg + 32'd1;
-  wire [32:0] threshold_difference = {1'b0, cfg_tod_threshold} - {1'b0, offset_magnitude_reg};
+  wire [OFFSET_W-1:0] negated_offset = ~offset_magnitude_reg + 32'd1;
+  wire [OFFSET_W:0] threshold_difference = {1'b0, cfg_tod_threshold} - {1'b0, offset_magnitude_reg};
 
   // STATE MACHINE
   always @* begin
@@ -354,7 +362,7 @@ module dsc_timebase_frame #(
       ST_ADJUST_0: state_next = ST_ADJUST_1;
       ST_ADJUST_1: state_next = ST_ADJUST_2;
       ST_ADJUST_2: begin
-        if (!tod_negative_reg && adjust_2[24]) begin
+        if (!tod_negative_reg && adjust_2[RATIO_W]) begin
           state_next = ST_FLIP;
         end else begin
           state_next = ST_TOD_DIVIDE;
@@ -412,7 +420,7 @@ module dsc_timebase_frame #(
       den_twice_minus_one_reg <= 26'd0;
       recip_reg <= {QUOTIENT_W{1'b0}};
       shift_reg <= 5'd0;
-      sat_mask_reg <= {56{1'b1}};
+      sat_mask_reg <= {SAT_MASK_W{1'b1}};
       tod_offset_reg <= 32'd0;
       tod_alarm_reg <= 1'b0;
     end else begin
@@ -441,12 +449,12 @@ module dsc_timebase_frame #(
 
         ST_LENGTH: begin
           shift_reg <= den_bits_reg - 5'd1;
-          sat_mask_reg <= {56{1'b1}} << recip_shift;
+          sat_mask_reg <= {SAT_MASK_W{1'b1}} << recip_shift;
         end
 
         ST_LENGTH_WAIT: begin
           if (mult_out_valid) begin
-            length_product_reg <= mult_product[47:0];
+            length_product_reg <= mult_product[LENGTH_PRODUCT_W-1:0];
           end
         end
 
@@ -457,28 +465,28 @@ module dsc_timebase_frame #(
         end
 
         ST_ANCHOR_LOW: begin
-          {carry_reg, rint_reg[31:0]} <= {1'b0, anchor_tick_reg[31:0]} +
-              {1'b0, time_div_quotient[31:0]};
+          {carry_reg, rint_reg[HALF_W-1:0]} <= {1'b0, anchor_tick_reg[HALF_W-1:0]} +
+              {1'b0, time_div_quotient[HALF_W-1:0]};
         end
 
         ST_ANCHOR_HIGH: begin
-          rint_reg[63:32] <= anchor_tick_reg[63:32] + time_div_quotient[63:32] + {31'd0, carry_reg};
+          rint_reg[TIME_W-1:HALF_W] <= anchor_tick_reg[TIME_W-1:HALF_W] + time_div_quotient[TIME_W-1:HALF_W] + {31'd0, carry_reg};
         end
 
         ST_TOD_LOW: begin
-          tod_low_reg <= tod_low_difference[31:0];
-          carry_reg   <= tod_low_difference[32];
+          tod_low_reg <= tod_low_difference[HALF_W-1:0];
+          carry_reg   <= tod_low_difference[HALF_W];
         end
 
         ST_TOD_HIGH: begin
           tod_high_reg <= tod_high_difference;
-          tod_negative_reg <= tod_high_difference[31];
+          tod_negative_reg <= tod_high_difference[HALF_W-1];
         end
 
         ST_ABS_LOW: begin
           if (tod_negative_reg) begin
-            tod_low_reg <= abs_low_sum[31:0];
-            carry_reg   <= abs_low_sum[32];
+            tod_low_reg <= abs_low_sum[HALF_W-1:0];
+            carry_reg   <= abs_low_sum[HALF_W];
           end
         end
 
@@ -495,23 +503,23 @@ module dsc_timebase_frame #(
         end
 
         ST_ADJUST_0: begin
-          magnitude_reg[31:0] <= adjust_0[31:0];
-          carry_reg <= adjust_0[32];
+          magnitude_reg[HALF_W-1:0] <= adjust_0[HALF_W-1:0];
+          carry_reg <= adjust_0[HALF_W];
           result_negative_reg <= tod_negative_reg;
         end
 
         ST_ADJUST_1: begin
-          magnitude_reg[63:32] <= adjust_1[31:0];
-          carry_reg <= adjust_1[32];
+          magnitude_reg[TIME_W-1:HALF_W] <= adjust_1[HALF_W-1:0];
+          carry_reg <= adjust_1[HALF_W];
         end
 
         ST_ADJUST_2: begin
-          magnitude_reg[87:64] <= adjust_2[23:0];
+          magnitude_reg[MULT_P_W-1:TIME_W] <= adjust_2[RATIO_W-1:0];
         end
 
         // The product was below Rrem, so x is negative and small
         ST_FLIP: begin
-          magnitude_reg <= {{(AUX_NUM_W - 32) {1'b0}}, flip_difference};
+          magnitude_reg <= {{(AUX_NUM_W - HALF_W) {1'b0}}, flip_difference};
           result_negative_reg <= 1'b1;
         end
 
@@ -522,16 +530,16 @@ module dsc_timebase_frame #(
 
         ST_SATURATE: begin
           if (result_negative_reg) begin
-            offset_magnitude_reg <= quotient_large_reg ? OFFSET_MIN_MAGNITUDE : rounded_reg[31:0];
+            offset_magnitude_reg <= quotient_large_reg ? OFFSET_MIN_MAGNITUDE : rounded_reg[OFFSET_W-1:0];
           end else begin
-            offset_magnitude_reg <= (quotient_large_reg || rounded_reg[31]) ? OFFSET_MAX :
-                rounded_reg[31:0];
+            offset_magnitude_reg <= (quotient_large_reg || rounded_reg[OFFSET_W-1]) ? OFFSET_MAX :
+                rounded_reg[OFFSET_W-1:0];
           end
         end
 
         ST_OFFSET: begin
           tod_offset_reg <= result_negative_reg ? negated_offset : offset_magnitude_reg;
-          tod_alarm_reg  <= threshold_difference[32];
+          tod_alarm_reg  <= threshold_difference[OFFSET_W];
         end
 
         default: begin
@@ -565,7 +573,7 @@ module dsc_timebase_frame #(
   assign tod_offset = tod_offset_reg;
   assign tod_alarm = tod_alarm_reg;
 
-  wire unused_engine = ^{mult_out_tag, time_div_busy, aux_busy, time_div_quotient[71:64],
-      aux_quotient[AUX_NUM_W-1:AUX_NUM_W-1], abs_low_sum[32], adjust_1[32:32], adjust_2[24], threshold_difference[31:0]};
+  wire unused_engine = ^{mult_out_tag, time_div_busy, aux_busy, time_div_quotient[TIME_NUM_W-1:TIME_W],
+      aux_quotient[AUX_NUM_W-1:AUX_NUM_W-1], abs_low_sum[HALF_W], adjust_1[HALF_W:HALF_W], adjust_2[RATIO_W], threshold_difference[OFFSET_W-1:0]};
 
 endmodule

@@ -64,48 +64,49 @@ module dsc_timebase_sequencer #(
   localparam [SPACING_W-1:0] SPACING_ONE = 1;
   localparam [SETTLE_W-1:0] SETTLE_FULL = SETTLE_CYCLES[SETTLE_W-1:0];
   localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
-  localparam [15:0] CYCLES_FULL = 16'hFFFF;
+  localparam integer CYCLES_W = 16;
+  localparam [CYCLES_W-1:0] CYCLES_FULL = 16'hFFFF;
 
   // STATE
-  reg                  running_reg;
-  reg                  disabling_reg;  // ENABLE cleared, walk not finished
-  reg                  flush_sent_reg;
-  reg  [         31:0] current_frame_reg;
-  reg  [         31:0] next_frame_reg;  // current frame plus one
-  reg  [SPACING_W-1:0] spacing_reg;
-  reg  [ SETTLE_W-1:0] settle_reg;
-  reg                  strobe_event_reg;
-  reg  [          1:0] strobe_kind_reg;
-  reg  [         15:0] strobe_deadline_reg;
-  reg  [         63:0] tod_sample_reg;
-  reg                  resync_event_reg;
-  reg                  early_event_reg;
-  reg                  await_build_reg;  // no build requested since the latest strobe
-  reg                  run_fresh_reg;  // the running build was requested after the latest strobe
-  reg                  time_ok_reg;
-  reg                  build_ok_reg;
-  reg                  adv_hold_reg;
-  reg                  sts_hold_reg;
-  reg                  switch_request_reg;
-  reg  [         31:0] switch_frame_reg;
-  reg                  build_start_reg;
-  reg  [         31:0] build_frame_reg;
-  reg                  build_busy_reg;
-  reg  [         15:0] build_count_reg;
-  reg  [         15:0] build_cycles_last_reg;
-  reg  [         15:0] build_cycles_max_reg;
-  reg                  flush_request_reg;
+  reg                   running_reg;
+  reg                   disabling_reg;  // ENABLE cleared, walk not finished
+  reg                   flush_sent_reg;
+  reg  [   FRAME_W-1:0] current_frame_reg;
+  reg  [   FRAME_W-1:0] next_frame_reg;  // current frame plus one
+  reg  [ SPACING_W-1:0] spacing_reg;
+  reg  [  SETTLE_W-1:0] settle_reg;
+  reg                   strobe_event_reg;
+  reg  [           1:0] strobe_kind_reg;
+  reg  [DEADLINE_W-1:0] strobe_deadline_reg;
+  reg  [    TIME_W-1:0] tod_sample_reg;
+  reg                   resync_event_reg;
+  reg                   early_event_reg;
+  reg                   await_build_reg;  // no build requested since the latest strobe
+  reg                   run_fresh_reg;  // the running build was requested after the latest strobe
+  reg                   time_ok_reg;
+  reg                   build_ok_reg;
+  reg                   adv_hold_reg;
+  reg                   sts_hold_reg;
+  reg                   switch_request_reg;
+  reg  [   FRAME_W-1:0] switch_frame_reg;
+  reg                   build_start_reg;
+  reg  [   FRAME_W-1:0] build_frame_reg;
+  reg                   build_busy_reg;
+  reg  [  CYCLES_W-1:0] build_count_reg;
+  reg  [  CYCLES_W-1:0] build_cycles_last_reg;
+  reg  [  CYCLES_W-1:0] build_cycles_max_reg;
+  reg                   flush_request_reg;
 
   // STROBE ACCEPTANCE
-  wire                 spacing_met = (spacing_reg == SPACING_FULL);
-  wire                 strobe_open = frame_start & init_done & ctrl_enable;
-  wire                 strobe_first = strobe_open & ~running_reg;
-  wire                 strobe_running = strobe_open & running_reg & ~disabling_reg;
-  wire                 strobe_accept = strobe_first | (strobe_running & spacing_met);
-  wire                 strobe_early = strobe_running & ~spacing_met;
-  wire                 strobe_next = (frame_number == next_frame_reg);
+  wire                  spacing_met = (spacing_reg == SPACING_FULL);
+  wire                  strobe_open = frame_start & init_done & ctrl_enable;
+  wire                  strobe_first = strobe_open & ~running_reg;
+  wire                  strobe_running = strobe_open & running_reg & ~disabling_reg;
+  wire                  strobe_accept = strobe_first | (strobe_running & spacing_met);
+  wire                  strobe_early = strobe_running & ~spacing_met;
+  wire                  strobe_next = (frame_number == next_frame_reg);
 
-  reg  [          1:0] kind;
+  reg  [           1:0] kind;
   always @* begin
     if (strobe_first) begin
       kind = STROBE_START;
