@@ -61,5 +61,7 @@ Weaknesses
 * The ledger needs ``outcome_valid`` at least 5 cycles before a flush and 6
   before a build start; the time base meets this with about one cycle to
   spare.
-* Several units write field widths as literals (``[15:0]``, ``[4:0]``) where
-  the shared definitions name them.
+* The ANSI port lists of most units write field widths as literals
+  (``[15:0]``, ``[4:0]``), because the shared definitions are included in the
+  module body and their names are not visible in the port list; the module
+  bodies use the names.
