@@ -37,8 +37,8 @@ Not built or not run
   build has one slot per frame.
 * CI runs the tests in the simulator only. Under Verilator with random start
   values, ``make vtest`` was run for the unit tests by their designers and, at
-  the top level, for ``fronthaul_path``, ``fronthaul_path_small`` and
-  ``reset``, which pass; the other top-level tests were not run under
+  the top level, for ``fronthaul_path``, ``fronthaul_path_small``,
+  ``reset`` and ``reset_pulse_small``, which pass; the other top-level tests were not run under
   Verilator in this landing.
 
 Weaknesses
