@@ -45,7 +45,7 @@ function automatic tag_queue_t join_tags(tag_queue_t a, tag_queue_t b);
   return tags;
 endfunction
 
-// Second review, case 1: one slot received with more used words than its
+// Design review, second review: one slot received with more used words than its
 // bytes, the other missing. Only the slot's bytes are credited and the
 // missing slot's bytes are regranted.
 task automatic case_used_above_slot();
@@ -90,7 +90,7 @@ task automatic case_rounding();
   checkpoint("rounding");
 endtask
 
-// Second review, case 2: an entry with scheduled bytes but no tag in a
+// Design review, second review: an entry with scheduled bytes but no tag in a
 // repeated list, and an empty record sent for a miss after a commit. Both
 // move the discarded build's bytes to the backlog at once.
 task automatic case_repeat_without_entry();
@@ -132,7 +132,7 @@ task automatic case_repeat_without_entry();
   checkpoint("case 2");
 endtask
 
-// Second review, case 3: a generation change flushes the backlog, and an
+// Design review, second review: a generation change flushes the backlog, and an
 // exposure of the old generation that closes later is flushed as well.
 task automatic case_generation_change();
   begin_case("generation change flushes backlog and old exposure");
