@@ -1,38 +1,40 @@
 // Shared field positions, widths and event numbers, included inside module bodies
 
+`include "dsc_widths.vh"
+
 // Every module includes the whole set and uses only the fields it needs, so
 // unused ones are not reported here.
 /* verilator lint_off UNUSEDPARAM */
 
 // WIDTHS
-localparam integer FRAME_W = 32;
-localparam integer WORD_W = 16;
-localparam integer TIME_W = 64;
-localparam integer ONU_W = 8;
-localparam integer ALLOC_ID_W = 14;
-localparam integer PROFILE_W = 2;
-localparam integer OVERHEAD_W = 10;
-localparam integer FH_INDEX_W = 5;
-localparam integer SLOT_W = 4;
-localparam integer SPLITS_W = 5;
-localparam integer INDEX_W = 9;
-localparam integer TAG_SUB_W = 7;
-localparam integer TAG_W = 16;
-localparam integer REPORT_BYTES_W = 16;
-localparam integer BYTES_W = 32;
-localparam integer GENERATION_W = 4;
-localparam integer RATIO_W = 24;
-localparam integer OCCUPANCY_W = 24;
-localparam integer EPOCH_W = 16;
-localparam integer DEADLINE_W = 16;
-localparam integer REGRANT_W = 24;
-localparam integer WEIGHT_W = 8;
-localparam integer CLASS_W = 2;
-localparam integer RECORD_W = 128;
-localparam integer ALLOC_ENTRY_W = 72;
-localparam integer HIST_BINS = 16;
-localparam integer QUIET_WINDOWS = 4;
-localparam integer PROFILES = 4;
+localparam integer FRAME_W = `DSC_FRAME_W;
+localparam integer WORD_W = `DSC_WORD_W;
+localparam integer TIME_W = `DSC_TIME_W;
+localparam integer ONU_W = `DSC_ONU_W;
+localparam integer ALLOC_ID_W = `DSC_ALLOC_ID_W;
+localparam integer PROFILE_W = `DSC_PROFILE_W;
+localparam integer OVERHEAD_W = `DSC_OVERHEAD_W;
+localparam integer FH_INDEX_W = `DSC_FH_INDEX_W;
+localparam integer SLOT_W = `DSC_SLOT_W;
+localparam integer SPLITS_W = `DSC_SPLITS_W;
+localparam integer INDEX_W = `DSC_INDEX_W;
+localparam integer TAG_SUB_W = `DSC_TAG_SUB_W;
+localparam integer TAG_W = `DSC_TAG_W;
+localparam integer REPORT_BYTES_W = `DSC_REPORT_BYTES_W;
+localparam integer BYTES_W = `DSC_BYTES_W;
+localparam integer GENERATION_W = `DSC_GENERATION_W;
+localparam integer RATIO_W = `DSC_RATIO_W;
+localparam integer OCCUPANCY_W = `DSC_OCCUPANCY_W;
+localparam integer EPOCH_W = `DSC_EPOCH_W;
+localparam integer DEADLINE_W = `DSC_DEADLINE_W;
+localparam integer REGRANT_W = `DSC_REGRANT_W;
+localparam integer WEIGHT_W = `DSC_WEIGHT_W;
+localparam integer CLASS_W = `DSC_CLASS_W;
+localparam integer RECORD_W = `DSC_RECORD_W;
+localparam integer ALLOC_ENTRY_W = `DSC_ALLOC_ENTRY_W;
+localparam integer HIST_BINS = `DSC_HIST_BINS;
+localparam integer QUIET_WINDOWS = `DSC_QUIET_WINDOWS;
+localparam integer PROFILES = `DSC_PROFILES;
 
 // MESSAGE TYPES
 localparam [3:0] TYPE_ADVANCE = 4'd1;
@@ -70,7 +72,7 @@ localparam [1:0] CONV_LATE = 2'd1;
 localparam [1:0] CONV_OUT_OF_WINDOW = 2'd2;
 
 // ERROR COUNTER EVENTS (bit k is counter k)
-localparam integer EVENT_COUNT = 23;
+localparam integer EVENT_COUNT = `DSC_EVENT_COUNT;
 localparam integer EV_ADV_MALFORMED = 0;
 localparam integer EV_ADV_UNKNOWN = 1;
 localparam integer EV_ADV_ONU_MISMATCH = 2;
