@@ -1,4 +1,8 @@
 // Regrant ledger: byte accounts per fronthaul entry, exposure matching and regrant within a bound.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -12,63 +16,63 @@ module dsc_ledger #(
     output wire init_done_ledger,
 
     // Build and frame sequence
-    input wire        running,
-    input wire        build_start,
-    input wire [31:0] build_frame,
-    input wire        build_done,
-    input wire        strobe_event,
-    input wire [31:0] strobe_frame,
-    input wire        switch_grant,
+    input wire                    running,
+    input wire                    build_start,
+    input wire [`DSC_FRAME_W-1:0] build_frame,
+    input wire                    build_done,
+    input wire                    strobe_event,
+    input wire [`DSC_FRAME_W-1:0] strobe_frame,
+    input wire                    switch_grant,
 
     // Configuration
-    input wire [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
-    input wire [   FH_ALLOCS-1:0] cfg_fh_flush,
+    input wire [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
+    input wire [               FH_ALLOCS-1:0] cfg_fh_flush,
 
     // Byte events
-    input wire        ledger_report_valid,
-    input wire [ 4:0] ledger_report_index,
-    input wire [15:0] ledger_report_bytes,
-    input wire        ledger_flush_valid,
-    input wire [ 4:0] ledger_flush_index,
-    input wire [31:0] ledger_flush_bytes,
-    input wire        splitter_carry_valid,
-    input wire [ 4:0] splitter_carry_index,
-    input wire [31:0] splitter_carry_bytes,
-    input wire        packer_carry_valid,
-    input wire [ 4:0] packer_carry_index,
-    input wire [31:0] packer_carry_bytes,
-    input wire        scheduled_valid,
-    input wire [ 4:0] scheduled_index,
-    input wire [ 3:0] scheduled_slot,
-    input wire [31:0] scheduled_bytes,
+    input wire                           ledger_report_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] ledger_report_index,
+    input wire [`DSC_REPORT_BYTES_W-1:0] ledger_report_bytes,
+    input wire                           ledger_flush_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] ledger_flush_index,
+    input wire [       `DSC_BYTES_W-1:0] ledger_flush_bytes,
+    input wire                           splitter_carry_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] splitter_carry_index,
+    input wire [       `DSC_BYTES_W-1:0] splitter_carry_bytes,
+    input wire                           packer_carry_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] packer_carry_index,
+    input wire [       `DSC_BYTES_W-1:0] packer_carry_bytes,
+    input wire                           scheduled_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input wire [        `DSC_SLOT_W-1:0] scheduled_slot,
+    input wire [       `DSC_BYTES_W-1:0] scheduled_bytes,
 
     // Lists sent
-    input wire        sent_valid,
-    input wire [31:0] sent_frame,
-    input wire [15:0] sent_tag,
-    input wire [ 7:0] sent_flags,
-    input wire        list_done,
-    input wire [31:0] list_frame,
-    input wire [ 1:0] list_source,
-    input wire        build_discard,
+    input wire                          sent_valid,
+    input wire [      `DSC_FRAME_W-1:0] sent_frame,
+    input wire [        `DSC_TAG_W-1:0] sent_tag,
+    input wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    input wire                          list_done,
+    input wire [      `DSC_FRAME_W-1:0] list_frame,
+    input wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    input wire                          build_discard,
 
     // Outcomes
-    input wire        outcome_valid,
-    input wire [ 8:0] outcome_index,
-    input wire [ 6:0] outcome_slot,
-    input wire [31:0] outcome_frame,
-    input wire        outcome_received,
-    input wire [15:0] outcome_used,
+    input wire                      outcome_valid,
+    input wire [  `DSC_INDEX_W-1:0] outcome_index,
+    input wire [`DSC_TAG_SUB_W-1:0] outcome_slot,
+    input wire [  `DSC_FRAME_W-1:0] outcome_frame,
+    input wire                      outcome_received,
+    input wire [   `DSC_WORD_W-1:0] outcome_used,
 
-    output wire [FH_ALLOCS*32-1:0] regrant_bytes,
+    output wire [FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
 
     // Counter readout
-    input  wire        readout_request,
-    input  wire [15:0] readout_address,
-    output wire        readout_ack,
-    output wire [31:0] readout_data,
+    input  wire                       readout_request,
+    input  wire [`DSC_APB_ADDR_W-1:0] readout_address,
+    output wire                       readout_ack,
+    output wire [`DSC_APB_DATA_W-1:0] readout_data,
 
-    output wire [22:0] event_ledger
+    output wire [`DSC_EVENT_COUNT-1:0] event_ledger
 );
 
   `include "dsc_defs.vh"
@@ -77,10 +81,10 @@ module dsc_ledger #(
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
-  localparam integer FRAME_BYTES_W = 18;
+  localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = BYTES_W / 2;
   localparam integer READOUT_ENTRIES = 32;
-  localparam integer STATE_W = 3;
+  localparam integer STATE_W = `DSC_LEDGER_STATE_W;
   localparam integer PAGE_W = 7;
   localparam integer PAGE_LSB = 9;
   localparam integer ENTRY_LSB = 4;
@@ -110,6 +114,15 @@ module dsc_ledger #(
   };
 
   // INPUT REGISTERS
+  wire [FH_ALLOCS-1:0] scheduled_entry;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : scheduled_decode
+      assign scheduled_entry[gi] = scheduled_index == gi;
+    end
+  endgenerate
+
   reg report_valid_reg;
   reg [FH_INDEX_W-1:0] report_index_reg;
   reg [REPORT_BYTES_W-1:0] report_bytes_reg;
@@ -118,6 +131,7 @@ module dsc_ledger #(
   reg [BYTES_W-1:0] bank_flush_bytes_reg;
   reg scheduled_valid_reg;
   reg [FH_INDEX_W-1:0] scheduled_index_reg;
+  reg [FH_ALLOCS-1:0] scheduled_select_reg;  // the index decoded a stage early
   reg [SLOT_W-1:0] scheduled_slot_reg;
   reg [FRAME_BYTES_W-1:0] scheduled_bytes_reg;
   reg [FRAME_W-1:0] current_frame_reg;
@@ -128,12 +142,14 @@ module dsc_ledger #(
       report_valid_reg     <= 1'b0;
       bank_flush_valid_reg <= 1'b0;
       scheduled_valid_reg  <= 1'b0;
+      scheduled_select_reg <= {FH_ALLOCS{1'b0}};
       current_frame_reg    <= 32'd0;
       init_done_reg        <= 1'b0;
     end else begin
       report_valid_reg     <= ledger_report_valid;
       bank_flush_valid_reg <= ledger_flush_valid;
       scheduled_valid_reg  <= scheduled_valid;
+      scheduled_select_reg <= scheduled_valid ? scheduled_entry : {FH_ALLOCS{1'b0}};
       init_done_reg        <= 1'b1;
       if (strobe_event) begin
         current_frame_reg <= strobe_frame;
@@ -168,7 +184,7 @@ module dsc_ledger #(
   wire [                    SLOT_INDEX_W-1:0] closing_slot;
   wire                                        first_valid;
   wire [                    SLOT_INDEX_W-1:0] first_slot;
-  wire [                      FH_INDEX_W-1:0] first_index;
+  wire [                       FH_ALLOCS-1:0] first_select;
   wire [                   FRAME_BYTES_W-1:0] first_bytes;
   wire                                        first_stale;
   wire                                        copy_valid;
@@ -206,14 +222,14 @@ module dsc_ledger #(
   wire [                           SLOTS-1:0] outcome_slot_busy;
   wire                                        commit_valid;
   wire [                    SLOT_INDEX_W-1:0] commit_slot;
-  wire [                      FH_INDEX_W-1:0] commit_index;
+  wire [                       FH_ALLOCS-1:0] commit_select;
   wire [   SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_remaining;
   wire [                 SLOTS*FH_ALLOCS-1:0] exposure_open;
 
   // BUILD CONTEXTS
   wire                                        take_valid;
   wire [                       CONTEXT_W-1:0] take_context;
-  wire [                      FH_INDEX_W-1:0] take_index;
+  wire [                       FH_ALLOCS-1:0] take_select;
   wire                                        take_link;
   wire [                    SLOT_INDEX_W-1:0] take_exposure;
   wire [                   FRAME_BYTES_W-1:0] take_bytes;
@@ -257,11 +273,12 @@ module dsc_ledger #(
       .generation_flush(generation_flush),
       .scheduled_valid (scheduled_valid_reg),
       .scheduled_index (scheduled_index_reg),
+      .scheduled_select(scheduled_select_reg),
       .scheduled_slot  (scheduled_slot_reg),
       .scheduled_bytes (scheduled_bytes_reg),
       .take_valid      (take_valid),
       .take_context    (take_context),
-      .take_index      (take_index),
+      .take_select     (take_select),
       .take_link       (take_link),
       .take_exposure   (take_exposure),
       .take_bytes      (take_bytes),
@@ -320,7 +337,7 @@ module dsc_ledger #(
       .closing_slot     (closing_slot),
       .first_valid      (first_valid),
       .first_slot       (first_slot),
-      .first_index      (first_index),
+      .first_select     (first_select),
       .first_bytes      (first_bytes),
       .first_stale      (first_stale),
       .copy_valid       (copy_valid),
@@ -358,7 +375,7 @@ module dsc_ledger #(
       .outcome_slot_busy(outcome_slot_busy),
       .commit_valid     (commit_valid),
       .commit_slot      (commit_slot),
-      .commit_index     (commit_index),
+      .commit_select    (commit_select),
       .remaining        (exposure_remaining),
       .open             (exposure_open)
   );
@@ -399,7 +416,7 @@ module dsc_ledger #(
       .last_context     (last_context),
       .take_valid       (take_valid),
       .take_context     (take_context),
-      .take_index       (take_index),
+      .take_select      (take_select),
       .take_link        (take_link),
       .take_exposure    (take_exposure),
       .take_bytes       (take_bytes),
@@ -427,7 +444,7 @@ module dsc_ledger #(
       .outcome_slot_busy(outcome_slot_busy),
       .commit_valid     (commit_valid),
       .commit_slot      (commit_slot),
-      .commit_index     (commit_index),
+      .commit_select    (commit_select),
       .timeout_mask     (timeout_mask),
       .list_open        (list_open),
       .list_slot        (list_slot),
@@ -438,7 +455,7 @@ module dsc_ledger #(
       .closing_slot     (closing_slot),
       .first_valid      (first_valid),
       .first_slot       (first_slot),
-      .first_index      (first_index),
+      .first_select     (first_select),
       .first_bytes      (first_bytes),
       .first_stale      (first_stale),
       .copy_valid       (copy_valid),
@@ -480,7 +497,6 @@ module dsc_ledger #(
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
 
-  genvar gi;
   generate
     for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : account
       localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;

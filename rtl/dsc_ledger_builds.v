@@ -1,4 +1,8 @@
 // Ledger build contexts: scheduled bytes per entry and per slot tag of every build in flight.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger_builds #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -9,37 +13,38 @@ module dsc_ledger_builds #(
     input wire rst_n,
 
     // Build sequence
-    input wire                 build_start,
-    input wire [         31:0] build_frame,
-    input wire                 build_done,
-    input wire [FH_ALLOCS-1:0] generation_flush,
+    input wire                    build_start,
+    input wire [`DSC_FRAME_W-1:0] build_frame,
+    input wire                    build_done,
+    input wire [   FH_ALLOCS-1:0] generation_flush,
 
-    // Scheduled bytes, registered by the caller
-    input wire        scheduled_valid,
-    input wire [ 4:0] scheduled_index,
-    input wire [ 3:0] scheduled_slot,
-    input wire [17:0] scheduled_bytes,
+    // Scheduled bytes, registered by the caller, with the entry also one-hot
+    input wire                                 scheduled_valid,
+    input wire [          `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input wire [                FH_ALLOCS-1:0] scheduled_select,
+    input wire [              `DSC_SLOT_W-1:0] scheduled_slot,
+    input wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] scheduled_bytes,
 
     // First tag of an entry in a list
-    input  wire                              take_valid,
-    input  wire [      $clog2(CONTEXTS)-1:0] take_context,
-    input  wire [                       4:0] take_index,
-    input  wire                              take_link,
-    input  wire [$clog2(EXPOSURE_SLOTS)-1:0] take_exposure,
-    output reg  [                      17:0] take_bytes,
-    output reg                               take_stale,
+    input  wire                                 take_valid,
+    input  wire [         $clog2(CONTEXTS)-1:0] take_context,
+    input  wire [                FH_ALLOCS-1:0] take_select,
+    input  wire                                 take_link,
+    input  wire [   $clog2(EXPOSURE_SLOTS)-1:0] take_exposure,
+    output reg  [`DSC_LEDGER_FRAME_BYTES_W-1:0] take_bytes,
+    output reg                                  take_stale,
 
     // Release of a whole context. Its scheduled totals are picked a cycle
     // ahead by release_pick, the context to be released in the next cycle.
-    input  wire                              release_valid,
-    input  wire [      $clog2(CONTEXTS)-1:0] release_context,
-    input  wire                              release_keep,
-    input  wire [      $clog2(CONTEXTS)-1:0] release_pick,
-    output wire                              release_wait,     // the picked totals are behind
-    output wire [          FH_ALLOCS*18-1:0] release_bytes,
-    output reg  [             FH_ALLOCS-1:0] release_stale,    // flush instead of backlog
-    output reg  [             FH_ALLOCS-1:0] release_linked,
-    output reg  [$clog2(EXPOSURE_SLOTS)-1:0] release_exposure,
+    input wire release_valid,
+    input wire [$clog2(CONTEXTS)-1:0] release_context,
+    input wire release_keep,
+    input wire [$clog2(CONTEXTS)-1:0] release_pick,
+    output wire release_wait,  // the picked totals are behind
+    output wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] release_bytes,
+    output reg [FH_ALLOCS-1:0] release_stale,  // flush instead of backlog
+    output reg [FH_ALLOCS-1:0] release_linked,
+    output reg [$clog2(EXPOSURE_SLOTS)-1:0] release_exposure,
 
     input wire                        defer_valid,
     input wire [$clog2(CONTEXTS)-1:0] defer_context,
@@ -50,8 +55,8 @@ module dsc_ledger_builds #(
     input wire [             FH_ALLOCS-1:0] timeout_entries,
 
     // Context table
-    output wire [CONTEXTS*3-1:0] context_state,
-    output wire [CONTEXTS*32-1:0] context_frame,
+    output wire [CONTEXTS*`DSC_LEDGER_STATE_W-1:0] context_state,
+    output wire [CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
     output wire [CONTEXTS*$clog2(EXPOSURE_SLOTS)-1:0] context_exposure,
     output wire [CONTEXTS*CONTEXTS-1:0] context_older,  // c*CONTEXTS+d: c came before d
     output wire last_valid,
@@ -59,14 +64,14 @@ module dsc_ledger_builds #(
     output wire building_valid,
 
     // Tag bytes, two cycles of read latency
-    input  wire                        read_enable,
-    input  wire [$clog2(CONTEXTS)-1:0] read_context,
-    input  wire [                 4:0] read_index,
-    input  wire [                 3:0] read_slot,
-    output wire [                17:0] read_data,
+    input  wire                                 read_enable,
+    input  wire [         $clog2(CONTEXTS)-1:0] read_context,
+    input  wire [          `DSC_FH_INDEX_W-1:0] read_index,
+    input  wire [              `DSC_SLOT_W-1:0] read_slot,
+    output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] read_data,
 
     // Scheduled totals, context c entry i at (c * FH_ALLOCS + i) * 18
-    output wire [CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals
+    output wire [CONTEXTS*FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] scheduled_totals
 );
 
   `include "dsc_defs.vh"
@@ -76,12 +81,11 @@ module dsc_ledger_builds #(
   localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
   localparam integer EXPOSURE_W = $clog2(EXPOSURE_SLOTS);
-  localparam integer FRAME_BYTES_W = 18;  // bytes of one entry in one frame, at most 4 * 65535
-  localparam integer STATE_W = 3;
+  localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;  // at most 4 * 65535
+  localparam integer STATE_W = `DSC_LEDGER_STATE_W;
   localparam integer TABLE_DEPTH = CONTEXTS << (ENTRY_W + TAG_SLOT_W);
   localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
   localparam integer CONTEXT_SPAN = 1 << CONTEXT_W;
-  localparam integer ENTRY_SPAN = 1 << ENTRY_W;
   localparam integer ROW_W = FH_ALLOCS * FRAME_BYTES_W;
 
   // CONTEXT STATES
@@ -95,7 +99,7 @@ module dsc_ledger_builds #(
   integer i;
 
   // index and slot bits beyond the table, present only in the small build
-  wire unused_address_bits = &{1'b0, scheduled_slot, read_index, read_slot};
+  wire unused_address_bits = &{1'b0, scheduled_index, scheduled_slot, read_index, read_slot};
 
   // STATE
   reg [STATE_W-1:0] state_reg[0:CONTEXTS-1];
@@ -198,8 +202,7 @@ module dsc_ledger_builds #(
           end
           stale_reg[c] <= stale_reg[c] | generation_flush;
           for (i = 0; i < FH_ALLOCS; i = i + 1) begin
-            if (take_valid && take_link && take_context == c[CONTEXT_W-1:0] &&
-                take_index == i[FH_INDEX_W-1:0]) begin
+            if (take_valid && take_link && take_context == c[CONTEXT_W-1:0] && take_select[i]) begin
               linked_reg[c][i] <= 1'b1;
             end
           end
@@ -236,36 +239,67 @@ module dsc_ledger_builds #(
   end
 
   // SCHEDULED TOTALS
-  // A take or a release empties a total while a scheduled pulse of the same
-  // cycle still lands, so no byte is lost when a repeated list links an entry
-  // of a build in progress.
+  // Only the building context takes scheduled bytes, so each context has one
+  // adder. The entry is picked by a one-hot select registered by the caller,
+  // the old total is read through an AND-OR tree and the sum is written back
+  // in the same cycle, so back-to-back pulses of one entry need no
+  // forwarding. A take or a release empties a total while a scheduled pulse
+  // of the same cycle still lands, so no byte is lost when a repeated list
+  // links an entry of a build in progress.
+  reg [CONTEXTS-1:0] building_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      building_select_reg <= {CONTEXTS{1'b0}};
+    end else begin
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        if (build_start) begin
+          building_select_reg[c] <= allocate && allocate_context == c[CONTEXT_W-1:0];
+        end else if (build_done) begin
+          building_select_reg[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   genvar gc, gi;
   generate
     for (gc = 0; gc < CONTEXTS; gc = gc + 1) begin : context_totals
       localparam [CONTEXT_W-1:0] CONTEXT_ID = gc;
 
-      for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : entry_total
-        localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
+      wire [FH_ALLOCS-1:0] add_select = scheduled_select & {FH_ALLOCS{building_select_reg[gc]}};
+      wire release_here = release_valid && release_context == CONTEXT_ID;
+      wire [ROW_W-1:0] row;
+      reg [FRAME_BYTES_W-1:0] picked;
 
+      always @* begin
+        picked = {FRAME_BYTES_W{1'b0}};
+        for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+          picked = picked | (row[i*FRAME_BYTES_W+:FRAME_BYTES_W] & {FRAME_BYTES_W{add_select[i]}});
+        end
+      end
+
+      wire [FRAME_BYTES_W-1:0] sum = picked + scheduled_bytes;
+
+      for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : entry_total
         reg [FRAME_BYTES_W-1:0] total_reg;
 
-        wire add = scheduled_valid && building_valid_reg && building_context_reg == CONTEXT_ID &&
-            scheduled_index == ENTRY_ID;
-        wire empty = (take_valid && take_context == CONTEXT_ID && take_index == ENTRY_ID) ||
-            (release_valid && release_context == CONTEXT_ID);
-        wire [FRAME_BYTES_W-1:0] added = add ? scheduled_bytes : {FRAME_BYTES_W{1'b0}};
+        wire empty = (take_valid && take_context == CONTEXT_ID && take_select[gi]) || release_here;
 
-        // the sum is formed from registers alone and the late empty picks
         always @(posedge clk) begin
           if (!rst_n) begin
             total_reg <= {FRAME_BYTES_W{1'b0}};
-          end else begin
-            total_reg <= empty ? added : total_reg + added;
+          end else if (add_select[gi]) begin
+            total_reg <= empty ? scheduled_bytes : sum;
+          end else if (empty) begin
+            total_reg <= {FRAME_BYTES_W{1'b0}};
           end
         end
 
-        assign scheduled_totals[(gc*FH_ALLOCS+gi)*FRAME_BYTES_W+:FRAME_BYTES_W] = total_reg;
+        assign row[gi*FRAME_BYTES_W+:FRAME_BYTES_W] = total_reg;
       end
+
+      assign scheduled_totals[gc*ROW_W+:ROW_W] = row;
     end
   endgenerate
 
@@ -289,22 +323,14 @@ module dsc_ledger_builds #(
 
   wire [ROW_W-1:0] take_row = total_rows[take_context*ROW_W+:ROW_W];
   wire [FH_ALLOCS-1:0] take_stale_row = stale_rows[take_context*FH_ALLOCS+:FH_ALLOCS];
-  wire [ENTRY_SPAN*FRAME_BYTES_W-1:0] take_row_padded;
-  wire [ENTRY_SPAN-1:0] take_stale_padded;
-
-  generate
-    if (ENTRY_SPAN > FH_ALLOCS) begin : take_padded
-      assign take_row_padded   = {{((ENTRY_SPAN - FH_ALLOCS) * FRAME_BYTES_W) {1'b0}}, take_row};
-      assign take_stale_padded = {{(ENTRY_SPAN - FH_ALLOCS) {1'b0}}, take_stale_row};
-    end else begin : take_whole
-      assign take_row_padded   = take_row;
-      assign take_stale_padded = take_stale_row;
-    end
-  endgenerate
 
   always @* begin
-    take_bytes = take_row_padded[take_index[ENTRY_W-1:0]*FRAME_BYTES_W+:FRAME_BYTES_W];
-    take_stale = take_stale_padded[take_index[ENTRY_W-1:0]];
+    take_bytes = {FRAME_BYTES_W{1'b0}};
+    for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+      take_bytes = take_bytes | (take_row[i*FRAME_BYTES_W+:FRAME_BYTES_W] &
+          {FRAME_BYTES_W{take_select[i]}});
+    end
+    take_stale = |(take_stale_row & take_select);
   end
 
   // The picked totals are registered. No scheduled pulse reaches a context

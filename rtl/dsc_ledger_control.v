@@ -1,4 +1,8 @@
 // Ledger list sequencing: sent records, list ends, discards and strobe closures in arrival order.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger_control #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -10,17 +14,17 @@ module dsc_ledger_control #(
     input wire rst_n,
 
     // Lists sent, discards and strobes
-    input wire        sent_valid,
-    input wire [31:0] sent_frame,
-    input wire [15:0] sent_tag,
-    input wire [ 7:0] sent_flags,
-    input wire        list_done,
-    input wire [31:0] list_frame,
-    input wire [ 1:0] list_source,
-    input wire        build_discard,
-    input wire        strobe_event,
-    input wire [31:0] strobe_frame,
-    input wire        running,
+    input wire                          sent_valid,
+    input wire [      `DSC_FRAME_W-1:0] sent_frame,
+    input wire [        `DSC_TAG_W-1:0] sent_tag,
+    input wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    input wire                          list_done,
+    input wire [      `DSC_FRAME_W-1:0] list_frame,
+    input wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    input wire                          build_discard,
+    input wire                          strobe_event,
+    input wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    input wire                          running,
 
     // High in a cycle where the accounts take a generation flush or a regrant
     input wire accounts_busy,
@@ -29,77 +33,77 @@ module dsc_ledger_control #(
     output wire backlog_flush,
 
     // Build contexts
-    input  wire [                       CONTEXTS*3-1:0] context_state,
-    input  wire [                      CONTEXTS*32-1:0] context_frame,
-    input  wire [CONTEXTS*$clog2(OUTCOME_FRAMES+1)-1:0] context_exposure,
-    input  wire [                CONTEXTS*CONTEXTS-1:0] context_older,
-    input  wire                                         last_valid,
-    input  wire [                 $clog2(CONTEXTS)-1:0] last_context,
-    output wire                                         take_valid,
-    output wire [                 $clog2(CONTEXTS)-1:0] take_context,
-    output wire [                                  4:0] take_index,
-    output wire                                         take_link,
-    output wire [         $clog2(OUTCOME_FRAMES+1)-1:0] take_exposure,
-    input  wire [                                 17:0] take_bytes,
-    input  wire                                         take_stale,
-    output wire                                         release_valid,
-    output wire [                 $clog2(CONTEXTS)-1:0] release_context,
-    output wire                                         release_keep,
-    output wire [                 $clog2(CONTEXTS)-1:0] release_pick,
-    input  wire                                         release_wait,
-    input  wire [                     FH_ALLOCS*18-1:0] release_bytes,
-    input  wire [                        FH_ALLOCS-1:0] release_stale,
-    input  wire [                        FH_ALLOCS-1:0] release_linked,
-    input  wire [         $clog2(OUTCOME_FRAMES+1)-1:0] release_exposure,
-    output wire                                         defer_valid,
-    output wire [                 $clog2(CONTEXTS)-1:0] defer_context,
-    output wire                                         read_enable,
-    output wire [                 $clog2(CONTEXTS)-1:0] read_context,
-    output wire [                                  4:0] read_index,
-    output wire [                                  3:0] read_slot,
-    input  wire [                                 17:0] read_data,
+    input  wire [       CONTEXTS*`DSC_LEDGER_STATE_W-1:0] context_state,
+    input  wire [              CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
+    input  wire [  CONTEXTS*$clog2(OUTCOME_FRAMES+1)-1:0] context_exposure,
+    input  wire [                  CONTEXTS*CONTEXTS-1:0] context_older,
+    input  wire                                           last_valid,
+    input  wire [                   $clog2(CONTEXTS)-1:0] last_context,
+    output wire                                           take_valid,
+    output wire [                   $clog2(CONTEXTS)-1:0] take_context,
+    output wire [                          FH_ALLOCS-1:0] take_select,
+    output wire                                           take_link,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] take_exposure,
+    input  wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] take_bytes,
+    input  wire                                           take_stale,
+    output wire                                           release_valid,
+    output wire [                   $clog2(CONTEXTS)-1:0] release_context,
+    output wire                                           release_keep,
+    output wire [                   $clog2(CONTEXTS)-1:0] release_pick,
+    input  wire                                           release_wait,
+    input  wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] release_bytes,
+    input  wire [                          FH_ALLOCS-1:0] release_stale,
+    input  wire [                          FH_ALLOCS-1:0] release_linked,
+    input  wire [           $clog2(OUTCOME_FRAMES+1)-1:0] release_exposure,
+    output wire                                           defer_valid,
+    output wire [                   $clog2(CONTEXTS)-1:0] defer_context,
+    output wire                                           read_enable,
+    output wire [                   $clog2(CONTEXTS)-1:0] read_context,
+    output wire [                    `DSC_FH_INDEX_W-1:0] read_index,
+    output wire [                        `DSC_SLOT_W-1:0] read_slot,
+    input  wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] read_data,
 
     // Exposure
-    input  wire [            OUTCOME_FRAMES:0] slot_valid,
-    input  wire [   (OUTCOME_FRAMES+1)*32-1:0] slot_frame,
-    input  wire [            OUTCOME_FRAMES:0] slot_closing,
-    input  wire                                outcome_busy,
-    input  wire [            OUTCOME_FRAMES:0] outcome_slot_busy,
-    input  wire                                commit_valid,
-    input  wire [$clog2(OUTCOME_FRAMES+1)-1:0] commit_slot,
-    input  wire [                         4:0] commit_index,
-    input  wire [               FH_ALLOCS-1:0] timeout_mask,
-    output wire                                list_open,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
-    output wire                                allocate_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
-    output wire [                        31:0] allocate_frame,
-    output wire                                closing_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] closing_slot,
-    output wire                                first_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
-    output wire [                         4:0] first_index,
-    output wire [                        17:0] first_bytes,
-    output wire                                first_stale,
-    output wire                                copy_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
-    output wire [                         4:0] copy_index,
-    output wire [                         3:0] copy_tag,
-    output wire [                        17:0] copy_bytes,
-    output wire                                add_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
-    output wire                                add_live,
-    output wire [               FH_ALLOCS-1:0] add_mask,
-    output wire [            FH_ALLOCS*18-1:0] add_bytes,
-    output wire [               FH_ALLOCS-1:0] add_stale,
-    output wire                                check_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
-    output wire                                close_valid,
-    output wire [$clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
+    input  wire [                       OUTCOME_FRAMES:0] slot_valid,
+    input  wire [    (OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] slot_frame,
+    input  wire [                       OUTCOME_FRAMES:0] slot_closing,
+    input  wire                                           outcome_busy,
+    input  wire [                       OUTCOME_FRAMES:0] outcome_slot_busy,
+    input  wire                                           commit_valid,
+    input  wire [           $clog2(OUTCOME_FRAMES+1)-1:0] commit_slot,
+    input  wire [                          FH_ALLOCS-1:0] commit_select,
+    input  wire [                          FH_ALLOCS-1:0] timeout_mask,
+    output wire                                           list_open,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
+    output wire                                           allocate_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
+    output wire [                       `DSC_FRAME_W-1:0] allocate_frame,
+    output wire                                           closing_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] closing_slot,
+    output wire                                           first_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
+    output wire [                          FH_ALLOCS-1:0] first_select,
+    output wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] first_bytes,
+    output wire                                           first_stale,
+    output wire                                           copy_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
+    output wire [                    `DSC_FH_INDEX_W-1:0] copy_index,
+    output wire [                        `DSC_SLOT_W-1:0] copy_tag,
+    output wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] copy_bytes,
+    output wire                                           add_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
+    output wire                                           add_live,
+    output wire [                          FH_ALLOCS-1:0] add_mask,
+    output wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] add_bytes,
+    output wire [                          FH_ALLOCS-1:0] add_stale,
+    output wire                                           check_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
+    output wire                                           close_valid,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
 
     // Released bytes that no exposure takes
-    output reg [FH_ALLOCS*18-1:0] move_backlog,
-    output reg [FH_ALLOCS*18-1:0] move_flush,
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_backlog,
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_flush,
 
     output wire event_timeout,
     output wire queue_overflow
@@ -111,8 +115,8 @@ module dsc_ledger_control #(
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
-  localparam integer STATE_W = 3;
-  localparam integer FRAME_BYTES_W = 18;
+  localparam integer STATE_W = `DSC_LEDGER_STATE_W;
+  localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer SOURCE_W = 2;
   localparam integer TIMEOUT_COUNT_W = $clog2(SLOTS * FH_ALLOCS + 1) + 1;
@@ -142,7 +146,8 @@ module dsc_ledger_control #(
   localparam integer E_STROBE = 79;
   localparam integer E_STROBE_FRAME_LSB = 80;
   localparam integer E_STOP = 112;
-  localparam integer ENTRY_BITS = 113;
+  localparam integer E_ENTRY_LSB = 113;  // the index again, one-hot
+  localparam integer ENTRY_BITS = E_ENTRY_LSB + FH_ALLOCS;
 
   // PHASES OF A QUEUE ENTRY, AS BIT POSITIONS
   localparam integer PHASES = 10;
@@ -174,7 +179,13 @@ module dsc_ledger_control #(
       (sent_tag[TAG_W-1:TAG_SUB_W] < ENTRY_LIMIT) && (sent_tag[TAG_SUB_W-1:0] < TAG_LIMIT);
   wire queue_push = sent_relevant | list_done | build_discard | strobe_event | stop;
 
+  // The entry index is decoded here and rides along, so that no decode of
+  // the head follows the head register.
+  wire [FH_ALLOCS-1:0] sent_entry = sent_relevant ?
+      (ONE_ENTRY << sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W]) : {FH_ALLOCS{1'b0}};
+
   wire [ENTRY_BITS-1:0] queue_in = {
+    sent_entry,
     stop,
     strobe_frame,
     strobe_event,
@@ -211,6 +222,7 @@ module dsc_ledger_control #(
   wire                     e_sent = head_valid & head_reg[E_SENT];
   wire                     e_repeat = head_reg[E_REPEAT];
   wire [   FH_INDEX_W-1:0] e_index = head_reg[E_INDEX_LSB+:FH_INDEX_W];
+  wire [    FH_ALLOCS-1:0] e_entry = head_reg[E_ENTRY_LSB+:FH_ALLOCS];
   wire [       SLOT_W-1:0] e_tag = head_reg[E_TAG_LSB+:SLOT_W];
   wire [      FRAME_W-1:0] e_sent_frame = head_reg[E_SENT_FRAME_LSB+:FRAME_W];
   wire                     e_done = head_valid & head_reg[E_DONE];
@@ -381,7 +393,7 @@ module dsc_ledger_control #(
   wire                    copy_busy = copy1_valid_reg | copy2_valid_reg;
 
   // PHASE SELECTION
-  wire                    first_tag = ~|(seen_reg & (ONE_ENTRY << e_index));
+  wire                    first_tag = ~|(seen_reg & e_entry);
   wire                    list_live = list_open_reg & list_slot_valid_reg;
 
   wire [      PHASES-1:0] fixed_phases;
@@ -520,7 +532,7 @@ module dsc_ledger_control #(
   ));
 
   // BLOCKING
-  wire record_entry_busy = commit_valid && commit_slot == list_slot_reg && commit_index == e_index;
+  wire record_entry_busy = commit_valid && commit_slot == list_slot_reg && |(commit_select & e_entry);
   wire record_go = ~(list_slot_valid_reg & first_tag) | (~record_entry_busy & accounts_free);
   wire check_go = ~list_live | (~copy_busy & ~list_slot_busy & accounts_free);
   wire close_here = list_live && list_slot_reg == close_target;
@@ -570,13 +582,13 @@ module dsc_ledger_control #(
 
   assign take_valid = record_first & list_context_valid_reg;
   assign take_context = list_context_reg;
-  assign take_index = e_index;
+  assign take_select = e_entry;
   assign take_link = list_repeat_reg;
   assign take_exposure = list_slot_reg;
 
   assign first_valid = record_first;
   assign first_slot = list_slot_reg;
-  assign first_index = e_index;
+  assign first_select = e_entry;
   assign first_bytes = list_context_valid_reg ? take_bytes : {FRAME_BYTES_W{1'b0}};
   assign first_stale = list_context_valid_reg & take_stale;
 
@@ -740,7 +752,7 @@ module dsc_ledger_control #(
       end
 
       if (record_step) begin
-        seen_reg <= seen_reg | (ONE_ENTRY << e_index);
+        seen_reg <= seen_reg | e_entry;
       end
 
       if (go && in_check) begin

@@ -1,4 +1,8 @@
 // Ledger exposure of sent frames: tag bytes and marks per slot, and outcome matching and credit.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger_exposure #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -8,13 +12,13 @@ module dsc_ledger_exposure #(
     input wire rst_n,
 
     // Outcomes
-    input wire        outcome_valid,
-    input wire [ 8:0] outcome_index,
-    input wire [ 6:0] outcome_slot,
-    input wire [31:0] outcome_frame,
-    input wire        outcome_received,
-    input wire [15:0] outcome_used,
-    input wire [31:0] current_frame,
+    input wire                      outcome_valid,
+    input wire [  `DSC_INDEX_W-1:0] outcome_index,
+    input wire [`DSC_TAG_SUB_W-1:0] outcome_slot,
+    input wire [  `DSC_FRAME_W-1:0] outcome_frame,
+    input wire                      outcome_received,
+    input wire [   `DSC_WORD_W-1:0] outcome_used,
+    input wire [  `DSC_FRAME_W-1:0] current_frame,
 
     input wire [FH_ALLOCS-1:0] generation_flush,
 
@@ -23,63 +27,63 @@ module dsc_ledger_exposure #(
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
 
     // Commands, at most one of them per cycle besides copy
-    input wire                                allocate_valid,
+    input wire allocate_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
-    input wire [                        31:0] allocate_frame,
-    input wire                                closing_valid,
+    input wire [`DSC_FRAME_W-1:0] allocate_frame,
+    input wire closing_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] closing_slot,
-    input wire                                first_valid,
+    input wire first_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
-    input wire [                         4:0] first_index,
-    input wire [                        17:0] first_bytes,
-    input wire                                first_stale,
-    input wire                                copy_valid,
+    input wire [FH_ALLOCS-1:0] first_select,
+    input wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] first_bytes,
+    input wire first_stale,
+    input wire copy_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
-    input wire [                         4:0] copy_index,
-    input wire [                         3:0] copy_tag,
-    input wire [                        17:0] copy_bytes,
-    input wire                                add_valid,
+    input wire [`DSC_FH_INDEX_W-1:0] copy_index,
+    input wire [`DSC_SLOT_W-1:0] copy_tag,
+    input wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] copy_bytes,
+    input wire add_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
-    input wire                                add_live,        // the slot still holds the frame
-    input wire [               FH_ALLOCS-1:0] add_mask,
-    input wire [            FH_ALLOCS*18-1:0] add_bytes,
-    input wire [               FH_ALLOCS-1:0] add_stale,
-    input wire                                check_valid,
+    input wire add_live,  // the slot still holds the frame
+    input wire [FH_ALLOCS-1:0] add_mask,
+    input wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] add_bytes,
+    input wire [FH_ALLOCS-1:0] add_stale,
+    input wire check_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
-    input wire                                close_valid,
+    input wire close_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
 
     // Slot table
     output wire [   OUTCOME_FRAMES:0] slot_valid,
-    output wire [(OUTCOME_FRAMES+1)*32-1:0] slot_frame,
+    output wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] slot_frame,
     output wire [   OUTCOME_FRAMES:0] slot_closing,
 
     // Bytes leaving the exposure through a command, in the command's cycle
-    output reg [FH_ALLOCS*18-1:0] move_backlog,
-    output reg [FH_ALLOCS*18-1:0] move_flush,
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_backlog,
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_flush,
     output reg [   FH_ALLOCS-1:0] timeout_mask,
 
     // Outcome results, one cycle after the exposure changed
-    output wire        delivered_valid,
-    output wire [ 4:0] delivered_index,
-    output wire [17:0] delivered_bytes,
-    output wire        closed_valid,
-    output wire [ 4:0] closed_index,
-    output wire [17:0] closed_bytes,
-    output wire        closed_flush,
-    output wire        event_duplicate,
-    output wire        event_stale,
-    output wire        event_unknown,
+    output wire                                 delivered_valid,
+    output wire [          `DSC_FH_INDEX_W-1:0] delivered_index,
+    output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] delivered_bytes,
+    output wire                                 closed_valid,
+    output wire [          `DSC_FH_INDEX_W-1:0] closed_index,
+    output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] closed_bytes,
+    output wire                                 closed_flush,
+    output wire                                 event_duplicate,
+    output wire                                 event_stale,
+    output wire                                 event_unknown,
 
     // Outcome pipeline occupancy
     output wire                                outcome_busy,
     output wire [            OUTCOME_FRAMES:0] outcome_slot_busy,
     output wire                                commit_valid,
     output wire [$clog2(OUTCOME_FRAMES+1)-1:0] commit_slot,
-    output wire [                         4:0] commit_index,
+    output wire [               FH_ALLOCS-1:0] commit_select,
 
     // Places, slot s entry i at (s * FH_ALLOCS + i)
-    output wire [(OUTCOME_FRAMES+1)*FH_ALLOCS*18-1:0] remaining,
+    output wire [(OUTCOME_FRAMES+1)*FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] remaining,
     output wire [   (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] open
 );
 
@@ -90,7 +94,7 @@ module dsc_ledger_exposure #(
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer ENTRY_W = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
   localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
-  localparam integer FRAME_BYTES_W = 18;
+  localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer TABLE_DEPTH = SLOTS << (ENTRY_W + TAG_SLOT_W);
   localparam integer SLOT_SPAN = 1 << SLOT_INDEX_W;
@@ -276,6 +280,7 @@ module dsc_ledger_exposure #(
   reg x3_valid_reg;
   reg [1:0] x3_class_reg;
   reg [FH_INDEX_W-1:0] x3_index_reg;
+  reg [FH_ALLOCS-1:0] x3_select_reg;  // the index again, one-hot
   reg [TAG_SLOT_W-1:0] x3_tag_reg;
   reg [SLOT_INDEX_W-1:0] x3_slot_reg;
   reg x3_received_reg;
@@ -336,8 +341,11 @@ module dsc_ledger_exposure #(
   end
 
   always @(posedge clk) begin
-    x3_class_reg    <= x2_class;
-    x3_index_reg    <= x2_index_reg;
+    x3_class_reg <= x2_class;
+    x3_index_reg <= x2_index_reg;
+    for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+      x3_select_reg[i] <= x2_index_reg == i[FH_INDEX_W-1:0];
+    end
     x3_tag_reg      <= x2_tag_reg;
     x3_slot_reg     <= x2_slot_reg;
     x3_received_reg <= x2_received_reg;
@@ -414,9 +422,9 @@ module dsc_ledger_exposure #(
         reg [MAX_SPLITS-1:0] sent_reg;
         reg [MAX_SPLITS-1:0] received_reg;
 
-        wire first_here = first_valid && first_slot == SLOT_ID && first_index == ENTRY_ID;
+        wire first_here = first_valid && first_slot == SLOT_ID && first_select[gi];
         wire copy_here = copy_valid && copy_slot == SLOT_ID && copy_index == ENTRY_ID;
-        wire commit_here = x3_commit && x3_slot_reg == SLOT_ID && x3_index_reg == ENTRY_ID;
+        wire commit_here = x3_commit && x3_slot_reg == SLOT_ID && x3_select_reg[gi];
         wire add_entry = add_here && add_mask[gi] && open_reg;
         wire settled = ~|(sent_reg & ~received_reg);
         wire check_close = check_here && open_reg && settled;
@@ -534,7 +542,7 @@ module dsc_ledger_exposure #(
 
         // replaced exposure of a frame sent again
         take_first = open_flat[s*FH_ALLOCS+i] && first_valid &&
-            first_slot == s[SLOT_INDEX_W-1:0] && first_index == i[FH_INDEX_W-1:0];
+            first_slot == s[SLOT_INDEX_W-1:0] && first_select[i];
 
         // every sent tag received once the list has ended
         take_check = open_flat[s*FH_ALLOCS+i] && check_valid &&
@@ -604,7 +612,7 @@ module dsc_ledger_exposure #(
   // record step waits on registers alone.
   assign commit_valid = x3_candidate;
   assign commit_slot = x3_slot_reg;
-  assign commit_index = x3_index_reg;
+  assign commit_select = x3_select_reg;
 
   assign remaining = remaining_flat;
   assign open = open_flat;

@@ -1,34 +1,38 @@
 // Ledger lookups of build contexts and exposure slots by frame for the list sequencing.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger_lookup #(
     parameter integer CONTEXTS = 6,
     parameter integer OUTCOME_FRAMES = 4
 ) (
     // Build contexts
-    input wire [       CONTEXTS*3-1:0] context_state,
-    input wire [      CONTEXTS*32-1:0] context_frame,
+    input wire [CONTEXTS*`DSC_LEDGER_STATE_W-1:0] context_state,
+    input wire [CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
     input wire [CONTEXTS*CONTEXTS-1:0] context_older,
 
     // Exposure slots
-    input wire [         OUTCOME_FRAMES:0] slot_valid,
-    input wire [(OUTCOME_FRAMES+1)*32-1:0] slot_frame,
-    input wire [         OUTCOME_FRAMES:0] slot_closing,
+    input wire [                   OUTCOME_FRAMES:0] slot_valid,
+    input wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] slot_frame,
+    input wire [                   OUTCOME_FRAMES:0] slot_closing,
 
     // Frames of the queue head and the sequencing state
-    input wire [                  31:0] sent_frame,
-    input wire [                  31:0] list_frame,
-    input wire [                  31:0] strobe_frame,
+    input wire [      `DSC_FRAME_W-1:0] sent_frame,
+    input wire [      `DSC_FRAME_W-1:0] list_frame,
+    input wire [      `DSC_FRAME_W-1:0] strobe_frame,
     input wire                          list_open,
-    input wire [                  31:0] open_frame,
+    input wire [      `DSC_FRAME_W-1:0] open_frame,
     input wire [                   1:0] bind_valid,
-    input wire [                  63:0] bind_frame,    // newer strobe in the low half
+    input wire [    2*`DSC_FRAME_W-1:0] bind_frame,    // newer strobe in the low half
     input wire [2*$clog2(CONTEXTS)-1:0] bind_context,
     input wire [      OUTCOME_FRAMES:0] close_flags,
     input wire [      OUTCOME_FRAMES:0] evict_flags,
 
     // Slot frame ages: strobe frame less slot frame, and slot frame less
     // current frame
-    input wire [(OUTCOME_FRAMES+1)*32-1:0] strobe_age,
-    input wire [(OUTCOME_FRAMES+1)*32-1:0] ahead,
+    input wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] strobe_age,
+    input wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] ahead,
 
     // Contexts
     output wire                        open_found,        // ended build for a sent record
@@ -63,7 +67,7 @@ module dsc_ledger_lookup #(
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
-  localparam integer STATE_W = 3;
+  localparam integer STATE_W = `DSC_LEDGER_STATE_W;
   localparam [FRAME_W-1:0] AGE_LIMIT = OUTCOME_FRAMES;
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS

@@ -1,4 +1,7 @@
 // Ledger event queue that takes an event in every cycle and keeps its head in a register.
+
+`include "dsc_widths.vh"
+
 module dsc_ledger_queue #(
     parameter integer WIDTH = 113,
     parameter integer DEPTH = 16    // a power of two
@@ -23,7 +26,9 @@ module dsc_ledger_queue #(
   // The sources of these events cannot wait, so the queue is ready from the
   // first cycle after reset and only reports an overflow. The head sits in
   // its own register to keep the storage read off the paths that follow.
-  reg  [    WIDTH-1:0] storage                                                        [0:DEPTH-1];
+  // Every event is written to the storage, also one that goes straight to
+  // the head, so the storage write does not wait for m_ready.
+  reg  [    WIDTH-1:0] storage                                        [0:DEPTH-1];
   reg  [POINTER_W-1:0] write_pointer_reg;
   reg  [POINTER_W-1:0] read_pointer_reg;
   reg  [  COUNT_W-1:0] count_reg;
@@ -32,9 +37,10 @@ module dsc_ledger_queue #(
 
   wire                 head_load = ~head_valid_reg | m_ready;
   wire                 storage_empty = (count_reg == {COUNT_W{1'b0}});
+  wire                 write = s_valid & (count_reg != FULL_COUNT);
   wire                 take = head_load & ~storage_empty;
   wire                 bypass = head_load & storage_empty & s_valid;
-  wire                 write = s_valid & ~bypass & ((count_reg != FULL_COUNT) | take);
+  wire                 consume = take | bypass;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -46,16 +52,16 @@ module dsc_ledger_queue #(
       if (write) begin
         write_pointer_reg <= write_pointer_reg + 1'b1;
       end
-      if (take) begin
+      if (consume) begin
         read_pointer_reg <= read_pointer_reg + 1'b1;
       end
-      if (write && !take) begin
+      if (write && !consume) begin
         count_reg <= count_reg + 1'b1;
       end else if (take && !write) begin
         count_reg <= count_reg - 1'b1;
       end
       if (head_load) begin
-        head_valid_reg <= take | bypass;
+        head_valid_reg <= consume;
       end
     end
   end
@@ -73,6 +79,6 @@ module dsc_ledger_queue #(
 
   assign m_valid  = head_valid_reg;
   assign m_data   = head_reg;
-  assign overflow = s_valid & ~write & ~bypass;
+  assign overflow = s_valid & ~write;
 
 endmodule
