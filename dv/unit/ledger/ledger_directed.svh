@@ -479,6 +479,106 @@ task automatic case_frame_sent_again();
   expect_value("timeouts when a frame is sent again", seen_timeout, 0);
 endtask
 
+// A strobe that closes a frame whose list is still being sent, here a resync
+// forward by more than OUTCOME_FRAMES: the frame closes when its list ends,
+// and each entry with a tag outstanding counts one timeout. No outcome of a
+// list comes before its end, so every exposed byte is flushed.
+task automatic case_close_at_list_end();
+  int other;
+  int closures;
+  logic [31:0] sent;
+  begin_case("strobe closes a frame whose list is still being sent");
+  other = (FH_ALLOCS > 1) ? 1 : 0;
+  model_report_queue(0, 2000);
+  if (other != 0) model_report_queue(other, 1000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 300);
+  if (other != 0) schedule(other, 0, 200);
+  end_build();
+  frame_now = frame_now + 1;
+  sent = frame_now;
+  strobe(frame_now);
+  emit(EK_RECORD, sent, make_tag(0, 0), 8'(1 << F_PINNED), SRC_BUILD);
+  if (other != 0) emit(EK_RECORD, sent, make_tag(other, 0), 8'(1 << F_PINNED), SRC_BUILD);
+  while (emit_queue.size() > 0) cycle();
+  idle(16);
+  closures = seen_close_at_end;
+  frame_now = frame_now + OUTCOME_FRAMES + 1;
+  strobe(frame_now);
+  idle(16);
+  emit(EK_DONE, sent, 16'h0000, 8'h00, SRC_BUILD);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  expect_value("closures at a list end", seen_close_at_end - closures, 1);
+  expect_value("timeouts at the list end", seen_timeout, (other != 0) ? 2 : 1);
+  expect_counter("list-end closure, entry 0", 0, FL, 300);
+  if (other != 0) expect_counter("list-end closure, other entry", other, FL, 200);
+  checkpoint("list-end closure");
+  send_outcome(sent, 0, 0, 1'b1, 25);
+  drain();
+  expect_value("stale after the list-end closure", m_stale, 1);
+  checkpoint("outcome after the list-end closure");
+endtask
+
+// Every build context in use: the last list's context and five ended builds
+// whose lists have not come. The next build takes the last list's context,
+// and every list then sent from a build still finds its own.
+task automatic case_all_contexts_in_use();
+  int evictions;
+  longint delivered;
+  begin_case("every build context in use");
+  model_report_queue(0, 6000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 100);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  evictions = seen_context_evict;
+  for (int n = 1; n <= CONTEXTS; n++) begin
+    start_build(frame_now + n, '0, 1'b0);
+    schedule(0, 0, 100 + n);
+    end_build();
+  end
+  expect_value("builds that took the last list's context", seen_context_evict - evictions, 1);
+  delivered = 0;
+  for (int n = 1; n <= CONTEXTS; n++) begin
+    frame_now = frame_now + 1;
+    strobe(frame_now);
+    send_build_list(frame_now, tags_of(0, 0, 1), 1);
+    drain();
+    send_outcome(frame_now, 0, 0, 1'b1, 20 + n);
+    delivered += 4 * (20 + n);
+    drain();
+  end
+  expect_counter("every context in use", 0, D, delivered);
+  checkpoint("every context in use");
+endtask
+
+// A repeated list right after the last list's context was given up: each
+// repeated tag must still be capped at the bytes its record carried when it
+// was built.
+task automatic case_repeat_after_eviction();
+  begin_case("repeated list after the last list's context was given up");
+  model_report_queue(0, 6000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 100);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  for (int n = 1; n <= CONTEXTS; n++) begin
+    start_build(frame_now + n, '0, 1'b0);
+    schedule(0, 0, 200);
+    end_build();
+  end
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  send_repeat_list(frame_now);
+  drain();
+  send_outcome(frame_now, 0, 0, 1'b1, 1000);
+  drain();
+  expect_counter("repeat after eviction", 0, D, 100);
+  checkpoint("repeat after eviction");
+endtask
+
 task automatic model_report_queue(int index, longint bytes);
   bytes_t item;
   while (bytes > 0) begin
@@ -491,6 +591,10 @@ task automatic model_report_queue(int index, longint bytes);
 endtask
 
 task automatic run_directed();
+`ifdef LEDGER_REPEAT_AFTER_EVICTION
+  case_repeat_after_eviction();
+  return;
+`endif
   case_readout();
   case_used_above_slot();
   case_rounding();
@@ -505,4 +609,6 @@ task automatic run_directed();
   case_disable();
   case_far_resync();
   case_frame_sent_again();
+  case_close_at_list_end();
+  case_all_contexts_in_use();
 endtask

@@ -6,6 +6,7 @@ module tb_dsc_ledger;
   parameter int OUTCOME_FRAMES = 4;
   parameter int RANDOM_FRAMES = 240;
   parameter int CHECK_EVERY = 12;
+  parameter int CONTEXTS = 6;
 
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int READOUT_LIMIT = 64;
@@ -112,7 +113,8 @@ module tb_dsc_ledger;
   dsc_ledger #(
       .FH_ALLOCS     (FH_ALLOCS),
       .MAX_SPLITS    (MAX_SPLITS),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .CONTEXTS      (CONTEXTS)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -216,6 +218,20 @@ module tb_dsc_ledger;
   tag_queue_t planned_tags [logic          [31:0]];
   tag_queue_t copy_tags;
   bit         outcome_sent [longint];
+
+  // RARE PATHS
+  // Cycles in which the ledger takes its two rarest paths, seen inside the
+  // design: a frame closed at the end of its list, and a build that finds
+  // every context in use and takes that of the last list.
+  int seen_close_at_end = 0;
+  int seen_context_evict = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_control.close_at_end) seen_close_at_end++;
+      if (dut.u_builds.build_start && dut.u_builds.evict_last) seen_context_evict++;
+    end
+  end
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -727,9 +743,12 @@ module tb_dsc_ledger;
     for (int i = 0; i < entry_count; i++) cfg_fh_regrant_bound[i*24+:24] = 24'hFF_FFFF;
     apply_reset(4);
     run_directed();
+`ifndef LEDGER_REPEAT_AFTER_EVICTION
     run_random();
+`endif
     if (errors == 0) begin
-      $display("ledger test: %0d cycles", cycle_count);
+      $display("ledger test: %0d cycles, %0d list-end closures, %0d context evictions", cycle_count,
+               seen_close_at_end, seen_context_evict);
       $display("TEST PASSED");
     end else begin
       $fatal(1, "ledger test: %0d errors", errors);
