@@ -97,7 +97,6 @@ module dsc_ledger_exposure #(
   localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer TABLE_DEPTH = SLOTS << (ENTRY_W + TAG_SLOT_W);
-  localparam integer SLOT_SPAN = 1 << SLOT_INDEX_W;
   localparam integer ENTRY_SPAN = 1 << ENTRY_W;
   localparam integer TAG_SPAN = 1 << TAG_SLOT_W;
   localparam integer ROW_W = 1 + 2 * MAX_SPLITS + FRAME_BYTES_W;  // stale, received, sent, bytes
@@ -164,10 +163,9 @@ module dsc_ledger_exposure #(
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] received_flat;
   wire [           SLOTS*FH_ALLOCS-1:0] stale_flat;
 
-  // Sent marks and exposure rows at power-of-two strides, so that the
-  // outcome stages pick them with plain multiplexers.
+  // Sent marks at power-of-two strides, so that the first outcome stage
+  // picks them with plain multiplexers.
   wire [ SLOTS*ENTRY_SPAN*TAG_SPAN-1:0] sent_marks;
-  wire [SLOT_SPAN*ENTRY_SPAN*ROW_W-1:0] rows;
 
   reg  [                     SLOTS-1:0] x1_match;
   reg                                   x1_hit;
@@ -281,6 +279,7 @@ module dsc_ledger_exposure #(
   reg [1:0] x3_class_reg;
   reg [FH_INDEX_W-1:0] x3_index_reg;
   reg [FH_ALLOCS-1:0] x3_select_reg;  // the index again, one-hot
+  reg [SLOTS*FH_ALLOCS-1:0] x3_row_select_reg;  // slot and index, one-hot
   reg [TAG_SLOT_W-1:0] x3_tag_reg;
   reg [SLOT_INDEX_W-1:0] x3_slot_reg;
   reg x3_received_reg;
@@ -290,8 +289,22 @@ module dsc_ledger_exposure #(
   wire [SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] remaining_flat;
   wire [SLOTS*FH_ALLOCS-1:0] open_flat;
 
-  wire [SLOT_INDEX_W+ENTRY_W-1:0] x3_row_index = {x3_slot_reg, x3_index_reg[ENTRY_W-1:0]};
-  wire [ROW_W-1:0] x3_row = rows[x3_row_index*ROW_W+:ROW_W];
+  // The row is read through an AND-OR tree under a one-hot select of slot
+  // and entry, which keeps the wide read off the stage's binary index.
+  reg [ROW_W-1:0] x3_row;
+
+  always @* begin
+    x3_row = {ROW_W{1'b0}};
+    for (i = 0; i < SLOTS * FH_ALLOCS; i = i + 1) begin
+      x3_row = x3_row | ({
+        stale_flat[i],
+        received_flat[i*MAX_SPLITS+:MAX_SPLITS],
+        sent_flat[i*MAX_SPLITS+:MAX_SPLITS],
+        remaining_flat[i*FRAME_BYTES_W+:FRAME_BYTES_W]
+      } & {ROW_W{x3_row_select_reg[i]}});
+    end
+  end
+
   wire [FRAME_BYTES_W-1:0] x3_remaining = x3_row[FRAME_BYTES_W-1:0];
   wire [MAX_SPLITS-1:0] x3_sent_row = x3_row[FRAME_BYTES_W+:MAX_SPLITS];
   wire [MAX_SPLITS-1:0] x3_received_row = x3_row[FRAME_BYTES_W+MAX_SPLITS+:MAX_SPLITS];
@@ -345,6 +358,10 @@ module dsc_ledger_exposure #(
     x3_index_reg <= x2_index_reg;
     for (i = 0; i < FH_ALLOCS; i = i + 1) begin
       x3_select_reg[i] <= x2_index_reg == i[FH_INDEX_W-1:0];
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        x3_row_select_reg[s*FH_ALLOCS+i] <= x2_slot_reg == s[SLOT_INDEX_W-1:0] &&
+            x2_index_reg == i[FH_INDEX_W-1:0];
+      end
     end
     x3_tag_reg      <= x2_tag_reg;
     x3_slot_reg     <= x2_slot_reg;
@@ -424,7 +441,7 @@ module dsc_ledger_exposure #(
 
         wire first_here = first_valid && first_slot == SLOT_ID && first_select[gi];
         wire copy_here = copy_valid && copy_slot == SLOT_ID && copy_index == ENTRY_ID;
-        wire commit_here = x3_commit && x3_slot_reg == SLOT_ID && x3_select_reg[gi];
+        wire commit_here = x3_commit && x3_row_select_reg[FLAT];
         wire add_entry = add_here && add_mask[gi] && open_reg;
         wire settled = ~|(sent_reg & ~received_reg);
         wire check_close = check_here && open_reg && settled;
@@ -489,29 +506,18 @@ module dsc_ledger_exposure #(
 
   // PADDED VIEWS
   generate
-    for (gs = 0; gs < SLOT_SPAN; gs = gs + 1) begin : padded_slot
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : padded_slot
       for (gi = 0; gi < ENTRY_SPAN; gi = gi + 1) begin : padded_entry
         localparam integer PAD = gs * ENTRY_SPAN + gi;
         localparam integer FLAT = gs * FH_ALLOCS + gi;
 
-        if (gs < SLOTS && gi < FH_ALLOCS) begin : held
-          assign rows[PAD*ROW_W+:ROW_W] = {
-            stale_flat[FLAT],
-            received_flat[FLAT*MAX_SPLITS+:MAX_SPLITS],
-            sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS],
-            remaining_flat[FLAT*FRAME_BYTES_W+:FRAME_BYTES_W]
-          };
-        end else begin : empty
-          assign rows[PAD*ROW_W+:ROW_W] = {ROW_W{1'b0}};
-        end
-
-        if (gs < SLOTS && gi < FH_ALLOCS && TAG_SPAN > MAX_SPLITS) begin : marks_padded
+        if (gi < FH_ALLOCS && TAG_SPAN > MAX_SPLITS) begin : marks_padded
           assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {
             {(TAG_SPAN - MAX_SPLITS) {1'b0}}, sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS]
           };
-        end else if (gs < SLOTS && gi < FH_ALLOCS) begin : marks
+        end else if (gi < FH_ALLOCS) begin : marks
           assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS];
-        end else if (gs < SLOTS) begin : marks_empty
+        end else begin : marks_empty
           assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {TAG_SPAN{1'b0}};
         end
       end
