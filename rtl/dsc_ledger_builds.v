@@ -240,12 +240,11 @@ module dsc_ledger_builds #(
 
   // SCHEDULED TOTALS
   // Only the building context takes scheduled bytes, so each context has one
-  // adder. The entry is picked by a one-hot select registered by the caller,
-  // the old total is read through an AND-OR tree and the sum is written back
-  // in the same cycle, so back-to-back pulses of one entry need no
-  // forwarding. A take or a release empties a total while a scheduled pulse
-  // of the same cycle still lands, so no byte is lost when a repeated list
-  // links an entry of a build in progress.
+  // adder, fed through the entry's one-hot select. The sum is written back in
+  // the cycle it is read, so pulses of one entry can come back to back. A take
+  // or a release empties a total while a scheduled pulse of the same cycle
+  // still lands, so no byte is lost when a repeated list links an entry of a
+  // build in progress.
   reg [CONTEXTS-1:0] building_select_reg;
 
   always @(posedge clk) begin
