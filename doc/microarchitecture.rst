@@ -206,12 +206,12 @@ build, 1 repeat, 2 empty record). It pulses ``build_discard`` when a build is
 discarded, only after that build has ended, with the discarded frame on
 ``list_frame`` and never in the same cycle as ``list_done``. ``build_frame`` may
 already belong to a newer build then, so the ledger takes the frame from
-``list_frame``.
+``list_frame``. The ledger turns these into exposure, backlog and flushes as
+the specification says.
 
 The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB
-read finds a free cycle well within the 64-cycle bound. The ledger turns these into exposure, backlog and flushes
-as the specification says.
+read finds a free cycle well within the 64-cycle bound.
 
 ``status_valid`` comes only while the DBA is idle, between the last placement
 result of one build and the next ``build_start``. The placed and unplaced pulses
@@ -224,6 +224,48 @@ this. The ledger flushes an entry's backlog on ``cfg_fh_flush`` alone, since a
 commit while stopped flushes with no ``switch_grant``. ``scheduled_bytes`` and an
 entry's total scheduled bytes per frame stay below ``2**18``, because a slot
 never carries more than four bytes per word of its cap.
+
+Ledger timing
+-------------
+
+The ledger registers each byte pulse as it arrives. The index of a
+``scheduled_valid`` pulse is decoded to a one-hot select ahead of that
+register. Each build context has one adder, which reads the selected entry's
+total through an AND-OR tree and writes the sum back in the same cycle, so
+pulses of one entry can come back to back. List events wait in a queue of 16
+events behind a head register. A queued record carries its fronthaul index
+also as a one-hot select, so no decoder follows the head, and the outcome
+pipeline selects its exposure row by a one-hot of slot and entry as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input in cycle t
+     - effect
+   * - ``ledger_report_valid``, ``ledger_flush_valid``, ``scheduled_valid``
+     - in the counts and build totals from cycle t + 2
+   * - ``outcome_valid``
+     - credit in ``DELIVERED`` from t + 5, closure in the backlog from t + 6
+   * - ``cfg_fh_flush``
+     - backlog flushed from t + 2
+   * - ``build_start``
+     - ``regrant_bytes`` from t + 1
+   * - ``readout_request``
+     - ``readout_ack`` in t + 5
+   * - ``sent_valid``, ``list_done``, ``build_discard``, ``strobe_event``
+     - at the queue head from t + 1 when the queue is empty
+
+A build context holds the build in progress, an ended build until its list
+or discard, a discarded build that waits for its frame's list, or the build of
+the last list sent, which caps repeated tags. There are six. When all six are
+in use, a new build takes the last list's context, and a repeated list sent
+before the next list from a build then credits nothing. With no context left
+at all a build's bytes would be lost, which the bound checker reports. We have
+not worked out whether the time base can leave six builds waiting.
+
+Every stage holds at most one addition of 32 bits or less. The flushed count
+adds a backlog flush or a list move and an outcome closure in one stage, as
+one carry-save level ahead of the adder.
 
 Best-effort grants carry ``be_alloc_id``, ``be_onu`` and ``be_profile``, so the
 packer never reads the Alloc-ID table.
