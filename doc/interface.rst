@@ -9,10 +9,11 @@ Every other Alloc-ID shares the rest of the frame by status reports. The output
 is a list of allocation records per frame in start-word order, which the framer
 turns into the bandwidth map.
 
-This document is the specification. It gives everything seen at the ports and
-registers, and every rule that decides a record, so that a reference model can
-be written from it alone. Where two requests can meet on one address or
-resource, the outcome is stated, or it is stated that the order is free.
+The block runs on one clock with one synchronous reset. Software sets it up
+over APB, the distributed unit and the burst receiver feed it two AXI4-Stream
+inputs, and the framer's strobe paces it one frame at a time. Records depend
+only on the order of the inputs and the strobes, never on cycle timing, except
+at a deadline miss.
 
 Conventions
 ===========
