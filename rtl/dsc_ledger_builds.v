@@ -40,7 +40,7 @@ module dsc_ledger_builds #(
     input wire [$clog2(CONTEXTS)-1:0] release_context,
     input wire release_keep,
     input wire [$clog2(CONTEXTS)-1:0] release_pick,
-    output wire release_wait,  // the picked totals are behind
+    output wire release_wait,  // the picked views are behind
     output wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] release_bytes,
     output reg [FH_ALLOCS-1:0] release_stale,  // flush instead of backlog
     output reg [FH_ALLOCS-1:0] release_linked,
@@ -332,38 +332,51 @@ module dsc_ledger_builds #(
     take_stale = |(take_stale_row & take_select);
   end
 
-  // The picked totals are registered. No scheduled pulse reaches a context
-  // that is held for a release, except the last one of a build that has just
-  // ended, so the release waits for a cycle after a pulse into the pick.
+  // RELEASE VIEWS
+  // Every view of the context to release is registered a cycle ahead from
+  // release_pick, so the release acts on registers alone. A change to the
+  // picked context in that cycle makes the release wait a cycle while the
+  // pick is taken again. Of the scheduled pulses, only the last one of a
+  // build that has just ended can reach a context held for a release.
   reg [ROW_W-1:0] pick_bytes_reg;
-  reg             pick_behind_reg;
+  reg [FH_ALLOCS-1:0] pick_stale_reg;
+  reg [FH_ALLOCS-1:0] pick_linked_reg;
+  reg [EXPOSURE_W-1:0] pick_exposure_reg;
+  reg pick_behind_reg;
+
+  wire pick_changed = (scheduled_valid && building_valid_reg && building_context_reg == release_pick) ||
+      (take_valid && take_context == release_pick) || (|generation_flush) || timeout_valid ||
+      build_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_behind_reg <= 1'b0;
     end else begin
-      pick_behind_reg <= scheduled_valid && building_valid_reg && building_context_reg == release_pick;
+      pick_behind_reg <= pick_changed;
     end
   end
 
   always @(posedge clk) begin
-    pick_bytes_reg <= total_rows[release_pick*ROW_W+:ROW_W];
+    pick_bytes_reg    <= total_rows[release_pick*ROW_W+:ROW_W];
+    pick_stale_reg    <= {FH_ALLOCS{1'b0}};
+    pick_linked_reg   <= {FH_ALLOCS{1'b0}};
+    pick_exposure_reg <= {EXPOSURE_W{1'b0}};
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      if (release_pick == c[CONTEXT_W-1:0]) begin
+        pick_stale_reg    <= stale_reg[c] | timed_out_reg[c];
+        pick_linked_reg   <= linked_reg[c];
+        pick_exposure_reg <= exposure_reg[c];
+      end
+    end
   end
 
   assign release_bytes = pick_bytes_reg;
   assign release_wait  = pick_behind_reg;
 
   always @* begin
-    release_stale    = {FH_ALLOCS{1'b0}};
-    release_linked   = {FH_ALLOCS{1'b0}};
-    release_exposure = {EXPOSURE_W{1'b0}};
-    for (c = 0; c < CONTEXTS; c = c + 1) begin
-      if (release_context == c[CONTEXT_W-1:0]) begin
-        release_stale    = stale_reg[c] | timed_out_reg[c];
-        release_linked   = linked_reg[c];
-        release_exposure = exposure_reg[c];
-      end
-    end
+    release_stale    = pick_stale_reg;
+    release_linked   = pick_linked_reg;
+    release_exposure = pick_exposure_reg;
   end
 
   // TAG BYTES

@@ -551,7 +551,7 @@ module dsc_ledger_control #(
     end else if (evict_act) begin
       phase_go = evict_go;
     end else if (in_stop) begin
-      phase_go = stop_go;
+      phase_go = stop_go & ~(stop_release & release_wait);
     end else if (release_want) begin
       phase_go = release_go;
     end else if (in_close) begin
