@@ -235,7 +235,10 @@ total through an AND-OR tree and writes the sum back in the same cycle, so
 pulses of one entry can come back to back. List events wait in a queue of 16
 events behind a head register. A queued record carries its fronthaul index
 also as a one-hot select, so no decoder follows the head, and the outcome
-pipeline selects its exposure row by a one-hot of slot and entry as well.
+pipeline selects its exposure row by a one-hot of slot and entry as well. A
+build context is released from copies of its totals and marks registered a
+cycle ahead, and the release waits a cycle when the context changed in
+between.
 
 .. list-table::
    :header-rows: 1
