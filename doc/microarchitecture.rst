@@ -228,9 +228,8 @@ never carries more than four bytes per word of its cap.
 Ledger timing
 -------------
 
-The ledger registers each byte pulse as it arrives. The index of a
-``scheduled_valid`` pulse is decoded to a one-hot select ahead of that
-register. Each build context has one adder, which reads the selected entry's
+The ledger registers each byte pulse as it arrives, with its entry index
+decoded to a one-hot select ahead of that register. Each build context has one adder, which reads the selected entry's
 total through an AND-OR tree and writes the sum back in the same cycle, so
 pulses of one entry can come back to back. List events wait in a queue of 16
 events behind a head register. A queued record carries its fronthaul index

@@ -114,24 +114,27 @@ module dsc_ledger #(
   };
 
   // INPUT REGISTERS
+  // Entry indexes are decoded to one-hot selects ahead of their registers.
+  wire [FH_ALLOCS-1:0] report_entry;
+  wire [FH_ALLOCS-1:0] bank_flush_entry;
   wire [FH_ALLOCS-1:0] scheduled_entry;
 
   genvar gi;
   generate
-    for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : scheduled_decode
-      assign scheduled_entry[gi] = scheduled_index == gi;
+    for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : entry_decode
+      assign report_entry[gi] = ledger_report_valid && ledger_report_index == gi;
+      assign bank_flush_entry[gi] = ledger_flush_valid && ledger_flush_index == gi;
+      assign scheduled_entry[gi] = scheduled_valid && scheduled_index == gi;
     end
   endgenerate
 
-  reg report_valid_reg;
-  reg [FH_INDEX_W-1:0] report_index_reg;
+  reg [FH_ALLOCS-1:0] report_select_reg;
   reg [REPORT_BYTES_W-1:0] report_bytes_reg;
-  reg bank_flush_valid_reg;
-  reg [FH_INDEX_W-1:0] bank_flush_index_reg;
+  reg [FH_ALLOCS-1:0] bank_flush_select_reg;
   reg [BYTES_W-1:0] bank_flush_bytes_reg;
   reg scheduled_valid_reg;
   reg [FH_INDEX_W-1:0] scheduled_index_reg;
-  reg [FH_ALLOCS-1:0] scheduled_select_reg;  // the index decoded a stage early
+  reg [FH_ALLOCS-1:0] scheduled_select_reg;
   reg [SLOT_W-1:0] scheduled_slot_reg;
   reg [FRAME_BYTES_W-1:0] scheduled_bytes_reg;
   reg [FRAME_W-1:0] current_frame_reg;
@@ -139,18 +142,18 @@ module dsc_ledger #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      report_valid_reg     <= 1'b0;
-      bank_flush_valid_reg <= 1'b0;
-      scheduled_valid_reg  <= 1'b0;
-      scheduled_select_reg <= {FH_ALLOCS{1'b0}};
-      current_frame_reg    <= 32'd0;
-      init_done_reg        <= 1'b0;
+      report_select_reg     <= {FH_ALLOCS{1'b0}};
+      bank_flush_select_reg <= {FH_ALLOCS{1'b0}};
+      scheduled_valid_reg   <= 1'b0;
+      scheduled_select_reg  <= {FH_ALLOCS{1'b0}};
+      current_frame_reg     <= 32'd0;
+      init_done_reg         <= 1'b0;
     end else begin
-      report_valid_reg     <= ledger_report_valid;
-      bank_flush_valid_reg <= ledger_flush_valid;
-      scheduled_valid_reg  <= scheduled_valid;
-      scheduled_select_reg <= scheduled_valid ? scheduled_entry : {FH_ALLOCS{1'b0}};
-      init_done_reg        <= 1'b1;
+      report_select_reg     <= report_entry;
+      bank_flush_select_reg <= bank_flush_entry;
+      scheduled_valid_reg   <= scheduled_valid;
+      scheduled_select_reg  <= scheduled_entry;
+      init_done_reg         <= 1'b1;
       if (strobe_event) begin
         current_frame_reg <= strobe_frame;
       end
@@ -158,9 +161,7 @@ module dsc_ledger #(
   end
 
   always @(posedge clk) begin
-    report_index_reg     <= ledger_report_index;
     report_bytes_reg     <= ledger_report_bytes;
-    bank_flush_index_reg <= ledger_flush_index;
     bank_flush_bytes_reg <= ledger_flush_bytes;
     scheduled_index_reg  <= scheduled_index;
     scheduled_slot_reg   <= scheduled_slot;
@@ -209,6 +210,7 @@ module dsc_ledger #(
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_flush;
   wire [                       FH_ALLOCS-1:0] timeout_mask;
   wire                                        delivered_valid;
+  wire [                       FH_ALLOCS-1:0] delivered_select;
   wire [                      FH_INDEX_W-1:0] delivered_index;
   wire [                   FRAME_BYTES_W-1:0] delivered_bytes;
   wire                                        closed_valid;
@@ -363,6 +365,7 @@ module dsc_ledger #(
       .timeout_mask     (timeout_mask),
       .delivered_valid  (delivered_valid),
       .delivered_index  (delivered_index),
+      .delivered_select (delivered_select),
       .delivered_bytes  (delivered_bytes),
       .closed_valid     (closed_valid),
       .closed_index     (closed_index),
@@ -499,8 +502,6 @@ module dsc_ledger #(
 
   generate
     for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : account
-      localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
-
       reg [BYTES_W-1:0] reported_reg;
       reg [BYTES_W-1:0] delivered_reg;
       reg [BYTES_W-1:0] flushed_bank_reg;
@@ -514,10 +515,10 @@ module dsc_ledger #(
       reg [FRAME_BYTES_W-1:0] closure_flush_reg;
       reg flush_act_reg;
 
-      wire report_hit = report_valid_reg && report_index_reg == ENTRY_ID;
-      wire bank_hit = bank_flush_valid_reg && bank_flush_index_reg == ENTRY_ID;
-      wire delivered_hit = delivered_valid && delivered_index == ENTRY_ID;
-      wire closed_hit = closed_valid && closed_index == ENTRY_ID;
+      wire report_hit = report_select_reg[gi];
+      wire bank_hit = bank_flush_select_reg[gi];
+      wire delivered_hit = delivered_valid && delivered_select[gi];
+      wire closed_hit = closed_valid && delivered_select[gi];
 
       // A list step moves an entry's bytes one way only. While the block is
       // stopped nothing reaches the backlog, so those bytes are flushed.
@@ -753,6 +754,8 @@ module dsc_ledger #(
   wire unused_checker_views = &{
     1'b0,
     building_valid,
+    delivered_index,
+    closed_index,
     scheduled_totals,
     exposure_remaining,
     exposure_open,

@@ -66,6 +66,7 @@ module dsc_ledger_exposure #(
     // Outcome results, one cycle after the exposure changed
     output wire                                 delivered_valid,
     output wire [          `DSC_FH_INDEX_W-1:0] delivered_index,
+    output wire [                FH_ALLOCS-1:0] delivered_select,  // of closures too
     output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] delivered_bytes,
     output wire                                 closed_valid,
     output wire [          `DSC_FH_INDEX_W-1:0] closed_index,
@@ -373,6 +374,7 @@ module dsc_ledger_exposure #(
   reg                     x4_delivered_reg;
   reg                     x4_closed_reg;
   reg [   FH_INDEX_W-1:0] x4_index_reg;
+  reg [    FH_ALLOCS-1:0] x4_select_reg;
   reg [FRAME_BYTES_W-1:0] x4_credit_reg;
   reg [FRAME_BYTES_W-1:0] x4_left_reg;
   reg                     x4_flush_reg;
@@ -388,6 +390,7 @@ module dsc_ledger_exposure #(
       x4_stale_reg     <= 1'b0;
       x4_unknown_reg   <= 1'b0;
       x4_index_reg     <= 5'd0;
+      x4_select_reg    <= {FH_ALLOCS{1'b0}};
       x4_credit_reg    <= {FRAME_BYTES_W{1'b0}};
       x4_left_reg      <= {FRAME_BYTES_W{1'b0}};
       x4_flush_reg     <= 1'b0;
@@ -398,6 +401,7 @@ module dsc_ledger_exposure #(
       x4_stale_reg     <= x3_valid_reg && (x3_class_reg == CLASS_STALE);
       x4_unknown_reg   <= x3_valid_reg && (x3_class_reg == CLASS_UNKNOWN);
       x4_index_reg     <= x3_index_reg;
+      x4_select_reg    <= x3_select_reg;
       x4_credit_reg    <= x3_commit ? x3_credit : {FRAME_BYTES_W{1'b0}};
       x4_left_reg      <= x3_close ? x3_left : {FRAME_BYTES_W{1'b0}};
       x4_flush_reg     <= x3_stale;
@@ -603,6 +607,7 @@ module dsc_ledger_exposure #(
 
   assign delivered_valid = x4_delivered_reg;
   assign delivered_index = x4_index_reg;
+  assign delivered_select = x4_select_reg;
   assign delivered_bytes = x4_credit_reg;
   assign closed_valid = x4_closed_reg;
   assign closed_index = x4_index_reg;
