@@ -62,16 +62,17 @@ module dsc_stats #(
 
   // ERROR COUNTERS
   reg [EVENT_COUNT-1:0] event_reg;
-  reg clear_reg;
+  // One clear per counter, so that no single flop drives every counter bit.
+  // The copies are equal, so they are kept from being joined again.
+  (* keep *) reg [EVENT_COUNT-1:0] clear_reg;
   reg [COUNTER_W-1:0] error_count_reg[0:EVENT_COUNT-1];
 
   // WAIT HISTOGRAM
-  reg wait_valid_reg;
-  reg [BIN_W-1:0] wait_bin_reg;
+  // Each bin has its own adder, enabled by a registered one-hot bin, so no
+  // read mux or bin decode lies in front of the adders.
+  reg [HIST_BINS-1:0] wait_hit_reg;
   reg [REPORT_BYTES_W-1:0] wait_bytes_reg;
   reg [COUNTER_W-1:0] histogram_reg[0:HIST_BINS-1];
-  wire [      COUNTER_W-1:0] histogram_sum = histogram_reg[wait_bin_reg] +
-      {{(COUNTER_W - REPORT_BYTES_W) {1'b0}}, wait_bytes_reg};
 
   // READOUT
   reg request_reg;
@@ -201,9 +202,8 @@ module dsc_stats #(
   always @(posedge clk) begin
     if (!rst_n) begin
       event_reg         <= {EVENT_COUNT{1'b0}};
-      clear_reg         <= 1'b0;
-      wait_valid_reg    <= 1'b0;
-      wait_bin_reg      <= 4'd0;
+      clear_reg         <= {EVENT_COUNT{1'b0}};
+      wait_hit_reg      <= {HIST_BINS{1'b0}};
       wait_bytes_reg    <= {REPORT_BYTES_W{1'b0}};
       request_reg       <= 1'b0;
       address_reg       <= 14'd0;
@@ -226,9 +226,9 @@ module dsc_stats #(
     end else begin
       // error counters
       event_reg <= event_pulse;
-      clear_reg <= ctrl_clear_counters;
+      clear_reg <= {EVENT_COUNT{ctrl_clear_counters}};
       for (index = 0; index < EVENT_COUNT; index = index + 1) begin
-        if (clear_reg) begin
+        if (clear_reg[index]) begin
           error_count_reg[index] <= {COUNTER_W{1'b0}};
         end else if (event_reg[index] && error_count_reg[index] != COUNTER_MAX) begin
           error_count_reg[index] <= error_count_reg[index] + 1'b1;
@@ -236,11 +236,13 @@ module dsc_stats #(
       end
 
       // histogram
-      wait_valid_reg <= wait_valid;
-      wait_bin_reg   <= wait_bin;
       wait_bytes_reg <= wait_bytes;
-      if (wait_valid_reg) begin
-        histogram_reg[wait_bin_reg] <= histogram_sum;
+      for (index = 0; index < HIST_BINS; index = index + 1) begin
+        wait_hit_reg[index] <= wait_valid && (wait_bin == index[BIN_W-1:0]);
+        if (wait_hit_reg[index]) begin
+          histogram_reg[index] <= histogram_reg[index] +
+              {{(COUNTER_W - REPORT_BYTES_W) {1'b0}}, wait_bytes_reg};
+        end
       end
 
       // readout

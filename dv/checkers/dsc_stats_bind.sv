@@ -4,7 +4,7 @@ bind dsc_stats dsc_stats_checker #(
     .clk            (clk),
     .rst_n          (rst_n),
     .init_done_stats(init_done_stats),
-    .clear          (clear_reg),
+    .clear          (clear_reg[0]),
     .error_count    (error_count_reg),
     .readout_request(readout_request),
     .readout_address(readout_address),
