@@ -121,52 +121,71 @@ module dsc_ram_1r1w_tiles #(
   endgenerate
 
   // READ PIPELINE
-  reg                     read_pending_reg;
-  reg  [       WIDTH-1:0] read_data_reg;
-  wire [PADDED_WIDTH-1:0] selected_row_data;
+  // The read flag and the row are copied for every 32 output bits, so that no
+  // one flop drives the whole output register and mux. The copies are equal,
+  // and are kept so that synthesis does not join them again.
+  localparam SLICE_WIDTH = 32;
+  localparam SLICES = (WIDTH + SLICE_WIDTH - 1) / SLICE_WIDTH;
 
-  // Not reset because the interface carries no reset. The flag follows
-  // the enable one cycle later, so it is known from the first clock on.
+  (* keep *)reg [SLICES-1:0] read_pending_reg;
+  reg [ WIDTH-1:0] read_data_reg;
+
+  // Not reset because the interface carries no reset. The flags follow
+  // the enable one cycle later, so they are known from the first clock on.
   always @(posedge clk) begin
-    read_pending_reg <= read_enable;
-    if (read_pending_reg) begin
-      read_data_reg <= selected_row_data[WIDTH-1:0];
-    end
+    read_pending_reg <= {SLICES{read_enable}};
   end
 
   // The mux is padded to a power of two rows, so that no row number reads
   // past the array.
+  localparam MUX_ROWS = (ROWS > 1) ? 1 << ROW_WIDTH : 1;
+
+  wire [MUX_ROWS*PADDED_WIDTH-1:0] mux_data;
+
   generate
-    if (ROWS > 1) begin : row_mux
-      localparam MUX_ROWS = 1 << ROW_WIDTH;
+    if (MUX_ROWS > ROWS) begin : pad_rows
+      assign mux_data = {{((MUX_ROWS - ROWS) * PADDED_WIDTH) {1'b0}}, tile_read_data};
+    end else begin : full_rows
+      assign mux_data = tile_read_data;
+    end
+  endgenerate
 
-      reg  [            ROW_WIDTH-1:0] read_row_reg;
-      wire [MUX_ROWS*PADDED_WIDTH-1:0] mux_data;
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : read_slice
+      localparam LOW = slice * SLICE_WIDTH;
+      localparam BITS = (WIDTH - LOW < SLICE_WIDTH) ? WIDTH - LOW : SLICE_WIDTH;
 
-      if (MUX_ROWS > ROWS) begin : pad_rows
-        assign mux_data = {{((MUX_ROWS - ROWS) * PADDED_WIDTH) {1'b0}}, tile_read_data};
-      end else begin : full_rows
-        assign mux_data = tile_read_data;
+      wire [BITS-1:0] selected;
+
+      if (ROWS > 1) begin : row_mux
+        (* keep *) reg [ROW_WIDTH-1:0] read_row_reg;
+
+        always @(posedge clk) begin
+          if (read_enable) begin
+            read_row_reg <= read_row;
+          end
+        end
+
+        assign selected = mux_data[read_row_reg*PADDED_WIDTH+LOW+:BITS];
+      end else begin : single_row
+        assign selected = mux_data[LOW+:BITS];
       end
 
       always @(posedge clk) begin
-        if (read_enable) begin
-          read_row_reg <= read_row;
+        if (read_pending_reg[slice]) begin
+          read_data_reg[LOW+:BITS] <= selected;
         end
       end
+    end
+  endgenerate
 
-      assign selected_row_data = mux_data[read_row_reg*PADDED_WIDTH+:PADDED_WIDTH];
-    end else begin : single_row
-      assign selected_row_data = tile_read_data;
+  generate
+    if (PADDED_WIDTH > WIDTH) begin : padding_sink
+      wire unused_padding = ^mux_data[PADDED_WIDTH-1:WIDTH];
     end
   endgenerate
 
   assign read_data = read_data_reg;
-
-  generate
-    if (PADDED_WIDTH > WIDTH) begin : padding_sink
-      wire unused_padding = ^selected_row_data[PADDED_WIDTH-1:WIDTH];
-    end
-  endgenerate
 
 endmodule
