@@ -22,7 +22,6 @@ module dsc_fifo #(
   localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH_VALUE[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 
-  reg  [        WIDTH-1:0] storage                      [0:DEPTH-1];
   reg  [POINTER_WIDTH-1:0] write_pointer_reg;
   reg  [POINTER_WIDTH-1:0] read_pointer_reg;
   reg  [  COUNT_WIDTH-1:0] count_reg;
@@ -73,19 +72,53 @@ module dsc_fifo #(
   end
 
   // STORAGE
-  // The pointer never passes LAST_POINTER. The guard on the read only keeps
-  // the netlist equal to the simulation when DEPTH is not a power of two.
+  // The write select is held one-hot, with a copy for every 32 data bits, so
+  // that each enable drives a short net. The copies are equal, and are kept so
+  // that synthesis does not join them again. The read pointer never passes
+  // LAST_POINTER; the guard on the read only keeps the netlist equal to the
+  // simulation when DEPTH is not a power of two.
+  localparam SLICE_WIDTH = 32;
+  localparam SLICES = (WIDTH + SLICE_WIDTH - 1) / SLICE_WIDTH;
+
+  (* keep *) reg [SLICES*DEPTH-1:0] write_select_reg;
+
+  integer entry;
+  integer slice_index;
+
   always @(posedge clk) begin
-    if (push) begin
-      storage[write_pointer_reg] <= s_data;
+    for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (!rst_n) begin
+          write_select_reg[slice_index*DEPTH+entry] <= (entry == 0);
+        end else begin
+          write_select_reg[slice_index*DEPTH+entry] <= (write_pointer_next == entry[POINTER_WIDTH-1:0]);
+        end
+      end
     end
   end
 
+  genvar slice;
   generate
-    if ((1 << POINTER_WIDTH) == DEPTH) begin : full_range
-      assign m_data = storage[read_pointer_reg];
-    end else begin : partial_range
-      assign m_data = (read_pointer_reg <= LAST_POINTER) ? storage[read_pointer_reg] : {WIDTH{1'b0}};
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : data_slice
+      localparam LOW = slice * SLICE_WIDTH;
+      localparam BITS = (WIDTH - LOW < SLICE_WIDTH) ? WIDTH - LOW : SLICE_WIDTH;
+
+      reg [BITS-1:0] storage[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          if (push && write_select_reg[slice*DEPTH+entry]) begin
+            storage[entry] <= s_data[LOW+:BITS];
+          end
+        end
+      end
+
+      if ((1 << POINTER_WIDTH) == DEPTH) begin : full_range
+        assign m_data[LOW+:BITS] = storage[read_pointer_reg];
+      end else begin : partial_range
+        assign m_data[LOW+:BITS] = (read_pointer_reg <= LAST_POINTER) ? storage[read_pointer_reg] :
+            {BITS{1'b0}};
+      end
     end
   endgenerate
 
