@@ -489,8 +489,7 @@ module dsc_dba_walk #(
   };
 
   wire item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
-  wire [ITEM_W-1:0] item = {
-    1'b0,
+  wire [ITEM_W-2:0] item_fields = {
     flow_index_reg[WRITE_STAGE],
     s9_ride[RIDE_ALLOC_ID_LSB+:ALLOC_ID_W],
     s9_ride[RIDE_ONU_LSB+:ONU_W],
@@ -539,6 +538,8 @@ module dsc_dba_walk #(
 
   // LIST FIFO
   // Every entry in flight holds a place, so a push never meets a full FIFO.
+  // The end beat is zeroed at the output, where its bit selects, because
+  // end_push would otherwise drive the data of every FIFO entry.
   wire list_valid;
   wire [ITEM_W-1:0] list_data;
 
@@ -550,7 +551,7 @@ module dsc_dba_walk #(
       .rst_n  (rst_n),
       .s_valid(item_push | end_push),
       .s_ready(list_ready),
-      .s_data (end_push ? end_item : item),
+      .s_data ({end_push, item_fields}),
       .m_valid(list_valid),
       .m_ready(m_be_ready),
       .m_data (list_data),
@@ -571,14 +572,16 @@ module dsc_dba_walk #(
   assign state_read_enable = issue;
   assign state_read_index = issue_index_reg;
 
+  wire [ITEM_W-1:0] list_item = list_data[ITEM_END_BIT] ? end_item : list_data;
+
   assign m_be_valid = list_valid;
-  assign m_be_end = list_data[ITEM_END_BIT];
-  assign m_be_index = list_data[ITEM_INDEX_LSB+:INDEX_W];
-  assign m_be_alloc_id = list_data[ITEM_ALLOC_ID_LSB+:ALLOC_ID_W];
-  assign m_be_onu = list_data[ITEM_ONU_LSB+:ONU_W];
-  assign m_be_profile = list_data[ITEM_PROFILE_LSB+:PROFILE_W];
-  assign m_be_words = list_data[ITEM_WORDS_LSB+:WORD_W];
-  assign m_be_status_request = list_data[ITEM_REQUEST_BIT];
+  assign m_be_end = list_item[ITEM_END_BIT];
+  assign m_be_index = list_item[ITEM_INDEX_LSB+:INDEX_W];
+  assign m_be_alloc_id = list_item[ITEM_ALLOC_ID_LSB+:ALLOC_ID_W];
+  assign m_be_onu = list_item[ITEM_ONU_LSB+:ONU_W];
+  assign m_be_profile = list_item[ITEM_PROFILE_LSB+:PROFILE_W];
+  assign m_be_words = list_item[ITEM_WORDS_LSB+:WORD_W];
+  assign m_be_status_request = list_item[ITEM_REQUEST_BIT];
 
   wire unused = &{1'b0, product_valid, product_tag};
 
