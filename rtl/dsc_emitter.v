@@ -526,28 +526,57 @@ module dsc_emitter #(
   );
 
   // RECORD AT THE RAM OUTPUT
-  reg  [RECORD_W-1:0] pipe2_record;
-  wire [RECORD_W-1:0] buffer_record = list_buffer_reg ? buffer1_read_data : buffer0_read_data;
+  // The list's buffer and source are copied for every 32 record bits, so
+  // that each select drives a short net. The copies are equal, and are kept
+  // so that synthesis does not join them again.
+  localparam integer SLICE_W = 32;
+  localparam integer SLICES = RECORD_W / SLICE_W;
+
+  (* keep *)reg [  SLICES-1:0] select_buffer_reg;
+  (* keep *)reg [2*SLICES-1:0] select_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_buffer_reg <= {SLICES{1'b0}};
+      select_read_reg   <= {SLICES{READ_NONE}};
+    end else begin
+      select_buffer_reg <= {SLICES{list_buffer_next}};
+      select_read_reg   <= {SLICES{list_read_next}};
+    end
+  end
+
+  wire [RECORD_W-1:0] buffer_record;
+  reg  [RECORD_W-1:0] buffer_output;
+  reg  [RECORD_W-1:0] copy_output;
+  reg  [RECORD_W-1:0] marker_output;
+  wire [RECORD_W-1:0] pipe2_record;
 
   always @* begin
-    pipe2_record = {RECORD_W{1'b0}};
-    case (list_read_reg)
-      READ_BUFFER: begin
-        pipe2_record = buffer_record;
-        pipe2_record[RESERVED_LSB+:RESERVED_W] = {RESERVED_W{1'b0}};
-      end
-      READ_COPY: begin
-        pipe2_record = copy_read_data;
-        pipe2_record[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
-        pipe2_record[REC_FLAGS_LSB+:FLAGS_W] =
-            copy_read_data[REC_FLAGS_LSB+:FLAGS_W] | list_flags_reg;
-      end
-      default: begin
-        pipe2_record[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
-        pipe2_record[REC_FLAGS_LSB+:FLAGS_W] = list_flags_reg;
-      end
-    endcase
+    buffer_output = buffer_record;
+    buffer_output[RESERVED_LSB+:RESERVED_W] = {RESERVED_W{1'b0}};
+
+    copy_output = copy_read_data;
+    copy_output[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
+    copy_output[REC_FLAGS_LSB+:FLAGS_W] = copy_read_data[REC_FLAGS_LSB+:FLAGS_W] | list_flags_reg;
+
+    marker_output = {RECORD_W{1'b0}};
+    marker_output[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
+    marker_output[REC_FLAGS_LSB+:FLAGS_W] = list_flags_reg;
   end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : record_slice
+      localparam integer LOW = slice * SLICE_W;
+      wire [1:0] read_kind = select_read_reg[2*slice+:2];
+
+      assign buffer_record[LOW+:SLICE_W] = select_buffer_reg[slice] ?
+          buffer1_read_data[LOW+:SLICE_W] : buffer0_read_data[LOW+:SLICE_W];
+      assign pipe2_record[LOW+:SLICE_W] = (read_kind == READ_BUFFER) ?
+          buffer_output[LOW+:SLICE_W] : (read_kind == READ_COPY) ? copy_output[LOW+:SLICE_W] :
+          marker_output[LOW+:SLICE_W];
+    end
+  endgenerate
 
   // LAST PINNED SCHEDULE
   assign copy_write_enable = rst_n && pipe2_valid_reg && (list_read_reg == READ_BUFFER) &&
