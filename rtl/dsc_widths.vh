@@ -37,6 +37,10 @@
 `define DSC_COUNTER_W 32
 `define DSC_RECORD_W 128
 `define DSC_ALLOC_ENTRY_W 72
+`define DSC_STROBE_KIND_W 2
+`define DSC_FLAGS_W 8
+`define DSC_LIST_SOURCE_W 2
+`define DSC_FREE_WORDS_W 32
 
 // TABLE SIZES
 `define DSC_HIST_BINS 16
