@@ -1,4 +1,8 @@
 // Best-effort DBA: status demand, assured, poll and class walks, and the list to the packer.
+
+`include "dsc_widths.vh"
+`include "dsc_dba_widths.vh"
+
 module dsc_dba #(
     parameter integer ONUS           = 128,
     parameter integer ALLOCS         = 512,
@@ -12,49 +16,49 @@ module dsc_dba #(
     output wire init_done_dba,
 
     // Build
-    input wire        running,
-    input wire        build_start,
-    input wire [31:0] build_frame,
+    input wire                    running,
+    input wire                    build_start,
+    input wire [`DSC_FRAME_W-1:0] build_frame,
 
     // Configuration
     input wire [ONUS-1:0] cfg_onu_active,
-    input wire [    15:0] cfg_poll_words,
-    input wire [    15:0] cfg_poll_interval,
-    input wire [    39:0] cfg_profile_overhead,
+    input wire [`DSC_WORD_W-1:0] cfg_poll_words,
+    input wire [`DSC_WORD_W-1:0] cfg_poll_interval,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
 
     // Alloc-ID table
-    output wire        alloc_rd_enable,
-    output wire [ 8:0] alloc_rd_index,
-    input  wire [71:0] alloc_rd_data,
+    output wire                          alloc_rd_enable,
+    output wire [      `DSC_INDEX_W-1:0] alloc_rd_index,
+    input  wire [`DSC_ALLOC_ENTRY_W-1:0] alloc_rd_data,
 
     // Status reports
-    input wire        status_valid,
-    input wire [ 8:0] status_index,
-    input wire [31:0] status_frame,
-    input wire [23:0] status_occupancy,
+    input wire                        status_valid,
+    input wire [    `DSC_INDEX_W-1:0] status_index,
+    input wire [    `DSC_FRAME_W-1:0] status_frame,
+    input wire [`DSC_OCCUPANCY_W-1:0] status_occupancy,
 
     // Best-effort list
-    input  wire        dba_start,
-    input  wire [31:0] dba_capacity,
-    output wire        m_be_valid,
-    input  wire        m_be_ready,
-    output wire        m_be_end,
-    output wire [ 8:0] m_be_index,
-    output wire [13:0] m_be_alloc_id,
-    output wire [ 7:0] m_be_onu,
-    output wire [ 1:0] m_be_profile,
-    output wire [15:0] m_be_words,
-    output wire        m_be_status_request,
+    input  wire                         dba_start,
+    input  wire [`DSC_FREE_WORDS_W-1:0] dba_capacity,
+    output wire                         m_be_valid,
+    input  wire                         m_be_ready,
+    output wire                         m_be_end,
+    output wire [     `DSC_INDEX_W-1:0] m_be_index,
+    output wire [  `DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
+    output wire [       `DSC_ONU_W-1:0] m_be_onu,
+    output wire [   `DSC_PROFILE_W-1:0] m_be_profile,
+    output wire [      `DSC_WORD_W-1:0] m_be_words,
+    output wire                         m_be_status_request,
 
     // Placement results
-    input wire        unplaced_valid,
-    input wire [ 8:0] unplaced_index,
-    input wire [15:0] unplaced_words,
-    input wire        placed_valid,
-    input wire [ 8:0] placed_index,
-    input wire [15:0] placed_words,
+    input wire                    unplaced_valid,
+    input wire [`DSC_INDEX_W-1:0] unplaced_index,
+    input wire [ `DSC_WORD_W-1:0] unplaced_words,
+    input wire                    placed_valid,
+    input wire [`DSC_INDEX_W-1:0] placed_index,
+    input wire [ `DSC_WORD_W-1:0] placed_words,
 
-    output wire [22:0] event_dba
+    output wire [`DSC_EVENT_COUNT-1:0] event_dba
 );
 
   `include "dsc_defs.vh"
@@ -66,11 +70,11 @@ module dsc_dba #(
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer HISTORY_W = WORD_W * SLOTS;
   localparam integer ADDRESS_W = $clog2(ALLOCS);
-  localparam integer CAPACITY_W = WORD_W + 1;
-  localparam integer SHARE_W = 16;
-  localparam integer SLOT_INDEX_W = 3;  // history slot
+  localparam integer CAPACITY_W = `DSC_DBA_CAPACITY_W;
+  localparam integer SHARE_W = `DSC_DBA_SHARE_W;
+  localparam integer SLOT_INDEX_W = `DSC_DBA_SLOT_W;
   localparam integer CLASS_COUNT_W = 3;
-  localparam integer CAPACITY_IN_W = 32;
+  localparam integer CAPACITY_IN_W = `DSC_FREE_WORDS_W;
 
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LAST_VALUE = ALLOCS - 1;

@@ -1,5 +1,7 @@
 // Field positions of the DBA state words, the Alloc-ID table entry and the list item
 
+`include "dsc_dba_widths.vh"
+
 // Each DBA module includes the whole set and uses only the fields it needs.
 /* verilator lint_off UNUSEDPARAM */
 
@@ -16,9 +18,9 @@ localparam integer ENTRY_WEIGHT_LSB = 59;
 // DEMAND WORD
 // FRESH marks a status report since the last preparation walk, so the
 // returned words of the last build are not added to its demand.
-localparam integer DEMAND_W = 24;
+localparam integer DEMAND_W = `DSC_DBA_DEMAND_W;
 localparam integer DEMAND_FRESH_BIT = 24;
-localparam integer DEMAND_WORD_W = 25;
+localparam integer DEMAND_WORD_W = `DSC_DBA_DEMAND_WORD_W;
 
 // STATE WORD
 // LISTED, TAKEN, SHARED and REST hold words of the current build: all words
@@ -30,7 +32,7 @@ localparam integer STATE_TAKEN_LSB = 32;
 localparam integer STATE_SHARED_LSB = 48;
 localparam integer STATE_REST_LSB = 64;
 localparam integer STATE_SINCE_LSB = 80;
-localparam integer STATE_WORD_W = 96;
+localparam integer STATE_WORD_W = `DSC_DBA_STATE_W;
 
 // WALK KINDS
 localparam [1:0] WALK_ASSURED = 2'd0;

@@ -1,4 +1,8 @@
 // Placed words into the granted history slot of the build, unplaced words into their count.
+
+`include "dsc_widths.vh"
+`include "dsc_dba_widths.vh"
+
 module dsc_dba_placed #(
     parameter integer ALLOCS         = 512,
     parameter integer OUTCOME_FRAMES = 4
@@ -6,39 +10,39 @@ module dsc_dba_placed #(
     input wire clk,
     input wire rst_n,
 
-    input  wire [2:0] slot,  // history slot of the build
-    output wire       busy,  // a result not yet written
+    input  wire [`DSC_DBA_SLOT_W-1:0] slot,  // history slot of the build
+    output wire                       busy,  // a result not yet written
 
     // Placement results
-    input wire        placed_valid,
-    input wire [ 8:0] placed_index,
-    input wire [15:0] placed_words,
-    input wire        unplaced_valid,
-    input wire [ 8:0] unplaced_index,
-    input wire [15:0] unplaced_words,
+    input wire                    placed_valid,
+    input wire [`DSC_INDEX_W-1:0] placed_index,
+    input wire [ `DSC_WORD_W-1:0] placed_words,
+    input wire                    unplaced_valid,
+    input wire [`DSC_INDEX_W-1:0] unplaced_index,
+    input wire [ `DSC_WORD_W-1:0] unplaced_words,
 
     // Granted history RAM
-    output wire                             history_read_enable,
-    output wire [                      8:0] history_read_index,
-    input  wire [16*(OUTCOME_FRAMES+1)-1:0] history_read_data,
-    output wire                             history_write_enable,
-    output wire [                      8:0] history_write_index,
-    output wire [16*(OUTCOME_FRAMES+1)-1:0] history_write_data,
+    output wire                                      history_read_enable,
+    output wire [                  `DSC_INDEX_W-1:0] history_read_index,
+    input  wire [`DSC_WORD_W*(OUTCOME_FRAMES+1)-1:0] history_read_data,
+    output wire                                      history_write_enable,
+    output wire [                  `DSC_INDEX_W-1:0] history_write_index,
+    output wire [`DSC_WORD_W*(OUTCOME_FRAMES+1)-1:0] history_write_data,
 
     // Unplaced count RAM
-    output wire        unplaced_read_enable,
-    output wire [ 8:0] unplaced_read_index,
-    input  wire [15:0] unplaced_read_data,
-    output wire        unplaced_write_enable,
-    output wire [ 8:0] unplaced_write_index,
-    output wire [15:0] unplaced_write_data
+    output wire                    unplaced_read_enable,
+    output wire [`DSC_INDEX_W-1:0] unplaced_read_index,
+    input  wire [ `DSC_WORD_W-1:0] unplaced_read_data,
+    output wire                    unplaced_write_enable,
+    output wire [`DSC_INDEX_W-1:0] unplaced_write_index,
+    output wire [ `DSC_WORD_W-1:0] unplaced_write_data
 );
 
   `include "dsc_defs.vh"
 
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer HISTORY_W = WORD_W * SLOTS;
-  localparam integer SLOT_INDEX_W = 3;  // history slot
+  localparam integer SLOT_INDEX_W = `DSC_DBA_SLOT_W;
   localparam integer LIMIT_VALUE = ALLOCS;
   localparam [INDEX_W:0] INDEX_LIMIT = LIMIT_VALUE[INDEX_W:0];
 

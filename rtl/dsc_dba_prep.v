@@ -1,4 +1,8 @@
 // DBA state walks outside the list: clearing every entry, and preparing every entry for a build.
+
+`include "dsc_widths.vh"
+`include "dsc_dba_widths.vh"
+
 module dsc_dba_prep #(
     parameter integer ALLOCS         = 512,
     parameter integer FH_ALLOCS      = 32,
@@ -8,28 +12,28 @@ module dsc_dba_prep #(
     input wire rst_n,
 
     // Control
-    input  wire       clear_start,
-    input  wire       prep_start,
-    input  wire [2:0] prep_slot,            // history slot of the new build
-    input  wire [2:0] prep_previous_slot,
-    input  wire       prep_previous_valid,
-    output wire       busy,
+    input  wire                       clear_start,
+    input  wire                       prep_start,
+    input  wire [`DSC_DBA_SLOT_W-1:0] prep_slot,            // history slot of the new build
+    input  wire [`DSC_DBA_SLOT_W-1:0] prep_previous_slot,
+    input  wire                       prep_previous_valid,
+    output wire                       busy,
 
     // Reads
-    output wire                             read_enable,
-    output wire [                      8:0] read_index,
-    input  wire [                     24:0] demand_read_data,
-    input  wire [                     95:0] state_read_data,
-    input  wire [16*(OUTCOME_FRAMES+1)-1:0] history_read_data,
-    input  wire [                     15:0] unplaced_read_data,
+    output wire                                      read_enable,
+    output wire [                  `DSC_INDEX_W-1:0] read_index,
+    input  wire [        `DSC_DBA_DEMAND_WORD_W-1:0] demand_read_data,
+    input  wire [              `DSC_DBA_STATE_W-1:0] state_read_data,
+    input  wire [`DSC_WORD_W*(OUTCOME_FRAMES+1)-1:0] history_read_data,
+    input  wire [                   `DSC_WORD_W-1:0] unplaced_read_data,
 
     // Writes
-    output wire                             write_enable,
-    output wire [                      8:0] write_index,
-    output wire [                     24:0] demand_write_data,
-    output wire [                     95:0] state_write_data,
-    output wire [16*(OUTCOME_FRAMES+1)-1:0] history_write_data,
-    output wire [                     15:0] unplaced_write_data
+    output wire                                      write_enable,
+    output wire [                  `DSC_INDEX_W-1:0] write_index,
+    output wire [        `DSC_DBA_DEMAND_WORD_W-1:0] demand_write_data,
+    output wire [              `DSC_DBA_STATE_W-1:0] state_write_data,
+    output wire [`DSC_WORD_W*(OUTCOME_FRAMES+1)-1:0] history_write_data,
+    output wire [                   `DSC_WORD_W-1:0] unplaced_write_data
 );
 
   `include "dsc_defs.vh"
@@ -37,7 +41,7 @@ module dsc_dba_prep #(
 
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer HISTORY_W = WORD_W * SLOTS;
-  localparam integer SLOT_INDEX_W = 3;  // history slot
+  localparam integer SLOT_INDEX_W = `DSC_DBA_SLOT_W;
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LAST_VALUE = ALLOCS - 1;
   localparam [INDEX_W-1:0] FIRST_INDEX = FIRST_VALUE[INDEX_W-1:0];

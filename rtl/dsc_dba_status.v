@@ -1,4 +1,8 @@
 // Status reports into best-effort demand, less the words placed in later built frames.
+
+`include "dsc_widths.vh"
+`include "dsc_dba_widths.vh"
+
 module dsc_dba_status #(
     parameter integer ONUS           = 128,
     parameter integer ALLOCS         = 512,
@@ -11,33 +15,33 @@ module dsc_dba_status #(
     input wire [ONUS-1:0] cfg_onu_active,
 
     // Built frames
-    input  wire        history_clear,
-    input  wire        history_begin,
-    input  wire [31:0] history_frame,
-    output wire [ 2:0] history_slot,   // slot of the newest build
-    output wire        history_any,    // a build since the last clear
-    output wire        busy,           // a report in the pipeline
+    input  wire                       history_clear,
+    input  wire                       history_begin,
+    input  wire [   `DSC_FRAME_W-1:0] history_frame,
+    output wire [`DSC_DBA_SLOT_W-1:0] history_slot,   // slot of the newest build
+    output wire                       history_any,    // a build since the last clear
+    output wire                       busy,           // a report in the pipeline
 
     // Status reports
-    input wire        status_valid,
-    input wire [ 8:0] status_index,
-    input wire [31:0] status_frame,
-    input wire [23:0] status_occupancy,
+    input wire                        status_valid,
+    input wire [    `DSC_INDEX_W-1:0] status_index,
+    input wire [    `DSC_FRAME_W-1:0] status_frame,
+    input wire [`DSC_OCCUPANCY_W-1:0] status_occupancy,
 
     // Alloc-ID table and granted history reads
-    output wire                             alloc_rd_enable,
-    output wire [                      8:0] alloc_rd_index,
-    input  wire [                     71:0] alloc_rd_data,
-    output wire                             history_read_enable,
-    output wire [                      8:0] history_read_index,
-    input  wire [16*(OUTCOME_FRAMES+1)-1:0] history_read_data,
+    output wire                                      alloc_rd_enable,
+    output wire [                  `DSC_INDEX_W-1:0] alloc_rd_index,
+    input  wire [            `DSC_ALLOC_ENTRY_W-1:0] alloc_rd_data,
+    output wire                                      history_read_enable,
+    output wire [                  `DSC_INDEX_W-1:0] history_read_index,
+    input  wire [`DSC_WORD_W*(OUTCOME_FRAMES+1)-1:0] history_read_data,
 
     // Demand write
-    output wire        demand_write_enable,
-    output wire [ 8:0] demand_write_index,
-    output wire [24:0] demand_write_data,
+    output wire                              demand_write_enable,
+    output wire [          `DSC_INDEX_W-1:0] demand_write_index,
+    output wire [`DSC_DBA_DEMAND_WORD_W-1:0] demand_write_data,
 
-    output wire [22:0] event_dba
+    output wire [`DSC_EVENT_COUNT-1:0] event_dba
 );
 
   `include "dsc_defs.vh"
@@ -47,7 +51,7 @@ module dsc_dba_status #(
   localparam integer HISTORY_W = WORD_W * SLOTS;
   localparam integer LEVELS = $clog2(SLOTS);
   localparam integer LATER_W = WORD_W + LEVELS;
-  localparam integer SLOT_INDEX_W = 3;  // history slot
+  localparam integer SLOT_INDEX_W = `DSC_DBA_SLOT_W;
   localparam integer ONU_SPACE = 1 << ONU_W;
   localparam integer LAST_SLOT_VALUE = SLOTS - 1;
   localparam integer FIRST_VALUE = FH_ALLOCS;

@@ -1,4 +1,8 @@
 // DBA walk pipeline: one Alloc-ID entry per cycle, each grant charged against the capacity in list order.
+
+`include "dsc_widths.vh"
+`include "dsc_dba_widths.vh"
+
 module dsc_dba_walk #(
     parameter integer ONUS         = 128,
     parameter integer ALLOCS       = 512,
@@ -10,63 +14,63 @@ module dsc_dba_walk #(
     input wire rst_n,
 
     // Control
-    input  wire                      list_begin,
-    input  wire [              16:0] list_capacity,
-    input  wire                      walk_start,
-    input  wire [               1:0] walk_kind,
-    input  wire [               1:0] walk_class,
-    input  wire [              15:0] walk_share,
-    input  wire [               8:0] walk_first,
-    output wire                      walk_issuing,
-    output wire                      walk_empty,
-    output wire [              16:0] capacity_left,
-    output wire [4*WEIGHT_SUM_W-1:0] weight_sums,
-    input  wire                      end_push,
-    output wire                      end_room,
+    input  wire                            list_begin,
+    input  wire [ `DSC_DBA_CAPACITY_W-1:0] list_capacity,
+    input  wire                            walk_start,
+    input  wire [`DSC_DBA_WALK_KIND_W-1:0] walk_kind,
+    input  wire [        `DSC_CLASS_W-1:0] walk_class,
+    input  wire [    `DSC_DBA_SHARE_W-1:0] walk_share,
+    input  wire [        `DSC_INDEX_W-1:0] walk_first,
+    output wire                            walk_issuing,
+    output wire                            walk_empty,
+    output wire [ `DSC_DBA_CAPACITY_W-1:0] capacity_left,
+    output wire [      4*WEIGHT_SUM_W-1:0] weight_sums,
+    input  wire                            end_push,
+    output wire                            end_room,
 
     // Configuration
     input wire [ONUS-1:0] cfg_onu_active,
-    input wire [    15:0] cfg_poll_words,
-    input wire [    15:0] cfg_poll_interval,
-    input wire [    39:0] cfg_profile_overhead,
+    input wire [`DSC_WORD_W-1:0] cfg_poll_words,
+    input wire [`DSC_WORD_W-1:0] cfg_poll_interval,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
 
     // Alloc-ID table
-    output wire        alloc_rd_enable,
-    output wire [ 8:0] alloc_rd_index,
-    input  wire [71:0] alloc_rd_data,
+    output wire                          alloc_rd_enable,
+    output wire [      `DSC_INDEX_W-1:0] alloc_rd_index,
+    input  wire [`DSC_ALLOC_ENTRY_W-1:0] alloc_rd_data,
 
     // Demand and state RAMs
-    output wire        demand_read_enable,
-    output wire [ 8:0] demand_read_index,
-    input  wire [24:0] demand_read_data,
-    output wire        demand_write_enable,
-    output wire [ 8:0] demand_write_index,
-    output wire [24:0] demand_write_data,
-    output wire        state_read_enable,
-    output wire [ 8:0] state_read_index,
-    input  wire [95:0] state_read_data,
-    output wire        state_write_enable,
-    output wire [ 8:0] state_write_index,
-    output wire [95:0] state_write_data,
+    output wire                              demand_read_enable,
+    output wire [          `DSC_INDEX_W-1:0] demand_read_index,
+    input  wire [`DSC_DBA_DEMAND_WORD_W-1:0] demand_read_data,
+    output wire                              demand_write_enable,
+    output wire [          `DSC_INDEX_W-1:0] demand_write_index,
+    output wire [`DSC_DBA_DEMAND_WORD_W-1:0] demand_write_data,
+    output wire                              state_read_enable,
+    output wire [          `DSC_INDEX_W-1:0] state_read_index,
+    input  wire [      `DSC_DBA_STATE_W-1:0] state_read_data,
+    output wire                              state_write_enable,
+    output wire [          `DSC_INDEX_W-1:0] state_write_index,
+    output wire [      `DSC_DBA_STATE_W-1:0] state_write_data,
 
     // Best-effort list
-    output wire        m_be_valid,
-    input  wire        m_be_ready,
-    output wire        m_be_end,
-    output wire [ 8:0] m_be_index,
-    output wire [13:0] m_be_alloc_id,
-    output wire [ 7:0] m_be_onu,
-    output wire [ 1:0] m_be_profile,
-    output wire [15:0] m_be_words,
-    output wire        m_be_status_request
+    output wire                       m_be_valid,
+    input  wire                       m_be_ready,
+    output wire                       m_be_end,
+    output wire [   `DSC_INDEX_W-1:0] m_be_index,
+    output wire [`DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
+    output wire [     `DSC_ONU_W-1:0] m_be_onu,
+    output wire [ `DSC_PROFILE_W-1:0] m_be_profile,
+    output wire [    `DSC_WORD_W-1:0] m_be_words,
+    output wire                       m_be_status_request
 );
 
   `include "dsc_defs.vh"
   `include "dsc_dba_fields.vh"
 
   // SIZES
-  localparam integer CAPACITY_W = WORD_W + 1;
-  localparam integer SHARE_W = 16;
+  localparam integer CAPACITY_W = `DSC_DBA_CAPACITY_W;
+  localparam integer SHARE_W = `DSC_DBA_SHARE_W;
   localparam integer PRODUCT_W = SHARE_W + WEIGHT_W;
   localparam integer SUM_W = PRODUCT_W + 1;
   localparam integer WRITE_STAGE = 9;  // stage of the RAM write and the list push
