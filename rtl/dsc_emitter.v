@@ -1,4 +1,7 @@
 // Record emitter with two build buffers, the last pinned schedule and the record stream.
+
+`include "dsc_widths.vh"
+
 module dsc_emitter #(
     parameter integer MAX_RECORDS  = 1024,
     parameter integer COPY_RECORDS = 512
@@ -9,39 +12,39 @@ module dsc_emitter #(
     output wire init_done_emitter,
 
     // Frame sequence and configuration
-    input wire        running,
-    input wire [15:0] cfg_epoch,
-    input wire        strobe_event,
-    input wire [ 1:0] strobe_kind,
-    input wire [31:0] strobe_frame,
-    input wire [15:0] strobe_deadline,
-    input wire        build_start,
-    input wire [31:0] build_frame,
-    input wire        build_done,
+    input wire                          running,
+    input wire [      `DSC_EPOCH_W-1:0] cfg_epoch,
+    input wire                          strobe_event,
+    input wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
+    input wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    input wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
+    input wire                          build_start,
+    input wire [      `DSC_FRAME_W-1:0] build_frame,
+    input wire                          build_done,
 
     // Records of the build
-    input wire         record_write_valid,
-    input wire [127:0] record_write_data,
-    input wire         record_write_pinned,
+    input wire                     record_write_valid,
+    input wire [`DSC_RECORD_W-1:0] record_write_data,
+    input wire                     record_write_pinned,
 
     // Record stream
-    output wire        m_axis_rec_tvalid,
-    input  wire        m_axis_rec_tready,
-    output wire [63:0] m_axis_rec_tdata,
-    output wire        m_axis_rec_tlast,
+    output wire                   m_axis_rec_tvalid,
+    input  wire                   m_axis_rec_tready,
+    output wire [`DSC_AXIS_W-1:0] m_axis_rec_tdata,
+    output wire                   m_axis_rec_tlast,
 
     // Lists sent and builds discarded
-    output wire        sent_valid,
-    output wire [31:0] sent_frame,
-    output wire [15:0] sent_tag,
-    output wire [15:0] sent_words,
-    output wire [ 7:0] sent_flags,
-    output wire        list_done,
-    output wire [31:0] list_frame,
-    output wire [ 1:0] list_source,
-    output wire        build_discard,
+    output wire                          sent_valid,
+    output wire [      `DSC_FRAME_W-1:0] sent_frame,
+    output wire [        `DSC_TAG_W-1:0] sent_tag,
+    output wire [       `DSC_WORD_W-1:0] sent_words,
+    output wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    output wire                          list_done,
+    output wire [      `DSC_FRAME_W-1:0] list_frame,
+    output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    output wire                          build_discard,
 
-    output wire [22:0] event_emitter
+    output wire [`DSC_EVENT_COUNT-1:0] event_emitter
 );
 
   `include "dsc_defs.vh"
@@ -55,7 +58,7 @@ module dsc_emitter #(
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer QUEUE_W = RECORD_W + 1;
   localparam integer BEAT_W = RECORD_W / 2;
-  localparam integer FLAGS_W = 8;
+  localparam integer FLAGS_W = `DSC_FLAGS_W;
 
   localparam [COUNT_W-1:0] FULL_COUNT = MAX_RECORDS[COUNT_W-1:0];
   localparam [COPY_COUNT_W-1:0] COPY_FULL_COUNT = COPY_RECORDS[COPY_COUNT_W-1:0];
