@@ -1,4 +1,7 @@
 // Error counters, fronthaul wait histogram and per-Alloc-ID word counters with their readout.
+
+`include "dsc_widths.vh"
+
 module dsc_stats #(
     parameter integer ALLOCS = 512
 ) (
@@ -8,40 +11,40 @@ module dsc_stats #(
     output wire init_done_stats,
 
     // Error counter events
-    input wire        ctrl_clear_counters,
-    input wire [22:0] event_pulse,
+    input wire                        ctrl_clear_counters,
+    input wire [`DSC_EVENT_COUNT-1:0] event_pulse,
 
     // Records sent
-    input wire        sent_valid,
-    input wire [15:0] sent_tag,
-    input wire [15:0] sent_words,
-    input wire [ 7:0] sent_flags,
+    input wire                    sent_valid,
+    input wire [  `DSC_TAG_W-1:0] sent_tag,
+    input wire [ `DSC_WORD_W-1:0] sent_words,
+    input wire [`DSC_FLAGS_W-1:0] sent_flags,
 
     // Burst outcomes
-    input wire        outcome_valid,
-    input wire [ 8:0] outcome_index,
-    input wire [15:0] outcome_granted,
-    input wire [15:0] outcome_used,
+    input wire                    outcome_valid,
+    input wire [`DSC_INDEX_W-1:0] outcome_index,
+    input wire [ `DSC_WORD_W-1:0] outcome_granted,
+    input wire [ `DSC_WORD_W-1:0] outcome_used,
 
     // Wait histogram
-    input wire        wait_valid,
-    input wire [ 3:0] wait_bin,
-    input wire [15:0] wait_bytes,
+    input wire                              wait_valid,
+    input wire [$clog2(`DSC_HIST_BINS)-1:0] wait_bin,
+    input wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
 
     // Counter readout
-    input  wire        readout_request,
-    input  wire [15:0] readout_address,
-    output wire        readout_ack,
-    output wire [31:0] readout_data
+    input  wire                       readout_request,
+    input  wire [`DSC_APB_ADDR_W-1:0] readout_address,
+    output wire                       readout_ack,
+    output wire [`DSC_APB_DATA_W-1:0] readout_data
 );
 
   `include "dsc_defs.vh"
 
   // SIZES
-  localparam integer COUNTER_W = 32;
+  localparam integer COUNTER_W = `DSC_COUNTER_W;
   localparam integer WIDE_W = 48;
-  localparam integer ADDR_W = 16;
-  localparam integer DATA_W = 32;
+  localparam integer ADDR_W = `DSC_APB_ADDR_W;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
   localparam integer BIN_W = $clog2(HIST_BINS);
   localparam integer WIDE_HIGH_W = WIDE_W - COUNTER_W;
   localparam integer ALLOC_INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;

@@ -1,4 +1,7 @@
 // Per-index 48-bit counters in a 1R1W RAM, updated by read-modify-write with readout in free cycles.
+
+`include "dsc_widths.vh"
+
 module dsc_stats_bank #(
     parameter integer LANES = 1,
     parameter integer DEPTH = 512,
