@@ -1,4 +1,7 @@
 // Upstream bandwidth scheduler top level: ten units on one clock
+
+`include "dsc_widths.vh"
+
 module dsc_top #(
     parameter integer ONUS = 128,
     parameter integer ALLOCS = 512,
@@ -13,40 +16,40 @@ module dsc_top #(
     input wire rst_n,
 
     // APB4 slave
-    input  wire        s_apb_psel,
-    input  wire        s_apb_penable,
-    input  wire        s_apb_pwrite,
-    input  wire [15:0] s_apb_paddr,
-    input  wire [31:0] s_apb_pwdata,
-    input  wire [ 3:0] s_apb_pstrb,
-    input  wire [ 2:0] s_apb_pprot,
-    output wire [31:0] s_apb_prdata,
-    output wire        s_apb_pready,
-    output wire        s_apb_pslverr,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`DSC_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`DSC_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [`DSC_APB_STRB_W-1:0] s_apb_pstrb,
+    input  wire [`DSC_APB_PROT_W-1:0] s_apb_pprot,
+    output wire [`DSC_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
 
     // Advance reports
-    input  wire        s_axis_adv_tvalid,
-    output wire        s_axis_adv_tready,
-    input  wire [63:0] s_axis_adv_tdata,
-    input  wire        s_axis_adv_tlast,
+    input  wire                   s_axis_adv_tvalid,
+    output wire                   s_axis_adv_tready,
+    input  wire [`DSC_AXIS_W-1:0] s_axis_adv_tdata,
+    input  wire                   s_axis_adv_tlast,
 
     // Status reports and outcomes
-    input  wire        s_axis_sts_tvalid,
-    output wire        s_axis_sts_tready,
-    input  wire [63:0] s_axis_sts_tdata,
-    input  wire        s_axis_sts_tlast,
+    input  wire                   s_axis_sts_tvalid,
+    output wire                   s_axis_sts_tready,
+    input  wire [`DSC_AXIS_W-1:0] s_axis_sts_tdata,
+    input  wire                   s_axis_sts_tlast,
 
     // Records
-    output wire        m_axis_rec_tvalid,
-    input  wire        m_axis_rec_tready,
-    output wire [63:0] m_axis_rec_tdata,
-    output wire        m_axis_rec_tlast,
+    output wire                   m_axis_rec_tvalid,
+    input  wire                   m_axis_rec_tready,
+    output wire [`DSC_AXIS_W-1:0] m_axis_rec_tdata,
+    output wire                   m_axis_rec_tlast,
 
     // Framer and timing
-    input wire        frame_start,
-    input wire [31:0] frame_number,
-    input wire [15:0] record_deadline,
-    input wire [63:0] tod,
+    input wire                       frame_start,
+    input wire [   `DSC_FRAME_W-1:0] frame_number,
+    input wire [`DSC_DEADLINE_W-1:0] record_deadline,
+    input wire [    `DSC_TIME_W-1:0] tod,
 
     output wire irq
 );
@@ -668,7 +671,7 @@ module dsc_top #(
 
   // RECORD EMITTER
   dsc_emitter #(
-      .MAX_RECORDS(MAX_RECORDS),
+      .MAX_RECORDS (MAX_RECORDS),
       .COPY_RECORDS(FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS)
   ) u_emitter (
       .clk(clk),
