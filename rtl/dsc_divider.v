@@ -1,4 +1,7 @@
 // Sequential restoring divider, one quotient bit per cycle.
+
+`include "dsc_widths.vh"
+
 module dsc_divider #(
     parameter NUMERATOR_WIDTH   = 32,
     parameter DENOMINATOR_WIDTH = 16

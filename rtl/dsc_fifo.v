@@ -1,4 +1,7 @@
 // First-word-fall-through FIFO in flops.
+
+`include "dsc_widths.vh"
+
 module dsc_fifo #(
     parameter WIDTH = 32,
     parameter DEPTH = 4

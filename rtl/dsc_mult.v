@@ -1,4 +1,7 @@
 // Pipelined unsigned multiplier built from 16x16 partial products.
+
+`include "dsc_widths.vh"
+
 module dsc_mult #(
     parameter A_WIDTH   = 32,
     parameter B_WIDTH   = 24,

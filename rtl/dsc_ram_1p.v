@@ -1,4 +1,7 @@
 // One-port RAM with a registered output, as flops or as tiled PDK macros.
+
+`include "dsc_widths.vh"
+
 module dsc_ram_1p #(
     parameter WIDTH = 32,
     parameter DEPTH = 512

@@ -1,4 +1,7 @@
 // One one-port PDK macro, chosen by its depth and width.
+
+`include "dsc_widths.vh"
+
 module dsc_ram_1p_macro #(
     parameter MACRO_DEPTH = 256,
     parameter MACRO_WIDTH = 64

@@ -1,4 +1,7 @@
 // One-port RAM array tiled from PDK macros, with a registered output mux.
+
+`include "dsc_widths.vh"
+
 module dsc_ram_1p_tiles #(
     parameter WIDTH = 32,
     parameter DEPTH = 512

@@ -1,4 +1,7 @@
 // RAM with one read and one write port and a registered output, as flops or as tiled PDK macros.
+
+`include "dsc_widths.vh"
+
 module dsc_ram_1r1w #(
     parameter WIDTH = 32,
     parameter DEPTH = 512

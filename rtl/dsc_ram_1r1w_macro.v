@@ -1,4 +1,7 @@
 // One PDK register-file macro with one read and one write port, chosen by its depth and width.
+
+`include "dsc_widths.vh"
+
 module dsc_ram_1r1w_macro #(
     parameter MACRO_DEPTH = 128,
     parameter MACRO_WIDTH = 64

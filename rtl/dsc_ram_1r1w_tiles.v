@@ -1,4 +1,7 @@
 // Register-file array tiled from PDK macros, with a registered output mux.
+
+`include "dsc_widths.vh"
+
 module dsc_ram_1r1w_tiles #(
     parameter WIDTH = 32,
     parameter DEPTH = 512

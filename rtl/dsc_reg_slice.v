@@ -1,4 +1,7 @@
 // Full-throughput valid/ready register slice with a skid register.
+
+`include "dsc_widths.vh"
+
 module dsc_reg_slice #(
     parameter WIDTH = 32
 ) (
