@@ -5,7 +5,6 @@ module tb_dsc_fifo;
   parameter DEPTH = 5;
 
   localparam COUNT_WIDTH = $clog2(DEPTH + 1);
-  localparam CYCLE_LIMIT = 100000;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -92,53 +91,11 @@ module tb_dsc_fifo;
     end
   end
 
-  // DRIVER
-  int source_chance = 50;
-  int sink_chance = 50;
-  bit force_offer = 1'b0;
-
-  function automatic logic [WIDTH-1:0] random_word();
-    return WIDTH'({$urandom, $urandom});
-  endfunction
-
-  always @(negedge clk) begin
-    if (force_offer) begin
-      s_valid <= 1'b1;
-      s_data  <= random_word();
-    end else if (!offer_pending || !rst_n) begin
-      s_valid <= ($urandom_range(99) < source_chance);
-      s_data  <= random_word();
-    end
-    m_ready <= ($urandom_range(99) < sink_chance);
-  end
-
-  // SEQUENCES
-  task automatic run(input int cycles, input int source, input int sink);
-    source_chance = source;
-    sink_chance   = sink;
-    repeat (cycles) @(posedge clk);
-  endtask
-
-  // Reset for a few cycles under traffic and offer a word in the first
-  // cycle after it.
-  task automatic reset_under_traffic(input int length);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (length) @(negedge clk);
-    rst_n = 1'b1;
-    force_offer = 1'b1;
-    @(negedge clk);
-    force_offer = 1'b0;
-  endtask
-
-  int throughput_start;
+  `include "stream_stimulus.svh"
 
   initial begin
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    force_offer = 1'b1;
-    @(negedge clk);
-    force_offer = 1'b0;
+    leave_reset();
 
     run(3000, 50, 50);
 
@@ -154,39 +111,14 @@ module tb_dsc_fifo;
       $error("FIFO not empty after draining: count %0d", count);
     end
 
-    // Throughput
-    throughput_start = pops;
-    run(1000, 100, 100);
-    if (pops - throughput_start < 997) begin
-      errors++;
-      $error("%0d words in 1000 cycles at full rate", pops - throughput_start);
-    end
-
-    // Reset in mid-traffic
-    repeat (20) begin
-      run($urandom_range(5, 200), $urandom_range(20, 100), $urandom_range(20, 100));
-      reset_under_traffic($urandom_range(1, 3));
-    end
+    check_throughput();
+    resets_in_traffic(20);
 
     run(3000, 90, 30);
     run(3000, 30, 90);
     run(DEPTH + 20, 0, 100);
 
-    if (pushes < 4000 || pushes != pops + flushed) begin
-      errors++;
-      $error("%0d words in, %0d out and %0d flushed after draining", pushes, pops, flushed);
-    end
-    if (errors != 0) begin
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("%0d words passed", pops);
-    $display("TEST PASSED");
-    $finish;
-  end
-
-  initial begin
-    repeat (CYCLE_LIMIT) @(posedge clk);
-    $fatal(1, "watchdog: no end after %0d cycles", CYCLE_LIMIT);
+    finish_test();
   end
 
 endmodule
