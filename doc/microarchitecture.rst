@@ -227,3 +227,53 @@ never carries more than four bytes per word of its cap.
 
 Best-effort grants carry ``be_alloc_id``, ``be_onu`` and ``be_profile``, so the
 packer never reads the Alloc-ID table.
+
+Back-end latencies
+==================
+
+The latencies of the back-end units and the shared pieces are counted in
+clock cycles from the input event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit or piece
+     - event
+     - latency
+   * - DBA walk
+     - read of an Alloc-ID entry to its demand and state write and list push
+     - 9 cycles, one entry per cycle
+   * - DBA walk
+     - list push to the beat on ``m_be_*``
+     - 1 cycle
+   * - emitter
+     - second beat of a record moves to ``sent_valid``
+     - 1 cycle
+   * - statistics
+     - ``event_pulse`` or ``ctrl_clear_counters`` to the counter
+     - 2 cycles
+   * - statistics
+     - ``wait_valid`` to the histogram bin
+     - 2 cycles
+   * - ``dsc_ram_1p``, ``dsc_ram_1r1w``
+     - read enable to ``read_data``
+     - 2 cycles
+   * - ``dsc_fifo``
+     - push to ``m_valid`` (first word falls through)
+     - 1 cycle
+   * - ``dsc_reg_slice``
+     - accept to ``m_valid``
+     - 1 cycle, one word per cycle
+   * - ``dsc_mult``
+     - operands to product, one product per cycle
+     - 2 + compressor levels + one cycle per 32 product bits (3 for 16 x 8,
+       6 for 32 x 24)
+   * - ``dsc_divider``
+     - ``start`` to ``done``, one division at a time
+     - numerator width + 1 cycles
+
+The RAM wrappers copy their read flag and row select for every 32 output bits,
+the FIFO keeps its write select one-hot with a copy for every 32 data bits, and
+the statistics unit has one clear flop per error counter and one adder per
+histogram bin. These copies are equal by design and carry a keep attribute, so
+that synthesis does not join them again.
