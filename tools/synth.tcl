@@ -13,6 +13,7 @@ set includes {}
 set parameters {}
 set resets {}
 set lists {}
+set stages_dir ""
 
 set index 0
 while {$index < [llength $argv]} {
@@ -30,6 +31,7 @@ while {$index < [llength $argv]} {
     -dont_use { lappend dont_use $value; incr index }
     -f        { lappend lists $value; incr index }
     -reset    { lappend resets $value; incr index }
+    -stages   { set stages_dir $value; incr index }
     default   { lappend sources $word }
   }
   incr index
@@ -37,7 +39,7 @@ while {$index < [llength $argv]} {
 
 set usage "usage: gatesyn tools/synth.tcl -top NAME -out FOLDER -sdc FILE -lib FILE.. \
   \[-lef FILE..\] \[-dont_use CELL..\] \[-reset PORT\] \[-goal GOAL\] \[-effort N\] \[-threads N\] \
-  \[-f LIST..\] \[FILE..\]"
+  \[-stages FOLDER\] \[-f LIST..\] \[FILE..\]"
 foreach {name value} [list -top $top -out $out_dir -sdc $sdc_file] {
   if {$value eq ""} {
     puts stderr "synth.tcl: $name is missing"
@@ -122,7 +124,13 @@ foreach parameter $parameters {
 read_rtl {*}$rtl_options $sources
 
 read_sdc $sdc_file
-synthesize -goal $goal -effort $effort
+
+# The stages guide the equivalence check and leave the netlist as it is.
+set synth_options [list -goal $goal -effort $effort]
+if {$stages_dir ne ""} {
+  lappend synth_options -stages $stages_dir
+}
+synthesize {*}$synth_options
 
 # RESULTS
 file mkdir $out_dir
