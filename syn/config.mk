@@ -1,15 +1,16 @@
 export PLATFORM = asap7
 
-# BUILD
+# DESIGN
 # DSC_BUILD picks one of rtl/build_<name>.f, whose -G lines become the top
-# parameters. The small build is the one that is placed and routed whole.
+# parameters. DSC_TOP can name one unit instead of the top.
 DSC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-DSC_BUILD ?= default
+DSC_BUILD ?= small
+DSC_TOP ?= dsc_top
 DSC_BUILD_WORDS := $(shell cat $(DSC_ROOT)/rtl/build_$(DSC_BUILD).f)
 DSC_SOURCES := $(filter %.v,$(shell cat $(DSC_ROOT)/rtl/dsc.f))
 
-export DESIGN_NAME = dsc_top
-export DESIGN_NICKNAME = dsc_top_$(DSC_BUILD)
+export DESIGN_NAME = $(DSC_TOP)
+export DESIGN_NICKNAME = $(DSC_TOP)_$(DSC_BUILD)
 export VERILOG_FILES = $(addprefix $(DSC_ROOT)/,$(DSC_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(DSC_ROOT)/rtl
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(DSC_BUILD_WORDS))))
@@ -41,4 +42,10 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 4 4
+
+# ROUTING
+export PRE_GLOBAL_ROUTE_TCL = $(DSC_ROOT)/syn/macro_pins.tcl
+
+# SIGN-OFF
+export POST_FINAL_REPORT_TCL = $(DSC_ROOT)/syn/signoff.tcl
