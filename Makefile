@@ -22,6 +22,7 @@
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make BUILD_DIR=build/x ...    another output folder
+#   make pnr gls                  the release flow, outside CI
 #
 # The builds of dsc_top are rtl/build_<name>.f, which hold the source list
 # and the parameter overrides of that build.
@@ -35,6 +36,7 @@ BUILDS := default small
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/layout.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -55,7 +57,7 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
-.PHONY: all lint elab synth test vtest tools-check versions clean FORCE
+.PHONY: all lint elab synth pnr gls test vtest tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -127,6 +129,56 @@ synth: synth-default
 synth-%: FORCE
 	$(call synth_command,$(if $(filter $*,$(BUILDS)),$(TOP),$*),$(if $(filter $*,$(BUILDS)),-f rtl/build_$*.f,-f rtl/dsc.f),$(BUILD_DIR)/synth/$*,$(MACRO_MODELS))
 
+# PLACE AND ROUTE
+# The default build is about 320,000 cells, so the small build is laid out
+# whole from the same config and constraints; make synth still synthesizes
+# and times the default build. Each step can be rerun alone on the files of
+# the one before.
+PNR_BUILDS := small
+PNR_PERIOD := 1876
+PNR_DIR := $(BUILD_DIR)/pnr
+pnr_netlist = $(PNR_DIR)/$(1)/synth/$(TOP).v
+pnr_reports = $(PNR_DIR)/$(1)/layout/reports/asap7/$(TOP)_$(1)/base
+pnr_logs = $(PNR_DIR)/$(1)/layout/logs/asap7/$(TOP)_$(1)/base
+pnr_routed = $(PNR_DIR)/$(1)/layout/results/asap7/$(TOP)_$(1)/base/6_final.v
+
+pnr: $(foreach b,$(PNR_BUILDS),pnr-$(b))
+
+pnr-%: FORCE
+	$(MAKE) --no-print-directory pnr-synth-$*
+	$(MAKE) --no-print-directory pnr-layout-$*
+	$(MAKE) --no-print-directory pnr-check-$*
+	$(MAKE) --no-print-directory pnr-equiv-$*
+
+pnr-synth-%: FORCE
+	rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/stages
+	$(call synth_command,$(TOP),-f rtl/build_$*.f,$(PNR_DIR)/$*/synth,$(MACRO_MODELS),$(abspath $(PNR_DIR)/$*/stages))
+
+pnr-layout-%: FORCE
+	$(call layout_command,$(PNR_DIR)/$*/layout,$(call pnr_netlist,$*),syn/dsc_top.sdc,syn/config.mk,$(TOP)_$*,DSC_BUILD=$*)
+
+pnr-check-%: FORCE
+	syn/check_layout.py $(call pnr_reports,$*) $(call pnr_logs,$*)/5_2_route.log --period $(PNR_PERIOD)
+
+pnr-equiv-%: FORCE
+	$(call equiv_command,$(PNR_DIR)/$*/equiv,$(TOP),$(call pnr_routed,$*),$(PNR_DIR)/$*/stages,$(MACRO_MODELS),-f rtl/build_$*.f)
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist of each laid-out build runs one top-level test from
+# unknown, with a checker that every control output is known after reset.
+GLS_TEST_small := fronthaul_path_small
+GLS_TEST_default := fronthaul_path
+GLS_FILES := -f dv/models/models.f -f dv/tb/tb.f dv/gls/dsc_top_known_checker.sv
+
+gls: $(foreach b,$(PNR_BUILDS),gls-$(b))
+
+gls-%: SIM_TIMEOUT = $(GLS_TIMEOUT)
+gls-%: FORCE
+	@[ -s $(call pnr_netlist,$*) ] || $(MAKE) --no-print-directory pnr-synth-$*
+	@mkdir -p $(BUILD_DIR)/gls/$*; grep '^-G' rtl/build_$*.f > $(BUILD_DIR)/gls/$*/parameters.f
+	@$(call judge,$(GLS_TEST_$*),$(firstword $($(GLS_TEST_$*)_SEEDS)),$(BUILD_DIR)/gls/$*,$(call gls_command,$($(GLS_TEST_$*)_TOP),-f $(BUILD_DIR)/gls/$*/parameters.f $(call pnr_netlist,$*) $(GLS_FILES) $(lastword $($(GLS_TEST_$*)_FILES)),$(firstword $($(GLS_TEST_$*)_SEEDS)),DSC_NETLIST))
+	@grep -q '^PASS' $(BUILD_DIR)/gls/$*/result
+
 # SIMULATION
 test: $(call run_results,sim,$(ALL_TESTS))
 	@$(call summarize,$^)
@@ -159,12 +211,12 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.stat
 
 # TOOLS
 tools-check:
-	@for tool in $(TOOLS_REQUIRED) $(VERILATOR) $(SLANG) timeout; do \
+	@for tool in $(TOOLS_REQUIRED) $(TOOLS_RELEASE) $(VERILATOR) $(SLANG) timeout; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
 versions:
-	@$(tool_versions); $(VERILATOR) --version; $(SLANG) --version
+	@$(tool_versions); $(layout_versions); $(VERILATOR) --version; $(SLANG) --version
 
 clean:
 	rm -rf $(BUILD_DIR)

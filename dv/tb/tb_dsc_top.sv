@@ -58,7 +58,10 @@ module tb_dsc_top #(
   logic [63:0] tod;
   logic        irq;
 
-  dsc_top #(
+  // A netlist is built for one build and takes no parameters.
+  dsc_top
+`ifndef DSC_NETLIST
+  #(
       .ONUS          (ONUS),
       .ALLOCS        (ALLOCS),
       .FH_ALLOCS     (FH_ALLOCS),
@@ -67,7 +70,9 @@ module tb_dsc_top #(
       .MAX_RECORDS   (MAX_RECORDS),
       .REPORT_DEPTH  (REPORT_DEPTH),
       .OUTCOME_FRAMES(OUTCOME_FRAMES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_apb_psel       (apb_psel),
