@@ -3,8 +3,8 @@
 # gatesyn writes from the same sources.
 set -u
 
-if [ $# -lt 6 ]; then
-  echo "usage: tools/equiv.sh FOLDER TOP NETLIST STAGES_FOLDER WALL_SECONDS LIBERTY.. -- SOURCE_ARGUMENTS.." >&2
+if [ $# -lt 7 ]; then
+  echo "usage: tools/equiv.sh FOLDER TOP NETLIST STAGES_FOLDER WALL_SECONDS THREADS LIBERTY.. -- SOURCE_ARGUMENTS.." >&2
   exit 2
 fi
 folder=$1
@@ -12,7 +12,8 @@ top=$2
 netlist=$3
 stages=$4
 wall=$5
-shift 5
+threads=$6
+shift 6
 libraries=
 while [ $# -gt 0 ] && [ "$1" != -- ]; do
   libraries="$libraries $1"
@@ -70,6 +71,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: $wall
+threads: $threads
 report_json: 'report.json'
 log_file: 'eq.log'
 JOB

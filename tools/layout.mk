@@ -4,6 +4,7 @@
 LAYOUT_FLOW_HOME ?= /opt/orfs/flow
 LAYOUT_CORES ?= 3
 EQUIV_WALL ?= 3600
+EQUIV_THREADS ?= 2
 GLS_TIMEOUT ?= 3600
 
 TOOLS_RELEASE := laypnr eqcheck poppy gatesyn
@@ -16,7 +17,7 @@ layout_command = FLOW_HOME=$(LAYOUT_FLOW_HOME) tools/layout.sh $(1) $(2) $(3) $(
 
 # $(call equiv_command,folder,top,netlist,stages folder,macros,file arguments)
 # The reference reads the same Liberty files as synthesis, slow corner.
-equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(EQUIV_WALL) \
+equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(EQUIV_WALL) $(EQUIV_THREADS) \
   $(SYNTH_CELL_LIBS) $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(5))) -- $(6)
 
 # $(call gls_command,top,file arguments,seed,defines)
