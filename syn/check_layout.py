@@ -82,6 +82,7 @@ def main():
     need("cells", lambda v: v > 0, "no cells")
     need("drc_report", lambda v: v == 0, "router violations in the report")
     need("drc_log", lambda v: v == 0, "router violations in the log")
+    need("drc_final", lambda v: v == 0, "violations in the final check")
 
     # SUMMARY
     for corner in CORNERS:
@@ -90,7 +91,7 @@ def main():
             total = figures.get((corner, f"{check}_tns"), "?")
             print(f"{corner} {check}: worst slack {worst} ps, TNS {total} ps")
     for key in ("cells", "macros", "area_um2", "die_um", "nets_routed", "nets_unrouted",
-                "wiring_faults", "ports_without_delay", "drc_log"):
+                "wiring_faults", "ports_without_delay", "drc_log", "drc_final"):
         print(f"{key}: {figures.get(key, '?')}")
     for fault in faults:
         print(f"FAIL {fault}")

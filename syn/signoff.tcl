@@ -53,6 +53,16 @@ puts $report "nets_routed $routed"
 puts $report "nets_unrouted $unrouted"
 puts $report "wiring_faults [check_wiring]"
 
+# DESIGN RULES
+# The final design is checked again with fill in place and without the
+# routing obstructions, which the router counts apart.
+set drc_file $::env(REPORTS_DIR)/signoff_drc.rpt
+drt::check_drc -output_file $drc_file
+set channel [open $drc_file r]
+set drc_count [llength [regexp -all -inline -line {^violation type} [read $channel]]]
+close $channel
+puts $report "drc_final $drc_count"
+
 # SIZE
 set cells 0
 set macros 0
