@@ -50,12 +50,13 @@ gatesyn ref --top "$top" $lib_options -o "$folder/in/ref.v" \
   --findings "$folder/in/findings.txt" "$@" > "$folder/ref.log" 2>&1 \
   || fail "reference not written, see $folder/ref.log"
 
-# Findings that make x or undriven values part of the reference are not
-# expected in this design; they would need dont_care and are refused here.
-if grep -E -q '^(x|z|undriven|full_case|parallel_case|latch|stop) ' "$folder/in/findings.txt"; then
-  grep -E '^(x|z|undriven|full_case|parallel_case|latch|stop) ' "$folder/in/findings.txt" | head -n 20
-  fail "reference findings need a review, see $folder/in/findings.txt"
+# Findings of x in the reference are shown. The job keeps golden_x: free,
+# so the netlist must agree whatever value such an x takes.
+if grep -E -q '^(x|z|undriven|full_case|parallel_case|latch) ' "$folder/in/findings.txt"; then
+  echo "reference findings (see $folder/in/findings.txt):"
+  grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' "$folder/in/findings.txt" | head -n 20
 fi
+grep -q '^stop ' "$folder/in/findings.txt" && fail "the reference was stopped, see $folder/in/findings.txt"
 
 # JOB
 cat > "$folder/job.yaml" <<JOB

@@ -23,8 +23,8 @@ SYNTH_LEFS := $(SYNTH_PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
 # The same cells as the platform keeps out of layout
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call synth_command,top,file arguments,output folder,macros[,stages folder])
-synth_command = tools/synth.sh $(3) -top $(1) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
+# $(call synth_command,top,file arguments,output folder,macros[,stages folder[,slack check]])
+synth_command = $(if $(6),SYNTH_SLACK_CHECK=$(6) )tools/synth.sh $(3) -top $(1) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
   $(if $(5),-stages $(5)) \
   -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) -reset $(SYNTH_RESET) \
   $(foreach lib,$(SYNTH_CELL_LIBS) $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(4))),-lib $(lib)) \

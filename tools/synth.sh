@@ -66,5 +66,13 @@ cat "$out/summary.txt"
 # VERDICT
 [ -n "$cells" ] && [ -n "$registers" ] && [ -n "$slack" ] || fail "result note not understood: $result"
 [ "$latches" -eq 0 ] || fail "$latches latches mapped"
-[ "$slack" -ge 0 ] || fail "clock missed by ${slack#-} ps (paths in $out/estimate.rpt)"
+# A netlist that goes on to layout is judged by the layout's own timing, so
+# there a miss by the estimate is only reported (SYNTH_SLACK_CHECK=report).
+if [ "$slack" -lt 0 ]; then
+  if [ "${SYNTH_SLACK_CHECK:-fail}" = report ]; then
+    echo "NOTE clock missed by ${slack#-} ps by the estimate (paths in $out/estimate.rpt); the layout decides"
+  else
+    fail "clock missed by ${slack#-} ps (paths in $out/estimate.rpt)"
+  fi
+fi
 echo "PASS synthesis of $out"
