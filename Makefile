@@ -132,8 +132,9 @@ synth-%: FORCE
 # PLACE AND ROUTE
 # The default build is about 320,000 cells, so the small build is laid out
 # whole from the same config and constraints; make synth still synthesizes
-# and times the default build. Each step can be rerun alone on the files of
-# the one before.
+# and times the default build. The layout's timing decides, so a miss by the
+# synthesis estimate is only reported here. Each step can be rerun alone on
+# the files of the one before.
 PNR_BUILDS := small
 PNR_PERIOD := 1876
 PNR_DIR := $(BUILD_DIR)/pnr
@@ -152,7 +153,7 @@ pnr-%: FORCE
 
 pnr-synth-%: FORCE
 	rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/stages
-	$(call synth_command,$(TOP),-f rtl/build_$*.f,$(PNR_DIR)/$*/synth,$(MACRO_MODELS),$(abspath $(PNR_DIR)/$*/stages))
+	$(call synth_command,$(TOP),-f rtl/build_$*.f,$(PNR_DIR)/$*/synth,$(MACRO_MODELS),$(abspath $(PNR_DIR)/$*/stages),report)
 
 pnr-layout-%: FORCE
 	$(call layout_command,$(PNR_DIR)/$*/layout,$(call pnr_netlist,$*),syn/dsc_top.sdc,syn/config.mk,$(TOP)_$*,DSC_BUILD=$*)

@@ -18,11 +18,19 @@ Not built or not run
   the flow yet. Line and branch coverage has not been measured, no SymbiYosys
   proof has been run, and the ledger's conservation is checked only by its
   concurrent assertion and the tests.
-* Place and route (``make pnr``) is not in the flow. A trial layout of the small
-  build reached detailed routing but left DRC violations at the pins of the
-  ``fakeregfile_128x64`` macros (5,918 with a macro halo of 2 um, 1,987 with
-  10 um) and stopped in the final report step. The equivalence check and
-  gate-level simulation have not been run.
+* Place and route covers the small build only. The default build, about
+  322,000 cells, is past what one layout here takes in reasonable time, so
+  ``make pnr`` lays out the small build whole (about 128,000 cells and 74
+  RAM macros) from the same config and constraints. No unit has been laid
+  out at the default parameters, and the default build is synthesized and
+  timed by ``make synth`` alone.
+* The small build misses 1,876 ps by 8 ps in the synthesis estimate
+  (``make synth-small`` fails), while its routed layout meets the clock at
+  both corners. ``make pnr`` reports the estimate and lets the layout's
+  timing decide.
+* ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
+  synthesized netlist of the small build. The routed netlist is proved equal
+  to the RTL but not simulated.
 * ``make synth`` of the default build meets 1,876 ps only by the synthesis
   tool's layout estimate (+3 ps); timed with ideal clocks the same netlist
   shows -856 ps, and the worst estimated path is a 32-bit frame subtract in the

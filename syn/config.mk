@@ -42,10 +42,15 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# The register files are entered on M4 from their pin edge, so the halo
+# leaves room for those wires to turn up to M5 beside the macro.
 export MACRO_PLACE_HALO = 4 4
 
 # ROUTING
+# M5 is kept off the macro pin columns before global routing.
 export PRE_GLOBAL_ROUTE_TCL = $(DSC_ROOT)/syn/macro_pins.tcl
 
 # SIGN-OFF
+# Slack per corner, routing and port figures for the layout check
 export POST_FINAL_REPORT_TCL = $(DSC_ROOT)/syn/signoff.tcl
