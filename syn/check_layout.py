@@ -76,6 +76,7 @@ def main():
     need("nets_unrouted", lambda v: v == 0, "unrouted nets")
     need("nets_routed", lambda v: v > 0, "no routed nets")
     need("wiring_faults", lambda v: v == 0, "wiring faults")
+    need("supply_nets_open", lambda v: v == 0, "supply nets with parts cut off")
     need("ports_without_delay", lambda v: v == 0, "ports without a minimum and a maximum delay")
     need("inputs", lambda v: v > 0, "no input ports")
     need("outputs", lambda v: v > 0, "no output ports")
@@ -89,10 +90,11 @@ def main():
         for check in CHECKS:
             worst = figures.get((corner, f"{check}_worst_slack"), "?")
             total = figures.get((corner, f"{check}_tns"), "?")
-            print(f"{corner} {check}: worst slack {worst} ps, TNS {total} ps")
+            print(f"{corner} {check}: worst slack {worst:g} ps, TNS {total:g} ps")
     for key in ("cells", "macros", "area_um2", "die_um", "nets_routed", "nets_unrouted",
-                "wiring_faults", "ports_without_delay", "drc_log", "drc_final"):
-        print(f"{key}: {figures.get(key, '?')}")
+                "wiring_faults", "supply_nets_open", "ports_without_delay", "drc_log", "drc_final"):
+        value = figures.get(key, "?")
+        print(f"{key}: {value:g}" if isinstance(value, float) else f"{key}: {value}")
     for fault in faults:
         print(f"FAIL {fault}")
     if faults:

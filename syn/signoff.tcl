@@ -53,6 +53,17 @@ puts $report "nets_routed $routed"
 puts $report "nets_unrouted $unrouted"
 puts $report "wiring_faults [check_wiring]"
 
+# SUPPLY
+# The grid writer drops vias that would break rules, which can cut a rail
+# off beside a macro.
+set supply_open 0
+foreach supply {VDD VSS} {
+  if {[catch {check_power_grid -net $supply}]} {
+    incr supply_open
+  }
+}
+puts $report "supply_nets_open $supply_open"
+
 # DESIGN RULES
 # The final design is checked again with fill in place and without the
 # routing obstructions, which the router counts apart.
