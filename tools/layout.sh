@@ -26,6 +26,11 @@ mkdir -p "$results"
 cp "$netlist" "$results/1_2_yosys.v"
 cp "$sdc" "$results/1_2_yosys.sdc"
 
+# The sign-off hook of syn/ sources this for the checks that only this
+# tool has.
+SIGNOFF_EXTRA_TCL=$(cd "$(dirname "$0")" && pwd -P)/layout_wiring.tcl
+export SIGNOFF_EXTRA_TCL
+
 log=$out/flow.log
 status=0
 start=$(date +%s)
