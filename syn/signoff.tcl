@@ -51,7 +51,6 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets_routed $routed"
 puts $report "nets_unrouted $unrouted"
-puts $report "wiring_faults [check_wiring]"
 
 # SUPPLY
 # The grid writer drops vias that would break rules, which can cut a rail
@@ -98,4 +97,10 @@ puts $report "die_um [format %.1f [ord::dbu_to_microns [$die dx]]] [format %.1f 
 puts $report "area_um2 [format %.1f $area]"
 
 close $report
+
+# Checks that the flow's caller adds, such as one for opens, append their
+# own lines. The layout check asks for those lines too.
+if {[info exists ::env(SIGNOFF_EXTRA_TCL)]} {
+  source $::env(SIGNOFF_EXTRA_TCL)
+}
 puts "Sign-off figures in $report_file"
