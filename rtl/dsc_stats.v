@@ -1,4 +1,7 @@
 // Error counters, fronthaul wait histogram and per-Alloc-ID word counters with their readout.
+
+`include "dsc_widths.vh"
+
 module dsc_stats #(
     parameter integer ALLOCS = 512
 ) (
@@ -8,40 +11,40 @@ module dsc_stats #(
     output wire init_done_stats,
 
     // Error counter events
-    input wire        ctrl_clear_counters,
-    input wire [22:0] event_pulse,
+    input wire                        ctrl_clear_counters,
+    input wire [`DSC_EVENT_COUNT-1:0] event_pulse,
 
     // Records sent
-    input wire        sent_valid,
-    input wire [15:0] sent_tag,
-    input wire [15:0] sent_words,
-    input wire [ 7:0] sent_flags,
+    input wire                    sent_valid,
+    input wire [  `DSC_TAG_W-1:0] sent_tag,
+    input wire [ `DSC_WORD_W-1:0] sent_words,
+    input wire [`DSC_FLAGS_W-1:0] sent_flags,
 
     // Burst outcomes
-    input wire        outcome_valid,
-    input wire [ 8:0] outcome_index,
-    input wire [15:0] outcome_granted,
-    input wire [15:0] outcome_used,
+    input wire                    outcome_valid,
+    input wire [`DSC_INDEX_W-1:0] outcome_index,
+    input wire [ `DSC_WORD_W-1:0] outcome_granted,
+    input wire [ `DSC_WORD_W-1:0] outcome_used,
 
     // Wait histogram
-    input wire        wait_valid,
-    input wire [ 3:0] wait_bin,
-    input wire [15:0] wait_bytes,
+    input wire                              wait_valid,
+    input wire [$clog2(`DSC_HIST_BINS)-1:0] wait_bin,
+    input wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
 
     // Counter readout
-    input  wire        readout_request,
-    input  wire [15:0] readout_address,
-    output wire        readout_ack,
-    output wire [31:0] readout_data
+    input  wire                       readout_request,
+    input  wire [`DSC_APB_ADDR_W-1:0] readout_address,
+    output wire                       readout_ack,
+    output wire [`DSC_APB_DATA_W-1:0] readout_data
 );
 
   `include "dsc_defs.vh"
 
   // SIZES
-  localparam integer COUNTER_W = 32;
+  localparam integer COUNTER_W = `DSC_COUNTER_W;
   localparam integer WIDE_W = 48;
-  localparam integer ADDR_W = 16;
-  localparam integer DATA_W = 32;
+  localparam integer ADDR_W = `DSC_APB_ADDR_W;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
   localparam integer BIN_W = $clog2(HIST_BINS);
   localparam integer WIDE_HIGH_W = WIDE_W - COUNTER_W;
   localparam integer ALLOC_INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
@@ -62,16 +65,17 @@ module dsc_stats #(
 
   // ERROR COUNTERS
   reg [EVENT_COUNT-1:0] event_reg;
-  reg clear_reg;
+  // One clear per counter, so that no single flop drives every counter bit.
+  // The copies are equal, so they are kept from being joined again.
+  (* keep *) reg [EVENT_COUNT-1:0] clear_reg;
   reg [COUNTER_W-1:0] error_count_reg[0:EVENT_COUNT-1];
 
   // WAIT HISTOGRAM
-  reg wait_valid_reg;
-  reg [BIN_W-1:0] wait_bin_reg;
+  // Each bin has its own adder, enabled by a registered one-hot bin, so no
+  // read mux or bin decode lies in front of the adders.
+  reg [HIST_BINS-1:0] wait_hit_reg;
   reg [REPORT_BYTES_W-1:0] wait_bytes_reg;
   reg [COUNTER_W-1:0] histogram_reg[0:HIST_BINS-1];
-  wire [      COUNTER_W-1:0] histogram_sum = histogram_reg[wait_bin_reg] +
-      {{(COUNTER_W - REPORT_BYTES_W) {1'b0}}, wait_bytes_reg};
 
   // READOUT
   reg request_reg;
@@ -201,9 +205,8 @@ module dsc_stats #(
   always @(posedge clk) begin
     if (!rst_n) begin
       event_reg         <= {EVENT_COUNT{1'b0}};
-      clear_reg         <= 1'b0;
-      wait_valid_reg    <= 1'b0;
-      wait_bin_reg      <= 4'd0;
+      clear_reg         <= {EVENT_COUNT{1'b0}};
+      wait_hit_reg      <= {HIST_BINS{1'b0}};
       wait_bytes_reg    <= {REPORT_BYTES_W{1'b0}};
       request_reg       <= 1'b0;
       address_reg       <= 14'd0;
@@ -226,9 +229,9 @@ module dsc_stats #(
     end else begin
       // error counters
       event_reg <= event_pulse;
-      clear_reg <= ctrl_clear_counters;
+      clear_reg <= {EVENT_COUNT{ctrl_clear_counters}};
       for (index = 0; index < EVENT_COUNT; index = index + 1) begin
-        if (clear_reg) begin
+        if (clear_reg[index]) begin
           error_count_reg[index] <= {COUNTER_W{1'b0}};
         end else if (event_reg[index] && error_count_reg[index] != COUNTER_MAX) begin
           error_count_reg[index] <= error_count_reg[index] + 1'b1;
@@ -236,11 +239,13 @@ module dsc_stats #(
       end
 
       // histogram
-      wait_valid_reg <= wait_valid;
-      wait_bin_reg   <= wait_bin;
       wait_bytes_reg <= wait_bytes;
-      if (wait_valid_reg) begin
-        histogram_reg[wait_bin_reg] <= histogram_sum;
+      for (index = 0; index < HIST_BINS; index = index + 1) begin
+        wait_hit_reg[index] <= wait_valid && (wait_bin == index[BIN_W-1:0]);
+        if (wait_hit_reg[index]) begin
+          histogram_reg[index] <= histogram_reg[index] +
+              {{(COUNTER_W - REPORT_BYTES_W) {1'b0}}, wait_bytes_reg};
+        end
       end
 
       // readout
