@@ -1,4 +1,7 @@
 // Record emitter with two build buffers, the last pinned schedule and the record stream.
+
+`include "dsc_widths.vh"
+
 module dsc_emitter #(
     parameter integer MAX_RECORDS  = 1024,
     parameter integer COPY_RECORDS = 512
@@ -9,39 +12,39 @@ module dsc_emitter #(
     output wire init_done_emitter,
 
     // Frame sequence and configuration
-    input wire        running,
-    input wire [15:0] cfg_epoch,
-    input wire        strobe_event,
-    input wire [ 1:0] strobe_kind,
-    input wire [31:0] strobe_frame,
-    input wire [15:0] strobe_deadline,
-    input wire        build_start,
-    input wire [31:0] build_frame,
-    input wire        build_done,
+    input wire                          running,
+    input wire [      `DSC_EPOCH_W-1:0] cfg_epoch,
+    input wire                          strobe_event,
+    input wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
+    input wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    input wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
+    input wire                          build_start,
+    input wire [      `DSC_FRAME_W-1:0] build_frame,
+    input wire                          build_done,
 
     // Records of the build
-    input wire         record_write_valid,
-    input wire [127:0] record_write_data,
-    input wire         record_write_pinned,
+    input wire                     record_write_valid,
+    input wire [`DSC_RECORD_W-1:0] record_write_data,
+    input wire                     record_write_pinned,
 
     // Record stream
-    output wire        m_axis_rec_tvalid,
-    input  wire        m_axis_rec_tready,
-    output wire [63:0] m_axis_rec_tdata,
-    output wire        m_axis_rec_tlast,
+    output wire                   m_axis_rec_tvalid,
+    input  wire                   m_axis_rec_tready,
+    output wire [`DSC_AXIS_W-1:0] m_axis_rec_tdata,
+    output wire                   m_axis_rec_tlast,
 
     // Lists sent and builds discarded
-    output wire        sent_valid,
-    output wire [31:0] sent_frame,
-    output wire [15:0] sent_tag,
-    output wire [15:0] sent_words,
-    output wire [ 7:0] sent_flags,
-    output wire        list_done,
-    output wire [31:0] list_frame,
-    output wire [ 1:0] list_source,
-    output wire        build_discard,
+    output wire                          sent_valid,
+    output wire [      `DSC_FRAME_W-1:0] sent_frame,
+    output wire [        `DSC_TAG_W-1:0] sent_tag,
+    output wire [       `DSC_WORD_W-1:0] sent_words,
+    output wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    output wire                          list_done,
+    output wire [      `DSC_FRAME_W-1:0] list_frame,
+    output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    output wire                          build_discard,
 
-    output wire [22:0] event_emitter
+    output wire [`DSC_EVENT_COUNT-1:0] event_emitter
 );
 
   `include "dsc_defs.vh"
@@ -55,7 +58,7 @@ module dsc_emitter #(
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer QUEUE_W = RECORD_W + 1;
   localparam integer BEAT_W = RECORD_W / 2;
-  localparam integer FLAGS_W = 8;
+  localparam integer FLAGS_W = `DSC_FLAGS_W;
 
   localparam [COUNT_W-1:0] FULL_COUNT = MAX_RECORDS[COUNT_W-1:0];
   localparam [COPY_COUNT_W-1:0] COPY_FULL_COUNT = COPY_RECORDS[COPY_COUNT_W-1:0];
@@ -526,28 +529,57 @@ module dsc_emitter #(
   );
 
   // RECORD AT THE RAM OUTPUT
-  reg  [RECORD_W-1:0] pipe2_record;
-  wire [RECORD_W-1:0] buffer_record = list_buffer_reg ? buffer1_read_data : buffer0_read_data;
+  // The list's buffer and source are copied for every 32 record bits, so
+  // that each select drives a short net. The copies are equal, and are kept
+  // so that synthesis does not join them again.
+  localparam integer SLICE_W = 32;
+  localparam integer SLICES = RECORD_W / SLICE_W;
+
+  (* keep *)reg [  SLICES-1:0] select_buffer_reg;
+  (* keep *)reg [2*SLICES-1:0] select_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_buffer_reg <= {SLICES{1'b0}};
+      select_read_reg   <= {SLICES{READ_NONE}};
+    end else begin
+      select_buffer_reg <= {SLICES{list_buffer_next}};
+      select_read_reg   <= {SLICES{list_read_next}};
+    end
+  end
+
+  wire [RECORD_W-1:0] buffer_record;
+  reg  [RECORD_W-1:0] buffer_output;
+  reg  [RECORD_W-1:0] copy_output;
+  reg  [RECORD_W-1:0] marker_output;
+  wire [RECORD_W-1:0] pipe2_record;
 
   always @* begin
-    pipe2_record = {RECORD_W{1'b0}};
-    case (list_read_reg)
-      READ_BUFFER: begin
-        pipe2_record = buffer_record;
-        pipe2_record[RESERVED_LSB+:RESERVED_W] = {RESERVED_W{1'b0}};
-      end
-      READ_COPY: begin
-        pipe2_record = copy_read_data;
-        pipe2_record[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
-        pipe2_record[REC_FLAGS_LSB+:FLAGS_W] =
-            copy_read_data[REC_FLAGS_LSB+:FLAGS_W] | list_flags_reg;
-      end
-      default: begin
-        pipe2_record[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
-        pipe2_record[REC_FLAGS_LSB+:FLAGS_W] = list_flags_reg;
-      end
-    endcase
+    buffer_output = buffer_record;
+    buffer_output[RESERVED_LSB+:RESERVED_W] = {RESERVED_W{1'b0}};
+
+    copy_output = copy_read_data;
+    copy_output[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
+    copy_output[REC_FLAGS_LSB+:FLAGS_W] = copy_read_data[REC_FLAGS_LSB+:FLAGS_W] | list_flags_reg;
+
+    marker_output = {RECORD_W{1'b0}};
+    marker_output[REC_FRAME_LSB+:FRAME_W] = list_frame_reg;
+    marker_output[REC_FLAGS_LSB+:FLAGS_W] = list_flags_reg;
   end
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : record_slice
+      localparam integer LOW = slice * SLICE_W;
+      wire [1:0] read_kind = select_read_reg[2*slice+:2];
+
+      assign buffer_record[LOW+:SLICE_W] = select_buffer_reg[slice] ?
+          buffer1_read_data[LOW+:SLICE_W] : buffer0_read_data[LOW+:SLICE_W];
+      assign pipe2_record[LOW+:SLICE_W] = (read_kind == READ_BUFFER) ?
+          buffer_output[LOW+:SLICE_W] : (read_kind == READ_COPY) ? copy_output[LOW+:SLICE_W] :
+          marker_output[LOW+:SLICE_W];
+    end
+  endgenerate
 
   // LAST PINNED SCHEDULE
   assign copy_write_enable = rst_n && pipe2_valid_reg && (list_read_reg == READ_BUFFER) &&
