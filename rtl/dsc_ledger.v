@@ -500,6 +500,35 @@ module dsc_ledger #(
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
 
+  // Reports, bank flushes and credits each reach one entry a cycle at most,
+  // so each of these counts has one adder. The entry's count is read through
+  // an AND-OR tree under its one-hot select and the sum is written back in
+  // the same cycle.
+  reg [BYTES_W-1:0] reported_picked;
+  reg [BYTES_W-1:0] flushed_bank_picked;
+  reg [BYTES_W-1:0] delivered_picked;
+  integer e;
+
+  always @* begin
+    reported_picked     = {BYTES_W{1'b0}};
+    flushed_bank_picked = {BYTES_W{1'b0}};
+    delivered_picked    = {BYTES_W{1'b0}};
+    for (e = 0; e < FH_ALLOCS; e = e + 1) begin
+      reported_picked = reported_picked |
+          (reported_flat[e*BYTES_W+:BYTES_W] & {BYTES_W{report_select_reg[e]}});
+      flushed_bank_picked = flushed_bank_picked |
+          (flushed_bank_flat[e*BYTES_W+:BYTES_W] & {BYTES_W{bank_flush_select_reg[e]}});
+      delivered_picked = delivered_picked |
+          (delivered_flat[e*BYTES_W+:BYTES_W] & {BYTES_W{delivered_select[e]}});
+    end
+  end
+
+  wire [BYTES_W-1:0] reported_sum = reported_picked +
+      {{(BYTES_W - REPORT_BYTES_W) {1'b0}}, report_bytes_reg};
+  wire [BYTES_W-1:0] flushed_bank_sum = flushed_bank_picked + bank_flush_bytes_reg;
+  wire [BYTES_W-1:0] delivered_sum = delivered_picked +
+      {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, delivered_bytes};
+
   generate
     for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : account
       reg [BYTES_W-1:0] reported_reg;
@@ -578,13 +607,13 @@ module dsc_ledger #(
           regrant_reg      <= {BYTES_W{1'b0}};
         end else begin
           if (report_hit) begin
-            reported_reg <= reported_reg + {{(BYTES_W - REPORT_BYTES_W) {1'b0}}, report_bytes_reg};
+            reported_reg <= reported_sum;
           end
           if (bank_hit) begin
-            flushed_bank_reg <= flushed_bank_reg + bank_flush_bytes_reg;
+            flushed_bank_reg <= flushed_bank_sum;
           end
           if (delivered_hit) begin
-            delivered_reg <= delivered_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, delivered_bytes};
+            delivered_reg <= delivered_sum;
           end
 
           // three inputs, so one carry-save level ahead of the adder
