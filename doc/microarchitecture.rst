@@ -232,7 +232,8 @@ The ledger registers each byte pulse as it arrives, with its entry index
 decoded to a one-hot select ahead of that register. Each build context has one
 adder, which reads the selected entry's total through an AND-OR tree and
 writes the sum back in the same cycle, so pulses of one entry can come back to
-back. List events wait in a queue of 16
+back. ``REPORTED``, ``DELIVERED`` and the bank part of ``FLUSHED`` have one
+adder each in the same way. List events wait in a queue of 16
 events behind a head register. A queued record carries its fronthaul index
 also as a one-hot select, so no decoder follows the head, and the outcome
 pipeline selects its exposure row by a one-hot of slot and entry as well. A
