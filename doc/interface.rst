@@ -888,8 +888,8 @@ The wait histogram has 16 bins of bytes. Each report binned into a slot adds
 its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
 carry are added to bin 15.
 
-``GRANTED`` does not count quiet window or empty records. Error counters are 32
-bits, saturate, and are cleared together by
+``GRANTED`` does not count quiet window or empty records. Error counters and
+histogram bins are 32 bits, saturate, and are cleared together by
 ``CTRL.CLEAR_COUNTERS``.
 
 Registers
@@ -928,7 +928,7 @@ Control and status
    * - 0x0010
      - ``CTRL``
      - RW
-     - [0] ``ENABLE``; [1] ``CLEAR_COUNTERS``, write 1 to clear every error counter, reads 0
+     - [0] ``ENABLE``; [1] ``CLEAR_COUNTERS``, write 1 to clear every error counter and histogram bin, reads 0
    * - 0x0014
      - ``STATUS``
      - RO
@@ -1149,8 +1149,8 @@ Where APB meets the logic:
 * Configuration writes reach only the shadow copy, so they never meet a reader.
 * A statistics or ledger read returns a value from one cycle of the access;
   which updates of that cycle it includes is free.
-* ``CTRL.CLEAR_COUNTERS`` in the same cycle as a counter event clears the
-  counter and loses that event.
+* ``CTRL.CLEAR_COUNTERS`` in the same cycle as a counter event or a histogram
+  addition clears the counter or bin and loses that event.
 * ``IRQ_STATUS`` write-one-to-clear in the same cycle as a new event of that bit
   leaves the bit set.
 

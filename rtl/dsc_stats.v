@@ -76,6 +76,8 @@ module dsc_stats #(
   reg [HIST_BINS-1:0] wait_hit_reg;
   reg [REPORT_BYTES_W-1:0] wait_bytes_reg;
   reg [COUNTER_W-1:0] histogram_reg[0:HIST_BINS-1];
+  (* keep *) reg [HIST_BINS-1:0] histogram_clear_reg;
+  reg [COUNTER_W:0] histogram_sum[0:HIST_BINS-1];
 
   // READOUT
   reg request_reg;
@@ -102,6 +104,13 @@ module dsc_stats #(
   wire [2*WIDE_W-1:0] used_read_value;
 
   integer index;
+
+  always @* begin
+    for (index = 0; index < HIST_BINS; index = index + 1) begin
+      histogram_sum[index] = {1'b0, histogram_reg[index]} +
+          {{(COUNTER_W + 1 - REPORT_BYTES_W) {1'b0}}, wait_bytes_reg};
+    end
+  end
 
   // UPDATES
   wire [INDEX_W-1:0] sent_index = sent_tag[TAG_W-1:TAG_SUB_W];
@@ -206,6 +215,7 @@ module dsc_stats #(
     if (!rst_n) begin
       event_reg         <= {EVENT_COUNT{1'b0}};
       clear_reg         <= {EVENT_COUNT{1'b0}};
+      histogram_clear_reg <= {HIST_BINS{1'b0}};
       wait_hit_reg      <= {HIST_BINS{1'b0}};
       wait_bytes_reg    <= {REPORT_BYTES_W{1'b0}};
       request_reg       <= 1'b0;
@@ -239,12 +249,16 @@ module dsc_stats #(
       end
 
       // histogram
+      // Bins saturate like the error counters and clear with them.
       wait_bytes_reg <= wait_bytes;
+      histogram_clear_reg <= {HIST_BINS{ctrl_clear_counters}};
       for (index = 0; index < HIST_BINS; index = index + 1) begin
         wait_hit_reg[index] <= wait_valid && (wait_bin == index[BIN_W-1:0]);
-        if (wait_hit_reg[index]) begin
-          histogram_reg[index] <= histogram_reg[index] +
-              {{(COUNTER_W - REPORT_BYTES_W) {1'b0}}, wait_bytes_reg};
+        if (histogram_clear_reg[index]) begin
+          histogram_reg[index] <= {COUNTER_W{1'b0}};
+        end else if (wait_hit_reg[index]) begin
+          histogram_reg[index] <= histogram_sum[index][COUNTER_W] ? COUNTER_MAX :
+              histogram_sum[index][COUNTER_W-1:0];
         end
       end
 

@@ -176,7 +176,8 @@ function void dsc_model::drain_bank(bit [31:0] frame, dsc_config config_used,
       carry_out[report.index] += report.bytes;
       bin = WAIT_BINS - 1;
     end
-    wait_histogram[bin] += 32'(report.bytes);
+    wait_histogram[bin] = (longint'(wait_histogram[bin]) + report.bytes > 64'hFFFF_FFFF) ?
+        32'hFFFF_FFFF : wait_histogram[bin] + 32'(report.bytes);
   end
   banks.delete(frame);
 endfunction

@@ -174,7 +174,10 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
   // Control and status
   case (addr)
     16'h0010: begin
-      if (strb[0] && data[1]) foreach (counters[k]) counters[k] = '0;
+      if (strb[0] && data[1]) begin
+        foreach (counters[k]) counters[k] = '0;
+        foreach (wait_histogram[b]) wait_histogram[b] = '0;
+      end
       if (strb[0] && data[0] && !enable) begin
         enable = 1'b1;
         schedule_copy = null;

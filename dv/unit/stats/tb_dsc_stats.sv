@@ -108,12 +108,16 @@ module tb_dsc_stats;
       used[outcome_index]   = (used[outcome_index] + outcome_used) & WIDE_MASK;
       unused[outcome_index] = (unused[outcome_index] + outcome_granted - outcome_used) & WIDE_MASK;
     end
-    if (wait_valid) histogram[wait_bin] += wait_bytes;
     if (ctrl_clear_counters) begin
       foreach (counters[i]) counters[i] = 0;
+      foreach (histogram[i]) histogram[i] = 0;
     end else begin
       foreach (counters[i]) begin
         if (event_pulse[i] && counters[i] != 32'hFFFF_FFFF) counters[i]++;
+      end
+      if (wait_valid) begin
+        histogram[wait_bin] = (longint'(histogram[wait_bin]) + wait_bytes > 64'hFFFF_FFFF) ?
+            32'hFFFF_FFFF : histogram[wait_bin] + wait_bytes;
       end
     end
   endfunction
