@@ -1,23 +1,26 @@
 // Gap fill with the best-effort list, and the record list in start-word order.
+
+`include "dsc_widths.vh"
+
 module dsc_packer_fill #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer MAX_RECORDS = 1024,
     parameter integer STACK_DEPTH = 516,
     parameter integer STACK_W     = 92
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire start,
-    input wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
-    input wire [31:0] build_frame,
-    output wire done,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             start,
+    input  wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
+    input  wire [         `DSC_FRAME_W-1:0] build_frame,
+    output wire                             done,
 
     // Active configuration
-    input wire [            15:0] cfg_frame_length,
-    input wire [            15:0] cfg_min_grant,
-    input wire [            39:0] cfg_profile_overhead,
-    input wire [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
-    input wire [            55:0] cfg_quiet_alloc_id,
+    input wire [                       `DSC_WORD_W-1:0] cfg_frame_length,
+    input wire [                       `DSC_WORD_W-1:0] cfg_min_grant,
+    input wire [     `DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input wire [         FH_ALLOCS*`DSC_ALLOC_ID_W-1:0] cfg_fh_alloc_id,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_ALLOC_ID_W-1:0] cfg_quiet_alloc_id,
 
     // Stack list RAM
     output wire                           stack_read_enable,
@@ -25,32 +28,32 @@ module dsc_packer_fill #(
     input  wire [            STACK_W-1:0] stack_read_data,
 
     // Best-effort list
-    input  wire        s_be_valid,
-    output wire        s_be_ready,
-    input  wire        s_be_end,
-    input  wire [ 8:0] s_be_index,
-    input  wire [13:0] s_be_alloc_id,
-    input  wire [ 7:0] s_be_onu,
-    input  wire [ 1:0] s_be_profile,
-    input  wire [15:0] s_be_words,
-    input  wire        s_be_status_request,
+    input  wire                       s_be_valid,
+    output wire                       s_be_ready,
+    input  wire                       s_be_end,
+    input  wire [   `DSC_INDEX_W-1:0] s_be_index,
+    input  wire [`DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
+    input  wire [     `DSC_ONU_W-1:0] s_be_onu,
+    input  wire [ `DSC_PROFILE_W-1:0] s_be_profile,
+    input  wire [    `DSC_WORD_W-1:0] s_be_words,
+    input  wire                       s_be_status_request,
 
-    output wire        unplaced_valid,
-    output wire [ 8:0] unplaced_index,
-    output wire [15:0] unplaced_words,
-    output wire        placed_valid,
-    output wire [ 8:0] placed_index,
-    output wire [15:0] placed_words,
+    output wire                    unplaced_valid,
+    output wire [`DSC_INDEX_W-1:0] unplaced_index,
+    output wire [ `DSC_WORD_W-1:0] unplaced_words,
+    output wire                    placed_valid,
+    output wire [`DSC_INDEX_W-1:0] placed_index,
+    output wire [ `DSC_WORD_W-1:0] placed_words,
 
-    output wire        scheduled_valid,
-    output wire [ 4:0] scheduled_index,
-    output wire [ 3:0] scheduled_slot,
-    output wire [31:0] scheduled_bytes,
+    output wire                       scheduled_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] scheduled_index,
+    output wire [    `DSC_SLOT_W-1:0] scheduled_slot,
+    output wire [   `DSC_BYTES_W-1:0] scheduled_bytes,
 
-    output wire         record_write_valid,
-    output wire [127:0] record_write_data,
-    output wire         record_write_pinned,
-    output wire         record_cap
+    output wire                     record_write_valid,
+    output wire [`DSC_RECORD_W-1:0] record_write_data,
+    output wire                     record_write_pinned,
+    output wire                     record_cap
 );
 
   `include "dsc_defs.vh"
@@ -61,7 +64,8 @@ module dsc_packer_fill #(
   localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
   localparam integer ENTRY_DEPTH = 8;
   localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
-  localparam integer BE_DEPTH = 2;
+  localparam integer BE_DEPTH = 4;
+  localparam integer HISTORY_DEPTH = BE_DEPTH + 1;
   localparam integer BE_COUNT_W = $clog2(BE_DEPTH + 1);
   localparam integer QUIET_SELECT_W = $clog2(QUIET_WINDOWS);
   localparam integer FLAGS_W = 8;
@@ -83,11 +87,10 @@ module dsc_packer_fill #(
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT_ENTRY = 3'd1;
-  localparam [2:0] ST_EVAL = 3'd2;
-  localparam [2:0] ST_PLACE = 3'd3;
-  localparam [2:0] ST_FINISH = 3'd4;
-  localparam [2:0] ST_DRAIN = 3'd5;
-  localparam [2:0] ST_DONE = 3'd6;
+  localparam [2:0] ST_GAP = 3'd2;
+  localparam [2:0] ST_FINISH = 3'd3;
+  localparam [2:0] ST_DRAIN = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
 
   localparam [SIZE_W-1:0] SIZE_ONE = 1;
   localparam integer RECORD_LIMIT = MAX_RECORDS;
@@ -219,42 +222,98 @@ module dsc_packer_fill #(
   );
 
   // BEST-EFFORT INPUT
-  wire                  be_take;
-  wire                  be_stage_load;
-  reg                   be_accept_reg;
-  wire                  be_fifo_ready;
-  wire                  be_fifo_valid;
+  // Each list item reads its entry's fragment number on the way in. The read
+  // takes two cycles, and the FIFO behind it keeps room for every read in
+  // flight, so an accepted item is never refused.
+  localparam integer BE_ITEM_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
+  localparam integer BE_W = BE_ITEM_W + TAG_SUB_W;
+  localparam [BE_COUNT_W-1:0] BE_CREDITS = BE_DEPTH[BE_COUNT_W-1:0];
+
+  wire be_take;
+  wire be_stage_load;
+  reg be_accept_reg;
+  wire be_fifo_ready;
+  wire be_fifo_valid;
   wire [BE_COUNT_W-1:0] be_fifo_count;
-  localparam integer BE_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
   wire [BE_W-1:0] be_fifo_data;
+
+  reg lookup1_valid_reg;
+  reg lookup2_valid_reg;
+  reg [BE_ITEM_W-1:0] lookup1_item_reg;
+  reg [BE_ITEM_W-1:0] lookup2_item_reg;
+  reg lookup1_mark_reg;  // the entry has a number this build
+  reg lookup2_mark_reg;
+  wire [TAG_SUB_W-1:0] lookup_number;
+
+  wire [BE_COUNT_W-1:0] be_in_flight = {{(BE_COUNT_W - 1) {1'b0}}, lookup1_valid_reg} +
+      {{(BE_COUNT_W - 1) {1'b0}}, lookup2_valid_reg};
+  wire be_room = (be_fifo_count + be_in_flight) < BE_CREDITS;
+  wire be_accept = s_be_valid & s_be_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       be_accept_reg <= 1'b0;
     end else if (start) begin
       be_accept_reg <= 1'b1;
-    end else if (s_be_valid & s_be_ready & s_be_end) begin
+    end else if (be_accept & s_be_end) begin
       be_accept_reg <= 1'b0;
     end
   end
 
-  assign s_be_ready = be_fifo_ready & be_accept_reg;
+  assign s_be_ready = be_accept_reg & be_room;
+
+  // Fragment numbers per Alloc-ID index, valid where the mark is set
+  reg  [FRAGMENT_TABLE-1:0] fragment_mark_reg;
+  reg  [       INDEX_W-1:0] grant_index_reg;
+  wire                      number_write;
+  wire [     TAG_SUB_W-1:0] number_write_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup1_valid_reg <= 1'b0;
+      lookup2_valid_reg <= 1'b0;
+    end else begin
+      lookup1_valid_reg <= be_accept;
+      lookup2_valid_reg <= lookup1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    lookup1_item_reg <= {
+      s_be_end, s_be_index, s_be_alloc_id, s_be_onu, s_be_profile, s_be_words, s_be_status_request
+    };
+    lookup1_mark_reg <= fragment_mark_reg[s_be_index];
+    lookup2_item_reg <= lookup1_item_reg;
+    lookup2_mark_reg <= lookup1_mark_reg;
+  end
+
+  // The RAM has no reset, so its enables are held low through reset.
+  dsc_ram_1r1w #(
+      .WIDTH(TAG_SUB_W),
+      .DEPTH(FRAGMENT_TABLE)
+  ) fragment_ram (
+      .clk          (clk),
+      .read_enable  (rst_n & be_accept),
+      .read_address (s_be_index),
+      .read_data    (lookup_number),
+      .write_enable (rst_n & number_write),
+      .write_address(grant_index_reg),
+      .write_data   (number_write_value)
+  );
 
   dsc_fifo #(
       .WIDTH(BE_W),
       .DEPTH(BE_DEPTH)
   ) be_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(s_be_valid & be_accept_reg),
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(lookup2_valid_reg),
       .s_ready(be_fifo_ready),
-      .s_data({
-        s_be_end, s_be_index, s_be_alloc_id, s_be_onu, s_be_profile, s_be_words, s_be_status_request
-      }),
+      .s_data ({lookup2_item_reg, lookup2_mark_reg ? lookup_number : {TAG_SUB_W{1'b0}}}),
       .m_valid(be_fifo_valid),
       .m_ready(be_stage_load),
-      .m_data(be_fifo_data),
-      .count(be_fifo_count)
+      .m_data (be_fifo_data),
+      .count  (be_fifo_count)
   );
 
   // Next grant, with its overhead and the room it needs with that overhead
@@ -266,11 +325,14 @@ module dsc_packer_fill #(
   reg [ PROFILE_W-1:0] be_profile_reg;
   reg [    WORD_W-1:0] be_words_reg;
   reg                  be_status_reg;
+  reg [ TAG_SUB_W-1:0] be_number_reg;
   reg [OVERHEAD_W-1:0] be_overhead_reg;
   reg [      WORD_W:0] be_need_reg;  // OH + MIN_GRANT
+  reg [      WORD_W:0] be_cost_reg;  // words + OH
 
   assign be_stage_load = ~be_valid_reg | be_take;
-  wire [PROFILE_W-1:0] be_fifo_profile = be_fifo_data[1+WORD_W+:PROFILE_W];
+  wire [PROFILE_W-1:0] be_fifo_profile = be_fifo_data[TAG_SUB_W+1+WORD_W+:PROFILE_W];
+  wire [WORD_W-1:0] be_fifo_words = be_fifo_data[TAG_SUB_W+1+:WORD_W];
   wire [OVERHEAD_W-1:0] be_fifo_overhead = cfg_profile_overhead[be_fifo_profile*OVERHEAD_W+:OVERHEAD_W];
 
   always @(posedge clk) begin
@@ -284,14 +346,14 @@ module dsc_packer_fill #(
   always @(posedge clk) begin
     if (be_stage_load && be_fifo_valid) begin
       {be_end_reg, be_index_reg, be_alloc_id_reg, be_onu_reg, be_profile_reg, be_words_reg,
-       be_status_reg} <= be_fifo_data;
+       be_status_reg, be_number_reg} <= be_fifo_data;
       be_overhead_reg <= be_fifo_overhead;
       be_need_reg <= {1'b0, cfg_min_grant} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
+      be_cost_reg <= {1'b0, be_fifo_words} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
     end
   end
 
   wire be_grant = be_valid_reg & ~be_end_reg & (be_words_reg != {WORD_W{1'b0}});
-  wire be_skip = be_valid_reg & ~be_end_reg & (be_words_reg == {WORD_W{1'b0}});
 
   // CURRENT ENTRY
   reg current_last_reg;
@@ -310,50 +372,52 @@ module dsc_packer_fill #(
 
   // CURRENT GRANT
   reg grant_valid_reg;
-  reg [INDEX_W-1:0] grant_index_reg;
   reg [ALLOC_ID_W-1:0] grant_alloc_id_reg;
   reg [ONU_W-1:0] grant_onu_reg;
   reg [PROFILE_W-1:0] grant_profile_reg;
-  reg [WORD_W-1:0] grant_words_reg;  // still to place
+  reg [WORD_W-1:0] grant_words_reg;  // W, still to place
+  reg [WORD_W:0] grant_cost_reg;  // W + OH
   reg [WORD_W-1:0] grant_total_reg;
-  reg [WORD_W-1:0] grant_placed_reg;
   reg grant_status_reg;
   reg [OVERHEAD_W-1:0] grant_overhead_reg;
   reg [WORD_W:0] grant_need_reg;
   reg [TAG_SUB_W-1:0] grant_fragment_reg;
-
-  // Fragment numbers per Alloc-ID index, cleared per build by the mark bits
-  reg [TAG_SUB_W-1:0] fragment_number_reg[0:FRAGMENT_TABLE-1];
-  reg [FRAGMENT_TABLE-1:0] fragment_mark_reg;
-
-  // EVALUATION RESULTS
-  reg eval_join_reg;
-  reg [WORD_W-1:0] eval_avail_reg;  // room after the overhead
-  reg [WORD_W-1:0] eval_start_reg;  // fragment start
 
   // FILL STATE
   reg list_done_reg;
   reg stop_reg;  // gaps or record budget exhausted
   reg [RECORD_COUNT_W-1:0] fragment_budget_reg;
 
-  // GAP EVALUATION
-  wire joins_burst = before_grant_reg & (before_onu_reg == grant_onu_reg);
-  wire [WORD_W:0] need = joins_burst ? {1'b0, cfg_min_grant} : grant_need_reg;
-  wire fits = {1'b0, current_room_reg} >= need;
+  // FRAGMENT
+  // Both outcomes of the burst membership are worked out from registers and
+  // the membership only selects between them, so that a fragment takes one
+  // add and can be placed every cycle.
   wire [WORD_W-1:0] overhead_words = {{(WORD_W - OVERHEAD_W) {1'b0}}, grant_overhead_reg};
+  wire joins_burst = before_grant_reg & (before_onu_reg == grant_onu_reg);
 
-  // FRAGMENT PLACEMENT
-  wire [WORD_W:0] leftover = {1'b0, eval_avail_reg} - {1'b0, grant_words_reg};
-  wire take_all = ~leftover[WORD_W];
-  wire [WORD_W-1:0] fragment_words = take_all ? grant_words_reg : eval_avail_reg;
+  wire fits_joined = current_room_reg >= cfg_min_grant;
+  wire fits_alone = {1'b0, current_room_reg} >= grant_need_reg;
+  wire [WORD_W:0] rest_joined = {1'b0, current_room_reg} - {1'b0, grant_words_reg};  // R - W
+  wire [WORD_W+1:0] rest_alone = {2'b00, current_room_reg} - {1'b0, grant_cost_reg};  // R - W - OH
+  wire [WORD_W-1:0] room_alone = current_room_reg - overhead_words;
+  wire [WORD_W-1:0] left_joined = grant_words_reg - current_room_reg;
+  wire [WORD_W:0] left_alone = grant_cost_reg - {1'b0, current_room_reg};
+  wire [WORD_W-1:0] end_joined = current_position_reg + grant_words_reg;
+  wire [WORD_W:0] end_alone = {1'b0, current_position_reg} + grant_cost_reg;
+  wire [WORD_W-1:0] start_alone = current_position_reg + overhead_words;
+
+  wire fits = joins_burst ? fits_joined : fits_alone;
+  wire take_all = joins_burst ? ~rest_joined[WORD_W] : ~rest_alone[WORD_W+1];
+  wire [WORD_W-1:0] fragment_start = joins_burst ? current_position_reg : start_alone;
+  wire [WORD_W-1:0] fragment_room = joins_burst ? current_room_reg : room_alone;
+  wire [WORD_W-1:0] fragment_words = take_all ? grant_words_reg : fragment_room;
+  wire [WORD_W-1:0] room_after = joins_burst ? rest_joined[WORD_W-1:0] : rest_alone[WORD_W-1:0];
+  wire [WORD_W-1:0] position_after = joins_burst ? end_joined : end_alone[WORD_W-1:0];
+  wire [WORD_W-1:0] words_after = joins_burst ? left_joined : left_alone[WORD_W-1:0];
+
   wire budget_spent = fragment_budget_reg == {RECORD_COUNT_W{1'b0}};
-  wire [   TAG_SUB_W-1:0] fragment_following = (grant_fragment_reg == FRAGMENT_LAST) ?
+  wire [TAG_SUB_W-1:0] fragment_following = (grant_fragment_reg == FRAGMENT_LAST) ?
       FRAGMENT_LAST : grant_fragment_reg + 1'b1;
-
-  // Fragment number of the grant being loaded; the current grant's newest
-  // number is forwarded because its table write lands at the same edge.
-  wire [   TAG_SUB_W-1:0] fragment_table = fragment_mark_reg[be_index_reg] ?
-      fragment_number_reg[be_index_reg] : {TAG_SUB_W{1'b0}};
 
   reg load_grant;
   reg release_grant;  // with placed and unplaced pulses
@@ -365,8 +429,61 @@ module dsc_packer_fill #(
   reg drain_grant;
   reg be_consume;
 
-  wire [TAG_SUB_W-1:0] load_fragment = (place_fragment && grant_index_reg == be_index_reg) ?
-      fragment_following : fragment_table;
+  // FRAGMENT NUMBERS
+  // A grant writes its next number back when it is released. A list item
+  // read its number when it was accepted, and every write since then is
+  // still in the history, which holds one write per item that can be ahead
+  // of it. The newest matching write wins, and a write in the loading cycle
+  // itself is taken straight from the grant.
+  wire release_all = place_fragment & take_all;
+
+  assign number_write       = release_grant;
+  assign number_write_value = release_all ? fragment_following : grant_fragment_reg;
+
+  reg [HISTORY_DEPTH-1:0] history_valid_reg;
+  reg [INDEX_W-1:0] history_index_reg[0:HISTORY_DEPTH-1];
+  reg [TAG_SUB_W-1:0] history_number_reg[0:HISTORY_DEPTH-1];
+  reg [TAG_SUB_W-1:0] history_number;
+  integer age;
+
+  always @* begin
+    history_number = be_number_reg;
+    for (age = HISTORY_DEPTH - 1; age >= 0; age = age - 1) begin
+      if (history_valid_reg[age] && history_index_reg[age] == be_index_reg) begin
+        history_number = history_number_reg[age];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      history_valid_reg <= {HISTORY_DEPTH{1'b0}};
+    end else if (number_write) begin
+      history_valid_reg <= {history_valid_reg[HISTORY_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (number_write) begin
+      history_index_reg[0]  <= grant_index_reg;
+      history_number_reg[0] <= number_write_value;
+      for (age = 1; age < HISTORY_DEPTH; age = age + 1) begin
+        history_index_reg[age]  <= history_index_reg[age-1];
+        history_number_reg[age] <= history_number_reg[age-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      fragment_mark_reg <= {FRAGMENT_TABLE{1'b0}};
+    end else if (number_write) begin
+      fragment_mark_reg[grant_index_reg] <= 1'b1;
+    end
+  end
+
+  wire [TAG_SUB_W-1:0] load_fragment = (number_write && grant_index_reg == be_index_reg) ?
+      number_write_value : history_number;
 
   // CONTROL
   always @* begin
@@ -397,11 +514,11 @@ module dsc_packer_fill #(
       ST_WAIT_ENTRY: begin
         if (entry_valid) begin
           take_entry = 1'b1;
-          state_next = ST_EVAL;
+          state_next = ST_GAP;
         end
       end
 
-      ST_EVAL: begin
+      ST_GAP: begin
         if (stop_reg || (list_done_reg && !grant_valid_reg)) begin
           finish_entry = 1'b1;
         end else if (!grant_valid_reg) begin
@@ -409,20 +526,13 @@ module dsc_packer_fill #(
             be_consume = 1'b1;
             load_grant = be_grant;
           end
-        end else if (fits) begin
-          state_next = ST_PLACE;
-        end else begin
+        end else if (!fits) begin
           // Too short for this grant: the gap is abandoned.
           finish_entry = 1'b1;
-        end
-      end
-
-      ST_PLACE: begin
-        if (budget_spent) begin
+        end else if (budget_spent) begin
           cap_event     = 1'b1;
           set_stop      = 1'b1;
           release_grant = 1'b1;
-          state_next    = ST_EVAL;
         end else begin
           place_fragment = 1'b1;
           if (take_all) begin
@@ -431,7 +541,6 @@ module dsc_packer_fill #(
               be_consume = 1'b1;
               load_grant = 1'b1;
             end
-            state_next = ST_EVAL;
           end else begin
             state_next = ST_FINISH;
           end
@@ -464,7 +573,7 @@ module dsc_packer_fill #(
         end
       end else if (entry_valid) begin
         take_entry = 1'b1;
-        state_next = ST_EVAL;
+        state_next = ST_GAP;
       end else begin
         state_next = ST_WAIT_ENTRY;
       end
@@ -521,7 +630,8 @@ module dsc_packer_fill #(
     end
   end
 
-  // Grant registers
+  // Grant registers. A partial fragment ends the gap, and the cycle that
+  // writes the gap's item brings the cost up to date.
   always @(posedge clk) begin
     if (load_grant) begin
       grant_index_reg    <= be_index_reg;
@@ -529,38 +639,20 @@ module dsc_packer_fill #(
       grant_onu_reg      <= be_onu_reg;
       grant_profile_reg  <= be_profile_reg;
       grant_words_reg    <= be_words_reg;
+      grant_cost_reg     <= be_cost_reg;
       grant_total_reg    <= be_words_reg;
-      grant_placed_reg   <= {WORD_W{1'b0}};
       grant_status_reg   <= be_status_reg;
       grant_overhead_reg <= be_overhead_reg;
       grant_need_reg     <= be_need_reg;
       grant_fragment_reg <= load_fragment;
-    end else if (place_fragment) begin
-      grant_words_reg    <= grant_words_reg - eval_avail_reg;
-      grant_placed_reg   <= grant_placed_reg + eval_avail_reg;
-      grant_fragment_reg <= fragment_following;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == ST_EVAL) begin
-      eval_join_reg  <= joins_burst;
-      eval_avail_reg <= joins_burst ? current_room_reg : current_room_reg - overhead_words;
-      eval_start_reg <= joins_burst ? current_position_reg : current_position_reg + overhead_words;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      fragment_mark_reg <= {FRAGMENT_TABLE{1'b0}};
-    end else if (place_fragment) begin
-      fragment_mark_reg[grant_index_reg] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (place_fragment) begin
-      fragment_number_reg[grant_index_reg] <= fragment_following;
+    end else begin
+      if (place_fragment) begin
+        grant_words_reg    <= words_after;
+        grant_fragment_reg <= fragment_following;
+      end
+      if (state_reg == ST_FINISH) begin
+        grant_cost_reg <= {1'b0, grant_words_reg} + {1'b0, overhead_words};
+      end
     end
   end
 
@@ -579,8 +671,8 @@ module dsc_packer_fill #(
       current_item_reg     <= entry_data[ITEM_W-1:0];
     end else if (place_fragment) begin
       if (take_all) begin
-        current_position_reg <= eval_start_reg + grant_words_reg;
-        current_room_reg     <= leftover[WORD_W-1:0];
+        current_position_reg <= position_after;
+        current_room_reg     <= room_after;
       end else begin
         current_position_reg <= current_gap_end_reg;
         current_room_reg     <= {WORD_W{1'b0}};
@@ -622,7 +714,7 @@ module dsc_packer_fill #(
     item_flags[FLAG_COLLISION] = current_item_reg[ITEM_COLLISION];
 
     fragment_flags = {FLAGS_W{1'b0}};
-    fragment_flags[FLAG_FIRST] = ~eval_join_reg;
+    fragment_flags[FLAG_FIRST] = ~joins_burst;
     fragment_flags[FLAG_STATUS_REQUEST] = grant_status_reg;
 
     item_record = {RECORD_W{1'b0}};
@@ -638,7 +730,7 @@ module dsc_packer_fill #(
 
     fragment_record = {RECORD_W{1'b0}};
     fragment_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
-    fragment_record[REC_START_LSB+:WORD_W] = eval_start_reg;
+    fragment_record[REC_START_LSB+:WORD_W] = fragment_start;
     fragment_record[REC_SIZE_LSB+:WORD_W] = fragment_words;
     fragment_record[REC_FLAGS_LSB+:FLAGS_W] = fragment_flags;
     fragment_record[REC_ONU_LSB+:ONU_W] = grant_onu_reg;
@@ -663,8 +755,8 @@ module dsc_packer_fill #(
   reg record_cap_reg;
 
   wire item_written = finish_entry & ~current_last_reg;
-  wire [WORD_W-1:0] release_placed = (place_fragment && take_all) ? grant_total_reg : grant_placed_reg;
-  wire release_unplaced = release_grant & ~(place_fragment & take_all);
+  wire [WORD_W-1:0] release_placed = release_all ? grant_total_reg : grant_total_reg - grant_words_reg;
+  wire release_unplaced = release_grant & ~release_all;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -676,7 +768,7 @@ module dsc_packer_fill #(
     end else begin
       record_valid_reg    <= item_written | place_fragment;
       scheduled_valid_reg <= item_written & ~current_quiet;
-      placed_valid_reg    <= release_grant & (release_placed != {WORD_W{1'b0}});
+      placed_valid_reg    <= release_grant & (release_all | (grant_total_reg != grant_words_reg));
       unplaced_valid_reg  <= (release_unplaced & (grant_words_reg != {WORD_W{1'b0}})) | drain_grant;
       record_cap_reg      <= cap_event;
     end
@@ -710,6 +802,13 @@ module dsc_packer_fill #(
   assign record_cap = record_cap_reg;
   assign done = state_reg == ST_DONE;
 
-  wire unused_fill = ^{stack_read_data[STACK_W-1:ITEM_W], entry_ready, be_fifo_count, be_skip};
+  wire unused_fill = ^{
+    stack_read_data[STACK_W-1:ITEM_W],
+    entry_ready,
+    be_fifo_ready,
+    rest_alone[WORD_W],
+    left_alone[WORD_W],
+    end_alone[WORD_W]
+  };
 
 endmodule

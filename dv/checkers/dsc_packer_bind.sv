@@ -50,7 +50,7 @@ bind dsc_packer dsc_packer_checker #(
     .fill_abandon       (fill.finish_entry && fill.state_reg == 3'd2 && fill.grant_valid_reg &&
                          !fill.stop_reg && !fill.list_done_reg),
     .fill_fragment      (fill.place_fragment),
-    .fill_joins         (fill.eval_join_reg),
+    .fill_joins         (fill.joins_burst),
     .fill_gap_full      (fill.place_fragment && !fill.take_all),
     .record_cap         (fill.record_cap)
 );

@@ -1102,6 +1102,24 @@ module tb_dsc_packer;
     run_frame("spill to the next slot and the carry");
   endtask
 
+  // One Alloc-ID index at distances 1 to 6 in the list, with short gaps so
+  // that its grants split and the fragment numbers run on across grants.
+  task automatic case_fragment_numbers();
+    base_config();
+    frame_length = 8000;
+    set_entry(0, 100, 300, MAX_SPLITS, 2, 1);
+    for (int j = 0; j < MAX_SPLITS; j++) demand[0][j] = 40;
+    split_entries();
+    for (int distance = 1; distance <= 6; distance++) begin
+      add_grant(400, 3, 1, 150 + 10 * distance, 1'b0);
+      for (int k = 1; k < distance; k++) add_grant(400 + k, 4 + k, 0, 30, 1'b0);
+    end
+    add_grant(400, 3, 1, 500, 1'b0);
+    pin_gap_percent = 0;
+    be_gap_percent  = 0;
+    run_frame("fragment numbers across grants");
+  endtask
+
   // More list grants than records: the cap stops the fill once.
   task automatic case_record_cap();
     base_config();
@@ -1304,6 +1322,7 @@ module tb_dsc_packer;
     case_same_onu_pair();
     case_edges();
     case_spill();
+    case_fragment_numbers();
     case_throughput();
     case_record_cap();
     case_worst_placement();
