@@ -1,4 +1,7 @@
 // Two-input merge of sorted key streams into a small output FIFO.
+
+`include "dsc_widths.vh"
+
 module dsc_merge_node #(
     parameter integer DATA_W  = 26,
     parameter integer KEY_LSB = 9,

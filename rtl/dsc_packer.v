@@ -1,4 +1,7 @@
 // Timeline packer: pinned placement, gap fill and the record list of one build.
+
+`include "dsc_widths.vh"
+
 module dsc_packer #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer MAX_RECORDS = 1024,
@@ -10,71 +13,71 @@ module dsc_packer #(
     output wire init_done_packer,
 
     // Build chain
-    input  wire        build_start,
-    input  wire [31:0] build_frame,
-    output wire        build_done,
+    input  wire                    build_start,
+    input  wire [`DSC_FRAME_W-1:0] build_frame,
+    output wire                    build_done,
 
     // Active configuration
-    input wire [            15:0] cfg_frame_length,
-    input wire [            15:0] cfg_min_grant,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
-    input wire [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
-    input wire [            39:0] cfg_profile_overhead,
-    input wire [             3:0] cfg_quiet_enable,
-    input wire [            63:0] cfg_quiet_start,
-    input wire [            63:0] cfg_quiet_length,
-    input wire [            55:0] cfg_quiet_alloc_id,
+    input wire [`DSC_WORD_W-1:0] cfg_frame_length,
+    input wire [`DSC_WORD_W-1:0] cfg_min_grant,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
+    input wire [FH_ALLOCS*`DSC_ALLOC_ID_W-1:0] cfg_fh_alloc_id,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input wire [`DSC_QUIET_WINDOWS-1:0] cfg_quiet_enable,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_start,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_length,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_ALLOC_ID_W-1:0] cfg_quiet_alloc_id,
 
     // Pinned items in start-word order
-    input  wire        s_pin_valid,
-    output wire        s_pin_ready,
-    input  wire        s_pin_end,
-    input  wire [ 4:0] s_pin_index,
-    input  wire [ 3:0] s_pin_slot,
-    input  wire        s_pin_last_slot,
-    input  wire [15:0] s_pin_start,
-    input  wire [15:0] s_pin_words,
-    input  wire [15:0] s_pin_cap,
-    input  wire [31:0] s_pin_bytes,
-    input  wire [ 7:0] s_pin_onu,
-    input  wire [ 1:0] s_pin_profile,
+    input  wire                       s_pin_valid,
+    output wire                       s_pin_ready,
+    input  wire                       s_pin_end,
+    input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
+    input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
+    input  wire                       s_pin_last_slot,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_start,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_words,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
+    input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
+    input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
+    input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
 
     // Spill of each entry for the next build
-    output wire        carry_valid,
-    output wire [ 4:0] carry_index,
-    output wire [31:0] carry_bytes,
+    output wire                       carry_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] carry_index,
+    output wire [   `DSC_BYTES_W-1:0] carry_bytes,
 
     // Best-effort list
-    output wire        dba_start,
-    output wire [31:0] dba_capacity,
-    input  wire        s_be_valid,
-    output wire        s_be_ready,
-    input  wire        s_be_end,
-    input  wire [ 8:0] s_be_index,
-    input  wire [13:0] s_be_alloc_id,
-    input  wire [ 7:0] s_be_onu,
-    input  wire [ 1:0] s_be_profile,
-    input  wire [15:0] s_be_words,
-    input  wire        s_be_status_request,
-    output wire        unplaced_valid,
-    output wire [ 8:0] unplaced_index,
-    output wire [15:0] unplaced_words,
-    output wire        placed_valid,
-    output wire [ 8:0] placed_index,
-    output wire [15:0] placed_words,
+    output wire                       dba_start,
+    output wire [`DSC_CAPACITY_W-1:0] dba_capacity,
+    input  wire                       s_be_valid,
+    output wire                       s_be_ready,
+    input  wire                       s_be_end,
+    input  wire [   `DSC_INDEX_W-1:0] s_be_index,
+    input  wire [`DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
+    input  wire [     `DSC_ONU_W-1:0] s_be_onu,
+    input  wire [ `DSC_PROFILE_W-1:0] s_be_profile,
+    input  wire [    `DSC_WORD_W-1:0] s_be_words,
+    input  wire                       s_be_status_request,
+    output wire                       unplaced_valid,
+    output wire [   `DSC_INDEX_W-1:0] unplaced_index,
+    output wire [    `DSC_WORD_W-1:0] unplaced_words,
+    output wire                       placed_valid,
+    output wire [   `DSC_INDEX_W-1:0] placed_index,
+    output wire [    `DSC_WORD_W-1:0] placed_words,
 
     // Placed pinned bytes per slot tag
-    output wire        scheduled_valid,
-    output wire [ 4:0] scheduled_index,
-    output wire [ 3:0] scheduled_slot,
-    output wire [31:0] scheduled_bytes,
+    output wire                       scheduled_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] scheduled_index,
+    output wire [    `DSC_SLOT_W-1:0] scheduled_slot,
+    output wire [   `DSC_BYTES_W-1:0] scheduled_bytes,
 
     // Records into the emitter's build buffer
-    output wire         record_write_valid,
-    output wire [127:0] record_write_data,
-    output wire         record_write_pinned,
+    output wire                     record_write_valid,
+    output wire [`DSC_RECORD_W-1:0] record_write_data,
+    output wire                     record_write_pinned,
 
-    output wire [22:0] event_packer
+    output wire [`DSC_EVENT_COUNT-1:0] event_packer
 );
 
   `include "dsc_defs.vh"
@@ -83,7 +86,7 @@ module dsc_packer #(
   localparam integer STACK_W = 92;
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
-  localparam integer CAPACITY_W = 32;
+  localparam integer CAPACITY_W = `DSC_CAPACITY_W;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_PLACE = 2'd1;

@@ -1,4 +1,7 @@
 // Pinned item preparation: the sums of each item a stage at a time, merged with the quiet windows in start order.
+
+`include "dsc_widths.vh"
+
 module dsc_packer_head #(
     parameter integer FH_ALLOCS = 32
 ) (
@@ -7,47 +10,47 @@ module dsc_packer_head #(
     input wire start,
 
     // Active configuration
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
-    input wire [            39:0] cfg_profile_overhead,
-    input wire [             3:0] cfg_quiet_enable,
-    input wire [            63:0] cfg_quiet_start,
-    input wire [            63:0] cfg_quiet_length,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input wire [`DSC_QUIET_WINDOWS-1:0] cfg_quiet_enable,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_start,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_length,
 
     // Pinned items in start-word order
-    input  wire        s_pin_valid,
-    output wire        s_pin_ready,
-    input  wire        s_pin_end,
-    input  wire [ 4:0] s_pin_index,
-    input  wire [ 3:0] s_pin_slot,
-    input  wire [15:0] s_pin_start,
-    input  wire [15:0] s_pin_words,
-    input  wire [15:0] s_pin_cap,
-    input  wire [31:0] s_pin_bytes,
-    input  wire [ 7:0] s_pin_onu,
-    input  wire [ 1:0] s_pin_profile,
+    input  wire                       s_pin_valid,
+    output wire                       s_pin_ready,
+    input  wire                       s_pin_end,
+    input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
+    input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_start,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_words,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
+    input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
+    input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
+    input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
 
     // Quiet windows and pinned items in placement order
-    output wire        m_head_valid,
-    input  wire        m_head_ready,
-    output wire        m_head_end,
-    output wire        m_head_quiet,
-    output wire [ 4:0] m_head_index,        // entry, or window of a quiet window
-    output wire [ 3:0] m_head_slot,
-    output wire [ 7:0] m_head_onu,
-    output wire [ 1:0] m_head_profile,
-    output wire [15:0] m_head_start,
-    output wire [15:0] m_head_span_start,   // start - OH
-    output wire [15:0] m_head_words,
-    output wire [17:0] m_head_bytes,
-    output wire [15:0] m_head_end_word,     // start + words
-    output wire [16:0] m_head_fixed_start,  // start + F
-    output wire [19:0] m_head_bytes_fixed,  // bytes + 4 * (start + F)
-    output wire [ 9:0] m_head_overhead,
-    output wire [15:0] m_head_cap,
-    output wire        m_head_covers,       // F >= cap
-    output wire [17:0] m_head_limit,        // 4 * (cap - F), 0 when covered
-    output wire [18:0] m_head_over,         // bytes - limit, signed
-    output wire [19:0] m_head_round         // bytes + 4F + 3
+    output wire                       m_head_valid,
+    input  wire                       m_head_ready,
+    output wire                       m_head_end,
+    output wire                       m_head_quiet,
+    output wire [`DSC_FH_INDEX_W-1:0] m_head_index,        // entry, or window of a quiet window
+    output wire [    `DSC_SLOT_W-1:0] m_head_slot,
+    output wire [     `DSC_ONU_W-1:0] m_head_onu,
+    output wire [ `DSC_PROFILE_W-1:0] m_head_profile,
+    output wire [    `DSC_WORD_W-1:0] m_head_start,
+    output wire [    `DSC_WORD_W-1:0] m_head_span_start,   // start - OH
+    output wire [    `DSC_WORD_W-1:0] m_head_words,
+    output wire [    `DSC_WORD_W+1:0] m_head_bytes,
+    output wire [    `DSC_WORD_W-1:0] m_head_end_word,     // start + words
+    output wire [      `DSC_WORD_W:0] m_head_fixed_start,  // start + F
+    output wire [    `DSC_WORD_W+3:0] m_head_bytes_fixed,  // bytes + 4 * (start + F)
+    output wire [`DSC_OVERHEAD_W-1:0] m_head_overhead,
+    output wire [    `DSC_WORD_W-1:0] m_head_cap,
+    output wire                       m_head_covers,       // F >= cap
+    output wire [    `DSC_WORD_W+1:0] m_head_limit,        // 4 * (cap - F), 0 when covered
+    output wire [    `DSC_WORD_W+2:0] m_head_over,         // bytes - limit, signed
+    output wire [    `DSC_WORD_W+3:0] m_head_round         // bytes + 4F + 3
 );
 
   `include "dsc_defs.vh"

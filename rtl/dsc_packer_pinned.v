@@ -1,4 +1,7 @@
 // Pinned placement of quiet windows and fronthaul grants on a stack in start order.
+
+`include "dsc_widths.vh"
+
 module dsc_packer_pinned #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer STACK_DEPTH = 516,
@@ -10,24 +13,24 @@ module dsc_packer_pinned #(
     input wire start,
 
     // Active configuration
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
-    input wire [            39:0] cfg_profile_overhead,
-    input wire [             3:0] cfg_quiet_enable,
-    input wire [            63:0] cfg_quiet_start,
-    input wire [            63:0] cfg_quiet_length,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input wire [`DSC_QUIET_WINDOWS-1:0] cfg_quiet_enable,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_start,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_length,
 
     // Pinned items in start-word order
-    input  wire        s_pin_valid,
-    output wire        s_pin_ready,
-    input  wire        s_pin_end,
-    input  wire [ 4:0] s_pin_index,
-    input  wire [ 3:0] s_pin_slot,
-    input  wire [15:0] s_pin_start,
-    input  wire [15:0] s_pin_words,
-    input  wire [15:0] s_pin_cap,
-    input  wire [31:0] s_pin_bytes,
-    input  wire [ 7:0] s_pin_onu,
-    input  wire [ 1:0] s_pin_profile,
+    input  wire                       s_pin_valid,
+    output wire                       s_pin_ready,
+    input  wire                       s_pin_end,
+    input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
+    input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_start,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_words,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
+    input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
+    input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
+    input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
 
     // Stack list RAM
     output wire                           stack_read_enable,
@@ -40,14 +43,14 @@ module dsc_packer_pinned #(
     // Result
     output wire                             placed,          // pulse, stack complete in RAM
     output wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
-    output wire [                     15:0] occupied_words,
+    output wire [          `DSC_WORD_W-1:0] occupied_words,
     output wire                             carry_done,
     output wire                             collision,
 
     // Spill of each entry to its carry
-    output wire        carry_valid,
-    output wire [ 4:0] carry_index,
-    output wire [31:0] carry_bytes
+    output wire                       carry_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] carry_index,
+    output wire [   `DSC_BYTES_W-1:0] carry_bytes
 );
 
   `include "dsc_defs.vh"

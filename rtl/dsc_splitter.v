@@ -1,4 +1,7 @@
 // Micro-TDM splitter: capped pinned items from slot demand, merged in start-word order.
+
+`include "dsc_widths.vh"
+
 module dsc_splitter #(
     parameter integer FH_ALLOCS  = 32,
     parameter integer MAX_SPLITS = 16
@@ -7,41 +10,41 @@ module dsc_splitter #(
     input wire rst_n,
 
     // Active configuration
-    input wire [            15:0] cfg_frame_length,
-    input wire [ FH_ALLOCS*8-1:0] cfg_fh_onu,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_phase,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_spacing,
-    input wire [ FH_ALLOCS*5-1:0] cfg_fh_splits,
-    input wire [ FH_ALLOCS*2-1:0] cfg_fh_profile,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
-    input wire [            39:0] cfg_profile_overhead,
+    input wire [`DSC_WORD_W-1:0] cfg_frame_length,
+    input wire [FH_ALLOCS*`DSC_ONU_W-1:0] cfg_fh_onu,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_phase,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_spacing,
+    input wire [FH_ALLOCS*`DSC_SPLITS_W-1:0] cfg_fh_splits,
+    input wire [FH_ALLOCS*`DSC_PROFILE_W-1:0] cfg_fh_profile,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
 
     // Slot demand in entry and slot order
-    input  wire        s_slot_valid,
-    output wire        s_slot_ready,
-    input  wire        s_slot_end,
-    input  wire [ 4:0] s_slot_index,
-    input  wire [ 3:0] s_slot_number,
-    input  wire [31:0] s_slot_bytes,
+    input  wire                       s_slot_valid,
+    output wire                       s_slot_ready,
+    input  wire                       s_slot_end,
+    input  wire [`DSC_FH_INDEX_W-1:0] s_slot_index,
+    input  wire [    `DSC_SLOT_W-1:0] s_slot_number,
+    input  wire [   `DSC_BYTES_W-1:0] s_slot_bytes,
 
     // Excess of each entry's last slot
-    output wire        carry_valid,
-    output wire [ 4:0] carry_index,
-    output wire [31:0] carry_bytes,
+    output wire                       carry_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] carry_index,
+    output wire [   `DSC_BYTES_W-1:0] carry_bytes,
 
     // Pinned items in start-word order
-    output wire        m_pin_valid,
-    input  wire        m_pin_ready,
-    output wire        m_pin_end,
-    output wire [ 4:0] m_pin_index,
-    output wire [ 3:0] m_pin_slot,
-    output wire        m_pin_last_slot,
-    output wire [15:0] m_pin_start,
-    output wire [15:0] m_pin_words,
-    output wire [15:0] m_pin_cap,
-    output wire [31:0] m_pin_bytes,
-    output wire [ 7:0] m_pin_onu,
-    output wire [ 1:0] m_pin_profile
+    output wire                       m_pin_valid,
+    input  wire                       m_pin_ready,
+    output wire                       m_pin_end,
+    output wire [`DSC_FH_INDEX_W-1:0] m_pin_index,
+    output wire [    `DSC_SLOT_W-1:0] m_pin_slot,
+    output wire                       m_pin_last_slot,
+    output wire [    `DSC_WORD_W-1:0] m_pin_start,
+    output wire [    `DSC_WORD_W-1:0] m_pin_words,
+    output wire [    `DSC_WORD_W-1:0] m_pin_cap,
+    output wire [   `DSC_BYTES_W-1:0] m_pin_bytes,
+    output wire [     `DSC_ONU_W-1:0] m_pin_onu,
+    output wire [ `DSC_PROFILE_W-1:0] m_pin_profile
 );
 
   `include "dsc_defs.vh"
