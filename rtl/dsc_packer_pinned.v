@@ -352,10 +352,16 @@ module dsc_packer_pinned #(
   wire head_item = head_valid_reg & ~head_end_reg;
   wire spill_pending_hit;
   wire head_spill_hit = ~head_quiet_reg & ~head_resplit_reg & spill_pending_hit;
-  wire head_skip = ~head_quiet_reg & (head_words_reg == {WORD_W{1'b0}});
+  wire head_no_cap = head_cap_reg == {WORD_W{1'b0}};
+  wire head_no_words = head_words_reg == {WORD_W{1'b0}};
+
+  // A spill never leaves a slot with no cap empty, and every other re-split
+  // gives words, so the skip is known before the re-split.
+  wire head_skip = ~head_quiet_reg & (head_spill_hit ? head_no_cap : head_no_words);
   wire run_join = ~head_quiet_reg & top_valid & ~top_quiet & (top_onu == head_onu_reg) &
       (top_end == head_start_reg);
   wire run_collide = top_valid & ~run_join & (top_end > head_span_start_reg);
+  wire run_higher = top_quiet | (~head_quiet_reg & (top_index <= head_index_reg));
 
   // Loop terms against a chosen stack item: the top, or the one below it when
   // the top is being popped.
@@ -459,12 +465,19 @@ module dsc_packer_pinned #(
         loop_load = 1'b1;
         if (head_valid_reg && head_end_reg) begin
           state_next = ST_DRAIN;
-        end else if (head_item && head_spill_hit) begin
-          state_next = ST_SPLIT1;
         end else if (head_item && head_skip) begin
           take_head = 1'b1;
         end else if (head_item && !top_missing) begin
-          if (run_collide) begin
+          if (run_collide && run_higher) begin
+            // Dropped at once. The bytes go to the spill, which is what the
+            // re-split and the drop together would leave there.
+            flag_top      = 1'b1;
+            take_head     = 1'b1;
+            collide_event = 1'b1;
+            spill_add     = ~head_quiet_reg;
+          end else if (head_spill_hit) begin
+            state_next = ST_SPLIT1;
+          end else if (run_collide) begin
             state_next = ST_LOOP;
           end else begin
             push            = 1'b1;
