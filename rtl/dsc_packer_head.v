@@ -50,7 +50,8 @@ module dsc_packer_head #(
     output wire                       m_head_covers,       // F >= cap
     output wire [    `DSC_WORD_W+1:0] m_head_limit,        // 4 * (cap - F), 0 when covered
     output wire [    `DSC_WORD_W+2:0] m_head_over,         // bytes - limit, signed
-    output wire [    `DSC_WORD_W+3:0] m_head_round         // bytes + 4F + 3
+    output wire [    `DSC_WORD_W+3:0] m_head_round,        // bytes + 4F + 3
+    output wire [`DSC_FH_INDEX_W-1:0] m_head_entry         // entry, also while a window is offered
 );
 
   `include "dsc_defs.vh"
@@ -329,6 +330,7 @@ module dsc_packer_head #(
   assign m_head_covers = ~choose_quiet & p3_covers_reg;
   assign m_head_limit = choose_quiet ? {ITEM_BYTES_W{1'b0}} : p3_limit_reg;
   assign m_head_over = choose_quiet ? {(ITEM_BYTES_W + 1) {1'b0}} : p3_over_reg;
+  assign m_head_entry = p3_index_reg;
   assign m_head_round = choose_quiet ? {(ITEM_BYTES_W + 2) {1'b0}} : p3_round_reg;
 
   wire unused_head = ^{s_pin_bytes[BYTES_W-1:ITEM_BYTES_W], pin_fifo_count, p2_fixed_reg, p2_room_reg[WORD_W]};

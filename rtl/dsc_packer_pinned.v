@@ -82,8 +82,6 @@ module dsc_packer_pinned #(
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RUN = 4'd1;
   localparam [3:0] ST_LOOP = 4'd2;
-  localparam [3:0] ST_SPLIT1 = 4'd3;
-  localparam [3:0] ST_SPLIT2 = 4'd4;
   localparam [3:0] ST_DRAIN = 4'd5;
   localparam [3:0] ST_CARRY = 4'd6;
   localparam [3:0] ST_DONE = 4'd7;
@@ -136,6 +134,7 @@ module dsc_packer_pinned #(
   wire [   ITEM_BYTES_W:0] next_over;
   wire [ ITEM_BYTES_W+1:0] next_round;
   wire                     head_load;
+  wire [   FH_INDEX_W-1:0] incoming_index;
 
   dsc_packer_head #(
       .FH_ALLOCS(FH_ALLOCS)
@@ -179,7 +178,8 @@ module dsc_packer_pinned #(
       .m_head_covers       (next_covers),
       .m_head_limit        (next_limit),
       .m_head_over         (next_over),
-      .m_head_round        (next_round)
+      .m_head_round        (next_round),
+      .m_head_entry        (incoming_index)
   );
 
   // HEAD ITEM
@@ -214,14 +214,14 @@ module dsc_packer_pinned #(
 
   // Re-split results
   reg split_tail;  // bytes beyond the limit remain
-  reg [BYTES_W:0] split_total_reg;  // bytes + spill
-  reg [BYTES_W+1:0] split_over_reg;  // bytes + spill - limit, signed
-  reg [BYTES_W+1:0] split_round_reg;  // bytes + spill + 4F + 3
+  reg resplit;
+  wire [BYTES_W:0] split_total;  // bytes + spill
+  wire [BYTES_W+1:0] split_over;  // bytes + spill - limit, signed
+  wire [BYTES_W+1:0] split_round;  // bytes + spill + 4F + 3
 
   wire [WORD_W-1:0] split_words = (head_covers_reg | split_tail) ? head_cap_reg :
-      split_round_reg[WORD_W+1:2];
-  wire [ITEM_BYTES_W-1:0] split_bytes = split_tail ? head_limit_reg :
-      split_total_reg[ITEM_BYTES_W-1:0];
+      split_round[WORD_W+1:2];
+  wire [ITEM_BYTES_W-1:0] split_bytes = split_tail ? head_limit_reg : split_total[ITEM_BYTES_W-1:0];
 
   reg head_collision_set;
 
@@ -260,7 +260,7 @@ module dsc_packer_pinned #(
       if (head_collision_set) begin
         head_collision_reg <= 1'b1;
       end
-      if (state_reg == ST_SPLIT2) begin
+      if (resplit) begin
         head_words_reg       <= split_words;
         head_bytes_reg       <= split_bytes;
         head_end_word_reg    <= head_start_reg + split_words;
@@ -317,8 +317,7 @@ module dsc_packer_pinned #(
   wire refill_busy = refill1_valid_reg | refill2_valid_reg;
   wire [1:0] refill_in_flight = {1'b0, refill1_valid_reg} + {1'b0, refill2_valid_reg};
   wire [SIZE_W-1:0] refill_depth = {{(SIZE_W - 2) {1'b0}}, refill_in_flight} + SIZE_ONE;
-  wire refill_allowed = (state_reg == ST_RUN) | (state_reg == ST_LOOP) |
-      (state_reg == ST_SPLIT1) | (state_reg == ST_SPLIT2);
+  wire refill_allowed = (state_reg == ST_RUN) | (state_reg == ST_LOOP);
   wire refill_room = ({1'b0, cache_count_reg} + {{(CACHE_COUNT_W - 1) {1'b0}}, refill_in_flight}) <
       {1'b0, CACHE_FULL};
   wire refill_issue = rst_n & refill_allowed & refill_room & (base_reg >= refill_depth);
@@ -351,6 +350,7 @@ module dsc_packer_pinned #(
   // collision loop the head never joins a burst, so a is start - OH there.
   wire head_item = head_valid_reg & ~head_end_reg;
   wire spill_pending_hit;
+  wire split_ready;
   wire head_spill_hit = ~head_quiet_reg & ~head_resplit_reg & spill_pending_hit;
   wire head_no_cap = head_cap_reg == {WORD_W{1'b0}};
   wire head_no_words = head_words_reg == {WORD_W{1'b0}};
@@ -451,6 +451,7 @@ module dsc_packer_pinned #(
     loop_load          = 1'b0;
     loop_from_second   = 1'b0;
     head_collision_set = 1'b0;
+    resplit            = 1'b0;
     flush              = 1'b0;
     finish_placement   = 1'b0;
 
@@ -476,7 +477,7 @@ module dsc_packer_pinned #(
             collide_event = 1'b1;
             spill_add     = ~head_quiet_reg;
           end else if (head_spill_hit) begin
-            state_next = ST_SPLIT1;
+            resplit = split_ready;
           end else if (run_collide) begin
             state_next = ST_LOOP;
           end else begin
@@ -537,9 +538,6 @@ module dsc_packer_pinned #(
           state_next      = ST_RUN;
         end
       end
-
-      ST_SPLIT1: state_next = ST_SPLIT2;
-      ST_SPLIT2: state_next = ST_RUN;
 
       ST_DRAIN: begin
         if (!refill_busy) begin
@@ -753,38 +751,80 @@ module dsc_packer_pinned #(
     spill_add_bytes_reg <= spill_add_bytes;
   end
 
+  // RE-SPLIT SUMS
+  // The sums are taken every cycle both for the head and for the item behind
+  // it, so a head with a spill is split again in its first cycle unless an
+  // add to its entry landed since the sums were taken.
+  wire [BYTES_W-1:0] incoming_spill = spill_reg[incoming_index[ENTRY_BITS-1:0]];
+  wire spill_lands_head = spill_add_valid_reg & (spill_add_index_reg == head_index_reg);
+  wire spill_lands_incoming = spill_add_valid_reg & (spill_add_index_reg == incoming_index);
+
+  reg [BYTES_W:0] head_total_reg;
+  reg [BYTES_W+1:0] head_over_sum_reg;
+  reg [BYTES_W+1:0] head_round_sum_reg;
+  reg head_sums_fresh_reg;
+  reg [BYTES_W:0] incoming_total_reg;
+  reg [BYTES_W+1:0] incoming_over_sum_reg;
+  reg [BYTES_W+1:0] incoming_round_sum_reg;
+  reg incoming_sums_fresh_reg;
+  reg head_loaded_reg;  // the head came in at the last edge
+
   always @(posedge clk) begin
-    if (state_reg == ST_SPLIT1) begin
-      split_total_reg <= {1'b0, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes_reg};
-      split_over_reg  <= {2'b00, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over_reg[ITEM_BYTES_W]}}, head_over_reg};
-      split_round_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round_reg};
+    head_total_reg <= {1'b0, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes_reg};
+    head_over_sum_reg <= {2'b00, head_spill} +
+        {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over_reg[ITEM_BYTES_W]}}, head_over_reg};
+    head_round_sum_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round_reg};
+    incoming_total_reg <= {1'b0, incoming_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, next_bytes};
+    incoming_over_sum_reg <= {2'b00, incoming_spill} +
+        {{(BYTES_W + 1 - ITEM_BYTES_W) {next_over[ITEM_BYTES_W]}}, next_over};
+    incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, next_round};
+    head_sums_fresh_reg <= ~spill_lands_head & ~resplit;
+    incoming_sums_fresh_reg <= ~spill_lands_incoming;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_loaded_reg <= 1'b0;
+    end else begin
+      head_loaded_reg <= head_load;
     end
   end
+
+  assign split_total = head_loaded_reg ? incoming_total_reg : head_total_reg;
+  assign split_over  = head_loaded_reg ? incoming_over_sum_reg : head_over_sum_reg;
+  assign split_round = head_loaded_reg ? incoming_round_sum_reg : head_round_sum_reg;
+
+  wire split_fresh = head_loaded_reg ? incoming_sums_fresh_reg : head_sums_fresh_reg;
+  assign split_ready = split_fresh & ~spill_lands_head;
 
   always @* begin
-    split_tail = ~split_over_reg[BYTES_W+1] & (split_over_reg[BYTES_W:0] != {(BYTES_W + 1) {1'b0}});
+    split_tail = ~split_over[BYTES_W+1] & (split_over[BYTES_W:0] != {(BYTES_W + 1) {1'b0}});
   end
 
+  // A re-split and an add never meet on one entry, because the re-split
+  // waits for an add in flight to its entry.
   integer entry;
   always @(posedge clk) begin
-    if (start) begin
-      for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
+    for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
+      if (start) begin
         spill_reg[entry] <= {BYTES_W{1'b0}};
+      end else if (resplit && head_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_reg[entry] <= split_tail ? split_over[BYTES_W-1:0] : {BYTES_W{1'b0}};
+      end else if (spill_add_valid_reg && spill_add_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_reg[entry] <= spill_add_sum;
       end
-    end else if (state_reg == ST_SPLIT2) begin
-      spill_reg[head_index_reg[ENTRY_BITS-1:0]] <= split_tail ? split_over_reg[BYTES_W-1:0] : {BYTES_W{1'b0}};
-    end else if (spill_add_valid_reg) begin
-      spill_reg[spill_add_index_reg[ENTRY_BITS-1:0]] <= spill_add_sum;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || start) begin
-      spill_nonzero_reg <= {SPILL_SLOTS{1'b0}};
-    end else if (state_reg == ST_SPLIT2) begin
-      spill_nonzero_reg[head_index_reg[ENTRY_BITS-1:0]] <= split_tail;
-    end else if (spill_add_valid_reg) begin
-      spill_nonzero_reg[spill_add_index_reg[ENTRY_BITS-1:0]] <= 1'b1;
+    for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
+      if (!rst_n || start) begin
+        spill_nonzero_reg[entry] <= 1'b0;
+      end else if (resplit && head_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_nonzero_reg[entry] <= split_tail;
+      end else if (spill_add_valid_reg && spill_add_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_nonzero_reg[entry] <= 1'b1;
+      end
     end
   end
 
@@ -904,9 +944,9 @@ module dsc_packer_pinned #(
     occupancy_reg[WORD_W],
     probe_limit_words[FIXED_START_W-1:WORD_W],
     probe_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
-    split_total_reg[BYTES_W:ITEM_BYTES_W],
-    split_round_reg[BYTES_W+1:WORD_W+2],
-    split_round_reg[1:0],
+    split_total[BYTES_W:ITEM_BYTES_W],
+    split_round[BYTES_W+1:WORD_W+2],
+    split_round[1:0],
     flush_slot,
     base_below
   };
