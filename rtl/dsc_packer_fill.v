@@ -265,6 +265,9 @@ module dsc_packer_fill #(
   // Fragment numbers per Alloc-ID index, valid where the mark is set
   reg  [FRAGMENT_TABLE-1:0] fragment_mark_reg;
   reg  [       INDEX_W-1:0] grant_index_reg;
+  reg                       number_write_reg;
+  reg  [       INDEX_W-1:0] number_index_reg;
+  reg  [     TAG_SUB_W-1:0] number_value_reg;
   wire                      number_write;
   wire [     TAG_SUB_W-1:0] number_write_value;
 
@@ -296,9 +299,9 @@ module dsc_packer_fill #(
       .read_enable  (rst_n & be_accept),
       .read_address (s_be_index),
       .read_data    (lookup_number),
-      .write_enable (rst_n & number_write),
-      .write_address(grant_index_reg),
-      .write_data   (number_write_value)
+      .write_enable (rst_n & number_write_reg),
+      .write_address(number_index_reg),
+      .write_data   (number_value_reg)
   );
 
   dsc_fifo #(
@@ -329,6 +332,7 @@ module dsc_packer_fill #(
   reg [OVERHEAD_W-1:0] be_overhead_reg;
   reg [      WORD_W:0] be_need_reg;  // OH + MIN_GRANT
   reg [      WORD_W:0] be_cost_reg;  // words + OH
+  reg [    WORD_W-1:0] min_grant_reg;
 
   assign be_stage_load = ~be_valid_reg | be_take;
   wire [PROFILE_W-1:0] be_fifo_profile = be_fifo_data[TAG_SUB_W+1+WORD_W+:PROFILE_W];
@@ -348,12 +352,20 @@ module dsc_packer_fill #(
       {be_end_reg, be_index_reg, be_alloc_id_reg, be_onu_reg, be_profile_reg, be_words_reg,
        be_status_reg, be_number_reg} <= be_fifo_data;
       be_overhead_reg <= be_fifo_overhead;
-      be_need_reg <= {1'b0, cfg_min_grant} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
+      be_need_reg <= {1'b0, min_grant_reg} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
       be_cost_reg <= {1'b0, be_fifo_words} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
     end
   end
 
   wire be_grant = be_valid_reg & ~be_end_reg & (be_words_reg != {WORD_W{1'b0}});
+
+  // The configuration holds through a build, so the minimum grant is taken
+  // once at the start instead of from the port in every compare.
+  always @(posedge clk) begin
+    if (start) begin
+      min_grant_reg <= cfg_min_grant;
+    end
+  end
 
   // CURRENT ENTRY
   reg current_last_reg;
@@ -395,7 +407,7 @@ module dsc_packer_fill #(
   wire [WORD_W-1:0] overhead_words = {{(WORD_W - OVERHEAD_W) {1'b0}}, grant_overhead_reg};
   wire joins_burst = before_grant_reg & (before_onu_reg == grant_onu_reg);
 
-  wire fits_joined = current_room_reg >= cfg_min_grant;
+  wire fits_joined = current_room_reg >= min_grant_reg;
   wire fits_alone = {1'b0, current_room_reg} >= grant_need_reg;
   wire [WORD_W:0] rest_joined = {1'b0, current_room_reg} - {1'b0, grant_words_reg};  // R - W
   wire [WORD_W+1:0] rest_alone = {2'b00, current_room_reg} - {1'b0, grant_cost_reg};  // R - W - OH
@@ -430,15 +442,30 @@ module dsc_packer_fill #(
   reg be_consume;
 
   // FRAGMENT NUMBERS
-  // A grant writes its next number back when it is released. A list item
-  // read its number when it was accepted, and every write since then is
-  // still in the history, which holds one write per item that can be ahead
-  // of it. The newest matching write wins, and a write in the loading cycle
-  // itself is taken straight from the grant.
+  // A grant writes its next number back when it is released, through a
+  // register. A list item read its number when it was accepted, and every
+  // write since then is still in the register or the history, which together
+  // hold one write per item that can be ahead of it. The newest matching
+  // write wins. A grant loaded as the current one is released can only
+  // follow a fragment that took all its words, so that number is taken
+  // straight from the grant.
   wire release_all = place_fragment & take_all;
 
   assign number_write       = release_grant;
   assign number_write_value = release_all ? fragment_following : grant_fragment_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      number_write_reg <= 1'b0;
+    end else begin
+      number_write_reg <= number_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    number_index_reg <= grant_index_reg;
+    number_value_reg <= number_write_value;
+  end
 
   reg [HISTORY_DEPTH-1:0] history_valid_reg;
   reg [INDEX_W-1:0] history_index_reg[0:HISTORY_DEPTH-1];
@@ -453,20 +480,23 @@ module dsc_packer_fill #(
         history_number = history_number_reg[age];
       end
     end
+    if (number_write_reg && number_index_reg == be_index_reg) begin
+      history_number = number_value_reg;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
       history_valid_reg <= {HISTORY_DEPTH{1'b0}};
-    end else if (number_write) begin
+    end else if (number_write_reg) begin
       history_valid_reg <= {history_valid_reg[HISTORY_DEPTH-2:0], 1'b1};
     end
   end
 
   always @(posedge clk) begin
-    if (number_write) begin
-      history_index_reg[0]  <= grant_index_reg;
-      history_number_reg[0] <= number_write_value;
+    if (number_write_reg) begin
+      history_index_reg[0]  <= number_index_reg;
+      history_number_reg[0] <= number_value_reg;
       for (age = 1; age < HISTORY_DEPTH; age = age + 1) begin
         history_index_reg[age]  <= history_index_reg[age-1];
         history_number_reg[age] <= history_number_reg[age-1];
@@ -477,13 +507,13 @@ module dsc_packer_fill #(
   always @(posedge clk) begin
     if (!rst_n || start) begin
       fragment_mark_reg <= {FRAGMENT_TABLE{1'b0}};
-    end else if (number_write) begin
-      fragment_mark_reg[grant_index_reg] <= 1'b1;
+    end else if (number_write_reg) begin
+      fragment_mark_reg[number_index_reg] <= 1'b1;
     end
   end
 
-  wire [TAG_SUB_W-1:0] load_fragment = (number_write && grant_index_reg == be_index_reg) ?
-      number_write_value : history_number;
+  wire [TAG_SUB_W-1:0] load_fragment = (grant_valid_reg && grant_index_reg == be_index_reg) ?
+      fragment_following : history_number;
 
   // CONTROL
   always @* begin
