@@ -51,7 +51,12 @@ module dsc_packer_head #(
     output wire [    `DSC_WORD_W+1:0] m_head_limit,        // 4 * (cap - F), 0 when covered
     output wire [    `DSC_WORD_W+2:0] m_head_over,         // bytes - limit, signed
     output wire [    `DSC_WORD_W+3:0] m_head_round,        // bytes + 4F + 3
-    output wire [`DSC_FH_INDEX_W-1:0] m_head_entry         // entry, also while a window is offered
+
+    // The pinned item behind a window that is offered first
+    output wire [`DSC_FH_INDEX_W-1:0] m_head_pin_index,
+    output wire [    `DSC_WORD_W+1:0] m_head_pin_bytes,
+    output wire [    `DSC_WORD_W+2:0] m_head_pin_over,
+    output wire [    `DSC_WORD_W+3:0] m_head_pin_round
 );
 
   `include "dsc_defs.vh"
@@ -270,6 +275,8 @@ module dsc_packer_head #(
 
   reg [QUIET_WINDOWS-1:0] quiet_pending_reg;
   reg [QUIET_WINDOWS*WORD_W-1:0] quiet_end_reg;
+  reg [QUIET_WINDOWS*WORD_W-1:0] quiet_start_reg;
+  reg [QUIET_WINDOWS*WORD_W-1:0] quiet_length_reg;
   reg [QUIET_SELECT_W-1:0] quiet_select;
 
   always @* begin
@@ -282,12 +289,16 @@ module dsc_packer_head #(
   end
 
   wire                 quiet_any = |quiet_pending_reg;
-  wire    [WORD_W-1:0] quiet_start = cfg_quiet_start[quiet_select*WORD_W+:WORD_W];
-  wire    [WORD_W-1:0] quiet_length = cfg_quiet_length[quiet_select*WORD_W+:WORD_W];
+  wire    [WORD_W-1:0] quiet_start = quiet_start_reg[quiet_select*WORD_W+:WORD_W];
+  wire    [WORD_W-1:0] quiet_length = quiet_length_reg[quiet_select*WORD_W+:WORD_W];
   wire    [WORD_W-1:0] quiet_end = quiet_end_reg[quiet_select*WORD_W+:WORD_W];
 
+  // The windows are copied every cycle. The copy lags the configuration by
+  // one cycle, which the first pinned item never sees.
   integer              window;
   always @(posedge clk) begin
+    quiet_start_reg  <= cfg_quiet_start;
+    quiet_length_reg <= cfg_quiet_length;
     for (window = 0; window < QUIET_WINDOWS; window = window + 1) begin
       quiet_end_reg[window*WORD_W+:WORD_W] <= cfg_quiet_start[window*WORD_W+:WORD_W] +
           cfg_quiet_length[window*WORD_W+:WORD_W];
@@ -330,7 +341,10 @@ module dsc_packer_head #(
   assign m_head_covers = ~choose_quiet & p3_covers_reg;
   assign m_head_limit = choose_quiet ? {ITEM_BYTES_W{1'b0}} : p3_limit_reg;
   assign m_head_over = choose_quiet ? {(ITEM_BYTES_W + 1) {1'b0}} : p3_over_reg;
-  assign m_head_entry = p3_index_reg;
+  assign m_head_pin_index = p3_index_reg;
+  assign m_head_pin_bytes = p3_bytes_reg;
+  assign m_head_pin_over = p3_over_reg;
+  assign m_head_pin_round = p3_round_reg;
   assign m_head_round = choose_quiet ? {(ITEM_BYTES_W + 2) {1'b0}} : p3_round_reg;
 
   wire unused_head = ^{s_pin_bytes[BYTES_W-1:ITEM_BYTES_W], pin_fifo_count, p2_fixed_reg, p2_room_reg[WORD_W]};

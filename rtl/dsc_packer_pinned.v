@@ -135,6 +135,9 @@ module dsc_packer_pinned #(
   wire [ ITEM_BYTES_W+1:0] next_round;
   wire                     head_load;
   wire [   FH_INDEX_W-1:0] incoming_index;
+  wire [ ITEM_BYTES_W-1:0] incoming_bytes;
+  wire [   ITEM_BYTES_W:0] incoming_over;
+  wire [ ITEM_BYTES_W+1:0] incoming_round;
 
   dsc_packer_head #(
       .FH_ALLOCS(FH_ALLOCS)
@@ -179,7 +182,10 @@ module dsc_packer_pinned #(
       .m_head_limit        (next_limit),
       .m_head_over         (next_over),
       .m_head_round        (next_round),
-      .m_head_entry        (incoming_index)
+      .m_head_pin_index    (incoming_index),
+      .m_head_pin_bytes    (incoming_bytes),
+      .m_head_pin_over     (incoming_over),
+      .m_head_pin_round    (incoming_round)
   );
 
   // HEAD ITEM
@@ -774,10 +780,10 @@ module dsc_packer_pinned #(
     head_over_sum_reg <= {2'b00, head_spill} +
         {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over_reg[ITEM_BYTES_W]}}, head_over_reg};
     head_round_sum_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round_reg};
-    incoming_total_reg <= {1'b0, incoming_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, next_bytes};
+    incoming_total_reg <= {1'b0, incoming_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, incoming_bytes};
     incoming_over_sum_reg <= {2'b00, incoming_spill} +
-        {{(BYTES_W + 1 - ITEM_BYTES_W) {next_over[ITEM_BYTES_W]}}, next_over};
-    incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, next_round};
+        {{(BYTES_W + 1 - ITEM_BYTES_W) {incoming_over[ITEM_BYTES_W]}}, incoming_over};
+    incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, incoming_round};
     head_sums_fresh_reg <= ~spill_lands_head & ~resplit;
     incoming_sums_fresh_reg <= ~spill_lands_incoming;
   end
