@@ -137,11 +137,16 @@ module dsc_splitter #(
   assign s_slot_ready = ready_reg;
 
   // STAGE 0: INPUT REGISTER
-  reg                  s0_valid_reg;
-  reg                  s0_end_reg;
-  reg [FH_INDEX_W-1:0] s0_index_reg;
-  reg [    SLOT_W-1:0] s0_slot_reg;
-  reg [   BYTES_W-1:0] s0_bytes_reg;
+  // The entry index is also kept one-hot, so that the table reads of the
+  // next stage and the leaves do not all hang on five index bits.
+  integer                   slot_entry;
+  reg                       s0_valid_reg;
+  reg                       s0_end_reg;
+  reg     [ FH_INDEX_W-1:0] s0_index_reg;
+  reg     [INDEX_SLOTS-1:0] s0_select_reg;  // one-hot entry
+  reg     [  FH_ALLOCS-1:0] s0_later_reg;  // the entry is below the index
+  reg     [     SLOT_W-1:0] s0_slot_reg;
+  reg     [    BYTES_W-1:0] s0_bytes_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -155,26 +160,52 @@ module dsc_splitter #(
     if (in_take) begin
       s0_end_reg   <= s_slot_end;
       s0_index_reg <= s_slot_index;
+      for (slot_entry = 0; slot_entry < INDEX_SLOTS; slot_entry = slot_entry + 1) begin
+        s0_select_reg[slot_entry] <= s_slot_index == slot_entry[FH_INDEX_W-1:0];
+      end
+      for (slot_entry = 0; slot_entry < FH_ALLOCS; slot_entry = slot_entry + 1) begin
+        s0_later_reg[slot_entry] <= s_slot_index > slot_entry[FH_INDEX_W-1:0];
+      end
       s0_slot_reg  <= s_slot_number;
       s0_bytes_reg <= s_slot_bytes;
     end
   end
 
   // STAGE 1: ENTRY CONFIGURATION
-  reg                   s1_valid_reg;
-  reg                   s1_end_reg;
-  reg  [FH_INDEX_W-1:0] s1_index_reg;
-  reg  [    SLOT_W-1:0] s1_slot_reg;
-  reg  [   BYTES_W-1:0] s1_bytes_reg;
-  reg                   s1_last_reg;
-  reg  [    WORD_W-1:0] s1_phase_reg;
-  reg  [    WORD_W-1:0] s1_spacing_reg;
-  reg  [    WORD_W-1:0] s1_fixed_reg;
-  reg  [OVERHEAD_W-1:0] s1_overhead_reg;
+  reg                  s1_valid_reg;
+  reg                  s1_end_reg;
+  reg [FH_INDEX_W-1:0] s1_index_reg;
+  reg [    SLOT_W-1:0] s1_slot_reg;
+  reg [   BYTES_W-1:0] s1_bytes_reg;
+  reg                  s1_last_reg;
+  reg [    WORD_W-1:0] s1_phase_reg;
+  reg [    WORD_W-1:0] s1_spacing_reg;
+  reg [    WORD_W-1:0] s1_fixed_reg;
+  reg [OVERHEAD_W-1:0] s1_overhead_reg;
 
-  wire [  SPLITS_W-1:0] s0_splits = splits_table[s0_index_reg*SPLITS_W+:SPLITS_W];
-  wire [ PROFILE_W-1:0] s0_profile = profile_table[s0_index_reg*PROFILE_W+:PROFILE_W];
-  wire [  SPLITS_W-1:0] s0_slot_count = {{(SPLITS_W - SLOT_W) {1'b0}}, s0_slot_reg} + 1'b1;
+  reg [  SPLITS_W-1:0] s0_splits;
+  reg [ PROFILE_W-1:0] s0_profile;
+  reg [    WORD_W-1:0] s0_phase;
+  reg [    WORD_W-1:0] s0_spacing;
+  reg [    WORD_W-1:0] s0_fixed;
+
+  always @* begin
+    s0_splits  = {SPLITS_W{1'b0}};
+    s0_profile = {PROFILE_W{1'b0}};
+    s0_phase   = {WORD_W{1'b0}};
+    s0_spacing = {WORD_W{1'b0}};
+    s0_fixed   = {WORD_W{1'b0}};
+    for (slot_entry = 0; slot_entry < INDEX_SLOTS; slot_entry = slot_entry + 1) begin
+      if (s0_select_reg[slot_entry]) begin
+        s0_splits  = s0_splits | splits_table[slot_entry*SPLITS_W+:SPLITS_W];
+        s0_profile = s0_profile | profile_table[slot_entry*PROFILE_W+:PROFILE_W];
+        s0_phase   = s0_phase | phase_table[slot_entry*WORD_W+:WORD_W];
+        s0_spacing = s0_spacing | spacing_table[slot_entry*WORD_W+:WORD_W];
+        s0_fixed   = s0_fixed | fixed_table[slot_entry*WORD_W+:WORD_W];
+      end
+    end
+  end
+  wire [SPLITS_W-1:0] s0_slot_count = {{(SPLITS_W - SLOT_W) {1'b0}}, s0_slot_reg} + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -191,9 +222,9 @@ module dsc_splitter #(
       s1_slot_reg     <= s0_slot_reg;
       s1_bytes_reg    <= s0_bytes_reg;
       s1_last_reg     <= (s0_slot_count == s0_splits);
-      s1_phase_reg    <= phase_table[s0_index_reg*WORD_W+:WORD_W];
-      s1_spacing_reg  <= spacing_table[s0_index_reg*WORD_W+:WORD_W];
-      s1_fixed_reg    <= fixed_table[s0_index_reg*WORD_W+:WORD_W];
+      s1_phase_reg    <= s0_phase;
+      s1_spacing_reg  <= s0_spacing;
+      s1_fixed_reg    <= s0_fixed;
       s1_overhead_reg <= cfg_profile_overhead[s0_profile*OVERHEAD_W+:OVERHEAD_W];
     end
   end
@@ -551,15 +582,8 @@ module dsc_splitter #(
         reg  [SPLITS_W-1:0] remaining_reg;
 
         wire                pop = tree_valid[POSITION] & tree_ready[POSITION];
-        wire                arrive = s0_valid_reg & ~s0_end_reg & (s0_index_reg == LEAF_INDEX);
-        wire                later_entry;
-        wire                passed = s0_valid_reg & (s0_end_reg | later_entry);
-
-        if (leaf + 1 < (1 << FH_INDEX_W)) begin : below_top
-          assign later_entry = s0_index_reg > LEAF_INDEX;
-        end else begin : top
-          assign later_entry = 1'b0;
-        end
+        wire                arrive = s0_valid_reg & ~s0_end_reg & s0_select_reg[leaf];
+        wire                passed = s0_valid_reg & (s0_end_reg | s0_later_reg[leaf]);
 
         always @(posedge clk) begin
           if (!rst_n) begin
