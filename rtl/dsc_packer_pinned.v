@@ -229,6 +229,14 @@ module dsc_packer_pinned #(
       split_round[WORD_W+1:2];
   wire [ITEM_BYTES_W-1:0] split_bytes = split_tail ? head_limit_reg : split_total[ITEM_BYTES_W-1:0];
 
+  // The head as it is pushed, also in the cycle of its re-split
+  wire [WORD_W-1:0] split_end_word = head_start_reg + split_words;
+  wire [BYTES_FIXED_W-1:0] split_bytes_fixed = {2'b00, split_bytes} + {1'b0, head_fixed_start_reg, 2'b00};
+  wire [WORD_W-1:0] push_words = resplit ? split_words : head_words_reg;
+  wire [ITEM_BYTES_W-1:0] push_bytes = resplit ? split_bytes : head_bytes_reg;
+  wire [WORD_W-1:0] push_end_word = resplit ? split_end_word : head_end_word_reg;
+  wire [BYTES_FIXED_W-1:0] push_bytes_fixed = resplit ? split_bytes_fixed : head_bytes_fixed_reg;
+
   reg head_collision_set;
 
   always @(posedge clk) begin
@@ -269,8 +277,8 @@ module dsc_packer_pinned #(
       if (resplit) begin
         head_words_reg       <= split_words;
         head_bytes_reg       <= split_bytes;
-        head_end_word_reg    <= head_start_reg + split_words;
-        head_bytes_fixed_reg <= {2'b00, split_bytes} + {1'b0, head_fixed_start_reg, 2'b00};
+        head_end_word_reg    <= split_end_word;
+        head_bytes_fixed_reg <= split_bytes_fixed;
         head_resplit_reg     <= 1'b1;
       end
     end
@@ -482,11 +490,13 @@ module dsc_packer_pinned #(
             take_head     = 1'b1;
             collide_event = 1'b1;
             spill_add     = ~head_quiet_reg;
-          end else if (head_spill_hit) begin
-            resplit = split_ready;
+          end else if (head_spill_hit && !split_ready) begin
+            // Wait for the sums to take in the spill add in flight.
           end else if (run_collide) begin
+            resplit    = head_spill_hit;
             state_next = ST_LOOP;
           end else begin
+            resplit         = head_spill_hit;
             push            = 1'b1;
             push_first      = ~run_join & ~head_quiet_reg;
             take_head       = 1'b1;
@@ -602,9 +612,9 @@ module dsc_packer_pinned #(
     push_item[ITEM_ONU_LSB+:ONU_W]                 = head_onu_reg;
     push_item[ITEM_PROFILE_LSB+:PROFILE_W]         = head_profile_reg;
     push_item[ITEM_START_LSB+:WORD_W]              = head_start_reg;
-    push_item[ITEM_WORDS_LSB+:WORD_W]              = head_words_reg;
-    push_item[ITEM_BYTES_LSB+:ITEM_BYTES_W]        = head_bytes_reg;
-    push_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = head_bytes_fixed_reg;
+    push_item[ITEM_WORDS_LSB+:WORD_W]              = push_words;
+    push_item[ITEM_BYTES_LSB+:ITEM_BYTES_W]        = push_bytes;
+    push_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = push_bytes_fixed;
 
     // Top after a cut or a flag. The cut keeps
     // min(bytes, 4 * max(words - F, 0)) with the new words.
@@ -642,7 +652,7 @@ module dsc_packer_pinned #(
         cache_fixed_start_next[slot_index] = cache_fixed_start_next[slot_index-1];
       end
       cache_item_next[0]        = push_item;
-      cache_end_next[0]         = head_end_word_reg;
+      cache_end_next[0]         = push_end_word;
       cache_fixed_start_next[0] = head_fixed_start_reg;
       if (evict) begin
         base_next = base_reg + SIZE_ONE;
@@ -785,7 +795,7 @@ module dsc_packer_pinned #(
         {{(BYTES_W + 1 - ITEM_BYTES_W) {incoming_over[ITEM_BYTES_W]}}, incoming_over};
     incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, incoming_round};
     head_sums_fresh_reg <= ~spill_lands_head & ~resplit;
-    incoming_sums_fresh_reg <= ~spill_lands_incoming;
+    incoming_sums_fresh_reg <= ~spill_lands_incoming & ~(resplit & (head_index_reg == incoming_index));
   end
 
   always @(posedge clk) begin
@@ -870,9 +880,9 @@ module dsc_packer_pinned #(
 
   always @(posedge clk) begin
     occupancy1_kind_reg <= occupancy_kind;
-    occupancy1_words_reg <= (occupancy_kind == OCC_POP) ? top_words : head_words_reg;
+    occupancy1_words_reg <= (occupancy_kind == OCC_POP) ? top_words : push_words;
     occupancy1_overhead_reg <= event_overhead;
-    occupancy1_new_end_reg <= head_end_word_reg;
+    occupancy1_new_end_reg <= push_end_word;
     occupancy1_old_end_reg <= top_end;
     occupancy2_negative_reg <= occupancy1_kind_reg == OCC_POP;
     occupancy2_delta_reg    <= (occupancy1_kind_reg == OCC_CUT_PUSH) ?
