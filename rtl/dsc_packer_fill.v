@@ -111,6 +111,19 @@ module dsc_packer_fill #(
     end
   endgenerate
 
+  // BUILD CONFIGURATION
+  // The configuration holds through a build, so the values used in the
+  // compares are taken once at the start rather than from the ports.
+  reg [WORD_W-1:0] frame_length_reg;
+  reg [WORD_W-1:0] min_grant_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      frame_length_reg <= cfg_frame_length;
+      min_grant_reg    <= cfg_min_grant;
+    end
+  end
+
   // STACK READOUT
   // Each entry is a gap and the stack item after it. The final entry is the
   // gap up to the frame end, with no item.
@@ -195,7 +208,7 @@ module dsc_packer_fill #(
     end
   end
 
-  wire [WORD_W-1:0] gap_end = gap_last_reg ? cfg_frame_length : gap_span_start_reg;
+  wire [WORD_W-1:0] gap_end = gap_last_reg ? frame_length_reg : gap_span_start_reg;
   wire [WORD_W-1:0] gap_room = gap_end - previous_end_reg;
 
   always @(posedge clk) begin
@@ -332,7 +345,6 @@ module dsc_packer_fill #(
   reg [OVERHEAD_W-1:0] be_overhead_reg;
   reg [      WORD_W:0] be_need_reg;  // OH + MIN_GRANT
   reg [      WORD_W:0] be_cost_reg;  // words + OH
-  reg [    WORD_W-1:0] min_grant_reg;
 
   assign be_stage_load = ~be_valid_reg | be_take;
   wire [PROFILE_W-1:0] be_fifo_profile = be_fifo_data[TAG_SUB_W+1+WORD_W+:PROFILE_W];
@@ -359,13 +371,7 @@ module dsc_packer_fill #(
 
   wire be_grant = be_valid_reg & ~be_end_reg & (be_words_reg != {WORD_W{1'b0}});
 
-  // The configuration holds through a build, so the minimum grant is taken
-  // once at the start instead of from the port in every compare.
-  always @(posedge clk) begin
-    if (start) begin
-      min_grant_reg <= cfg_min_grant;
-    end
-  end
+
 
   // CURRENT ENTRY
   reg current_last_reg;
