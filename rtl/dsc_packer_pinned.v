@@ -403,6 +403,17 @@ module dsc_packer_pinned #(
   wire [FIXED_START_W:0] probe_limit_words = {2'b00, head_span_start_reg} - {1'b0, probe_fixed_start};
   wire [BYTES_FIXED_W:0] probe_trim = {1'b0, probe_bytes_fixed} - {3'b000, head_span_start_reg, 2'b00};
 
+  // The same terms against the top alone, for a cut in the first cycle
+  wire [WORD_W-1:0] top_start = top_item[ITEM_START_LSB+:WORD_W];
+  wire [BYTES_FIXED_W-1:0] top_bytes_fixed = top_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W];
+  wire [WORD_W:0] top_diff = {1'b0, head_span_start_reg} - {1'b0, top_start};
+  wire [FIXED_START_W:0] top_limit_words = {2'b00, head_span_start_reg} - {1'b0, cache_fixed_start_reg[0]};
+  wire [BYTES_FIXED_W:0] top_trim = {1'b0, top_bytes_fixed} - {3'b000, head_span_start_reg, 2'b00};
+  wire top_keep = ~top_diff[WORD_W] & (top_diff[WORD_W-1:0] != {WORD_W{1'b0}});
+  wire top_limit_positive = ~top_limit_words[FIXED_START_W] &
+      (top_limit_words[FIXED_START_W-1:0] != {FIXED_START_W{1'b0}});
+  wire top_trim_any = ~top_trim[BYTES_FIXED_W] & (top_trim[BYTES_FIXED_W-1:0] != {BYTES_FIXED_W{1'b0}});
+
   always @(posedge clk) begin
     if (!rst_n) begin
       loop_valid_reg <= 1'b0;
@@ -420,7 +431,7 @@ module dsc_packer_pinned #(
       loop_limit_positive_reg <= ~probe_limit_words[FIXED_START_W] &
           (probe_limit_words[FIXED_START_W-1:0] != {FIXED_START_W{1'b0}});
       loop_limit_words_reg <= probe_limit_words[WORD_W-1:0];
-      loop_trim_reg           <= ~probe_trim[BYTES_FIXED_W] &
+      loop_trim_reg <= ~probe_trim[BYTES_FIXED_W] &
           (probe_trim[BYTES_FIXED_W-1:0] != {BYTES_FIXED_W{1'b0}});
       loop_trim_bytes_reg <= probe_trim[ITEM_BYTES_W-1:0];
     end
@@ -442,8 +453,17 @@ module dsc_packer_pinned #(
   reg flush;
   reg finish_placement;
 
-  wire [  ITEM_BYTES_W-1:0] cut_removed = ~loop_limit_positive_reg ? top_bytes :
-      (loop_trim_reg ? loop_trim_bytes_reg : {ITEM_BYTES_W{1'b0}});
+  // A cut in the first cycle takes its terms straight from the top; a cut
+  // after pops takes them from the loop registers.
+  wire cut_in_loop = state_reg == ST_LOOP;
+  wire [WORD_W-1:0] cut_words = cut_in_loop ? loop_words_reg : top_diff[WORD_W-1:0];
+  wire cut_limit_positive = cut_in_loop ? loop_limit_positive_reg : top_limit_positive;
+  wire [WORD_W-1:0] cut_limit_words = cut_in_loop ? loop_limit_words_reg : top_limit_words[WORD_W-1:0];
+  wire cut_trim = cut_in_loop ? loop_trim_reg : top_trim_any;
+  wire [ITEM_BYTES_W-1:0] cut_trim_bytes = cut_in_loop ? loop_trim_bytes_reg : top_trim[ITEM_BYTES_W-1:0];
+
+  wire [  ITEM_BYTES_W-1:0] cut_removed = ~cut_limit_positive ? top_bytes :
+      (cut_trim ? cut_trim_bytes : {ITEM_BYTES_W{1'b0}});
 
   reg occupancy_idle;
   reg spill_idle;
@@ -492,6 +512,19 @@ module dsc_packer_pinned #(
             spill_add     = ~head_quiet_reg;
           end else if (head_spill_hit && !split_ready) begin
             // Wait for the sums to take in the spill add in flight.
+          end else if (run_collide && top_keep) begin
+            // The top is cut short and nothing below it can reach a.
+            resplit         = head_spill_hit;
+            cut             = 1'b1;
+            push            = 1'b1;
+            push_first      = ~head_quiet_reg;
+            take_head       = 1'b1;
+            collide_event   = 1'b1;
+            spill_add       = 1'b1;
+            spill_add_index = top_index;
+            spill_add_bytes = cut_removed;
+            occupancy_event = 1'b1;
+            occupancy_kind  = OCC_CUT_PUSH;
           end else if (run_collide) begin
             resplit    = head_spill_hit;
             state_next = ST_LOOP;
@@ -623,12 +656,12 @@ module dsc_packer_pinned #(
       top_updated[ITEM_COLLISION] = 1'b1;
     end
     if (cut) begin
-      top_updated[ITEM_WORDS_LSB+:WORD_W] = loop_words_reg;
-      if (!loop_limit_positive_reg) begin
+      top_updated[ITEM_WORDS_LSB+:WORD_W] = cut_words;
+      if (!cut_limit_positive) begin
         top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {ITEM_BYTES_W{1'b0}};
         top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {1'b0, cache_fixed_start_reg[0], 2'b00};
-      end else if (loop_trim_reg) begin
-        top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {loop_limit_words_reg, 2'b00};
+      end else if (cut_trim) begin
+        top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {cut_limit_words, 2'b00};
         top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {2'b00, head_span_start_reg, 2'b00};
       end
     end
@@ -960,6 +993,8 @@ module dsc_packer_pinned #(
     occupancy_reg[WORD_W],
     probe_limit_words[FIXED_START_W-1:WORD_W],
     probe_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
+    top_limit_words[FIXED_START_W-1:WORD_W],
+    top_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
     split_total[BYTES_W:ITEM_BYTES_W],
     split_round[BYTES_W+1:WORD_W+2],
     split_round[1:0],

@@ -1209,6 +1209,23 @@ module tb_dsc_packer;
       errors++;
       $error("placement took %0d cycles, over %0d", dba_start_cycle - first_pin_cycle, limit);
     end
+
+    // Each item starts after the one of the next higher index and cuts it.
+    base_config();
+    frame_length = 65535;
+    overhead = '{12, 12, 12, 12};
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      set_entry(i, 1000 + 30 * (FH_ALLOCS - 1 - i), spacing, MAX_SPLITS, i % PROFILES, i);
+      for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 80;
+    end
+    split_entries();
+    run_frame("every item cuts the one before");
+    $display("worst case: %0d pinned items, %0d collisions, placed in %0d cycles", pins.size(),
+             got_collisions, dba_start_cycle - first_pin_cycle);
+    if (dba_start_cycle - first_pin_cycle > limit) begin
+      errors++;
+      $error("placement took %0d cycles, over %0d", dba_start_cycle - first_pin_cycle, limit);
+    end
   endtask
 
   task automatic case_reset_mid_traffic();
