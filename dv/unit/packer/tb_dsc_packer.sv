@@ -179,17 +179,9 @@ module tb_dsc_packer;
   );
 
   // STIMULUS AND EXPECTED RESULTS
-  typedef struct {
-    int unsigned index;
-    int unsigned slot;
-    bit          last_slot;
-    int unsigned start;
-    int unsigned words;
-    int unsigned cap;
-    longint      bytes;
-    int unsigned onu;
-    int unsigned profile;
-  } pin_t;
+  `include "split_rule.svh"
+
+  typedef split_item_t pin_t;
 
   typedef struct {
     int unsigned index;
@@ -247,45 +239,19 @@ module tb_dsc_packer;
   int dba_start_cycle;
   int build_done_cycle;
 
-  // SPLIT RULE
   // Pinned items come from entries the way the splitter makes them.
   function automatic void split_entries();
     pin_t items[$];
     pins.delete();
     for (int i = 0; i < FH_ALLOCS; i++) begin
-      longint excess = 0;
+      longint row[$];
       if (!entry_enable[i]) continue;
-      for (int j = 0; j < entry_splits[i]; j++) begin
-        pin_t it;
-        longint b;
-        longint cap;
-        longint f = fixed_words[i];
-        it.index = i;
-        it.slot = j;
-        it.last_slot = (j == entry_splits[i] - 1);
-        it.start = entry_phase[i] + j * entry_spacing[i];
-        cap = it.last_slot ? longint'(frame_length) - it.start :
-            longint'(entry_spacing[i]) - overhead[entry_profile[i]];
-        b = demand[i][j] + excess;
-        if (f >= cap) begin
-          it.words = cap;
-          it.bytes = 0;
-        end else begin
-          it.bytes = (b < 4 * (cap - f)) ? b : 4 * (cap - f);
-          it.words = (it.bytes + 3) / 4 + f;
-        end
-        excess = b - it.bytes;
-        it.cap = cap;
-        it.onu = entry_onu[i];
-        it.profile = entry_profile[i];
-        items.push_back(it);
-      end
+      for (int j = 0; j < MAX_SPLITS; j++) row.push_back(demand[i][j]);
+      void'(split_entry(i, entry_phase[i], entry_spacing[i], entry_splits[i], fixed_words[i],
+                        overhead[entry_profile[i]], entry_onu[i], entry_profile[i], frame_length,
+                        row, items));
     end
-    foreach (items[k]) begin
-      int position = pins.size();
-      while (position > 0 && pins[position-1].start > items[k].start) position--;
-      pins.insert(position, items[k]);
-    end
+    foreach (items[k]) insert_by_start(pins, items[k]);
   endfunction
 
   // MODEL: PINNED PLACEMENT AND FILL
@@ -321,6 +287,24 @@ module tb_dsc_packer;
 
   function automatic int end_of(placed_t item);
     return item.start + item.words;
+  endfunction
+
+  // The top of the stack ends at a, or is dropped if that leaves no word. A
+  // cut item keeps min(bytes, 4 * max(words - F, 0)) and spills the rest.
+  function automatic void cut_top(ref placed_t stack[$], ref longint spill[FH_ALLOCS], input int a);
+    int new_words = a - stack[$].start;
+    if (new_words <= 0) begin
+      spill[stack[$].index] += stack[$].bytes;
+      void'(stack.pop_back());
+    end else begin
+      longint room = new_words - longint'(fixed_words[stack[$].index]);
+      longint keep = (room > 0) ? 4 * room : 0;
+      if (keep > stack[$].bytes) keep = stack[$].bytes;
+      spill[stack[$].index] += stack[$].bytes - keep;
+      stack[$].bytes = keep;
+      stack[$].words = new_words;
+      stack[$].collision = 1'b1;
+    end
   endfunction
 
   function automatic void model_frame(int unsigned frame);
@@ -380,19 +364,7 @@ module tb_dsc_packer;
             q.words = 0;
             break;
           end else begin
-            int new_words = a - stack[$].start;
-            if (new_words <= 0) begin
-              spill[stack[$].index] += stack[$].bytes;
-              void'(stack.pop_back());
-            end else begin
-              longint room = new_words - longint'(fixed_words[stack[$].index]);
-              longint keep = (room > 0) ? 4 * room : 0;
-              if (keep > stack[$].bytes) keep = stack[$].bytes;
-              spill[stack[$].index] += stack[$].bytes - keep;
-              stack[$].bytes = keep;
-              stack[$].words = new_words;
-              stack[$].collision = 1'b1;
-            end
+            cut_top(stack, spill, a);
           end
         end
         if (q.words != 0) stack.push_back(q);
@@ -415,14 +387,9 @@ module tb_dsc_packer;
         g.collision = 1'b0;
         if (spill[p.index] != 0) begin
           longint b = p.bytes + spill[p.index];
-          longint f = fixed_words[p.index];
-          if (f >= p.cap) begin
-            g.words = p.cap;
-            g.bytes = 0;
-          end else begin
-            g.bytes = (b < 4 * (p.cap - f)) ? b : 4 * (p.cap - f);
-            g.words = (g.bytes + 3) / 4 + f;
-          end
+          longint words;
+          split_slot(b, fixed_words[p.index], p.cap, words, g.bytes);
+          g.words = words;
           spill[p.index] = b - g.bytes;
         end
         if (g.words == 0) continue;
@@ -443,20 +410,8 @@ module tb_dsc_packer;
             dropped = 1'b1;
             break;
           end else begin
-            int new_words = a - stack[$].start;
             g.collision = 1'b1;
-            if (new_words <= 0) begin
-              spill[stack[$].index] += stack[$].bytes;
-              void'(stack.pop_back());
-            end else begin
-              longint room = new_words - longint'(fixed_words[stack[$].index]);
-              longint keep = (room > 0) ? 4 * room : 0;
-              if (keep > stack[$].bytes) keep = stack[$].bytes;
-              spill[stack[$].index] += stack[$].bytes - keep;
-              stack[$].bytes = keep;
-              stack[$].words = new_words;
-              stack[$].collision = 1'b1;
-            end
+            cut_top(stack, spill, a);
           end
         end
         if (!dropped) stack.push_back(g);
@@ -1167,6 +1122,16 @@ module tb_dsc_packer;
              got_records.size(), build_done_cycle - dba_start_cycle);
   endtask
 
+  function automatic void report_placement(int limit);
+    int cycles = dba_start_cycle - first_pin_cycle;
+    $display("worst case: %0d pinned items, %0d collisions, placed in %0d cycles", pins.size(),
+             got_collisions, cycles);
+    if (cycles > limit) begin
+      errors++;
+      $error("placement took %0d cycles, over %0d", cycles, limit);
+    end
+  endfunction
+
   // Worst cases for the placement time: every item of entries above 0 lands
   // on a grant of entry 0, or entry 0 reaches back over all other entries'
   // grants at every slot and pops them one by one.
@@ -1185,12 +1150,7 @@ module tb_dsc_packer;
     be_gap_percent  = 0;
     split_entries();
     run_frame("every item collides");
-    $display("worst case: %0d pinned items, %0d collisions, placed in %0d cycles", pins.size(),
-             got_collisions, dba_start_cycle - first_pin_cycle);
-    if (dba_start_cycle - first_pin_cycle > limit) begin
-      errors++;
-      $error("placement took %0d cycles, over %0d", dba_start_cycle - first_pin_cycle, limit);
-    end
+    report_placement(limit);
 
     base_config();
     frame_length = 65535;
@@ -1203,12 +1163,7 @@ module tb_dsc_packer;
     for (int j = 0; j < MAX_SPLITS; j++) demand[0][j] = 40;
     split_entries();
     run_frame("cascades of pops");
-    $display("worst case: %0d pinned items, %0d collisions, placed in %0d cycles", pins.size(),
-             got_collisions, dba_start_cycle - first_pin_cycle);
-    if (dba_start_cycle - first_pin_cycle > limit) begin
-      errors++;
-      $error("placement took %0d cycles, over %0d", dba_start_cycle - first_pin_cycle, limit);
-    end
+    report_placement(limit);
 
     // Each item starts after the one of the next higher index and cuts it.
     base_config();
@@ -1220,12 +1175,7 @@ module tb_dsc_packer;
     end
     split_entries();
     run_frame("every item cuts the one before");
-    $display("worst case: %0d pinned items, %0d collisions, placed in %0d cycles", pins.size(),
-             got_collisions, dba_start_cycle - first_pin_cycle);
-    if (dba_start_cycle - first_pin_cycle > limit) begin
-      errors++;
-      $error("placement took %0d cycles, over %0d", dba_start_cycle - first_pin_cycle, limit);
-    end
+    report_placement(limit);
   endtask
 
   task automatic case_reset_mid_traffic();

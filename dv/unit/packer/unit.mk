@@ -1,5 +1,5 @@
 PACKER_FILES := $(COMMON_FILES) dv/checkers/dsc_packer_checker.sv dv/checkers/dsc_packer_bind.sv \
-  dv/unit/packer/tb_dsc_packer.sv
+  +incdir+dv/unit/splitter dv/unit/packer/tb_dsc_packer.sv
 
 UNIT_TESTS += packer_default packer_small packer_cache2
 

@@ -107,18 +107,9 @@ module tb_dsc_splitter;
   );
 
   // MODEL
-  typedef struct {
-    bit          end_beat;
-    int unsigned index;
-    int unsigned slot;
-    bit          last_slot;
-    int unsigned start;
-    int unsigned words;
-    int unsigned cap;
-    longint      bytes;
-    int unsigned onu;
-    int unsigned profile;
-  } item_t;
+  `include "split_rule.svh"
+
+  typedef split_item_t item_t;
 
   typedef struct {
     bit          end_beat;
@@ -151,43 +142,16 @@ module tb_dsc_splitter;
     item_t items[$];
     expected_items.delete();
     for (int i = 0; i < FH_ALLOCS; i++) begin
-      longint excess = 0;
+      longint row[$];
+      longint excess;
       if (!entry_enable[i]) continue;
-      for (int j = 0; j < entry_splits[i]; j++) begin
-        item_t it;
-        longint b;
-        longint cap;
-        longint f = entry_fixed[i];
-        it.end_beat = 1'b0;
-        it.index = i;
-        it.slot = j;
-        it.last_slot = (j == entry_splits[i] - 1);
-        it.start = entry_phase[i] + j * entry_spacing[i];
-        cap = it.last_slot ? longint'(frame_length) - it.start :
-            longint'(entry_spacing[i]) - overhead[entry_profile[i]];
-        b = demand[i][j] + excess;
-        if (f >= cap) begin
-          it.words = cap;
-          it.bytes = 0;
-        end else begin
-          it.bytes = (b < 4 * (cap - f)) ? b : 4 * (cap - f);
-          it.words = (it.bytes + 3) / 4 + f;
-        end
-        excess = b - it.bytes;
-        it.cap = cap;
-        it.onu = entry_onu[i];
-        it.profile = entry_profile[i];
-        items.push_back(it);
-      end
+      for (int j = 0; j < MAX_SPLITS; j++) row.push_back(demand[i][j]);
+      excess = split_entry(i, entry_phase[i], entry_spacing[i], entry_splits[i], entry_fixed[i],
+                           overhead[entry_profile[i]], entry_onu[i], entry_profile[i],
+                           frame_length, row, items);
       if (excess != 0) expected_carries.push_back('{index: i, bytes: excess});
     end
-    // Insertion by start word, ties by index: the list is built in index order,
-    // so an item goes behind every item with the same start.
-    foreach (items[k]) begin
-      int position = expected_items.size();
-      while (position > 0 && expected_items[position-1].start > items[k].start) position--;
-      expected_items.insert(position, items[k]);
-    end
+    foreach (items[k]) insert_by_start(expected_items, items[k]);
     expected_items.push_back('{end_beat: 1'b1, default: 0});
   endtask
 

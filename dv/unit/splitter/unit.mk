@@ -1,5 +1,5 @@
 SPLITTER_FILES := $(COMMON_FILES) dv/checkers/dsc_splitter_checker.sv dv/checkers/dsc_splitter_bind.sv \
-  dv/unit/splitter/tb_dsc_splitter.sv
+  +incdir+dv/unit/splitter dv/unit/splitter/tb_dsc_splitter.sv
 
 UNIT_TESTS += splitter_default splitter_small splitter_odd
 
