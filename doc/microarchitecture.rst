@@ -196,6 +196,132 @@ the cycle after ``build_start``; the ledger has moved those bytes out of the
 backlog at ``build_start``. Carry pulses add to a per-entry carry in the
 predictor that is read by the next build.
 
+Micro-TDM splitter
+==================
+
+The splitter takes one slot per cycle through a ten-stage pipeline that reads
+the entry's configuration, forms the slot start and cap, carries the excess
+from slot to slot and writes the item's words, bytes and cap into a payload
+RAM indexed by entry and slot. The entry index is registered one-hot in the
+first stage, so that the configuration tables and the leaves of the merge tree
+are selected without a wide decode. Each entry has a leaf that generates its
+slot starts from the configuration, and a tree of two-input merge nodes with
+two-entry FIFOs orders the keys by start word. The root reads an item's
+payload only once its slot has been written, so the first item waits for the
+slot of the earliest start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cycles
+   * - slot accepted to payload write
+     - 10
+   * - leaf to root (32 entries)
+     - 5, one per merge node
+   * - root fetch to ``m_pin_valid``
+     - 3
+   * - throughput, in and out
+     - one slot or item per cycle
+
+With 512 slots the unit testbench measures 512 cycles from the first item to
+the end beat, and 1,018 cycles from the first slot to the end beat.
+
+Timeline packer
+===============
+
+Pinned placement
+----------------
+
+Pinned items pass an input FIFO and three preparation stages, each one add
+deep, which merge the quiet windows in by start word. The head item is then
+placed on a stack whose top four items are flops and whose rest is the list
+RAM, refilled two reads ahead. In the cycle the head arrives, the engine
+compares it with the top of the stack and either skips it, drops it, cuts the
+top and pushes it, or pushes it. Only an item that reaches past the top into
+the items below enters the collision loop, which pops one item per cycle.
+
+A head whose entry has a spill is split again in the cycle it is placed. The
+re-split sums are taken every cycle both for the head and for the item behind
+it, so they are ready when the item arrives. They are stale only when a spill
+add to the same entry lands in between, and the head then waits one cycle.
+A drop needs no re-split, because the spill ends with the same bytes either
+way, and the skip of a zero-word item is known before the re-split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - pinned item accepted to the head register
+     - 5
+   * - skip, drop, push, or cut of the top and push
+     - 1 per item
+   * - collision loop
+     - 1 per popped item, plus 1 for the step that ends the loop
+   * - wait for a spill add in flight to the head's entry
+     - 1
+   * - stack complete in the list RAM to ``dba_start``
+     - 2
+
+The unit testbench measures the placement from the first pinned item to
+``dba_start`` with 512 items. The same cases ran before the placement was
+pipelined:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cycles
+     - before
+   * - no collision
+     - 525
+     - 525
+   * - every item dropped on a grant of entry 0
+     - 525
+     - 2,416
+   * - every item cuts the one before
+     - 525
+     - 2,416
+   * - entry 0 pops 31 items at each of 16 slots
+     - 1,032
+     - 2,523
+
+The worst case is one cycle per item plus one per pop, and every item is
+popped at most once, so the placement of 512 items stays near 1,040 cycles
+when the refill keeps up. The architecture's budget is 530 cycles.
+
+Fill
+----
+
+The gap readout streams each gap with the stack item behind it into an
+eight-entry FIFO. A best-effort list item reads its Alloc-ID's fragment number
+from a 512 x 7 RAM as it is accepted and waits in a four-entry FIFO with room
+kept for every read in flight. The number written back when a grant is
+released goes through a register into the RAM, and a history of the last five
+writes plus that register covers every write that can land between an item's
+read and its use. The newest matching write wins.
+
+Each cycle the fill places one fragment, or writes the stack item that ends a
+gap, or abandons a gap. Both outcomes of the burst membership (joining the
+item before or paying the overhead) are computed from registers, and the
+membership only selects one, so a fragment needs one add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - list item accepted to its first fragment record
+     - 6
+   * - fragment
+     - 1
+   * - stack item record, or an abandoned gap
+     - 1
+
+The unit testbench fills 1,024 records in 1,035 cycles from ``dba_start`` to
+``build_done``, against 2,058 before.
+
 Emitter and ledger
 ==================
 
