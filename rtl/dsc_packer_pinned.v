@@ -496,8 +496,11 @@ module dsc_packer_pinned #(
         end
       end
 
+      // The loop terms are always taken against the item below the top,
+      // because the loop is entered only with the top popped.
       ST_RUN: begin
-        loop_load = 1'b1;
+        loop_load        = 1'b1;
+        loop_from_second = 1'b1;
         if (head_valid_reg && head_end_reg) begin
           state_next = ST_DRAIN;
         end else if (head_item && head_skip) begin
@@ -526,8 +529,16 @@ module dsc_packer_pinned #(
             occupancy_event = 1'b1;
             occupancy_kind  = OCC_CUT_PUSH;
           end else if (run_collide) begin
-            resplit    = head_spill_hit;
-            state_next = ST_LOOP;
+            resplit            = head_spill_hit;
+            pop                = 1'b1;
+            collide_event      = 1'b1;
+            head_collision_set = 1'b1;
+            spill_add          = 1'b1;
+            spill_add_index    = top_index;
+            spill_add_bytes    = top_bytes;
+            occupancy_event    = 1'b1;
+            occupancy_kind     = OCC_POP;
+            state_next         = ST_LOOP;
           end else begin
             resplit         = head_spill_hit;
             push            = 1'b1;

@@ -1176,6 +1176,18 @@ module tb_dsc_packer;
     split_entries();
     run_frame("every item cuts the one before");
     report_placement(limit);
+
+    // Each item reaches over the one of the next higher index and pops it.
+    base_config();
+    frame_length = 65535;
+    overhead = '{40, 40, 40, 40};
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      set_entry(i, 1000 + 30 * (FH_ALLOCS - 1 - i), spacing, MAX_SPLITS, i % PROFILES, i);
+      for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 4;
+    end
+    split_entries();
+    run_frame("every item pops the one before");
+    report_placement(limit);
   endtask
 
   task automatic case_reset_mid_traffic();
