@@ -238,8 +238,10 @@ deep, which merge the quiet windows in by start word. The head item is then
 placed on a stack whose top four items are flops and whose rest is the list
 RAM, refilled two reads ahead. In the cycle the head arrives, the engine
 compares it with the top of the stack and either skips it, drops it, cuts the
-top and pushes it, or pushes it. Only an item that reaches past the top into
-the items below enters the collision loop, which pops one item per cycle.
+top and pushes it, or pushes it. An item that covers the whole of a
+lower-priority top pops it in the same cycle and enters the collision loop,
+which pops one more item per cycle and ends with a push, a cut and push, or a
+drop.
 
 A head whose entry has a spill is split again in the cycle it is placed. The
 re-split sums are taken every cycle both for the head and for the item behind
@@ -257,8 +259,8 @@ way, and the skip of a zero-word item is known before the re-split.
      - 5
    * - skip, drop, push, or cut of the top and push
      - 1 per item
-   * - collision loop
-     - 1 per popped item, plus 1 for the step that ends the loop
+   * - item that pops k items
+     - k + 1
    * - wait for a spill add in flight to the head's entry
      - 1
    * - stack complete in the list RAM to ``dba_start``
@@ -284,12 +286,18 @@ pipelined:
      - 525
      - 2,416
    * - entry 0 pops 31 items at each of 16 slots
-     - 1,032
+     - 1,016
      - 2,523
+   * - every item pops the one before
+     - 1,022
+     - 2,912
 
-The worst case is one cycle per item plus one per pop, and every item is
-popped at most once, so the placement of 512 items stays near 1,040 cycles
-when the refill keeps up. The architecture's budget is 530 cycles.
+An item costs one cycle, and one more for each item it pops. Every item is
+popped at most once, so 512 items take at most about 1,030 cycles while the
+refill keeps up with the pops. That is twice the architecture's budget of 530
+cycles, which holds for frames without pops. With a two-item cache
+(``CACHE_DEPTH`` = 2) the refill falls behind and the cascade of pops takes
+1,496 cycles.
 
 Fill
 ----
