@@ -1230,8 +1230,10 @@ module tb_dsc_packer;
       drive_pins();
       drive_grants();
       begin
-        while (got_dba_starts == 0) @(posedge clk);
-        repeat ($urandom_range(60, 5)) @(posedge clk);
+        // The first record takes a seed-dependent time after dba_start, so
+        // the reset waits for it rather than for a fixed count.
+        while (got_dba_starts == 0 || got_records.size() == 0) @(posedge clk);
+        repeat ($urandom_range(55)) @(posedge clk);
         abort_sources = 1'b1;
       end
     join
