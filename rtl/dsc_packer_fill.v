@@ -448,12 +448,11 @@ module dsc_packer_fill #(
   reg be_consume;
 
   // FRAGMENT NUMBERS
-  // A grant writes its next number back when it is released, through a
-  // register. A list item read its number when it was accepted, and every
-  // write since then is still in the register or the history, which together
-  // hold one write per item that can be ahead of it. The newest matching
-  // write wins. A grant loaded as the current one is released can only
-  // follow a fragment that took all its words, so that number is taken
+  // A released grant writes its next number back through a register. Every
+  // write made after a list item read its number is still in that register
+  // or in the history, which hold one write for each item that can be ahead
+  // of it, and the newest match wins. A write in the loading cycle itself
+  // comes from a fragment that took all its words, so that number is taken
   // straight from the grant.
   wire release_all = place_fragment & take_all;
 

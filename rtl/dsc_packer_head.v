@@ -52,7 +52,7 @@ module dsc_packer_head #(
     output wire [    `DSC_WORD_W+2:0] m_head_over,         // bytes - limit, signed
     output wire [    `DSC_WORD_W+3:0] m_head_round,        // bytes + 4F + 3
 
-    // The pinned item behind a window that is offered first
+    // Pinned item, also while a window is offered
     output wire [`DSC_FH_INDEX_W-1:0] m_head_pin_index,
     output wire [    `DSC_WORD_W+1:0] m_head_pin_bytes,
     output wire [    `DSC_WORD_W+2:0] m_head_pin_over,

@@ -229,7 +229,7 @@ module dsc_packer_pinned #(
       split_round[WORD_W+1:2];
   wire [ITEM_BYTES_W-1:0] split_bytes = split_tail ? head_limit_reg : split_total[ITEM_BYTES_W-1:0];
 
-  // The head as it is pushed, also in the cycle of its re-split
+  // Head as pushed, also in its re-split cycle
   wire [WORD_W-1:0] split_end_word = head_start_reg + split_words;
   wire [BYTES_FIXED_W-1:0] split_bytes_fixed = {2'b00, split_bytes} + {1'b0, head_fixed_start_reg, 2'b00};
   wire [WORD_W-1:0] push_words = resplit ? split_words : head_words_reg;
@@ -369,8 +369,8 @@ module dsc_packer_pinned #(
   wire head_no_cap = head_cap_reg == {WORD_W{1'b0}};
   wire head_no_words = head_words_reg == {WORD_W{1'b0}};
 
-  // A spill never leaves a slot with no cap empty, and every other re-split
-  // gives words, so the skip is known before the re-split.
+  // With a spill the re-split gives words unless the cap is 0, so the skip is
+  // known before the re-split.
   wire head_skip = ~head_quiet_reg & (head_spill_hit ? head_no_cap : head_no_words);
   wire run_join = ~head_quiet_reg & top_valid & ~top_quiet & (top_onu == head_onu_reg) &
       (top_end == head_start_reg);
@@ -453,8 +453,8 @@ module dsc_packer_pinned #(
   reg flush;
   reg finish_placement;
 
-  // A cut in the first cycle takes its terms straight from the top; a cut
-  // after pops takes them from the loop registers.
+  // A cut in the first cycle takes its terms straight from the top, and a
+  // cut after pops takes them from the loop registers.
   wire cut_in_loop = state_reg == ST_LOOP;
   wire [WORD_W-1:0] cut_words = cut_in_loop ? loop_words_reg : top_diff[WORD_W-1:0];
   wire cut_limit_positive = cut_in_loop ? loop_limit_positive_reg : top_limit_positive;
