@@ -64,7 +64,7 @@ module dsc_packer_fill #(
   localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
   localparam integer ENTRY_DEPTH = 8;
   localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
-  localparam integer BE_DEPTH = 4;
+  localparam integer BE_DEPTH = 5;
   localparam integer HISTORY_DEPTH = BE_DEPTH + 1;
   localparam integer BE_COUNT_W = $clog2(BE_DEPTH + 1);
   localparam integer QUIET_SELECT_W = $clog2(QUIET_WINDOWS);
@@ -235,9 +235,9 @@ module dsc_packer_fill #(
   );
 
   // BEST-EFFORT INPUT
-  // Each list item reads its entry's fragment number on the way in. The read
-  // takes two cycles, and the FIFO behind it keeps room for every read in
-  // flight, so an accepted item is never refused.
+  // Each list item reads its entry's fragment number on the way in, from its
+  // input register. The FIFO behind keeps room for every item in flight, so
+  // an accepted item is never refused.
   localparam integer BE_ITEM_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
   localparam integer BE_W = BE_ITEM_W + TAG_SUB_W;
   localparam [BE_COUNT_W-1:0] BE_CREDITS = BE_DEPTH[BE_COUNT_W-1:0];
@@ -252,14 +252,17 @@ module dsc_packer_fill #(
 
   reg lookup1_valid_reg;
   reg lookup2_valid_reg;
+  reg lookup3_valid_reg;
   reg [BE_ITEM_W-1:0] lookup1_item_reg;
   reg [BE_ITEM_W-1:0] lookup2_item_reg;
-  reg lookup1_mark_reg;  // the entry has a number this build
-  reg lookup2_mark_reg;
+  reg [BE_ITEM_W-1:0] lookup3_item_reg;
+  reg lookup2_mark_reg;  // the entry has a number this build
+  reg lookup3_mark_reg;
   wire [TAG_SUB_W-1:0] lookup_number;
 
+  wire [INDEX_W-1:0] lookup1_index = lookup1_item_reg[BE_ITEM_W-2-:INDEX_W];
   wire [BE_COUNT_W-1:0] be_in_flight = {{(BE_COUNT_W - 1) {1'b0}}, lookup1_valid_reg} +
-      {{(BE_COUNT_W - 1) {1'b0}}, lookup2_valid_reg};
+      {{(BE_COUNT_W - 1) {1'b0}}, lookup2_valid_reg} + {{(BE_COUNT_W - 1) {1'b0}}, lookup3_valid_reg};
   wire be_room = (be_fifo_count + be_in_flight) < BE_CREDITS;
   wire be_accept = s_be_valid & s_be_ready;
 
@@ -288,9 +291,11 @@ module dsc_packer_fill #(
     if (!rst_n) begin
       lookup1_valid_reg <= 1'b0;
       lookup2_valid_reg <= 1'b0;
+      lookup3_valid_reg <= 1'b0;
     end else begin
       lookup1_valid_reg <= be_accept;
       lookup2_valid_reg <= lookup1_valid_reg;
+      lookup3_valid_reg <= lookup2_valid_reg;
     end
   end
 
@@ -298,9 +303,10 @@ module dsc_packer_fill #(
     lookup1_item_reg <= {
       s_be_end, s_be_index, s_be_alloc_id, s_be_onu, s_be_profile, s_be_words, s_be_status_request
     };
-    lookup1_mark_reg <= fragment_mark_reg[s_be_index];
     lookup2_item_reg <= lookup1_item_reg;
-    lookup2_mark_reg <= lookup1_mark_reg;
+    lookup2_mark_reg <= fragment_mark_reg[lookup1_index];
+    lookup3_item_reg <= lookup2_item_reg;
+    lookup3_mark_reg <= lookup2_mark_reg;
   end
 
   // The RAM has no reset, so its enables are held low through reset.
@@ -309,8 +315,8 @@ module dsc_packer_fill #(
       .DEPTH(FRAGMENT_TABLE)
   ) fragment_ram (
       .clk          (clk),
-      .read_enable  (rst_n & be_accept),
-      .read_address (s_be_index),
+      .read_enable  (rst_n & lookup1_valid_reg),
+      .read_address (lookup1_index),
       .read_data    (lookup_number),
       .write_enable (rst_n & number_write_reg),
       .write_address(number_index_reg),
@@ -323,9 +329,9 @@ module dsc_packer_fill #(
   ) be_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(lookup2_valid_reg),
+      .s_valid(lookup3_valid_reg),
       .s_ready(be_fifo_ready),
-      .s_data ({lookup2_item_reg, lookup2_mark_reg ? lookup_number : {TAG_SUB_W{1'b0}}}),
+      .s_data ({lookup3_item_reg, lookup3_mark_reg ? lookup_number : {TAG_SUB_W{1'b0}}}),
       .m_valid(be_fifo_valid),
       .m_ready(be_stage_load),
       .m_data (be_fifo_data),

@@ -1073,6 +1073,23 @@ module tb_dsc_packer;
     pin_gap_percent = 0;
     be_gap_percent  = 0;
     run_frame("fragment numbers across grants");
+
+    // Again with gaps short enough that every grant takes several fragments,
+    // so that the list backs up behind the fill.
+    base_config();
+    frame_length = 31000;
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      set_entry(i, 20 + 60 * i, 60 * FH_ALLOCS, MAX_SPLITS, 2, i);
+      for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 40;
+    end
+    split_entries();
+    for (int distance = 1; distance <= 10; distance++) begin
+      add_grant(400, 3, 1, 100, 1'b0);
+      for (int k = 1; k < distance; k++) add_grant(400 + k, 4 + k, 0, 100, 1'b0);
+    end
+    pin_gap_percent = 0;
+    be_gap_percent  = 0;
+    run_frame("fragment numbers with the list backed up");
   endtask
 
   // More list grants than records: the cap stops the fill once.
