@@ -304,11 +304,11 @@ Fill
 
 The gap readout streams each gap with the stack item behind it into an
 eight-entry FIFO. A best-effort list item reads its Alloc-ID's fragment number
-from a 512 x 7 RAM as it is accepted and waits in a four-entry FIFO with room
-kept for every read in flight. The number written back when a grant is
-released goes through a register into the RAM, and a history of the last five
-writes plus that register covers every write that can land between an item's
-read and its use. The newest matching write wins.
+from a 512 x 7 RAM in the cycle after it is accepted and waits in a five-entry
+FIFO with room kept for every item in flight. The number written back when a
+grant is released goes through a register into the RAM, and a history of the
+last six writes plus that register covers every write that can land between
+an item's read and its use. The newest matching write wins.
 
 Each cycle the fill places one fragment, or writes the stack item that ends a
 gap, or abandons a gap. Both outcomes of the burst membership (joining the
@@ -321,13 +321,13 @@ membership only selects one, so a fragment needs one add.
    * - step
      - cycles
    * - list item accepted to its first fragment record
-     - 6
+     - 7
    * - fragment
      - 1
    * - stack item record, or an abandoned gap
      - 1
 
-The unit testbench fills 1,024 records in 1,035 cycles from ``dba_start`` to
+The unit testbench fills 1,024 records in 1,036 cycles from ``dba_start`` to
 ``build_done``, against 2,058 before.
 
 Emitter and ledger
