@@ -309,13 +309,15 @@ module dsc_packer_fill #(
     lookup3_mark_reg <= lookup2_mark_reg;
   end
 
-  // The RAM has no reset, so its enables are held low through reset.
+  // The RAM has no reset, so its write is held low through reset. The read
+  // enable is a reset register and takes no gate, which would put the reset
+  // net in front of the read multiplexer.
   dsc_ram_1r1w #(
       .WIDTH(TAG_SUB_W),
       .DEPTH(FRAGMENT_TABLE)
   ) fragment_ram (
       .clk          (clk),
-      .read_enable  (rst_n & lookup1_valid_reg),
+      .read_enable  (lookup1_valid_reg),
       .read_address (lookup1_index),
       .read_data    (lookup_number),
       .write_enable (rst_n & number_write_reg),
