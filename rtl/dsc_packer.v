@@ -48,23 +48,23 @@ module dsc_packer #(
     output wire [   `DSC_BYTES_W-1:0] carry_bytes,
 
     // Best-effort list
-    output wire                       dba_start,
-    output wire [`DSC_CAPACITY_W-1:0] dba_capacity,
-    input  wire                       s_be_valid,
-    output wire                       s_be_ready,
-    input  wire                       s_be_end,
-    input  wire [   `DSC_INDEX_W-1:0] s_be_index,
-    input  wire [`DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
-    input  wire [     `DSC_ONU_W-1:0] s_be_onu,
-    input  wire [ `DSC_PROFILE_W-1:0] s_be_profile,
-    input  wire [    `DSC_WORD_W-1:0] s_be_words,
-    input  wire                       s_be_status_request,
-    output wire                       unplaced_valid,
-    output wire [   `DSC_INDEX_W-1:0] unplaced_index,
-    output wire [    `DSC_WORD_W-1:0] unplaced_words,
-    output wire                       placed_valid,
-    output wire [   `DSC_INDEX_W-1:0] placed_index,
-    output wire [    `DSC_WORD_W-1:0] placed_words,
+    output wire                         dba_start,
+    output wire [`DSC_FREE_WORDS_W-1:0] dba_capacity,
+    input  wire                         s_be_valid,
+    output wire                         s_be_ready,
+    input  wire                         s_be_end,
+    input  wire [     `DSC_INDEX_W-1:0] s_be_index,
+    input  wire [  `DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
+    input  wire [       `DSC_ONU_W-1:0] s_be_onu,
+    input  wire [   `DSC_PROFILE_W-1:0] s_be_profile,
+    input  wire [      `DSC_WORD_W-1:0] s_be_words,
+    input  wire                         s_be_status_request,
+    output wire                         unplaced_valid,
+    output wire [     `DSC_INDEX_W-1:0] unplaced_index,
+    output wire [      `DSC_WORD_W-1:0] unplaced_words,
+    output wire                         placed_valid,
+    output wire [     `DSC_INDEX_W-1:0] placed_index,
+    output wire [      `DSC_WORD_W-1:0] placed_words,
 
     // Placed pinned bytes per slot tag
     output wire                       scheduled_valid,
@@ -86,7 +86,7 @@ module dsc_packer #(
   localparam integer STACK_W = 92;
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
-  localparam integer CAPACITY_W = `DSC_CAPACITY_W;
+  localparam integer CAPACITY_W = `DSC_FREE_WORDS_W;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_PLACE = 2'd1;

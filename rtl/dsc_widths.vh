@@ -26,7 +26,6 @@
 `define DSC_TAG_W 16
 `define DSC_REPORT_BYTES_W 16
 `define DSC_BYTES_W 32
-`define DSC_CAPACITY_W 32
 `define DSC_GENERATION_W 4
 `define DSC_RATIO_W 24
 `define DSC_OCCUPANCY_W 24
