@@ -213,23 +213,23 @@ module dsc_stats #(
   // REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      event_reg         <= {EVENT_COUNT{1'b0}};
-      clear_reg         <= {EVENT_COUNT{1'b0}};
+      event_reg           <= {EVENT_COUNT{1'b0}};
+      clear_reg           <= {EVENT_COUNT{1'b0}};
       histogram_clear_reg <= {HIST_BINS{1'b0}};
-      wait_hit_reg      <= {HIST_BINS{1'b0}};
-      wait_bytes_reg    <= {REPORT_BYTES_W{1'b0}};
-      request_reg       <= 1'b0;
-      address_reg       <= 14'd0;
-      waiting_reg       <= 1'b0;
-      waiting_kind_reg  <= KIND_GRANTED;
-      waiting_high_reg  <= 1'b0;
-      waiting_index_reg <= {INDEX_W{1'b0}};
-      ack_reg           <= 1'b0;
-      data_reg          <= 32'd0;
-      latch_valid_reg   <= 1'b0;
-      latch_kind_reg    <= KIND_GRANTED;
-      latch_index_reg   <= {INDEX_W{1'b0}};
-      latch_high_reg    <= {WIDE_HIGH_W{1'b0}};
+      wait_hit_reg        <= {HIST_BINS{1'b0}};
+      wait_bytes_reg      <= {REPORT_BYTES_W{1'b0}};
+      request_reg         <= 1'b0;
+      address_reg         <= 14'd0;
+      waiting_reg         <= 1'b0;
+      waiting_kind_reg    <= KIND_GRANTED;
+      waiting_high_reg    <= 1'b0;
+      waiting_index_reg   <= {INDEX_W{1'b0}};
+      ack_reg             <= 1'b0;
+      data_reg            <= 32'd0;
+      latch_valid_reg     <= 1'b0;
+      latch_kind_reg      <= KIND_GRANTED;
+      latch_index_reg     <= {INDEX_W{1'b0}};
+      latch_high_reg      <= {WIDE_HIGH_W{1'b0}};
       for (index = 0; index < EVENT_COUNT; index = index + 1) begin
         error_count_reg[index] <= {COUNTER_W{1'b0}};
       end
