@@ -37,6 +37,11 @@
 `define DSC_COUNTER_W 32
 `define DSC_RECORD_W 128
 `define DSC_ALLOC_ENTRY_W 72
+`define DSC_STROBE_KIND_W 2
+`define DSC_CONV_CLASS_W 2
+`define DSC_CONV_META_W 32
+`define DSC_TOD_OFFSET_W 32
+`define DSC_CYCLES_W 16
 
 // TABLE SIZES
 `define DSC_HIST_BINS 16
