@@ -1,4 +1,7 @@
 // APB4 register file with shadow and active configuration and the commit switch.
+
+`include "dsc_widths.vh"
+
 module dsc_regs #(
     parameter integer ONUS = 128,
     parameter integer ALLOCS = 512,
@@ -81,13 +84,14 @@ module dsc_regs #(
   `include "dsc_defs.vh"
 
   // APB BUS
-  localparam integer ADDR_W = 16;
-  localparam integer DATA_W = 32;
-  localparam integer STRB_W = DATA_W / 8;
+  localparam integer ADDR_W = `DSC_APB_ADDR_W;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
+  localparam integer STRB_W = `DSC_APB_STRB_W;
+  localparam integer PROT_W = `DSC_APB_PROT_W;
 
   // STATUS FIELDS
-  localparam integer TOD_W = 32;
-  localparam integer CYCLES_W = 16;
+  localparam integer TOD_W = `DSC_TOD_OFFSET_W;
+  localparam integer CYCLES_W = `DSC_CYCLES_W;
 
   // CONTROL REGISTER OFFSETS (word index)
   localparam [3:0] REG_ID = 4'd0;
@@ -154,7 +158,7 @@ module dsc_regs #(
   input wire [ADDR_W-1:0] s_apb_paddr;
   input wire [DATA_W-1:0] s_apb_pwdata;
   input wire [STRB_W-1:0] s_apb_pstrb;
-  input wire [2:0] s_apb_pprot;
+  input wire [PROT_W-1:0] s_apb_pprot;
   output wire [DATA_W-1:0] s_apb_prdata;
   output wire s_apb_pready;
   output wire s_apb_pslverr;
@@ -236,6 +240,7 @@ module dsc_regs #(
   reg control_write_reg;
   reg config_write_reg;
   reg [DATA_W-1:0] write_data_reg;
+  reg [ADDR_W-1:2] write_address_reg;  // word address of the write in progress
 
   reg ctrl_enable_reg;
   reg clear_counters_reg;
@@ -412,10 +417,11 @@ module dsc_regs #(
     end
   end
 
-  // The word merged with the byte strobes is kept from the first cycle; the address
-  // is still held by the APB when the write takes effect.
-  assign config_write = (apb_state_reg == AP_DONE) & config_write_reg;
-  wire control_write_now = (apb_state_reg == AP_DONE) & control_write_reg;
+  // The word merged with the byte strobes and its address are kept from the
+  // first cycle, so the table write decodes from flops and not from the bus.
+  assign config_write = config_write_reg;
+  wire control_write_now = control_write_reg;
+  wire [3:0] write_offset = write_address_reg[5:2];
   wire readout_ack = readout_ledger_reg ? ledger_readout_ack : stats_readout_ack;
   wire [DATA_W-1:0] readout_data = readout_ledger_reg ? ledger_readout_data : stats_readout_data;
 
@@ -434,6 +440,7 @@ module dsc_regs #(
       control_write_reg <= 1'b0;
       config_write_reg <= 1'b0;
       write_data_reg <= 32'd0;
+      write_address_reg <= {(ADDR_W - 2) {1'b0}};
     end else begin
       pready_reg <= 1'b0;
       pslverr_reg <= 1'b0;
@@ -456,6 +463,7 @@ module dsc_regs #(
             control_write_reg <= dispatch_control_write;
             config_write_reg <= dispatch_config_write;
             write_data_reg <= merged;
+            write_address_reg <= address[ADDR_W-1:2];
           end
         end
         AP_ALLOC: begin
@@ -485,9 +493,12 @@ module dsc_regs #(
 
   // CONTROL REGISTERS
   reg [IRQ_BITS-1:0] irq_set;
-  wire [IRQ_BITS-1:0] irq_clear = (control_write_now && control_offset == REG_IRQ_STATUS) ?
+  wire [IRQ_BITS-1:0] irq_clear = (control_write_now && write_offset == REG_IRQ_STATUS) ?
       (s_apb_pwdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) : {IRQ_BITS{1'b0}};
-  wire switch_apply = switch_state_reg == SW_APPLY;
+  // High exactly in the SW_APPLY cycle. It loads the whole active copy, so it
+  // comes from a flop of its own rather than from the state decode.
+  reg switch_apply_reg;
+  wire switch_apply = switch_apply_reg;
 
   always @* begin
     irq_set = {IRQ_BITS{1'b0}};
@@ -521,7 +532,7 @@ module dsc_regs #(
       // A new event in the cycle of a write-one-to-clear keeps its bit set
       irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
       if (control_write_now) begin
-        case (control_offset)
+        case (write_offset)
           REG_CTRL: begin
             ctrl_enable_reg <= write_data_reg[0];
             clear_counters_reg <= write_data_reg[1];
@@ -586,8 +597,10 @@ module dsc_regs #(
       switch_grant_reg <= 1'b0;
       latest_build_frame_reg <= {FRAME_W{1'b0}};
       latest_build_valid_reg <= 1'b0;
+      switch_apply_reg <= 1'b0;
     end else begin
       switch_grant_reg <= 1'b0;
+      switch_apply_reg <= (switch_state_reg == SW_COPY) & copy_done;
       if (!running) begin
         latest_build_valid_reg <= 1'b0;
       end
@@ -648,6 +661,7 @@ module dsc_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .address(address[ADDR_W-1:2]),
+      .write_address(write_address_reg),
       .hit(config_hit),
       .read_data(config_read_data),
       .write_enable(config_write),

@@ -1,4 +1,7 @@
 // Alloc-ID table: shadow and active RAMs, dirty-entry copy at the switch, reset walk.
+
+`include "dsc_widths.vh"
+
 module dsc_regs_alloc #(
     parameter integer ALLOCS = 512,
     parameter integer YIELD_WAIT = 48  // cycles an APB read waits before it pauses the copy
@@ -24,8 +27,21 @@ module dsc_regs_alloc #(
   `include "dsc_defs.vh"
 
   localparam integer ADDR_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1;
-  localparam integer DATA_W = 32;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
   localparam integer WAIT_W = 6;
+
+  // The copy walk skips a group of clean entries in one cycle
+  localparam integer GROUP = ((ALLOCS % 32) == 0) ? 32 : 1;
+  localparam integer GROUPS = ALLOCS / GROUP;
+  localparam integer GROUP_BITS = (GROUP > 1) ? $clog2(GROUP) : 0;
+  localparam integer LAST_INDEX_VALUE = ALLOCS - 1;
+  localparam integer LAST_GROUP_VALUE = ALLOCS - GROUP;
+  localparam [ADDR_W-1:0] LAST_INDEX = LAST_INDEX_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] LAST_GROUP = LAST_GROUP_VALUE[ADDR_W-1:0];
+  localparam integer GROUP_MASK_VALUE = GROUP - 1;
+  localparam [ADDR_W-1:0] GROUP_MASK = GROUP_MASK_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] GROUP_STEP = GROUP[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] INDEX_STEP = 1;
 
   // ENTRY LAYOUT
   localparam integer E_ALLOC_ID_LSB = 0;
@@ -108,6 +124,21 @@ module dsc_regs_alloc #(
       (~walk_wants_port | apb_yield);
   wire walk_read_issue = walk_wants_port & ~apb_read_issue;
   wire walk_advance = walk_active_reg & ~(walk_wants_port & apb_read_issue);
+
+  reg group_dirty;
+  integer group;
+
+  always @* begin
+    group_dirty = 1'b0;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if ((walk_index_reg >> GROUP_BITS) == group[ADDR_W-1:0]) begin
+        group_dirty = |dirty_reg[group*GROUP+:GROUP];
+      end
+    end
+  end
+
+  wire walk_skip = ((walk_index_reg & GROUP_MASK) == {ADDR_W{1'b0}}) & ~group_dirty;
+  wire walk_last = walk_skip ? (walk_index_reg == LAST_GROUP) : (walk_index_reg == LAST_INDEX);
   wire apb_write_issue = (apb_state_reg == A_DATA) & apb_write;
 
   // SHADOW RAM PORT
@@ -247,8 +278,8 @@ module dsc_regs_alloc #(
         walk_draining_reg <= 1'b1;
         walk_index_reg <= {ADDR_W{1'b0}};
       end else if (walk_advance) begin
-        walk_index_reg <= walk_index_reg + 1'b1;
-        if ({{(32 - ADDR_W) {1'b0}}, walk_index_reg} == ALLOCS - 1) begin
+        walk_index_reg <= walk_index_reg + (walk_skip ? GROUP_STEP : INDEX_STEP);
+        if (walk_last) begin
           walk_active_reg <= 1'b0;
         end
       end else if (walk_draining_reg & ~walk_active_reg & ~walk_read1_reg & ~walk_read2_reg &

@@ -1,4 +1,7 @@
 // Commit checks on the shadow copy, one fronthaul entry and one group of ONUs per cycle.
+
+`include "dsc_widths.vh"
+
 module dsc_regs_check #(
     parameter integer ONUS = 128,
     parameter integer FH_ALLOCS = 32,

@@ -1,4 +1,7 @@
 // Shadow and active copies of the scalar registers and the flop tables.
+
+`include "dsc_widths.vh"
+
 module dsc_regs_config #(
     parameter integer ONUS = 128,
     parameter integer FH_ALLOCS = 32
@@ -6,6 +9,7 @@ module dsc_regs_config #(
     clk,
     rst_n,
     address,
+    write_address,
     hit,
     read_data,
     write_enable,
@@ -63,8 +67,8 @@ module dsc_regs_config #(
   `include "dsc_defs.vh"
 
   // APB BUS
-  localparam integer ADDR_W = 16;
-  localparam integer DATA_W = 32;
+  localparam integer ADDR_W = `DSC_APB_ADDR_W;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
 
   // ADDRESS MAP
   localparam [ADDR_W-1:0] ADDR_FRAME_LENGTH = 16'h0040;
@@ -88,6 +92,7 @@ module dsc_regs_config #(
 
   // APB side
   input wire [ADDR_W-1:2] address;  // word address
+  input wire [ADDR_W-1:2] write_address;  // registered word address of a write
   output reg hit;
   output reg [DATA_W-1:0] read_data;
   input wire write_enable;
@@ -338,13 +343,28 @@ module dsc_regs_config #(
   end
 
   // WRITE SELECTS
-  wire scalar_write = write_enable & scalar_hit;
-  wire [FH_ALLOCS-1:0] fh_select = {{(FH_ALLOCS - 1) {1'b0}}, write_enable & fh_hit} << fh_index;
-  wire [ONUS-1:0] onu_select = {{(ONUS - 1) {1'b0}}, write_enable & onu_hit} << onu_index;
-  wire [PROFILES-1:0] profile_select = {{(PROFILES - 1) {1'b0}}, write_enable & profile_hit} <<
-      profile_index;
-  wire [QUIET_WINDOWS-1:0] quiet_select = {{(QUIET_WINDOWS - 1) {1'b0}}, write_enable & quiet_hit} <<
-      quiet_index;
+  wire [ADDR_W-3:0] write_word_address = write_address[ADDR_W-1:2];
+  wire [5:0] write_fh_index = write_address[9:4];
+  wire [1:0] write_fh_word = write_address[3:2];
+  wire [6:0] write_onu_index = write_address[8:2];
+  wire [1:0] write_profile_index = write_address[3:2];
+  wire [1:0] write_quiet_index = write_address[4:3];
+  wire write_quiet_word = write_address[2];
+
+  wire write_fh_hit = (write_address[15:10] == FH_REGION) && ({26'd0, write_fh_index} < FH_ALLOCS);
+  wire write_onu_hit = (write_address[15:9] == ONU_REGION) && ({25'd0, write_onu_index} < ONUS);
+  wire write_profile_hit = write_address[15:4] == PROFILE_REGION;
+  wire write_quiet_hit = write_address[15:5] == QUIET_REGION;
+
+  wire scalar_write = write_enable;
+  wire [FH_ALLOCS-1:0] fh_select = {{(FH_ALLOCS - 1) {1'b0}}, write_enable & write_fh_hit} <<
+      write_fh_index;
+  wire [ONUS-1:0] onu_select = {{(ONUS - 1) {1'b0}}, write_enable & write_onu_hit} <<
+      write_onu_index;
+  wire [PROFILES-1:0] profile_select = {{(PROFILES - 1) {1'b0}}, write_enable & write_profile_hit} <<
+      write_profile_index;
+  wire [QUIET_WINDOWS-1:0] quiet_select = {{(QUIET_WINDOWS - 1) {1'b0}}, write_enable & write_quiet_hit} <<
+      write_quiet_index;
 
   // SHADOW SCALARS
   always @(posedge clk) begin
@@ -359,7 +379,7 @@ module dsc_regs_config #(
       shadow_poll_interval_reg <= {WORD_W{1'b0}};
       shadow_wait_bin_reg      <= {WORD_W{1'b0}};
     end else if (scalar_write) begin
-      case (word_address)
+      case (write_word_address)
         ADDR_FRAME_LENGTH[ADDR_W-1:2]: shadow_frame_length_reg <= write_data[WORD_W-1:0];
         ADDR_RATIO_NUM[ADDR_W-1:2]: shadow_ratio_num_reg <= write_data[RATIO_W-1:0];
         ADDR_RATIO_DEN[ADDR_W-1:2]: shadow_ratio_den_reg <= write_data[RATIO_W-1:0];
@@ -393,7 +413,7 @@ module dsc_regs_config #(
           shadow_fh_fixed_words_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
           shadow_fh_regrant_bound_reg[g*REGRANT_W+:REGRANT_W] <= {REGRANT_W{1'b0}};
         end else if (fh_select[g]) begin
-          case (fh_word)
+          case (write_fh_word)
             2'd0: begin
               shadow_fh_enable_reg[g] <= write_data[31];
               shadow_fh_onu_reg[g*ONU_W+:ONU_W] <= write_data[23:16];
@@ -457,7 +477,7 @@ module dsc_regs_config #(
           shadow_quiet_length_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
           shadow_quiet_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= {ALLOC_ID_W{1'b0}};
         end else if (quiet_select[g]) begin
-          if (quiet_word) begin
+          if (write_quiet_word) begin
             shadow_quiet_enable_reg[g] <= write_data[31];
             shadow_quiet_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= write_data[ALLOC_ID_W-1:0];
           end else begin
