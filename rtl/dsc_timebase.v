@@ -1,4 +1,7 @@
 // Time base: frame sequencing, exact frame time, report conversion and TOD monitor.
+
+`include "dsc_widths.vh"
+
 module dsc_timebase #(
     parameter integer ONUS = 128,
     parameter integer LOOKAHEAD = 8,
@@ -9,69 +12,69 @@ module dsc_timebase #(
     input wire rst_n,
 
     // Framer and timing
-    input wire        frame_start,
-    input wire [31:0] frame_number,
-    input wire [15:0] record_deadline,
-    input wire [63:0] tod,
+    input wire                       frame_start,
+    input wire [   `DSC_FRAME_W-1:0] frame_number,
+    input wire [`DSC_DEADLINE_W-1:0] record_deadline,
+    input wire [    `DSC_TIME_W-1:0] tod,
 
     // Control and active configuration
-    input wire               init_done,
-    input wire               ctrl_enable,
-    input wire [       15:0] cfg_frame_length,
-    input wire [       23:0] cfg_ratio_num,
-    input wire [       23:0] cfg_ratio_den,
-    input wire [       63:0] cfg_anchor_tick,
-    input wire [       31:0] cfg_anchor_frame,
-    input wire [ONUS*16-1:0] cfg_onu_eqd,
-    input wire [       31:0] cfg_tod_threshold,
+    input wire                         init_done,
+    input wire                         ctrl_enable,
+    input wire [      `DSC_WORD_W-1:0] cfg_frame_length,
+    input wire [     `DSC_RATIO_W-1:0] cfg_ratio_num,
+    input wire [     `DSC_RATIO_W-1:0] cfg_ratio_den,
+    input wire [      `DSC_TIME_W-1:0] cfg_anchor_tick,
+    input wire [     `DSC_FRAME_W-1:0] cfg_anchor_frame,
+    input wire [ ONUS*`DSC_WORD_W-1:0] cfg_onu_eqd,
+    input wire [`DSC_TOD_OFFSET_W-1:0] cfg_tod_threshold,
 
     // Frame state and holds
-    output wire        running,
-    output wire [31:0] current_frame,
-    output wire        adv_hold,
-    output wire        sts_hold,
-    input  wire        ingest_drained,
-    input  wire        store_ready,
+    output wire                    running,
+    output wire [`DSC_FRAME_W-1:0] current_frame,
+    output wire                    adv_hold,
+    output wire                    sts_hold,
+    input  wire                    ingest_drained,
+    input  wire                    store_ready,
 
     // Commit switch
-    output wire        switch_request,
-    output wire [31:0] switch_frame,
-    input  wire        switch_grant,
+    output wire                    switch_request,
+    output wire [`DSC_FRAME_W-1:0] switch_frame,
+    input  wire                    switch_grant,
 
     // Strobe announcement
-    output wire        strobe_event,
-    output wire [ 1:0] strobe_kind,
-    output wire [31:0] strobe_frame,
-    output wire [15:0] strobe_deadline,
+    output wire                          strobe_event,
+    output wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
+    output wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
 
     // Builds
-    output wire        build_start,
-    output wire [31:0] build_frame,
-    input  wire        build_done,
-    output wire        build_busy,
-    output wire [15:0] build_cycles_last,
-    output wire [15:0] build_cycles_max,
+    output wire                     build_start,
+    output wire [ `DSC_FRAME_W-1:0] build_frame,
+    input  wire                     build_done,
+    output wire                     build_busy,
+    output wire [`DSC_CYCLES_W-1:0] build_cycles_last,
+    output wire [`DSC_CYCLES_W-1:0] build_cycles_max,
 
     // Disable walk
     output wire flush_request,
     input  wire flush_done,
 
     // TOD monitor
-    output wire [31:0] tod_offset,
+    output wire [`DSC_TOD_OFFSET_W-1:0] tod_offset,
 
     // Report conversion
-    input  wire        conv_in_valid,
-    input  wire [63:0] conv_in_arrival,
-    input  wire [ 7:0] conv_in_onu,
-    input  wire [31:0] conv_in_meta,
-    output wire        conv_out_valid,
-    output wire [ 1:0] conv_out_class,
-    output wire [31:0] conv_out_frame,
-    output wire [15:0] conv_out_word,
-    output wire [31:0] conv_out_meta,
+    input  wire                         conv_in_valid,
+    input  wire [      `DSC_TIME_W-1:0] conv_in_arrival,
+    input  wire [       `DSC_ONU_W-1:0] conv_in_onu,
+    input  wire [ `DSC_CONV_META_W-1:0] conv_in_meta,
+    output wire                         conv_out_valid,
+    output wire [`DSC_CONV_CLASS_W-1:0] conv_out_class,
+    output wire [     `DSC_FRAME_W-1:0] conv_out_frame,
+    output wire [      `DSC_WORD_W-1:0] conv_out_word,
+    output wire [ `DSC_CONV_META_W-1:0] conv_out_meta,
 
     // Events
-    output wire [22:0] event_timebase
+    output wire [`DSC_EVENT_COUNT-1:0] event_timebase
 );
 
   `include "dsc_defs.vh"

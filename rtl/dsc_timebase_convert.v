@@ -1,4 +1,7 @@
 // Radio time to frame and word conversion, one report per cycle at a fixed latency.
+
+`include "dsc_widths.vh"
+
 module dsc_timebase_convert #(
     parameter integer ONUS       = 128,
     parameter integer LOOKAHEAD  = 8,
@@ -10,34 +13,34 @@ module dsc_timebase_convert #(
     input wire rst_n,
 
     // Reports in
-    input wire        conv_in_valid,
-    input wire [63:0] conv_in_arrival,
-    input wire [ 7:0] conv_in_onu,
-    input wire [31:0] conv_in_meta,
+    input wire                        conv_in_valid,
+    input wire [     `DSC_TIME_W-1:0] conv_in_arrival,
+    input wire [      `DSC_ONU_W-1:0] conv_in_onu,
+    input wire [`DSC_CONV_META_W-1:0] conv_in_meta,
 
     // Results out
-    output wire        conv_out_valid,
-    output wire [ 1:0] conv_out_class,
-    output wire [31:0] conv_out_frame,
-    output wire [15:0] conv_out_word,
-    output wire [31:0] conv_out_meta,
+    output wire                         conv_out_valid,
+    output wire [`DSC_CONV_CLASS_W-1:0] conv_out_class,
+    output wire [     `DSC_FRAME_W-1:0] conv_out_frame,
+    output wire [      `DSC_WORD_W-1:0] conv_out_word,
+    output wire [ `DSC_CONV_META_W-1:0] conv_out_meta,
 
     // Equalization delays
-    input wire [ONUS*16-1:0] cfg_onu_eqd,
+    input wire [ONUS*`DSC_WORD_W-1:0] cfg_onu_eqd,
 
     // Conversion context
-    input wire [                     63:0] ctx_rint,
-    input wire [                     23:0] ctx_rrem,
-    input wire [                     23:0] ctx_num,
-    input wire [                     23:0] ctx_den,
-    input wire [                     25:0] ctx_den_minus_one,
-    input wire [                     25:0] ctx_den_twice_minus_one,
-    input wire [           QUOTIENT_W-1:0] ctx_recip,
-    input wire [                      4:0] ctx_shift,
-    input wire [                     55:0] ctx_sat_mask,
-    input wire [              VALUE_W-1:0] ctx_multiple_low,
-    input wire [(LOOKAHEAD+1)*VALUE_W-1:0] ctx_multiples,
-    input wire [         LOOKAHEAD*32-1:0] ctx_frames
+    input wire [               `DSC_TIME_W-1:0] ctx_rint,
+    input wire [              `DSC_RATIO_W-1:0] ctx_rrem,
+    input wire [              `DSC_RATIO_W-1:0] ctx_num,
+    input wire [              `DSC_RATIO_W-1:0] ctx_den,
+    input wire [            `DSC_RATIO_W+2-1:0] ctx_den_minus_one,
+    input wire [            `DSC_RATIO_W+2-1:0] ctx_den_twice_minus_one,
+    input wire [                QUOTIENT_W-1:0] ctx_recip,
+    input wire [      $clog2(`DSC_RATIO_W)-1:0] ctx_shift,
+    input wire [`DSC_TIME_W/2+`DSC_RATIO_W-1:0] ctx_sat_mask,
+    input wire [                   VALUE_W-1:0] ctx_multiple_low,
+    input wire [     (LOOKAHEAD+1)*VALUE_W-1:0] ctx_multiples,
+    input wire [    LOOKAHEAD*`DSC_FRAME_W-1:0] ctx_frames
 );
 
   `include "dsc_defs.vh"

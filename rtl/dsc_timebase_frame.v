@@ -1,4 +1,7 @@
 // Exact frame time, conversion constants and the TOD offset, computed sequentially.
+
+`include "dsc_widths.vh"
+
 module dsc_timebase_frame #(
     parameter integer LOOKAHEAD  = 8,
     parameter integer SPAN_W     = 20,
@@ -9,39 +12,39 @@ module dsc_timebase_frame #(
     input wire rst_n,
 
     // Run control
-    input  wire        start,
-    input  wire        tod_enable,
-    input  wire [31:0] frame,
-    input  wire [63:0] tod_sample,
-    output wire        busy,
-    output wire        time_busy,
-    output wire        time_done,
+    input  wire                    start,
+    input  wire                    tod_enable,
+    input  wire [`DSC_FRAME_W-1:0] frame,
+    input  wire [ `DSC_TIME_W-1:0] tod_sample,
+    output wire                    busy,
+    output wire                    time_busy,
+    output wire                    time_done,
 
     // Active configuration
-    input wire [15:0] cfg_frame_length,
-    input wire [23:0] cfg_ratio_num,
-    input wire [23:0] cfg_ratio_den,
-    input wire [63:0] cfg_anchor_tick,
-    input wire [31:0] cfg_anchor_frame,
-    input wire [31:0] cfg_tod_threshold,
+    input wire [`DSC_WORD_W-1:0] cfg_frame_length,
+    input wire [`DSC_RATIO_W-1:0] cfg_ratio_num,
+    input wire [`DSC_RATIO_W-1:0] cfg_ratio_den,
+    input wire [`DSC_TIME_W-1:0] cfg_anchor_tick,
+    input wire [`DSC_FRAME_W-1:0] cfg_anchor_frame,
+    input wire [`DSC_TOD_OFFSET_W-1:0] cfg_tod_threshold,
 
     // Conversion context
-    output wire [                     63:0] ctx_rint,
-    output wire [                     23:0] ctx_rrem,
-    output wire [                     23:0] ctx_num,
-    output wire [                     23:0] ctx_den,
-    output wire [                     25:0] ctx_den_minus_one,
-    output wire [                     25:0] ctx_den_twice_minus_one,
-    output wire [           QUOTIENT_W-1:0] ctx_recip,
-    output wire [                      4:0] ctx_shift,
-    output wire [                     55:0] ctx_sat_mask,
-    output wire [              VALUE_W-1:0] ctx_multiple_low,
-    output wire [(LOOKAHEAD+1)*VALUE_W-1:0] ctx_multiples,
-    output wire [         LOOKAHEAD*32-1:0] ctx_frames,
+    output wire [               `DSC_TIME_W-1:0] ctx_rint,
+    output wire [              `DSC_RATIO_W-1:0] ctx_rrem,
+    output wire [              `DSC_RATIO_W-1:0] ctx_num,
+    output wire [              `DSC_RATIO_W-1:0] ctx_den,
+    output wire [            `DSC_RATIO_W+2-1:0] ctx_den_minus_one,
+    output wire [            `DSC_RATIO_W+2-1:0] ctx_den_twice_minus_one,
+    output wire [                QUOTIENT_W-1:0] ctx_recip,
+    output wire [      $clog2(`DSC_RATIO_W)-1:0] ctx_shift,
+    output wire [`DSC_TIME_W/2+`DSC_RATIO_W-1:0] ctx_sat_mask,
+    output wire [                   VALUE_W-1:0] ctx_multiple_low,
+    output wire [     (LOOKAHEAD+1)*VALUE_W-1:0] ctx_multiples,
+    output wire [    LOOKAHEAD*`DSC_FRAME_W-1:0] ctx_frames,
 
     // TOD monitor
-    output wire [31:0] tod_offset,
-    output wire        tod_alarm
+    output wire [`DSC_TOD_OFFSET_W-1:0] tod_offset,
+    output wire                         tod_alarm
 );
 
   `include "dsc_defs.vh"

@@ -1,4 +1,7 @@
 // Frame sequencer: strobe acceptance, input holds, build starts and the disable walk.
+
+`include "dsc_widths.vh"
+
 module dsc_timebase_sequencer #(
     parameter integer MIN_STROBE_SPACING = 2048,
     parameter integer SETTLE_CYCLES = 4
@@ -7,53 +10,53 @@ module dsc_timebase_sequencer #(
     input wire rst_n,
 
     // Framer
-    input wire        frame_start,
-    input wire [31:0] frame_number,
-    input wire [15:0] record_deadline,
-    input wire [63:0] tod,
+    input wire                       frame_start,
+    input wire [   `DSC_FRAME_W-1:0] frame_number,
+    input wire [`DSC_DEADLINE_W-1:0] record_deadline,
+    input wire [    `DSC_TIME_W-1:0] tod,
 
     // Control
     input wire init_done,
     input wire ctrl_enable,
 
     // Frame state and holds
-    output wire        running,
-    output wire [31:0] current_frame,
-    output wire        adv_hold,
-    output wire        sts_hold,
-    input  wire        ingest_drained,
-    input  wire        store_ready,
+    output wire                    running,
+    output wire [`DSC_FRAME_W-1:0] current_frame,
+    output wire                    adv_hold,
+    output wire                    sts_hold,
+    input  wire                    ingest_drained,
+    input  wire                    store_ready,
 
     // Commit switch
-    output wire        switch_request,
-    output wire [31:0] switch_frame,
-    input  wire        switch_grant,
+    output wire                    switch_request,
+    output wire [`DSC_FRAME_W-1:0] switch_frame,
+    input  wire                    switch_grant,
 
     // Strobe announcement
-    output wire        strobe_event,
-    output wire [ 1:0] strobe_kind,
-    output wire [15:0] strobe_deadline,
-    output wire        resync_event,
-    output wire        early_event,
+    output wire                          strobe_event,
+    output wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
+    output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
+    output wire                          resync_event,
+    output wire                          early_event,
 
     // Builds
-    output wire        build_start,
-    output wire [31:0] build_frame,
-    input  wire        build_done,
-    output wire        build_busy,
-    output wire [15:0] build_cycles_last,
-    output wire [15:0] build_cycles_max,
+    output wire                     build_start,
+    output wire [ `DSC_FRAME_W-1:0] build_frame,
+    input  wire                     build_done,
+    output wire                     build_busy,
+    output wire [`DSC_CYCLES_W-1:0] build_cycles_last,
+    output wire [`DSC_CYCLES_W-1:0] build_cycles_max,
 
     // Disable walk
     output wire flush_request,
     input  wire flush_done,
 
     // Frame time engine
-    output wire [63:0] tod_sample,
-    output wire        engine_start,
-    output wire        engine_fresh,
-    input  wire        engine_busy,
-    input  wire        time_done
+    output wire [`DSC_TIME_W-1:0] tod_sample,
+    output wire                   engine_start,
+    output wire                   engine_fresh,
+    input  wire                   engine_busy,
+    input  wire                   time_done
 );
 
   `include "dsc_defs.vh"
