@@ -1,4 +1,7 @@
 // Report ingest: both input streams, validation, drop counting and hand-off.
+
+`include "dsc_widths.vh"
+
 module dsc_ingest #(
     parameter integer ONUS = 128,
     parameter integer ALLOCS = 512,
@@ -9,16 +12,16 @@ module dsc_ingest #(
     input wire rst_n,
 
     // Advance reports
-    input  wire        s_axis_adv_tvalid,
-    output wire        s_axis_adv_tready,
-    input  wire [63:0] s_axis_adv_tdata,
-    input  wire        s_axis_adv_tlast,
+    input  wire                   s_axis_adv_tvalid,
+    output wire                   s_axis_adv_tready,
+    input  wire [`DSC_AXIS_W-1:0] s_axis_adv_tdata,
+    input  wire                   s_axis_adv_tlast,
 
     // Status reports and outcomes
-    input  wire        s_axis_sts_tvalid,
-    output wire        s_axis_sts_tready,
-    input  wire [63:0] s_axis_sts_tdata,
-    input  wire        s_axis_sts_tlast,
+    input  wire                   s_axis_sts_tvalid,
+    output wire                   s_axis_sts_tready,
+    input  wire [`DSC_AXIS_W-1:0] s_axis_sts_tdata,
+    input  wire                   s_axis_sts_tlast,
 
     // Frame state
     input  wire init_done,
@@ -28,48 +31,48 @@ module dsc_ingest #(
     output wire ingest_drained,
 
     // Active configuration
-    input wire [   FH_ALLOCS-1:0] cfg_fh_enable,
-    input wire [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
-    input wire [ FH_ALLOCS*8-1:0] cfg_fh_onu,
-    input wire [ FH_ALLOCS*4-1:0] cfg_fh_generation,
-    input wire [        ONUS-1:0] cfg_onu_active,
+    input wire [                  FH_ALLOCS-1:0] cfg_fh_enable,
+    input wire [  FH_ALLOCS*`DSC_ALLOC_ID_W-1:0] cfg_fh_alloc_id,
+    input wire [       FH_ALLOCS*`DSC_ONU_W-1:0] cfg_fh_onu,
+    input wire [FH_ALLOCS*`DSC_GENERATION_W-1:0] cfg_fh_generation,
+    input wire [                       ONUS-1:0] cfg_onu_active,
 
     // Exact time conversion
-    output wire        conv_in_valid,
-    output wire [63:0] conv_in_arrival,
-    output wire [ 7:0] conv_in_onu,
-    output wire [31:0] conv_in_meta,
-    input  wire        conv_out_valid,
-    input  wire [ 1:0] conv_out_class,
-    input  wire [31:0] conv_out_frame,
-    input  wire [15:0] conv_out_word,
-    input  wire [31:0] conv_out_meta,
+    output wire                         conv_in_valid,
+    output wire [      `DSC_TIME_W-1:0] conv_in_arrival,
+    output wire [       `DSC_ONU_W-1:0] conv_in_onu,
+    output wire [ `DSC_CONV_META_W-1:0] conv_in_meta,
+    input  wire                         conv_out_valid,
+    input  wire [`DSC_CONV_CLASS_W-1:0] conv_out_class,
+    input  wire [     `DSC_FRAME_W-1:0] conv_out_frame,
+    input  wire [      `DSC_WORD_W-1:0] conv_out_word,
+    input  wire [ `DSC_CONV_META_W-1:0] conv_out_meta,
 
     // Report store writes
-    output wire        store_write_valid,
-    output wire [31:0] store_write_frame,
-    output wire [ 4:0] store_write_index,
-    output wire [15:0] store_write_word,
-    output wire [15:0] store_write_bytes,
-    output wire        store_write_late,
-    output wire [ 3:0] store_write_generation,
+    output wire                           store_write_valid,
+    output wire [       `DSC_FRAME_W-1:0] store_write_frame,
+    output wire [    `DSC_FH_INDEX_W-1:0] store_write_index,
+    output wire [        `DSC_WORD_W-1:0] store_write_word,
+    output wire [`DSC_REPORT_BYTES_W-1:0] store_write_bytes,
+    output wire                           store_write_late,
+    output wire [  `DSC_GENERATION_W-1:0] store_write_generation,
 
     // Status reports to the DBA
-    output wire        status_valid,
-    output wire [ 8:0] status_index,
-    output wire [31:0] status_frame,
-    output wire [23:0] status_occupancy,
+    output wire                        status_valid,
+    output wire [    `DSC_INDEX_W-1:0] status_index,
+    output wire [    `DSC_FRAME_W-1:0] status_frame,
+    output wire [`DSC_OCCUPANCY_W-1:0] status_occupancy,
 
     // Outcomes to the ledger and statistics
-    output wire        outcome_valid,
-    output wire [ 8:0] outcome_index,
-    output wire [ 6:0] outcome_slot,
-    output wire [31:0] outcome_frame,
-    output wire        outcome_received,
-    output wire [15:0] outcome_granted,
-    output wire [15:0] outcome_used,
+    output wire                      outcome_valid,
+    output wire [  `DSC_INDEX_W-1:0] outcome_index,
+    output wire [`DSC_TAG_SUB_W-1:0] outcome_slot,
+    output wire [  `DSC_FRAME_W-1:0] outcome_frame,
+    output wire                      outcome_received,
+    output wire [   `DSC_WORD_W-1:0] outcome_granted,
+    output wire [   `DSC_WORD_W-1:0] outcome_used,
 
-    output wire [22:0] event_ingest
+    output wire [`DSC_EVENT_COUNT-1:0] event_ingest
 );
 
   `include "dsc_defs.vh"

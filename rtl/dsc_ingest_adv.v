@@ -1,4 +1,7 @@
 // Advance report path: framing, validation, conversion hand-off and store writes.
+
+`include "dsc_widths.vh"
+
 module dsc_ingest_adv #(
     parameter integer ONUS = 128,
     parameter integer FH_ALLOCS = 32,
@@ -8,10 +11,10 @@ module dsc_ingest_adv #(
     input wire rst_n,
 
     // Advance report stream
-    input  wire        s_axis_tvalid,
-    output wire        s_axis_tready,
-    input  wire [63:0] s_axis_tdata,
-    input  wire        s_axis_tlast,
+    input  wire                   s_axis_tvalid,
+    output wire                   s_axis_tready,
+    input  wire [`DSC_AXIS_W-1:0] s_axis_tdata,
+    input  wire                   s_axis_tlast,
 
     // Frame state
     input  wire init_done,
@@ -20,31 +23,31 @@ module dsc_ingest_adv #(
     output wire drained,
 
     // Active fronthaul and ONU tables
-    input wire [   FH_ALLOCS-1:0] cfg_fh_enable,
-    input wire [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
-    input wire [ FH_ALLOCS*8-1:0] cfg_fh_onu,
-    input wire [ FH_ALLOCS*4-1:0] cfg_fh_generation,
-    input wire [        ONUS-1:0] cfg_onu_active,
+    input wire [                  FH_ALLOCS-1:0] cfg_fh_enable,
+    input wire [  FH_ALLOCS*`DSC_ALLOC_ID_W-1:0] cfg_fh_alloc_id,
+    input wire [       FH_ALLOCS*`DSC_ONU_W-1:0] cfg_fh_onu,
+    input wire [FH_ALLOCS*`DSC_GENERATION_W-1:0] cfg_fh_generation,
+    input wire [                       ONUS-1:0] cfg_onu_active,
 
     // Exact time conversion
-    output wire        conv_in_valid,
-    output wire [63:0] conv_in_arrival,
-    output wire [ 7:0] conv_in_onu,
-    output wire [31:0] conv_in_meta,
-    input  wire        conv_out_valid,
-    input  wire [ 1:0] conv_out_class,
-    input  wire [31:0] conv_out_frame,
-    input  wire [15:0] conv_out_word,
-    input  wire [31:0] conv_out_meta,
+    output wire                         conv_in_valid,
+    output wire [      `DSC_TIME_W-1:0] conv_in_arrival,
+    output wire [       `DSC_ONU_W-1:0] conv_in_onu,
+    output wire [ `DSC_CONV_META_W-1:0] conv_in_meta,
+    input  wire                         conv_out_valid,
+    input  wire [`DSC_CONV_CLASS_W-1:0] conv_out_class,
+    input  wire [     `DSC_FRAME_W-1:0] conv_out_frame,
+    input  wire [      `DSC_WORD_W-1:0] conv_out_word,
+    input  wire [ `DSC_CONV_META_W-1:0] conv_out_meta,
 
     // Report store writes
-    output wire        store_write_valid,
-    output wire [31:0] store_write_frame,
-    output wire [ 4:0] store_write_index,
-    output wire [15:0] store_write_word,
-    output wire [15:0] store_write_bytes,
-    output wire        store_write_late,
-    output wire [ 3:0] store_write_generation,
+    output wire                           store_write_valid,
+    output wire [       `DSC_FRAME_W-1:0] store_write_frame,
+    output wire [    `DSC_FH_INDEX_W-1:0] store_write_index,
+    output wire [        `DSC_WORD_W-1:0] store_write_word,
+    output wire [`DSC_REPORT_BYTES_W-1:0] store_write_bytes,
+    output wire                           store_write_late,
+    output wire [  `DSC_GENERATION_W-1:0] store_write_generation,
 
     // Drop and late pulses
     output wire idle_drop,

@@ -1,13 +1,16 @@
 // Status and outcome path: framing, checks and hand-off to the DBA, ledger and statistics.
+
+`include "dsc_widths.vh"
+
 module dsc_ingest_sts (
     input wire clk,
     input wire rst_n,
 
     // Status and outcome stream
-    input  wire        s_axis_tvalid,
-    output wire        s_axis_tready,
-    input  wire [63:0] s_axis_tdata,
-    input  wire        s_axis_tlast,
+    input  wire                   s_axis_tvalid,
+    output wire                   s_axis_tready,
+    input  wire [`DSC_AXIS_W-1:0] s_axis_tdata,
+    input  wire                   s_axis_tlast,
 
     // Frame state
     input wire init_done,
@@ -15,19 +18,19 @@ module dsc_ingest_sts (
     input wire sts_hold,
 
     // Status reports to the DBA
-    output wire        status_valid,
-    output wire [ 8:0] status_index,
-    output wire [31:0] status_frame,
-    output wire [23:0] status_occupancy,
+    output wire                        status_valid,
+    output wire [    `DSC_INDEX_W-1:0] status_index,
+    output wire [    `DSC_FRAME_W-1:0] status_frame,
+    output wire [`DSC_OCCUPANCY_W-1:0] status_occupancy,
 
     // Outcomes to the ledger and statistics
-    output wire        outcome_valid,
-    output wire [ 8:0] outcome_index,
-    output wire [ 6:0] outcome_slot,
-    output wire [31:0] outcome_frame,
-    output wire        outcome_received,
-    output wire [15:0] outcome_granted,
-    output wire [15:0] outcome_used,
+    output wire                      outcome_valid,
+    output wire [  `DSC_INDEX_W-1:0] outcome_index,
+    output wire [`DSC_TAG_SUB_W-1:0] outcome_slot,
+    output wire [  `DSC_FRAME_W-1:0] outcome_frame,
+    output wire                      outcome_received,
+    output wire [   `DSC_WORD_W-1:0] outcome_granted,
+    output wire [   `DSC_WORD_W-1:0] outcome_used,
 
     // Drop pulses
     output wire idle_drop,
@@ -139,8 +142,10 @@ module dsc_ingest_sts (
     end
   end
 
+  // The fields load at every message end, whatever the checks decide, so their
+  // enable does not wait for the checks. They are read only with a valid pulse.
   always @(posedge clk) begin
-    if (message_status || message_outcome) begin
+    if (message_end) begin
       tag_reg       <= header_reg[TAG_LSB+:TAG_W];
       frame_reg     <= header_reg[FRAME_LSB+:FRAME_W];
       occupancy_reg <= s_axis_tdata[OCCUPANCY_LSB+:OCCUPANCY_W];
