@@ -1,4 +1,7 @@
 // Grant predictor: banked report store, slot binning, carries and slot demand to the splitter.
+
+`include "dsc_widths.vh"
+
 module dsc_predictor #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -11,69 +14,70 @@ module dsc_predictor #(
     output wire init_done_predictor,
 
     // Frame sequence
-    input  wire        strobe_event,
-    input  wire [ 1:0] strobe_kind,
-    input  wire [31:0] strobe_frame,
-    output wire        store_ready,
-    input  wire        flush_request,
-    output wire        flush_done,
+    input  wire                          strobe_event,
+    input  wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
+    input  wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    output wire                          store_ready,
+    input  wire                          flush_request,
+    output wire                          flush_done,
 
     // Report writes from the ingest
-    input wire        store_write_valid,
-    input wire [31:0] store_write_frame,
-    input wire [ 4:0] store_write_index,
-    input wire [15:0] store_write_word,
-    input wire [15:0] store_write_bytes,
-    input wire        store_write_late,
-    input wire [ 3:0] store_write_generation,
+    input wire                           store_write_valid,
+    input wire [       `DSC_FRAME_W-1:0] store_write_frame,
+    input wire [    `DSC_FH_INDEX_W-1:0] store_write_index,
+    input wire [        `DSC_WORD_W-1:0] store_write_word,
+    input wire [`DSC_REPORT_BYTES_W-1:0] store_write_bytes,
+    input wire                           store_write_late,
+    input wire [  `DSC_GENERATION_W-1:0] store_write_generation,
 
     // Build
-    input wire        build_start,
-    input wire [31:0] build_frame,
+    input wire                    build_start,
+    input wire [`DSC_FRAME_W-1:0] build_frame,
 
     // Active configuration
-    input wire [            15:0] cfg_wait_bin,
-    input wire [   FH_ALLOCS-1:0] cfg_fh_enable,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_phase,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_spacing,
-    input wire [ FH_ALLOCS*5-1:0] cfg_fh_splits,
-    input wire [ FH_ALLOCS*4-1:0] cfg_fh_generation,
-    input wire [   FH_ALLOCS-1:0] cfg_fh_flush,
-    input wire                    switch_grant,
+    input wire [                `DSC_WORD_W-1:0] cfg_wait_bin,
+    input wire [                  FH_ALLOCS-1:0] cfg_fh_enable,
+    input wire [      FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_phase,
+    input wire [      FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_spacing,
+    input wire [    FH_ALLOCS*`DSC_SPLITS_W-1:0] cfg_fh_splits,
+    input wire [FH_ALLOCS*`DSC_GENERATION_W-1:0] cfg_fh_generation,
+    input wire [                  FH_ALLOCS-1:0] cfg_fh_flush,
+    input wire                                   switch_grant,
+    input wire [               `DSC_EPOCH_W-1:0] cfg_epoch,
 
     // Regrant from the ledger
-    input wire [FH_ALLOCS*32-1:0] regrant_bytes,
+    input wire [FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
 
     // Carry additions from the splitter and the packer
-    input wire        splitter_carry_valid,
-    input wire [ 4:0] splitter_carry_index,
-    input wire [31:0] splitter_carry_bytes,
-    input wire        packer_carry_valid,
-    input wire [ 4:0] packer_carry_index,
-    input wire [31:0] packer_carry_bytes,
+    input wire                       splitter_carry_valid,
+    input wire [`DSC_FH_INDEX_W-1:0] splitter_carry_index,
+    input wire [   `DSC_BYTES_W-1:0] splitter_carry_bytes,
+    input wire                       packer_carry_valid,
+    input wire [`DSC_FH_INDEX_W-1:0] packer_carry_index,
+    input wire [   `DSC_BYTES_W-1:0] packer_carry_bytes,
 
     // Slot demand to the splitter
-    output wire        m_slot_valid,
-    input  wire        m_slot_ready,
-    output wire        m_slot_end,
-    output wire [ 4:0] m_slot_index,
-    output wire [ 3:0] m_slot_number,
-    output wire [31:0] m_slot_bytes,
+    output wire                       m_slot_valid,
+    input  wire                       m_slot_ready,
+    output wire                       m_slot_end,
+    output wire [`DSC_FH_INDEX_W-1:0] m_slot_index,
+    output wire [    `DSC_SLOT_W-1:0] m_slot_number,
+    output wire [   `DSC_BYTES_W-1:0] m_slot_bytes,
 
     // Ledger byte events
-    output wire        ledger_report_valid,
-    output wire [ 4:0] ledger_report_index,
-    output wire [15:0] ledger_report_bytes,
-    output wire        ledger_flush_valid,
-    output wire [ 4:0] ledger_flush_index,
-    output wire [31:0] ledger_flush_bytes,
+    output wire                           ledger_report_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] ledger_report_index,
+    output wire [`DSC_REPORT_BYTES_W-1:0] ledger_report_bytes,
+    output wire                           ledger_flush_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] ledger_flush_index,
+    output wire [       `DSC_BYTES_W-1:0] ledger_flush_bytes,
 
     // Wait histogram
-    output wire        wait_valid,
-    output wire [ 3:0] wait_bin,
-    output wire [15:0] wait_bytes,
+    output wire                              wait_valid,
+    output wire [$clog2(`DSC_HIST_BINS)-1:0] wait_bin,
+    output wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
 
-    output wire [22:0] event_predictor
+    output wire [`DSC_EVENT_COUNT-1:0] event_predictor
 );
 
   `include "dsc_defs.vh"
@@ -154,7 +158,7 @@ module dsc_predictor #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done(init_done_predictor),
-      .switch_grant(switch_grant),
+      .cfg_epoch(cfg_epoch),
       .cfg_wait_bin(cfg_wait_bin),
       .cfg_fh_enable(cfg_fh_enable),
       .cfg_fh_phase(cfg_fh_phase),

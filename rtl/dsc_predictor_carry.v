@@ -1,4 +1,7 @@
 // Per-entry carries: the one a build consumes and the one it fills for the next build.
+
+`include "dsc_widths.vh"
+
 module dsc_predictor_carry #(
     parameter integer FH_ALLOCS = 32
 ) (
@@ -14,27 +17,27 @@ module dsc_predictor_carry #(
     output wire                 flush_busy,
 
     // Additions for the next build
-    input wire        drain_add_valid,
-    input wire [ 4:0] drain_add_index,
-    input wire [15:0] drain_add_bytes,
-    input wire        splitter_carry_valid,
-    input wire [ 4:0] splitter_carry_index,
-    input wire [31:0] splitter_carry_bytes,
-    input wire        packer_carry_valid,
-    input wire [ 4:0] packer_carry_index,
-    input wire [31:0] packer_carry_bytes,
+    input wire                           drain_add_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] drain_add_index,
+    input wire [`DSC_REPORT_BYTES_W-1:0] drain_add_bytes,
+    input wire                           splitter_carry_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] splitter_carry_index,
+    input wire [       `DSC_BYTES_W-1:0] splitter_carry_bytes,
+    input wire                           packer_carry_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] packer_carry_index,
+    input wire [       `DSC_BYTES_W-1:0] packer_carry_bytes,
 
     // Carry of this build, taken by the walk
-    input  wire        take_valid,
-    input  wire [ 4:0] take_index,
-    output wire [31:0] take_bytes,
-    output wire        walk_allowed,
+    input  wire                       take_valid,
+    input  wire [`DSC_FH_INDEX_W-1:0] take_index,
+    output wire [   `DSC_BYTES_W-1:0] take_bytes,
+    output wire                       walk_allowed,
 
     // Carries flushed
-    output wire        flush_valid,
-    input  wire        flush_accept,
-    output wire [ 4:0] flush_index,
-    output wire [31:0] flush_bytes
+    output wire                       flush_valid,
+    input  wire                       flush_accept,
+    output wire [`DSC_FH_INDEX_W-1:0] flush_index,
+    output wire [   `DSC_BYTES_W-1:0] flush_bytes
 );
 
   `include "dsc_defs.vh"
@@ -47,8 +50,7 @@ module dsc_predictor_carry #(
 
   integer                     bank;
   integer                     entry;
-  integer                     base_bank;
-  integer                     base_entry;
+  integer                     read_slot;
   integer                     take_bank;
   integer                     take_entry;
   integer                     walk_bank;
@@ -92,15 +94,34 @@ module dsc_predictor_carry #(
   end
 
   // MERGE STAGE
-  // Both lanes on one entry are summed here, so the update stage writes
-  // every entry at most once.
+  // Both lanes on one entry are summed here, so every later stage holds two
+  // different entries. The entry is also decoded here, so the read and write
+  // selects of the carry bank come from flops.
+  function [SLOTS-1:0] slot_select;
+    input [POSITION_W-1:0] slot;
+    integer select_bank;
+    integer select_entry;
+    begin
+      slot_select = {SLOTS{1'b0}};
+      for (select_bank = 0; select_bank < 2; select_bank = select_bank + 1) begin
+        for (select_entry = 0; select_entry < FH_ALLOCS; select_entry = select_entry + 1) begin
+          slot_select[select_bank*FH_ALLOCS+select_entry] =
+              (slot == {select_bank[0], select_entry[FH_INDEX_W-1:0]});
+        end
+      end
+    end
+  endfunction
+
   wire lanes_same = lane_a_valid_reg & lane_b_valid_reg & (lane_a_slot_reg == lane_b_slot_reg);
+  wire [POSITION_W-1:0] merge_a_slot = lane_a_valid_reg ? lane_a_slot_reg : lane_b_slot_reg;
 
   reg update_a_valid_reg;
   reg [POSITION_W-1:0] update_a_slot_reg;
+  reg [SLOTS-1:0] update_a_select_reg;
   reg [BYTES_W-1:0] update_a_bytes_reg;
   reg update_b_valid_reg;
   reg [POSITION_W-1:0] update_b_slot_reg;
+  reg [SLOTS-1:0] update_b_select_reg;
   reg [BYTES_W-1:0] update_b_bytes_reg;
 
   always @(posedge clk) begin
@@ -114,38 +135,116 @@ module dsc_predictor_carry #(
   end
 
   always @(posedge clk) begin
+    update_a_slot_reg   <= merge_a_slot;
+    update_a_select_reg <= slot_select(merge_a_slot);
     if (lane_a_valid_reg) begin
-      update_a_slot_reg  <= lane_a_slot_reg;
       update_a_bytes_reg <= lane_a_bytes_reg + (lanes_same ? lane_b_bytes_reg : {BYTES_W{1'b0}});
     end else begin
-      update_a_slot_reg  <= lane_b_slot_reg;
       update_a_bytes_reg <= lane_b_bytes_reg;
     end
-    update_b_slot_reg  <= lane_b_slot_reg;
-    update_b_bytes_reg <= lane_b_bytes_reg;
+    update_b_slot_reg   <= lane_b_slot_reg;
+    update_b_select_reg <= slot_select(lane_b_slot_reg);
+    update_b_bytes_reg  <= lane_b_bytes_reg;
   end
 
-  // UPDATE STAGE
-  reg [BYTES_W-1:0] update_a_base;
-  reg [BYTES_W-1:0] update_b_base;
+  // READ STAGE
+  // The read-add-write spans two cycles, so an entry may still be in the sum
+  // stage when it is read again. A write in the sum stage is forwarded here;
+  // one in the add stage is marked and forwarded from the sum stage next cycle.
+  reg                  add_a_valid_reg;
+  reg [POSITION_W-1:0] add_a_slot_reg;
+  reg [     SLOTS-1:0] add_a_select_reg;
+  reg [   BYTES_W-1:0] add_a_bytes_reg;
+  reg [   BYTES_W-1:0] add_a_base_reg;
+  reg [           1:0] add_a_forward_reg;  // base from sum lane A, sum lane B
+  reg                  add_b_valid_reg;
+  reg [POSITION_W-1:0] add_b_slot_reg;
+  reg [     SLOTS-1:0] add_b_select_reg;
+  reg [   BYTES_W-1:0] add_b_bytes_reg;
+  reg [   BYTES_W-1:0] add_b_base_reg;
+  reg [           1:0] add_b_forward_reg;
+
+  reg                  sum_a_valid_reg;
+  reg [POSITION_W-1:0] sum_a_slot_reg;
+  reg [     SLOTS-1:0] sum_a_select_reg;
+  reg [   BYTES_W-1:0] sum_a_reg;
+  reg                  sum_b_valid_reg;
+  reg [POSITION_W-1:0] sum_b_slot_reg;
+  reg [     SLOTS-1:0] sum_b_select_reg;
+  reg [   BYTES_W-1:0] sum_b_reg;
+
+  reg [   BYTES_W-1:0] read_a_value;
+  reg [   BYTES_W-1:0] read_b_value;
 
   always @* begin
-    update_a_base = {BYTES_W{1'b0}};
-    update_b_base = {BYTES_W{1'b0}};
-    for (base_bank = 0; base_bank < 2; base_bank = base_bank + 1) begin
-      for (base_entry = 0; base_entry < FH_ALLOCS; base_entry = base_entry + 1) begin
-        if (update_a_slot_reg == {base_bank[0], base_entry[FH_INDEX_W-1:0]}) begin
-          update_a_base = carry_reg[(base_bank*FH_ALLOCS+base_entry)*BYTES_W+:BYTES_W];
-        end
-        if (update_b_slot_reg == {base_bank[0], base_entry[FH_INDEX_W-1:0]}) begin
-          update_b_base = carry_reg[(base_bank*FH_ALLOCS+base_entry)*BYTES_W+:BYTES_W];
-        end
-      end
+    read_a_value = {BYTES_W{1'b0}};
+    read_b_value = {BYTES_W{1'b0}};
+    for (read_slot = 0; read_slot < SLOTS; read_slot = read_slot + 1) begin
+      read_a_value = read_a_value |
+          ({BYTES_W{update_a_select_reg[read_slot]}} & carry_reg[read_slot*BYTES_W+:BYTES_W]);
+      read_b_value = read_b_value |
+          ({BYTES_W{update_b_select_reg[read_slot]}} & carry_reg[read_slot*BYTES_W+:BYTES_W]);
     end
   end
 
-  wire [BYTES_W-1:0] update_a_sum = update_a_base + update_a_bytes_reg;
-  wire [BYTES_W-1:0] update_b_sum = update_b_base + update_b_bytes_reg;
+  wire a_in_sum_a = sum_a_valid_reg & (sum_a_slot_reg == update_a_slot_reg);
+  wire a_in_sum_b = sum_b_valid_reg & (sum_b_slot_reg == update_a_slot_reg);
+  wire b_in_sum_a = sum_a_valid_reg & (sum_a_slot_reg == update_b_slot_reg);
+  wire b_in_sum_b = sum_b_valid_reg & (sum_b_slot_reg == update_b_slot_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      add_a_valid_reg <= 1'b0;
+      add_b_valid_reg <= 1'b0;
+    end else begin
+      add_a_valid_reg <= update_a_valid_reg;
+      add_b_valid_reg <= update_b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    add_a_slot_reg <= update_a_slot_reg;
+    add_a_select_reg <= update_a_select_reg;
+    add_a_bytes_reg <= update_a_bytes_reg;
+    add_a_base_reg <= a_in_sum_a ? sum_a_reg : (a_in_sum_b ? sum_b_reg : read_a_value);
+    add_a_forward_reg <= {
+      add_a_valid_reg & (add_a_slot_reg == update_a_slot_reg),
+      add_b_valid_reg & (add_b_slot_reg == update_a_slot_reg)
+    };
+    add_b_slot_reg <= update_b_slot_reg;
+    add_b_select_reg <= update_b_select_reg;
+    add_b_bytes_reg <= update_b_bytes_reg;
+    add_b_base_reg <= b_in_sum_a ? sum_a_reg : (b_in_sum_b ? sum_b_reg : read_b_value);
+    add_b_forward_reg <= {
+      add_a_valid_reg & (add_a_slot_reg == update_b_slot_reg),
+      add_b_valid_reg & (add_b_slot_reg == update_b_slot_reg)
+    };
+  end
+
+  // ADD STAGE
+  wire [BYTES_W-1:0] add_a_base = add_a_forward_reg[1] ? sum_a_reg :
+      (add_a_forward_reg[0] ? sum_b_reg : add_a_base_reg);
+  wire [BYTES_W-1:0] add_b_base = add_b_forward_reg[1] ? sum_a_reg :
+      (add_b_forward_reg[0] ? sum_b_reg : add_b_base_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_a_valid_reg <= 1'b0;
+      sum_b_valid_reg <= 1'b0;
+    end else begin
+      sum_a_valid_reg <= add_a_valid_reg;
+      sum_b_valid_reg <= add_b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    sum_a_slot_reg   <= add_a_slot_reg;
+    sum_a_select_reg <= add_a_select_reg;
+    sum_a_reg        <= add_a_base + add_a_bytes_reg;
+    sum_b_slot_reg   <= add_b_slot_reg;
+    sum_b_select_reg <= add_b_select_reg;
+    sum_b_reg        <= add_b_base + add_b_bytes_reg;
+  end
 
   // TAKE
   wire [POSITION_W-1:0] take_slot = {~next_bank_reg, take_index};
@@ -163,6 +262,24 @@ module dsc_predictor_carry #(
   end
 
   assign take_bytes = take_value;
+
+  // The taken entry is cleared in the next cycle, so the clear decodes from
+  // flops. No addition reaches the bank being taken, and the flush walk waits
+  // for the clear.
+  reg                  take_clear_reg;
+  reg [POSITION_W-1:0] take_clear_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_clear_reg <= 1'b0;
+    end else begin
+      take_clear_reg <= take_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    take_clear_slot_reg <= take_slot;
+  end
 
   // FLUSH WALK
   // Generation changes flush the carry the coming build would take, and the
@@ -208,11 +325,11 @@ module dsc_predictor_carry #(
 
   // The walk starts once no addition is in flight, and none comes later.
   wire additions_quiet = ~lane_a_valid_reg & ~lane_b_valid_reg & ~update_a_valid_reg &
-      ~update_b_valid_reg & ~drain_add_valid & ~splitter_carry_valid & ~packer_carry_valid;
-  wire walk_visit = walking_reg & ~offer_reg & additions_quiet;
+      ~update_b_valid_reg & ~add_a_valid_reg & ~add_b_valid_reg & ~sum_a_valid_reg &
+      ~sum_b_valid_reg & ~drain_add_valid & ~splitter_carry_valid & ~packer_carry_valid;
+  wire walk_visit = walking_reg & ~offer_reg & additions_quiet & ~take_clear_reg;
   wire walk_offer = walk_visit & walk_flagged & (walk_value != {BYTES_W{1'b0}});
-  wire walk_advance = (walk_visit & ~walk_offer) | (offer_reg & flush_accept);
-  wire walk_last = walk_advance & (walk_position_reg == {1'b1, LAST_ENTRY});
+  wire walk_last = walk_visit & (walk_position_reg == {1'b1, LAST_ENTRY});
   wire [POSITION_W-1:0] walk_position_next = (walk_position_reg[FH_INDEX_W-1:0] == LAST_ENTRY) ?
       {1'b1, {FH_INDEX_W{1'b0}}} : {walk_position_reg[FH_INDEX_W], walk_position_reg[FH_INDEX_W-1:0] + ENTRY_ONE};
 
@@ -230,7 +347,7 @@ module dsc_predictor_carry #(
       end else if (walk_last) begin
         walking_reg <= 1'b0;
         flagged_reg <= {SLOTS{1'b0}};
-      end else if (walk_advance) begin
+      end else if (walk_visit) begin
         walk_position_reg <= walk_position_next;
       end
       if (walk_offer) begin
@@ -255,7 +372,8 @@ module dsc_predictor_carry #(
   assign walk_allowed = ~walking_reg & ~offer_reg & ~switch_grant & ~flush_request;
 
   // CARRY REGISTERS
-  wire flush_clear = offer_reg & flush_accept;
+  // An offered carry is cleared at once and waits in the offer register, so
+  // the clear does not depend on the flush lane's answer.
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -267,16 +385,16 @@ module dsc_predictor_carry #(
       end
       for (bank = 0; bank < 2; bank = bank + 1) begin
         for (entry = 0; entry < FH_ALLOCS; entry = entry + 1) begin
-          if (update_a_valid_reg && update_a_slot_reg == {bank[0], entry[FH_INDEX_W-1:0]}) begin
-            carry_reg[(bank*FH_ALLOCS+entry)*BYTES_W+:BYTES_W] <= update_a_sum;
+          if (sum_a_valid_reg && sum_a_select_reg[bank*FH_ALLOCS+entry]) begin
+            carry_reg[(bank*FH_ALLOCS+entry)*BYTES_W+:BYTES_W] <= sum_a_reg;
           end
-          if (update_b_valid_reg && update_b_slot_reg == {bank[0], entry[FH_INDEX_W-1:0]}) begin
-            carry_reg[(bank*FH_ALLOCS+entry)*BYTES_W+:BYTES_W] <= update_b_sum;
+          if (sum_b_valid_reg && sum_b_select_reg[bank*FH_ALLOCS+entry]) begin
+            carry_reg[(bank*FH_ALLOCS+entry)*BYTES_W+:BYTES_W] <= sum_b_reg;
           end
-          if (take_valid && take_slot == {bank[0], entry[FH_INDEX_W-1:0]}) begin
+          if (take_clear_reg && take_clear_slot_reg == {bank[0], entry[FH_INDEX_W-1:0]}) begin
             carry_reg[(bank*FH_ALLOCS+entry)*BYTES_W+:BYTES_W] <= {BYTES_W{1'b0}};
           end
-          if (flush_clear && walk_position_reg == {bank[0], entry[FH_INDEX_W-1:0]}) begin
+          if (walk_offer && walk_position_reg == {bank[0], entry[FH_INDEX_W-1:0]}) begin
             carry_reg[(bank*FH_ALLOCS+entry)*BYTES_W+:BYTES_W] <= {BYTES_W{1'b0}};
           end
         end

@@ -1,4 +1,7 @@
 // Slot binning of drained reports, slot demand accumulation and the slot walk to the splitter.
+
+`include "dsc_widths.vh"
+
 module dsc_predictor_slots #(
     parameter integer FH_ALLOCS  = 32,
     parameter integer MAX_SPLITS = 16
@@ -9,13 +12,13 @@ module dsc_predictor_slots #(
     output wire init_done,
 
     // Active configuration
-    input wire                    switch_grant,
-    input wire [            15:0] cfg_wait_bin,
-    input wire [   FH_ALLOCS-1:0] cfg_fh_enable,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_phase,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_spacing,
-    input wire [ FH_ALLOCS*5-1:0] cfg_fh_splits,
-    input wire [ FH_ALLOCS*4-1:0] cfg_fh_generation,
+    input wire [               `DSC_EPOCH_W-1:0] cfg_epoch,
+    input wire [                `DSC_WORD_W-1:0] cfg_wait_bin,
+    input wire [                  FH_ALLOCS-1:0] cfg_fh_enable,
+    input wire [      FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_phase,
+    input wire [      FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_spacing,
+    input wire [    FH_ALLOCS*`DSC_SPLITS_W-1:0] cfg_fh_splits,
+    input wire [FH_ALLOCS*`DSC_GENERATION_W-1:0] cfg_fh_generation,
 
     // Build
     input  wire build_start,
@@ -24,41 +27,41 @@ module dsc_predictor_slots #(
     input  wire walk_allowed,
 
     // Drained reports
-    input wire        drain_valid,
-    input wire [ 4:0] drain_index,
-    input wire [15:0] drain_word,
-    input wire [15:0] drain_bytes,
-    input wire [ 3:0] drain_generation,
+    input wire                           drain_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] drain_index,
+    input wire [        `DSC_WORD_W-1:0] drain_word,
+    input wire [`DSC_REPORT_BYTES_W-1:0] drain_bytes,
+    input wire [  `DSC_GENERATION_W-1:0] drain_generation,
 
     // Reports flushed at the drain
-    output wire        drain_flush_valid,
-    output wire [ 4:0] drain_flush_index,
-    output wire [15:0] drain_flush_bytes,
+    output wire                           drain_flush_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] drain_flush_index,
+    output wire [`DSC_REPORT_BYTES_W-1:0] drain_flush_bytes,
 
     // Bytes for the next build's carry
-    output wire        carry_add_valid,
-    output wire [ 4:0] carry_add_index,
-    output wire [15:0] carry_add_bytes,
+    output wire                           carry_add_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] carry_add_index,
+    output wire [`DSC_REPORT_BYTES_W-1:0] carry_add_bytes,
 
     // Carry of this build, taken at the walk
-    output wire        carry_take_valid,
-    output wire [ 4:0] carry_take_index,
-    input  wire [31:0] carry_take_bytes,
+    output wire                       carry_take_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] carry_take_index,
+    input  wire [   `DSC_BYTES_W-1:0] carry_take_bytes,
 
-    input wire [FH_ALLOCS*32-1:0] regrant_bytes,
+    input wire [FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
 
     // Wait histogram
-    output wire        wait_valid,
-    output wire [ 3:0] wait_bin,
-    output wire [15:0] wait_bytes,
+    output wire                              wait_valid,
+    output wire [$clog2(`DSC_HIST_BINS)-1:0] wait_bin,
+    output wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
 
     // Slot demand to the splitter
-    output wire        m_slot_valid,
-    input  wire        m_slot_ready,
-    output wire        m_slot_end,
-    output wire [ 4:0] m_slot_index,
-    output wire [ 3:0] m_slot_number,
-    output wire [31:0] m_slot_bytes
+    output wire                       m_slot_valid,
+    input  wire                       m_slot_ready,
+    output wire                       m_slot_end,
+    output wire [`DSC_FH_INDEX_W-1:0] m_slot_index,
+    output wire [    `DSC_SLOT_W-1:0] m_slot_number,
+    output wire [   `DSC_BYTES_W-1:0] m_slot_bytes
 );
 
   `include "dsc_defs.vh"
@@ -187,7 +190,7 @@ module dsc_predictor_slots #(
   ) u_starts (
       .clk(clk),
       .rst_n(rst_n),
-      .switch_grant(switch_grant),
+      .cfg_epoch(cfg_epoch),
       .cfg_wait_bin(cfg_wait_bin),
       .cfg_fh_phase(cfg_fh_phase),
       .cfg_fh_spacing(cfg_fh_spacing),
@@ -531,7 +534,6 @@ module dsc_predictor_slots #(
   reg [   BYTES_W-1:0] walk1_regrant_reg;
 
   reg                  walk2_end_reg;
-  reg                  walk2_first_reg;
   reg [FH_INDEX_W-1:0] walk2_index_reg;
   reg [    SLOT_W-1:0] walk2_number_reg;
   reg [   BYTES_W-1:0] walk2_extra_reg;
@@ -555,14 +557,12 @@ module dsc_predictor_slots #(
     walk1_regrant_reg <= regrant_of(regrant_bytes, walk_entry_reg);
 
     walk2_end_reg     <= walk1_end_reg;
-    walk2_first_reg   <= walk1_first_reg;
     walk2_index_reg   <= walk1_index_reg;
     walk2_number_reg  <= walk1_number_reg;
-    walk2_extra_reg   <= walk1_carry_reg + walk1_regrant_reg;
+    walk2_extra_reg   <= walk1_first_reg ? walk1_carry_reg + walk1_regrant_reg : {BYTES_W{1'b0}};
   end
 
-  wire [BYTES_W-1:0] walk_extra = walk2_first_reg ? walk2_extra_reg : {BYTES_W{1'b0}};
-  wire [BYTES_W-1:0] walk_bytes = walk2_end_reg ? {BYTES_W{1'b0}} : demand_read_data + walk_extra;
+  wire [BYTES_W-1:0] walk_bytes = walk2_end_reg ? {BYTES_W{1'b0}} : demand_read_data + walk2_extra_reg;
   wire [SLOT_ITEM_W-1:0] fifo_in = {walk2_end_reg, walk2_index_reg, walk2_number_reg, walk_bytes};
   wire [SLOT_ITEM_W-1:0] fifo_out;
   wire unused_fifo_ready;  // the issue check leaves room

@@ -1,4 +1,7 @@
-// Slot start table of every fronthaul entry and the multiples of WAIT_BIN, rebuilt at each switch.
+// Slot start table of every fronthaul entry and the multiples of WAIT_BIN, rebuilt at each new configuration.
+
+`include "dsc_widths.vh"
+
 module dsc_predictor_starts #(
     parameter integer FH_ALLOCS  = 32,
     parameter integer MAX_SPLITS = 16
@@ -7,20 +10,20 @@ module dsc_predictor_starts #(
     input wire rst_n,
 
     // Active configuration
-    input wire                    switch_grant,
-    input wire [            15:0] cfg_wait_bin,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_phase,
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_spacing,
+    input wire [         `DSC_EPOCH_W-1:0] cfg_epoch,
+    input wire [          `DSC_WORD_W-1:0] cfg_wait_bin,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_phase,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_spacing,
 
     output wire ready,
 
     // Start row of one entry, two cycles after the read
-    input  wire                     read_enable,
-    input  wire [              4:0] read_index,
-    output wire [MAX_SPLITS*16-1:0] starts_row,
+    input  wire                              read_enable,
+    input  wire [       `DSC_FH_INDEX_W-1:0] read_index,
+    output wire [MAX_SPLITS*`DSC_WORD_W-1:0] starts_row,
 
     // WAIT_BIN times 1 to 15
-    output wire [15*20-1:0] multiples
+    output wire [(`DSC_HIST_BINS-1)*(`DSC_WORD_W+$clog2(`DSC_HIST_BINS))-1:0] multiples
 );
 
   `include "dsc_defs.vh"
@@ -42,23 +45,40 @@ module dsc_predictor_starts #(
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_VALUE[STEP_W-1:0];
   localparam [BIN_W-1:0] LAST_MULTIPLE = BIN_LIMIT[BIN_W-1:0];
 
-  integer                        lane;
-  integer                        lane_step;
-  integer                        table_entry;
-  integer                        multiple;
+  integer               lane;
+  integer               lane_step;
+  integer               table_entry;
+  integer               multiple;
+
+  // The table and the multiples are rebuilt only when the register unit has
+  // switched to a new configuration, which moves the epoch on.
+  reg     [EPOCH_W-1:0] built_epoch_reg;
+  wire                  rebuild = (cfg_epoch != built_epoch_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      built_epoch_reg <= {EPOCH_W{1'b0}};
+    end else begin
+      built_epoch_reg <= cfg_epoch;
+    end
+  end
 
   // ROW GENERATOR
-  // One entry takes ROW_STEPS cycles. Lane j starts at PHASE and adds
-  // SPACING << k for every bit k set in j, so no lane needs a multiplier.
-  reg                            busy_reg;
-  reg                            write_reg;  // row of the previous entry complete
-  reg     [      FH_INDEX_W-1:0] entry_reg;
-  reg     [STARTS_ADDRESS_W-1:0] write_entry_reg;
-  reg     [          STEP_W-1:0] step_reg;
-  reg     [           ROW_W-1:0] lanes_reg;
-  reg     [           ROW_W-1:0] lanes_next;
-  reg     [          WORD_W-1:0] row_phase;
-  reg     [          WORD_W-1:0] row_spacing;
+  // One entry takes ROW_STEPS cycles after a cycle that loads its PHASE and
+  // SPACING. Lane j starts at PHASE and adds SPACING << k for every bit k set
+  // in j, so no lane needs a multiplier.
+  reg                        busy_reg;
+  reg                        loaded_reg;  // PHASE and SPACING of the entry held
+  reg                        write_reg;  // row of the previous entry complete
+  reg [      FH_INDEX_W-1:0] entry_reg;
+  reg [STARTS_ADDRESS_W-1:0] write_entry_reg;
+  reg [          STEP_W-1:0] step_reg;
+  reg [           ROW_W-1:0] lanes_reg;
+  reg [           ROW_W-1:0] lanes_next;
+  reg [          WORD_W-1:0] row_phase;
+  reg [          WORD_W-1:0] row_spacing;
+  reg [          WORD_W-1:0] row_phase_reg;
+  reg [          WORD_W-1:0] row_spacing_reg;
 
   always @* begin
     row_phase   = {WORD_W{1'b0}};
@@ -76,7 +96,7 @@ module dsc_predictor_starts #(
   reg [WORD_W-1:0] step_spacing;
 
   always @* begin
-    step_spacing = row_spacing << step_reg;
+    step_spacing = row_spacing_reg << step_reg;
     for (lane = 0; lane < MAX_SPLITS; lane = lane + 1) begin
       lane_number = lane[SLOT_W-1:0];
       lane_bit    = 1'b0;
@@ -86,8 +106,8 @@ module dsc_predictor_starts #(
         end
       end
       if (step_reg == {STEP_W{1'b0}}) begin
-        lanes_next[lane*WORD_W+:WORD_W] = row_phase +
-            ((SLOT_BITS > 0 && lane_number[0]) ? row_spacing : {WORD_W{1'b0}});
+        lanes_next[lane*WORD_W+:WORD_W] = row_phase_reg +
+            ((SLOT_BITS > 0 && lane_number[0]) ? row_spacing_reg : {WORD_W{1'b0}});
       end else begin
         lanes_next[lane*WORD_W+:WORD_W] = lanes_reg[lane*WORD_W+:WORD_W] +
             (lane_bit ? step_spacing : {WORD_W{1'b0}});
@@ -95,25 +115,31 @@ module dsc_predictor_starts #(
     end
   end
 
-  wire row_done = busy_reg & (step_reg == LAST_STEP);
+  wire row_step = busy_reg & loaded_reg;
+  wire row_done = row_step & (step_reg == LAST_STEP);
   wire last_row = row_done & (entry_reg == LAST_ENTRY);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg  <= 1'b1;
-      write_reg <= 1'b0;
-      entry_reg <= {FH_INDEX_W{1'b0}};
-      step_reg  <= {STEP_W{1'b0}};
+      busy_reg   <= 1'b1;
+      loaded_reg <= 1'b0;
+      write_reg  <= 1'b0;
+      entry_reg  <= {FH_INDEX_W{1'b0}};
+      step_reg   <= {STEP_W{1'b0}};
     end else begin
-      write_reg <= row_done & ~switch_grant;
-      if (switch_grant) begin
-        busy_reg  <= 1'b1;
-        entry_reg <= {FH_INDEX_W{1'b0}};
-        step_reg  <= {STEP_W{1'b0}};
+      write_reg <= row_done & ~rebuild;
+      if (rebuild) begin
+        busy_reg   <= 1'b1;
+        loaded_reg <= 1'b0;
+        entry_reg  <= {FH_INDEX_W{1'b0}};
+        step_reg   <= {STEP_W{1'b0}};
+      end else if (busy_reg && !loaded_reg) begin
+        loaded_reg <= 1'b1;
       end else if (busy_reg) begin
         if (row_done) begin
-          step_reg  <= {STEP_W{1'b0}};
-          entry_reg <= entry_reg + {{(FH_INDEX_W - 1) {1'b0}}, 1'b1};
+          loaded_reg <= 1'b0;
+          step_reg   <= {STEP_W{1'b0}};
+          entry_reg  <= entry_reg + {{(FH_INDEX_W - 1) {1'b0}}, 1'b1};
           if (last_row) begin
             busy_reg <= 1'b0;
           end
@@ -125,7 +151,11 @@ module dsc_predictor_starts #(
   end
 
   always @(posedge clk) begin
-    if (busy_reg) begin
+    if (busy_reg && !loaded_reg) begin
+      row_phase_reg   <= row_phase;
+      row_spacing_reg <= row_spacing;
+    end
+    if (row_step) begin
       lanes_reg <= lanes_next;
     end
     if (row_done) begin
@@ -153,18 +183,31 @@ module dsc_predictor_starts #(
   );
 
   // MULTIPLES OF WAIT_BIN
+  // WAIT_BIN is registered on the way in, so the sums start one cycle after a
+  // reset or a new configuration, once the register holds the new value.
   reg  [BIN_LIMIT*MULTIPLE_W-1:0] multiples_reg;
   reg  [               BIN_W-1:0] multiple_count_reg;
+  reg                             multiples_wait_reg;
   reg                             multiples_busy_reg;
   reg  [          MULTIPLE_W-1:0] multiple_sum_reg;
-  wire [          MULTIPLE_W-1:0] multiple_next = multiple_sum_reg + {{BIN_W{1'b0}}, cfg_wait_bin};
+  reg  [              WORD_W-1:0] wait_bin_reg;
+  wire [          MULTIPLE_W-1:0] multiple_next = multiple_sum_reg + {{BIN_W{1'b0}}, wait_bin_reg};
+
+  always @(posedge clk) begin
+    wait_bin_reg <= cfg_wait_bin;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      multiples_busy_reg <= 1'b1;
+      multiples_wait_reg <= 1'b1;
+      multiples_busy_reg <= 1'b0;
       multiple_count_reg <= 4'd0;
       multiple_sum_reg   <= {MULTIPLE_W{1'b0}};
-    end else if (switch_grant) begin
+    end else if (rebuild) begin
+      multiples_wait_reg <= 1'b1;
+      multiples_busy_reg <= 1'b0;
+    end else if (multiples_wait_reg) begin
+      multiples_wait_reg <= 1'b0;
       multiples_busy_reg <= 1'b1;
       multiple_count_reg <= 4'd0;
       multiple_sum_reg   <= {MULTIPLE_W{1'b0}};
@@ -179,13 +222,13 @@ module dsc_predictor_starts #(
 
   always @(posedge clk) begin
     for (multiple = 0; multiple < BIN_LIMIT; multiple = multiple + 1) begin
-      if (multiples_busy_reg && !switch_grant && multiple_count_reg == multiple[BIN_W-1:0]) begin
+      if (multiples_busy_reg && !rebuild && multiple_count_reg == multiple[BIN_W-1:0]) begin
         multiples_reg[multiple*MULTIPLE_W+:MULTIPLE_W] <= multiple_next;
       end
     end
   end
 
   assign multiples = multiples_reg;
-  assign ready = ~busy_reg & ~write_reg & ~multiples_busy_reg & ~switch_grant;
+  assign ready = ~busy_reg & ~write_reg & ~multiples_wait_reg & ~multiples_busy_reg & ~rebuild;
 
 endmodule

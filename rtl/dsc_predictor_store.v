@@ -1,4 +1,7 @@
 // Banked advance report store: frame tags, writes, bank rotation at strobes, flushes and the drain.
+
+`include "dsc_widths.vh"
+
 module dsc_predictor_store #(
     parameter integer LOOKAHEAD = 8,
     parameter integer REPORT_DEPTH = 1024
@@ -7,43 +10,43 @@ module dsc_predictor_store #(
     input wire rst_n,
 
     // Frame sequence
-    input  wire        strobe_event,
-    input  wire [ 1:0] strobe_kind,
-    input  wire [31:0] strobe_frame,
-    output wire        store_ready,
-    input  wire        flush_request,
-    output wire        flush_busy,
+    input  wire                          strobe_event,
+    input  wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
+    input  wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    output wire                          store_ready,
+    input  wire                          flush_request,
+    output wire                          flush_busy,
 
     // Report writes from the ingest
-    input wire        store_write_valid,
-    input wire [31:0] store_write_frame,
-    input wire [ 4:0] store_write_index,
-    input wire [15:0] store_write_word,
-    input wire [15:0] store_write_bytes,
-    input wire        store_write_late,
-    input wire [ 3:0] store_write_generation,
+    input wire                           store_write_valid,
+    input wire [       `DSC_FRAME_W-1:0] store_write_frame,
+    input wire [    `DSC_FH_INDEX_W-1:0] store_write_index,
+    input wire [        `DSC_WORD_W-1:0] store_write_word,
+    input wire [`DSC_REPORT_BYTES_W-1:0] store_write_bytes,
+    input wire                           store_write_late,
+    input wire [  `DSC_GENERATION_W-1:0] store_write_generation,
 
     // Drain of the bank being built
-    input  wire        build_start,
-    input  wire [31:0] build_frame,
-    input  wire        drain_enable,
-    output wire        drain_busy,
-    output wire        drain_valid,
-    output wire [ 4:0] drain_index,
-    output wire [15:0] drain_word,
-    output wire [15:0] drain_bytes,
-    output wire [ 3:0] drain_generation,
+    input  wire                           build_start,
+    input  wire [       `DSC_FRAME_W-1:0] build_frame,
+    input  wire                           drain_enable,
+    output wire                           drain_busy,
+    output wire                           drain_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] drain_index,
+    output wire [        `DSC_WORD_W-1:0] drain_word,
+    output wire [`DSC_REPORT_BYTES_W-1:0] drain_bytes,
+    output wire [  `DSC_GENERATION_W-1:0] drain_generation,
 
     // Reports flushed from a bank
-    output wire        flush_valid,
-    output wire [ 4:0] flush_index,
-    output wire [15:0] flush_bytes,
+    output wire                           flush_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] flush_index,
+    output wire [`DSC_REPORT_BYTES_W-1:0] flush_bytes,
 
     // Reports stored, and drops on a full bank
-    output wire        report_valid,
-    output wire [ 4:0] report_index,
-    output wire [15:0] report_bytes,
-    output wire        bank_full
+    output wire                           report_valid,
+    output wire [    `DSC_FH_INDEX_W-1:0] report_index,
+    output wire [`DSC_REPORT_BYTES_W-1:0] report_bytes,
+    output wire                           bank_full
 );
 
   `include "dsc_defs.vh"
@@ -65,7 +68,8 @@ module dsc_predictor_store #(
   localparam [COUNT_W-1:0] COUNT_FULL = REPORT_DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [FRAME_W-1:0] FRAME_ONE = 1;
-  localparam [FRAME_W-1:0] BANKS_VALUE = BANKS[FRAME_W-1:0];
+  localparam integer HALF_W = FRAME_W / 2;  // the frame distance is taken in two halves
+  localparam [HALF_W-1:0] BANKS_VALUE = BANKS[HALF_W-1:0];
 
   // Bank rotation states
   localparam [2:0] ROTATE_IDLE = 3'd0;
@@ -73,6 +77,7 @@ module dsc_predictor_store #(
   localparam [2:0] ROTATE_RETIRE = 3'd2;
   localparam [2:0] ROTATE_ASSIGN = 3'd3;
   localparam [2:0] ROTATE_FLUSH_ALL = 3'd4;
+  localparam [2:0] ROTATE_DISTANCE_HIGH = 3'd5;
 
   integer                     bank;
 
@@ -84,6 +89,7 @@ module dsc_predictor_store #(
   reg     [        BANKS-1:0] old_valid_reg;
   reg     [BANKS*COUNT_W-1:0] old_count_reg;
   reg     [BANKS*COUNT_W-1:0] flush_count_reg;  // stored reports still to be flushed
+  reg     [        BANKS-1:0] flush_left_reg;  // flush count not zero
 
   // WRITE COMPARE STAGE
   reg     [        BANKS-1:0] write_hit;
@@ -228,7 +234,9 @@ module dsc_predictor_store #(
   reg [FRAME_W-1:0] base_frame_reg;  // first frame of the new window
   reg [FRAME_W-1:0] assign_frame_reg;
   reg [BANK_W-1:0] assign_offset_reg;
-  reg [BANKS*FRAME_W-1:0] distance_reg;
+  reg [BANKS*HALF_W-1:0] distance_reg;  // low half of tag - base
+  reg [BANKS-1:0] borrow_reg;
+  reg [BANKS-1:0] far_reg;  // high half of tag - base not zero
   reg [BANKS-1:0] held_reg;  // window offsets already held by a kept bank
   reg [BANKS-1:0] free_reg;  // banks waiting for a new frame
   reg start_kind_reg;
@@ -242,12 +250,12 @@ module dsc_predictor_store #(
     keep = {BANKS{1'b0}};
     held = {BANKS{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      keep[bank] = tag_valid_reg[bank] & ~start_kind_reg &
-          (distance_reg[bank*FRAME_W+:FRAME_W] < BANKS_VALUE);
+      keep[bank] = tag_valid_reg[bank] & ~start_kind_reg & ~far_reg[bank] &
+          (distance_reg[bank*HALF_W+:HALF_W] < BANKS_VALUE);
     end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (keep[bank]) begin
-        held = held | ({{(BANKS - 1) {1'b0}}, 1'b1} << distance_reg[bank*FRAME_W+:BANK_W]);
+        held = held | ({{(BANKS - 1) {1'b0}}, 1'b1} << distance_reg[bank*HALF_W+:BANK_W]);
       end
     end
     retire_now = {BANKS{1'b0}};
@@ -300,7 +308,8 @@ module dsc_predictor_store #(
           rotate_state_next = ROTATE_FLUSH_ALL;
         end
       end
-      ROTATE_DISTANCE: rotate_state_next = ROTATE_RETIRE;
+      ROTATE_DISTANCE: rotate_state_next = ROTATE_DISTANCE_HIGH;
+      ROTATE_DISTANCE_HIGH: rotate_state_next = ROTATE_RETIRE;
       ROTATE_RETIRE: rotate_state_next = ROTATE_ASSIGN;
       ROTATE_ASSIGN: begin
         if (assign_offset_reg == last_offset) begin
@@ -330,7 +339,14 @@ module dsc_predictor_store #(
     end
     if (rotate_state_reg == ROTATE_DISTANCE) begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        distance_reg[bank*FRAME_W+:FRAME_W] <= tag_reg[bank*FRAME_W+:FRAME_W] - base_frame_reg;
+        {borrow_reg[bank], distance_reg[bank*HALF_W+:HALF_W]} <=
+            {1'b0, tag_reg[bank*FRAME_W+:HALF_W]} - {1'b0, base_frame_reg[HALF_W-1:0]};
+      end
+    end
+    if (rotate_state_reg == ROTATE_DISTANCE_HIGH) begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        far_reg[bank] <= (tag_reg[bank*FRAME_W+HALF_W+:HALF_W] - base_frame_reg[FRAME_W-1:HALF_W] -
+            {{(HALF_W - 1) {1'b0}}, borrow_reg[bank]}) != {HALF_W{1'b0}};
       end
     end
     if (rotate_state_reg == ROTATE_RETIRE) begin
@@ -401,7 +417,7 @@ module dsc_predictor_store #(
     flush_bank  = {BANKS{1'b0}};
     flush_found = 1'b0;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (flush_count_reg[bank*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}} && !flush_found) begin
+      if (flush_left_reg[bank] && !flush_found) begin
         flush_bank[bank] = 1'b1;
         flush_found = 1'b1;
       end
@@ -427,6 +443,7 @@ module dsc_predictor_store #(
       count_reg       <= {(BANKS * COUNT_W) {1'b0}};
       old_valid_reg   <= {BANKS{1'b0}};
       flush_count_reg <= {(BANKS * COUNT_W) {1'b0}};
+      flush_left_reg  <= {BANKS{1'b0}};
     end else begin
       count_reg <= count_drained;
 
@@ -441,6 +458,7 @@ module dsc_predictor_store #(
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (flush_issue && flush_bank[bank]) begin
           flush_count_reg[bank*COUNT_W+:COUNT_W] <= flush_address;
+          flush_left_reg[bank] <= (flush_address != {COUNT_W{1'b0}});
         end
       end
 
@@ -456,6 +474,7 @@ module dsc_predictor_store #(
           count_reg[bank*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
           if (count_drained[bank*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) begin
             flush_count_reg[bank*COUNT_W+:COUNT_W] <= count_drained[bank*COUNT_W+:COUNT_W];
+            flush_left_reg[bank] <= 1'b1;
           end
         end
       end

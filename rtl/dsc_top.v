@@ -496,6 +496,7 @@ module dsc_top #(
       .cfg_fh_generation(cfg_fh_generation),
       .cfg_fh_flush(cfg_fh_flush),
       .switch_grant(switch_grant),
+      .cfg_epoch(cfg_epoch),
       .regrant_bytes(regrant_bytes),
       .splitter_carry_valid(splitter_carry_valid),
       .splitter_carry_index(splitter_carry_index),

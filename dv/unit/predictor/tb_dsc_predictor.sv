@@ -42,6 +42,7 @@ module tb_dsc_predictor;
   logic                    build_start = 1'b0;
   logic [            31:0] build_frame = '0;
   logic [            15:0] cfg_wait_bin = '0;
+  logic [            15:0] cfg_epoch = '0;
   logic [   FH_ALLOCS-1:0] cfg_fh_enable = '0;
   logic [FH_ALLOCS*16-1:0] cfg_fh_phase = '0;
   logic [FH_ALLOCS*16-1:0] cfg_fh_spacing = '0;
@@ -105,6 +106,7 @@ module tb_dsc_predictor;
       .cfg_fh_generation(cfg_fh_generation),
       .cfg_fh_flush(cfg_fh_flush),
       .switch_grant(switch_grant),
+      .cfg_epoch(cfg_epoch),
       .regrant_bytes(regrant_bytes),
       .splitter_carry_valid(splitter_carry_valid),
       .splitter_carry_index(splitter_carry_index),
@@ -521,6 +523,8 @@ module tb_dsc_predictor;
     if (how != 0) change_config(flush, how);
     @(negedge clk);
     drive_config();
+    // The register unit moves the epoch on only when it switches to a new commit
+    if (how != 0) cfg_epoch = cfg_epoch + 16'd1;
     cfg_fh_flush = flush;
     switch_grant = 1'b1;
     for (int i = 0; i < FH_ALLOCS; i++) begin
