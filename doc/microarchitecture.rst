@@ -46,8 +46,10 @@ started build for the ``PASSED`` check. A switch made while the block is not
 running changes the ``cfg_*`` buses and pulses ``cfg_fh_flush`` with no
 ``switch_grant``; a ``switch_request`` that arrives during it is granted with
 it. ``cfg_fh_eligible`` marks the enabled entries whose ONU is active; the
-predictor walks only those. While a ``COMMIT`` access is in its
-wait states, ``switch_grant`` is not given.
+predictor walks only those. ``cfg_epoch`` moves on at every switch, with or
+without ``switch_grant``, and the predictor rebuilds its slot-start table and
+the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
+``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
 
 Alloc-ID table port
 -------------------
@@ -167,6 +169,45 @@ accepted. A message accepted in a strobe's own cycle therefore pulses with
 streams end an idle message in one cycle, the second ``IDLE_DROP`` pulse follows
 later, so the count stays exact. ``flush_request`` is given only while no build
 is in progress.
+
+Front-end latencies
+-------------------
+
+The fixed latencies of the front end are listed below. A count of n cycles
+means that the output is high n cycles after the cycle of the event. L is
+``LOOKAHEAD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - last beat of an advance report accepted
+     - ``conv_in_valid``
+     - 4
+   * - ``conv_in_valid``
+     - ``conv_out_valid``
+     - fixed per build, 30 in the default build
+   * - ``conv_out_valid``, in window or late
+     - ``store_write_valid``
+     - 1
+   * - ``store_write_valid``
+     - ``ledger_report_valid`` or ``ADV_BANK_FULL``
+     - 2
+   * - ``strobe_event``, no bank to flush
+     - ``store_ready``
+     - L + 6
+   * - ``switch_request``, nothing due
+     - ``switch_grant``
+     - 3
+   * - ``cfg_epoch`` changed
+     - slot-start table ready for the drain
+     - 162 in the default build (one load cycle and log2(MAX_SPLITS) steps per entry)
+
+A build under an unchanged configuration does not wait for the slot-start
+table. Carry pulses from the splitter and the packer reach the carry
+registers five cycles later, long before the next build takes them.
 
 Build chain
 ===========
