@@ -103,11 +103,13 @@ module dsc_predictor_store #(
     end
   end
 
-  reg               hit_valid_reg;
-  reg [  BANKS-1:0] hit_bank_reg;
-  reg [  BANKS-1:0] hit_old_bank_reg;
-  reg [ENTRY_W-1:0] hit_entry_reg;
-  reg [  BANKS-1:0] retired_last_reg;  // banks retired after the compare
+  reg                      hit_valid_reg;
+  reg [         BANKS-1:0] hit_bank_reg;
+  reg [         BANKS-1:0] hit_old_bank_reg;
+  reg [    FH_INDEX_W-1:0] hit_index_reg;
+  reg [REPORT_BYTES_W-1:0] hit_bytes_reg;
+  reg [ BANKS*ENTRY_W-1:0] bank_entry_reg;  // write data, one copy per bank
+  reg [         BANKS-1:0] retired_last_reg;  // banks retired after the compare
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -117,17 +119,26 @@ module dsc_predictor_store #(
     end
   end
 
+  wire [ENTRY_W-1:0] write_entry = {
+    store_write_generation, store_write_late, store_write_bytes, store_write_word, store_write_index
+  };
+
+  // Each bank takes its write data from a copy of its own, loaded only for its
+  // own frame, so no single register drives the data pins of every bank.
+  always @(posedge clk) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (store_write_valid && write_hit[bank]) begin
+        bank_entry_reg[bank*ENTRY_W+:ENTRY_W] <= write_entry;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (store_write_valid) begin
       hit_bank_reg <= write_hit;
       hit_old_bank_reg <= write_old_hit;
-      hit_entry_reg <= {
-        store_write_generation,
-        store_write_late,
-        store_write_bytes,
-        store_write_word,
-        store_write_index
-      };
+      hit_index_reg <= store_write_index;
+      hit_bytes_reg <= store_write_bytes;
     end
   end
 
@@ -192,8 +203,8 @@ module dsc_predictor_store #(
 
   always @(posedge clk) begin
     if (write_reported) begin
-      report_index_reg <= hit_entry_reg[ENTRY_INDEX_LSB+:FH_INDEX_W];
-      report_bytes_reg <= hit_entry_reg[ENTRY_BYTES_LSB+:REPORT_BYTES_W];
+      report_index_reg <= hit_index_reg;
+      report_bytes_reg <= hit_bytes_reg;
     end
   end
 
@@ -222,8 +233,8 @@ module dsc_predictor_store #(
   end
 
   always @(posedge clk) begin
-    late_flush_index_reg       <= hit_entry_reg[ENTRY_INDEX_LSB+:FH_INDEX_W];
-    late_flush_bytes_reg       <= hit_entry_reg[ENTRY_BYTES_LSB+:REPORT_BYTES_W];
+    late_flush_index_reg       <= hit_index_reg;
+    late_flush_bytes_reg       <= hit_bytes_reg;
     late_flush_delay_index_reg <= late_flush_index_reg;
     late_flush_delay_bytes_reg <= late_flush_bytes_reg;
   end
@@ -544,7 +555,7 @@ module dsc_predictor_store #(
           .enable(rst_n & (ram_write[bank_index] | ram_read[bank_index])),
           .write_enable(rst_n & ram_write[bank_index]),
           .address(store_bank[bank_index] ? store_count[ADDRESS_W-1:0] : read_address),
-          .write_data(hit_entry_reg),
+          .write_data(bank_entry_reg[bank_index*ENTRY_W+:ENTRY_W]),
           .read_data(ram_read_data[bank_index*ENTRY_W+:ENTRY_W])
       );
     end
