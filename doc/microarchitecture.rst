@@ -164,7 +164,8 @@ that strobe is counted (``ledger_report_valid``) and flushed at once
 (``ledger_flush_valid``, ``FLUSHED_REPORTS``).
 
 ``status_valid`` and ``outcome_valid`` pulse in the cycle after the last beat is
-accepted. A message accepted in a strobe's own cycle therefore pulses with
+accepted. Their fields are loaded at the end of every message, dropped ones
+included, so they hold meaning only with the pulse. A message accepted in a strobe's own cycle therefore pulses with
 ``strobe_event`` and is applied before that strobe's timeout check. When both
 streams end an idle message in one cycle, the second ``IDLE_DROP`` pulse follows
 later, so the count stays exact. ``flush_request`` is given only while no build
