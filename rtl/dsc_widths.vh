@@ -42,6 +42,9 @@
 `define DSC_CONV_META_W 32
 `define DSC_TOD_OFFSET_W 32
 `define DSC_CYCLES_W 16
+`define DSC_FLAGS_W 8
+`define DSC_LIST_SOURCE_W 2
+`define DSC_FREE_WORDS_W 32
 
 // TABLE SIZES
 `define DSC_HIST_BINS 16
