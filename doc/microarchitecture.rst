@@ -172,7 +172,7 @@ later, so the count stays exact. ``flush_request`` is given only while no build
 is in progress.
 
 Front-end latencies
--------------------
+===================
 
 The fixed latencies of the front end are listed below. A count of n cycles
 means that the output is high n cycles after the cycle of the event. L is
