@@ -71,6 +71,13 @@ class dsc_model;
   dsc_history history[$];
   int start_index;
 
+  // OBSERVATIONS FOR COVERAGE
+  // Counted only, never read back by the model.
+  int unsigned collision_cuts;
+  int unsigned collision_drops;
+  int unsigned frame_end_caps;   // last slots whose demand ran past FL
+  int unsigned regrant_limits;   // regrants held to REGRANT_BOUND
+
   // API
   extern function new(int onus, int allocs, int fh_allocs, int max_splits, int lookahead,
                       int max_records, int report_depth, int outcome_frames);

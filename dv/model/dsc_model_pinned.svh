@@ -102,6 +102,8 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
       carry[i] = 0;
       continue;
     end
+    if (config_used.fh_regrant_bound[i] != 0 && backlog[i] > config_used.fh_regrant_bound[i])
+      regrant_limits++;
     regrant = min2(backlog[i], config_used.fh_regrant_bound[i]);
     backlog[i] -= regrant;
     slot_bytes[i*max_splits] += carry[i] + regrant;
@@ -220,6 +222,8 @@ function void dsc_model::split_slots(dsc_config config_used, ref longint slot_by
       item.alloc_id = config_used.fh_alloc_id[i];
       demand_bytes = slot_bytes[i*max_splits+j] + excess;
       fit_slot(demand_bytes, item.fixed, item.cap, item.words, item.bytes);
+      if (j == splits - 1 && longint'(item.fixed) + ceil_div(demand_bytes, 4) > item.cap)
+        frame_end_caps++;
       excess = demand_bytes - item.bytes;
       items.push_back(item);
     end
@@ -286,8 +290,13 @@ function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$
         window.collision = 1'b1;
         count(COLLISION);
         below = placed_stack[top];
-        if (cut_span(below, window.start, spill)) placed_stack[top] = below;
-        else void'(placed_stack.pop_back());
+        if (cut_span(below, window.start, spill)) begin
+          placed_stack[top] = below;
+          collision_cuts++;
+        end else begin
+          void'(placed_stack.pop_back());
+          collision_drops++;
+        end
       end
       placed_stack.push_back(window);
       continue;
@@ -325,12 +334,18 @@ function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$
       if (placed_stack[top].quiet || placed_stack[top].index < grant.index) begin
         spill[grant.index] += grant.bytes;
         dropped = 1'b1;
+        collision_drops++;
         break;
       end
       grant.collision = 1'b1;
       below = placed_stack[top];
-      if (cut_span(below, boundary, spill)) placed_stack[top] = below;
-      else void'(placed_stack.pop_back());
+      if (cut_span(below, boundary, spill)) begin
+        placed_stack[top] = below;
+        collision_cuts++;
+      end else begin
+        void'(placed_stack.pop_back());
+        collision_drops++;
+      end
     end
     if (!dropped) placed_stack.push_back(grant);
   end

@@ -61,6 +61,11 @@ function void dsc_model::reset();
   since_placed = new[allocs];
   history.delete();
   start_index = fh_allocs;
+
+  collision_cuts = 0;
+  collision_drops = 0;
+  frame_end_caps = 0;
+  regrant_limits = 0;
 endfunction
 
 // COUNTERS AND STATUS BITS

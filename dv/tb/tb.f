@@ -10,4 +10,5 @@ dv/tb/dsc_burst_receiver.sv
 dv/tb/dsc_framer.sv
 dv/tb/dsc_tod_source.sv
 dv/tb/dsc_scoreboard.sv
+dv/tb/dsc_cover.sv
 dv/tb/tb_dsc_top.sv

@@ -206,6 +206,8 @@ module tb_dsc_top #(
       .strobe_open    (strobe_open)
   );
 
+  dsc_cover #(.ONUS(ONUS), .FH_ALLOCS(FH_ALLOCS), .LOOKAHEAD(LOOKAHEAD)) cover_points (.*);
+
   dsc_test test ();
 
   `include "dsc_tb_tasks.svh"
