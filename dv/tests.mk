@@ -59,7 +59,8 @@ TOP_TESTS += \
   reset_pulse_small \
   fronthaul_path_random_state \
   reset_random_state \
-  random_traffic_small_random_state
+  random_traffic_small_random_state \
+  worst_case_build
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
 $(eval $(call top_test,fronthaul_path_small,small,fronthaul_path,1,))
@@ -128,6 +129,11 @@ $(eval $(call top_test,random_traffic_small_random_state,small,random_traffic,6,
 fronthaul_path_random_state_RANDOM_INIT := dsc_top
 reset_random_state_RANDOM_INIT := dsc_top
 random_traffic_small_random_state_RANDOM_INIT := dsc_top
+
+# Every one of the 512 pinned items collides and the fill takes the list to
+# MAX_RECORDS; the build is timed against BUILD_BOUND and the list against the
+# record deadline target.
+$(eval $(call top_test,worst_case_build,default,worst_case_build,1,))
 
 $(eval $(call top_test,random_long,default,random_traffic,3,FRAMES=2000 WATCHDOG=60000000))
 
