@@ -121,20 +121,17 @@ module dsc_cover #(
   int unsigned drops_before;
   int unsigned caps_before;
   int unsigned limits_before;
+  int in_flight_before;
   bit eqd_epoch_valid;
   bit [15:0] eqd_epoch;
 
-  // Beats moving at the next edge, and messages that moved at the last one
+  // Messages moving at the next edge, which the model takes at that edge
   bit adv_message_moving;
   bit sts_message_moving;
-  bit adv_message_moved;
-  bit sts_message_moved;
   bit [63:0] adv_beats[$];
   bit [63:0] sts_beats[$];
   bit [63:0] adv_message[$];
   bit [63:0] sts_message[$];
-  bit [63:0] adv_moved[$];
-  bit [63:0] sts_moved[$];
   bit rec_second_beat;
   bit [31:0] counter_read[COUNTERS];
 
@@ -156,6 +153,7 @@ module dsc_cover #(
     drops_before = 0;
     caps_before = 0;
     limits_before = 0;
+    in_flight_before = 0;
     eqd_epoch_valid = 0;
     eqd_epoch = 0;
     adv_message_moving = 0;
@@ -176,6 +174,7 @@ module dsc_cover #(
     drops_before = tb_dsc_top.scoreboard.model.collision_drops;
     caps_before = tb_dsc_top.scoreboard.model.frame_end_caps;
     limits_before = tb_dsc_top.scoreboard.model.regrant_limits;
+    in_flight_before = frames_in_flight();
   endfunction
 
   function automatic int grown(int k);
@@ -183,13 +182,15 @@ module dsc_cover #(
   endfunction
 
   // CORNER CASES AT A SWITCH
-  function automatic int banks_ahead();
+  // Frames n + 1 to n + L, which hold the reports accepted before strobe n,
+  // are the predicted frames in flight when the build of n + 1 switches.
+  function automatic int frames_in_flight();
     int frames;
     frames = 0;
     foreach (tb_dsc_top.scoreboard.model.banks[f]) begin
       int distance;
       distance = frame_diff(f, tb_dsc_top.scoreboard.model.current_frame);
-      if (distance >= 2 && distance <= LOOKAHEAD + 1 &&
+      if (distance >= 1 && distance <= LOOKAHEAD &&
           tb_dsc_top.scoreboard.model.banks[f].reports.size() > 0)
         frames++;
     end
@@ -279,7 +280,7 @@ module dsc_cover #(
       take_snapshot();
     end else begin
       // Drops of the messages that moved at the last edge
-      if (adv_message_moved) begin
+      if (adv_message_moving) begin
         if (grown(CNT_IDLE_DROP) > 0) seen[CP_DROP_ADV_IDLE] = 1;
         if (grown(CNT_ADV_MALFORMED) > 0) seen[CP_DROP_ADV_MALFORMED] = 1;
         if (grown(CNT_ADV_UNKNOWN) > 0) seen[CP_DROP_ADV_UNKNOWN] = 1;
@@ -287,14 +288,14 @@ module dsc_cover #(
         if (grown(CNT_ADV_ONU_INACTIVE) > 0) seen[CP_DROP_ADV_ONU_INACTIVE] = 1;
         if (grown(CNT_ADV_OUT_OF_WINDOW) > 0) seen[CP_DROP_ADV_OUT_OF_WINDOW] = 1;
         if (grown(CNT_ADV_BANK_FULL) > 0) seen[CP_DROP_ADV_BANK_FULL] = 1;
-        if (grown(CNT_ADV_LATE) > 0 && adv_moved.size() == 2 &&
-            report_offset(adv_moved[0], int'(adv_moved[1][55:48])) <= 0)
+        if (grown(CNT_ADV_LATE) > 0 && adv_message.size() == 2 &&
+            report_offset(adv_message[0], int'(adv_message[1][55:48])) <= 0)
           seen[CP_REPORT_AFTER_RECORDS_OUT] = 1;
       end
-      if (sts_message_moved) begin
+      if (sts_message_moving) begin
         bit [3:0] kind;
-        kind = sts_moved[0][63:60];
-        if (grown(CNT_IDLE_DROP) > (adv_message_moved ? 1 : 0)) seen[CP_DROP_STS_IDLE] = 1;
+        kind = sts_message[0][63:60];
+        if (grown(CNT_IDLE_DROP) > (adv_message_moving ? 1 : 0)) seen[CP_DROP_STS_IDLE] = 1;
         if (grown(CNT_STS_MALFORMED) > 0) begin
           if (kind == TYPE_OUTCOME) seen[CP_DROP_OUT_MALFORMED] = 1;
           else seen[CP_DROP_STS_MALFORMED] = 1;
@@ -304,9 +305,9 @@ module dsc_cover #(
         if (grown(CNT_OUT_DUPLICATE) > 0) seen[CP_DROP_OUT_DUPLICATE] = 1;
         if (grown(CNT_OUT_STALE) > 0) seen[CP_DROP_OUT_STALE] = 1;
         if (grown(CNT_OUT_UNKNOWN) > 0) seen[CP_DROP_OUT_UNKNOWN] = 1;
-        if (kind == TYPE_STATUS && sts_moved.size() == 2 && grown(CNT_STS_MALFORMED) == 0 &&
+        if (kind == TYPE_STATUS && sts_message.size() == 2 && grown(CNT_STS_MALFORMED) == 0 &&
             grown(CNT_STS_UNKNOWN) == 0 && grown(CNT_STS_STALE) == 0 &&
-            grown(CNT_IDLE_DROP) == 0 && status_with_later_grants(sts_moved[0]))
+            grown(CNT_IDLE_DROP) == 0 && status_with_later_grants(sts_message[0]))
           seen[CP_STATUS_LATER_GRANTS] = 1;
       end
 
@@ -322,7 +323,7 @@ module dsc_cover #(
       // Switches while running
       if (tb_dsc_top.scoreboard.model.epoch != epoch_before && running_before &&
           tb_dsc_top.scoreboard.model.running && config_before != null) begin
-        if (banks_ahead() >= 8) seen[CP_COMMIT_EIGHT_FRAMES_IN_FLIGHT] = 1;
+        if (in_flight_before >= 8) seen[CP_COMMIT_EIGHT_FRAMES_IN_FLIGHT] = 1;
         if (max_delay_onu_dropped(config_before, tb_dsc_top.scoreboard.model.active))
           seen[CP_MAX_EQD_ONU_DEACTIVATED] = 1;
         if (delays_changed(config_before, tb_dsc_top.scoreboard.model.active)) begin
@@ -345,10 +346,6 @@ module dsc_cover #(
       take_snapshot();
 
       // Messages moving at the next edge
-      adv_message_moved = adv_message_moving;
-      sts_message_moved = sts_message_moving;
-      adv_moved = adv_message;
-      sts_moved = sts_message;
       adv_message_moving = 0;
       sts_message_moving = 0;
       if (adv_tvalid && adv_tready) begin
