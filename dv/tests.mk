@@ -60,7 +60,9 @@ TOP_TESTS += \
   fronthaul_path_random_state \
   reset_random_state \
   random_traffic_small_random_state \
-  worst_case_build
+  worst_case_build \
+  outcome_drops \
+  outcome_drops_small
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
 $(eval $(call top_test,fronthaul_path_small,small,fronthaul_path,1,))
@@ -134,6 +136,11 @@ random_traffic_small_random_state_RANDOM_INIT := dsc_top
 # MAX_RECORDS; the build is timed against BUILD_BOUND and the list against the
 # record deadline target.
 $(eval $(call top_test,worst_case_build,default,worst_case_build,1,))
+
+# Duplicate, stale, unknown and timed-out outcomes on entry 0, whose fixed
+# words give it a grant in every frame
+$(eval $(call top_test,outcome_drops,default,outcome_drops,1,))
+$(eval $(call top_test,outcome_drops_small,small,outcome_drops,1,))
 
 $(eval $(call top_test,random_long,default,random_traffic,3,FRAMES=2000 WATCHDOG=60000000))
 
