@@ -1,0 +1,385 @@
+=========
+Test plan
+=========
+
+We verify Discus-DBA from its ports. The top-level testbench drives the block
+with bus-functional models, hands every accepted message, register access and
+strobe to the transaction-level reference model, and compares every list of
+records the block sends with the list the model computes for the same strobe.
+The model and the tests are written from the specification (*Discus-DBA
+interface*); where they disagree with the block, the specification decides
+which side is fixed.
+The hardest units also have testbenches of their own, each against a model of
+its part of the specification.
+
+Testbench
+=========
+
+The top-level testbench (``tb_dsc_top``) holds these models around ``dsc_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - role
+   * - ``dsc_apb_master``
+     - APB4 accesses for the tests, with wait states and PSLVERR
+   * - ``dsc_du_source``
+     - the distributed unit's advance reports, with random gaps
+   * - ``dsc_onu_model``
+     - ONU queues: fronthaul data at its announced word, best-effort backlog,
+       burst dropouts, the fronthaul wait measurement
+   * - ``dsc_burst_receiver``
+     - one outcome per granted record and the ONUs' status reports, released
+       a random number of strobes after the list, in random order
+   * - ``dsc_framer``
+     - strobes with frame number and deadline, record sink with random,
+       alternating or stalled ready
+   * - ``dsc_tod_source``
+     - time of day near the exact start of each frame
+   * - ``dsc_scoreboard``
+     - the reference model, list comparison and the per-frame invariants
+   * - ``dsc_cover``
+     - the cover points below
+
+A test is a ``dsc_test`` module in ``dv/tests`` that calls the testbench's
+tasks. It runs on fixed seeds and passes only when its last line is
+``TEST PASSED``. Strobes come at the earliest cycle at which the
+specification's build and hold bounds put the build before its deadline,
+unless a test asks for a miss or an open strobe, whose outcome the scoreboard
+reads from the list's ``MISS`` flag.
+
+Invariants checked on every frame
+=================================
+
+The scoreboard checks these on every list, in every top-level test:
+
+* The list equals the model's list record for record, all 128 bits, and has no
+  more than ``MAX_RECORDS`` records.
+* No two bursts overlap, overhead included. The overhead of a ``FIRST`` record
+  occupies the words just before its start, every span lies inside the frame,
+  and a record without ``FIRST`` continues a burst of its own ONU that ends
+  exactly at its start.
+* Every pinned record starts on ``PHASE + j * SPACING`` of the configuration
+  that built the frame, belongs to an enabled entry whose ONU is active, and
+  carries that entry's Alloc-ID, ONU and profile.
+* A record beat is never changed or withdrawn before it moves, and TLAST comes
+  only on a record's second beat.
+* The first beat comes within the specification's bound after a strobe whose
+  frame is built.
+* Every APB access returns the model's PSLVERR and read data (under the
+  model's mask for values whose timing is free), and ``irq``
+  matches ``IRQ_STATUS`` and ``IRQ_ENABLE``. No port accepts a transfer in reset.
+
+Byte conservation (``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` for every
+fronthaul entry) is asserted on every cycle by the ledger's bound checker. The
+tests that turn on ledger checks also read the ledger registers and compare
+``REPORTED`` with the bytes the ONU models announced and ``DELIVERED`` with the
+bytes they sent. The unit checkers in ``dv/checkers`` carry the handshake, FIFO
+and placement assertions of each unit and run in every test.
+
+Top-level tests
+===============
+
+A test named ``NAME_small`` runs the same test file on the small build;
+``make test-NAME`` runs one test and ``make vtest-NAME`` runs it under Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - builds
+     - what it checks
+   * - ``fronthaul_path``
+     - default, small, one entry, random start state
+     - the end-to-end fronthaul path with random reports, frame numbers wrapping
+   * - ``radio_slot_boundary``
+     - default, wide ratio, small
+     - a radio slot boundary lands on the model's word after one full period
+       of the ratio, the wait histogram and ``TOD_OFFSET``
+   * - ``late_report``
+     - default, small
+     - reports for frames already sent, being built and past both window ends
+   * - ``frame_edges``
+     - default, small
+     - the last slot capped at the frame end, a refused phase below the
+       overhead, a first grant at word 0 after a fill to the frame end
+   * - ``commit_in_flight``
+     - default, small
+     - ratio, spacing and delay commits while every bank of the window holds
+       reports
+   * - ``pinned_collision``
+     - default, small
+     - collisions of two ONUs after a delay change, cuts, drops, burst
+       membership after cuts, quiet windows
+   * - ``resync``
+     - default, small
+     - skipped, repeated and earlier frame numbers, and a commit skipped by a
+       resync
+   * - ``resync_commit``
+     - default, small
+     - resyncs past, before and onto the commit frame, across the wrap
+   * - ``deadline_miss``
+     - default
+     - misses with the repeated schedule and, after a commit, the empty record
+   * - ``miss_backlog``
+     - default
+     - bytes of an entry without a tag in the repeated list go to the backlog
+   * - ``onu_deactivate``
+     - default, small
+     - an ONU at the largest delay deactivated mid-frame and reactivated
+   * - ``entry_reassign``
+     - default, small
+     - an entry moved to another Alloc-ID and ONU, generation flushes
+   * - ``slot_forwarding``
+     - default, small
+     - reports on one slot at distances of one to four in a bank
+   * - ``input_errors``
+     - default, small
+     - every malformed and refused message, every commit refusal reason,
+       refused accesses, idle drops, early strobes, TOD alarms
+   * - ``reset``, ``reset_pulse``
+     - default, small, random start state
+     - reset alone, during the walk, in mid-traffic and mid-list, one-cycle
+       resets, and an access in the first cycle after each reset
+   * - ``random_traffic``
+     - default, small, random start state
+     - random reports, outcomes and status with ratio, spacing and delay
+       commits in flight
+   * - ``ledger_regrant``
+     - default, small
+     - regrants within the bound after dropouts, duplicate, stale and unknown
+       outcomes, the outcome timeout
+   * - ``ledger_slot_credit``
+     - default
+     - each outcome's credit capped at the bytes of its own slot
+   * - ``outcome_drops``
+     - default, small
+     - duplicate, stale, unknown and timed-out outcomes on an entry that has a
+       grant in every frame, with exact counts, and a backlog above the
+       regrant bound after missing bursts
+   * - ``best_effort_fill``
+     - default, small
+     - assured words, polls, classes and maxima, status net of later grants,
+       unknown and stale status
+   * - ``fronthaul_wait``, ``upstream_efficiency``
+     - default, small
+     - the requirements' targets, below
+   * - ``record_deadline``, ``record_deadline_full``
+     - default
+     - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready
+   * - ``worst_case_build``
+     - default
+     - every pinned item collides and the fill reaches ``MAX_RECORDS``
+   * - ``random_long``
+     - default
+     - the long random run, outside ``make test``
+
+Unit tests
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``common_*``
+     - FIFO, register slice, multiplier, divider and RAM wrappers against plain
+       models, with resets under traffic
+   * - ``timebase_convert``, ``timebase_sequencer``
+     - the exact conversion against wide arithmetic, strobes, holds, resyncs
+   * - ``ingest_*``
+     - validation order and counters with a stub time base
+   * - ``predictor_*``
+     - banks, binning, forwarding at every distance, generation flushes
+   * - ``splitter_*``
+     - split and cap, merge into start-word order at one grant per cycle
+   * - ``packer_*``
+     - pinned placement, collisions, burst membership, gaps and fill
+   * - ``dba_*``
+     - status demand, assured walk, polls, class walks, deficits
+   * - ``ledger``, ``ledger_small``
+     - byte places, outcome matching by frame and tag, regrant, timeouts
+   * - ``emitter``, ``emitter_small``
+     - lists, deadline, repeat, discards, backpressure
+   * - ``regs``, ``regs_small``, ``regs_header``
+     - register map, commit checks and switch, Alloc-ID copy, C header
+   * - ``stats``, ``stats_small``
+     - per-Alloc-ID words, histogram, readout under load
+   * - ``model_directed``, ``model_random``
+     - the reference model against hand-worked cases in ``dv/model/tests/cases``
+       and its own invariants
+
+Targets of the requirements
+===========================
+
+Each target is printed by the test that measures it, with the figure beside
+the target, and the test fails when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - figure printed
+     - make target
+   * - every record word for word over 2,000 random frames with commits in flight
+     - lists and records matched, commits in flight
+     - ``make test-random_long``
+   * - radio slot boundary on the model's word
+     - mismatching boundaries, if any
+     - ``make test-radio_slot_boundary``
+   * - fronthaul wait within one spacing plus one overhead for 99.9% of bytes
+     - share of bytes in time, each miss
+     - ``make test-fronthaul_wait``
+   * - 1,024 records within 6,000 cycles of the strobe, ready half the time
+     - cycles from the strobe to the list's last beat
+     - ``make test-record_deadline_full``, ``make test-worst_case_build``
+   * - build within the specification's ``BUILD_BOUND``
+     - ``BUILD_CYCLES`` of the longest build
+     - ``make test-worst_case_build``, ``make test-record_deadline_full``
+   * - 97% of the words outside overhead and quiet windows granted
+     - granted share in the worst frame
+     - ``make test-upstream_efficiency``
+
+The record deadline is measured with the framer's alternating ready, so the
+output is ready exactly every other cycle.
+
+Cover points
+============
+
+``dsc_cover`` watches the top's ports, the bus-functional models and the
+reference model's state, never the RTL's internals. It samples at the falling
+edge, after the scoreboard has handed the rising edge's traffic to the model.
+Counter cover points are hit when a counter read over APB returns more than
+the previous read of that counter. The model counts collision cuts and drops,
+last slots capped at the frame end and regrants held to their bound for the
+cover points; it never reads these counts back.
+
+The coverage target fails on any cover point that no test in ``make test``
+hits. A run started by hand with ``+cover_report`` prints every cover point's
+hit count after the verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+     - hit by
+   * - ``cp_commit_eight_frames_in_flight``
+     - a switch while running finds reports in eight frames from the built one on
+     - ``commit_in_flight``
+   * - ``cp_report_after_records_out``
+     - a late report targets a frame whose list is already sent
+     - ``late_report``
+   * - ``cp_slot_crosses_frame_end``
+     - a last slot's demand runs past ``FL``
+     - ``frame_edges``
+   * - ``cp_max_eqd_onu_deactivated``
+     - a switch deactivates an ONU whose delay equals ``FL`` while its entry
+       has reports stored
+     - ``onu_deactivate``
+   * - ``cp_eqd_change_collision``
+     - pinned records of two ONUs carry ``COLLISION`` in a frame built under a
+       switch that changed a delay
+     - ``pinned_collision``
+   * - ``cp_flag_pinned``, ``cp_flag_first``, ``cp_flag_empty``
+     - a record with that flag is sent
+     - ``fronthaul_path``
+   * - ``cp_flag_status_request``
+     - as above
+     - ``best_effort_fill``
+   * - ``cp_flag_quiet``
+     - as above
+     - ``frame_edges``
+   * - ``cp_flag_collision``
+     - as above
+     - ``pinned_collision``
+   * - ``cp_flag_repeat``, ``cp_flag_miss``
+     - as above
+     - ``deadline_miss``
+   * - ``cp_count_adv_malformed``, ``cp_count_adv_unknown``,
+       ``cp_count_adv_onu_mismatch``, ``cp_count_adv_bank_full``,
+       ``cp_count_sts_malformed``, ``cp_count_tod_alarm``,
+       ``cp_count_strobe_early``
+     - the counter reads back higher
+     - ``input_errors``
+   * - ``cp_count_adv_onu_inactive``
+     - as above
+     - ``onu_deactivate``
+   * - ``cp_count_adv_out_of_window``, ``cp_count_adv_late``
+     - as above
+     - ``late_report``
+   * - ``cp_count_sts_unknown``, ``cp_count_sts_stale``
+     - as above
+     - ``best_effort_fill``
+   * - ``cp_count_out_duplicate``, ``cp_count_out_stale``,
+       ``cp_count_out_unknown``, ``cp_count_out_timeout``
+     - as above
+     - ``ledger_regrant``, ``outcome_drops``
+   * - ``cp_count_collision``
+     - as above
+     - ``pinned_collision``
+   * - ``cp_count_deadline_miss``
+     - as above
+     - ``deadline_miss``
+   * - ``cp_count_record_cap``
+     - as above
+     - ``record_deadline_full``, ``worst_case_build``
+   * - ``cp_count_commit_refused``
+     - as above
+     - ``frame_edges``
+   * - ``cp_count_resync``
+     - as above
+     - ``resync``
+   * - ``cp_count_idle_drop``
+     - as above
+     - ``reset``
+   * - ``cp_count_flushed_reports``
+     - as above
+     - ``entry_reassign``
+   * - ``cp_drop_adv_idle``, ``cp_drop_adv_malformed``, ``cp_drop_adv_unknown``,
+       ``cp_drop_adv_onu_mismatch``, ``cp_drop_adv_onu_inactive``,
+       ``cp_drop_adv_bank_full``, ``cp_drop_sts_idle``,
+       ``cp_drop_sts_malformed``, ``cp_drop_out_malformed``
+     - the model drops an advance report, status report or outcome for that
+       reason
+     - ``input_errors``
+   * - ``cp_drop_adv_out_of_window``
+     - as above
+     - ``late_report``
+   * - ``cp_drop_sts_unknown``, ``cp_drop_sts_stale``
+     - as above
+     - ``best_effort_fill``
+   * - ``cp_drop_out_duplicate``, ``cp_drop_out_stale``, ``cp_drop_out_unknown``
+     - as above
+     - ``ledger_regrant``, ``outcome_drops``
+   * - ``cp_miss_repeat``, ``cp_miss_empty``
+     - a record with ``MISS`` and ``REPEAT``, or with ``MISS`` and ``EMPTY``
+     - ``deadline_miss``
+   * - ``cp_resync_skip``, ``cp_resync_repeat``, ``cp_resync_back``
+     - a resync to a later, the same or an earlier frame number
+     - ``resync``
+   * - ``cp_collision_cut``, ``cp_collision_drop``
+     - the model's placement cuts, or drops, a grant
+     - ``pinned_collision``
+   * - ``cp_collision_quiet``
+     - a quiet window record carries ``COLLISION``
+     - ``frame_edges``
+   * - ``cp_regrant_bound``
+     - a build takes a regrant held to ``REGRANT_BOUND`` from a larger backlog
+     - ``ledger_regrant``, ``outcome_drops``
+   * - ``cp_status_later_grants``
+     - an accepted status report's Alloc-ID has words placed in frames built
+       after the report's frame
+     - ``best_effort_fill``
+
+Limits
+======
+
+* The hit table comes from runs in the simulator. The coverage target reads
+  the hits from Verilator, whose random sequences differ. The tests named reach
+  their points by directed steps, so the hits should not depend on the seed.
+* The specification's lower bound of a build stays below the minimum strobe
+  spacing, so a deadline miss cannot be forced from the specification alone.
+  The miss tests run open strobes on the default build and fail if the miss
+  they need does not happen.
