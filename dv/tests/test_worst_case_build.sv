@@ -5,6 +5,20 @@ module dsc_test;
   localparam int STEP = 20;   // words between the slots of neighbouring entries
   localparam int FIXED = 40;  // fixed words of every slot, more than STEP
 
+  // A full bank for frame f, of every entry but 0. Their items are cut to
+  // STEP - OH words whatever their demand, and entry 0, which is never cut,
+  // keeps its fixed size and so stays clear of the next slot's staircase.
+  task automatic fill_bank(bit [31:0] frame);
+    for (int r = 0; r < tb_dsc_top.REPORT_DEPTH; r++)
+      tb_dsc_top.report_at(1 + r % (tb_dsc_top.FH_ALLOCS - 1), frame,
+                           $urandom_range(tb_dsc_top.cfg.timing.fl - 1), $urandom_range(64, 1), 0);
+  endtask
+
+  task automatic next_full_frame();
+    tb_dsc_top.next_frame();
+    fill_bank(tb_dsc_top.current_frame + 3);
+  endtask
+
   initial begin
     int entries, splits, overhead, lists, full_lists, worst_build;
     longint worst_leave;
@@ -40,11 +54,11 @@ module dsc_test;
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
-    tb_dsc_top.run_frames(2, 0);
+    repeat (2) next_full_frame();
     for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++)
       tb_dsc_top.receiver.send_status_report(16'(a << 7), tb_dsc_top.current_frame,
                                              24'(tb_dsc_top.receiver.onus.backlog[a]));
-    tb_dsc_top.run_frames(2, 0);
+    repeat (2) next_full_frame();
 
     // Full frames
     worst_leave = 0;
@@ -55,7 +69,7 @@ module dsc_test;
     for (int n = 0; n < lists; n++) begin
       tb_record_t records[$];
       int pinned, collided;
-      tb_dsc_top.next_frame();
+      next_full_frame();
       tb_dsc_top.settle();
       tb_dsc_top.read(REG_BUILD_CYCLES, build_cycles);
       if (int'(build_cycles[15:0]) > worst_build) worst_build = int'(build_cycles[15:0]);
@@ -82,8 +96,8 @@ module dsc_test;
 
     // Figures
     tb_dsc_top.read(REG_BUILD_CYCLES, build_cycles);
-    $display("worst-case build (make test-worst_case_build): every one of %0d pinned items collides, %0d of %0d lists hold %0d records",
-             entries * splits, full_lists, lists, tb_dsc_top.MAX_RECORDS);
+    $display("worst-case build (make test-worst_case_build): banks of %0d reports, every one of %0d pinned items collides, %0d of %0d lists hold %0d records",
+             tb_dsc_top.REPORT_DEPTH, entries * splits, full_lists, lists, tb_dsc_top.MAX_RECORDS);
     $display("worst-case build (make test-worst_case_build): build %0d cycles (longest since reset %0d); BUILD_BOUND %0d",
              worst_build, build_cycles[31:16], BUILD_BOUND);
     $display("worst-case build (make test-worst_case_build): %0d records left within %0d cycles of the strobe, output ready half the time; target %0d",
