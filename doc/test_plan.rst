@@ -170,7 +170,8 @@ A test named ``NAME_small`` runs the same test file on the small build;
      - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready
    * - ``worst_case_build``
      - default
-     - every pinned item collides and the fill reaches ``MAX_RECORDS``
+     - a full bank, every pinned item colliding and a fill to ``MAX_RECORDS``
+       in every build
    * - ``random_long``
      - default
      - the long random run, outside ``make test``

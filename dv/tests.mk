@@ -132,9 +132,9 @@ fronthaul_path_random_state_RANDOM_INIT := dsc_top
 reset_random_state_RANDOM_INIT := dsc_top
 random_traffic_small_random_state_RANDOM_INIT := dsc_top
 
-# Every one of the 512 pinned items collides and the fill takes the list to
-# MAX_RECORDS; the build is timed against BUILD_BOUND and the list against the
-# record deadline target.
+# A full bank, every one of the 512 pinned items colliding and a fill to
+# MAX_RECORDS in every build; the build is timed against BUILD_BOUND and the
+# list against the record deadline target.
 $(eval $(call top_test,worst_case_build,default,worst_case_build,1,))
 
 # Duplicate, stale, unknown and timed-out outcomes on entry 0, whose fixed
