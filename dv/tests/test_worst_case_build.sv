@@ -27,6 +27,12 @@ module dsc_test;
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
     tb_dsc_top.framer.ready_mode = tb_dsc_top.framer.READY_ALTERNATE;
+
+    // Deadline 0 puts every strobe after the bound by which its build has
+    // ended. A later deadline lets a strobe come sooner, and its list would
+    // then wait for the build, which the record deadline does not measure.
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd0;
     tb_dsc_top.receiver.status_percent = 100;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
