@@ -243,7 +243,9 @@ the target, and the test fails when the target is missed.
      - ``make test-upstream_efficiency``
 
 The record deadline is measured with the framer's alternating ready, so the
-output is ready exactly every other cycle.
+output is ready exactly every other cycle. ``worst_case_build`` gives every
+strobe deadline 0, which puts it after the bound by which its build has ended,
+so the figure is the list alone.
 
 Cover points
 ============
@@ -380,6 +382,11 @@ Limits
 * The hit table comes from runs in the simulator. The coverage target reads
   the hits from Verilator, whose random sequences differ. The tests named reach
   their points by directed steps, so the hits should not depend on the seed.
+* ``record_deadline`` and ``record_deadline_full`` strobe with random
+  deadlines. A large deadline lets a strobe come while its build still runs,
+  and the measured time then includes the wait for the build. Only the first
+  measured frame is exposed, because the testbench waits for every later
+  build to end before the next strobe.
 * The specification's lower bound of a build stays below the minimum strobe
   spacing, so a deadline miss cannot be forced from the specification alone.
   The miss tests run open strobes on the default build and fail if the miss
