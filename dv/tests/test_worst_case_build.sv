@@ -23,7 +23,6 @@ module dsc_test;
     int entries, splits, overhead, lists, full_lists, worst_build;
     longint worst_leave;
     bit [31:0] build_cycles;
-    bit failed_pinned;
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
     tb_dsc_top.framer.ready_mode = tb_dsc_top.framer.READY_ALTERNATE;
@@ -70,7 +69,6 @@ module dsc_test;
     worst_leave = 0;
     worst_build = 0;
     full_lists = 0;
-    failed_pinned = 0;
     lists = 6;
     for (int n = 0; n < lists; n++) begin
       tb_record_t records[$];
@@ -91,7 +89,6 @@ module dsc_test;
         tb_dsc_top.tb_fail($sformatf(
                            "frame %0d: %0d pinned records, %0d with COLLISION, the test expected %0d of each",
                            tb_dsc_top.current_frame, pinned, collided, entries * splits));
-        failed_pinned = 1;
       end
       if (tb_dsc_top.scoreboard.list_latency_records == tb_dsc_top.MAX_RECORDS) begin
         full_lists++;
