@@ -59,7 +59,10 @@ TOP_TESTS += \
   reset_pulse_small \
   fronthaul_path_random_state \
   reset_random_state \
-  random_traffic_small_random_state
+  random_traffic_small_random_state \
+  worst_case_build \
+  outcome_drops \
+  outcome_drops_small
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
 $(eval $(call top_test,fronthaul_path_small,small,fronthaul_path,1,))
@@ -128,6 +131,16 @@ $(eval $(call top_test,random_traffic_small_random_state,small,random_traffic,6,
 fronthaul_path_random_state_RANDOM_INIT := dsc_top
 reset_random_state_RANDOM_INIT := dsc_top
 random_traffic_small_random_state_RANDOM_INIT := dsc_top
+
+# A full bank, every one of the 512 pinned items colliding and a fill to
+# MAX_RECORDS in every build; the build is timed against BUILD_BOUND and the
+# list against the record deadline target.
+$(eval $(call top_test,worst_case_build,default,worst_case_build,1,))
+
+# Duplicate, stale, unknown and timed-out outcomes on entry 0, whose fixed
+# words give it a grant in every frame
+$(eval $(call top_test,outcome_drops,default,outcome_drops,1,))
+$(eval $(call top_test,outcome_drops_small,small,outcome_drops,1,))
 
 $(eval $(call top_test,random_long,default,random_traffic,3,FRAMES=2000 WATCHDOG=60000000))
 
