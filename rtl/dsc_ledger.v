@@ -1,4 +1,8 @@
 // Regrant ledger: byte accounts per fronthaul entry, exposure matching and regrant within a bound.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -12,63 +16,63 @@ module dsc_ledger #(
     output wire init_done_ledger,
 
     // Build and frame sequence
-    input wire        running,
-    input wire        build_start,
-    input wire [31:0] build_frame,
-    input wire        build_done,
-    input wire        strobe_event,
-    input wire [31:0] strobe_frame,
-    input wire        switch_grant,
+    input wire                    running,
+    input wire                    build_start,
+    input wire [`DSC_FRAME_W-1:0] build_frame,
+    input wire                    build_done,
+    input wire                    strobe_event,
+    input wire [`DSC_FRAME_W-1:0] strobe_frame,
+    input wire                    switch_grant,
 
     // Configuration
-    input wire [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
-    input wire [   FH_ALLOCS-1:0] cfg_fh_flush,
+    input wire [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
+    input wire [               FH_ALLOCS-1:0] cfg_fh_flush,
 
     // Byte events
-    input wire        ledger_report_valid,
-    input wire [ 4:0] ledger_report_index,
-    input wire [15:0] ledger_report_bytes,
-    input wire        ledger_flush_valid,
-    input wire [ 4:0] ledger_flush_index,
-    input wire [31:0] ledger_flush_bytes,
-    input wire        splitter_carry_valid,
-    input wire [ 4:0] splitter_carry_index,
-    input wire [31:0] splitter_carry_bytes,
-    input wire        packer_carry_valid,
-    input wire [ 4:0] packer_carry_index,
-    input wire [31:0] packer_carry_bytes,
-    input wire        scheduled_valid,
-    input wire [ 4:0] scheduled_index,
-    input wire [ 3:0] scheduled_slot,
-    input wire [31:0] scheduled_bytes,
+    input wire                           ledger_report_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] ledger_report_index,
+    input wire [`DSC_REPORT_BYTES_W-1:0] ledger_report_bytes,
+    input wire                           ledger_flush_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] ledger_flush_index,
+    input wire [       `DSC_BYTES_W-1:0] ledger_flush_bytes,
+    input wire                           splitter_carry_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] splitter_carry_index,
+    input wire [       `DSC_BYTES_W-1:0] splitter_carry_bytes,
+    input wire                           packer_carry_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] packer_carry_index,
+    input wire [       `DSC_BYTES_W-1:0] packer_carry_bytes,
+    input wire                           scheduled_valid,
+    input wire [    `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input wire [        `DSC_SLOT_W-1:0] scheduled_slot,
+    input wire [       `DSC_BYTES_W-1:0] scheduled_bytes,
 
     // Lists sent
-    input wire        sent_valid,
-    input wire [31:0] sent_frame,
-    input wire [15:0] sent_tag,
-    input wire [ 7:0] sent_flags,
-    input wire        list_done,
-    input wire [31:0] list_frame,
-    input wire [ 1:0] list_source,
-    input wire        build_discard,
+    input wire                          sent_valid,
+    input wire [      `DSC_FRAME_W-1:0] sent_frame,
+    input wire [        `DSC_TAG_W-1:0] sent_tag,
+    input wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    input wire                          list_done,
+    input wire [      `DSC_FRAME_W-1:0] list_frame,
+    input wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    input wire                          build_discard,
 
     // Outcomes
-    input wire        outcome_valid,
-    input wire [ 8:0] outcome_index,
-    input wire [ 6:0] outcome_slot,
-    input wire [31:0] outcome_frame,
-    input wire        outcome_received,
-    input wire [15:0] outcome_used,
+    input wire                      outcome_valid,
+    input wire [  `DSC_INDEX_W-1:0] outcome_index,
+    input wire [`DSC_TAG_SUB_W-1:0] outcome_slot,
+    input wire [  `DSC_FRAME_W-1:0] outcome_frame,
+    input wire                      outcome_received,
+    input wire [   `DSC_WORD_W-1:0] outcome_used,
 
-    output wire [FH_ALLOCS*32-1:0] regrant_bytes,
+    output wire [FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
 
     // Counter readout
-    input  wire        readout_request,
-    input  wire [15:0] readout_address,
-    output wire        readout_ack,
-    output wire [31:0] readout_data,
+    input  wire                       readout_request,
+    input  wire [`DSC_APB_ADDR_W-1:0] readout_address,
+    output wire                       readout_ack,
+    output wire [`DSC_APB_DATA_W-1:0] readout_data,
 
-    output wire [22:0] event_ledger
+    output wire [`DSC_EVENT_COUNT-1:0] event_ledger
 );
 
   `include "dsc_defs.vh"
@@ -77,10 +81,10 @@ module dsc_ledger #(
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
-  localparam integer FRAME_BYTES_W = 18;
+  localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = BYTES_W / 2;
   localparam integer READOUT_ENTRIES = 32;
-  localparam integer STATE_W = 3;
+  localparam integer STATE_W = `DSC_LEDGER_STATE_W;
   localparam integer PAGE_W = 7;
   localparam integer PAGE_LSB = 9;
   localparam integer ENTRY_LSB = 4;
@@ -110,14 +114,27 @@ module dsc_ledger #(
   };
 
   // INPUT REGISTERS
-  reg report_valid_reg;
-  reg [FH_INDEX_W-1:0] report_index_reg;
+  // Entry indexes are decoded to one-hot selects ahead of their registers.
+  wire [FH_ALLOCS-1:0] report_entry;
+  wire [FH_ALLOCS-1:0] bank_flush_entry;
+  wire [FH_ALLOCS-1:0] scheduled_entry;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : entry_decode
+      assign report_entry[gi] = ledger_report_valid && ledger_report_index == gi;
+      assign bank_flush_entry[gi] = ledger_flush_valid && ledger_flush_index == gi;
+      assign scheduled_entry[gi] = scheduled_valid && scheduled_index == gi;
+    end
+  endgenerate
+
+  reg [FH_ALLOCS-1:0] report_select_reg;
   reg [REPORT_BYTES_W-1:0] report_bytes_reg;
-  reg bank_flush_valid_reg;
-  reg [FH_INDEX_W-1:0] bank_flush_index_reg;
+  reg [FH_ALLOCS-1:0] bank_flush_select_reg;
   reg [BYTES_W-1:0] bank_flush_bytes_reg;
   reg scheduled_valid_reg;
   reg [FH_INDEX_W-1:0] scheduled_index_reg;
+  reg [FH_ALLOCS-1:0] scheduled_select_reg;
   reg [SLOT_W-1:0] scheduled_slot_reg;
   reg [FRAME_BYTES_W-1:0] scheduled_bytes_reg;
   reg [FRAME_W-1:0] current_frame_reg;
@@ -125,16 +142,18 @@ module dsc_ledger #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      report_valid_reg     <= 1'b0;
-      bank_flush_valid_reg <= 1'b0;
-      scheduled_valid_reg  <= 1'b0;
-      current_frame_reg    <= 32'd0;
-      init_done_reg        <= 1'b0;
+      report_select_reg     <= {FH_ALLOCS{1'b0}};
+      bank_flush_select_reg <= {FH_ALLOCS{1'b0}};
+      scheduled_valid_reg   <= 1'b0;
+      scheduled_select_reg  <= {FH_ALLOCS{1'b0}};
+      current_frame_reg     <= 32'd0;
+      init_done_reg         <= 1'b0;
     end else begin
-      report_valid_reg     <= ledger_report_valid;
-      bank_flush_valid_reg <= ledger_flush_valid;
-      scheduled_valid_reg  <= scheduled_valid;
-      init_done_reg        <= 1'b1;
+      report_select_reg     <= report_entry;
+      bank_flush_select_reg <= bank_flush_entry;
+      scheduled_valid_reg   <= scheduled_valid;
+      scheduled_select_reg  <= scheduled_entry;
+      init_done_reg         <= 1'b1;
       if (strobe_event) begin
         current_frame_reg <= strobe_frame;
       end
@@ -142,9 +161,7 @@ module dsc_ledger #(
   end
 
   always @(posedge clk) begin
-    report_index_reg     <= ledger_report_index;
     report_bytes_reg     <= ledger_report_bytes;
-    bank_flush_index_reg <= ledger_flush_index;
     bank_flush_bytes_reg <= ledger_flush_bytes;
     scheduled_index_reg  <= scheduled_index;
     scheduled_slot_reg   <= scheduled_slot;
@@ -168,7 +185,7 @@ module dsc_ledger #(
   wire [                    SLOT_INDEX_W-1:0] closing_slot;
   wire                                        first_valid;
   wire [                    SLOT_INDEX_W-1:0] first_slot;
-  wire [                      FH_INDEX_W-1:0] first_index;
+  wire [                       FH_ALLOCS-1:0] first_select;
   wire [                   FRAME_BYTES_W-1:0] first_bytes;
   wire                                        first_stale;
   wire                                        copy_valid;
@@ -193,6 +210,7 @@ module dsc_ledger #(
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_flush;
   wire [                       FH_ALLOCS-1:0] timeout_mask;
   wire                                        delivered_valid;
+  wire [                       FH_ALLOCS-1:0] delivered_select;
   wire [                      FH_INDEX_W-1:0] delivered_index;
   wire [                   FRAME_BYTES_W-1:0] delivered_bytes;
   wire                                        closed_valid;
@@ -206,14 +224,14 @@ module dsc_ledger #(
   wire [                           SLOTS-1:0] outcome_slot_busy;
   wire                                        commit_valid;
   wire [                    SLOT_INDEX_W-1:0] commit_slot;
-  wire [                      FH_INDEX_W-1:0] commit_index;
+  wire [                       FH_ALLOCS-1:0] commit_select;
   wire [   SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_remaining;
   wire [                 SLOTS*FH_ALLOCS-1:0] exposure_open;
 
   // BUILD CONTEXTS
   wire                                        take_valid;
   wire [                       CONTEXT_W-1:0] take_context;
-  wire [                      FH_INDEX_W-1:0] take_index;
+  wire [                       FH_ALLOCS-1:0] take_select;
   wire                                        take_link;
   wire [                    SLOT_INDEX_W-1:0] take_exposure;
   wire [                   FRAME_BYTES_W-1:0] take_bytes;
@@ -257,11 +275,12 @@ module dsc_ledger #(
       .generation_flush(generation_flush),
       .scheduled_valid (scheduled_valid_reg),
       .scheduled_index (scheduled_index_reg),
+      .scheduled_select(scheduled_select_reg),
       .scheduled_slot  (scheduled_slot_reg),
       .scheduled_bytes (scheduled_bytes_reg),
       .take_valid      (take_valid),
       .take_context    (take_context),
-      .take_index      (take_index),
+      .take_select     (take_select),
       .take_link       (take_link),
       .take_exposure   (take_exposure),
       .take_bytes      (take_bytes),
@@ -320,7 +339,7 @@ module dsc_ledger #(
       .closing_slot     (closing_slot),
       .first_valid      (first_valid),
       .first_slot       (first_slot),
-      .first_index      (first_index),
+      .first_select     (first_select),
       .first_bytes      (first_bytes),
       .first_stale      (first_stale),
       .copy_valid       (copy_valid),
@@ -346,6 +365,7 @@ module dsc_ledger #(
       .timeout_mask     (timeout_mask),
       .delivered_valid  (delivered_valid),
       .delivered_index  (delivered_index),
+      .delivered_select (delivered_select),
       .delivered_bytes  (delivered_bytes),
       .closed_valid     (closed_valid),
       .closed_index     (closed_index),
@@ -358,7 +378,7 @@ module dsc_ledger #(
       .outcome_slot_busy(outcome_slot_busy),
       .commit_valid     (commit_valid),
       .commit_slot      (commit_slot),
-      .commit_index     (commit_index),
+      .commit_select    (commit_select),
       .remaining        (exposure_remaining),
       .open             (exposure_open)
   );
@@ -399,7 +419,7 @@ module dsc_ledger #(
       .last_context     (last_context),
       .take_valid       (take_valid),
       .take_context     (take_context),
-      .take_index       (take_index),
+      .take_select      (take_select),
       .take_link        (take_link),
       .take_exposure    (take_exposure),
       .take_bytes       (take_bytes),
@@ -427,7 +447,7 @@ module dsc_ledger #(
       .outcome_slot_busy(outcome_slot_busy),
       .commit_valid     (commit_valid),
       .commit_slot      (commit_slot),
-      .commit_index     (commit_index),
+      .commit_select    (commit_select),
       .timeout_mask     (timeout_mask),
       .list_open        (list_open),
       .list_slot        (list_slot),
@@ -438,7 +458,7 @@ module dsc_ledger #(
       .closing_slot     (closing_slot),
       .first_valid      (first_valid),
       .first_slot       (first_slot),
-      .first_index      (first_index),
+      .first_select     (first_select),
       .first_bytes      (first_bytes),
       .first_stale      (first_stale),
       .copy_valid       (copy_valid),
@@ -480,11 +500,37 @@ module dsc_ledger #(
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
 
-  genvar gi;
+  // Reports, bank flushes and credits each reach one entry a cycle at most,
+  // so each of these counts has one adder. The entry's count is read through
+  // an AND-OR tree under its one-hot select and the sum is written back in
+  // the same cycle.
+  reg [BYTES_W-1:0] reported_picked;
+  reg [BYTES_W-1:0] flushed_bank_picked;
+  reg [BYTES_W-1:0] delivered_picked;
+  integer e;
+
+  always @* begin
+    reported_picked     = {BYTES_W{1'b0}};
+    flushed_bank_picked = {BYTES_W{1'b0}};
+    delivered_picked    = {BYTES_W{1'b0}};
+    for (e = 0; e < FH_ALLOCS; e = e + 1) begin
+      reported_picked = reported_picked |
+          (reported_flat[e*BYTES_W+:BYTES_W] & {BYTES_W{report_select_reg[e]}});
+      flushed_bank_picked = flushed_bank_picked |
+          (flushed_bank_flat[e*BYTES_W+:BYTES_W] & {BYTES_W{bank_flush_select_reg[e]}});
+      delivered_picked = delivered_picked |
+          (delivered_flat[e*BYTES_W+:BYTES_W] & {BYTES_W{delivered_select[e]}});
+    end
+  end
+
+  wire [BYTES_W-1:0] reported_sum = reported_picked +
+      {{(BYTES_W - REPORT_BYTES_W) {1'b0}}, report_bytes_reg};
+  wire [BYTES_W-1:0] flushed_bank_sum = flushed_bank_picked + bank_flush_bytes_reg;
+  wire [BYTES_W-1:0] delivered_sum = delivered_picked +
+      {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, delivered_bytes};
+
   generate
     for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : account
-      localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
-
       reg [BYTES_W-1:0] reported_reg;
       reg [BYTES_W-1:0] delivered_reg;
       reg [BYTES_W-1:0] flushed_bank_reg;
@@ -498,10 +544,10 @@ module dsc_ledger #(
       reg [FRAME_BYTES_W-1:0] closure_flush_reg;
       reg flush_act_reg;
 
-      wire report_hit = report_valid_reg && report_index_reg == ENTRY_ID;
-      wire bank_hit = bank_flush_valid_reg && bank_flush_index_reg == ENTRY_ID;
-      wire delivered_hit = delivered_valid && delivered_index == ENTRY_ID;
-      wire closed_hit = closed_valid && closed_index == ENTRY_ID;
+      wire report_hit = report_select_reg[gi];
+      wire bank_hit = bank_flush_select_reg[gi];
+      wire delivered_hit = delivered_valid && delivered_select[gi];
+      wire closed_hit = closed_valid && delivered_select[gi];
 
       // A list step moves an entry's bytes one way only. While the block is
       // stopped nothing reaches the backlog, so those bytes are flushed.
@@ -561,13 +607,13 @@ module dsc_ledger #(
           regrant_reg      <= {BYTES_W{1'b0}};
         end else begin
           if (report_hit) begin
-            reported_reg <= reported_reg + {{(BYTES_W - REPORT_BYTES_W) {1'b0}}, report_bytes_reg};
+            reported_reg <= reported_sum;
           end
           if (bank_hit) begin
-            flushed_bank_reg <= flushed_bank_reg + bank_flush_bytes_reg;
+            flushed_bank_reg <= flushed_bank_sum;
           end
           if (delivered_hit) begin
-            delivered_reg <= delivered_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, delivered_bytes};
+            delivered_reg <= delivered_sum;
           end
 
           // three inputs, so one carry-save level ahead of the adder
@@ -737,6 +783,8 @@ module dsc_ledger #(
   wire unused_checker_views = &{
     1'b0,
     building_valid,
+    delivered_index,
+    closed_index,
     scheduled_totals,
     exposure_remaining,
     exposure_open,
