@@ -55,7 +55,7 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
-.PHONY: all lint elab synth test vtest tools-check versions clean FORCE
+.PHONY: all lint elab synth test vtest mutants build-check tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -114,6 +114,20 @@ lint-verilator-%: FORCE
 lint-slang-%: FORCE
 	$(SLANG) $(SLANG_LINT_FLAGS) --top $(TOP) -f rtl/lint_waivers_slang.f \
 	  -f rtl/build_$*.f -f $(MODEL_LIST)
+
+# BUILD CHECK
+# Errors only, on the default build: a mutant that fails here does not build.
+build-check: FORCE
+	$(VERILATOR) --lint-only -Wno-fatal --top-module $(TOP) rtl/lint_waivers.vlt \
+	  -f rtl/build_default.f -f $(MODEL_LIST)
+
+# MUTANTS
+# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
+# against its test; the table's header says more.
+MUTANT_JOBS ?= 2
+
+mutants: FORCE
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutants
 
 # ELABORATION
 elab: $(foreach b,$(BUILDS),elab-$(b))

@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.environ.get("MUTANT_TABLE", os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
+COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "note"]
+
+# UNITS
+# Each unit's files and the test that runs against its faults. A file pattern
+# listed ahead of the unit's own takes its test.
+UNITS = [
+    ("regs", r"dsc_regs.*\.v", "regs"),
+    ("timebase", r"dsc_timebase_convert\.v", "timebase_convert"),
+    ("timebase", r"dsc_timebase.*\.v", "timebase_sequencer"),
+    ("ingest", r"dsc_ingest.*\.v", "ingest_default"),
+    ("predictor", r"dsc_predictor.*\.v", "predictor_default"),
+    ("ledger", r"dsc_ledger.*\.v", "ledger"),
+    ("splitter", r"dsc_(splitter|merge_node)\.v", "splitter_default"),
+    ("packer", r"dsc_packer.*\.v", "packer_default"),
+    ("dba", r"dsc_dba.*\.v", "dba_default"),
+    ("emitter", r"dsc_emitter\.v", "emitter"),
+    ("stats", r"dsc_stats.*\.v", "stats"),
+]
+UNIT_ORDER = ["regs", "timebase", "ingest", "predictor", "ledger",
+              "splitter", "packer", "dba", "emitter", "stats"]
+
+CONTROL_NAME = re.compile(
+    r"(valid|ready|state|enable|start|done|busy|last|end|flag|hold|grant|request|"
+    r"pending|active|stall|full|empty|run|flush|clear|phase|select|_en\b)", re.I)
+SKIP_LINE = re.compile(
+    r"^\s*(//|/\*|\*|`|input\b|output\b|inout\b|wire\b|reg\b|integer\b|genvar\b|"
+    r"localparam\b|parameter\b|module\b|endmodule|function\b|endfunction|begin\b|end\b|"
+    r"else\s*$|else begin|endcase|endgenerate|generate\b|case\b|casez\b|default\b|\.|\)|"
+    r"assert\b|cover\b|initial\b|\$)")
+
+# OPERATORS
+# The fixed list, tried in this order from a rotating start. Each entry is a
+# name, the kinds of line it applies to and a pattern with its replacement.
+OPERATORS = [
+    ("negate-condition", "control", r"\bif \((.*)\)(\s*begin)?\s*$", None),
+    ("eq-to-ne", "any", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", "any", r"!=(?!=)", "=="),
+    ("and-to-or", "any", r"&&", "||"),
+    ("or-to-and", "any", r"\|\|", "&&"),
+    ("lt-to-le", "any", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", "any", r">=", ">"),
+    ("gt-to-ge", "any", r"(?<![>=-])>(?![>=])", ">="),
+    ("plus-to-minus", "any", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", "any", r"(?<![-])-(?![->:1])", "+"),
+    ("bitand-to-or", "any", r"(?<![&])&(?![&])", "|"),
+    ("bitor-to-and", "any", r"(?<![|])\|(?![|])", "&"),
+    ("xor-to-or", "any", r"\^", "|"),
+    ("drop-not", "any", r"!(?!=)|~", ""),
+    ("one-to-zero", "any", r"1'b1", "1'b0"),
+    ("zero-to-one", "any", r"1'b0", "1'b1"),
+]
+
+
+def unit_of(name):
+    for unit, pattern, test in UNITS:
+        if re.fullmatch(pattern, name):
+            return unit, test
+    return None, None
+
+
+def split_statement(text):
+    """Return (prefix, mutable part) of a line; the part left of an assignment is kept."""
+    match = re.match(r"^(\s*(?:assign\s+)?[\w\[\]\.:+\-\s`{},]+?\s*(?:<=|=)(?!=)\s*)(.*)$", text)
+    if match and not re.match(r"^\s*(if|else)\b", text):
+        return match.group(1), match.group(2)
+    return "", text
+
+
+def masked(body):
+    """Blank out bit selects and replication counts, where a fault only breaks the build."""
+    chars = list(body)
+    depth = 0
+    for index, char in enumerate(body):
+        if char == "[":
+            depth += 1
+        if depth:
+            chars[index] = " "
+        if char == "]":
+            depth = max(depth - 1, 0)
+    text = "".join(chars)
+    for match in re.finditer(r"\{\s*(\([^{}]*\)|\w+)\s*\{", text):
+        start, end = match.span(1)
+        text = text[:start] + " " * (end - start) + text[end:]
+    return text
+
+
+def find(pattern, body):
+    return re.search(pattern, masked(body))
+
+
+def applicable(text, kind):
+    prefix, body = split_statement(text)
+    found = []
+    for name, scope, pattern, replacement in OPERATORS:
+        if scope == "control" and kind != "control":
+            continue
+        if name == "negate-condition":
+            if re.search(pattern, text):
+                found.append(name)
+        elif find(pattern, body):
+            found.append(name)
+    return found
+
+
+def mutate(text, operator):
+    if operator == "negate-condition":
+        return re.sub(OPERATORS[0][2], lambda m: "if (!(%s))%s" % (m.group(1), m.group(2) or ""),
+                      text, count=1)
+    prefix, body = split_statement(text)
+    for name, _, pattern, replacement in OPERATORS:
+        if name == operator:
+            match = find(pattern, body)
+            return prefix + body[:match.start()] + replacement + body[match.end():]
+    raise ValueError(operator)
+
+
+def classify(text):
+    if re.match(r"^\s*(end\s+)?(else\s+)?if\b", text) or "?" in text:
+        return "control"
+    prefix, _ = split_statement(text)
+    if prefix and CONTROL_NAME.search(prefix):
+        return "control"
+    return "data"
+
+
+def candidates():
+    """Every mutable line of the ten units, as (unit, kind, path, number, text)."""
+    result = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        unit, _ = unit_of(name)
+        if unit is None:
+            continue
+        path = os.path.join("rtl", name)
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = handle.read().split("\n")
+        in_body = False
+        reset_indent = None
+        for number, text in enumerate(lines, 1):
+            indent = len(text) - len(text.lstrip())
+            if re.match(r"^\s*\);\s*$", text):
+                in_body = True
+                continue
+            # Reset values are left alone: the block's own reset test covers them.
+            if reset_indent is not None and text.strip() and indent <= reset_indent:
+                reset_indent = None
+            if "rst_n" in text:
+                if re.match(r"^\s*if \(!rst_n\)", text):
+                    reset_indent = indent
+                continue
+            if reset_indent is not None:
+                continue
+            if not in_body or SKIP_LINE.match(text) or not text.strip():
+                continue
+            if "//" in text or text.count("(") != text.count(")"):
+                continue
+            if re.match(r"^\s*for\b", text) or "begin :" in text:
+                continue
+            if not re.search(r"(;|\bbegin|\))\s*$", text):
+                continue
+            kind = classify(text)
+            if applicable(text, kind):
+                result.append((unit, kind, path, number, text))
+    return result
+
+
+def random_source(seed, folder):
+    path = os.path.join(folder, "random-source")
+    with open(path, "wb") as handle:
+        for block in range(4096):
+            handle.write(hashlib.sha256(b"%d:%d" % (seed, block)).digest())
+    return path
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != len(COLUMNS):
+                sys.exit("mutants: table line not understood: %s" % line.rstrip())
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def draw(arguments):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [entry for entry in candidates() if (entry[2], entry[4].strip()) not in taken]
+    per_unit = arguments.count // len(UNIT_ORDER)
+    if per_unit * len(UNIT_ORDER) != arguments.count:
+        sys.exit("mutants: the count must be a multiple of %d units" % len(UNIT_ORDER))
+    drawn = []
+    with tempfile.TemporaryDirectory() as folder:
+        for index, unit in enumerate(UNIT_ORDER):
+            # Control and data lines alternate between units, so half are control.
+            for slot in range(per_unit):
+                kind = "control" if (index * per_unit + slot) % 2 == 0 else "data"
+                used = {(entry[2], entry[3]) for entry in drawn}
+                lines = ["%s:%d" % (e[2], e[3]) for e in pool
+                         if e[0] == unit and e[1] == kind and (e[2], e[3]) not in used]
+                if not lines:
+                    sys.exit("mutants: no %s line left in %s" % (kind, unit))
+                source = random_source(arguments.seed * 1000 + len(drawn), folder)
+                chosen = subprocess.run(["shuf", "-n", "1", "--random-source=" + source],
+                                        input="\n".join(lines) + "\n", capture_output=True,
+                                        text=True, check=True).stdout.strip()
+                drawn.append(next(e for e in pool if "%s:%d" % (e[2], e[3]) == chosen))
+    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    with open(TABLE, "a") as handle:
+        if not rows:
+            handle.write("# Deliberate test bugs: one-line faults applied to a copy of the tree, never\n")
+            handle.write("# to the product. Drawn by dv/mutants/mutants.py draw; rows are only added.\n")
+            handle.write("\t".join(COLUMNS) + "\n")
+        for offset, (unit, kind, path, number, text) in enumerate(drawn):
+            options = applicable(text, kind)
+            operator = options[(next_id + offset) % len(options)]
+            _, test = unit_of(os.path.basename(path))
+            new = mutate(text, operator)
+            handle.write("\t".join(["m%02d" % (next_id + offset), unit, kind, path, str(number),
+                                    operator, text.strip(), new.strip(), test, "-"]) + "\n")
+    print("mutants: %d rows added to %s" % (len(drawn), os.path.relpath(TABLE, ROOT)))
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return "line gone"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return None
+
+
+def run_one(row, arguments):
+    folder = os.path.join(arguments.build, row["id"])
+    tree = os.path.join(folder, "tree")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "obj_dir"))
+    problem = apply(row, tree)
+    if problem:
+        return row, problem, ""
+    log = os.path.join(folder, "run.log")
+    with open(log, "w") as handle:
+        built = subprocess.run(["make", "-C", tree, "build-check"], stdout=handle,
+                               stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return row, "does not build", log
+        ran = subprocess.run(["make", "-C", tree, "test-" + row["test"],
+                              "SIM_TIMEOUT=%d" % arguments.timeout], stdout=handle,
+                             stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        results = [line for line in handle if re.match(r"^(PASS|FAIL|KNOWN) ", line)]
+    if not results:
+        return row, "no result", log
+    failed = [line for line in results if line.startswith("FAIL")]
+    if any("time-out" not in line for line in failed):
+        return row, "killed", log
+    if failed:
+        return row, "survived (time-out only)", log
+    if ran.returncode != 0:
+        return row, "no result", log
+    return row, "survived", log
+
+
+def run(arguments):
+    rows = read_table()
+    if not rows:
+        sys.exit("mutants: the table %s is empty" % os.path.relpath(TABLE, ROOT))
+    if arguments.only:
+        rows = [row for row in rows if row["id"] in arguments.only.split(",")]
+    os.makedirs(arguments.build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, arguments), rows))
+    failures = 0
+    waived = 0
+    summary = os.path.join(arguments.build, "results.tsv")
+    with open(summary, "w") as handle:
+        for row, status, log in outcomes:
+            note = row["note"]
+            verdict = "ok"
+            if status != "killed":
+                if note.startswith("equivalent:"):
+                    verdict = "equivalent"
+                elif note.startswith("waived:"):
+                    waived += 1
+                    verdict = "waived"
+                else:
+                    verdict = "FAIL"
+                    failures += 1
+            line = "%s\t%s\t%s:%s\t%s\t%s\t%s" % (row["id"], row["test"], row["file"], row["line"],
+                                               row["operator"], status, verdict)
+            handle.write(line + "\n")
+            print(line)
+    killed = sum(1 for _, status, _ in outcomes if status == "killed")
+    print("mutants: %d of %d killed, %d waived, %d failing" % (killed, len(outcomes), waived, failures))
+    if waived > 2:
+        print("mutants: more than two waivers")
+        failures += 1
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--seed", type=int, required=True)
+    running = commands.add_parser("run")
+    running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    running.add_argument("--jobs", type=int, default=2)
+    running.add_argument("--timeout", type=int, default=600)
+    running.add_argument("--only", default="")
+    listing = commands.add_parser("candidates")
+    arguments = parser.parse_args()
+    if arguments.command == "draw":
+        draw(arguments)
+    elif arguments.command == "candidates":
+        for unit, kind, path, number, text in candidates():
+            print("%s\t%s\t%s:%d\t%s\t%s" % (unit, kind, path, number, ",".join(applicable(text, kind)),
+                                           text.strip()))
+    else:
+        sys.exit(run(arguments))
+
+
+if __name__ == "__main__":
+    main()
