@@ -205,12 +205,15 @@ def draw(arguments):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [entry for entry in candidates() if (entry[2], entry[4].strip()) not in taken]
+    # The count is spread over all ten units, also when only some are drawn.
     per_unit = arguments.count // len(UNIT_ORDER)
     if per_unit * len(UNIT_ORDER) != arguments.count:
         sys.exit("mutants: the count must be a multiple of %d units" % len(UNIT_ORDER))
     drawn = []
     with tempfile.TemporaryDirectory() as folder:
         for index, unit in enumerate(UNIT_ORDER):
+            if arguments.units and unit not in arguments.units.split(","):
+                continue
             # Control and data lines alternate between units, so half are control.
             for slot in range(per_unit):
                 kind = "control" if (index * per_unit + slot) % 2 == 0 else "data"
@@ -334,6 +337,7 @@ def main():
     drawing = commands.add_parser("draw")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, required=True)
+    drawing.add_argument("--units", default="", help="comma-separated units, all by default")
     running = commands.add_parser("run")
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("--jobs", type=int, default=2)
