@@ -1712,6 +1712,34 @@ module tb_dsc_regs;
     set_running(1'b0);
   endtask
 
+  // The setup phase of a COMMIT write is swept over the cycles around the
+  // switch decision of a build request for frame C. A build that starts before
+  // the access refuses it as PASSED, and one held by the access switches to it.
+  task automatic test_commit_at_decision();
+    int accepted = 0;
+    int refused = 0;
+    wait_commit_done();
+    set_running(1'b1);
+    write_valid_config();
+    for (int offset = 0; offset < 8; offset++) begin
+      logic [31:0] base = $urandom;
+      build(base);
+      fork
+        build(base + 1);
+        begin
+          idle(offset);
+          write_word(A_COMMIT, base + 1);
+        end
+      join
+      if (pending_model) fail($sformatf("commit at offset %0d still pending after build C", offset));
+      if (refused_model) refused++;
+      else accepted++;
+    end
+    if (accepted == 0 || refused == 0)
+      fail($sformatf("decision sweep: %0d accepted, %0d refused", accepted, refused));
+    set_running(1'b0);
+  endtask
+
   task automatic test_reads_during_copy();
     logic [31:0] base = $urandom;
     set_running(1'b1);
@@ -1857,6 +1885,8 @@ module tb_dsc_regs;
     test_generations();
     $display("grant withheld during COMMIT wait states");
     test_grant_withheld();
+    $display("COMMIT setup at the switch decision");
+    test_commit_at_decision();
     $display("reads during the copy");
     test_reads_during_copy();
     $display("random");
