@@ -394,6 +394,29 @@ module tb_timebase_convert;
     drain();
   endtask
 
+  // TOD AT RINT
+  // A sample taken at tick Rint lies Rrem / NUM ticks before the frame start,
+  // so its offset must come out negative, or 0 when Rrem is below DEN.
+  task automatic tod_before_start(input logic [15:0] fl, input logic [23:0] num,
+                                  input logic [23:0] den, input logic [31:0] frames);
+    config_t c;
+    logic [31:0] number;
+    logic [63:0] rint;
+    logic [23:0] rrem;
+    c = random_config(0);
+    c.fl = fl;
+    c.num = num;
+    c.den = den;
+    fixed_delays(c);
+    number = c.f0 + frames;
+    ref_frame_time(number, c.f0, fl, num, den, c.a0, rint, rrem);
+    if (rrem == 0) fail("TOD case: Rrem is 0, the sample is not before the frame start");
+    commit_config(c);
+    prepare_frame(number, c);
+    start_frame(number, rint, 32'hFFFF_FFFF);
+    drain();
+  endtask
+
   // SCENARIOS
   logic [31:0] frame_counter;
 
@@ -433,6 +456,11 @@ module tb_timebase_convert;
     slot_boundary(16'd38880, 24'd81, 24'd128);
     slot_boundary(16'd65535, 24'd16777213, 24'd3);
     slot_boundary(16'd1, 24'd5, 24'd16777213);
+
+    // TOD samples a fraction of a word and several words before the frame start
+    tod_before_start(16'd1000, 24'd7, 24'd11, 32'd1);
+    tod_before_start(16'd38880, 24'd16777213, 24'd3, 32'd1);
+    tod_before_start(16'd2, 24'd16777213, 24'd81, 32'd70000);
 
     // Extreme ratios and frame lengths, with window and distance edges
     begin
