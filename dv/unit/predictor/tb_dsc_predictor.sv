@@ -345,7 +345,7 @@ module tb_dsc_predictor;
           fail("wait event with none expected");
         end else begin
           automatic wait_t head = wait_expected.pop_front();
-          if (wait_bin != head.bin || wait_bytes != head.bytes)
+          if (wait_bin !== 4'(head.bin) || wait_bytes != head.bytes)
             fail($sformatf(
                  "wait bin %0d bytes %0d, expected bin %0d bytes %0d",
                  wait_bin,
@@ -490,6 +490,7 @@ module tb_dsc_predictor;
   // the specification's generation rule says.
   task automatic change_config(output logic [FH_ALLOCS-1:0] flush, input int how);
     flush = '0;
+    if (how == 4) return;  // set up by the caller
     if (how == 3) begin
       for (int i = 0; i < FH_ALLOCS; i++) begin
         splits[i]  = MAX_SPLITS;
@@ -754,6 +755,27 @@ module tb_dsc_predictor;
     end
   endtask
 
+  // Reports of entry 0 at waits that span the wait bins, for a new WAIT_BIN
+  // switched in with the build that drains them. Entry 0 gets one slot late in
+  // the frame, so each report's wait is the distance to that slot.
+  task automatic queue_wait_bins(int width);
+    splits[0] = 1;
+    phase[0]  = FRAME_LENGTH - 1;
+    bin_width = width;
+    for (int bin = 0; bin <= 17; bin++) begin
+      automatic report_t report;
+      automatic int waited = bin * width + ((bin % 2) ? width - 1 : 0);
+      if (waited > phase[0]) break;
+      report.index = 0;
+      report.generation = generation[0];
+      report.bytes = 100 + bin;
+      report.late = 1'b0;
+      report.word = phase[0] - waited;
+      write_queue.push_back('{frame: current_frame + 2, report: report});
+      model_write(current_frame + 2, report);
+    end
+  endtask
+
   // Reports still on their way at a resync whose frames leave the window:
   // the writes reach the store before, during and after its rotation.
   task automatic resync_in_flight(int jump);
@@ -790,6 +812,8 @@ module tb_dsc_predictor;
   endtask
 
   // TEST SEQUENCE
+
+  int wait_widths[2] = '{2400, 1500};
 
   task automatic next_frame(int how);
     frame_number++;
@@ -828,6 +852,16 @@ module tb_dsc_predictor;
     next_frame(0);
     next_frame(0);
     check_totals("distances");
+
+    // Wait bins with a new WAIT_BIN, then with one that caps waits at bin 15
+    foreach (wait_widths[k]) begin
+      writes_open = 1'b0;
+      while (write_queue.size() != 0) @(negedge clk);
+      queue_wait_bins(wait_widths[k]);
+      next_frame(4);
+      next_frame(0);
+      check_totals("wait bins");
+    end
 
     // Random frames with switches, resyncs and backpressure
     write_rate = 60;
@@ -904,10 +938,8 @@ module tb_dsc_predictor;
       end
     join_any
     disable fork;
-    reset_block();
-    fork
-      write_source();
-    join_none
+    // Drop the inputs while reset is low. A carry pulse cut off by the reset
+    // would otherwise reach the block once it leaves reset.
     strobe_event = 1'b0;
     build_start = 1'b0;
     switch_grant = 1'b0;
@@ -915,6 +947,10 @@ module tb_dsc_predictor;
     packer_carry_valid = 1'b0;
     m_slot_ready = 1'b0;
     build_active = 1'b0;
+    reset_block();
+    fork
+      write_source();
+    join_none
     wait_for(UNTIL_INIT_DONE);
     frame_number += 7;
     frame_step(frame_number, KIND_START, 0);
