@@ -19,6 +19,7 @@
 # is reported, but does not fail the target.
 #
 #   make lint test elab           what CI runs
+#   make -j2 formal               the SymbiYosys proofs of dv/formal
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make BUILD_DIR=build/x ...    another output folder
@@ -55,7 +56,7 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
-.PHONY: all lint elab synth test vtest tools-check versions clean FORCE
+.PHONY: all lint elab synth test vtest formal formal-tools tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -156,6 +157,43 @@ $(BUILD_DIR)/vsim/%/build.status: FORCE
 
 $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.status FORCE
 	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),sh -c '[ "$$(cat $<)" = 0 ] || { echo "build failed: $(<D)/build.log"; exit 1; }; exec $(<D)/obj/sim +verilator+seed+$(call stem_seed,$*) $(VSIM_RUN_FLAGS)',$(VSIM_TRAILER))
+
+# FORMAL PROOFS
+# Each proof is a .sby file of dv/formal, or FILE.TASK for one task of it. A
+# proof passes only when SymbiYosys ends with PASS within FORMAL_TIMEOUT
+# seconds; FAIL, ERROR, UNKNOWN, a time-out or a missing tool fails it. Each
+# proof runs one solver process, so -j2 keeps to two.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 900
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 reg_slice
+
+formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD_DIR)/formal/$(p)/result)
+	@$(call summarize,$^)
+
+formal-%: $(BUILD_DIR)/formal/%/result
+	@$(call summarize,$^)
+
+formal-tools:
+	@for tool in $(FORMAL_TOOLS) timeout; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+$(BUILD_DIR)/formal/%/result: formal-tools FORCE
+	@file=dv/formal/$(word 1,$(subst ., ,$*)).sby; task=$(word 2,$(subst ., ,$*)); \
+	dir=$(@D)/run; mkdir -p $(@D); rm -f $@; rc=0; begin=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$file $$task > $(@D)/sby.log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - begin )); \
+	verdict=$$(sed -n 's/.* DONE (\([A-Z]*\), rc=.*/\1/p' $(@D)/sby.log | tail -n 1); \
+	mode=$$(sed -n 's/^mode *//p' $$file | head -n 1); \
+	depth=$$(sed -n 's/^depth *//p' $$file | head -n 1); \
+	if [ $$rc -eq 124 ]; then status="FAIL (time-out after $(FORMAL_TIMEOUT) s)"; \
+	elif [ ! -f $$file ]; then status="FAIL (no $$file)"; \
+	elif [ -z "$$verdict" ]; then status="FAIL (no verdict, exit $$rc)"; \
+	elif [ "$$verdict" != PASS ] || [ $$rc -ne 0 ]; then status="FAIL ($$verdict)"; \
+	elif [ "$$mode" = prove ]; then status="PASS (proved)"; \
+	else status="PASS (bounded to depth $${depth:-20})"; fi; \
+	echo "$$status $* $$seconds s $(@D)/sby.log" | tee $@
 
 # TOOLS
 tools-check:
