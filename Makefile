@@ -62,7 +62,7 @@ VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 all: lint test elab
 
 # HELPERS
-file_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
+file_args = +incdir+dv/checkers $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 seeds_of = $(or $(SEED),$($(1)_SEEDS),none)
 run_results = $(foreach t,$(2),$(foreach s,$(call seeds_of,$(t)),$(BUILD_DIR)/$(1)/$(t)/seed$(s)/result))
 stem_test = $(word 1,$(subst /, ,$(1)))

@@ -1,80 +1,78 @@
 // Handshake, port-sharing and pipeline checks for dsc_dba.
+`include "dsc_widths.vh"
+
 module dsc_dba_checker #(
-    parameter int ALLOCS     = 512,
-    parameter int FH_ALLOCS  = 32,
-    parameter int SLOTS      = 5,
-    parameter int LIST_DEPTH = 16
+    parameter int ALLOCS         = 512,
+    parameter int FH_ALLOCS      = 32,
+    parameter int SLOTS          = 5,
+    parameter int LIST_DEPTH     = 16,
+    parameter int LIST_DATA_W    = 51,
+    parameter int STATE_W        = 4,
+    parameter int LIST_COUNT_W   = 5,
+    parameter int CAPACITY_W     = 17,
+    parameter int HISTORY_SLOT_W = 3
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        init_done,
-    input logic        build_start,
-    input logic        dba_start,
-    input logic        status_valid,
-    input logic        placed_valid,
-    input logic        unplaced_valid,
-    input logic        m_be_valid,
-    input logic        m_be_ready,
-    input logic        m_be_end,
-    input logic [ 8:0] m_be_index,
-    input logic [15:0] m_be_words,
-    input logic [50:0] m_be_data,
-    input logic [ 3:0] state,
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      init_done,
+    input logic                      build_start,
+    input logic                      dba_start,
+    input logic                      status_valid,
+    input logic                      placed_valid,
+    input logic                      unplaced_valid,
+    input logic                      m_be_valid,
+    input logic                      m_be_ready,
+    input logic                      m_be_end,
+    input logic [  `DSC_INDEX_W-1:0] m_be_index,
+    input logic [   `DSC_WORD_W-1:0] m_be_words,
+    input logic [   LIST_DATA_W-1:0] m_be_data,
+    input logic [       STATE_W-1:0] state,
     // Submodule handshakes
-    input logic        prep_busy,
-    input logic        prep_running,
-    input logic        clear_start,
-    input logic        prep_start,
-    input logic        walk_start,
-    input logic        walk_issuing,
-    input logic        divide_start,
-    input logic        divide_busy,
-    input logic        end_push,
+    input logic                      prep_busy,
+    input logic                      prep_running,
+    input logic                      clear_start,
+    input logic                      prep_start,
+    input logic                      walk_start,
+    input logic                      walk_issuing,
+    input logic                      divide_start,
+    input logic                      divide_busy,
+    input logic                      end_push,
     // Port users
-    input logic        prep_read,
-    input logic        prep_write,
-    input logic        walk_read,
-    input logic        walk_write,
-    input logic        status_alloc_read,
-    input logic        status_demand_write,
-    input logic        placed_history_read,
-    input logic        placed_history_write,
-    input logic        placed_unplaced_read,
-    input logic        placed_unplaced_write,
+    input logic                      prep_read,
+    input logic                      prep_write,
+    input logic                      walk_read,
+    input logic                      walk_write,
+    input logic                      status_alloc_read,
+    input logic                      status_demand_write,
+    input logic                      placed_history_read,
+    input logic                      placed_history_write,
+    input logic                      placed_unplaced_read,
+    input logic                      placed_unplaced_write,
     // Walk pipeline
-    input logic        issue,
-    input logic [ 8:0] issue_index,
-    input logic        state_write,
-    input logic [ 8:0] state_write_index,
-    input logic        item_push,
-    input logic        list_ready,
-    input logic [ 4:0] list_count,
-    input logic [16:0] capacity,
-    input logic        list_begin,
-    input logic        product_valid,
-    input logic        share_at_product,
+    input logic                      issue,
+    input logic [  `DSC_INDEX_W-1:0] issue_index,
+    input logic                      state_write,
+    input logic [  `DSC_INDEX_W-1:0] state_write_index,
+    input logic                      item_push,
+    input logic                      list_ready,
+    input logic [  LIST_COUNT_W-1:0] list_count,
+    input logic [    CAPACITY_W-1:0] capacity,
+    input logic                      list_begin,
+    input logic                      product_valid,
+    input logic                      share_at_product,
     // Preparation
-    input logic        prep_deficit_write,
-    input logic [15:0] prep_deficit,
-    input logic [15:0] prep_deficit_return,
+    input logic                      prep_deficit_write,
+    input logic [   `DSC_WORD_W-1:0] prep_deficit,
+    input logic [   `DSC_WORD_W-1:0] prep_deficit_return,
     // Status history ring
-    input logic [ 2:0] newest_slot
+    input logic [HISTORY_SLOT_W-1:0] newest_slot
 );
 
   localparam logic [3:0] ST_IDLE = 4'd1;
   localparam logic [3:0] ST_ASSURED = 4'd5;
   localparam logic [3:0] ST_END = 4'd12;
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

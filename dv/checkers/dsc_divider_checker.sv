@@ -1,4 +1,6 @@
 // Handshake checks for dsc_divider.
+`include "dsc_widths.vh"
+
 module dsc_divider_checker #(
     parameter NUMERATOR_WIDTH   = 32,
     parameter DENOMINATOR_WIDTH = 16
@@ -12,16 +14,7 @@ module dsc_divider_checker #(
     input logic [DENOMINATOR_WIDTH-1:0] remainder
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

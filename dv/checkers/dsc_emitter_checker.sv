@@ -1,38 +1,31 @@
 // Stream, list and build protocol checks for dsc_emitter.
+`include "dsc_widths.vh"
+
 module dsc_emitter_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        init_done_emitter,
-    input logic        running,
-    input logic        build_start,
-    input logic        build_done,
-    input logic        building,
-    input logic        record_write_valid,
-    input logic        m_axis_rec_tvalid,
-    input logic        m_axis_rec_tready,
-    input logic [63:0] m_axis_rec_tdata,
-    input logic        m_axis_rec_tlast,
-    input logic        sent_valid,
-    input logic        list_done,
-    input logic        build_discard,
-    input logic [22:0] event_emitter,
-    input logic        list_active,
-    input logic        queue_push,
-    input logic        queue_ready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        init_done_emitter,
+    input logic                        running,
+    input logic                        build_start,
+    input logic                        build_done,
+    input logic                        building,
+    input logic                        record_write_valid,
+    input logic                        m_axis_rec_tvalid,
+    input logic                        m_axis_rec_tready,
+    input logic [     `DSC_AXIS_W-1:0] m_axis_rec_tdata,
+    input logic                        m_axis_rec_tlast,
+    input logic                        sent_valid,
+    input logic                        list_done,
+    input logic                        build_discard,
+    input logic [`DSC_EVENT_COUNT-1:0] event_emitter,
+    input logic                        list_active,
+    input logic                        queue_push,
+    input logic                        queue_ready
 );
 
   localparam int DEADLINE_MISS_BIT = 15;
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,4 +1,6 @@
 // Protocol and occupancy checks for dsc_fifo.
+`include "dsc_widths.vh"
+
 module dsc_fifo_checker #(
     parameter WIDTH = 32,
     parameter DEPTH = 4
@@ -14,16 +16,7 @@ module dsc_fifo_checker #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

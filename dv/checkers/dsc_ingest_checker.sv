@@ -1,41 +1,34 @@
 // Handshake and pipeline checks for dsc_ingest.
+`include "dsc_widths.vh"
+
 module dsc_ingest_checker #(
     parameter int IN_FLIGHT_W = 8,
     parameter int IDLE_PENDING_W = 16
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      init_done,
-    input logic                      adv_hold,
-    input logic                      sts_hold,
-    input logic                      adv_tvalid,
-    input logic                      adv_tready,
-    input logic                      adv_tlast,
-    input logic                      sts_tvalid,
-    input logic                      sts_tready,
-    input logic                      ingest_drained,
-    input logic                      conv_in_valid,
-    input logic                      conv_out_valid,
-    input logic [   IN_FLIGHT_W-1:0] in_flight,
-    input logic                      store_write_valid,
-    input logic                      store_write_late,
-    input logic [              15:0] store_write_word,
-    input logic                      status_valid,
-    input logic                      outcome_valid,
-    input logic [IDLE_PENDING_W-1:0] idle_pending,
-    input logic [              22:0] event_ingest
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        init_done,
+    input logic                        adv_hold,
+    input logic                        sts_hold,
+    input logic                        adv_tvalid,
+    input logic                        adv_tready,
+    input logic                        adv_tlast,
+    input logic                        sts_tvalid,
+    input logic                        sts_tready,
+    input logic                        ingest_drained,
+    input logic                        conv_in_valid,
+    input logic                        conv_out_valid,
+    input logic [     IN_FLIGHT_W-1:0] in_flight,
+    input logic                        store_write_valid,
+    input logic                        store_write_late,
+    input logic [     `DSC_WORD_W-1:0] store_write_word,
+    input logic                        status_valid,
+    input logic                        outcome_valid,
+    input logic [  IDLE_PENDING_W-1:0] idle_pending,
+    input logic [`DSC_EVENT_COUNT-1:0] event_ingest
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,53 +1,56 @@
 // Byte conservation, hand-off timing and readout checks for dsc_ledger.
+`include "dsc_widths.vh"
+
 module dsc_ledger_checker #(
     parameter int FH_ALLOCS = 32,
     parameter int OUTCOME_FRAMES = 4,
-    parameter int CONTEXTS = 6
+    parameter int CONTEXTS = 6,
+    parameter int FRAME_BYTES_W = 18
 ) (
     input logic clk,
     input logic rst_n,
     input logic init_done_ledger,
 
     // Ports of the ledger
-    input logic                    ledger_report_valid,
-    input logic [             4:0] ledger_report_index,
-    input logic [            15:0] ledger_report_bytes,
-    input logic                    ledger_flush_valid,
-    input logic [             4:0] ledger_flush_index,
-    input logic [            31:0] ledger_flush_bytes,
-    input logic                    scheduled_valid,
-    input logic [             4:0] scheduled_index,
-    input logic [            31:0] scheduled_bytes,
-    input logic                    build_start,
-    input logic                    build_done,
-    input logic [   FH_ALLOCS-1:0] cfg_fh_flush,
-    input logic [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
-    input logic [FH_ALLOCS*32-1:0] regrant_bytes,
-    input logic                    outcome_valid,
-    input logic                    readout_request,
-    input logic [            15:0] readout_address,
-    input logic                    readout_ack,
-    input logic [            22:0] event_ledger,
+    input logic                                ledger_report_valid,
+    input logic [         `DSC_FH_INDEX_W-1:0] ledger_report_index,
+    input logic [     `DSC_REPORT_BYTES_W-1:0] ledger_report_bytes,
+    input logic                                ledger_flush_valid,
+    input logic [         `DSC_FH_INDEX_W-1:0] ledger_flush_index,
+    input logic [            `DSC_BYTES_W-1:0] ledger_flush_bytes,
+    input logic                                scheduled_valid,
+    input logic [         `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input logic [            `DSC_BYTES_W-1:0] scheduled_bytes,
+    input logic                                build_start,
+    input logic                                build_done,
+    input logic [               FH_ALLOCS-1:0] cfg_fh_flush,
+    input logic [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
+    input logic [  FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
+    input logic                                outcome_valid,
+    input logic                                readout_request,
+    input logic [         `DSC_APB_ADDR_W-1:0] readout_address,
+    input logic                                readout_ack,
+    input logic [        `DSC_EVENT_COUNT-1:0] event_ledger,
 
     // Accounts and places inside the ledger
-    input logic [                   FH_ALLOCS*32-1:0] reported,
-    input logic [                   FH_ALLOCS*32-1:0] delivered,
-    input logic [                   FH_ALLOCS*32-1:0] flushed_bank,
-    input logic [                   FH_ALLOCS*32-1:0] flushed_own,
-    input logic [                   FH_ALLOCS*32-1:0] backlog,
-    input logic [          CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals,
-    input logic [(OUTCOME_FRAMES+1)*FH_ALLOCS*18-1:0] exposure_remaining,
-    input logic [   (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] exposure_open,
-    input logic                                       delivered_valid,
-    input logic [                                4:0] delivered_index,
-    input logic [                               17:0] delivered_bytes,
-    input logic                                       closed_valid,
-    input logic [                                4:0] closed_index,
-    input logic [                               17:0] closed_bytes,
-    input logic [                 FH_ALLOCS*2*18-1:0] moving,
-    input logic [                 FH_ALLOCS*2*18-1:0] closing,
-    input logic                                       building_valid,
-    input logic                                       queue_overflow
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] reported,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] delivered,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] flushed_bank,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] flushed_own,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] backlog,
+    input logic [          CONTEXTS*FH_ALLOCS*FRAME_BYTES_W-1:0] scheduled_totals,
+    input logic [(OUTCOME_FRAMES+1)*FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_remaining,
+    input logic [              (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] exposure_open,
+    input logic                                                  delivered_valid,
+    input logic [                           `DSC_FH_INDEX_W-1:0] delivered_index,
+    input logic [                             FRAME_BYTES_W-1:0] delivered_bytes,
+    input logic                                                  closed_valid,
+    input logic [                           `DSC_FH_INDEX_W-1:0] closed_index,
+    input logic [                             FRAME_BYTES_W-1:0] closed_bytes,
+    input logic [                 FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving,
+    input logic [                 FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing,
+    input logic                                                  building_valid,
+    input logic                                                  queue_overflow
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -56,16 +59,7 @@ module dsc_ledger_checker #(
   localparam int OUTCOME_TO_FLUSH = 5;
   localparam logic [22:0] LEDGER_EVENTS = 23'h003C00;  // OUT_DUPLICATE to OUT_TIMEOUT
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,71 +1,68 @@
 // Handshake, stack and record-list checks for dsc_packer.
+`include "dsc_widths.vh"
+
 module dsc_packer_checker #(
     parameter int MAX_RECORDS = 1024,
     parameter int STACK_DEPTH = 516,
-    parameter int CACHE_DEPTH = 4
+    parameter int CACHE_DEPTH = 4,
+    parameter int PINNED_STATE_W = 4,
+    parameter int CACHE_COUNT_W = 3,
+    parameter int STACK_ADDRESS_W = 10,
+    parameter int STACK_W = 92
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         build_start,
-    input logic         build_done,
-    input logic         dba_start,
-    input logic [ 15:0] cfg_frame_length,
-    input logic [ 39:0] cfg_profile_overhead,
-    input logic         s_pin_valid,
-    input logic         s_pin_ready,
-    input logic         s_pin_end,
-    input logic [  4:0] s_pin_index,
-    input logic [ 15:0] s_pin_start,
-    input logic [ 15:0] s_pin_words,
-    input logic [ 15:0] s_pin_cap,
-    input logic [ 31:0] s_pin_bytes,
-    input logic [  1:0] s_pin_profile,
-    input logic         s_be_valid,
-    input logic         s_be_ready,
-    input logic         s_be_end,
-    input logic [ 15:0] s_be_words,
-    input logic         record_write_valid,
-    input logic [127:0] record_write_data,
-    input logic         record_write_pinned,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     build_start,
+    input logic                                     build_done,
+    input logic                                     dba_start,
+    input logic [                  `DSC_WORD_W-1:0] cfg_frame_length,
+    input logic [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input logic                                     s_pin_valid,
+    input logic                                     s_pin_ready,
+    input logic                                     s_pin_end,
+    input logic [              `DSC_FH_INDEX_W-1:0] s_pin_index,
+    input logic [                  `DSC_WORD_W-1:0] s_pin_start,
+    input logic [                  `DSC_WORD_W-1:0] s_pin_words,
+    input logic [                  `DSC_WORD_W-1:0] s_pin_cap,
+    input logic [                 `DSC_BYTES_W-1:0] s_pin_bytes,
+    input logic [               `DSC_PROFILE_W-1:0] s_pin_profile,
+    input logic                                     s_be_valid,
+    input logic                                     s_be_ready,
+    input logic                                     s_be_end,
+    input logic [                  `DSC_WORD_W-1:0] s_be_words,
+    input logic                                     record_write_valid,
+    input logic [                `DSC_RECORD_W-1:0] record_write_data,
+    input logic                                     record_write_pinned,
     // Placement internals
-    input logic [  3:0] pinned_state,
-    input logic [  2:0] cache_count,
-    input logic [  9:0] base,
-    input logic         push,
-    input logic         pop,
-    input logic         cut,
-    input logic         drop,
-    input logic         evict,
-    input logic         refill_land,
-    input logic         refill_arrive,
-    input logic         spill_add_valid,
-    input logic         split_write,
-    input logic         waiting_refill,
-    input logic         stack_read_enable,
-    input logic [  9:0] stack_read_address,
-    input logic         stack_write_enable,
-    input logic [  9:0] stack_write_address,
-    input logic [ 91:0] top_item,
-    input logic [ 15:0] top_end,
-    input logic [ 15:0] second_end,
+    input logic [               PINNED_STATE_W-1:0] pinned_state,
+    input logic [                CACHE_COUNT_W-1:0] cache_count,
+    input logic [              STACK_ADDRESS_W-1:0] base,
+    input logic                                     push,
+    input logic                                     pop,
+    input logic                                     cut,
+    input logic                                     drop,
+    input logic                                     evict,
+    input logic                                     refill_land,
+    input logic                                     refill_arrive,
+    input logic                                     spill_add_valid,
+    input logic                                     split_write,
+    input logic                                     waiting_refill,
+    input logic                                     stack_read_enable,
+    input logic [              STACK_ADDRESS_W-1:0] stack_read_address,
+    input logic                                     stack_write_enable,
+    input logic [              STACK_ADDRESS_W-1:0] stack_write_address,
+    input logic [                      STACK_W-1:0] top_item,
+    input logic [                  `DSC_WORD_W-1:0] top_end,
+    input logic [                  `DSC_WORD_W-1:0] second_end,
     // Fill internals
-    input logic         fill_abandon,
-    input logic         fill_fragment,
-    input logic         fill_joins,
-    input logic         fill_gap_full,
-    input logic         record_cap
+    input logic                                     fill_abandon,
+    input logic                                     fill_fragment,
+    input logic                                     fill_joins,
+    input logic                                     fill_gap_full,
+    input logic                                     record_cap
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

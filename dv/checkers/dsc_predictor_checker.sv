@@ -1,65 +1,60 @@
 // Handshake, flush lane and bank invariants for dsc_predictor.
+`include "dsc_widths.vh"
+
 module dsc_predictor_checker #(
     parameter int FH_ALLOCS = 32,
     parameter int BANKS = 9,
     parameter int COUNT_W = 11,
-    parameter int REPORT_DEPTH = 1024
+    parameter int REPORT_DEPTH = 1024,
+    parameter int ROTATE_STATE_W = 3,
+    parameter int BUILD_STATE_W = 2
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      strobe_event,
-    input logic                      store_ready,
-    input logic                      flush_request,
-    input logic                      flush_done,
-    input logic                      build_start,
-    input logic                      m_slot_valid,
-    input logic                      m_slot_ready,
-    input logic                      m_slot_end,
-    input logic [               4:0] m_slot_index,
-    input logic [               3:0] m_slot_number,
-    input logic [              31:0] m_slot_bytes,
-    input logic                      ledger_flush_valid,
-    input logic [              22:0] event_predictor,
-    input logic                      ledger_report_valid,
-    input logic                      wait_valid,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                strobe_event,
+    input logic                                store_ready,
+    input logic                                flush_request,
+    input logic                                flush_done,
+    input logic                                build_start,
+    input logic                                m_slot_valid,
+    input logic                                m_slot_ready,
+    input logic                                m_slot_end,
+    input logic [         `DSC_FH_INDEX_W-1:0] m_slot_index,
+    input logic [             `DSC_SLOT_W-1:0] m_slot_number,
+    input logic [            `DSC_BYTES_W-1:0] m_slot_bytes,
+    input logic                                ledger_flush_valid,
+    input logic [        `DSC_EVENT_COUNT-1:0] event_predictor,
+    input logic                                ledger_report_valid,
+    input logic                                wait_valid,
     // Report store
-    input logic [               2:0] rotate_state,
-    input logic [         BANKS-1:0] ram_write,
-    input logic [         BANKS-1:0] ram_read,
-    input logic [ BANKS*COUNT_W-1:0] count,
-    input logic [ BANKS*COUNT_W-1:0] flush_count,
-    input logic [         BANKS-1:0] retire_now,
-    input logic [ BANKS*COUNT_W-1:0] count_drained,
-    input logic                      read2_valid,
-    input logic                      late_flush_valid,
+    input logic [          ROTATE_STATE_W-1:0] rotate_state,
+    input logic [                   BANKS-1:0] ram_write,
+    input logic [                   BANKS-1:0] ram_read,
+    input logic [           BANKS*COUNT_W-1:0] count,
+    input logic [           BANKS*COUNT_W-1:0] flush_count,
+    input logic [                   BANKS-1:0] retire_now,
+    input logic [           BANKS*COUNT_W-1:0] count_drained,
+    input logic                                read2_valid,
+    input logic                                late_flush_valid,
     // Flush lane
-    input logic                      store_flush_valid,
-    input logic                      drain_flush_valid,
-    input logic                      carry_flush_accept,
+    input logic                                store_flush_valid,
+    input logic                                drain_flush_valid,
+    input logic                                carry_flush_accept,
     // Carries
-    input logic                      drain_add_valid,
-    input logic                      splitter_carry_valid,
-    input logic [2*FH_ALLOCS*32-1:0] carry,
-    input logic                      next_bank,
-    input logic                      carry_walking,
+    input logic                                drain_add_valid,
+    input logic                                splitter_carry_valid,
+    input logic [2*FH_ALLOCS*`DSC_BYTES_W-1:0] carry,
+    input logic                                next_bank,
+    input logic                                carry_walking,
     // Slot demand
-    input logic                      bin_read,
-    input logic                      walk_read,
-    input logic                      acc_write,
-    input logic                      init_clear,
-    input logic [               1:0] build_state
+    input logic                                bin_read,
+    input logic                                walk_read,
+    input logic                                acc_write,
+    input logic                                init_clear,
+    input logic [           BUILD_STATE_W-1:0] build_state
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

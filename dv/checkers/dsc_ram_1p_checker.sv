@@ -1,4 +1,6 @@
 // Access checks for dsc_ram_1p.
+`include "dsc_widths.vh"
+
 module dsc_ram_1p_checker #(
     parameter WIDTH = 32,
     parameter DEPTH = 512

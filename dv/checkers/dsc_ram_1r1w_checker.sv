@@ -1,4 +1,6 @@
 // Access checks for dsc_ram_1r1w.
+`include "dsc_widths.vh"
+
 module dsc_ram_1r1w_checker #(
     parameter WIDTH = 32,
     parameter DEPTH = 512

@@ -1,4 +1,6 @@
 // Handshake checks for dsc_reg_slice.
+`include "dsc_widths.vh"
+
 module dsc_reg_slice_checker #(
     parameter WIDTH = 32
 ) (
@@ -12,16 +14,7 @@ module dsc_reg_slice_checker #(
     input logic [WIDTH-1:0] m_data
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,52 +1,45 @@
 // APB, commit switch, readout and copy checks for dsc_regs.
+`include "dsc_widths.vh"
+
 module dsc_regs_checker #(
     parameter integer ALLOCS   = 512,
     parameter integer CONFIG_W = 32,
     parameter integer IRQ_BITS = 12
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                s_apb_psel,
-    input logic                s_apb_penable,
-    input logic                s_apb_pwrite,
-    input logic [        15:0] s_apb_paddr,
-    input logic                s_apb_pready,
-    input logic                s_apb_pslverr,
-    input logic                init_done,
-    input logic                running,
-    input logic                switch_request,
-    input logic                switch_grant,
-    input logic                readout_request,
-    input logic [        15:0] readout_address,
-    input logic                readout_waiting,
-    input logic                stats_readout_ack,
-    input logic                ledger_readout_ack,
-    input logic                alloc_rd_enable,
-    input logic                copy_write,
-    input logic                switch_prepare,
-    input logic                switch_apply,
-    input logic                unrequested_apply,
-    input logic                pending,
-    input logic                refused,
-    input logic [CONFIG_W-1:0] active_config,
-    input logic [IRQ_BITS-1:0] irq_set,
-    input logic [IRQ_BITS-1:0] irq_status
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_apb_psel,
+    input logic                       s_apb_penable,
+    input logic                       s_apb_pwrite,
+    input logic [`DSC_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic                       s_apb_pready,
+    input logic                       s_apb_pslverr,
+    input logic                       init_done,
+    input logic                       running,
+    input logic                       switch_request,
+    input logic                       switch_grant,
+    input logic                       readout_request,
+    input logic [`DSC_APB_ADDR_W-1:0] readout_address,
+    input logic                       readout_waiting,
+    input logic                       stats_readout_ack,
+    input logic                       ledger_readout_ack,
+    input logic                       alloc_rd_enable,
+    input logic                       copy_write,
+    input logic                       switch_prepare,
+    input logic                       switch_apply,
+    input logic                       unrequested_apply,
+    input logic                       pending,
+    input logic                       refused,
+    input logic [       CONFIG_W-1:0] active_config,
+    input logic [       IRQ_BITS-1:0] irq_set,
+    input logic [       IRQ_BITS-1:0] irq_status
 );
 
   localparam logic [15:0] COMMIT_ADDRESS = 16'h0018;
   localparam integer WAIT_BOUND = 64;
   localparam integer SWITCH_BOUND = ALLOCS + 64;
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,45 +1,38 @@
 // Handshake, order and buffer checks for dsc_splitter.
+`include "dsc_widths.vh"
+
 module dsc_splitter_checker #(
     parameter int FH_ALLOCS = 32
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [           15:0] cfg_frame_length,
-    input logic [FH_ALLOCS*5-1:0] cfg_fh_splits,
-    input logic                   s_slot_valid,
-    input logic                   s_slot_ready,
-    input logic                   s_slot_end,
-    input logic [            4:0] s_slot_index,
-    input logic [            3:0] s_slot_number,
-    input logic [           31:0] s_slot_bytes,
-    input logic                   carry_valid,
-    input logic                   m_pin_valid,
-    input logic                   m_pin_ready,
-    input logic                   m_pin_end,
-    input logic [            4:0] m_pin_index,
-    input logic [            3:0] m_pin_slot,
-    input logic                   m_pin_last_slot,
-    input logic [           15:0] m_pin_start,
-    input logic [           15:0] m_pin_words,
-    input logic [           15:0] m_pin_cap,
-    input logic [           31:0] m_pin_bytes,
-    input logic                   fetch_item,
-    input logic                   root_written,
-    input logic                   output_push,
-    input logic                   output_room,
-    input logic                   pipeline_busy
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [            `DSC_WORD_W-1:0] cfg_frame_length,
+    input logic [FH_ALLOCS*`DSC_SPLITS_W-1:0] cfg_fh_splits,
+    input logic                               s_slot_valid,
+    input logic                               s_slot_ready,
+    input logic                               s_slot_end,
+    input logic [        `DSC_FH_INDEX_W-1:0] s_slot_index,
+    input logic [            `DSC_SLOT_W-1:0] s_slot_number,
+    input logic [           `DSC_BYTES_W-1:0] s_slot_bytes,
+    input logic                               carry_valid,
+    input logic                               m_pin_valid,
+    input logic                               m_pin_ready,
+    input logic                               m_pin_end,
+    input logic [        `DSC_FH_INDEX_W-1:0] m_pin_index,
+    input logic [            `DSC_SLOT_W-1:0] m_pin_slot,
+    input logic                               m_pin_last_slot,
+    input logic [            `DSC_WORD_W-1:0] m_pin_start,
+    input logic [            `DSC_WORD_W-1:0] m_pin_words,
+    input logic [            `DSC_WORD_W-1:0] m_pin_cap,
+    input logic [           `DSC_BYTES_W-1:0] m_pin_bytes,
+    input logic                               fetch_item,
+    input logic                               root_written,
+    input logic                               output_push,
+    input logic                               output_room,
+    input logic                               pipeline_busy
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,4 +1,6 @@
 // Queue, readout and pipeline checks for dsc_stats_bank.
+`include "dsc_widths.vh"
+
 module dsc_stats_bank_checker #(
     parameter int INDEX_W = 9
 ) (
@@ -19,16 +21,7 @@ module dsc_stats_bank_checker #(
 
   localparam int PIPELINE_CYCLES = 4;
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

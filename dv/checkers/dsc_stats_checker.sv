@@ -1,30 +1,23 @@
 // Readout and counter checks for dsc_stats.
+`include "dsc_widths.vh"
+
 module dsc_stats_checker #(
     parameter int EVENT_COUNT = 23
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        init_done_stats,
-    input logic        clear,
-    input logic [31:0] error_count    [EVENT_COUNT],
-    input logic        readout_request,
-    input logic [15:0] readout_address,
-    input logic        readout_ack,
-    input logic [31:0] readout_data
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done_stats,
+    input logic                       clear,
+    input logic [ `DSC_COUNTER_W-1:0] error_count    [EVENT_COUNT],
+    input logic                       readout_request,
+    input logic [`DSC_APB_ADDR_W-1:0] readout_address,
+    input logic                       readout_ack,
+    input logic [`DSC_APB_DATA_W-1:0] readout_data
 );
 
   localparam int READOUT_BOUND = 64;
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 

@@ -1,32 +1,37 @@
+`include "dsc_widths.vh"
+
 module dsc_timebase_checker #(
-    parameter int LOOKAHEAD = 8
+    parameter int LOOKAHEAD = 8,
+    parameter int STROBE_KIND_W = 2,
+    parameter int CONV_CLASS_W = 2,
+    parameter int CYCLES_W = 16
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ctrl_enable,
-    input logic        running,
-    input logic [31:0] current_frame,
-    input logic        adv_hold,
-    input logic        sts_hold,
-    input logic        switch_request,
-    input logic [31:0] switch_frame,
-    input logic        switch_grant,
-    input logic        strobe_event,
-    input logic [ 1:0] strobe_kind,
-    input logic        build_start,
-    input logic        build_done,
-    input logic        build_busy,
-    input logic [15:0] build_cycles_last,
-    input logic [15:0] build_cycles_max,
-    input logic        flush_request,
-    input logic        flush_done,
-    input logic        conv_in_valid,
-    input logic        conv_out_valid,
-    input logic [ 1:0] conv_out_class,
-    input logic [22:0] event_timebase,
-    input logic        engine_start,
-    input logic        engine_busy,
-    input logic        engine_time_busy
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ctrl_enable,
+    input logic                        running,
+    input logic [    `DSC_FRAME_W-1:0] current_frame,
+    input logic                        adv_hold,
+    input logic                        sts_hold,
+    input logic                        switch_request,
+    input logic [    `DSC_FRAME_W-1:0] switch_frame,
+    input logic                        switch_grant,
+    input logic                        strobe_event,
+    input logic [   STROBE_KIND_W-1:0] strobe_kind,
+    input logic                        build_start,
+    input logic                        build_done,
+    input logic                        build_busy,
+    input logic [        CYCLES_W-1:0] build_cycles_last,
+    input logic [        CYCLES_W-1:0] build_cycles_max,
+    input logic                        flush_request,
+    input logic                        flush_done,
+    input logic                        conv_in_valid,
+    input logic                        conv_out_valid,
+    input logic [    CONV_CLASS_W-1:0] conv_out_class,
+    input logic [`DSC_EVENT_COUNT-1:0] event_timebase,
+    input logic                        engine_start,
+    input logic                        engine_busy,
+    input logic                        engine_time_busy
 );
 
   `include "dsc_mult_latency.vh"
@@ -45,22 +50,13 @@ module dsc_timebase_checker #(
   localparam logic [22:0] OWN_EVENTS = (23'd1 << EV_RESYNC) | (23'd1 << EV_STROBE_EARLY) |
       (23'd1 << EV_TOD_ALARM);
 
-  default clocking @(posedge clk);
-  endclocking
+  `include "dsc_checker_reset.svh"
 
   // Attempts that span the first edge after a reset are dropped as well, since
   // they compare values from before and after it.
   logic reset_done;
 
   always_ff @(posedge clk) reset_done <= rst_n;
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
 
   default disable iff (!rst_n || reset_edge || !reset_done);
 
