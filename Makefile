@@ -161,12 +161,16 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.stat
 # FORMAL PROOFS
 # Each proof is a .sby file of dv/formal, or FILE.TASK for one task of it. A
 # proof passes only when SymbiYosys ends with PASS within FORMAL_TIMEOUT
-# seconds; FAIL, ERROR, UNKNOWN, a time-out or a missing tool fails it. Each
-# proof runs one solver process, so -j2 keeps to two.
+# seconds. FAIL, ERROR, UNKNOWN, a time-out or a missing tool fails it. A
+# proof in bmc mode passes as bounded to its depth. Each proof runs one
+# solver process, so -j2 keeps to two.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 reg_slice
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 reg_slice ledger.conservation ledger.credit packer.bmc
+
+# $(call sby_option,file,task,option) reads "task: option value" or "option value"
+sby_option = $$( { sed -n 's/^$(2): *$(3)  *//p' $(1); sed -n 's/^$(3)  *//p' $(1); } 2>/dev/null | head -n 1)
 
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD_DIR)/formal/$(p)/result)
 	@$(call summarize,$^)
@@ -181,18 +185,20 @@ formal-tools:
 
 $(BUILD_DIR)/formal/%/result: formal-tools FORCE
 	@file=dv/formal/$(word 1,$(subst ., ,$*)).sby; task=$(word 2,$(subst ., ,$*)); \
-	dir=$(@D)/run; mkdir -p $(@D); rm -f $@; rc=0; begin=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$file $$task > $(@D)/sby.log 2>&1 || rc=$$?; \
+	mkdir -p $(@D); rm -f $@; rc=0; begin=$$(date +%s); \
+	if [ -f $$file ]; then \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(@D)/run $$file $$task > $(@D)/sby.log 2>&1 || rc=$$?; \
+	fi; \
 	seconds=$$(( $$(date +%s) - begin )); \
-	verdict=$$(sed -n 's/.* DONE (\([A-Z]*\), rc=.*/\1/p' $(@D)/sby.log | tail -n 1); \
-	mode=$$(sed -n 's/^mode *//p' $$file | head -n 1); \
-	depth=$$(sed -n 's/^depth *//p' $$file | head -n 1); \
-	if [ $$rc -eq 124 ]; then status="FAIL (time-out after $(FORMAL_TIMEOUT) s)"; \
-	elif [ ! -f $$file ]; then status="FAIL (no $$file)"; \
+	verdict=$$(sed -n 's/.* DONE (\([A-Z]*\), rc=.*/\1/p' $(@D)/sby.log 2>/dev/null | tail -n 1); \
+	mode=$(call sby_option,$$file,$$task,mode); depth=$(call sby_option,$$file,$$task,depth); \
+	if [ ! -f $$file ]; then status="FAIL (no $$file)"; \
+	elif [ $$rc -eq 124 ]; then status="FAIL (time-out after $(FORMAL_TIMEOUT) s)"; \
 	elif [ -z "$$verdict" ]; then status="FAIL (no verdict, exit $$rc)"; \
 	elif [ "$$verdict" != PASS ] || [ $$rc -ne 0 ]; then status="FAIL ($$verdict)"; \
 	elif [ "$$mode" = prove ]; then status="PASS (proved)"; \
-	else status="PASS (bounded to depth $${depth:-20})"; fi; \
+	elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then status="PASS (bounded to depth $$depth)"; \
+	else status="FAIL (mode $$mode without a depth)"; fi; \
 	echo "$$status $* $$seconds s $(@D)/sby.log" | tee $@
 
 # TOOLS

@@ -47,4 +47,35 @@ module dsc_fifo_checker #(
   assert property (!$isunknown({s_valid, m_ready}))
   else $error("fifo handshake input unknown");
 
+  // CONTENT
+  // Every word taken leaves exactly once, in order and unchanged.
+  logic [WIDTH-1:0] expected       [$];
+  logic [WIDTH-1:0] expected_head;
+  int               expected_count;
+
+  // The queue methods act at once, so the count and head are taken from the
+  // queue after them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+    end else begin
+      if (m_valid && m_ready && expected.size() != 0) void'(expected.pop_front());
+      if (s_valid && s_ready) expected.push_back(s_data);
+    end
+    expected_count <= expected.size();
+    expected_head  <= (expected.size() != 0) ? expected[0] : '0;
+  end
+
+  assert_word_held :
+  assert property (m_valid |-> expected_count != 0)
+  else $error("fifo valid with no word held");
+
+  assert_word_in_order :
+  assert property (m_valid |-> m_data === expected_head)
+  else $error("fifo output %0h, expected %0h", m_data, expected_head);
+
+  assert_count_matches :
+  assert property (count == expected_count)
+  else $error("fifo count %0d with %0d words taken and not yet left", count, expected_count);
+
 endmodule

@@ -27,6 +27,12 @@ module dsc_ledger_checker #(
     input logic [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
     input logic [  FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
     input logic                                outcome_valid,
+    input logic [            `DSC_INDEX_W-1:0] outcome_index,
+    input logic [          `DSC_TAG_SUB_W-1:0] outcome_slot,
+    input logic [            `DSC_FRAME_W-1:0] outcome_frame,
+    input logic                                sent_valid,
+    input logic [            `DSC_FRAME_W-1:0] sent_frame,
+    input logic [              `DSC_TAG_W-1:0] sent_tag,
     input logic                                readout_request,
     input logic [         `DSC_APB_ADDR_W-1:0] readout_address,
     input logic                                readout_ack,
@@ -160,6 +166,53 @@ module dsc_ledger_checker #(
       else $error("entry %0d: bytes left in closed exposure slot %0d", gi, gs);
     end
   end
+
+  // ONE CREDIT PER OUTCOME
+  // Outcomes pass an in-order pipeline of fixed latency, one per cycle at
+  // most. Its drop events come MATCH_LATENCY cycles after the outcome, and
+  // its credit reaches DELIVERED one cycle later. An outcome with no drop
+  // event has been matched, and a later outcome with the same frame and tag
+  // must then credit nothing, until that tag is sent again and opens a new
+  // exposure.
+  localparam int MATCH_LATENCY = 4;
+  localparam logic [22:0] DROP_EVENTS = 23'h001C00;  // OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN
+
+  typedef logic [`DSC_FRAME_W+`DSC_TAG_W-1:0] outcome_key_t;
+
+  bit                         matched_tags[outcome_key_t];
+  logic [MATCH_LATENCY-1:0]   outcome_pipe;
+  outcome_key_t               outcome_keys[MATCH_LATENCY];
+  logic                       repeat_reg;
+  logic [`DSC_FH_INDEX_W-1:0] repeat_entry_reg;
+  logic [FH_ALLOCS*32-1:0]    delivered_last;
+
+  wire outcome_key_t outcome_key = {outcome_frame, outcome_index, outcome_slot};
+  wire outcome_key_t sent_key = {sent_frame, sent_tag};
+  wire outcome_key_t judged_key = outcome_keys[MATCH_LATENCY-1];
+  wire judged = outcome_pipe[MATCH_LATENCY-1];
+  wire judged_dropped = |(event_ledger & DROP_EVENTS);
+
+  always_ff @(posedge clk) begin
+    delivered_last <= delivered;
+    if (!rst_n) begin
+      matched_tags.delete();
+      outcome_pipe <= '0;
+      repeat_reg   <= 1'b0;
+    end else begin
+      outcome_pipe <= {outcome_pipe[MATCH_LATENCY-2:0], outcome_valid && outcome_index < FH_ALLOCS};
+      outcome_keys[0] <= outcome_key;
+      for (int k = 1; k < MATCH_LATENCY; k++) outcome_keys[k] <= outcome_keys[k-1];
+      repeat_reg <= judged && matched_tags.exists(judged_key);
+      repeat_entry_reg <= judged_key[`DSC_TAG_SUB_W+:`DSC_FH_INDEX_W];
+      if (judged && !judged_dropped) matched_tags[judged_key] = 1'b1;
+      if (sent_valid) matched_tags.delete(sent_key);
+    end
+  end
+
+  assert_credit_once :
+  assert property (repeat_reg |->
+      delivered[repeat_entry_reg*32+:32] == delivered_last[repeat_entry_reg*32+:32])
+  else $error("entry %0d: an outcome for a tag already matched was credited", repeat_entry_reg);
 
   // HAND-OFF TIMING
   logic build_active;

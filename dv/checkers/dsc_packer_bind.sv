@@ -14,6 +14,7 @@ bind dsc_packer dsc_packer_checker #(
     .s_pin_ready        (s_pin_ready),
     .s_pin_end          (s_pin_end),
     .s_pin_index        (s_pin_index),
+    .s_pin_slot         (s_pin_slot),
     .s_pin_start        (s_pin_start),
     .s_pin_words        (s_pin_words),
     .s_pin_cap          (s_pin_cap),

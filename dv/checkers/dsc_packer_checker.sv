@@ -21,6 +21,7 @@ module dsc_packer_checker #(
     input logic                                     s_pin_ready,
     input logic                                     s_pin_end,
     input logic [              `DSC_FH_INDEX_W-1:0] s_pin_index,
+    input logic [                  `DSC_SLOT_W-1:0] s_pin_slot,
     input logic [                  `DSC_WORD_W-1:0] s_pin_start,
     input logic [                  `DSC_WORD_W-1:0] s_pin_words,
     input logic [                  `DSC_WORD_W-1:0] s_pin_cap,
@@ -191,6 +192,35 @@ module dsc_packer_checker #(
   assert property (record_write_valid && record_grant && !record_flags[1] |->
       list_open_reg && list_grant_reg && list_onu_reg == record_onu && list_end_reg == record_start)
   else $error("record at %0d joins no burst", record_start);
+
+  // PINNED START
+  // A pinned record starts on the word of the item that carries its tag.
+  localparam int ITEMS = 1 << (`DSC_FH_INDEX_W + `DSC_SLOT_W);
+
+  logic                   item_seen [ITEMS];
+  logic [`DSC_WORD_W-1:0] item_start[ITEMS];
+
+  wire [`DSC_FH_INDEX_W+`DSC_SLOT_W-1:0] pin_item = {s_pin_index, s_pin_slot};
+  wire [`DSC_TAG_W-1:0] record_tag = record_write_data[`DSC_TAG_W-1:0];
+  wire [`DSC_FH_INDEX_W+`DSC_SLOT_W-1:0] record_item = {
+    record_tag[`DSC_TAG_SUB_W+:`DSC_FH_INDEX_W], record_tag[`DSC_SLOT_W-1:0]
+  };
+  wire record_item_named = record_tag[`DSC_TAG_W-1:`DSC_TAG_SUB_W+`DSC_FH_INDEX_W] == '0 &&
+      record_tag[`DSC_TAG_SUB_W-1:`DSC_SLOT_W] == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      for (int k = 0; k < ITEMS; k++) item_seen[k] <= 1'b0;
+    end else if (pin_take && !s_pin_end) begin
+      item_seen[pin_item]  <= 1'b1;
+      item_start[pin_item] <= s_pin_start;
+    end
+  end
+
+  assert_pinned_start :
+  assert property (record_write_valid && record_flags[0] |-> record_item_named &&
+      item_seen[record_item] && record_start == item_start[record_item])
+  else $error("pinned record with tag %0h at %0d, not on its item's word", record_tag, record_start);
 
   assert_pinned_kind :
   assert property (record_write_valid |-> record_write_pinned == (record_flags[0] | record_flags[3]))

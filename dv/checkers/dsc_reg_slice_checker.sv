@@ -56,4 +56,31 @@ module dsc_reg_slice_checker #(
   assert property ($past(rst_n) |-> s_ready == (held != 2))
   else $error("slice ready %0b with %0d words held", s_ready, held);
 
+  // CONTENT
+  // Every word taken leaves exactly once, in order and unchanged.
+  logic [WIDTH-1:0] expected       [$];
+  logic [WIDTH-1:0] expected_head;
+  int               expected_count;
+
+  // The queue methods act at once, so the count and head are taken from the
+  // queue after them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+    end else begin
+      if (m_valid && m_ready && expected.size() != 0) void'(expected.pop_front());
+      if (s_valid && s_ready) expected.push_back(s_data);
+    end
+    expected_count <= expected.size();
+    expected_head  <= (expected.size() != 0) ? expected[0] : '0;
+  end
+
+  assert_word_held :
+  assert property (m_valid |-> expected_count != 0)
+  else $error("slice valid with no word held");
+
+  assert_word_in_order :
+  assert property (m_valid |-> m_data === expected_head)
+  else $error("slice output %0h, expected %0h", m_data, expected_head);
+
 endmodule

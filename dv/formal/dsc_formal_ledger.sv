@@ -1,0 +1,327 @@
+module dsc_formal_ledger #(
+    parameter int FH_ALLOCS = 2,
+    parameter int MAX_SPLITS = 2,
+    parameter int OUTCOME_FRAMES = 1,
+    parameter int CONTEXTS = 4,
+    parameter int QUEUE_DEPTH = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    running,
+    input logic                    build_start,
+    input logic [            31:0] build_frame,
+    input logic                    build_done,
+    input logic                    strobe_event,
+    input logic [            31:0] strobe_frame,
+    input logic                    switch_grant,
+    input logic [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
+    input logic [   FH_ALLOCS-1:0] cfg_fh_flush,
+    input logic                    ledger_report_valid,
+    input logic [             4:0] ledger_report_index,
+    input logic [            15:0] ledger_report_bytes,
+    input logic                    ledger_flush_valid,
+    input logic [             4:0] ledger_flush_index,
+    input logic [            31:0] ledger_flush_bytes,
+    input logic                    scheduled_valid,
+    input logic [             4:0] scheduled_index,
+    input logic [             3:0] scheduled_slot,
+    input logic [            31:0] scheduled_bytes,
+    input logic                    sent_valid,
+    input logic [            31:0] sent_frame,
+    input logic [            15:0] sent_tag,
+    input logic [             7:0] sent_flags,
+    input logic                    list_done,
+    input logic [            31:0] list_frame,
+    input logic [             1:0] list_source,
+    input logic                    build_discard,
+    input logic                    outcome_valid,
+    input logic [             8:0] outcome_index,
+    input logic [             6:0] outcome_slot,
+    input logic [            31:0] outcome_frame,
+    input logic                    outcome_received,
+    input logic [            15:0] outcome_used
+);
+
+  localparam int SLOTS = OUTCOME_FRAMES + 1;
+  localparam int MATCH_LATENCY = 4;  // outcome_valid to its drop events
+
+  logic [FH_ALLOCS*32-1:0] regrant_bytes;
+  logic                    readout_ack;
+  logic [            31:0] readout_data;
+  logic [            22:0] event_ledger;
+  logic                    init_done_ledger;
+
+  dsc_ledger #(
+      .FH_ALLOCS     (FH_ALLOCS),
+      .MAX_SPLITS    (MAX_SPLITS),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .CONTEXTS      (CONTEXTS),
+      .QUEUE_DEPTH   (QUEUE_DEPTH)
+  ) ledger (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done_ledger    (init_done_ledger),
+      .running             (running),
+      .build_start         (build_start),
+      .build_frame         (build_frame),
+      .build_done          (build_done),
+      .strobe_event        (strobe_event),
+      .strobe_frame        (strobe_frame),
+      .switch_grant        (switch_grant),
+      .cfg_fh_regrant_bound(cfg_fh_regrant_bound),
+      .cfg_fh_flush        (cfg_fh_flush),
+      .ledger_report_valid (ledger_report_valid),
+      .ledger_report_index (ledger_report_index),
+      .ledger_report_bytes (ledger_report_bytes),
+      .ledger_flush_valid  (ledger_flush_valid),
+      .ledger_flush_index  (ledger_flush_index),
+      .ledger_flush_bytes  (ledger_flush_bytes),
+      .splitter_carry_valid(1'b0),
+      .splitter_carry_index(5'd0),
+      .splitter_carry_bytes(32'd0),
+      .packer_carry_valid  (1'b0),
+      .packer_carry_index  (5'd0),
+      .packer_carry_bytes  (32'd0),
+      .scheduled_valid     (scheduled_valid),
+      .scheduled_index     (scheduled_index),
+      .scheduled_slot      (scheduled_slot),
+      .scheduled_bytes     (scheduled_bytes),
+      .sent_valid          (sent_valid),
+      .sent_frame          (sent_frame),
+      .sent_tag            (sent_tag),
+      .sent_flags          (sent_flags),
+      .list_done           (list_done),
+      .list_frame          (list_frame),
+      .list_source         (list_source),
+      .build_discard       (build_discard),
+      .outcome_valid       (outcome_valid),
+      .outcome_index       (outcome_index),
+      .outcome_slot        (outcome_slot),
+      .outcome_frame       (outcome_frame),
+      .outcome_received    (outcome_received),
+      .outcome_used        (outcome_used),
+      .regrant_bytes       (regrant_bytes),
+      .readout_request     (1'b0),
+      .readout_address     (16'd0),
+      .readout_ack         (readout_ack),
+      .readout_data        (readout_data),
+      .event_ledger        (event_ledger)
+  );
+
+  // LEDGER INTERNALS
+  // The accounts and the ledger's own byte places. Every reference into the
+  // ledger is made here.
+  wire [FH_ALLOCS*32-1:0] reported = ledger.reported_flat;
+  wire [FH_ALLOCS*32-1:0] delivered = ledger.delivered_flat;
+  wire [FH_ALLOCS*32-1:0] flushed_bank = ledger.flushed_bank_flat;
+  wire [FH_ALLOCS*32-1:0] flushed_own = ledger.flushed_own_flat;
+  wire [FH_ALLOCS*32-1:0] backlog = ledger.backlog_flat;
+  wire [CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals = ledger.scheduled_totals;
+  wire [SLOTS*FH_ALLOCS*18-1:0] exposure_remaining = ledger.exposure_remaining;
+  wire delivered_valid = ledger.delivered_valid;
+  wire [4:0] delivered_index = ledger.delivered_index;
+  wire [17:0] delivered_bytes = ledger.delivered_bytes;
+  wire closed_valid = ledger.closed_valid;
+  wire [4:0] closed_index = ledger.closed_index;
+  wire [17:0] closed_bytes = ledger.closed_bytes;
+  wire [FH_ALLOCS*2*18-1:0] moving = ledger.moving_flat;
+  wire [FH_ALLOCS*2*18-1:0] closing = ledger.closing_flat;
+
+  // START
+  logic reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire active = reset_seen_reg && rst_n;
+
+  // CONTRACT HISTORY
+  logic       building_reg;
+  logic       sent_last_reg;
+  logic       outcome_last_reg;
+  logic [3:0] since_outcome_reg;
+  logic [FH_ALLOCS*18-1:0] build_bytes_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      building_reg      <= 1'b0;
+      sent_last_reg     <= 1'b0;
+      outcome_last_reg  <= 1'b0;
+      since_outcome_reg <= 4'd15;
+      build_bytes_reg   <= '0;
+    end else begin
+      if (build_start) building_reg <= 1'b1;
+      else if (build_done) building_reg <= 1'b0;
+      sent_last_reg    <= sent_valid;
+      outcome_last_reg <= outcome_valid;
+      if (outcome_valid) since_outcome_reg <= 4'd1;
+      else if (since_outcome_reg != 4'd15) since_outcome_reg <= since_outcome_reg + 4'd1;
+      for (int i = 0; i < FH_ALLOCS; i++) begin
+        if (build_start) build_bytes_reg[i*18+:18] <= '0;
+        else if (scheduled_valid && scheduled_index == i)
+          build_bytes_reg[i*18+:18] <= build_bytes_reg[i*18+:18] + scheduled_bytes[17:0];
+      end
+    end
+  end
+
+  // INPUT CONTRACT
+  always @* begin
+    if (reset_seen_reg) begin
+      // builds run one at a time, and scheduled bytes come inside a build
+      assume (!(build_start && (building_reg || build_done)));
+      assume (!build_done || building_reg);
+      assume (!scheduled_valid || (building_reg && !build_start && !build_done));
+      assume (scheduled_index < FH_ALLOCS && scheduled_bytes < 32'h4_0000);
+      for (int i = 0; i < FH_ALLOCS; i++) begin
+        if (scheduled_valid && scheduled_index == i)
+          assume ({1'b0, build_bytes_reg[i*18+:18]} + {1'b0, scheduled_bytes[17:0]} < 19'h4_0000);
+      end
+
+      // report store events name fronthaul entries
+      assume (ledger_report_index < FH_ALLOCS && ledger_flush_index < FH_ALLOCS);
+
+      // two-beat messages and records
+      assume (!(outcome_valid && outcome_last_reg));
+      assume (!(sent_valid && sent_last_reg));
+      assume (!list_done || sent_valid);
+      assume (!(build_discard && list_done));
+
+      // small sizes: frame numbers below 8 and byte counts below 4,096 words
+      assume (build_frame < 8 && strobe_frame < 8 && sent_frame < 8 && list_frame < 8);
+      assume (outcome_frame < 8 && ledger_flush_bytes < 32'h1_0000);
+
+      // outcomes stay clear of builds and flushes
+      assume (!outcome_valid || (!building_reg && !build_start));
+      assume (!build_start || since_outcome_reg >= 6);
+      assume (!(|cfg_fh_flush) || since_outcome_reg >= 5);
+    end
+  end
+
+  // BYTES OUTSIDE THE LEDGER
+  // Banks, carries and spills belong to other units. Their bytes per entry
+  // follow from the pulses, one cycle late as in the ledger.
+  logic        report_seen_reg;
+  logic [ 4:0] report_entry_reg;
+  logic [31:0] report_amount_reg;
+  logic        flush_seen_reg;
+  logic [ 4:0] flush_entry_reg;
+  logic [31:0] flush_amount_reg;
+  logic        schedule_seen_reg;
+  logic [ 4:0] schedule_entry_reg;
+  logic [31:0] schedule_amount_reg;
+  logic        start_seen_reg;
+  logic [FH_ALLOCS*32-1:0] outside_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_seen_reg   <= 1'b0;
+      flush_seen_reg    <= 1'b0;
+      schedule_seen_reg <= 1'b0;
+      start_seen_reg    <= 1'b0;
+      outside_reg       <= '0;
+    end else begin
+      report_seen_reg     <= ledger_report_valid;
+      report_entry_reg    <= ledger_report_index;
+      report_amount_reg   <= {16'd0, ledger_report_bytes};
+      flush_seen_reg      <= ledger_flush_valid;
+      flush_entry_reg     <= ledger_flush_index;
+      flush_amount_reg    <= ledger_flush_bytes;
+      schedule_seen_reg   <= scheduled_valid;
+      schedule_entry_reg  <= scheduled_index;
+      schedule_amount_reg <= scheduled_bytes;
+      start_seen_reg      <= build_start;
+      for (int i = 0; i < FH_ALLOCS; i++) begin
+        outside_reg[i*32+:32] <= outside_reg[i*32+:32] +
+            ((report_seen_reg && report_entry_reg == i) ? report_amount_reg : 32'd0) -
+            ((flush_seen_reg && flush_entry_reg == i) ? flush_amount_reg : 32'd0) -
+            ((schedule_seen_reg && schedule_entry_reg == i) ? schedule_amount_reg : 32'd0) +
+            (start_seen_reg ? regrant_bytes[i*32+:32] : 32'd0);
+      end
+    end
+  end
+
+  // CONSERVATION
+  logic [FH_ALLOCS*32-1:0] outstanding;
+
+  always @* begin
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      outstanding[i*32+:32] = backlog[i*32+:32] + outside_reg[i*32+:32] +
+          (start_seen_reg ? regrant_bytes[i*32+:32] : 32'd0);
+      for (int c = 0; c < CONTEXTS; c++)
+        outstanding[i*32+:32] += {14'd0, scheduled_totals[(c*FH_ALLOCS+i)*18+:18]};
+      for (int s = 0; s < SLOTS; s++)
+        outstanding[i*32+:32] += {14'd0, exposure_remaining[(s*FH_ALLOCS+i)*18+:18]};
+      if (delivered_valid && delivered_index == i) outstanding[i*32+:32] += {14'd0, delivered_bytes};
+      if (closed_valid && closed_index == i) outstanding[i*32+:32] += {14'd0, closed_bytes};
+      for (int k = 0; k < 2; k++) begin
+        outstanding[i*32+:32] += {14'd0, moving[(2*i+k)*18+:18]} + {14'd0, closing[(2*i+k)*18+:18]};
+      end
+    end
+  end
+
+`ifndef NO_CONSERVATION
+  always @(posedge clk) begin
+    if (active) begin
+      for (int i = 0; i < FH_ALLOCS; i++) begin
+        assert (reported[i*32+:32] == delivered[i*32+:32] + flushed_bank[i*32+:32] +
+                flushed_own[i*32+:32] + outstanding[i*32+:32]);
+      end
+    end
+  end
+`endif
+
+  // ONE CREDIT PER OUTCOME
+  // A chosen tag (frame, entry, slot) is watched. The outcome pipeline is in
+  // order with a fixed latency: its drop events come MATCH_LATENCY cycles
+  // after the outcome and its credit reaches DELIVERED a cycle later. Once an
+  // outcome for the tag has been matched (no drop event), a later one must
+  // credit nothing until the tag is sent again, which opens a new exposure.
+  logic [31:0] watch_frame_reg;
+  logic [ 4:0] watch_index_reg;
+  logic [ 3:0] watch_slot_reg;
+
+  always @(posedge clk) begin
+    watch_frame_reg <= watch_frame_reg;
+    watch_index_reg <= watch_index_reg;
+    watch_slot_reg  <= watch_slot_reg;
+  end
+
+  wire watch_outcome = outcome_valid && outcome_frame == watch_frame_reg &&
+      outcome_index == {4'd0, watch_index_reg} && outcome_slot == {3'd0, watch_slot_reg};
+  wire watch_sent = sent_valid && sent_frame == watch_frame_reg &&
+      sent_tag[15:7] == {4'd0, watch_index_reg} && sent_tag[6:0] == {3'd0, watch_slot_reg};
+  wire dropped = |(event_ledger & 23'h001C00);  // OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN
+
+  logic [MATCH_LATENCY-1:0] watch_pipe_reg;
+  logic                     matched_reg;
+  logic                     repeat_reg;
+  logic [             31:0] delivered_before_reg;
+
+  wire judged = watch_pipe_reg[MATCH_LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_pipe_reg <= '0;
+      matched_reg    <= 1'b0;
+      repeat_reg     <= 1'b0;
+    end else begin
+      watch_pipe_reg <= {watch_pipe_reg[MATCH_LATENCY-2:0], watch_outcome};
+      repeat_reg     <= judged && matched_reg;
+      if (watch_sent) matched_reg <= 1'b0;
+      else if (judged && !dropped) matched_reg <= 1'b1;
+    end
+    delivered_before_reg <= delivered[watch_index_reg*32+:32];
+  end
+
+  always @* begin
+    if (reset_seen_reg) assume (watch_index_reg < FH_ALLOCS);
+  end
+
+`ifndef NO_CREDIT
+  always @(posedge clk) begin
+    if (active && repeat_reg) assert (delivered[watch_index_reg*32+:32] == delivered_before_reg);
+  end
+`endif
+
+endmodule

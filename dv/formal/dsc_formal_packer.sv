@@ -1,0 +1,363 @@
+module dsc_formal_packer #(
+    parameter int FH_ALLOCS   = 2,
+    parameter int MAX_SPLITS  = 2,
+    parameter int MAX_RECORDS = 8,
+    parameter int CACHE_DEPTH = 2,
+    parameter int FRAME_LIMIT = 32
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    build_start,
+    input logic [            31:0] build_frame,
+    input logic [            15:0] cfg_frame_length,
+    input logic [            15:0] cfg_min_grant,
+    input logic [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
+    input logic [FH_ALLOCS*14-1:0] cfg_fh_alloc_id,
+    input logic [            39:0] cfg_profile_overhead,
+    input logic [             3:0] cfg_quiet_enable,
+    input logic [            63:0] cfg_quiet_start,
+    input logic [            63:0] cfg_quiet_length,
+    input logic [            55:0] cfg_quiet_alloc_id,
+    input logic                    s_pin_valid,
+    input logic                    s_pin_end,
+    input logic [             4:0] s_pin_index,
+    input logic [             3:0] s_pin_slot,
+    input logic                    s_pin_last_slot,
+    input logic [            15:0] s_pin_start,
+    input logic [            15:0] s_pin_words,
+    input logic [            15:0] s_pin_cap,
+    input logic [            31:0] s_pin_bytes,
+    input logic [             7:0] s_pin_onu,
+    input logic [             1:0] s_pin_profile,
+    input logic                    s_be_valid,
+    input logic                    s_be_end,
+    input logic [             8:0] s_be_index,
+    input logic [            13:0] s_be_alloc_id,
+    input logic [             7:0] s_be_onu,
+    input logic [             1:0] s_be_profile,
+    input logic [            15:0] s_be_words,
+    input logic                    s_be_status_request
+);
+
+  logic         init_done_packer;
+  logic         build_done;
+  logic         s_pin_ready;
+  logic         carry_valid;
+  logic [  4:0] carry_index;
+  logic [ 31:0] carry_bytes;
+  logic         dba_start;
+  logic [ 31:0] dba_capacity;
+  logic         s_be_ready;
+  logic         unplaced_valid;
+  logic [  8:0] unplaced_index;
+  logic [ 15:0] unplaced_words;
+  logic         placed_valid;
+  logic [  8:0] placed_index;
+  logic [ 15:0] placed_words;
+  logic         scheduled_valid;
+  logic [  4:0] scheduled_index;
+  logic [  3:0] scheduled_slot;
+  logic [ 31:0] scheduled_bytes;
+  logic         record_write_valid;
+  logic [127:0] record_write_data;
+  logic         record_write_pinned;
+  logic [ 22:0] event_packer;
+
+  dsc_packer #(
+      .FH_ALLOCS  (FH_ALLOCS),
+      .MAX_RECORDS(MAX_RECORDS),
+      .MAX_SPLITS (MAX_SPLITS),
+      .CACHE_DEPTH(CACHE_DEPTH)
+  ) packer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done_packer    (init_done_packer),
+      .build_start         (build_start),
+      .build_frame         (build_frame),
+      .build_done          (build_done),
+      .cfg_frame_length    (cfg_frame_length),
+      .cfg_min_grant       (cfg_min_grant),
+      .cfg_fh_fixed_words  (cfg_fh_fixed_words),
+      .cfg_fh_alloc_id     (cfg_fh_alloc_id),
+      .cfg_profile_overhead(cfg_profile_overhead),
+      .cfg_quiet_enable    (cfg_quiet_enable),
+      .cfg_quiet_start     (cfg_quiet_start),
+      .cfg_quiet_length    (cfg_quiet_length),
+      .cfg_quiet_alloc_id  (cfg_quiet_alloc_id),
+      .s_pin_valid         (s_pin_valid),
+      .s_pin_ready         (s_pin_ready),
+      .s_pin_end           (s_pin_end),
+      .s_pin_index         (s_pin_index),
+      .s_pin_slot          (s_pin_slot),
+      .s_pin_last_slot     (s_pin_last_slot),
+      .s_pin_start         (s_pin_start),
+      .s_pin_words         (s_pin_words),
+      .s_pin_cap           (s_pin_cap),
+      .s_pin_bytes         (s_pin_bytes),
+      .s_pin_onu           (s_pin_onu),
+      .s_pin_profile       (s_pin_profile),
+      .carry_valid         (carry_valid),
+      .carry_index         (carry_index),
+      .carry_bytes         (carry_bytes),
+      .dba_start           (dba_start),
+      .dba_capacity        (dba_capacity),
+      .s_be_valid          (s_be_valid),
+      .s_be_ready          (s_be_ready),
+      .s_be_end            (s_be_end),
+      .s_be_index          (s_be_index),
+      .s_be_alloc_id       (s_be_alloc_id),
+      .s_be_onu            (s_be_onu),
+      .s_be_profile        (s_be_profile),
+      .s_be_words          (s_be_words),
+      .s_be_status_request (s_be_status_request),
+      .unplaced_valid      (unplaced_valid),
+      .unplaced_index      (unplaced_index),
+      .unplaced_words      (unplaced_words),
+      .placed_valid        (placed_valid),
+      .placed_index        (placed_index),
+      .placed_words        (placed_words),
+      .scheduled_valid     (scheduled_valid),
+      .scheduled_index     (scheduled_index),
+      .scheduled_slot      (scheduled_slot),
+      .scheduled_bytes     (scheduled_bytes),
+      .record_write_valid  (record_write_valid),
+      .record_write_data   (record_write_data),
+      .record_write_pinned (record_write_pinned),
+      .event_packer        (event_packer)
+  );
+
+  // START
+  logic reset_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  wire active = reset_seen_reg && rst_n;
+
+  // CONFIGURATION
+  function automatic logic [15:0] overhead(input logic [1:0] profile);
+    overhead = {6'd0, cfg_profile_overhead[profile*10+:10]};
+  endfunction
+
+  wire [15:0] pin_overhead = overhead(s_pin_profile);
+  wire [15:0] pin_fixed = cfg_fh_fixed_words[s_pin_index[0]*16+:16];
+  wire [15:0] pin_bytes_words = 16'((s_pin_bytes + 32'd3) >> 2);
+
+  // BUILD HISTORY
+  logic                   building_reg;
+  logic                   pin_ended_reg;
+  logic                   dba_seen_reg;
+  logic                   be_ended_reg;
+  logic                   pin_any_reg;
+  logic [           15:0] pin_start_reg;
+  logic [            4:0] pin_index_reg;
+  logic [  FH_ALLOCS-1:0] entry_seen_reg;
+  logic [FH_ALLOCS*16-1:0] entry_next_reg;  // earliest span start of the next slot
+  logic [ FH_ALLOCS*4-1:0] entry_slots_reg;
+  logic [ FH_ALLOCS*8-1:0] entry_onu_reg;
+  logic [ FH_ALLOCS*2-1:0] entry_profile_reg;
+  logic [          215:0] cfg_reg;
+
+  wire pin_take = s_pin_valid && s_pin_ready;
+  wire be_take = s_be_valid && s_be_ready;
+  wire [215:0] cfg_now = {
+    cfg_frame_length, cfg_min_grant, cfg_profile_overhead, cfg_quiet_enable, cfg_quiet_start,
+    cfg_quiet_length
+  };
+
+  always @(posedge clk) begin
+    cfg_reg <= cfg_now;
+    if (!rst_n) begin
+      building_reg <= 1'b0;
+    end else if (build_start) begin
+      building_reg   <= 1'b1;
+      pin_ended_reg  <= 1'b0;
+      dba_seen_reg   <= 1'b0;
+      be_ended_reg   <= 1'b0;
+      pin_any_reg    <= 1'b0;
+      entry_seen_reg <= '0;
+      entry_slots_reg <= '0;
+    end else begin
+      if (build_done) building_reg <= 1'b0;
+      if (dba_start) dba_seen_reg <= 1'b1;
+      if (be_take && s_be_end) be_ended_reg <= 1'b1;
+      if (pin_take) begin
+        if (s_pin_end) begin
+          pin_ended_reg <= 1'b1;
+        end else begin
+          pin_any_reg   <= 1'b1;
+          pin_start_reg <= s_pin_start;
+          pin_index_reg <= s_pin_index;
+          entry_seen_reg[s_pin_index[0]] <= 1'b1;
+          entry_next_reg[s_pin_index[0]*16+:16] <= s_pin_start + s_pin_cap + pin_overhead;
+          entry_slots_reg[s_pin_index[0]*4+:4] <= entry_slots_reg[s_pin_index[0]*4+:4] + 4'd1;
+          entry_onu_reg[s_pin_index[0]*8+:8] <= s_pin_onu;
+          entry_profile_reg[s_pin_index[0]*2+:2] <= s_pin_profile;
+        end
+      end
+    end
+  end
+
+  logic       pin_hold_reg;
+  logic [84:0] pin_data_reg;
+  logic       be_hold_reg;
+  logic [44:0] be_data_reg;
+
+  wire [84:0] pin_data = {
+    s_pin_end, s_pin_index, s_pin_slot, s_pin_start, s_pin_words, s_pin_cap, s_pin_bytes[15:0],
+    s_pin_onu, s_pin_profile, s_pin_last_slot
+  };
+  wire [44:0] be_data = {
+    s_be_end, s_be_index, s_be_alloc_id[0], s_be_onu, s_be_profile, s_be_words, s_be_status_request,
+    7'd0
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_hold_reg <= 1'b0;
+      be_hold_reg  <= 1'b0;
+    end else begin
+      pin_hold_reg <= s_pin_valid && !s_pin_ready;
+      be_hold_reg  <= s_be_valid && !s_be_ready;
+    end
+    pin_data_reg <= pin_data;
+    be_data_reg  <= be_data;
+  end
+
+  // INPUT CONTRACT
+  always @* begin
+    if (reset_seen_reg) begin
+      // configuration, fixed while a build runs and passed by the commit checks
+      if (building_reg) assume (cfg_now == cfg_reg);
+      assume (cfg_frame_length != 0 && cfg_frame_length <= FRAME_LIMIT);
+      assume (cfg_min_grant != 0);
+      for (int p = 0; p < 4; p++) assume (cfg_profile_overhead[p*10+:10] <= 3);
+      for (int q = 0; q < 4; q++) begin
+        if (cfg_quiet_enable[q]) begin
+          assume (cfg_quiet_length[q*16+:16] != 0);
+          assume ({1'b0, cfg_quiet_start[q*16+:16]} + {1'b0, cfg_quiet_length[q*16+:16]} <=
+                  {1'b0, cfg_frame_length});
+          for (int r = q + 1; r < 4; r++) begin
+            if (cfg_quiet_enable[r])
+              assume (cfg_quiet_start[r*16+:16] >= cfg_quiet_start[q*16+:16] + cfg_quiet_length[q*16+:16]);
+          end
+        end
+      end
+
+      // one build at a time
+      assume (!(build_start && building_reg));
+
+      // streams hold a beat until it is taken
+      if (pin_hold_reg) assume (s_pin_valid && pin_data == pin_data_reg);
+      if (be_hold_reg) assume (s_be_valid && be_data == be_data_reg);
+
+      // pinned items of one build, from the splitter
+      if (s_pin_valid) assume (building_reg && !build_start && !pin_ended_reg);
+      if (s_pin_valid && !s_pin_end) begin
+        assume (s_pin_index < FH_ALLOCS);
+        assume (s_pin_slot == entry_slots_reg[s_pin_index[0]*4+:4] && s_pin_slot < MAX_SPLITS);
+        assume (!pin_any_reg || s_pin_start > pin_start_reg ||
+                (s_pin_start == pin_start_reg && s_pin_index > pin_index_reg));
+        assume (s_pin_start >= pin_overhead);
+        assume ({1'b0, s_pin_start} + {1'b0, s_pin_cap} <= {1'b0, cfg_frame_length});
+        assume (s_pin_cap != 0 && s_pin_bytes < 32'h100);
+        if (pin_fixed >= s_pin_cap) assume (s_pin_words == s_pin_cap && s_pin_bytes == 0);
+        else
+          assume (s_pin_words == pin_bytes_words + pin_fixed &&
+                  s_pin_bytes <= {14'd0, s_pin_cap - pin_fixed, 2'b00});
+        if (entry_seen_reg[s_pin_index[0]]) begin
+          assume (s_pin_start >= entry_next_reg[s_pin_index[0]*16+:16]);
+          assume (s_pin_onu == entry_onu_reg[s_pin_index[0]*8+:8]);
+          assume (s_pin_profile == entry_profile_reg[s_pin_index[0]*2+:2]);
+        end
+      end
+
+      // the best-effort list follows dba_start
+      if (s_be_valid) assume (building_reg && dba_seen_reg && !be_ended_reg);
+      if (s_be_valid && !s_be_end) assume (s_be_words < 16'd64);
+    end
+  end
+
+  // RECORDS
+  wire [15:0] record_start = record_write_data[95:80];
+  wire [15:0] record_size = record_write_data[79:64];
+  wire [ 7:0] record_flags = record_write_data[63:56];
+  wire [ 7:0] record_onu = record_write_data[55:48];
+  wire [ 1:0] record_profile = record_write_data[47:46];
+  wire [15:0] record_tag = record_write_data[15:0];
+  wire        record_first = record_flags[1];
+  wire        record_grant = !record_flags[3];
+  wire [15:0] record_overhead = record_first ? overhead(record_profile) : 16'd0;
+
+  logic        list_open_reg;
+  logic [15:0] list_end_reg;
+  logic        list_grant_reg;
+  logic [ 7:0] list_onu_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      list_open_reg <= 1'b0;
+    end else if (record_write_valid) begin
+      list_open_reg  <= 1'b1;
+      list_end_reg   <= record_start + record_size;
+      list_grant_reg <= record_grant;
+      list_onu_reg   <= record_onu;
+    end
+  end
+
+  // WATCHED PINNED ITEM
+  logic [4:0] watch_index_reg;
+  logic [3:0] watch_slot_reg;
+  logic       watch_seen_reg;
+  logic [15:0] watch_start_reg;
+
+  always @(posedge clk) begin
+    watch_index_reg <= watch_index_reg;
+    watch_slot_reg  <= watch_slot_reg;
+    if (!rst_n || build_start) begin
+      watch_seen_reg <= 1'b0;
+    end else if (pin_take && !s_pin_end && s_pin_index == watch_index_reg &&
+                 s_pin_slot == watch_slot_reg) begin
+      watch_seen_reg  <= 1'b1;
+      watch_start_reg <= s_pin_start;
+    end
+  end
+
+  always @* begin
+    if (reset_seen_reg) assume (watch_index_reg < FH_ALLOCS && watch_slot_reg < MAX_SPLITS);
+  end
+
+  // PROPERTIES
+  always @(posedge clk) begin
+    if (active && record_write_valid) begin
+      // every span in [0, FL)
+      assert (record_size != 0);
+      assert (record_overhead <= record_start);
+      assert ({1'b0, record_start} + {1'b0, record_size} <= {1'b0, cfg_frame_length});
+
+      // no two spans overlap, overhead included, and records come in start order
+      assert (!list_open_reg || record_start - record_overhead >= list_end_reg);
+
+      // a grant without overhead continues the burst before it
+      if (record_grant && !record_first)
+        assert (list_open_reg && list_grant_reg && list_onu_reg == record_onu &&
+                list_end_reg == record_start);
+
+      // a pinned grant starts on its exact word
+      if (record_flags[0] && record_tag == {4'd0, watch_index_reg, 3'd0, watch_slot_reg})
+        assert (watch_seen_reg && record_start == watch_start_reg);
+    end
+  end
+
+  // REACH
+  always @(posedge clk) begin
+    if (active) begin
+      cover (record_write_valid);
+      cover (record_write_valid && list_open_reg);
+      cover (record_write_valid && record_flags[0]);
+      cover (build_done);
+    end
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+[tasks]
+conservation
+credit
+
+[options]
+mode bmc
+conservation: depth 5
+credit: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+conservation: read_slang -D NO_CREDIT --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
+credit: read_slang -D NO_CONSERVATION --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
+prep -top dsc_formal_ledger
+
+[files]
+rtl/dsc_defs.vh
+rtl/dsc_widths.vh
+rtl/dsc_ram_best_macro.vh
+rtl/dsc_ram_1r1w.v
+rtl/dsc_ram_1r1w_tiles.v
+rtl/dsc_ram_1r1w_macro.v
+rtl/dsc_ledger_queue.v
+rtl/dsc_ledger_lookup.v
+rtl/dsc_ledger_builds.v
+rtl/dsc_ledger_exposure.v
+rtl/dsc_ledger_control.v
+rtl/dsc_ledger.v
+dv/formal/dsc_formal_ledger.sv

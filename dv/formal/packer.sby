@@ -1,0 +1,39 @@
+[tasks]
+bmc
+prove
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 30
+prove: mode prove
+prove: depth 4
+reach: mode cover
+reach: depth 30
+
+[engines]
+bmc: smtbmc yices
+reach: smtbmc yices
+prove: abc pdr
+
+[script]
+read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_pinned.v dsc_packer_fill.v dsc_packer.v dsc_formal_packer.sv
+prep -top dsc_formal_packer
+prove: flatten
+prove: techmap
+prove: opt -fast
+prove: setundef -anyseq
+
+[files]
+rtl/dsc_defs.vh
+rtl/dsc_widths.vh
+rtl/dsc_ram_best_macro.vh
+rtl/dsc_fifo.v
+rtl/dsc_ram_1r1w.v
+rtl/dsc_ram_1r1w_tiles.v
+rtl/dsc_ram_1r1w_macro.v
+rtl/dsc_packer_head.v
+rtl/dsc_packer_pinned.v
+rtl/dsc_packer_fill.v
+rtl/dsc_packer.v
+dv/formal/dsc_formal_packer.sv
