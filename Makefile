@@ -167,10 +167,10 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.stat
 SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 reg_slice ledger.conservation ledger.credit packer.bmc
+FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice
 
 # $(call sby_option,file,task,option) reads "task: option value" or "option value"
-sby_option = $$( { sed -n 's/^$(2): *$(3)  *//p' $(1); sed -n 's/^$(3)  *//p' $(1); } 2>/dev/null | head -n 1)
+sby_option = $$( { sed -n "s/^$(2): *$(3)  *//p" $(1); sed -n "s/^$(3)  *//p" $(1); } 2>/dev/null | head -n 1)
 
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD_DIR)/formal/$(p)/result)
 	@$(call summarize,$^)

@@ -74,6 +74,47 @@ module dsc_emitter_checker (
   assert property (!$isunknown({m_axis_rec_tvalid, sent_valid, list_done, build_discard}))
   else $error("emitter control output unknown");
 
+  // LIST ORDER AND PROGRESS
+  // A list runs from its first valid beat to its last beat. Its records leave
+  // in increasing start word, and once begun it never leaves TVALID low for
+  // more than STALL_LIMIT cycles in a row.
+  localparam int STALL_LIMIT = 8;
+
+  logic                   list_open;
+  logic                   list_record;
+  logic [`DSC_WORD_W-1:0] list_start;
+  int                     stall_cycles;
+
+  wire [`DSC_WORD_W-1:0] beat_start = m_axis_rec_tdata[16+:`DSC_WORD_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_open    <= 1'b0;
+      list_record  <= 1'b0;
+      stall_cycles <= 0;
+    end else begin
+      if (beat_move && m_axis_rec_tlast) begin
+        list_open   <= 1'b0;
+        list_record <= 1'b0;
+      end else if (m_axis_rec_tvalid) begin
+        list_open <= 1'b1;
+      end
+      if (beat_move && !second_beat) begin
+        list_record <= !m_axis_rec_tlast;
+        list_start  <= beat_start;
+      end
+      stall_cycles <= (list_open && !m_axis_rec_tvalid) ? stall_cycles + 1 : 0;
+    end
+  end
+
+  assert_start_order :
+  assert property (m_axis_rec_tvalid && !second_beat && list_record |-> beat_start > list_start)
+  else $error("record at word %0d after one at %0d in the same list", beat_start, list_start);
+
+  assert_list_progress :
+  assert property (stall_cycles < STALL_LIMIT)
+  else $error("begun list without a beat for %0d cycles", stall_cycles);
+
   // LIST EVENTS
   assert_sent_after_record :
   assert property (sent_valid |-> $past(beat_move && second_beat))

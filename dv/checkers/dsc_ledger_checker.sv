@@ -170,18 +170,21 @@ module dsc_ledger_checker #(
   // ONE CREDIT PER OUTCOME
   // Outcomes pass an in-order pipeline of fixed latency, one per cycle at
   // most. Its drop events come MATCH_LATENCY cycles after the outcome, and
-  // its credit reaches DELIVERED one cycle later. An outcome with no drop
-  // event has been matched, and a later outcome with the same frame and tag
-  // must then credit nothing, until that tag is sent again and opens a new
-  // exposure.
+  // its credit reaches DELIVERED one cycle later. Once an outcome with no drop
+  // event has been matched, a later outcome with the same frame and tag must
+  // credit nothing, unless the tag was sent again in between, which opens a
+  // new exposure. Each outcome carries the count of sendings of its tag seen
+  // at its arrival, and only one of the same count as a matched one repeats.
   localparam int MATCH_LATENCY = 4;
   localparam logic [22:0] DROP_EVENTS = 23'h001C00;  // OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN
 
   typedef logic [`DSC_FRAME_W+`DSC_TAG_W-1:0] outcome_key_t;
 
-  bit                         matched_tags[outcome_key_t];
+  int unsigned                sendings        [outcome_key_t];
+  int unsigned                matched_sending [outcome_key_t];
   logic [MATCH_LATENCY-1:0]   outcome_pipe;
-  outcome_key_t               outcome_keys[MATCH_LATENCY];
+  outcome_key_t               outcome_keys    [MATCH_LATENCY];
+  int unsigned                outcome_sendings[MATCH_LATENCY];
   logic                       repeat_reg;
   logic [`DSC_FH_INDEX_W-1:0] repeat_entry_reg;
   logic [FH_ALLOCS*32-1:0]    delivered_last;
@@ -195,17 +198,25 @@ module dsc_ledger_checker #(
   always_ff @(posedge clk) begin
     delivered_last <= delivered;
     if (!rst_n) begin
-      matched_tags.delete();
+      sendings.delete();
+      matched_sending.delete();
       outcome_pipe <= '0;
       repeat_reg   <= 1'b0;
     end else begin
+      if (sent_valid) sendings[sent_key] = sendings.exists(sent_key) ? sendings[sent_key] + 1 : 1;
       outcome_pipe <= {outcome_pipe[MATCH_LATENCY-2:0], outcome_valid && outcome_index < FH_ALLOCS};
       outcome_keys[0] <= outcome_key;
-      for (int k = 1; k < MATCH_LATENCY; k++) outcome_keys[k] <= outcome_keys[k-1];
-      repeat_reg <= judged && matched_tags.exists(judged_key);
+      outcome_sendings[0] <= sendings.exists(outcome_key) ? sendings[outcome_key] : 0;
+      for (int k = 1; k < MATCH_LATENCY; k++) begin
+        outcome_keys[k]     <= outcome_keys[k-1];
+        outcome_sendings[k] <= outcome_sendings[k-1];
+      end
+      repeat_reg <= judged && matched_sending.exists(judged_key) &&
+          matched_sending[judged_key] == outcome_sendings[MATCH_LATENCY-1];
       repeat_entry_reg <= judged_key[`DSC_TAG_SUB_W+:`DSC_FH_INDEX_W];
-      if (judged && !judged_dropped) matched_tags[judged_key] = 1'b1;
-      if (sent_valid) matched_tags.delete(sent_key);
+      if (judged && !judged_dropped) begin
+        matched_sending[judged_key] = outcome_sendings[MATCH_LATENCY-1];
+      end
     end
   end
 

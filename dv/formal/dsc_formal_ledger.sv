@@ -275,8 +275,8 @@ module dsc_formal_ledger #(
   // A chosen tag (frame, entry, slot) is watched. The outcome pipeline is in
   // order with a fixed latency: its drop events come MATCH_LATENCY cycles
   // after the outcome and its credit reaches DELIVERED a cycle later. Once an
-  // outcome for the tag has been matched (no drop event), a later one must
-  // credit nothing until the tag is sent again, which opens a new exposure.
+  // outcome for the tag has been matched (no drop event), a later one that
+  // arrives before the tag is sent again must credit nothing.
   logic [31:0] watch_frame_reg;
   logic [ 4:0] watch_index_reg;
   logic [ 3:0] watch_slot_reg;
@@ -293,29 +293,51 @@ module dsc_formal_ledger #(
       sent_tag[15:7] == {4'd0, watch_index_reg} && sent_tag[6:0] == {3'd0, watch_slot_reg};
   wire dropped = |(event_ledger & 23'h001C00);  // OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN
 
+  // Each sending of the tag starts a new exposure. An outcome carries the
+  // count of sendings seen at its arrival, and only an outcome of the same
+  // count as a matched one is a repeat.
   logic [MATCH_LATENCY-1:0] watch_pipe_reg;
+  logic [              7:0] sendings_reg;
+  logic [              7:0] sending_pipe_reg [MATCH_LATENCY];
   logic                     matched_reg;
+  logic [              7:0] matched_sending_reg;
   logic                     repeat_reg;
   logic [             31:0] delivered_before_reg;
 
-  wire judged = watch_pipe_reg[MATCH_LATENCY-1];
+  wire       judged = watch_pipe_reg[MATCH_LATENCY-1];
+  wire [7:0] judged_sending = sending_pipe_reg[MATCH_LATENCY-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       watch_pipe_reg <= '0;
+      sendings_reg   <= '0;
       matched_reg    <= 1'b0;
       repeat_reg     <= 1'b0;
     end else begin
       watch_pipe_reg <= {watch_pipe_reg[MATCH_LATENCY-2:0], watch_outcome};
-      repeat_reg     <= judged && matched_reg;
-      if (watch_sent) matched_reg <= 1'b0;
-      else if (judged && !dropped) matched_reg <= 1'b1;
+      if (watch_sent) sendings_reg <= sendings_reg + 8'd1;
+      repeat_reg <= judged && matched_reg && matched_sending_reg == judged_sending;
+      if (judged && !dropped) begin
+        matched_reg         <= 1'b1;
+        matched_sending_reg <= judged_sending;
+      end
     end
+    sending_pipe_reg[0] <= sendings_reg + 8'(watch_sent);
+    for (int k = 1; k < MATCH_LATENCY; k++) sending_pipe_reg[k] <= sending_pipe_reg[k-1];
     delivered_before_reg <= delivered[watch_index_reg*32+:32];
   end
 
   always @* begin
     if (reset_seen_reg) assume (watch_index_reg < FH_ALLOCS);
+  end
+
+  // REACH
+  always @(posedge clk) begin
+    if (active) begin
+      cover (judged && !dropped);
+      cover (repeat_reg);
+      cover (delivered_valid);
+    end
   end
 
 `ifndef NO_CREDIT

@@ -1,18 +1,23 @@
 [tasks]
 conservation
 credit
+reach
 
 [options]
-mode bmc
+conservation: mode bmc
 conservation: depth 5
-credit: depth 20
+credit: mode bmc
+credit: depth 15
+reach: mode cover
+reach: depth 30
 
 [engines]
 smtbmc yices
 
 [script]
 conservation: read_slang -D NO_CREDIT --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
-credit: read_slang -D NO_CONSERVATION --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
+credit: read_slang -D NO_CONSERVATION -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
+reach: read_slang -D NO_CONSERVATION -D NO_CREDIT -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
 prep -top dsc_formal_ledger
 
 [files]

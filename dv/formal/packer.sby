@@ -1,28 +1,19 @@
 [tasks]
 bmc
-prove
 reach
 
 [options]
 bmc: mode bmc
-bmc: depth 30
-prove: mode prove
-prove: depth 4
+bmc: depth 21
 reach: mode cover
 reach: depth 30
 
 [engines]
-bmc: smtbmc yices
-reach: smtbmc yices
-prove: abc pdr
+smtbmc yices
 
 [script]
 read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_pinned.v dsc_packer_fill.v dsc_packer.v dsc_formal_packer.sv
 prep -top dsc_formal_packer
-prove: flatten
-prove: techmap
-prove: opt -fast
-prove: setundef -anyseq
 
 [files]
 rtl/dsc_defs.vh

@@ -1,0 +1,27 @@
+[tasks]
+bmc
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 13
+reach: mode cover
+reach: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top dsc_formal_emitter dsc_fifo.v dsc_ram_1p_macro.v dsc_ram_1p_tiles.v dsc_ram_1p.v dsc_emitter.v dsc_formal_emitter.sv
+prep -top dsc_formal_emitter
+
+[files]
+rtl/dsc_defs.vh
+rtl/dsc_widths.vh
+rtl/dsc_ram_best_macro.vh
+rtl/dsc_fifo.v
+rtl/dsc_ram_1p_macro.v
+rtl/dsc_ram_1p_tiles.v
+rtl/dsc_ram_1p.v
+rtl/dsc_emitter.v
+dv/formal/dsc_formal_emitter.sv
