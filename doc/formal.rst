@@ -114,9 +114,9 @@ weak:
 * In the packer harness the first record can be written 19 cycles after reset
   at the earliest (a cover of the same harness, ``packer.reach``), so depth
   PACKER_DEPTH checks only the first records of the first build.
-* In the ledger harness a matched outcome is reachable at cycle 10 and a
-  second outcome for the same tag at cycle 13 (``ledger.reach``), so the credit
-  check runs on a few cycles of such traces.
+* In the ledger harness a matched outcome is reachable at cycle 14 and the
+  credit of a second outcome for the same tag is checked from cycle 17 on
+  (``ledger.reach``), so depth CREDIT_DEPTH covers the earliest such traces.
 * In the emitter harness the first list can end at cycle 9 and a second
   record of a list can start at cycle 8 (``emitter.reach``), so depth
   EMITTER_DEPTH covers the first short lists only.
@@ -156,6 +156,9 @@ the ledger takes them. The assumptions are:
 * ``scheduled_bytes`` and an entry's total scheduled bytes in one build stay
   below ``2**18``;
 * report, flush and scheduled indices name fronthaul entries;
+* strobes come at least the minimum strobe spacing apart, so at most one falls
+  inside the depth of the proof, and the one list that follows it carries the
+  strobe's frame in ``sent_frame`` and ``list_frame``;
 * outcomes and sent records are at least two cycles apart (two-beat
   messages), ``list_done`` comes with a ``sent_valid`` and never with
   ``build_discard``;

@@ -142,6 +142,9 @@ module dsc_formal_ledger #(
   logic       outcome_last_reg;
   logic [3:0] since_outcome_reg;
   logic [FH_ALLOCS*18-1:0] build_bytes_reg;
+  logic       strobe_seen_reg;
+  logic [31:0] strobe_frame_reg;
+  logic       list_ended_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,7 +153,14 @@ module dsc_formal_ledger #(
       outcome_last_reg  <= 1'b0;
       since_outcome_reg <= 4'd15;
       build_bytes_reg   <= '0;
+      strobe_seen_reg   <= 1'b0;
+      list_ended_reg    <= 1'b0;
     end else begin
+      if (strobe_event) begin
+        strobe_seen_reg  <= 1'b1;
+        strobe_frame_reg <= strobe_frame;
+      end
+      if (list_done) list_ended_reg <= 1'b1;
       if (build_start) building_reg <= 1'b1;
       else if (build_done) building_reg <= 1'b0;
       sent_last_reg    <= sent_valid;
@@ -180,6 +190,14 @@ module dsc_formal_ledger #(
 
       // report store events name fronthaul entries
       assume (ledger_report_index < FH_ALLOCS && ledger_flush_index < FH_ALLOCS);
+
+      // strobes come at least the minimum strobe spacing apart, so at most
+      // one falls inside the depth of the proof, and its list follows it with
+      // the strobe's frame
+      assume (!(strobe_event && strobe_seen_reg));
+      if (sent_valid || list_done)
+        assume (strobe_seen_reg && !list_ended_reg && sent_frame == strobe_frame_reg &&
+                list_frame == strobe_frame_reg);
 
       // two-beat messages and records
       assume (!(outcome_valid && outcome_last_reg));

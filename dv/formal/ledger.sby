@@ -7,7 +7,7 @@ reach
 conservation: mode bmc
 conservation: depth 5
 credit: mode bmc
-credit: depth 15
+credit: depth 19
 reach: mode cover
 reach: depth 30
 
