@@ -1,4 +1,8 @@
 // DBA walk pipeline: one Alloc-ID entry per cycle, each grant charged against the capacity in list order.
+
+`include "dsc_widths.vh"
+`include "dsc_dba_widths.vh"
+
 module dsc_dba_walk #(
     parameter integer ONUS         = 128,
     parameter integer ALLOCS       = 512,
@@ -10,63 +14,63 @@ module dsc_dba_walk #(
     input wire rst_n,
 
     // Control
-    input  wire                      list_begin,
-    input  wire [              16:0] list_capacity,
-    input  wire                      walk_start,
-    input  wire [               1:0] walk_kind,
-    input  wire [               1:0] walk_class,
-    input  wire [              15:0] walk_share,
-    input  wire [               8:0] walk_first,
-    output wire                      walk_issuing,
-    output wire                      walk_empty,
-    output wire [              16:0] capacity_left,
-    output wire [4*WEIGHT_SUM_W-1:0] weight_sums,
-    input  wire                      end_push,
-    output wire                      end_room,
+    input  wire                            list_begin,
+    input  wire [ `DSC_DBA_CAPACITY_W-1:0] list_capacity,
+    input  wire                            walk_start,
+    input  wire [`DSC_DBA_WALK_KIND_W-1:0] walk_kind,
+    input  wire [        `DSC_CLASS_W-1:0] walk_class,
+    input  wire [    `DSC_DBA_SHARE_W-1:0] walk_share,
+    input  wire [        `DSC_INDEX_W-1:0] walk_first,
+    output wire                            walk_issuing,
+    output wire                            walk_empty,
+    output wire [ `DSC_DBA_CAPACITY_W-1:0] capacity_left,
+    output wire [      4*WEIGHT_SUM_W-1:0] weight_sums,
+    input  wire                            end_push,
+    output wire                            end_room,
 
     // Configuration
     input wire [ONUS-1:0] cfg_onu_active,
-    input wire [    15:0] cfg_poll_words,
-    input wire [    15:0] cfg_poll_interval,
-    input wire [    39:0] cfg_profile_overhead,
+    input wire [`DSC_WORD_W-1:0] cfg_poll_words,
+    input wire [`DSC_WORD_W-1:0] cfg_poll_interval,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
 
     // Alloc-ID table
-    output wire        alloc_rd_enable,
-    output wire [ 8:0] alloc_rd_index,
-    input  wire [71:0] alloc_rd_data,
+    output wire                          alloc_rd_enable,
+    output wire [      `DSC_INDEX_W-1:0] alloc_rd_index,
+    input  wire [`DSC_ALLOC_ENTRY_W-1:0] alloc_rd_data,
 
     // Demand and state RAMs
-    output wire        demand_read_enable,
-    output wire [ 8:0] demand_read_index,
-    input  wire [24:0] demand_read_data,
-    output wire        demand_write_enable,
-    output wire [ 8:0] demand_write_index,
-    output wire [24:0] demand_write_data,
-    output wire        state_read_enable,
-    output wire [ 8:0] state_read_index,
-    input  wire [95:0] state_read_data,
-    output wire        state_write_enable,
-    output wire [ 8:0] state_write_index,
-    output wire [95:0] state_write_data,
+    output wire                              demand_read_enable,
+    output wire [          `DSC_INDEX_W-1:0] demand_read_index,
+    input  wire [`DSC_DBA_DEMAND_WORD_W-1:0] demand_read_data,
+    output wire                              demand_write_enable,
+    output wire [          `DSC_INDEX_W-1:0] demand_write_index,
+    output wire [`DSC_DBA_DEMAND_WORD_W-1:0] demand_write_data,
+    output wire                              state_read_enable,
+    output wire [          `DSC_INDEX_W-1:0] state_read_index,
+    input  wire [      `DSC_DBA_STATE_W-1:0] state_read_data,
+    output wire                              state_write_enable,
+    output wire [          `DSC_INDEX_W-1:0] state_write_index,
+    output wire [      `DSC_DBA_STATE_W-1:0] state_write_data,
 
     // Best-effort list
-    output wire        m_be_valid,
-    input  wire        m_be_ready,
-    output wire        m_be_end,
-    output wire [ 8:0] m_be_index,
-    output wire [13:0] m_be_alloc_id,
-    output wire [ 7:0] m_be_onu,
-    output wire [ 1:0] m_be_profile,
-    output wire [15:0] m_be_words,
-    output wire        m_be_status_request
+    output wire                       m_be_valid,
+    input  wire                       m_be_ready,
+    output wire                       m_be_end,
+    output wire [   `DSC_INDEX_W-1:0] m_be_index,
+    output wire [`DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
+    output wire [     `DSC_ONU_W-1:0] m_be_onu,
+    output wire [ `DSC_PROFILE_W-1:0] m_be_profile,
+    output wire [    `DSC_WORD_W-1:0] m_be_words,
+    output wire                       m_be_status_request
 );
 
   `include "dsc_defs.vh"
   `include "dsc_dba_fields.vh"
 
   // SIZES
-  localparam integer CAPACITY_W = WORD_W + 1;
-  localparam integer SHARE_W = 16;
+  localparam integer CAPACITY_W = `DSC_DBA_CAPACITY_W;
+  localparam integer SHARE_W = `DSC_DBA_SHARE_W;
   localparam integer PRODUCT_W = SHARE_W + WEIGHT_W;
   localparam integer SUM_W = PRODUCT_W + 1;
   localparam integer WRITE_STAGE = 9;  // stage of the RAM write and the list push
@@ -489,8 +493,7 @@ module dsc_dba_walk #(
   };
 
   wire item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
-  wire [ITEM_W-1:0] item = {
-    1'b0,
+  wire [ITEM_W-2:0] item_fields = {
     flow_index_reg[WRITE_STAGE],
     s9_ride[RIDE_ALLOC_ID_LSB+:ALLOC_ID_W],
     s9_ride[RIDE_ONU_LSB+:ONU_W],
@@ -539,6 +542,8 @@ module dsc_dba_walk #(
 
   // LIST FIFO
   // Every entry in flight holds a place, so a push never meets a full FIFO.
+  // The end beat is zeroed at the output, where its bit selects, because
+  // end_push would otherwise drive the data of every FIFO entry.
   wire list_valid;
   wire [ITEM_W-1:0] list_data;
 
@@ -550,7 +555,7 @@ module dsc_dba_walk #(
       .rst_n  (rst_n),
       .s_valid(item_push | end_push),
       .s_ready(list_ready),
-      .s_data (end_push ? end_item : item),
+      .s_data ({end_push, item_fields}),
       .m_valid(list_valid),
       .m_ready(m_be_ready),
       .m_data (list_data),
@@ -571,14 +576,16 @@ module dsc_dba_walk #(
   assign state_read_enable = issue;
   assign state_read_index = issue_index_reg;
 
+  wire [ITEM_W-1:0] list_item = list_data[ITEM_END_BIT] ? end_item : list_data;
+
   assign m_be_valid = list_valid;
-  assign m_be_end = list_data[ITEM_END_BIT];
-  assign m_be_index = list_data[ITEM_INDEX_LSB+:INDEX_W];
-  assign m_be_alloc_id = list_data[ITEM_ALLOC_ID_LSB+:ALLOC_ID_W];
-  assign m_be_onu = list_data[ITEM_ONU_LSB+:ONU_W];
-  assign m_be_profile = list_data[ITEM_PROFILE_LSB+:PROFILE_W];
-  assign m_be_words = list_data[ITEM_WORDS_LSB+:WORD_W];
-  assign m_be_status_request = list_data[ITEM_REQUEST_BIT];
+  assign m_be_end = list_item[ITEM_END_BIT];
+  assign m_be_index = list_item[ITEM_INDEX_LSB+:INDEX_W];
+  assign m_be_alloc_id = list_item[ITEM_ALLOC_ID_LSB+:ALLOC_ID_W];
+  assign m_be_onu = list_item[ITEM_ONU_LSB+:ONU_W];
+  assign m_be_profile = list_item[ITEM_PROFILE_LSB+:PROFILE_W];
+  assign m_be_words = list_item[ITEM_WORDS_LSB+:WORD_W];
+  assign m_be_status_request = list_item[ITEM_REQUEST_BIT];
 
   wire unused = &{1'b0, product_valid, product_tag};
 
