@@ -121,16 +121,18 @@ weak:
   record of a list can start at cycle 8 (``emitter.reach``), so depth
   EMITTER_DEPTH covers the first short lists only.
 * The conservation check is bounded to 5 cycles, which reaches reports,
-  flushes and regrants but no sent list or outcome. From the sixth cycle on,
-  each solver we tried (yices, bitwuzla and boolector through smtbmc, abc
-  bmc3, and abc pdr) ran for more than ten minutes without an answer, also at
-  one entry and with the comparison cut to the low 8 bits.
+  flushes and regrants but no sent list or outcome. At the sixth cycle yices
+  ran for ten minutes without an answer. bitwuzla, boolector and abc bmc3 were
+  stopped after two to three minutes at the same cycle, and neither a build
+  with one entry nor a comparison of the low 8 bits only got further.
 
-k-induction fails on both the packer and the ledger harness without further
-invariants on the units' internal state (in the ledger, for example, that the
-build context being filled holds no more than the bytes scheduled in the
-build). Such invariants would tie the proofs to the state that is being
-restructured, so they were not written.
+k-induction (smtbmc, up to 4 steps) fails on the packer and the ledger harness
+without further invariants on the units' internal state. In the ledger, for
+example, it needs that the build context being filled holds no more than the
+bytes scheduled in the build. Such invariants would tie the proofs to the
+build contexts and the placement stack, so they were not written. abc pdr on
+the packer harness had not converged after 12 minutes. The emitter was not
+tried unbounded.
 
 Harnesses
 =========

@@ -14,6 +14,8 @@ depth4: read_slang -G WIDTH=4 -G DEPTH=4 --top dsc_formal_fifo dsc_fifo.v dsc_fo
 prep -top dsc_formal_fifo
 
 [files]
+rtl/dsc_widths.vh
+rtl/dsc_defs.vh
 rtl/dsc_fifo.v
 dv/formal/dsc_formal_token.sv
 dv/formal/dsc_formal_fifo.sv
