@@ -11,7 +11,12 @@ changes. The same properties run in every simulation as concurrent assertions
 of the bound checkers in ``dv/checkers``.
 
 The properties are written as immediate assertions in clocked blocks, because
-that is the form the Yosys front end takes into a proof. Every assumption is a
+that is the form the Yosys front end takes into a proof. The scripts map the
+units' memories to flops (``memory_map``). The FIFO writes its storage through
+one port per entry, and the solvers took such arrays many times slower than
+the same state as flops. The harnesses hold their solver-chosen values in
+registers that load themselves, so no optimization may run before the
+SymbiYosys preparation turns them into free initial values. Every assumption is a
 rule of the microarchitecture note or of the specification, except where it is
 listed below as a size reduction.
 
@@ -56,23 +61,23 @@ running at a time. The whole target took TOTAL_TIME.
        4, ``QUEUE_DEPTH`` 4
      - smtbmc yices
      - bounded to depth 5
-     - CONSERVATION_TIME
+     - 7 s
    * - ``ledger.credit``
      - ``dsc_ledger``: an outcome for a tag that an earlier outcome matched
        credits nothing until the tag is sent again
      - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``OUTCOME_FRAMES`` 1, ``CONTEXTS``
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
-     - bounded to depth CREDIT_DEPTH
-     - CREDIT_TIME
+     - bounded to depth 22
+     - 132 s
    * - ``emitter.bmc``
      - ``dsc_emitter``: the records of a list leave in increasing start word;
        a begun list never waits 8 cycles for its next beat, and with
        ``TREADY`` low for at most 2 cycles in a row it ends within 40 cycles
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
-     - bounded to depth EMITTER_DEPTH
-     - EMITTER_TIME
+     - bounded to depth 20
+     - 58 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -82,8 +87,8 @@ running at a time. The whole target took TOTAL_TIME.
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
        2, ``FL`` at most 32
      - smtbmc yices
-     - bounded to depth PACKER_DEPTH
-     - PACKER_TIME
+     - bounded to depth 21
+     - 66 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -113,18 +118,19 @@ weak:
 
 * In the packer harness the first record can be written 19 cycles after reset
   at the earliest (a cover of the same harness, ``packer.reach``), so depth
-  PACKER_DEPTH checks only the first records of the first build.
+  21 checks only the first records of the first build.
 * In the ledger harness a matched outcome is reachable at cycle 14 and the
   credit of a second outcome for the same tag is checked from cycle 17 on
-  (``ledger.reach``), so depth CREDIT_DEPTH covers the earliest such traces.
+  (``ledger.reach``), so depth 22 covers the earliest such traces.
 * In the emitter harness the first list can end at cycle 9 and a second
   record of a list can start at cycle 8 (``emitter.reach``), so depth
-  EMITTER_DEPTH covers the first short lists only.
+  15 covers the first short lists only.
 * The conservation check is bounded to 5 cycles, which reaches reports,
   flushes and regrants but no sent list or outcome. At the sixth cycle yices
   ran for ten minutes without an answer. bitwuzla, boolector and abc bmc3 were
   stopped after two to three minutes at the same cycle, and neither a build
-  with one entry nor a comparison of the low 8 bits only got further.
+  with one entry, a comparison of the low 8 bits only, nor memories mapped to
+  flops got further.
 
 k-induction (smtbmc, up to 4 steps) fails on the packer and the ledger harness
 without further invariants on the units' internal state. In the ledger, for

@@ -4,7 +4,7 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 20
 reach: mode cover
 reach: depth 40
 
@@ -14,6 +14,7 @@ smtbmc yices
 [script]
 read_slang --top dsc_formal_emitter dsc_fifo.v dsc_ram_1p_macro.v dsc_ram_1p_tiles.v dsc_ram_1p.v dsc_emitter.v dsc_formal_emitter.sv
 prep -top dsc_formal_emitter
+memory_map
 
 [files]
 rtl/dsc_defs.vh

@@ -7,7 +7,7 @@ reach
 conservation: mode bmc
 conservation: depth 5
 credit: mode bmc
-credit: depth 19
+credit: depth 22
 reach: mode cover
 reach: depth 30
 
@@ -19,6 +19,7 @@ conservation: read_slang -D NO_CREDIT --top dsc_formal_ledger dsc_ram_1r1w.v dsc
 credit: read_slang -D NO_CONSERVATION -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
 reach: read_slang -D NO_CONSERVATION -D NO_CREDIT -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
 prep -top dsc_formal_ledger
+memory_map
 
 [files]
 rtl/dsc_defs.vh

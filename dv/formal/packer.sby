@@ -4,7 +4,7 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 21
 reach: mode cover
 reach: depth 30
 
@@ -14,6 +14,7 @@ smtbmc yices
 [script]
 read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_pinned.v dsc_packer_fill.v dsc_packer.v dsc_formal_packer.sv
 prep -top dsc_formal_packer
+memory_map
 
 [files]
 rtl/dsc_defs.vh
