@@ -38,6 +38,10 @@
 `define DSC_RECORD_W 128
 `define DSC_ALLOC_ENTRY_W 72
 `define DSC_STROBE_KIND_W 2
+`define DSC_CONV_CLASS_W 2
+`define DSC_CONV_META_W 32
+`define DSC_TOD_OFFSET_W 32
+`define DSC_CYCLES_W 16
 `define DSC_FLAGS_W 8
 `define DSC_LIST_SOURCE_W 2
 `define DSC_FREE_WORDS_W 32

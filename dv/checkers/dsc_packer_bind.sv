@@ -37,8 +37,8 @@ bind dsc_packer dsc_packer_checker #(
     .evict              (pinned.evict),
     .refill_land        (pinned.refill_insert),
     .refill_arrive      (pinned.refill2_valid_reg),
-    .spill_add_valid    (pinned.spill_add_valid_reg),
-    .split_write        (pinned.state_reg == 4'd4),
+    .spill_add_valid    (pinned.spill_lands_head),
+    .split_write        (pinned.resplit),
     .waiting_refill     (pinned.head_item && pinned.top_missing &&
                          (pinned.state_reg == 4'd1 || pinned.state_reg == 4'd2)),
     .stack_read_enable  (stack_ram.read_enable),
@@ -51,7 +51,7 @@ bind dsc_packer dsc_packer_checker #(
     .fill_abandon       (fill.finish_entry && fill.state_reg == 3'd2 && fill.grant_valid_reg &&
                          !fill.stop_reg && !fill.list_done_reg),
     .fill_fragment      (fill.place_fragment),
-    .fill_joins         (fill.eval_join_reg),
+    .fill_joins         (fill.joins_burst),
     .fill_gap_full      (fill.place_fragment && !fill.take_all),
     .record_cap         (fill.record_cap)
 );
