@@ -124,7 +124,7 @@ weak:
   (``ledger.reach``), so depth 22 covers the earliest such traces.
 * In the emitter harness the first list can end at cycle 9 and a second
   record of a list can start at cycle 8 (``emitter.reach``), so depth
-  15 covers the first short lists only.
+  20 covers the first short lists only.
 * The conservation check is bounded to 5 cycles, which reaches reports,
   flushes and regrants but no sent list or outcome. At the sixth cycle yices
   ran for ten minutes without an answer. bitwuzla, boolector and abc bmc3 were
