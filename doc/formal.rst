@@ -23,8 +23,11 @@ listed below as a size reduction.
 Results
 =======
 
-The times were measured on one core of the 8-core machine, with two proofs
-running at a time. The whole target took TOTAL_TIME.
+The times were measured with two proofs running at a time, on the 8-core
+machine shared with other jobs at a load average of about 30. With the packer
+bounded to depth 21 the whole target took 2 minutes 37 seconds. At depth 23 the
+packer proof alone took about 570 seconds, so the target takes about 10
+minutes on such a machine.
 
 .. list-table::
    :header-rows: 1
@@ -41,19 +44,19 @@ running at a time. The whole target took TOTAL_TIME.
      - ``WIDTH`` 4, ``DEPTH`` 3
      - abc pdr
      - proved
-     - 1 s
+     - 3 s
    * - ``fifo.depth4``
      - the same
      - ``WIDTH`` 4, ``DEPTH`` 4
      - abc pdr
      - proved
-     - 2 s
+     - 4 s
    * - ``reg_slice``
      - ``dsc_reg_slice``: the same, with at most two words held
      - ``WIDTH`` 4
      - abc pdr
      - proved
-     - 1 s
+     - 2 s
    * - ``ledger.conservation``
      - ``dsc_ledger``: ``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` for
        every entry at every cycle
@@ -61,7 +64,7 @@ running at a time. The whole target took TOTAL_TIME.
        4, ``QUEUE_DEPTH`` 4
      - smtbmc yices
      - bounded to depth 5
-     - 7 s
+     - 10 s
    * - ``ledger.credit``
      - ``dsc_ledger``: an outcome for a tag that an earlier outcome matched
        credits nothing until the tag is sent again
@@ -69,7 +72,7 @@ running at a time. The whole target took TOTAL_TIME.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 22
-     - 132 s
+     - 148 s
    * - ``emitter.bmc``
      - ``dsc_emitter``: the records of a list leave in increasing start word;
        a begun list never waits 8 cycles for its next beat, and with
@@ -77,7 +80,7 @@ running at a time. The whole target took TOTAL_TIME.
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
      - bounded to depth 20
-     - 58 s
+     - 74 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -87,8 +90,8 @@ running at a time. The whole target took TOTAL_TIME.
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
        2, ``FL`` at most 32
      - smtbmc yices
-     - bounded to depth 21
-     - 66 s
+     - bounded to depth 23
+     - 570 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -117,8 +120,9 @@ The depths are short against the units' latencies, so the bounded results are
 weak:
 
 * In the packer harness the first record can be written 19 cycles after reset
-  at the earliest (a cover of the same harness, ``packer.reach``), so depth
-  21 checks only the first records of the first build.
+  at the earliest and the first pinned record 22 cycles after reset (covers of
+  the same harness, ``packer.reach``), so depth 23 checks only the
+  first records of the first build.
 * In the ledger harness a matched outcome is reachable at cycle 14 and the
   credit of a second outcome for the same tag is checked from cycle 17 on
   (``ledger.reach``), so depth 22 covers the earliest such traces.

@@ -4,7 +4,7 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 21
+bmc: depth 23
 reach: mode cover
 reach: depth 30
 
