@@ -25,6 +25,7 @@ memory_map
 rtl/dsc_defs.vh
 rtl/dsc_widths.vh
 rtl/dsc_ram_best_macro.vh
+rtl/dsc_ledger_widths.vh
 rtl/dsc_ram_1r1w.v
 rtl/dsc_ram_1r1w_tiles.v
 rtl/dsc_ram_1r1w_macro.v
