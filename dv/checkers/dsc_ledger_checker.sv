@@ -1,53 +1,62 @@
 // Byte conservation, hand-off timing and readout checks for dsc_ledger.
+`include "dsc_widths.vh"
+
 module dsc_ledger_checker #(
     parameter int FH_ALLOCS = 32,
     parameter int OUTCOME_FRAMES = 4,
-    parameter int CONTEXTS = 6
+    parameter int CONTEXTS = 6,
+    parameter int FRAME_BYTES_W = 18
 ) (
     input logic clk,
     input logic rst_n,
     input logic init_done_ledger,
 
     // Ports of the ledger
-    input logic                    ledger_report_valid,
-    input logic [             4:0] ledger_report_index,
-    input logic [            15:0] ledger_report_bytes,
-    input logic                    ledger_flush_valid,
-    input logic [             4:0] ledger_flush_index,
-    input logic [            31:0] ledger_flush_bytes,
-    input logic                    scheduled_valid,
-    input logic [             4:0] scheduled_index,
-    input logic [            31:0] scheduled_bytes,
-    input logic                    build_start,
-    input logic                    build_done,
-    input logic [   FH_ALLOCS-1:0] cfg_fh_flush,
-    input logic [FH_ALLOCS*24-1:0] cfg_fh_regrant_bound,
-    input logic [FH_ALLOCS*32-1:0] regrant_bytes,
-    input logic                    outcome_valid,
-    input logic                    readout_request,
-    input logic [            15:0] readout_address,
-    input logic                    readout_ack,
-    input logic [            22:0] event_ledger,
+    input logic                                ledger_report_valid,
+    input logic [         `DSC_FH_INDEX_W-1:0] ledger_report_index,
+    input logic [     `DSC_REPORT_BYTES_W-1:0] ledger_report_bytes,
+    input logic                                ledger_flush_valid,
+    input logic [         `DSC_FH_INDEX_W-1:0] ledger_flush_index,
+    input logic [            `DSC_BYTES_W-1:0] ledger_flush_bytes,
+    input logic                                scheduled_valid,
+    input logic [         `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input logic [            `DSC_BYTES_W-1:0] scheduled_bytes,
+    input logic                                build_start,
+    input logic                                build_done,
+    input logic [               FH_ALLOCS-1:0] cfg_fh_flush,
+    input logic [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
+    input logic [  FH_ALLOCS*`DSC_BYTES_W-1:0] regrant_bytes,
+    input logic                                outcome_valid,
+    input logic [            `DSC_INDEX_W-1:0] outcome_index,
+    input logic [          `DSC_TAG_SUB_W-1:0] outcome_slot,
+    input logic [            `DSC_FRAME_W-1:0] outcome_frame,
+    input logic                                sent_valid,
+    input logic [            `DSC_FRAME_W-1:0] sent_frame,
+    input logic [              `DSC_TAG_W-1:0] sent_tag,
+    input logic                                readout_request,
+    input logic [         `DSC_APB_ADDR_W-1:0] readout_address,
+    input logic                                readout_ack,
+    input logic [        `DSC_EVENT_COUNT-1:0] event_ledger,
 
     // Accounts and places inside the ledger
-    input logic [                   FH_ALLOCS*32-1:0] reported,
-    input logic [                   FH_ALLOCS*32-1:0] delivered,
-    input logic [                   FH_ALLOCS*32-1:0] flushed_bank,
-    input logic [                   FH_ALLOCS*32-1:0] flushed_own,
-    input logic [                   FH_ALLOCS*32-1:0] backlog,
-    input logic [          CONTEXTS*FH_ALLOCS*18-1:0] scheduled_totals,
-    input logic [(OUTCOME_FRAMES+1)*FH_ALLOCS*18-1:0] exposure_remaining,
-    input logic [   (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] exposure_open,
-    input logic                                       delivered_valid,
-    input logic [                                4:0] delivered_index,
-    input logic [                               17:0] delivered_bytes,
-    input logic                                       closed_valid,
-    input logic [                                4:0] closed_index,
-    input logic [                               17:0] closed_bytes,
-    input logic [                 FH_ALLOCS*2*18-1:0] moving,
-    input logic [                 FH_ALLOCS*2*18-1:0] closing,
-    input logic                                       building_valid,
-    input logic                                       queue_overflow
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] reported,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] delivered,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] flushed_bank,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] flushed_own,
+    input logic [                    FH_ALLOCS*`DSC_BYTES_W-1:0] backlog,
+    input logic [          CONTEXTS*FH_ALLOCS*FRAME_BYTES_W-1:0] scheduled_totals,
+    input logic [(OUTCOME_FRAMES+1)*FH_ALLOCS*FRAME_BYTES_W-1:0] exposure_remaining,
+    input logic [              (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] exposure_open,
+    input logic                                                  delivered_valid,
+    input logic [                           `DSC_FH_INDEX_W-1:0] delivered_index,
+    input logic [                             FRAME_BYTES_W-1:0] delivered_bytes,
+    input logic                                                  closed_valid,
+    input logic [                           `DSC_FH_INDEX_W-1:0] closed_index,
+    input logic [                             FRAME_BYTES_W-1:0] closed_bytes,
+    input logic [                 FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving,
+    input logic [                 FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing,
+    input logic                                                  building_valid,
+    input logic                                                  queue_overflow
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -56,16 +65,7 @@ module dsc_ledger_checker #(
   localparam int OUTCOME_TO_FLUSH = 5;
   localparam logic [22:0] LEDGER_EVENTS = 23'h003C00;  // OUT_DUPLICATE to OUT_TIMEOUT
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 
@@ -166,6 +166,64 @@ module dsc_ledger_checker #(
       else $error("entry %0d: bytes left in closed exposure slot %0d", gi, gs);
     end
   end
+
+  // ONE CREDIT PER OUTCOME
+  // Outcomes pass an in-order pipeline of fixed latency, one per cycle at
+  // most. Its drop events come MATCH_LATENCY cycles after the outcome, and
+  // its credit reaches DELIVERED one cycle later. Once an outcome with no drop
+  // event has been matched, a later outcome with the same frame and tag must
+  // credit nothing, unless the tag was sent again in between, which opens a
+  // new exposure. Each outcome carries the count of sendings of its tag seen
+  // at its arrival, and only one of the same count as a matched one repeats.
+  localparam int MATCH_LATENCY = 4;
+  localparam logic [22:0] DROP_EVENTS = 23'h001C00;  // OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN
+
+  typedef logic [`DSC_FRAME_W+`DSC_TAG_W-1:0] outcome_key_t;
+
+  int unsigned                sendings        [outcome_key_t];
+  int unsigned                matched_sending [outcome_key_t];
+  logic [MATCH_LATENCY-1:0]   outcome_pipe;
+  outcome_key_t               outcome_keys    [MATCH_LATENCY];
+  int unsigned                outcome_sendings[MATCH_LATENCY];
+  logic                       repeat_reg;
+  logic [`DSC_FH_INDEX_W-1:0] repeat_entry_reg;
+  logic [FH_ALLOCS*32-1:0]    delivered_last;
+
+  wire outcome_key_t outcome_key = {outcome_frame, outcome_index, outcome_slot};
+  wire outcome_key_t sent_key = {sent_frame, sent_tag};
+  wire outcome_key_t judged_key = outcome_keys[MATCH_LATENCY-1];
+  wire judged = outcome_pipe[MATCH_LATENCY-1];
+  wire judged_dropped = |(event_ledger & DROP_EVENTS);
+
+  always_ff @(posedge clk) begin
+    delivered_last <= delivered;
+    if (!rst_n) begin
+      sendings.delete();
+      matched_sending.delete();
+      outcome_pipe <= '0;
+      repeat_reg   <= 1'b0;
+    end else begin
+      if (sent_valid) sendings[sent_key] = sendings.exists(sent_key) ? sendings[sent_key] + 1 : 1;
+      outcome_pipe <= {outcome_pipe[MATCH_LATENCY-2:0], outcome_valid && outcome_index < FH_ALLOCS};
+      outcome_keys[0] <= outcome_key;
+      outcome_sendings[0] <= sendings.exists(outcome_key) ? sendings[outcome_key] : 0;
+      for (int k = 1; k < MATCH_LATENCY; k++) begin
+        outcome_keys[k]     <= outcome_keys[k-1];
+        outcome_sendings[k] <= outcome_sendings[k-1];
+      end
+      repeat_reg <= judged && matched_sending.exists(judged_key) &&
+          matched_sending[judged_key] == outcome_sendings[MATCH_LATENCY-1];
+      repeat_entry_reg <= judged_key[`DSC_TAG_SUB_W+:`DSC_FH_INDEX_W];
+      if (judged && !judged_dropped) begin
+        matched_sending[judged_key] = outcome_sendings[MATCH_LATENCY-1];
+      end
+    end
+  end
+
+  assert_credit_once :
+  assert property (repeat_reg |->
+      delivered[repeat_entry_reg*32+:32] == delivered_last[repeat_entry_reg*32+:32])
+  else $error("entry %0d: an outcome for a tag already matched was credited", repeat_entry_reg);
 
   // HAND-OFF TIMING
   logic build_active;

@@ -1,71 +1,69 @@
 // Handshake, stack and record-list checks for dsc_packer.
+`include "dsc_widths.vh"
+
 module dsc_packer_checker #(
     parameter int MAX_RECORDS = 1024,
     parameter int STACK_DEPTH = 516,
-    parameter int CACHE_DEPTH = 4
+    parameter int CACHE_DEPTH = 4,
+    parameter int PINNED_STATE_W = 4,
+    parameter int CACHE_COUNT_W = 3,
+    parameter int STACK_ADDRESS_W = 10,
+    parameter int STACK_W = 92
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         build_start,
-    input logic         build_done,
-    input logic         dba_start,
-    input logic [ 15:0] cfg_frame_length,
-    input logic [ 39:0] cfg_profile_overhead,
-    input logic         s_pin_valid,
-    input logic         s_pin_ready,
-    input logic         s_pin_end,
-    input logic [  4:0] s_pin_index,
-    input logic [ 15:0] s_pin_start,
-    input logic [ 15:0] s_pin_words,
-    input logic [ 15:0] s_pin_cap,
-    input logic [ 31:0] s_pin_bytes,
-    input logic [  1:0] s_pin_profile,
-    input logic         s_be_valid,
-    input logic         s_be_ready,
-    input logic         s_be_end,
-    input logic [ 15:0] s_be_words,
-    input logic         record_write_valid,
-    input logic [127:0] record_write_data,
-    input logic         record_write_pinned,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     build_start,
+    input logic                                     build_done,
+    input logic                                     dba_start,
+    input logic [                  `DSC_WORD_W-1:0] cfg_frame_length,
+    input logic [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input logic                                     s_pin_valid,
+    input logic                                     s_pin_ready,
+    input logic                                     s_pin_end,
+    input logic [              `DSC_FH_INDEX_W-1:0] s_pin_index,
+    input logic [                  `DSC_SLOT_W-1:0] s_pin_slot,
+    input logic [                  `DSC_WORD_W-1:0] s_pin_start,
+    input logic [                  `DSC_WORD_W-1:0] s_pin_words,
+    input logic [                  `DSC_WORD_W-1:0] s_pin_cap,
+    input logic [                 `DSC_BYTES_W-1:0] s_pin_bytes,
+    input logic [               `DSC_PROFILE_W-1:0] s_pin_profile,
+    input logic                                     s_be_valid,
+    input logic                                     s_be_ready,
+    input logic                                     s_be_end,
+    input logic [                  `DSC_WORD_W-1:0] s_be_words,
+    input logic                                     record_write_valid,
+    input logic [                `DSC_RECORD_W-1:0] record_write_data,
+    input logic                                     record_write_pinned,
     // Placement internals
-    input logic [  3:0] pinned_state,
-    input logic [  2:0] cache_count,
-    input logic [  9:0] base,
-    input logic         push,
-    input logic         pop,
-    input logic         cut,
-    input logic         drop,
-    input logic         evict,
-    input logic         refill_land,
-    input logic         refill_arrive,
-    input logic         spill_add_valid,
-    input logic         split_write,
-    input logic         waiting_refill,
-    input logic         stack_read_enable,
-    input logic [  9:0] stack_read_address,
-    input logic         stack_write_enable,
-    input logic [  9:0] stack_write_address,
-    input logic [ 91:0] top_item,
-    input logic [ 15:0] top_end,
-    input logic [ 15:0] second_end,
+    input logic [               PINNED_STATE_W-1:0] pinned_state,
+    input logic [                CACHE_COUNT_W-1:0] cache_count,
+    input logic [              STACK_ADDRESS_W-1:0] base,
+    input logic                                     push,
+    input logic                                     pop,
+    input logic                                     cut,
+    input logic                                     drop,
+    input logic                                     evict,
+    input logic                                     refill_land,
+    input logic                                     refill_arrive,
+    input logic                                     spill_add_valid,
+    input logic                                     split_write,
+    input logic                                     waiting_refill,
+    input logic                                     stack_read_enable,
+    input logic [              STACK_ADDRESS_W-1:0] stack_read_address,
+    input logic                                     stack_write_enable,
+    input logic [              STACK_ADDRESS_W-1:0] stack_write_address,
+    input logic [                      STACK_W-1:0] top_item,
+    input logic [                  `DSC_WORD_W-1:0] top_end,
+    input logic [                  `DSC_WORD_W-1:0] second_end,
     // Fill internals
-    input logic         fill_abandon,
-    input logic         fill_fragment,
-    input logic         fill_joins,
-    input logic         fill_gap_full,
-    input logic         record_cap
+    input logic                                     fill_abandon,
+    input logic                                     fill_fragment,
+    input logic                                     fill_joins,
+    input logic                                     fill_gap_full,
+    input logic                                     record_cap
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 
@@ -194,6 +192,35 @@ module dsc_packer_checker #(
   assert property (record_write_valid && record_grant && !record_flags[1] |->
       list_open_reg && list_grant_reg && list_onu_reg == record_onu && list_end_reg == record_start)
   else $error("record at %0d joins no burst", record_start);
+
+  // PINNED START
+  // A pinned record starts on the word of the item that carries its tag.
+  localparam int ITEMS = 1 << (`DSC_FH_INDEX_W + `DSC_SLOT_W);
+
+  logic                   item_seen [ITEMS];
+  logic [`DSC_WORD_W-1:0] item_start[ITEMS];
+
+  wire [`DSC_FH_INDEX_W+`DSC_SLOT_W-1:0] pin_item = {s_pin_index, s_pin_slot};
+  wire [`DSC_TAG_W-1:0] record_tag = record_write_data[`DSC_TAG_W-1:0];
+  wire [`DSC_FH_INDEX_W+`DSC_SLOT_W-1:0] record_item = {
+    record_tag[`DSC_TAG_SUB_W+:`DSC_FH_INDEX_W], record_tag[`DSC_SLOT_W-1:0]
+  };
+  wire record_item_named = record_tag[`DSC_TAG_W-1:`DSC_TAG_SUB_W+`DSC_FH_INDEX_W] == '0 &&
+      record_tag[`DSC_TAG_SUB_W-1:`DSC_SLOT_W] == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      for (int k = 0; k < ITEMS; k++) item_seen[k] <= 1'b0;
+    end else if (pin_take && !s_pin_end) begin
+      item_seen[pin_item]  <= 1'b1;
+      item_start[pin_item] <= s_pin_start;
+    end
+  end
+
+  assert_pinned_start :
+  assert property (record_write_valid && record_flags[0] |-> record_item_named &&
+      item_seen[record_item] && record_start == item_start[record_item])
+  else $error("pinned record with tag %0h at %0d, not on its item's word", record_tag, record_start);
 
   assert_pinned_kind :
   assert property (record_write_valid |-> record_write_pinned == (record_flags[0] | record_flags[3]))
