@@ -243,18 +243,31 @@ def draw(arguments):
     print("mutants: %d rows added to %s" % (len(drawn), os.path.relpath(TABLE, ROOT)))
 
 
-def apply(row, tree):
+def locate(row, tree):
+    """The file and line of the row's old text: its own line, else the one match in the unit."""
     path = os.path.join(tree, row["file"])
-    if not os.path.exists(path):
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"])
+        if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return path, lines, number
+    # A line that moved, also into a file split off the unit, is the same line.
+    matches = []
+    for name in sorted(os.listdir(os.path.join(tree, "rtl"))):
+        if unit_of(name)[0] != row["unit"]:
+            continue
+        with open(os.path.join(tree, "rtl", name)) as handle:
+            lines = handle.read().split("\n")
+        matches += [(os.path.join(tree, "rtl", name), lines, i + 1)
+                    for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else (None, None, None)
+
+
+def apply(row, tree):
+    path, lines, number = locate(row, tree)
+    if path is None:
         return "line gone"
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
