@@ -1,6 +1,7 @@
 // Timeline packer: pinned placement, gap fill and the record list of one build.
 
 `include "dsc_widths.vh"
+`include "dsc_packer_widths.vh"
 
 module dsc_packer #(
     parameter integer FH_ALLOCS   = 32,
@@ -81,9 +82,9 @@ module dsc_packer #(
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_packer_fields.vh"
 
   localparam integer STACK_DEPTH = FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS;
-  localparam integer STACK_W = 92;
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
   localparam integer CAPACITY_W = `DSC_FREE_WORDS_W;
@@ -193,8 +194,7 @@ module dsc_packer #(
   dsc_packer_pinned #(
       .FH_ALLOCS  (FH_ALLOCS),
       .STACK_DEPTH(STACK_DEPTH),
-      .CACHE_DEPTH(CACHE_DEPTH),
-      .STACK_W    (STACK_W)
+      .CACHE_DEPTH(CACHE_DEPTH)
   ) pinned (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -235,8 +235,7 @@ module dsc_packer #(
   dsc_packer_fill #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_RECORDS(MAX_RECORDS),
-      .STACK_DEPTH(STACK_DEPTH),
-      .STACK_W    (STACK_W)
+      .STACK_DEPTH(STACK_DEPTH)
   ) fill (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -1,12 +1,12 @@
 // Gap fill with the best-effort list, and the record list in start-word order.
 
 `include "dsc_widths.vh"
+`include "dsc_packer_widths.vh"
 
 module dsc_packer_fill #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer MAX_RECORDS = 1024,
-    parameter integer STACK_DEPTH = 516,
-    parameter integer STACK_W     = 92
+    parameter integer STACK_DEPTH = 516
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -25,7 +25,7 @@ module dsc_packer_fill #(
     // Stack list RAM
     output wire                           stack_read_enable,
     output wire [$clog2(STACK_DEPTH)-1:0] stack_read_address,
-    input  wire [            STACK_W-1:0] stack_read_data,
+    input  wire [`DSC_PACKER_STACK_W-1:0] stack_read_data,
 
     // Best-effort list
     input  wire                       s_be_valid,
@@ -57,10 +57,10 @@ module dsc_packer_fill #(
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_packer_fields.vh"
 
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
-  localparam integer ITEM_BYTES_W = WORD_W + 2;
   localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
   localparam integer ENTRY_DEPTH = 8;
   localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
@@ -72,18 +72,7 @@ module dsc_packer_fill #(
   localparam integer FRAGMENT_TABLE = 1 << INDEX_W;
   localparam [TAG_SUB_W-1:0] FRAGMENT_LAST = {TAG_SUB_W{1'b1}};
 
-  // Stack item layout, as written by the placement
-  localparam integer ITEM_QUIET = 0;
-  localparam integer ITEM_FIRST = 1;
-  localparam integer ITEM_COLLISION = 2;
-  localparam integer ITEM_INDEX_LSB = 3;
-  localparam integer ITEM_SLOT_LSB = 8;
-  localparam integer ITEM_ONU_LSB = 12;
-  localparam integer ITEM_PROFILE_LSB = 20;
-  localparam integer ITEM_START_LSB = 22;
-  localparam integer ITEM_WORDS_LSB = 38;
-  localparam integer ITEM_BYTES_LSB = 54;
-  localparam integer ITEM_W = 72;  // the fill needs no more than these
+  localparam integer ITEM_W = ITEM_FILL_W;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT_ENTRY = 3'd1;

@@ -1,6 +1,7 @@
 // Pinned item preparation: the sums of each item a stage at a time, merged with the quiet windows in start order.
 
 `include "dsc_widths.vh"
+`include "dsc_packer_widths.vh"
 
 module dsc_packer_head #(
     parameter integer FH_ALLOCS = 32
@@ -30,40 +31,38 @@ module dsc_packer_head #(
     input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
 
     // Quiet windows and pinned items in placement order
-    output wire                       m_head_valid,
-    input  wire                       m_head_ready,
-    output wire                       m_head_end,
-    output wire                       m_head_quiet,
-    output wire [`DSC_FH_INDEX_W-1:0] m_head_index,        // entry, or window of a quiet window
-    output wire [    `DSC_SLOT_W-1:0] m_head_slot,
-    output wire [     `DSC_ONU_W-1:0] m_head_onu,
-    output wire [ `DSC_PROFILE_W-1:0] m_head_profile,
-    output wire [    `DSC_WORD_W-1:0] m_head_start,
-    output wire [    `DSC_WORD_W-1:0] m_head_span_start,   // start - OH
-    output wire [    `DSC_WORD_W-1:0] m_head_words,
-    output wire [    `DSC_WORD_W+1:0] m_head_bytes,
-    output wire [    `DSC_WORD_W-1:0] m_head_end_word,     // start + words
-    output wire [      `DSC_WORD_W:0] m_head_fixed_start,  // start + F
-    output wire [    `DSC_WORD_W+3:0] m_head_bytes_fixed,  // bytes + 4 * (start + F)
+    output wire m_head_valid,
+    input wire m_head_ready,
+    output wire m_head_end,
+    output wire m_head_quiet,
+    output wire [`DSC_FH_INDEX_W-1:0] m_head_index,  // entry, or window of a quiet window
+    output wire [`DSC_SLOT_W-1:0] m_head_slot,
+    output wire [`DSC_ONU_W-1:0] m_head_onu,
+    output wire [`DSC_PROFILE_W-1:0] m_head_profile,
+    output wire [`DSC_WORD_W-1:0] m_head_start,
+    output wire [`DSC_WORD_W-1:0] m_head_span_start,  // start - OH
+    output wire [`DSC_WORD_W-1:0] m_head_words,
+    output wire [`DSC_PACKER_ITEM_BYTES_W-1:0] m_head_bytes,
+    output wire [`DSC_WORD_W-1:0] m_head_end_word,  // start + words
+    output wire [`DSC_PACKER_FIXED_START_W-1:0] m_head_fixed_start,  // start + F
+    output wire [`DSC_PACKER_BYTES_FIXED_W-1:0] m_head_bytes_fixed,  // bytes + 4 * (start + F)
     output wire [`DSC_OVERHEAD_W-1:0] m_head_overhead,
-    output wire [    `DSC_WORD_W-1:0] m_head_cap,
-    output wire                       m_head_covers,       // F >= cap
-    output wire [    `DSC_WORD_W+1:0] m_head_limit,        // 4 * (cap - F), 0 when covered
-    output wire [    `DSC_WORD_W+2:0] m_head_over,         // bytes - limit, signed
-    output wire [    `DSC_WORD_W+3:0] m_head_round,        // bytes + 4F + 3
+    output wire [`DSC_WORD_W-1:0] m_head_cap,
+    output wire m_head_covers,  // F >= cap
+    output wire [`DSC_PACKER_ITEM_BYTES_W-1:0] m_head_limit,  // 4 * (cap - F), 0 when covered
+    output wire [`DSC_PACKER_ITEM_BYTES_W:0] m_head_over,  // bytes - limit, signed
+    output wire [`DSC_PACKER_ITEM_BYTES_W+1:0] m_head_round,  // bytes + 4F + 3
 
     // Pinned item, also while a window is offered
     output wire [`DSC_FH_INDEX_W-1:0] m_head_pin_index,
-    output wire [    `DSC_WORD_W+1:0] m_head_pin_bytes,
-    output wire [    `DSC_WORD_W+2:0] m_head_pin_over,
-    output wire [    `DSC_WORD_W+3:0] m_head_pin_round
+    output wire [`DSC_PACKER_ITEM_BYTES_W-1:0] m_head_pin_bytes,
+    output wire [`DSC_PACKER_ITEM_BYTES_W:0] m_head_pin_over,
+    output wire [`DSC_PACKER_ITEM_BYTES_W+1:0] m_head_pin_round
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_packer_fields.vh"
 
-  localparam integer ITEM_BYTES_W = WORD_W + 2;  // at most 4 * cap
-  localparam integer FIXED_START_W = WORD_W + 1;
-  localparam integer BYTES_FIXED_W = WORD_W + 4;
 
   // Per-entry tables padded to every index value, so that no read passes the end
   localparam integer INDEX_SLOTS = 1 << FH_INDEX_W;

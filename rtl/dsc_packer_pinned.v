@@ -1,12 +1,12 @@
 // Pinned placement of quiet windows and fronthaul grants on a stack in start order.
 
 `include "dsc_widths.vh"
+`include "dsc_packer_widths.vh"
 
 module dsc_packer_pinned #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer STACK_DEPTH = 516,
-    parameter integer CACHE_DEPTH = 4,
-    parameter integer STACK_W     = 92
+    parameter integer CACHE_DEPTH = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -35,10 +35,10 @@ module dsc_packer_pinned #(
     // Stack list RAM
     output wire                           stack_read_enable,
     output wire [$clog2(STACK_DEPTH)-1:0] stack_read_address,
-    input  wire [            STACK_W-1:0] stack_read_data,
+    input  wire [`DSC_PACKER_STACK_W-1:0] stack_read_data,
     output wire                           stack_write_enable,
     output wire [$clog2(STACK_DEPTH)-1:0] stack_write_address,
-    output wire [            STACK_W-1:0] stack_write_data,
+    output wire [`DSC_PACKER_STACK_W-1:0] stack_write_data,
 
     // Result
     output wire                             placed,          // pulse, stack complete in RAM
@@ -54,30 +54,15 @@ module dsc_packer_pinned #(
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_packer_fields.vh"
 
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
   localparam integer CACHE_COUNT_W = $clog2(CACHE_DEPTH + 1);
-  localparam integer ITEM_BYTES_W = WORD_W + 2;  // at most 4 * cap
-  localparam integer FIXED_START_W = WORD_W + 1;  // start + F
-  localparam integer BYTES_FIXED_W = WORD_W + 4;  // bytes + 4 * (start + F)
   localparam integer CARRY_INDEX_LIMIT = FH_ALLOCS - 1;
   localparam integer ENTRY_BITS = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
   localparam integer SPILL_SLOTS = 1 << ENTRY_BITS;
   localparam integer CACHE_INDEX_W = (CACHE_DEPTH > 1) ? $clog2(CACHE_DEPTH) : 1;
-
-  // Stack item layout, shared with the fill
-  localparam integer ITEM_QUIET = 0;
-  localparam integer ITEM_FIRST = 1;
-  localparam integer ITEM_COLLISION = 2;
-  localparam integer ITEM_INDEX_LSB = 3;
-  localparam integer ITEM_SLOT_LSB = 8;
-  localparam integer ITEM_ONU_LSB = 12;
-  localparam integer ITEM_PROFILE_LSB = 20;
-  localparam integer ITEM_START_LSB = 22;
-  localparam integer ITEM_WORDS_LSB = 38;
-  localparam integer ITEM_BYTES_LSB = 54;
-  localparam integer ITEM_BYTES_FIXED_LSB = 72;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RUN = 4'd1;
