@@ -83,8 +83,9 @@ module dsc_dba_status #(
 
   wire ring_full = &slot_valid_reg;
   wire any_built = |slot_valid_reg;
-  wire [SLOT_INDEX_W-1:0] next_slot = !any_built ? 3'd0 : (newest_reg == LAST_SLOT) ? 3'd0 : newest_reg + 1'b1;
-  wire [SLOT_INDEX_W-1:0] after_next = (next_slot == LAST_SLOT) ? 3'd0 : next_slot + 1'b1;
+  wire [SLOT_INDEX_W-1:0] next_slot = !any_built ? {SLOT_INDEX_W{1'b0}} :
+      (newest_reg == LAST_SLOT) ? {SLOT_INDEX_W{1'b0}} : newest_reg + 1'b1;
+  wire [SLOT_INDEX_W-1:0] after_next = (next_slot == LAST_SLOT) ? {SLOT_INDEX_W{1'b0}} : next_slot + 1'b1;
 
   // Once the ring is full, the new build takes the oldest slot and the slot
   // after it holds the oldest frame.
@@ -105,10 +106,10 @@ module dsc_dba_status #(
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_valid_reg <= {SLOTS{1'b0}};
-      newest_reg     <= 3'd0;
+      newest_reg     <= {SLOT_INDEX_W{1'b0}};
     end else if (history_clear) begin
       slot_valid_reg <= {SLOTS{1'b0}};
-      newest_reg     <= 3'd0;
+      newest_reg     <= {SLOT_INDEX_W{1'b0}};
     end else if (history_begin) begin
       slot_valid_reg <= slot_valid_reg | ({{(SLOTS - 1) {1'b0}}, 1'b1} << next_slot);
       newest_reg     <= next_slot;

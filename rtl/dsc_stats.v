@@ -61,7 +61,7 @@ module dsc_stats #(
   localparam [1:0] KIND_UNUSED = 2'd2;
   localparam [1:0] KIND_NONE = 2'd3;
 
-  localparam integer ALLOCS_LIMIT = ALLOCS;
+  localparam [INDEX_W:0] ALLOCS_LIMIT = ALLOCS[INDEX_W:0];
 
   // ERROR COUNTERS
   reg [EVENT_COUNT-1:0] event_reg;
@@ -117,9 +117,9 @@ module dsc_stats #(
   wire [TAG_SUB_W-1:0] unused_sent_slot = sent_tag[TAG_SUB_W-1:0];
   wire [1:0] unused_byte_offset = readout_address[1:0];
   wire granted_update = sent_valid & ~sent_flags[FLAG_QUIET] & ~sent_flags[FLAG_EMPTY] &
-      ({23'd0, sent_index} < ALLOCS_LIMIT);
-  wire used_update = outcome_valid & ({23'd0, outcome_index} < ALLOCS_LIMIT);
-  wire [WORD_W-1:0] unused_words = outcome_granted - outcome_used;
+      ({1'b0, sent_index} < ALLOCS_LIMIT);
+  wire used_update = outcome_valid & ({1'b0, outcome_index} < ALLOCS_LIMIT);
+  wire [WORD_W-1:0] words_not_used = outcome_granted - outcome_used;
 
   // READOUT DECODE
   wire [5:0] counter_number = address_reg[7:2];
@@ -130,7 +130,7 @@ module dsc_stats #(
   wire in_histogram = (address_reg[15:6] == HISTOGRAM_PAGE);
   wire in_statistics = (address_reg[15:14] == STATISTICS_PAGE);
   wire [1:0] statistics_kind = (statistics_word[2:1] == KIND_NONE ||
-                                {23'd0, statistics_index} >= ALLOCS_LIMIT) ?
+                                {1'b0, statistics_index} >= ALLOCS_LIMIT) ?
       KIND_NONE : statistics_word[2:1];
   wire statistics_high = statistics_word[0];
   wire latch_hit = latch_valid_reg && (latch_kind_reg == statistics_kind) &&
@@ -203,7 +203,7 @@ module dsc_stats #(
       .init_done    (used_init_done),
       .update_valid (used_update),
       .update_index (outcome_index[ALLOC_INDEX_W-1:0]),
-      .update_addend({unused_words, outcome_used}),
+      .update_addend({words_not_used, outcome_used}),
       .read_request (used_read_request),
       .read_index   (statistics_index[ALLOC_INDEX_W-1:0]),
       .read_valid   (used_read_valid),
@@ -219,13 +219,13 @@ module dsc_stats #(
       wait_hit_reg        <= {HIST_BINS{1'b0}};
       wait_bytes_reg      <= {REPORT_BYTES_W{1'b0}};
       request_reg         <= 1'b0;
-      address_reg         <= 14'd0;
+      address_reg         <= {(ADDR_W - 2) {1'b0}};
       waiting_reg         <= 1'b0;
       waiting_kind_reg    <= KIND_GRANTED;
       waiting_high_reg    <= 1'b0;
       waiting_index_reg   <= {INDEX_W{1'b0}};
       ack_reg             <= 1'b0;
-      data_reg            <= 32'd0;
+      data_reg            <= {DATA_W{1'b0}};
       latch_valid_reg     <= 1'b0;
       latch_kind_reg      <= KIND_GRANTED;
       latch_index_reg     <= {INDEX_W{1'b0}};

@@ -196,7 +196,7 @@ module dsc_top #(
 
   // Wait histogram events
   wire                                wait_valid;
-  wire [                         3:0] wait_bin;
+  wire [       $clog2(HIST_BINS)-1:0] wait_bin;
   wire [          REPORT_BYTES_W-1:0] wait_bytes;
 
   // Slot demand to the splitter
