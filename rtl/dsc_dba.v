@@ -81,7 +81,6 @@ module dsc_dba #(
   localparam [INDEX_W-1:0] FIRST_INDEX = FIRST_VALUE[INDEX_W-1:0];
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_VALUE[INDEX_W-1:0];
   localparam [SHARE_W-1:0] SHARE_LIMIT = {SHARE_W{1'b1}};
-  localparam [CAPACITY_W-1:0] CAPACITY_LIMIT = {CAPACITY_W{1'b1}};
 
   // States
   localparam [3:0] ST_INIT = 4'd0;
@@ -191,9 +190,6 @@ module dsc_dba #(
 
   wire running_fall = running_reg & ~running;
 
-  // The gaps lie inside one frame, so the capacity is below 2**16; a larger
-  // value is taken as the 17-bit limit.
-  wire capacity_large = dba_capacity[CAPACITY_IN_W-1:CAPACITY_W] != {(CAPACITY_IN_W - CAPACITY_W) {1'b0}};
   wire divide_done;
   wire [CAPACITY_W-1:0] quotient;
   wire [WEIGHT_SUM_W-1:0] remainder;
@@ -324,7 +320,7 @@ module dsc_dba #(
       build_pending_reg <= 1'b0;
       list_pending_reg  <= 1'b0;
       start_index_reg   <= FIRST_INDEX;
-      class_reg         <= 3'd0;
+      class_reg         <= {CLASS_COUNT_W{1'b0}};
       clear_start_reg   <= 1'b1;
       prep_start_reg    <= 1'b0;
       list_begin_reg    <= 1'b0;
@@ -364,7 +360,7 @@ module dsc_dba #(
       end
 
       if (list_go) begin
-        class_reg <= 3'd0;
+        class_reg <= {CLASS_COUNT_W{1'b0}};
       end else if (class_step) begin
         class_reg <= class_reg + 1'b1;
       end
@@ -380,9 +376,14 @@ module dsc_dba #(
       frame_reg <= build_frame;
     end
     if (dba_start) begin
-      capacity_reg <= capacity_large ? CAPACITY_LIMIT : dba_capacity[CAPACITY_W-1:0];
+      capacity_reg <= dba_capacity[CAPACITY_W-1:0];
     end
-    if (walk_go) begin
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_kind_reg <= WALK_ASSURED;
+    end else if (walk_go) begin
       walk_kind_reg <= walk_go_kind;
     end
   end
@@ -422,7 +423,10 @@ module dsc_dba #(
   reg                    previous_valid_reg;
 
   always @(posedge clk) begin
-    if (prep_go) begin
+    if (!rst_n) begin
+      previous_slot_reg  <= {SLOT_INDEX_W{1'b0}};
+      previous_valid_reg <= 1'b0;
+    end else if (prep_go) begin
       previous_slot_reg  <= history_slot;
       previous_valid_reg <= history_any;
     end
@@ -668,7 +672,9 @@ module dsc_dba #(
 
   assign init_done_dba   = init_done_reg;
 
-  wire unused = &{1'b0, divide_busy};
+  // The gaps lie inside one frame, so the capacity offered is below 2**16
+  // and its high bits are zero.
+  wire unused = &{1'b0, divide_busy, dba_capacity[CAPACITY_IN_W-1:CAPACITY_W]};
 
   generate
     if (ADDRESS_W < INDEX_W) begin : narrow

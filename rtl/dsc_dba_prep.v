@@ -72,7 +72,13 @@ module dsc_dba_prep #(
   end
 
   always @(posedge clk) begin
-    if (clear_start || prep_start) begin
+    if (!rst_n) begin
+      clearing_reg       <= 1'b0;
+      index_reg          <= {INDEX_W{1'b0}};
+      slot_reg           <= {SLOT_INDEX_W{1'b0}};
+      previous_slot_reg  <= {SLOT_INDEX_W{1'b0}};
+      previous_valid_reg <= 1'b0;
+    end else if (clear_start || prep_start) begin
       clearing_reg       <= clear_start;
       index_reg          <= clear_start ? {INDEX_W{1'b0}} : FIRST_INDEX;
       slot_reg           <= prep_slot;
