@@ -35,7 +35,6 @@ module dsc_packer #(
     input  wire                       s_pin_end,
     input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
     input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
-    input  wire                       s_pin_last_slot,
     input  wire [    `DSC_WORD_W-1:0] s_pin_start,
     input  wire [    `DSC_WORD_W-1:0] s_pin_words,
     input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
@@ -124,10 +123,27 @@ module dsc_packer #(
   always @* begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE:  if (build_start) state_next = ST_PLACE;
-      ST_PLACE: if (placed) state_next = ST_FILL;
-      ST_FILL:  if (fill_finished) state_next = ST_IDLE;
-      default:  state_next = ST_IDLE;
+      ST_IDLE: begin
+        if (build_start) begin
+          state_next = ST_PLACE;
+        end
+      end
+
+      ST_PLACE: begin
+        if (placed) begin
+          state_next = ST_FILL;
+        end
+      end
+
+      ST_FILL: begin
+        if (fill_finished) begin
+          state_next = ST_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = ST_IDLE;
+      end
     endcase
   end
 
@@ -286,9 +302,4 @@ module dsc_packer #(
   end
 
   assign event_packer = events;
-
-  // The slot stream marks each entry's last slot for other consumers; the
-  // placement takes spills to the carry only after the last item.
-  wire unused_last_slot = s_pin_last_slot;
-
 endmodule

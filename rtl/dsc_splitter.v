@@ -38,7 +38,6 @@ module dsc_splitter #(
     output wire                       m_pin_end,
     output wire [`DSC_FH_INDEX_W-1:0] m_pin_index,
     output wire [    `DSC_SLOT_W-1:0] m_pin_slot,
-    output wire                       m_pin_last_slot,
     output wire [    `DSC_WORD_W-1:0] m_pin_start,
     output wire [    `DSC_WORD_W-1:0] m_pin_words,
     output wire [    `DSC_WORD_W-1:0] m_pin_cap,
@@ -73,8 +72,7 @@ module dsc_splitter #(
   localparam integer OUT_CAP_LSB = OUT_BYTES_LSB + ITEM_BYTES_W;
   localparam integer OUT_WORDS_LSB = OUT_CAP_LSB + WORD_W;
   localparam integer OUT_START_LSB = OUT_WORDS_LSB + WORD_W;
-  localparam integer OUT_LAST_BIT = OUT_START_LSB + WORD_W;
-  localparam integer OUT_SLOT_LSB = OUT_LAST_BIT + 1;
+  localparam integer OUT_SLOT_LSB = OUT_START_LSB + WORD_W;
   localparam integer OUT_INDEX_LSB = OUT_SLOT_LSB + SLOT_W;
   localparam integer OUT_END_BIT = OUT_INDEX_LSB + FH_INDEX_W;
   localparam integer OUT_W = OUT_END_BIT + 1;
@@ -686,7 +684,6 @@ module dsc_splitter #(
   reg [FH_INDEX_W-1:0] fetch2_index_reg;
   reg [SLOT_W-1:0] fetch2_slot_reg;
   reg [WORD_W-1:0] fetch2_start_reg;
-  reg fetch2_last_reg;
   reg [ONU_W-1:0] fetch2_onu_reg;
   reg [PROFILE_W-1:0] fetch2_profile_reg;
 
@@ -702,9 +699,6 @@ module dsc_splitter #(
   assign fetch         = tree_valid[1] & fetch_room & (root_end ? written_all_reg : root_written);
   assign fetch_item    = rst_n & fetch & ~root_end;
   assign tree_ready[1] = fetch;
-
-  wire [SPLITS_W-1:0] fetch1_splits = splits_table[fetch1_index_reg*SPLITS_W+:SPLITS_W];
-  wire [SPLITS_W-1:0] fetch1_slot_count = {{(SPLITS_W - SLOT_W) {1'b0}}, fetch1_slot_reg} + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -728,7 +722,6 @@ module dsc_splitter #(
       fetch2_index_reg   <= fetch1_index_reg;
       fetch2_slot_reg    <= fetch1_slot_reg;
       fetch2_start_reg   <= fetch1_start_reg;
-      fetch2_last_reg    <= (fetch1_slot_count == fetch1_splits);
       fetch2_onu_reg     <= onu_table[fetch1_index_reg*ONU_W+:ONU_W];
       fetch2_profile_reg <= profile_table[fetch1_index_reg*PROFILE_W+:PROFILE_W];
     end
@@ -739,7 +732,6 @@ module dsc_splitter #(
     fetch2_end_reg,
     fetch2_index_reg,
     fetch2_slot_reg,
-    fetch2_last_reg,
     fetch2_start_reg,
     payload_read_data,
     fetch2_onu_reg,
@@ -767,7 +759,6 @@ module dsc_splitter #(
   assign m_pin_end = out_data[OUT_END_BIT];
   assign m_pin_index = out_data[OUT_INDEX_LSB+:FH_INDEX_W];
   assign m_pin_slot = out_data[OUT_SLOT_LSB+:SLOT_W];
-  assign m_pin_last_slot = out_data[OUT_LAST_BIT];
   assign m_pin_start = out_data[OUT_START_LSB+:WORD_W];
   assign m_pin_words = out_data[OUT_WORDS_LSB+:WORD_W];
   assign m_pin_cap = out_data[OUT_CAP_LSB+:WORD_W];
@@ -781,8 +772,7 @@ module dsc_splitter #(
     s3_room[WORD_W],
     s5_excess_sum[DELTA_W-2:BYTES_W],
     write_wide_address,
-    read_wide_address,
-    s0_bytes_reg[0]
+    read_wide_address
   };
 
 endmodule

@@ -221,7 +221,6 @@ module dsc_top #(
   wire                                pin_end;
   wire [              FH_INDEX_W-1:0] pin_index;
   wire [                  SLOT_W-1:0] pin_slot;
-  wire                                pin_last_slot;
   wire [                  WORD_W-1:0] pin_start;
   wire [                  WORD_W-1:0] pin_words;
   wire [                  WORD_W-1:0] pin_cap;
@@ -553,7 +552,6 @@ module dsc_top #(
       .m_pin_end(pin_end),
       .m_pin_index(pin_index),
       .m_pin_slot(pin_slot),
-      .m_pin_last_slot(pin_last_slot),
       .m_pin_start(pin_start),
       .m_pin_words(pin_words),
       .m_pin_cap(pin_cap),
@@ -588,7 +586,6 @@ module dsc_top #(
       .s_pin_end(pin_end),
       .s_pin_index(pin_index),
       .s_pin_slot(pin_slot),
-      .s_pin_last_slot(pin_last_slot),
       .s_pin_start(pin_start),
       .s_pin_words(pin_words),
       .s_pin_cap(pin_cap),

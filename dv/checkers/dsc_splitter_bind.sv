@@ -17,7 +17,6 @@ bind dsc_splitter dsc_splitter_checker #(
     .m_pin_end       (m_pin_end),
     .m_pin_index     (m_pin_index),
     .m_pin_slot      (m_pin_slot),
-    .m_pin_last_slot (m_pin_last_slot),
     .m_pin_start     (m_pin_start),
     .m_pin_words     (m_pin_words),
     .m_pin_cap       (m_pin_cap),

@@ -18,7 +18,6 @@ module dsc_splitter_checker #(
     input logic                   m_pin_end,
     input logic [            4:0] m_pin_index,
     input logic [            3:0] m_pin_slot,
-    input logic                   m_pin_last_slot,
     input logic [           15:0] m_pin_start,
     input logic [           15:0] m_pin_words,
     input logic [           15:0] m_pin_cap,
@@ -54,8 +53,7 @@ module dsc_splitter_checker #(
 
   assert_pin_held :
   assert property (m_pin_valid && !m_pin_ready |=> m_pin_valid && $stable(
-      {m_pin_end, m_pin_index, m_pin_slot, m_pin_last_slot, m_pin_start, m_pin_words, m_pin_cap,
-       m_pin_bytes}))
+      {m_pin_end, m_pin_index, m_pin_slot, m_pin_start, m_pin_words, m_pin_cap, m_pin_bytes}))
   else $error("pinned item changed before it was taken");
 
   assert_known_control :
@@ -132,8 +130,11 @@ module dsc_splitter_checker #(
       {1'b0, m_pin_start} + {1'b0, m_pin_cap} <= {1'b0, cfg_frame_length})
   else $error("item at %0d with cap %0d crosses the frame end", m_pin_start, m_pin_cap);
 
+  wire [4:0] pin_splits = cfg_fh_splits[m_pin_index*5+:5];
+  wire       pin_last_slot = ({1'b0, m_pin_slot} + 5'd1) == pin_splits;
+
   assert_last_slot_to_frame_end :
-  assert property (m_pin_valid && !m_pin_end && m_pin_last_slot |->
+  assert property (m_pin_valid && !m_pin_end && pin_last_slot |->
       m_pin_start + m_pin_cap == cfg_frame_length)
   else $error("last slot cap does not reach the frame end");
 

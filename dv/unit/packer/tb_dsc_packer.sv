@@ -79,7 +79,6 @@ module tb_dsc_packer;
   logic s_pin_end = 1'b0;
   logic [4:0] s_pin_index = '0;
   logic [3:0] s_pin_slot = '0;
-  logic s_pin_last_slot = 1'b0;
   logic [15:0] s_pin_start = '0;
   logic [15:0] s_pin_words = '0;
   logic [15:0] s_pin_cap = '0;
@@ -141,7 +140,6 @@ module tb_dsc_packer;
       .s_pin_end(s_pin_end),
       .s_pin_index(s_pin_index),
       .s_pin_slot(s_pin_slot),
-      .s_pin_last_slot(s_pin_last_slot),
       .s_pin_start(s_pin_start),
       .s_pin_words(s_pin_words),
       .s_pin_cap(s_pin_cap),
@@ -585,7 +583,6 @@ module tb_dsc_packer;
         s_pin_end <= 1'b1;
         s_pin_index <= '0;
         s_pin_slot <= '0;
-        s_pin_last_slot <= 1'b0;
         s_pin_start <= '0;
         s_pin_words <= '0;
         s_pin_cap <= '0;
@@ -596,7 +593,6 @@ module tb_dsc_packer;
         s_pin_end <= 1'b0;
         s_pin_index <= pins[next].index[4:0];
         s_pin_slot <= pins[next].slot[3:0];
-        s_pin_last_slot <= pins[next].last_slot;
         s_pin_start <= pins[next].start[15:0];
         s_pin_words <= pins[next].words[15:0];
         s_pin_cap <= pins[next].cap[15:0];

@@ -61,7 +61,6 @@ module tb_dsc_splitter;
   logic        m_pin_end;
   logic [ 4:0] m_pin_index;
   logic [ 3:0] m_pin_slot;
-  logic        m_pin_last_slot;
   logic [15:0] m_pin_start;
   logic [15:0] m_pin_words;
   logic [15:0] m_pin_cap;
@@ -97,7 +96,6 @@ module tb_dsc_splitter;
       .m_pin_end(m_pin_end),
       .m_pin_index(m_pin_index),
       .m_pin_slot(m_pin_slot),
-      .m_pin_last_slot(m_pin_last_slot),
       .m_pin_start(m_pin_start),
       .m_pin_words(m_pin_words),
       .m_pin_cap(m_pin_cap),
@@ -214,16 +212,16 @@ module tb_dsc_splitter;
           out_end_cycle = cycle;
           frames_done++;
         end else if (m_pin_index !== e.index[4:0] || m_pin_slot !== e.slot[3:0] ||
-                     m_pin_last_slot !== e.last_slot || m_pin_start !== e.start[15:0] ||
+                     m_pin_start !== e.start[15:0] ||
                      m_pin_words !== e.words[15:0] || m_pin_cap !== e.cap[15:0] ||
                      m_pin_bytes !== e.bytes[31:0] || m_pin_onu !== e.onu[7:0] ||
                      m_pin_profile !== e.profile[1:0]) begin
           errors++;
           $error(
-              "item (%0d,%0d) start %0d words %0d cap %0d bytes %0d last %0b onu %0d profile %0d, expected (%0d,%0d) start %0d words %0d cap %0d bytes %0d last %0b onu %0d profile %0d",
+              "item (%0d,%0d) start %0d words %0d cap %0d bytes %0d onu %0d profile %0d, expected (%0d,%0d) start %0d words %0d cap %0d bytes %0d onu %0d profile %0d",
               m_pin_index, m_pin_slot, m_pin_start, m_pin_words, m_pin_cap, m_pin_bytes,
-              m_pin_last_slot, m_pin_onu, m_pin_profile, e.index, e.slot, e.start, e.words,
-              e.cap, e.bytes, e.last_slot, e.onu, e.profile);
+              m_pin_onu, m_pin_profile, e.index, e.slot, e.start, e.words, e.cap, e.bytes,
+              e.onu, e.profile);
         end else begin
           items_checked++;
         end
