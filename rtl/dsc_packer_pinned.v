@@ -67,9 +67,9 @@ module dsc_packer_pinned #(
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RUN = 4'd1;
   localparam [3:0] ST_LOOP = 4'd2;
-  localparam [3:0] ST_DRAIN = 4'd5;
-  localparam [3:0] ST_CARRY = 4'd6;
-  localparam [3:0] ST_DONE = 4'd7;
+  localparam [3:0] ST_DRAIN = 4'd3;
+  localparam [3:0] ST_CARRY = 4'd4;
+  localparam [3:0] ST_DONE = 4'd5;
 
   localparam [1:0] OCC_PUSH = 2'd0;
   localparam [1:0] OCC_POP = 2'd1;
@@ -994,8 +994,13 @@ module dsc_packer_pinned #(
     split_total[BYTES_W:ITEM_BYTES_W],
     split_round[BYTES_W+1:WORD_W+2],
     split_round[1:0],
-    flush_slot,
-    base_below
+    flush_slot[SIZE_W-1:CACHE_INDEX_W]
   };
+
+  generate
+    if (SIZE_W > ADDRESS_W) begin : wide_size
+      wire unused_base_below = ^base_below[SIZE_W-1:ADDRESS_W];
+    end
+  endgenerate
 
 endmodule
