@@ -17,7 +17,8 @@ module dsc_fifo #(
     output wire [$clog2(DEPTH+1)-1:0] count
 );
 
-  localparam POINTER_WIDTH = $clog2(DEPTH);
+  // A single entry still gets a one-bit pointer, which stays at zero.
+  localparam POINTER_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_WIDTH = $clog2(DEPTH + 1);
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam integer DEPTH_VALUE = DEPTH;

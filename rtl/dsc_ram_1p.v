@@ -6,12 +6,12 @@ module dsc_ram_1p #(
     parameter WIDTH = 32,
     parameter DEPTH = 512
 ) (
-    input  wire                     clk,
-    input  wire                     enable,
-    input  wire                     write_enable,
-    input  wire [$clog2(DEPTH)-1:0] address,
-    input  wire [        WIDTH-1:0] write_data,
-    output wire [        WIDTH-1:0] read_data
+    input  wire                                         clk,
+    input  wire                                         enable,
+    input  wire                                         write_enable,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] address,
+    input  wire [                            WIDTH-1:0] write_data,
+    output wire [                            WIDTH-1:0] read_data
 );
 
   localparam FLOP_LIMIT = 4096;  // bits
@@ -19,7 +19,7 @@ module dsc_ram_1p #(
   generate
     if (WIDTH * DEPTH <= FLOP_LIMIT) begin : flops
 
-      localparam ADDRESS_WIDTH = $clog2(DEPTH);
+      localparam ADDRESS_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
       localparam integer LAST_INDEX = DEPTH - 1;
       localparam [ADDRESS_WIDTH-1:0] LAST_ADDRESS = LAST_INDEX[ADDRESS_WIDTH-1:0];
 

@@ -6,13 +6,13 @@ module dsc_ram_1r1w #(
     parameter WIDTH = 32,
     parameter DEPTH = 512
 ) (
-    input  wire                     clk,
-    input  wire                     read_enable,
-    input  wire [$clog2(DEPTH)-1:0] read_address,
-    output wire [        WIDTH-1:0] read_data,
-    input  wire                     write_enable,
-    input  wire [$clog2(DEPTH)-1:0] write_address,
-    input  wire [        WIDTH-1:0] write_data
+    input  wire                                         clk,
+    input  wire                                         read_enable,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] read_address,
+    output wire [                            WIDTH-1:0] read_data,
+    input  wire                                         write_enable,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] write_address,
+    input  wire [                            WIDTH-1:0] write_data
 );
 
   localparam FLOP_LIMIT = 4096;  // bits
@@ -20,7 +20,7 @@ module dsc_ram_1r1w #(
   generate
     if (WIDTH * DEPTH <= FLOP_LIMIT) begin : flops
 
-      localparam ADDRESS_WIDTH = $clog2(DEPTH);
+      localparam ADDRESS_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
       localparam integer LAST_INDEX = DEPTH - 1;
       localparam [ADDRESS_WIDTH-1:0] LAST_ADDRESS = LAST_INDEX[ADDRESS_WIDTH-1:0];
 

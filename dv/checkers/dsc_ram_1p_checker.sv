@@ -6,7 +6,7 @@ module dsc_ram_1p_checker #(
     input logic                     clk,
     input logic                     enable,
     input logic                     write_enable,
-    input logic [$clog2(DEPTH)-1:0] address
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] address
 );
 
   default clocking @(posedge clk);

@@ -5,9 +5,9 @@ module dsc_ram_1r1w_checker #(
 ) (
     input logic                     clk,
     input logic                     read_enable,
-    input logic [$clog2(DEPTH)-1:0] read_address,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] read_address,
     input logic                     write_enable,
-    input logic [$clog2(DEPTH)-1:0] write_address
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] write_address
 );
 
   default clocking @(posedge clk);

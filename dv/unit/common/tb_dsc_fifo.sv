@@ -111,7 +111,13 @@ module tb_dsc_fifo;
       $error("FIFO not empty after draining: count %0d", count);
     end
 
-    check_throughput();
+    // One entry takes a word every second cycle, so the full-rate check
+    // starts at two entries and a single entry gets a longer run instead.
+    if (DEPTH > 1) begin
+      check_throughput();
+    end else begin
+      run(2000, 100, 100);
+    end
     resets_in_traffic(20);
 
     run(3000, 90, 30);

@@ -1,6 +1,11 @@
 COMMON_FILES := rtl/dsc.f dv/models/models.f dv/checkers/common.f
 
-UNIT_TESTS += common_fifo_depth2 common_fifo_depth5 common_fifo_depth16
+UNIT_TESTS += common_fifo_depth1 common_fifo_depth2 common_fifo_depth5 common_fifo_depth16
+
+common_fifo_depth1_TOP := tb_dsc_fifo
+common_fifo_depth1_FILES := $(COMMON_FILES) +incdir+dv/unit/common dv/unit/common/tb_dsc_fifo.sv
+common_fifo_depth1_SEEDS := 1 2
+common_fifo_depth1_PARAMS := WIDTH=8 DEPTH=1
 
 common_fifo_depth2_TOP := tb_dsc_fifo
 common_fifo_depth2_FILES := $(COMMON_FILES) +incdir+dv/unit/common dv/unit/common/tb_dsc_fifo.sv
