@@ -267,7 +267,8 @@ module dsc_packer_fill #(
 
   assign s_be_ready = be_accept_reg & be_room;
 
-  // Fragment numbers per Alloc-ID index, valid where the mark is set
+  // Fragment numbers per Alloc-ID index, valid where the mark is set. The
+  // marks are flops, not a RAM, because each build clears them all in one cycle.
   reg  [FRAGMENT_TABLE-1:0] fragment_mark_reg;
   reg  [       INDEX_W-1:0] grant_index_reg;
   reg                       number_write_reg;
