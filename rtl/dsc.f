@@ -36,6 +36,7 @@ rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
 rtl/dsc_dba.v
+rtl/dsc_emitter_stream.v
 rtl/dsc_emitter.v
 rtl/dsc_ledger_queue.v
 rtl/dsc_ledger_lookup.v

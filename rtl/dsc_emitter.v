@@ -56,8 +56,6 @@ module dsc_emitter #(
   localparam integer COPY_COUNT_W = $clog2(COPY_RECORDS + 1);
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam integer QUEUE_W = RECORD_W + 1;
-  localparam integer BEAT_W = RECORD_W / 2;
   localparam integer FLAGS_W = `DSC_FLAGS_W;
 
   localparam [COUNT_W-1:0] FULL_COUNT = MAX_RECORDS[COUNT_W-1:0];
@@ -164,21 +162,6 @@ module dsc_emitter #(
   reg pipe2_valid_reg;
   reg pipe2_last_reg;
 
-  reg tvalid_reg;
-  reg [BEAT_W-1:0] tdata_reg;
-  reg tlast_reg;
-  reg beat1_reg;
-  reg half_reg;
-  reg [FRAME_W-1:0] meta_frame_reg;
-  reg [TAG_W-1:0] meta_tag_reg;
-  reg [WORD_W-1:0] meta_words_reg;
-  reg [FLAGS_W-1:0] meta_flags_reg;
-
-  reg sent_valid_reg;
-  reg [FRAME_W-1:0] sent_frame_reg;
-  reg [TAG_W-1:0] sent_tag_reg;
-  reg [WORD_W-1:0] sent_words_reg;
-  reg [FLAGS_W-1:0] sent_flags_reg;
   reg list_done_reg;
   reg [FRAME_W-1:0] list_frame_out_reg;
   reg [1:0] list_source_out_reg;
@@ -203,14 +186,10 @@ module dsc_emitter #(
   wire copy_write_enable;
   wire [COPY_ADDRESS_W-1:0] copy_address;
 
-  // PREFETCH QUEUE
+  // RECORD STREAM
   wire queue_push;
-  wire unused_queue_ready;  // read issue keeps the queue from filling
-  wire [QUEUE_W-1:0] queue_s_data;
-  wire queue_m_valid;
-  wire queue_pop;
-  wire [QUEUE_W-1:0] queue_m_data;
   wire [QUEUE_COUNT_W-1:0] queue_count;
+  wire list_end;
 
   integer index;
 
@@ -257,13 +236,6 @@ module dsc_emitter #(
   wire start_slot_valid = (buffer_state_reg[0] == BUFFER_FREE) ||
       (buffer_state_reg[1] == BUFFER_FREE);
   wire start_slot = (buffer_state_reg[0] != BUFFER_FREE);
-
-  // OUTPUT HANDSHAKE
-  wire beat_move = tvalid_reg & m_axis_rec_tready;
-  wire record_sent = beat_move & beat1_reg;
-  wire list_end = beat_move & tlast_reg;
-  wire output_free = ~tvalid_reg | m_axis_rec_tready;
-  wire output_load = output_free & queue_m_valid;
 
   // READ ISSUE
   wire [QUEUE_COUNT_W+1:0] queue_committed = {2'b00, queue_count} +
@@ -600,24 +572,28 @@ module dsc_emitter #(
       .read_data   (copy_read_data)
   );
 
-  // PREFETCH QUEUE
-  assign queue_push   = pipe2_valid_reg;
-  assign queue_s_data = {pipe2_last_reg, pipe2_record};
-  assign queue_pop    = output_load & half_reg;
+  // RECORD STREAM
+  assign queue_push = pipe2_valid_reg;
 
-  dsc_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(queue_push),
-      .s_ready(unused_queue_ready),
-      .s_data (queue_s_data),
-      .m_valid(queue_m_valid),
-      .m_ready(queue_pop),
-      .m_data (queue_m_data),
-      .count  (queue_count)
+  dsc_emitter_stream #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) stream (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .record_valid     (queue_push),
+      .record_last      (pipe2_last_reg),
+      .record_data      (pipe2_record),
+      .queue_count      (queue_count),
+      .list_end         (list_end),
+      .m_axis_rec_tvalid(m_axis_rec_tvalid),
+      .m_axis_rec_tready(m_axis_rec_tready),
+      .m_axis_rec_tdata (m_axis_rec_tdata),
+      .m_axis_rec_tlast (m_axis_rec_tlast),
+      .sent_valid       (sent_valid),
+      .sent_frame       (sent_frame),
+      .sent_tag         (sent_tag),
+      .sent_words       (sent_words),
+      .sent_flags       (sent_flags)
   );
 
   // REGISTERS
@@ -656,20 +632,6 @@ module dsc_emitter #(
       pipe1_last_reg       <= 1'b0;
       pipe2_valid_reg      <= 1'b0;
       pipe2_last_reg       <= 1'b0;
-      tvalid_reg           <= 1'b0;
-      tdata_reg            <= {BEAT_W{1'b0}};
-      tlast_reg            <= 1'b0;
-      beat1_reg            <= 1'b0;
-      half_reg             <= 1'b0;
-      meta_frame_reg       <= {FRAME_W{1'b0}};
-      meta_tag_reg         <= {TAG_W{1'b0}};
-      meta_words_reg       <= {WORD_W{1'b0}};
-      meta_flags_reg       <= 8'd0;
-      sent_valid_reg       <= 1'b0;
-      sent_frame_reg       <= {FRAME_W{1'b0}};
-      sent_tag_reg         <= {TAG_W{1'b0}};
-      sent_words_reg       <= {WORD_W{1'b0}};
-      sent_flags_reg       <= 8'd0;
       list_done_reg        <= 1'b0;
       list_frame_out_reg   <= {FRAME_W{1'b0}};
       list_source_out_reg  <= SOURCE_BUILD;
@@ -716,35 +678,9 @@ module dsc_emitter #(
       pipe2_valid_reg      <= pipe1_valid_reg;
       pipe2_last_reg       <= pipe1_last_reg;
 
-      // output beat
-      if (output_load) begin
-        tvalid_reg <= 1'b1;
-        tdata_reg  <= half_reg ? queue_m_data[BEAT_W-1:0] : queue_m_data[RECORD_W-1:BEAT_W];
-        tlast_reg  <= half_reg & queue_m_data[RECORD_W];
-        beat1_reg  <= half_reg;
-        half_reg   <= ~half_reg;
-        if (half_reg) begin
-          meta_tag_reg   <= queue_m_data[REC_TAG_LSB+:TAG_W];
-          meta_flags_reg <= queue_m_data[REC_FLAGS_LSB+:FLAGS_W];
-        end else begin
-          meta_frame_reg <= queue_m_data[REC_FRAME_LSB+:FRAME_W];
-          meta_words_reg <= queue_m_data[REC_SIZE_LSB+:WORD_W];
-        end
-      end else if (beat_move) begin
-        tvalid_reg <= 1'b0;
-      end
-
-      // sent records and list ends
-      sent_valid_reg <= record_sent;
-      if (record_sent) begin
-        sent_frame_reg <= meta_frame_reg;
-        sent_tag_reg   <= meta_tag_reg;
-        sent_words_reg <= meta_words_reg;
-        sent_flags_reg <= meta_flags_reg;
-      end
-
-      list_done_reg     <= list_end;
-      build_discard_reg <= |discard_grant;
+      // list ends and discards
+      list_done_reg        <= list_end;
+      build_discard_reg    <= |discard_grant;
       if (list_end) begin
         list_frame_out_reg  <= list_frame_reg;
         list_source_out_reg <= list_source_reg;
@@ -766,16 +702,6 @@ module dsc_emitter #(
 
   // OUTPUTS
   assign init_done_emitter = init_done_reg;
-  // TVALID is gated with the reset so that the first reset cycle, which the
-  // registers only clear at its end, shows no beat either.
-  assign m_axis_rec_tvalid = rst_n & tvalid_reg;
-  assign m_axis_rec_tdata  = tdata_reg;
-  assign m_axis_rec_tlast  = tlast_reg;
-  assign sent_valid        = sent_valid_reg;
-  assign sent_frame        = sent_frame_reg;
-  assign sent_tag          = sent_tag_reg;
-  assign sent_words        = sent_words_reg;
-  assign sent_flags        = sent_flags_reg;
   assign list_done         = list_done_reg;
   assign list_frame        = list_frame_out_reg;
   assign list_source       = list_source_out_reg;

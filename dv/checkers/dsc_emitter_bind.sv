@@ -17,5 +17,5 @@ bind dsc_emitter dsc_emitter_checker emitter_checker (
     .event_emitter     (event_emitter),
     .list_active       (list_active_reg),
     .queue_push        (queue_push),
-    .queue_ready       (unused_queue_ready)
+    .queue_ready       (stream.unused_queue_ready)
 );
