@@ -26,6 +26,7 @@ rtl/dsc_predictor_slots.v
 rtl/dsc_predictor_carry.v
 rtl/dsc_predictor.v
 rtl/dsc_merge_node.v
+rtl/dsc_splitter_output.v
 rtl/dsc_splitter.v
 rtl/dsc_packer_head.v
 rtl/dsc_packer_pinned.v

@@ -51,34 +51,11 @@ module dsc_splitter #(
   // GEOMETRY
   localparam integer LEAF_BITS = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 0;
   localparam integer LEAVES = 1 << LEAF_BITS;
-  localparam integer SLOT_BITS = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 0;
-  localparam integer ADDRESS_W = (LEAF_BITS + SLOT_BITS > 0) ? LEAF_BITS + SLOT_BITS : 1;
-  localparam integer PAYLOAD_DEPTH = 1 << ADDRESS_W;
   localparam integer ITEM_BYTES_W = WORD_W + 2;  // a slot carries at most 4 * cap bytes
-  localparam integer PAYLOAD_W = 2 * WORD_W + ITEM_BYTES_W;
-  localparam integer WIDE_ADDRESS_W = FH_INDEX_W + SLOT_W;
 
   // Merge keys: end flag, start word, entry index, slot
-  localparam integer KEY_SLOT_LSB = 0;
-  localparam integer KEY_INDEX_LSB = SLOT_W;
   localparam integer KEY_START_LSB = SLOT_W + FH_INDEX_W;
   localparam integer KEY_W = WORD_W + FH_INDEX_W + SLOT_W + 1;
-  localparam integer KEY_END_BIT = KEY_W - 1;
-
-  // Output FIFO words
-  localparam integer OUT_PROFILE_LSB = 0;
-  localparam integer OUT_ONU_LSB = OUT_PROFILE_LSB + PROFILE_W;
-  localparam integer OUT_BYTES_LSB = OUT_ONU_LSB + ONU_W;
-  localparam integer OUT_CAP_LSB = OUT_BYTES_LSB + ITEM_BYTES_W;
-  localparam integer OUT_WORDS_LSB = OUT_CAP_LSB + WORD_W;
-  localparam integer OUT_START_LSB = OUT_WORDS_LSB + WORD_W;
-  localparam integer OUT_SLOT_LSB = OUT_START_LSB + WORD_W;
-  localparam integer OUT_INDEX_LSB = OUT_SLOT_LSB + SLOT_W;
-  localparam integer OUT_END_BIT = OUT_INDEX_LSB + FH_INDEX_W;
-  localparam integer OUT_W = OUT_END_BIT + 1;
-  localparam integer OUT_DEPTH = 4;
-  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam [OUT_COUNT_W-1:0] OUT_CREDITS = OUT_DEPTH[OUT_COUNT_W-1:0];
 
   localparam [1:0] LEAF_IDLE = 2'd0;
   localparam [1:0] LEAF_ACTIVE = 2'd1;
@@ -93,23 +70,20 @@ module dsc_splitter #(
   wire [INDEX_SLOTS*WORD_W-1:0] phase_table;
   wire [INDEX_SLOTS*WORD_W-1:0] spacing_table;
   wire [INDEX_SLOTS*WORD_W-1:0] fixed_table;
-  wire [INDEX_SLOTS*ONU_W-1:0] onu_table;
 
   generate
     if (FH_ALLOCS < INDEX_SLOTS) begin : pad_tables
-      assign splits_table = {{((INDEX_SLOTS - FH_ALLOCS) * SPLITS_W) {1'b0}}, cfg_fh_splits};
+      assign splits_table  = {{((INDEX_SLOTS - FH_ALLOCS) * SPLITS_W) {1'b0}}, cfg_fh_splits};
       assign profile_table = {{((INDEX_SLOTS - FH_ALLOCS) * PROFILE_W) {1'b0}}, cfg_fh_profile};
-      assign phase_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_phase};
+      assign phase_table   = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_phase};
       assign spacing_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_spacing};
-      assign fixed_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_fixed_words};
-      assign onu_table = {{((INDEX_SLOTS - FH_ALLOCS) * ONU_W) {1'b0}}, cfg_fh_onu};
+      assign fixed_table   = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_fixed_words};
     end else begin : full_tables
-      assign splits_table = cfg_fh_splits;
+      assign splits_table  = cfg_fh_splits;
       assign profile_table = cfg_fh_profile;
-      assign phase_table = cfg_fh_phase;
+      assign phase_table   = cfg_fh_phase;
       assign spacing_table = cfg_fh_spacing;
-      assign fixed_table = cfg_fh_fixed_words;
-      assign onu_table = cfg_fh_onu;
+      assign fixed_table   = cfg_fh_fixed_words;
     end
   endgenerate
 
@@ -484,7 +458,9 @@ module dsc_splitter #(
   reg s9_end_reg;
   reg [FH_INDEX_W-1:0] s9_index_reg;
   reg [SLOT_W-1:0] s9_slot_reg;
-  reg [PAYLOAD_W-1:0] s9_payload_reg;
+  reg [WORD_W-1:0] s9_words_reg;
+  reg [WORD_W-1:0] s9_cap_reg;
+  reg [ITEM_BYTES_W-1:0] s9_bytes_reg;
 
   wire [WORD_W-1:0] s8_words = s8_fixed_covers_reg ? s8_cap_reg : s8_data_words_reg + s8_fixed_reg;
 
@@ -498,66 +474,14 @@ module dsc_splitter #(
 
   always @(posedge clk) begin
     if (s8_valid_reg) begin
-      s9_end_reg     <= s8_end_reg;
-      s9_index_reg   <= s8_index_reg;
-      s9_slot_reg    <= s8_slot_reg;
-      s9_payload_reg <= {s8_words, s8_cap_reg, s8_bytes_reg};
+      s9_end_reg   <= s8_end_reg;
+      s9_index_reg <= s8_index_reg;
+      s9_slot_reg  <= s8_slot_reg;
+      s9_words_reg <= s8_words;
+      s9_cap_reg   <= s8_cap_reg;
+      s9_bytes_reg <= s8_bytes_reg;
     end
   end
-
-  // PAYLOAD BUFFER
-  // Items are written in entry and slot order, so the last address written
-  // tells which items the merge may fetch.
-  reg written_any_reg;
-  reg written_all_reg;
-  reg [FH_INDEX_W-1:0] written_index_reg;
-  reg [SLOT_W-1:0] written_slot_reg;
-
-  // The RAM has no reset, so its enables are held low through reset.
-  wire payload_write = rst_n & s9_valid_reg & ~s9_end_reg;
-  wire [WIDE_ADDRESS_W-1:0] write_wide_address =
-      ({{SLOT_W{1'b0}}, s9_index_reg} << SLOT_BITS) | {{FH_INDEX_W{1'b0}}, s9_slot_reg};
-
-  wire fetch;
-  wire fetch_item;
-  wire [FH_INDEX_W-1:0] root_index;
-  wire [SLOT_W-1:0] root_slot;
-  wire [WIDE_ADDRESS_W-1:0] read_wide_address =
-      ({{SLOT_W{1'b0}}, root_index} << SLOT_BITS) | {{FH_INDEX_W{1'b0}}, root_slot};
-  wire [PAYLOAD_W-1:0] payload_read_data;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      written_any_reg <= 1'b0;
-      written_all_reg <= 1'b0;
-    end else if (out_end_taken) begin
-      written_any_reg <= 1'b0;
-      written_all_reg <= 1'b0;
-    end else begin
-      written_any_reg <= written_any_reg | payload_write;
-      written_all_reg <= written_all_reg | (s9_valid_reg & s9_end_reg);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (payload_write) begin
-      written_index_reg <= s9_index_reg;
-      written_slot_reg  <= s9_slot_reg;
-    end
-  end
-
-  dsc_ram_1r1w #(
-      .WIDTH(PAYLOAD_W),
-      .DEPTH(PAYLOAD_DEPTH)
-  ) payload_ram (
-      .clk          (clk),
-      .read_enable  (fetch_item),
-      .read_address (read_wide_address[ADDRESS_W-1:0]),
-      .read_data    (payload_read_data),
-      .write_enable (payload_write),
-      .write_address(write_wide_address[ADDRESS_W-1:0]),
-      .write_data   (s9_payload_reg)
-  );
 
   // MERGE TREE
   // Heap numbering: node p merges positions 2p and 2p+1, entry k sits at leaf
@@ -662,117 +586,43 @@ module dsc_splitter #(
     end
   endgenerate
 
-  // FETCH
-  // Reads go out only while the output FIFO has room for every item in
-  // flight, so the FIFO never refuses a word. The end beat also waits for the
-  // input end beat to pass the last stage, so the pipeline is empty when the
-  // build closes and the write marks are cleared.
-  wire [ KEY_W-1:0] root_data = tree_data[KEY_W+:KEY_W];
-  wire              root_end = root_data[KEY_END_BIT];
-  wire [WORD_W-1:0] root_start = root_data[KEY_START_LSB+:WORD_W];
-
-  assign root_index = root_data[KEY_INDEX_LSB+:FH_INDEX_W];
-  assign root_slot  = root_data[KEY_SLOT_LSB+:SLOT_W];
-
-  reg fetch1_valid_reg;
-  reg fetch1_end_reg;
-  reg [FH_INDEX_W-1:0] fetch1_index_reg;
-  reg [SLOT_W-1:0] fetch1_slot_reg;
-  reg [WORD_W-1:0] fetch1_start_reg;
-  reg fetch2_valid_reg;
-  reg fetch2_end_reg;
-  reg [FH_INDEX_W-1:0] fetch2_index_reg;
-  reg [SLOT_W-1:0] fetch2_slot_reg;
-  reg [WORD_W-1:0] fetch2_start_reg;
-  reg [ONU_W-1:0] fetch2_onu_reg;
-  reg [PROFILE_W-1:0] fetch2_profile_reg;
-
-  wire [OUT_COUNT_W-1:0] out_count;
-  wire out_ready;
-  wire [OUT_COUNT_W-1:0] fetch_in_flight = {{(OUT_COUNT_W - 1) {1'b0}}, fetch1_valid_reg} +
-      {{(OUT_COUNT_W - 1) {1'b0}}, fetch2_valid_reg};
-  wire [OUT_COUNT_W-1:0] fetch_credit_used = out_count + fetch_in_flight;
-  wire fetch_room = fetch_credit_used < OUT_CREDITS;
-  wire       root_written = written_all_reg |
-      (written_any_reg & ({root_index, root_slot} <= {written_index_reg, written_slot_reg}));
-
-  assign fetch         = tree_valid[1] & fetch_room & (root_end ? written_all_reg : root_written);
-  assign fetch_item    = rst_n & fetch & ~root_end;
-  assign tree_ready[1] = fetch;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch1_valid_reg <= 1'b0;
-      fetch2_valid_reg <= 1'b0;
-    end else begin
-      fetch1_valid_reg <= fetch;
-      fetch2_valid_reg <= fetch1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fetch) begin
-      fetch1_end_reg   <= root_end;
-      fetch1_index_reg <= root_index;
-      fetch1_slot_reg  <= root_slot;
-      fetch1_start_reg <= root_start;
-    end
-    if (fetch1_valid_reg) begin
-      fetch2_end_reg     <= fetch1_end_reg;
-      fetch2_index_reg   <= fetch1_index_reg;
-      fetch2_slot_reg    <= fetch1_slot_reg;
-      fetch2_start_reg   <= fetch1_start_reg;
-      fetch2_onu_reg     <= onu_table[fetch1_index_reg*ONU_W+:ONU_W];
-      fetch2_profile_reg <= profile_table[fetch1_index_reg*PROFILE_W+:PROFILE_W];
-    end
-  end
-
-  // OUTPUT FIFO
-  wire [OUT_W-1:0] out_push_data = {
-    fetch2_end_reg,
-    fetch2_index_reg,
-    fetch2_slot_reg,
-    fetch2_start_reg,
-    payload_read_data,
-    fetch2_onu_reg,
-    fetch2_profile_reg
-  };
-  wire [OUT_W-1:0] out_data;
-
-  dsc_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
-  ) output_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(fetch2_valid_reg),
-      .s_ready(out_ready),
-      .s_data (out_push_data),
-      .m_valid(m_pin_valid),
-      .m_ready(m_pin_ready),
-      .m_data (out_data),
-      .count  (out_count)
+  // OUTPUT STAGE
+  dsc_splitter_output #(
+      .FH_ALLOCS (FH_ALLOCS),
+      .MAX_SPLITS(MAX_SPLITS)
+  ) output_stage (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_fh_onu    (cfg_fh_onu),
+      .cfg_fh_profile(cfg_fh_profile),
+      .item_valid    (s9_valid_reg),
+      .item_end      (s9_end_reg),
+      .item_index    (s9_index_reg),
+      .item_slot     (s9_slot_reg),
+      .item_words    (s9_words_reg),
+      .item_cap      (s9_cap_reg),
+      .item_bytes    (s9_bytes_reg),
+      .root_valid    (tree_valid[1]),
+      .root_ready    (tree_ready[1]),
+      .root_data     (tree_data[KEY_W+:KEY_W]),
+      .m_pin_valid   (m_pin_valid),
+      .m_pin_ready   (m_pin_ready),
+      .m_pin_end     (m_pin_end),
+      .m_pin_index   (m_pin_index),
+      .m_pin_slot    (m_pin_slot),
+      .m_pin_start   (m_pin_start),
+      .m_pin_words   (m_pin_words),
+      .m_pin_cap     (m_pin_cap),
+      .m_pin_bytes   (m_pin_bytes),
+      .m_pin_onu     (m_pin_onu),
+      .m_pin_profile (m_pin_profile),
+      .out_end_taken (out_end_taken)
   );
 
-  assign out_end_taken = m_pin_valid & m_pin_ready & out_data[OUT_END_BIT];
-
-  assign m_pin_end = out_data[OUT_END_BIT];
-  assign m_pin_index = out_data[OUT_INDEX_LSB+:FH_INDEX_W];
-  assign m_pin_slot = out_data[OUT_SLOT_LSB+:SLOT_W];
-  assign m_pin_start = out_data[OUT_START_LSB+:WORD_W];
-  assign m_pin_words = out_data[OUT_WORDS_LSB+:WORD_W];
-  assign m_pin_cap = out_data[OUT_CAP_LSB+:WORD_W];
-  assign m_pin_bytes = {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, out_data[OUT_BYTES_LSB+:ITEM_BYTES_W]};
-  assign m_pin_onu = out_data[OUT_ONU_LSB+:ONU_W];
-  assign m_pin_profile = out_data[OUT_PROFILE_LSB+:PROFILE_W];
-
   wire unused_splitter = ^{
-    out_ready,
     s6_placed[BYTES_W:ITEM_BYTES_W],
     s3_room[WORD_W],
-    s5_excess_sum[DELTA_W-2:BYTES_W],
-    write_wide_address,
-    read_wide_address
+    s5_excess_sum[DELTA_W-2:BYTES_W]
   };
 
 endmodule

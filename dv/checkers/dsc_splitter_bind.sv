@@ -21,10 +21,10 @@ bind dsc_splitter dsc_splitter_checker #(
     .m_pin_words     (m_pin_words),
     .m_pin_cap       (m_pin_cap),
     .m_pin_bytes     (m_pin_bytes),
-    .fetch_item      (fetch_item),
-    .root_written    (root_written),
-    .output_push     (fetch2_valid_reg),
-    .output_room     (out_ready),
+    .fetch_item      (output_stage.fetch_item),
+    .root_written    (output_stage.root_written),
+    .output_push     (output_stage.fetch2_valid_reg),
+    .output_room     (output_stage.out_ready),
     .pipeline_busy   (|{s0_valid_reg, s1_valid_reg, s2_valid_reg, s3_valid_reg, s4_valid_reg,
                         s5_valid_reg, s6_valid_reg, s7_valid_reg, s8_valid_reg, s9_valid_reg})
 );
