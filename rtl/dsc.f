@@ -30,6 +30,8 @@ rtl/dsc_splitter_output.v
 rtl/dsc_splitter.v
 rtl/dsc_packer_head.v
 rtl/dsc_packer_pinned.v
+rtl/dsc_packer_readout.v
+rtl/dsc_packer_lookup.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer.v
 rtl/dsc_dba_walk.v

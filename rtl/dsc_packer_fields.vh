@@ -25,5 +25,5 @@ localparam integer ITEM_BYTES_FIXED_LSB = ITEM_BYTES_LSB + ITEM_BYTES_W;
 localparam integer STACK_W = `DSC_PACKER_STACK_W;
 
 // The fill reads no field above the bytes.
-localparam integer ITEM_FILL_W = ITEM_BYTES_FIXED_LSB;
+localparam integer ITEM_FILL_W = `DSC_PACKER_FILL_ITEM_W;
 /* verilator lint_on UNUSEDPARAM */

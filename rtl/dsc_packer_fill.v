@@ -59,17 +59,12 @@ module dsc_packer_fill #(
   `include "dsc_defs.vh"
   `include "dsc_packer_fields.vh"
 
-  localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
   localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
-  localparam integer ENTRY_DEPTH = 8;
-  localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam integer BE_DEPTH = 5;
   localparam integer HISTORY_DEPTH = BE_DEPTH + 1;
-  localparam integer BE_COUNT_W = $clog2(BE_DEPTH + 1);
   localparam integer QUIET_SELECT_W = $clog2(QUIET_WINDOWS);
   localparam integer FLAGS_W = 8;
-  localparam integer FRAGMENT_TABLE = 1 << INDEX_W;
   localparam [TAG_SUB_W-1:0] FRAGMENT_LAST = {TAG_SUB_W{1'b1}};
 
   localparam integer ITEM_W = ITEM_FILL_W;
@@ -81,7 +76,6 @@ module dsc_packer_fill #(
   localparam [2:0] ST_DRAIN = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
 
-  localparam [SIZE_W-1:0] SIZE_ONE = 1;
   localparam integer RECORD_LIMIT = MAX_RECORDS;
 
   reg [2:0] state_reg;
@@ -114,220 +108,83 @@ module dsc_packer_fill #(
   end
 
   // STACK READOUT
-  // Each entry is a gap and the stack item after it. The final entry is the
-  // gap up to the frame end, with no item.
-  reg              issue_active_reg;
-  reg [SIZE_W-1:0] issue_position_reg;
-  reg [SIZE_W-1:0] issue_size_reg;
-  reg              read1_valid_reg;
-  reg              read1_last_reg;
-  reg              read2_valid_reg;
-  reg              read2_last_reg;
-  reg              gap_valid_reg;
-  reg              gap_last_reg;
-  reg [ITEM_W-1:0] gap_item_reg;
-  reg [WORD_W-1:0] gap_span_start_reg;
-  reg [WORD_W-1:0] gap_end_word_reg;
-  reg [WORD_W-1:0] previous_end_reg;
-
-  localparam integer ENTRY_W = 1 + 3 * WORD_W + ITEM_W;
-  localparam [ENTRY_COUNT_W-1:0] ENTRY_CREDITS = ENTRY_DEPTH[ENTRY_COUNT_W-1:0];
-
-  wire [ENTRY_COUNT_W-1:0] entry_count;
-  wire entry_ready;
   wire entry_valid;
-  wire [ENTRY_W-1:0] entry_data;
   wire entry_take;
-  wire [ENTRY_COUNT_W-1:0] readout_in_flight = {{(ENTRY_COUNT_W - 1) {1'b0}}, read1_valid_reg} +
-      {{(ENTRY_COUNT_W - 1) {1'b0}}, read2_valid_reg} + {{(ENTRY_COUNT_W - 1) {1'b0}}, gap_valid_reg};
-  wire readout_room = (entry_count + readout_in_flight) < ENTRY_CREDITS;
-  wire issue = issue_active_reg & readout_room;
-  wire issue_last = issue_position_reg == issue_size_reg;
+  wire entry_last;
+  wire [WORD_W-1:0] entry_position;
+  wire [WORD_W-1:0] entry_gap_end;
+  wire [WORD_W-1:0] entry_room;
+  wire [ITEM_W-1:0] entry_item;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      issue_active_reg <= 1'b0;
-    end else if (start) begin
-      issue_active_reg <= 1'b1;
-    end else if (issue && issue_last) begin
-      issue_active_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (start) begin
-      issue_position_reg <= {SIZE_W{1'b0}};
-      issue_size_reg     <= stack_size;
-    end else if (issue) begin
-      issue_position_reg <= issue_position_reg + SIZE_ONE;
-    end
-  end
-
-  // The RAM has no reset, so its enable is held low through reset.
-  assign stack_read_enable  = rst_n & issue & ~issue_last;
-  assign stack_read_address = issue_position_reg[ADDRESS_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read1_valid_reg <= 1'b0;
-      read2_valid_reg <= 1'b0;
-      gap_valid_reg   <= 1'b0;
-    end else begin
-      read1_valid_reg <= issue;
-      read2_valid_reg <= read1_valid_reg;
-      gap_valid_reg   <= read2_valid_reg;
-    end
-  end
-
-  wire                  read_first = stack_read_data[ITEM_FIRST];
-  wire [    WORD_W-1:0] read_start = stack_read_data[ITEM_START_LSB+:WORD_W];
-  wire [    WORD_W-1:0] read_words = stack_read_data[ITEM_WORDS_LSB+:WORD_W];
-  wire [ PROFILE_W-1:0] read_profile = stack_read_data[ITEM_PROFILE_LSB+:PROFILE_W];
-  wire [OVERHEAD_W-1:0] read_overhead = cfg_profile_overhead[read_profile*OVERHEAD_W+:OVERHEAD_W];
-
-  always @(posedge clk) begin
-    read1_last_reg <= issue_last;
-    read2_last_reg <= read1_last_reg;
-    if (read2_valid_reg) begin
-      gap_last_reg <= read2_last_reg;
-      gap_item_reg <= stack_read_data[ITEM_W-1:0];
-      gap_span_start_reg <= read_first ?
-          read_start - {{(WORD_W - OVERHEAD_W) {1'b0}}, read_overhead} : read_start;
-      gap_end_word_reg <= read_start + read_words;
-    end
-  end
-
-  wire [WORD_W-1:0] gap_end = gap_last_reg ? frame_length_reg : gap_span_start_reg;
-  wire [WORD_W-1:0] gap_room = gap_end - previous_end_reg;
-
-  always @(posedge clk) begin
-    if (start) begin
-      previous_end_reg <= {WORD_W{1'b0}};
-    end else if (gap_valid_reg) begin
-      previous_end_reg <= gap_end_word_reg;
-    end
-  end
-
-  dsc_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(ENTRY_DEPTH)
-  ) entry_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(gap_valid_reg),
-      .s_ready(entry_ready),
-      .s_data ({gap_last_reg, previous_end_reg, gap_end, gap_room, gap_item_reg}),
-      .m_valid(entry_valid),
-      .m_ready(entry_take),
-      .m_data (entry_data),
-      .count  (entry_count)
+  dsc_packer_readout #(
+      .STACK_DEPTH(STACK_DEPTH)
+  ) readout (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (start),
+      .stack_size          (stack_size),
+      .frame_length        (frame_length_reg),
+      .cfg_profile_overhead(cfg_profile_overhead),
+      .stack_read_enable   (stack_read_enable),
+      .stack_read_address  (stack_read_address),
+      .stack_read_data     (stack_read_data),
+      .m_entry_valid       (entry_valid),
+      .m_entry_ready       (entry_take),
+      .m_entry_last        (entry_last),
+      .m_entry_position    (entry_position),
+      .m_entry_gap_end     (entry_gap_end),
+      .m_entry_room        (entry_room),
+      .m_entry_item        (entry_item)
   );
 
   // BEST-EFFORT INPUT
-  // Each list item reads its entry's fragment number on the way in, from its
-  // input register. The FIFO behind keeps room for every item in flight, so
-  // an accepted item is never refused.
-  localparam integer BE_ITEM_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
-  localparam integer BE_W = BE_ITEM_W + TAG_SUB_W;
-  localparam [BE_COUNT_W-1:0] BE_CREDITS = BE_DEPTH[BE_COUNT_W-1:0];
-
   wire be_take;
   wire be_stage_load;
-  reg be_accept_reg;
-  wire be_fifo_ready;
   wire be_fifo_valid;
-  wire [BE_COUNT_W-1:0] be_fifo_count;
-  wire [BE_W-1:0] be_fifo_data;
+  wire be_fifo_end;
+  wire [INDEX_W-1:0] be_fifo_index;
+  wire [ALLOC_ID_W-1:0] be_fifo_alloc_id;
+  wire [ONU_W-1:0] be_fifo_onu;
+  wire [PROFILE_W-1:0] be_fifo_profile;
+  wire [WORD_W-1:0] be_fifo_words;
+  wire be_fifo_status;
+  wire [TAG_SUB_W-1:0] be_fifo_number;
 
-  reg lookup1_valid_reg;
-  reg lookup2_valid_reg;
-  reg lookup3_valid_reg;
-  reg [BE_ITEM_W-1:0] lookup1_item_reg;
-  reg [BE_ITEM_W-1:0] lookup2_item_reg;
-  reg [BE_ITEM_W-1:0] lookup3_item_reg;
-  reg lookup2_mark_reg;  // the entry has a number this build
-  reg lookup3_mark_reg;
-  wire [TAG_SUB_W-1:0] lookup_number;
+  reg [INDEX_W-1:0] grant_index_reg;
+  reg number_write_reg;
+  reg [INDEX_W-1:0] number_index_reg;
+  reg [TAG_SUB_W-1:0] number_value_reg;
+  wire number_write;
+  wire [TAG_SUB_W-1:0] number_write_value;
 
-  wire [INDEX_W-1:0] lookup1_index = lookup1_item_reg[BE_ITEM_W-2-:INDEX_W];
-  wire [BE_COUNT_W-1:0] be_in_flight = {{(BE_COUNT_W - 1) {1'b0}}, lookup1_valid_reg} +
-      {{(BE_COUNT_W - 1) {1'b0}}, lookup2_valid_reg} + {{(BE_COUNT_W - 1) {1'b0}}, lookup3_valid_reg};
-  wire be_room = (be_fifo_count + be_in_flight) < BE_CREDITS;
-  wire be_accept = s_be_valid & s_be_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      be_accept_reg <= 1'b0;
-    end else if (start) begin
-      be_accept_reg <= 1'b1;
-    end else if (be_accept & s_be_end) begin
-      be_accept_reg <= 1'b0;
-    end
-  end
-
-  assign s_be_ready = be_accept_reg & be_room;
-
-  // Fragment numbers per Alloc-ID index, valid where the mark is set. The
-  // marks are flops, not a RAM, because each build clears them all in one cycle.
-  reg  [FRAGMENT_TABLE-1:0] fragment_mark_reg;
-  reg  [       INDEX_W-1:0] grant_index_reg;
-  reg                       number_write_reg;
-  reg  [       INDEX_W-1:0] number_index_reg;
-  reg  [     TAG_SUB_W-1:0] number_value_reg;
-  wire                      number_write;
-  wire [     TAG_SUB_W-1:0] number_write_value;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lookup1_valid_reg <= 1'b0;
-      lookup2_valid_reg <= 1'b0;
-      lookup3_valid_reg <= 1'b0;
-    end else begin
-      lookup1_valid_reg <= be_accept;
-      lookup2_valid_reg <= lookup1_valid_reg;
-      lookup3_valid_reg <= lookup2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    lookup1_item_reg <= {
-      s_be_end, s_be_index, s_be_alloc_id, s_be_onu, s_be_profile, s_be_words, s_be_status_request
-    };
-    lookup2_item_reg <= lookup1_item_reg;
-    lookup2_mark_reg <= fragment_mark_reg[lookup1_index];
-    lookup3_item_reg <= lookup2_item_reg;
-    lookup3_mark_reg <= lookup2_mark_reg;
-  end
-
-  // The RAM has no reset, so its write is held low through reset. The read
-  // enable is a reset register and takes no gate, which would put the reset
-  // net in front of the read multiplexer.
-  dsc_ram_1r1w #(
-      .WIDTH(TAG_SUB_W),
-      .DEPTH(FRAGMENT_TABLE)
-  ) fragment_ram (
-      .clk          (clk),
-      .read_enable  (lookup1_valid_reg),
-      .read_address (lookup1_index),
-      .read_data    (lookup_number),
-      .write_enable (rst_n & number_write_reg),
-      .write_address(number_index_reg),
-      .write_data   (number_value_reg)
-  );
-
-  dsc_fifo #(
-      .WIDTH(BE_W),
-      .DEPTH(BE_DEPTH)
-  ) be_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(lookup3_valid_reg),
-      .s_ready(be_fifo_ready),
-      .s_data ({lookup3_item_reg, lookup3_mark_reg ? lookup_number : {TAG_SUB_W{1'b0}}}),
-      .m_valid(be_fifo_valid),
-      .m_ready(be_stage_load),
-      .m_data (be_fifo_data),
-      .count  (be_fifo_count)
+  dsc_packer_lookup #(
+      .BE_DEPTH(BE_DEPTH)
+  ) lookup (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (start),
+      .s_be_valid         (s_be_valid),
+      .s_be_ready         (s_be_ready),
+      .s_be_end           (s_be_end),
+      .s_be_index         (s_be_index),
+      .s_be_alloc_id      (s_be_alloc_id),
+      .s_be_onu           (s_be_onu),
+      .s_be_profile       (s_be_profile),
+      .s_be_words         (s_be_words),
+      .s_be_status_request(s_be_status_request),
+      .number_write       (number_write_reg),
+      .number_index       (number_index_reg),
+      .number_value       (number_value_reg),
+      .m_be_valid         (be_fifo_valid),
+      .m_be_ready         (be_stage_load),
+      .m_be_end           (be_fifo_end),
+      .m_be_index         (be_fifo_index),
+      .m_be_alloc_id      (be_fifo_alloc_id),
+      .m_be_onu           (be_fifo_onu),
+      .m_be_profile       (be_fifo_profile),
+      .m_be_words         (be_fifo_words),
+      .m_be_status_request(be_fifo_status),
+      .m_be_number        (be_fifo_number)
   );
 
   // Next grant, with its overhead and the room it needs with that overhead
@@ -345,8 +202,6 @@ module dsc_packer_fill #(
   reg [      WORD_W:0] be_cost_reg;  // words + OH
 
   assign be_stage_load = ~be_valid_reg | be_take;
-  wire [PROFILE_W-1:0] be_fifo_profile = be_fifo_data[TAG_SUB_W+1+WORD_W+:PROFILE_W];
-  wire [WORD_W-1:0] be_fifo_words = be_fifo_data[TAG_SUB_W+1+:WORD_W];
   wire [OVERHEAD_W-1:0] be_fifo_overhead = cfg_profile_overhead[be_fifo_profile*OVERHEAD_W+:OVERHEAD_W];
 
   always @(posedge clk) begin
@@ -359,8 +214,14 @@ module dsc_packer_fill #(
 
   always @(posedge clk) begin
     if (be_stage_load && be_fifo_valid) begin
-      {be_end_reg, be_index_reg, be_alloc_id_reg, be_onu_reg, be_profile_reg, be_words_reg,
-       be_status_reg, be_number_reg} <= be_fifo_data;
+      be_end_reg <= be_fifo_end;
+      be_index_reg <= be_fifo_index;
+      be_alloc_id_reg <= be_fifo_alloc_id;
+      be_onu_reg <= be_fifo_onu;
+      be_profile_reg <= be_fifo_profile;
+      be_words_reg <= be_fifo_words;
+      be_status_reg <= be_fifo_status;
+      be_number_reg <= be_fifo_number;
       be_overhead_reg <= be_fifo_overhead;
       be_need_reg <= {1'b0, min_grant_reg} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
       be_cost_reg <= {1'b0, be_fifo_words} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
@@ -504,14 +365,6 @@ module dsc_packer_fill #(
         history_index_reg[age]  <= history_index_reg[age-1];
         history_number_reg[age] <= history_number_reg[age-1];
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      fragment_mark_reg <= {FRAGMENT_TABLE{1'b0}};
-    end else if (number_write_reg) begin
-      fragment_mark_reg[number_index_reg] <= 1'b1;
     end
   end
 
@@ -690,10 +543,6 @@ module dsc_packer_fill #(
   end
 
   // Entry registers
-  wire              entry_last = entry_data[ENTRY_W-1];
-  wire [WORD_W-1:0] entry_position = entry_data[ITEM_W+3*WORD_W-1-:WORD_W];
-  wire [WORD_W-1:0] entry_gap_end = entry_data[ITEM_W+2*WORD_W-1-:WORD_W];
-  wire [WORD_W-1:0] entry_room = entry_data[ITEM_W+WORD_W-1-:WORD_W];
 
   always @(posedge clk) begin
     if (take_entry) begin
@@ -701,7 +550,7 @@ module dsc_packer_fill #(
       current_position_reg <= entry_position;
       current_gap_end_reg  <= entry_gap_end;
       current_room_reg     <= entry_room;
-      current_item_reg     <= entry_data[ITEM_W-1:0];
+      current_item_reg     <= entry_item;
     end else if (place_fragment) begin
       if (take_all) begin
         current_position_reg <= position_after;
@@ -835,13 +684,6 @@ module dsc_packer_fill #(
   assign record_cap = record_cap_reg;
   assign done = state_reg == ST_DONE;
 
-  wire unused_fill = ^{
-    stack_read_data[STACK_W-1:ITEM_W],
-    entry_ready,
-    be_fifo_ready,
-    rest_alone[WORD_W],
-    left_alone[WORD_W],
-    end_alone[WORD_W]
-  };
+  wire unused_fill = ^{rest_alone[WORD_W], left_alone[WORD_W], end_alone[WORD_W]};
 
 endmodule
