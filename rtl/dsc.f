@@ -29,6 +29,7 @@ rtl/dsc_merge_node.v
 rtl/dsc_splitter_output.v
 rtl/dsc_splitter.v
 rtl/dsc_packer_head.v
+rtl/dsc_packer_spill.v
 rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v

@@ -59,9 +59,6 @@ module dsc_packer_pinned #(
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
   localparam integer CACHE_COUNT_W = $clog2(CACHE_DEPTH + 1);
-  localparam integer CARRY_INDEX_LIMIT = FH_ALLOCS - 1;
-  localparam integer ENTRY_BITS = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
-  localparam integer SPILL_SLOTS = 1 << ENTRY_BITS;
   localparam integer CACHE_INDEX_W = (CACHE_DEPTH > 1) ? $clog2(CACHE_DEPTH) : 1;
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -79,10 +76,9 @@ module dsc_packer_pinned #(
   localparam [CACHE_COUNT_W-1:0] CACHE_ONE = 1;
   localparam [SIZE_W-1:0] SIZE_ONE = 1;
 
-  reg  [           3:0] state_reg;
-  reg  [           3:0] state_next;
-  reg  [FH_INDEX_W-1:0] carry_walk_reg;
-  wire                  carry_last = carry_walk_reg == CARRY_INDEX_LIMIT[FH_INDEX_W-1:0];
+  reg  [3:0] state_reg;
+  reg  [3:0] state_next;
+  wire       carry_last;
 
   // Per-entry tables padded to every index value, so that no read passes the end
   localparam integer INDEX_SLOTS = 1 << FH_INDEX_W;
@@ -204,10 +200,9 @@ module dsc_packer_pinned #(
   assign head_load = ~head_valid_reg | head_take;
 
   // Re-split results
-  reg split_tail;  // bytes beyond the limit remain
+  wire split_tail;  // bytes beyond the limit remain
   reg resplit;
   wire [BYTES_W:0] split_total;  // bytes + spill
-  wire [BYTES_W+1:0] split_over;  // bytes + spill - limit, signed
   wire [BYTES_W+1:0] split_round;  // bytes + spill + 4F + 3
 
   wire [WORD_W-1:0] split_words = (head_covers_reg | split_tail) ? head_cap_reg :
@@ -451,7 +446,7 @@ module dsc_packer_pinned #(
       (cut_trim ? cut_trim_bytes : {ITEM_BYTES_W{1'b0}});
 
   reg occupancy_idle;
-  reg spill_idle;
+  wire spill_idle;
 
   always @* begin
     state_next         = state_reg;
@@ -768,114 +763,37 @@ module dsc_packer_pinned #(
   assign stack_write_data    = write_item_reg;
 
   // SPILL
-  // An add is applied one cycle after its event. The re-split of a head whose
-  // entry has an add in flight waits for it, so it always reads the sum.
-  reg [BYTES_W-1:0] spill_reg[0:SPILL_SLOTS-1];
-  reg [SPILL_SLOTS-1:0] spill_nonzero_reg;
-  reg spill_add_valid_reg;
-  reg [FH_INDEX_W-1:0] spill_add_index_reg;
-  reg [ITEM_BYTES_W-1:0] spill_add_bytes_reg;
-
-  wire [BYTES_W-1:0] spill_add_sum = spill_reg[spill_add_index_reg[ENTRY_BITS-1:0]] +
-      {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, spill_add_bytes_reg};
-  wire [BYTES_W-1:0] head_spill = spill_reg[head_index_reg[ENTRY_BITS-1:0]];
-
-  assign spill_pending_hit = spill_nonzero_reg[head_index_reg[ENTRY_BITS-1:0]] |
-      (spill_add_valid_reg & (spill_add_index_reg == head_index_reg));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      spill_add_valid_reg <= 1'b0;
-    end else begin
-      spill_add_valid_reg <= spill_add & (spill_add_bytes != {ITEM_BYTES_W{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    spill_add_index_reg <= spill_add_index;
-    spill_add_bytes_reg <= spill_add_bytes;
-  end
-
-  // RE-SPLIT SUMS
-  // The sums are taken every cycle both for the head and for the item behind
-  // it, so a head with a spill is split again in its first cycle unless an
-  // add to its entry landed since the sums were taken.
-  wire [BYTES_W-1:0] incoming_spill = spill_reg[incoming_index[ENTRY_BITS-1:0]];
-  wire spill_lands_head = spill_add_valid_reg & (spill_add_index_reg == head_index_reg);
-  wire spill_lands_incoming = spill_add_valid_reg & (spill_add_index_reg == incoming_index);
-
-  reg [BYTES_W:0] head_total_reg;
-  reg [BYTES_W+1:0] head_over_sum_reg;
-  reg [BYTES_W+1:0] head_round_sum_reg;
-  reg head_sums_fresh_reg;
-  reg [BYTES_W:0] incoming_total_reg;
-  reg [BYTES_W+1:0] incoming_over_sum_reg;
-  reg [BYTES_W+1:0] incoming_round_sum_reg;
-  reg incoming_sums_fresh_reg;
-  reg head_loaded_reg;  // the head came in at the last edge
-
-  always @(posedge clk) begin
-    head_total_reg <= {1'b0, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes_reg};
-    head_over_sum_reg <= {2'b00, head_spill} +
-        {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over_reg[ITEM_BYTES_W]}}, head_over_reg};
-    head_round_sum_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round_reg};
-    incoming_total_reg <= {1'b0, incoming_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, incoming_bytes};
-    incoming_over_sum_reg <= {2'b00, incoming_spill} +
-        {{(BYTES_W + 1 - ITEM_BYTES_W) {incoming_over[ITEM_BYTES_W]}}, incoming_over};
-    incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, incoming_round};
-    head_sums_fresh_reg <= ~spill_lands_head & ~resplit;
-    incoming_sums_fresh_reg <= ~spill_lands_incoming & ~(resplit & (head_index_reg == incoming_index));
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_loaded_reg <= 1'b0;
-    end else begin
-      head_loaded_reg <= head_load;
-    end
-  end
-
-  assign split_total = head_loaded_reg ? incoming_total_reg : head_total_reg;
-  assign split_over  = head_loaded_reg ? incoming_over_sum_reg : head_over_sum_reg;
-  assign split_round = head_loaded_reg ? incoming_round_sum_reg : head_round_sum_reg;
-
-  wire split_fresh = head_loaded_reg ? incoming_sums_fresh_reg : head_sums_fresh_reg;
-  assign split_ready = split_fresh & ~spill_lands_head;
-
-  always @* begin
-    split_tail = ~split_over[BYTES_W+1] & (split_over[BYTES_W:0] != {(BYTES_W + 1) {1'b0}});
-  end
-
-  // A re-split and an add never meet on one entry, because the re-split
-  // waits for an add in flight to its entry.
-  integer entry;
-  always @(posedge clk) begin
-    for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
-      if (start) begin
-        spill_reg[entry] <= {BYTES_W{1'b0}};
-      end else if (resplit && head_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
-        spill_reg[entry] <= split_tail ? split_over[BYTES_W-1:0] : {BYTES_W{1'b0}};
-      end else if (spill_add_valid_reg && spill_add_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
-        spill_reg[entry] <= spill_add_sum;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
-      if (!rst_n || start) begin
-        spill_nonzero_reg[entry] <= 1'b0;
-      end else if (resplit && head_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
-        spill_nonzero_reg[entry] <= split_tail;
-      end else if (spill_add_valid_reg && spill_add_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
-        spill_nonzero_reg[entry] <= 1'b1;
-      end
-    end
-  end
-
-  always @* begin
-    spill_idle = ~spill_add_valid_reg;
-  end
+  dsc_packer_spill #(
+      .FH_ALLOCS(FH_ALLOCS)
+  ) spill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (start),
+      .spill_add        (spill_add),
+      .spill_add_index  (spill_add_index),
+      .spill_add_bytes  (spill_add_bytes),
+      .head_load        (head_load),
+      .head_index       (head_index_reg),
+      .head_bytes       (head_bytes_reg),
+      .head_over        (head_over_reg),
+      .head_round       (head_round_reg),
+      .incoming_index   (incoming_index),
+      .incoming_bytes   (incoming_bytes),
+      .incoming_over    (incoming_over),
+      .incoming_round   (incoming_round),
+      .resplit          (resplit),
+      .spill_pending_hit(spill_pending_hit),
+      .split_ready      (split_ready),
+      .split_tail       (split_tail),
+      .split_total      (split_total),
+      .split_round      (split_round),
+      .spill_idle       (spill_idle),
+      .carry_run        (state_reg == ST_CARRY),
+      .carry_last       (carry_last),
+      .carry_valid      (carry_valid),
+      .carry_index      (carry_index),
+      .carry_bytes      (carry_bytes)
+  );
 
   // OCCUPANCY
   // Words covered by spans, kept as a running sum so the capacity is known as
@@ -932,29 +850,6 @@ module dsc_packer_pinned #(
     occupancy_idle = ~occupancy1_valid_reg & ~occupancy2_valid_reg;
   end
 
-  // SPILL TO CARRY
-  reg                  carry_valid_reg;
-  reg [FH_INDEX_W-1:0] carry_index_reg;
-  reg [   BYTES_W-1:0] carry_bytes_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      carry_valid_reg <= 1'b0;
-    end else begin
-      carry_valid_reg <= (state_reg == ST_CARRY) & spill_nonzero_reg[carry_walk_reg[ENTRY_BITS-1:0]];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_reg != ST_CARRY) begin
-      carry_walk_reg <= {FH_INDEX_W{1'b0}};
-    end else begin
-      carry_walk_reg <= carry_walk_reg + 1'b1;
-    end
-    carry_index_reg <= carry_walk_reg;
-    carry_bytes_reg <= spill_reg[carry_walk_reg[ENTRY_BITS-1:0]];
-  end
-
   // RESULTS
   reg              placed_reg;
   reg              collision_reg;
@@ -981,9 +876,6 @@ module dsc_packer_pinned #(
   assign occupied_words = occupancy_reg[WORD_W-1:0];
   assign carry_done     = state_reg == ST_DONE;
   assign collision      = collision_reg;
-  assign carry_valid    = carry_valid_reg;
-  assign carry_index    = carry_index_reg;
-  assign carry_bytes    = carry_bytes_reg;
 
   wire unused_pinned = ^{
     occupancy_reg[WORD_W],

@@ -36,7 +36,7 @@ bind dsc_packer dsc_packer_checker #(
     .evict              (pinned.evict),
     .refill_land        (pinned.refill_insert),
     .refill_arrive      (pinned.refill2_valid_reg),
-    .spill_add_valid    (pinned.spill_lands_head),
+    .spill_add_valid    (pinned.spill.spill_lands_head),
     .split_write        (pinned.resplit),
     .waiting_refill     (pinned.head_item && pinned.top_missing &&
                          (pinned.state_reg == 4'd1 || pinned.state_reg == 4'd2)),
