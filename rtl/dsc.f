@@ -30,6 +30,9 @@ rtl/dsc_splitter_output.v
 rtl/dsc_splitter.v
 rtl/dsc_packer_head.v
 rtl/dsc_packer_spill.v
+rtl/dsc_packer_cache.v
+rtl/dsc_packer_occupancy.v
+rtl/dsc_packer_terms.v
 rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v

@@ -56,10 +56,7 @@ module dsc_packer_pinned #(
   `include "dsc_defs.vh"
   `include "dsc_packer_fields.vh"
 
-  localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
-  localparam integer CACHE_COUNT_W = $clog2(CACHE_DEPTH + 1);
-  localparam integer CACHE_INDEX_W = (CACHE_DEPTH > 1) ? $clog2(CACHE_DEPTH) : 1;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RUN = 4'd1;
@@ -72,26 +69,9 @@ module dsc_packer_pinned #(
   localparam [1:0] OCC_POP = 2'd1;
   localparam [1:0] OCC_CUT_PUSH = 2'd2;
 
-  localparam [CACHE_COUNT_W-1:0] CACHE_FULL = CACHE_DEPTH[CACHE_COUNT_W-1:0];
-  localparam [CACHE_COUNT_W-1:0] CACHE_ONE = 1;
-  localparam [SIZE_W-1:0] SIZE_ONE = 1;
-
-  reg  [3:0] state_reg;
-  reg  [3:0] state_next;
-  wire       carry_last;
-
-  // Per-entry tables padded to every index value, so that no read passes the end
-  localparam integer INDEX_SLOTS = 1 << FH_INDEX_W;
-
-  wire [INDEX_SLOTS*WORD_W-1:0] fixed_table;
-
-  generate
-    if (FH_ALLOCS < INDEX_SLOTS) begin : pad_tables
-      assign fixed_table = {{((INDEX_SLOTS - FH_ALLOCS) * WORD_W) {1'b0}}, cfg_fh_fixed_words};
-    end else begin : full_tables
-      assign fixed_table = cfg_fh_fixed_words;
-    end
-  endgenerate
+  reg  [              3:0] state_reg;
+  reg  [              3:0] state_next;
+  wire                     carry_last;
 
   // ITEM PREPARATION
   wire                     next_valid;
@@ -266,28 +246,19 @@ module dsc_packer_pinned #(
 
 
   // TOP-OF-STACK CACHE
-  // The top CACHE_DEPTH items live in flops, the rest in the list RAM. A push
-  // into a full cache writes the bottom item out, and a refill reads the item
-  // below the cache back whenever there is room, so a pop seldom waits.
-  reg [STACK_W-1:0] cache_item_reg[0:CACHE_DEPTH-1];
-  reg [WORD_W-1:0] cache_end_reg[0:CACHE_DEPTH-1];
-  reg [FIXED_START_W-1:0] cache_fixed_start_reg[0:CACHE_DEPTH-1];
-  reg [CACHE_COUNT_W-1:0] cache_count_reg;
-  reg [SIZE_W-1:0] base_reg;  // items held only in RAM
-  reg write_valid_reg;
-  reg [ADDRESS_W-1:0] write_address_reg;
-  reg [STACK_W-1:0] write_item_reg;
-
-  reg [STACK_W-1:0] cache_item_next[0:CACHE_DEPTH-1];
-  reg [WORD_W-1:0] cache_end_next[0:CACHE_DEPTH-1];
-  reg [FIXED_START_W-1:0] cache_fixed_start_next[0:CACHE_DEPTH-1];
-  reg [CACHE_COUNT_W-1:0] cache_count_next;
-  reg [SIZE_W-1:0] base_next;
-
-  wire [STACK_W-1:0] top_item = cache_item_reg[0];
-  wire [WORD_W-1:0] top_end = cache_end_reg[0];
-  wire top_valid = cache_count_reg != {CACHE_COUNT_W{1'b0}};
-  wire stack_empty = ~top_valid & (base_reg == {SIZE_W{1'b0}});
+  // The top CACHE_DEPTH items live in flops, the rest in the list RAM.
+  wire top_valid;
+  wire [STACK_W-1:0] top_item;
+  wire [WORD_W-1:0] top_end;
+  wire [FIXED_START_W-1:0] top_fixed_start;
+  wire second_valid;
+  wire [STACK_W-1:0] second_item;
+  wire [WORD_W-1:0] second_end;
+  wire [FIXED_START_W-1:0] second_fixed_start;
+  wire stack_empty;
+  wire refill_busy;
+  wire write_pending;
+  wire [SIZE_W-1:0] base;
   wire top_missing = ~top_valid & ~stack_empty;
 
   wire top_quiet = top_item[ITEM_QUIET];
@@ -297,47 +268,6 @@ module dsc_packer_pinned #(
   wire [PROFILE_W-1:0] top_profile = top_item[ITEM_PROFILE_LSB+:PROFILE_W];
   wire [WORD_W-1:0] top_words = top_item[ITEM_WORDS_LSB+:WORD_W];
   wire [ITEM_BYTES_W-1:0] top_bytes = top_item[ITEM_BYTES_LSB+:ITEM_BYTES_W];
-
-  // Refill
-  // Up to two reads are in flight, for the items just below the cache. They
-  // land in order, and one that no longer fits under the cache (an eviction
-  // moved the base, or pushes filled the cache) is dropped, and so is any read
-  // behind it.
-  reg refill1_valid_reg;
-  reg refill2_valid_reg;
-  reg [ADDRESS_W-1:0] refill1_position_reg;
-  reg [ADDRESS_W-1:0] refill2_position_reg;
-
-  wire refill_busy = refill1_valid_reg | refill2_valid_reg;
-  wire [1:0] refill_in_flight = {1'b0, refill1_valid_reg} + {1'b0, refill2_valid_reg};
-  wire [SIZE_W-1:0] refill_depth = {{(SIZE_W - 2) {1'b0}}, refill_in_flight} + SIZE_ONE;
-  wire refill_allowed = (state_reg == ST_RUN) | (state_reg == ST_LOOP);
-  wire refill_room = ({1'b0, cache_count_reg} + {{(CACHE_COUNT_W - 1) {1'b0}}, refill_in_flight}) <
-      {1'b0, CACHE_FULL};
-  wire refill_issue = rst_n & refill_allowed & refill_room & (base_reg >= refill_depth);
-  wire [SIZE_W-1:0] base_below = base_reg - refill_depth;
-  wire [ADDRESS_W-1:0] refill_position = base_below[ADDRESS_W-1:0];
-  wire [SIZE_W-1:0] refill2_position_wide = {{(SIZE_W - ADDRESS_W) {1'b0}}, refill2_position_reg};
-
-  wire [FH_INDEX_W-1:0] refill_index = stack_read_data[ITEM_INDEX_LSB+:FH_INDEX_W];
-  wire [WORD_W-1:0] refill_start = stack_read_data[ITEM_START_LSB+:WORD_W];
-  wire [WORD_W-1:0] refill_words = stack_read_data[ITEM_WORDS_LSB+:WORD_W];
-  wire [WORD_W-1:0] refill_fixed = fixed_table[refill_index*WORD_W+:WORD_W];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      refill1_valid_reg <= 1'b0;
-      refill2_valid_reg <= 1'b0;
-    end else begin
-      refill1_valid_reg <= refill_issue;
-      refill2_valid_reg <= refill1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    refill1_position_reg <= refill_position;
-    refill2_position_reg <= refill1_position_reg;
-  end
 
   // ENGINE DECISIONS
   // a is the first word of the head's span with its overhead. Inside the
@@ -358,64 +288,49 @@ module dsc_packer_pinned #(
   wire run_higher = top_quiet | (~head_quiet_reg & (top_index <= head_index_reg));
 
   // Loop terms against a chosen stack item: the top, or the one below it when
-  // the top is being popped.
-  reg loop_valid_reg;
-  reg loop_collide_reg;
-  reg loop_higher_reg;  // the stack item wins
-  reg loop_keep_reg;  // the cut leaves at least a word
-  reg [WORD_W-1:0] loop_words_reg;  // a - start
-  reg loop_limit_positive_reg;  // a - (start + F) > 0
-  reg [WORD_W-1:0] loop_limit_words_reg;
-  reg loop_trim_reg;  // bytes above 4 * (a - start - F)
-  reg [ITEM_BYTES_W-1:0] loop_trim_bytes_reg;
-
+  // the top is being popped. A cut in the first cycle takes its terms
+  // straight from the top, and a cut after pops takes them from the loop.
   reg loop_from_second;
   reg loop_load;
-  wire [STACK_W-1:0] probe_item = loop_from_second ? cache_item_reg[1] : cache_item_reg[0];
-  wire [WORD_W-1:0] probe_end = loop_from_second ? cache_end_reg[1] : cache_end_reg[0];
-  wire [  FIXED_START_W-1:0] probe_fixed_start = loop_from_second ? cache_fixed_start_reg[1] :
-      cache_fixed_start_reg[0];
-  wire probe_valid = loop_from_second ? (cache_count_reg > CACHE_ONE) : top_valid;
-  wire [FH_INDEX_W-1:0] probe_index = probe_item[ITEM_INDEX_LSB+:FH_INDEX_W];
-  wire [WORD_W-1:0] probe_start = probe_item[ITEM_START_LSB+:WORD_W];
-  wire [BYTES_FIXED_W-1:0] probe_bytes_fixed = probe_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W];
-  wire [WORD_W:0] probe_diff = {1'b0, head_span_start_reg} - {1'b0, probe_start};
-  wire [FIXED_START_W:0] probe_limit_words = {2'b00, head_span_start_reg} - {1'b0, probe_fixed_start};
-  wire [BYTES_FIXED_W:0] probe_trim = {1'b0, probe_bytes_fixed} - {3'b000, head_span_start_reg, 2'b00};
+  wire loop_valid;
+  wire loop_collide;
+  wire loop_higher;
+  wire loop_keep;
+  wire top_keep;
+  wire [WORD_W-1:0] cut_words;
+  wire cut_limit_positive;
+  wire [WORD_W-1:0] cut_limit_words;
+  wire cut_trim;
+  wire [ITEM_BYTES_W-1:0] cut_trim_bytes;
 
-  // The same terms against the top alone, for a cut in the first cycle
-  wire [WORD_W-1:0] top_start = top_item[ITEM_START_LSB+:WORD_W];
-  wire [BYTES_FIXED_W-1:0] top_bytes_fixed = top_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W];
-  wire [WORD_W:0] top_diff = {1'b0, head_span_start_reg} - {1'b0, top_start};
-  wire [FIXED_START_W:0] top_limit_words = {2'b00, head_span_start_reg} - {1'b0, cache_fixed_start_reg[0]};
-  wire [BYTES_FIXED_W:0] top_trim = {1'b0, top_bytes_fixed} - {3'b000, head_span_start_reg, 2'b00};
-  wire top_keep = ~top_diff[WORD_W] & (top_diff[WORD_W-1:0] != {WORD_W{1'b0}});
-  wire top_limit_positive = ~top_limit_words[FIXED_START_W] &
-      (top_limit_words[FIXED_START_W-1:0] != {FIXED_START_W{1'b0}});
-  wire top_trim_any = ~top_trim[BYTES_FIXED_W] & (top_trim[BYTES_FIXED_W-1:0] != {BYTES_FIXED_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      loop_valid_reg <= 1'b0;
-    end else if (loop_load) begin
-      loop_valid_reg <= probe_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (loop_load) begin
-      loop_collide_reg <= probe_valid & (probe_end > head_span_start_reg);
-      loop_higher_reg <= probe_item[ITEM_QUIET] | (~head_quiet_reg & (probe_index <= head_index_reg));
-      loop_keep_reg <= ~probe_diff[WORD_W] & (probe_diff[WORD_W-1:0] != {WORD_W{1'b0}});
-      loop_words_reg <= probe_diff[WORD_W-1:0];
-      loop_limit_positive_reg <= ~probe_limit_words[FIXED_START_W] &
-          (probe_limit_words[FIXED_START_W-1:0] != {FIXED_START_W{1'b0}});
-      loop_limit_words_reg <= probe_limit_words[WORD_W-1:0];
-      loop_trim_reg <= ~probe_trim[BYTES_FIXED_W] &
-          (probe_trim[BYTES_FIXED_W-1:0] != {BYTES_FIXED_W{1'b0}});
-      loop_trim_bytes_reg <= probe_trim[ITEM_BYTES_W-1:0];
-    end
-  end
+  dsc_packer_terms terms (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .head_quiet        (head_quiet_reg),
+      .head_index        (head_index_reg),
+      .head_span_start   (head_span_start_reg),
+      .top_valid         (top_valid),
+      .top_item          (top_item),
+      .top_end           (top_end),
+      .top_fixed_start   (top_fixed_start),
+      .second_valid      (second_valid),
+      .second_item       (second_item),
+      .second_end        (second_end),
+      .second_fixed_start(second_fixed_start),
+      .loop_load         (loop_load),
+      .loop_from_second  (loop_from_second),
+      .loop_valid        (loop_valid),
+      .loop_collide      (loop_collide),
+      .loop_higher       (loop_higher),
+      .loop_keep         (loop_keep),
+      .cut_in_loop       (state_reg == ST_LOOP),
+      .top_keep          (top_keep),
+      .cut_words         (cut_words),
+      .cut_limit_positive(cut_limit_positive),
+      .cut_limit_words   (cut_limit_words),
+      .cut_trim          (cut_trim),
+      .cut_trim_bytes    (cut_trim_bytes)
+  );
 
   // ENGINE CONTROL
   reg push;
@@ -433,19 +348,10 @@ module dsc_packer_pinned #(
   reg flush;
   reg finish_placement;
 
-  // A cut in the first cycle takes its terms straight from the top, and a
-  // cut after pops takes them from the loop registers.
-  wire cut_in_loop = state_reg == ST_LOOP;
-  wire [WORD_W-1:0] cut_words = cut_in_loop ? loop_words_reg : top_diff[WORD_W-1:0];
-  wire cut_limit_positive = cut_in_loop ? loop_limit_positive_reg : top_limit_positive;
-  wire [WORD_W-1:0] cut_limit_words = cut_in_loop ? loop_limit_words_reg : top_limit_words[WORD_W-1:0];
-  wire cut_trim = cut_in_loop ? loop_trim_reg : top_trim_any;
-  wire [ITEM_BYTES_W-1:0] cut_trim_bytes = cut_in_loop ? loop_trim_bytes_reg : top_trim[ITEM_BYTES_W-1:0];
-
   wire [  ITEM_BYTES_W-1:0] cut_removed = ~cut_limit_positive ? top_bytes :
       (cut_trim ? cut_trim_bytes : {ITEM_BYTES_W{1'b0}});
 
-  reg occupancy_idle;
+  wire occupancy_idle;
   wire spill_idle;
 
   always @* begin
@@ -530,7 +436,7 @@ module dsc_packer_pinned #(
       end
 
       ST_LOOP: begin
-        if (!loop_valid_reg) begin
+        if (!loop_valid) begin
           if (top_valid) begin
             loop_load = 1'b1;
           end else if (stack_empty) begin
@@ -540,20 +446,20 @@ module dsc_packer_pinned #(
             occupancy_event = 1'b1;
             state_next      = ST_RUN;
           end
-        end else if (!loop_collide_reg) begin
+        end else if (!loop_collide) begin
           push            = 1'b1;
           push_first      = ~head_quiet_reg;
           take_head       = 1'b1;
           occupancy_event = 1'b1;
           state_next      = ST_RUN;
-        end else if (loop_higher_reg) begin
+        end else if (loop_higher) begin
           // The head is dropped and its bytes wait for the entry's next slot.
           flag_top      = 1'b1;
           take_head     = 1'b1;
           collide_event = 1'b1;
           spill_add     = ~head_quiet_reg;
           state_next    = ST_RUN;
-        end else if (!loop_keep_reg) begin
+        end else if (!loop_keep) begin
           pop                = 1'b1;
           collide_event      = 1'b1;
           head_collision_set = 1'b1;
@@ -583,7 +489,7 @@ module dsc_packer_pinned #(
         if (!refill_busy) begin
           if (top_valid) begin
             flush = 1'b1;
-          end else if (occupancy_idle && spill_idle && !write_valid_reg) begin
+          end else if (occupancy_idle && spill_idle && !write_pending) begin
             take_head        = 1'b1;
             finish_placement = 1'b1;
             state_next       = ST_CARRY;
@@ -615,15 +521,9 @@ module dsc_packer_pinned #(
     end
   end
 
-  // CACHE UPDATE
-  wire evict = push & (cache_count_reg == CACHE_FULL);
-  wire refill_land = refill2_valid_reg & (refill2_position_wide + SIZE_ONE == base_reg);
-
+  // ITEM UPDATES
   reg [STACK_W-1:0] top_updated;
   reg [STACK_W-1:0] push_item;
-  reg [CACHE_COUNT_W-1:0] shifted_count;
-  reg refill_insert;
-  integer slot_index;
 
   always @* begin
     // Head as a stack item
@@ -650,117 +550,52 @@ module dsc_packer_pinned #(
       top_updated[ITEM_WORDS_LSB+:WORD_W] = cut_words;
       if (!cut_limit_positive) begin
         top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {ITEM_BYTES_W{1'b0}};
-        top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {1'b0, cache_fixed_start_reg[0], 2'b00};
+        top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {1'b0, top_fixed_start, 2'b00};
       end else if (cut_trim) begin
         top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {cut_limit_words, 2'b00};
         top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {2'b00, head_span_start_reg, 2'b00};
       end
     end
-
-    for (slot_index = 0; slot_index < CACHE_DEPTH; slot_index = slot_index + 1) begin
-      cache_item_next[slot_index]        = cache_item_reg[slot_index];
-      cache_end_next[slot_index]         = cache_end_reg[slot_index];
-      cache_fixed_start_next[slot_index] = cache_fixed_start_reg[slot_index];
-    end
-    cache_item_next[0] = top_updated;
-    if (cut) begin
-      cache_end_next[0] = head_span_start_reg;
-    end
-    cache_count_next = cache_count_reg;
-    base_next        = base_reg;
-
-    if (push) begin
-      for (slot_index = CACHE_DEPTH - 1; slot_index > 0; slot_index = slot_index - 1) begin
-        cache_item_next[slot_index]        = cache_item_next[slot_index-1];
-        cache_end_next[slot_index]         = cache_end_next[slot_index-1];
-        cache_fixed_start_next[slot_index] = cache_fixed_start_next[slot_index-1];
-      end
-      cache_item_next[0]        = push_item;
-      cache_end_next[0]         = push_end_word;
-      cache_fixed_start_next[0] = head_fixed_start_reg;
-      if (evict) begin
-        base_next = base_reg + SIZE_ONE;
-      end else begin
-        cache_count_next = cache_count_reg + CACHE_ONE;
-      end
-    end else if (pop) begin
-      for (slot_index = 0; slot_index < CACHE_DEPTH - 1; slot_index = slot_index + 1) begin
-        cache_item_next[slot_index]        = cache_item_reg[slot_index+1];
-        cache_end_next[slot_index]         = cache_end_reg[slot_index+1];
-        cache_fixed_start_next[slot_index] = cache_fixed_start_reg[slot_index+1];
-      end
-      cache_count_next = cache_count_reg - CACHE_ONE;
-    end else if (flush) begin
-      cache_count_next = cache_count_reg - CACHE_ONE;
-      base_next        = base_reg + SIZE_ONE;
-    end
-
-    // The refilled item goes under the cache after this cycle's push or pop.
-    shifted_count = cache_count_next;
-    refill_insert = refill_land & (shifted_count != CACHE_FULL) & ~evict;
-    if (refill_insert) begin
-      for (slot_index = 0; slot_index < CACHE_DEPTH; slot_index = slot_index + 1) begin
-        if (shifted_count == slot_index[CACHE_COUNT_W-1:0]) begin
-          cache_item_next[slot_index] = stack_read_data;
-          cache_end_next[slot_index] = refill_start + refill_words;
-          cache_fixed_start_next[slot_index] = {1'b0, refill_start} + {1'b0, refill_fixed};
-        end
-      end
-      cache_count_next = cache_count_next + CACHE_ONE;
-      base_next        = base_reg - SIZE_ONE;
-    end
-
-    if (start) begin
-      cache_count_next = {CACHE_COUNT_W{1'b0}};
-      base_next        = {SIZE_W{1'b0}};
-    end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cache_count_reg <= {CACHE_COUNT_W{1'b0}};
-      base_reg        <= {SIZE_W{1'b0}};
-    end else begin
-      cache_count_reg <= cache_count_next;
-      base_reg        <= base_next;
-    end
-  end
-
-  integer cache_slot;
-  always @(posedge clk) begin
-    for (cache_slot = 0; cache_slot < CACHE_DEPTH; cache_slot = cache_slot + 1) begin
-      cache_item_reg[cache_slot]        <= cache_item_next[cache_slot];
-      cache_end_reg[cache_slot]         <= cache_end_next[cache_slot];
-      cache_fixed_start_reg[cache_slot] <= cache_fixed_start_next[cache_slot];
-    end
-  end
-
-  // LIST RAM PORTS
-  // Writes leave from a register. The slot written is never read back in the
-  // next cycle: an eviction leaves the cache full, so no refill issues then,
-  // and the drain issues none. The RAM has no reset, so its enables are held
-  // low through reset.
-  wire [SIZE_W-1:0] flush_slot = {{(SIZE_W - CACHE_COUNT_W) {1'b0}}, cache_count_reg} - SIZE_ONE;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_valid_reg <= 1'b0;
-    end else begin
-      write_valid_reg <= evict | flush;
-    end
-  end
-
-  always @(posedge clk) begin
-    write_address_reg <= base_reg[ADDRESS_W-1:0];
-    write_item_reg <= evict ? cache_item_reg[CACHE_DEPTH-1] :
-        cache_item_reg[flush_slot[CACHE_INDEX_W-1:0]];
-  end
-
-  assign stack_read_enable   = refill_issue;
-  assign stack_read_address  = refill_position;
-  assign stack_write_enable  = rst_n & write_valid_reg;
-  assign stack_write_address = write_address_reg;
-  assign stack_write_data    = write_item_reg;
+  dsc_packer_cache #(
+      .FH_ALLOCS  (FH_ALLOCS),
+      .STACK_DEPTH(STACK_DEPTH),
+      .CACHE_DEPTH(CACHE_DEPTH)
+  ) cache (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (start),
+      .cfg_fh_fixed_words (cfg_fh_fixed_words),
+      .refill_allowed     ((state_reg == ST_RUN) | (state_reg == ST_LOOP)),
+      .push               (push),
+      .pop                (pop),
+      .flush              (flush),
+      .cut                (cut),
+      .push_item          (push_item),
+      .push_end           (push_end_word),
+      .push_fixed_start   (head_fixed_start_reg),
+      .top_updated        (top_updated),
+      .cut_end            (head_span_start_reg),
+      .top_valid          (top_valid),
+      .top_item           (top_item),
+      .top_end            (top_end),
+      .top_fixed_start    (top_fixed_start),
+      .second_valid       (second_valid),
+      .second_item        (second_item),
+      .second_end         (second_end),
+      .second_fixed_start (second_fixed_start),
+      .stack_empty        (stack_empty),
+      .refill_busy        (refill_busy),
+      .write_pending      (write_pending),
+      .base               (base),
+      .stack_read_enable  (stack_read_enable),
+      .stack_read_address (stack_read_address),
+      .stack_read_data    (stack_read_data),
+      .stack_write_enable (stack_write_enable),
+      .stack_write_address(stack_write_address),
+      .stack_write_data   (stack_write_data)
+  );
 
   // SPILL
   dsc_packer_spill #(
@@ -796,59 +631,25 @@ module dsc_packer_pinned #(
   );
 
   // OCCUPANCY
-  // Words covered by spans, kept as a running sum so the capacity is known as
-  // soon as the placement ends: a push adds its span, a pop takes the popped
-  // span away, a cut followed by a push moves the end by the difference.
-  reg occupancy1_valid_reg;
-  reg [1:0] occupancy1_kind_reg;
-  reg [WORD_W-1:0] occupancy1_words_reg;
-  reg [OVERHEAD_W-1:0] occupancy1_overhead_reg;
-  reg [WORD_W-1:0] occupancy1_new_end_reg;
-  reg [WORD_W-1:0] occupancy1_old_end_reg;
-  reg occupancy2_valid_reg;
-  reg occupancy2_negative_reg;
-  reg [WORD_W:0] occupancy2_delta_reg;  // signed for a cut
-  reg [WORD_W:0] occupancy_reg;
-
   wire [OVERHEAD_W-1:0] top_overhead = cfg_profile_overhead[top_profile*OVERHEAD_W+:OVERHEAD_W];
   wire [OVERHEAD_W-1:0] event_overhead = (occupancy_kind == OCC_POP) ?
       (top_first ? top_overhead : {OVERHEAD_W{1'b0}}) :
       (push_first ? head_overhead_reg : {OVERHEAD_W{1'b0}});
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      occupancy1_valid_reg <= 1'b0;
-      occupancy2_valid_reg <= 1'b0;
-    end else begin
-      occupancy1_valid_reg <= occupancy_event;
-      occupancy2_valid_reg <= occupancy1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    occupancy1_kind_reg <= occupancy_kind;
-    occupancy1_words_reg <= (occupancy_kind == OCC_POP) ? top_words : push_words;
-    occupancy1_overhead_reg <= event_overhead;
-    occupancy1_new_end_reg <= push_end_word;
-    occupancy1_old_end_reg <= top_end;
-    occupancy2_negative_reg <= occupancy1_kind_reg == OCC_POP;
-    occupancy2_delta_reg    <= (occupancy1_kind_reg == OCC_CUT_PUSH) ?
-        {1'b0, occupancy1_new_end_reg} - {1'b0, occupancy1_old_end_reg} :
-        {1'b0, occupancy1_words_reg} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, occupancy1_overhead_reg};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      occupancy_reg <= {(WORD_W + 1) {1'b0}};
-    end else if (occupancy2_valid_reg) begin
-      occupancy_reg <= occupancy2_negative_reg ? occupancy_reg - occupancy2_delta_reg :
-          occupancy_reg + occupancy2_delta_reg;
-    end
-  end
-
-  always @* begin
-    occupancy_idle = ~occupancy1_valid_reg & ~occupancy2_valid_reg;
-  end
+  dsc_packer_occupancy occupancy (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .event_valid   (occupancy_event),
+      .event_pop     (occupancy_kind == OCC_POP),
+      .event_cut     (occupancy_kind == OCC_CUT_PUSH),
+      .event_words   ((occupancy_kind == OCC_POP) ? top_words : push_words),
+      .event_overhead(event_overhead),
+      .new_end       (push_end_word),
+      .old_end       (top_end),
+      .occupied_words(occupied_words),
+      .idle          (occupancy_idle)
+  );
 
   // RESULTS
   reg              placed_reg;
@@ -867,32 +668,19 @@ module dsc_packer_pinned #(
 
   always @(posedge clk) begin
     if (finish_placement) begin
-      stack_size_reg <= base_reg;
+      stack_size_reg <= base;
     end
   end
 
-  assign placed         = placed_reg;
-  assign stack_size     = stack_size_reg;
-  assign occupied_words = occupancy_reg[WORD_W-1:0];
-  assign carry_done     = state_reg == ST_DONE;
-  assign collision      = collision_reg;
+  assign placed     = placed_reg;
+  assign stack_size = stack_size_reg;
+  assign carry_done = state_reg == ST_DONE;
+  assign collision  = collision_reg;
 
   wire unused_pinned = ^{
-    occupancy_reg[WORD_W],
-    probe_limit_words[FIXED_START_W-1:WORD_W],
-    probe_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
-    top_limit_words[FIXED_START_W-1:WORD_W],
-    top_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
     split_total[BYTES_W:ITEM_BYTES_W],
     split_round[BYTES_W+1:WORD_W+2],
-    split_round[1:0],
-    flush_slot[SIZE_W-1:CACHE_INDEX_W]
+    split_round[1:0]
   };
-
-  generate
-    if (SIZE_W > ADDRESS_W) begin : wide_size
-      wire unused_base_below = ^base_below[SIZE_W-1:ADDRESS_W];
-    end
-  endgenerate
 
 endmodule
