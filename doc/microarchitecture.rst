@@ -178,11 +178,11 @@ The chain then streams:
    order, its slots in order, with the slot's demand in bytes (slot 0 includes
    the carry and ``regrant_bytes`` of the entry), then the end beat;
 #. splitter to packer, ``pin``: every slot as a pinned item in start-word order,
-   ties by index, with words, bytes, cap, ONU, profile and whether it is the
-   entry's last slot, then the end beat. The splitter pulses ``carry_*`` with
-   the excess of each entry's last slot;
+   ties by index, with words, bytes, cap, ONU and profile, then the end beat.
+   The splitter pulses ``carry_*`` with the excess of each entry's last slot;
 #. packer: pinned placement, then a ``dba_start`` pulse with the free words in
-   ``dba_capacity``; the DBA streams its list on ``be`` and ends it with the end
+   ``dba_capacity``. The gaps lie inside one frame, so the capacity is below
+   ``2**16`` and only its low bits are used; the DBA streams its list on ``be`` and ends it with the end
    beat; the packer fills, pulses ``placed_*`` once per list grant that
    placed at least one word and ``unplaced_*`` once per list grant with words
    left (both may come in one cycle), ``scheduled_*`` per placed pinned record with its bytes,
@@ -208,7 +208,8 @@ are selected without a wide decode. Each entry has a leaf that generates its
 slot starts from the configuration, and a tree of two-input merge nodes with
 two-entry FIFOs orders the keys by start word. The root reads an item's
 payload only once its slot has been written, so the first item waits for the
-slot of the earliest start.
+slot of the earliest start. The payload RAM, the fetch at the root and the
+output FIFO form the output stage (``dsc_splitter_output``).
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +250,29 @@ it, so they are ready when the item arrives. They are stale only when a spill
 add to the same entry lands in between, and the head then waits one cycle.
 A drop needs no re-split, because the spill ends with the same bytes either
 way, and the skip of a zero-word item is known before the re-split.
+
+The engine and its head register stay in ``dsc_packer_pinned``, and the parts
+around it are modules of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``dsc_packer_head``
+     - input FIFO and the three preparation stages
+   * - ``dsc_packer_cache``
+     - top-of-stack cache, refill reads and list RAM writes
+   * - ``dsc_packer_terms``
+     - collision terms of the head against the top two items, for the loop and
+       for a cut
+   * - ``dsc_packer_spill``
+     - spill table, re-split sums and the carry walk
+   * - ``dsc_packer_occupancy``
+     - running sum of the words covered by spans
+
+The stack item layout is derived from the shared widths in one header, which
+every packer module includes.
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +326,9 @@ cycles, which holds for frames without pops. With a two-item cache
 Fill
 ----
 
-The gap readout streams each gap with the stack item behind it into an
-eight-entry FIFO. A best-effort list item reads its Alloc-ID's fragment number
+The gap readout (``dsc_packer_readout``) streams each gap with the stack item
+behind it into an eight-entry FIFO. In the list input (``dsc_packer_lookup``)
+a best-effort list item reads its Alloc-ID's fragment number
 from a 512 x 7 RAM in the cycle after it is accepted and waits in a five-entry
 FIFO with room kept for every item in flight. The number written back when a
 grant is released goes through a register into the RAM, and a history of the
@@ -333,7 +358,10 @@ The unit testbench fills 1,024 records in 1,036 cycles from ``dba_start`` to
 Emitter and ledger
 ==================
 
-The emitter pulses ``sent_valid`` for each record sent, one cycle after its
+The emitter keeps its build buffers, the last pinned schedule and the list
+engine, and its record stream (``dsc_emitter_stream``) holds the prefetch
+queue, the two beats of each record and the sent-record report. The emitter
+pulses ``sent_valid`` for each record sent, one cycle after its
 second beat moves, with its frame, tag, size and flags, and ``list_done`` with
 the last ``sent_valid`` of each list, with its frame and ``list_source`` (0
 build, 1 repeat, 2 empty record). It pulses ``build_discard`` when a build is
@@ -394,7 +422,8 @@ clock cycles from the input event.
      - 2 cycles
    * - ``dsc_fifo``
      - push to ``m_valid`` (first word falls through)
-     - 1 cycle
+     - 1 cycle, one word per cycle from two entries up, one word every second
+       cycle with a single entry
    * - ``dsc_reg_slice``
      - accept to ``m_valid``
      - 1 cycle, one word per cycle
