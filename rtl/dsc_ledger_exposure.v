@@ -1,4 +1,8 @@
 // Ledger exposure of sent frames: tag bytes and marks per slot, and outcome matching and credit.
+
+`include "dsc_widths.vh"
+`include "dsc_ledger_widths.vh"
+
 module dsc_ledger_exposure #(
     parameter integer FH_ALLOCS = 32,
     parameter integer MAX_SPLITS = 16,
@@ -8,13 +12,13 @@ module dsc_ledger_exposure #(
     input wire rst_n,
 
     // Outcomes
-    input wire        outcome_valid,
-    input wire [ 8:0] outcome_index,
-    input wire [ 6:0] outcome_slot,
-    input wire [31:0] outcome_frame,
-    input wire        outcome_received,
-    input wire [15:0] outcome_used,
-    input wire [31:0] current_frame,
+    input wire                      outcome_valid,
+    input wire [  `DSC_INDEX_W-1:0] outcome_index,
+    input wire [`DSC_TAG_SUB_W-1:0] outcome_slot,
+    input wire [  `DSC_FRAME_W-1:0] outcome_frame,
+    input wire                      outcome_received,
+    input wire [   `DSC_WORD_W-1:0] outcome_used,
+    input wire [  `DSC_FRAME_W-1:0] current_frame,
 
     input wire [FH_ALLOCS-1:0] generation_flush,
 
@@ -23,63 +27,64 @@ module dsc_ledger_exposure #(
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
 
     // Commands, at most one of them per cycle besides copy
-    input wire                                allocate_valid,
+    input wire allocate_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
-    input wire [                        31:0] allocate_frame,
-    input wire                                closing_valid,
+    input wire [`DSC_FRAME_W-1:0] allocate_frame,
+    input wire closing_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] closing_slot,
-    input wire                                first_valid,
+    input wire first_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
-    input wire [                         4:0] first_index,
-    input wire [                        17:0] first_bytes,
-    input wire                                first_stale,
-    input wire                                copy_valid,
+    input wire [FH_ALLOCS-1:0] first_select,
+    input wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] first_bytes,
+    input wire first_stale,
+    input wire copy_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
-    input wire [                         4:0] copy_index,
-    input wire [                         3:0] copy_tag,
-    input wire [                        17:0] copy_bytes,
-    input wire                                add_valid,
+    input wire [`DSC_FH_INDEX_W-1:0] copy_index,
+    input wire [`DSC_SLOT_W-1:0] copy_tag,
+    input wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] copy_bytes,
+    input wire add_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
-    input wire                                add_live,        // the slot still holds the frame
-    input wire [               FH_ALLOCS-1:0] add_mask,
-    input wire [            FH_ALLOCS*18-1:0] add_bytes,
-    input wire [               FH_ALLOCS-1:0] add_stale,
-    input wire                                check_valid,
+    input wire add_live,  // the slot still holds the frame
+    input wire [FH_ALLOCS-1:0] add_mask,
+    input wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] add_bytes,
+    input wire [FH_ALLOCS-1:0] add_stale,
+    input wire check_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
-    input wire                                close_valid,
+    input wire close_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
 
     // Slot table
     output wire [   OUTCOME_FRAMES:0] slot_valid,
-    output wire [(OUTCOME_FRAMES+1)*32-1:0] slot_frame,
+    output wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] slot_frame,
     output wire [   OUTCOME_FRAMES:0] slot_closing,
 
     // Bytes leaving the exposure through a command, in the command's cycle
-    output reg [FH_ALLOCS*18-1:0] move_backlog,
-    output reg [FH_ALLOCS*18-1:0] move_flush,
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_backlog,
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_flush,
     output reg [   FH_ALLOCS-1:0] timeout_mask,
 
     // Outcome results, one cycle after the exposure changed
-    output wire        delivered_valid,
-    output wire [ 4:0] delivered_index,
-    output wire [17:0] delivered_bytes,
-    output wire        closed_valid,
-    output wire [ 4:0] closed_index,
-    output wire [17:0] closed_bytes,
-    output wire        closed_flush,
-    output wire        event_duplicate,
-    output wire        event_stale,
-    output wire        event_unknown,
+    output wire                                 delivered_valid,
+    output wire [          `DSC_FH_INDEX_W-1:0] delivered_index,
+    output wire [                FH_ALLOCS-1:0] delivered_select,  // of closures too
+    output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] delivered_bytes,
+    output wire                                 closed_valid,
+    output wire [          `DSC_FH_INDEX_W-1:0] closed_index,
+    output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] closed_bytes,
+    output wire                                 closed_flush,
+    output wire                                 event_duplicate,
+    output wire                                 event_stale,
+    output wire                                 event_unknown,
 
     // Outcome pipeline occupancy
     output wire                                outcome_busy,
     output wire [            OUTCOME_FRAMES:0] outcome_slot_busy,
     output wire                                commit_valid,
     output wire [$clog2(OUTCOME_FRAMES+1)-1:0] commit_slot,
-    output wire [                         4:0] commit_index,
+    output wire [               FH_ALLOCS-1:0] commit_select,
 
     // Places, slot s entry i at (s * FH_ALLOCS + i)
-    output wire [(OUTCOME_FRAMES+1)*FH_ALLOCS*18-1:0] remaining,
+    output wire [(OUTCOME_FRAMES+1)*FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] remaining,
     output wire [   (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] open
 );
 
@@ -90,10 +95,9 @@ module dsc_ledger_exposure #(
   localparam integer SLOT_INDEX_W = $clog2(SLOTS);
   localparam integer ENTRY_W = (FH_ALLOCS > 1) ? $clog2(FH_ALLOCS) : 1;
   localparam integer TAG_SLOT_W = (MAX_SPLITS > 1) ? $clog2(MAX_SPLITS) : 1;
-  localparam integer FRAME_BYTES_W = 18;
+  localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer TABLE_DEPTH = SLOTS << (ENTRY_W + TAG_SLOT_W);
-  localparam integer SLOT_SPAN = 1 << SLOT_INDEX_W;
   localparam integer ENTRY_SPAN = 1 << ENTRY_W;
   localparam integer TAG_SPAN = 1 << TAG_SLOT_W;
   localparam integer ROW_W = 1 + 2 * MAX_SPLITS + FRAME_BYTES_W;  // stale, received, sent, bytes
@@ -160,10 +164,9 @@ module dsc_ledger_exposure #(
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] received_flat;
   wire [           SLOTS*FH_ALLOCS-1:0] stale_flat;
 
-  // Sent marks and exposure rows at power-of-two strides, so that the
-  // outcome stages pick them with plain multiplexers.
+  // Sent marks at power-of-two strides, so that the first outcome stage
+  // picks them with plain multiplexers.
   wire [ SLOTS*ENTRY_SPAN*TAG_SPAN-1:0] sent_marks;
-  wire [SLOT_SPAN*ENTRY_SPAN*ROW_W-1:0] rows;
 
   reg  [                     SLOTS-1:0] x1_match;
   reg                                   x1_hit;
@@ -276,6 +279,8 @@ module dsc_ledger_exposure #(
   reg x3_valid_reg;
   reg [1:0] x3_class_reg;
   reg [FH_INDEX_W-1:0] x3_index_reg;
+  reg [FH_ALLOCS-1:0] x3_select_reg;  // the index again, one-hot
+  reg [SLOTS*FH_ALLOCS-1:0] x3_row_select_reg;  // slot and index, one-hot
   reg [TAG_SLOT_W-1:0] x3_tag_reg;
   reg [SLOT_INDEX_W-1:0] x3_slot_reg;
   reg x3_received_reg;
@@ -285,8 +290,22 @@ module dsc_ledger_exposure #(
   wire [SLOTS*FH_ALLOCS*FRAME_BYTES_W-1:0] remaining_flat;
   wire [SLOTS*FH_ALLOCS-1:0] open_flat;
 
-  wire [SLOT_INDEX_W+ENTRY_W-1:0] x3_row_index = {x3_slot_reg, x3_index_reg[ENTRY_W-1:0]};
-  wire [ROW_W-1:0] x3_row = rows[x3_row_index*ROW_W+:ROW_W];
+  // The row is read through an AND-OR tree under a one-hot select of slot
+  // and entry, which keeps the wide read off the stage's binary index.
+  reg [ROW_W-1:0] x3_row;
+
+  always @* begin
+    x3_row = {ROW_W{1'b0}};
+    for (i = 0; i < SLOTS * FH_ALLOCS; i = i + 1) begin
+      x3_row = x3_row | ({
+        stale_flat[i],
+        received_flat[i*MAX_SPLITS+:MAX_SPLITS],
+        sent_flat[i*MAX_SPLITS+:MAX_SPLITS],
+        remaining_flat[i*FRAME_BYTES_W+:FRAME_BYTES_W]
+      } & {ROW_W{x3_row_select_reg[i]}});
+    end
+  end
+
   wire [FRAME_BYTES_W-1:0] x3_remaining = x3_row[FRAME_BYTES_W-1:0];
   wire [MAX_SPLITS-1:0] x3_sent_row = x3_row[FRAME_BYTES_W+:MAX_SPLITS];
   wire [MAX_SPLITS-1:0] x3_received_row = x3_row[FRAME_BYTES_W+MAX_SPLITS+:MAX_SPLITS];
@@ -336,8 +355,15 @@ module dsc_ledger_exposure #(
   end
 
   always @(posedge clk) begin
-    x3_class_reg    <= x2_class;
-    x3_index_reg    <= x2_index_reg;
+    x3_class_reg <= x2_class;
+    x3_index_reg <= x2_index_reg;
+    for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+      x3_select_reg[i] <= x2_index_reg == i[FH_INDEX_W-1:0];
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        x3_row_select_reg[s*FH_ALLOCS+i] <= x2_slot_reg == s[SLOT_INDEX_W-1:0] &&
+            x2_index_reg == i[FH_INDEX_W-1:0];
+      end
+    end
     x3_tag_reg      <= x2_tag_reg;
     x3_slot_reg     <= x2_slot_reg;
     x3_received_reg <= x2_received_reg;
@@ -348,6 +374,7 @@ module dsc_ledger_exposure #(
   reg                     x4_delivered_reg;
   reg                     x4_closed_reg;
   reg [   FH_INDEX_W-1:0] x4_index_reg;
+  reg [    FH_ALLOCS-1:0] x4_select_reg;
   reg [FRAME_BYTES_W-1:0] x4_credit_reg;
   reg [FRAME_BYTES_W-1:0] x4_left_reg;
   reg                     x4_flush_reg;
@@ -363,6 +390,7 @@ module dsc_ledger_exposure #(
       x4_stale_reg     <= 1'b0;
       x4_unknown_reg   <= 1'b0;
       x4_index_reg     <= 5'd0;
+      x4_select_reg    <= {FH_ALLOCS{1'b0}};
       x4_credit_reg    <= {FRAME_BYTES_W{1'b0}};
       x4_left_reg      <= {FRAME_BYTES_W{1'b0}};
       x4_flush_reg     <= 1'b0;
@@ -373,6 +401,7 @@ module dsc_ledger_exposure #(
       x4_stale_reg     <= x3_valid_reg && (x3_class_reg == CLASS_STALE);
       x4_unknown_reg   <= x3_valid_reg && (x3_class_reg == CLASS_UNKNOWN);
       x4_index_reg     <= x3_index_reg;
+      x4_select_reg    <= x3_select_reg;
       x4_credit_reg    <= x3_commit ? x3_credit : {FRAME_BYTES_W{1'b0}};
       x4_left_reg      <= x3_close ? x3_left : {FRAME_BYTES_W{1'b0}};
       x4_flush_reg     <= x3_stale;
@@ -414,9 +443,9 @@ module dsc_ledger_exposure #(
         reg [MAX_SPLITS-1:0] sent_reg;
         reg [MAX_SPLITS-1:0] received_reg;
 
-        wire first_here = first_valid && first_slot == SLOT_ID && first_index == ENTRY_ID;
+        wire first_here = first_valid && first_slot == SLOT_ID && first_select[gi];
         wire copy_here = copy_valid && copy_slot == SLOT_ID && copy_index == ENTRY_ID;
-        wire commit_here = x3_commit && x3_slot_reg == SLOT_ID && x3_index_reg == ENTRY_ID;
+        wire commit_here = x3_commit && x3_row_select_reg[FLAT];
         wire add_entry = add_here && add_mask[gi] && open_reg;
         wire settled = ~|(sent_reg & ~received_reg);
         wire check_close = check_here && open_reg && settled;
@@ -481,29 +510,18 @@ module dsc_ledger_exposure #(
 
   // PADDED VIEWS
   generate
-    for (gs = 0; gs < SLOT_SPAN; gs = gs + 1) begin : padded_slot
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : padded_slot
       for (gi = 0; gi < ENTRY_SPAN; gi = gi + 1) begin : padded_entry
         localparam integer PAD = gs * ENTRY_SPAN + gi;
         localparam integer FLAT = gs * FH_ALLOCS + gi;
 
-        if (gs < SLOTS && gi < FH_ALLOCS) begin : held
-          assign rows[PAD*ROW_W+:ROW_W] = {
-            stale_flat[FLAT],
-            received_flat[FLAT*MAX_SPLITS+:MAX_SPLITS],
-            sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS],
-            remaining_flat[FLAT*FRAME_BYTES_W+:FRAME_BYTES_W]
-          };
-        end else begin : empty
-          assign rows[PAD*ROW_W+:ROW_W] = {ROW_W{1'b0}};
-        end
-
-        if (gs < SLOTS && gi < FH_ALLOCS && TAG_SPAN > MAX_SPLITS) begin : marks_padded
+        if (gi < FH_ALLOCS && TAG_SPAN > MAX_SPLITS) begin : marks_padded
           assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {
             {(TAG_SPAN - MAX_SPLITS) {1'b0}}, sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS]
           };
-        end else if (gs < SLOTS && gi < FH_ALLOCS) begin : marks
+        end else if (gi < FH_ALLOCS) begin : marks
           assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS];
-        end else if (gs < SLOTS) begin : marks_empty
+        end else begin : marks_empty
           assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {TAG_SPAN{1'b0}};
         end
       end
@@ -534,7 +552,7 @@ module dsc_ledger_exposure #(
 
         // replaced exposure of a frame sent again
         take_first = open_flat[s*FH_ALLOCS+i] && first_valid &&
-            first_slot == s[SLOT_INDEX_W-1:0] && first_index == i[FH_INDEX_W-1:0];
+            first_slot == s[SLOT_INDEX_W-1:0] && first_select[i];
 
         // every sent tag received once the list has ended
         take_check = open_flat[s*FH_ALLOCS+i] && check_valid &&
@@ -589,6 +607,7 @@ module dsc_ledger_exposure #(
 
   assign delivered_valid = x4_delivered_reg;
   assign delivered_index = x4_index_reg;
+  assign delivered_select = x4_select_reg;
   assign delivered_bytes = x4_credit_reg;
   assign closed_valid = x4_closed_reg;
   assign closed_index = x4_index_reg;
@@ -604,7 +623,7 @@ module dsc_ledger_exposure #(
   // record step waits on registers alone.
   assign commit_valid = x3_candidate;
   assign commit_slot = x3_slot_reg;
-  assign commit_index = x3_index_reg;
+  assign commit_select = x3_select_reg;
 
   assign remaining = remaining_flat;
   assign open = open_flat;
