@@ -25,7 +25,7 @@ module dsc_splitter_output #(
     // Root of the merge tree
     input  wire                                             root_valid,
     output wire                                             root_ready,
-    input  wire [`DSC_WORD_W+`DSC_FH_INDEX_W+`DSC_SLOT_W:0] root_data,
+    input  wire [`DSC_WORD_W+`DSC_FH_INDEX_W+`DSC_SLOT_W:0] root_data,   // end, start, index, slot
 
     // Pinned items in start-word order
     output wire                       m_pin_valid,
