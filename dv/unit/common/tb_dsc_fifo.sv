@@ -116,7 +116,7 @@ module tb_dsc_fifo;
     if (DEPTH > 1) begin
       check_throughput();
     end else begin
-      run(2000, 100, 100);
+      run(4000, 100, 100);
     end
     resets_in_traffic(20);
 
