@@ -26,9 +26,16 @@ rtl/dsc_predictor_slots.v
 rtl/dsc_predictor_carry.v
 rtl/dsc_predictor.v
 rtl/dsc_merge_node.v
+rtl/dsc_splitter_output.v
 rtl/dsc_splitter.v
 rtl/dsc_packer_head.v
+rtl/dsc_packer_spill.v
+rtl/dsc_packer_cache.v
+rtl/dsc_packer_occupancy.v
+rtl/dsc_packer_terms.v
 rtl/dsc_packer_pinned.v
+rtl/dsc_packer_readout.v
+rtl/dsc_packer_lookup.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer.v
 rtl/dsc_dba_walk.v
@@ -36,6 +43,7 @@ rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
 rtl/dsc_dba.v
+rtl/dsc_emitter_stream.v
 rtl/dsc_emitter.v
 rtl/dsc_ledger_queue.v
 rtl/dsc_ledger_lookup.v

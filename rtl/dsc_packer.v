@@ -1,6 +1,7 @@
 // Timeline packer: pinned placement, gap fill and the record list of one build.
 
 `include "dsc_widths.vh"
+`include "dsc_packer_widths.vh"
 
 module dsc_packer #(
     parameter integer FH_ALLOCS   = 32,
@@ -34,7 +35,6 @@ module dsc_packer #(
     input  wire                       s_pin_end,
     input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
     input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
-    input  wire                       s_pin_last_slot,
     input  wire [    `DSC_WORD_W-1:0] s_pin_start,
     input  wire [    `DSC_WORD_W-1:0] s_pin_words,
     input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
@@ -81,9 +81,9 @@ module dsc_packer #(
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_packer_fields.vh"
 
   localparam integer STACK_DEPTH = FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS;
-  localparam integer STACK_W = 92;
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
   localparam integer CAPACITY_W = `DSC_FREE_WORDS_W;
@@ -123,10 +123,27 @@ module dsc_packer #(
   always @* begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE:  if (build_start) state_next = ST_PLACE;
-      ST_PLACE: if (placed) state_next = ST_FILL;
-      ST_FILL:  if (fill_finished) state_next = ST_IDLE;
-      default:  state_next = ST_IDLE;
+      ST_IDLE: begin
+        if (build_start) begin
+          state_next = ST_PLACE;
+        end
+      end
+
+      ST_PLACE: begin
+        if (placed) begin
+          state_next = ST_FILL;
+        end
+      end
+
+      ST_FILL: begin
+        if (fill_finished) begin
+          state_next = ST_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = ST_IDLE;
+      end
     endcase
   end
 
@@ -193,8 +210,7 @@ module dsc_packer #(
   dsc_packer_pinned #(
       .FH_ALLOCS  (FH_ALLOCS),
       .STACK_DEPTH(STACK_DEPTH),
-      .CACHE_DEPTH(CACHE_DEPTH),
-      .STACK_W    (STACK_W)
+      .CACHE_DEPTH(CACHE_DEPTH)
   ) pinned (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -235,8 +251,7 @@ module dsc_packer #(
   dsc_packer_fill #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_RECORDS(MAX_RECORDS),
-      .STACK_DEPTH(STACK_DEPTH),
-      .STACK_W    (STACK_W)
+      .STACK_DEPTH(STACK_DEPTH)
   ) fill (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -287,9 +302,4 @@ module dsc_packer #(
   end
 
   assign event_packer = events;
-
-  // The slot stream marks each entry's last slot for other consumers; the
-  // placement takes spills to the carry only after the last item.
-  wire unused_last_slot = s_pin_last_slot;
-
 endmodule

@@ -20,7 +20,6 @@ module dsc_splitter_checker #(
     input logic                               m_pin_end,
     input logic [        `DSC_FH_INDEX_W-1:0] m_pin_index,
     input logic [            `DSC_SLOT_W-1:0] m_pin_slot,
-    input logic                               m_pin_last_slot,
     input logic [            `DSC_WORD_W-1:0] m_pin_start,
     input logic [            `DSC_WORD_W-1:0] m_pin_words,
     input logic [            `DSC_WORD_W-1:0] m_pin_cap,
@@ -41,14 +40,15 @@ module dsc_splitter_checker #(
 
   // HANDSHAKES
   assert_slot_held :
-  assert property (s_slot_valid && !s_slot_ready |=>
-      s_slot_valid && $stable({s_slot_end, s_slot_index, s_slot_number, s_slot_bytes}))
+  assert property (s_slot_valid && !s_slot_ready |=> s_slot_valid && $stable(
+      {s_slot_end, s_slot_index, s_slot_number, s_slot_bytes}
+  ))
   else $error("slot beat withdrawn before it was taken");
 
   assert_pin_held :
   assert property (m_pin_valid && !m_pin_ready |=> m_pin_valid && $stable(
-      {m_pin_end, m_pin_index, m_pin_slot, m_pin_last_slot, m_pin_start, m_pin_words, m_pin_cap,
-       m_pin_bytes}))
+      {m_pin_end, m_pin_index, m_pin_slot, m_pin_start, m_pin_words, m_pin_cap, m_pin_bytes}
+  ))
   else $error("pinned item changed before it was taken");
 
   assert_known_control :
@@ -125,8 +125,11 @@ module dsc_splitter_checker #(
       {1'b0, m_pin_start} + {1'b0, m_pin_cap} <= {1'b0, cfg_frame_length})
   else $error("item at %0d with cap %0d crosses the frame end", m_pin_start, m_pin_cap);
 
+  wire [4:0] pin_splits = cfg_fh_splits[m_pin_index*5+:5];
+  wire       pin_last_slot = ({1'b0, m_pin_slot} + 5'd1) == pin_splits;
+
   assert_last_slot_to_frame_end :
-  assert property (m_pin_valid && !m_pin_end && m_pin_last_slot |->
+  assert property (m_pin_valid && !m_pin_end && pin_last_slot |->
       m_pin_start + m_pin_cap == cfg_frame_length)
   else $error("last slot cap does not reach the frame end");
 
