@@ -22,7 +22,6 @@ module dsc_formal_packer #(
     input logic                    s_pin_end,
     input logic [             4:0] s_pin_index,
     input logic [             3:0] s_pin_slot,
-    input logic                    s_pin_last_slot,
     input logic [            15:0] s_pin_start,
     input logic [            15:0] s_pin_words,
     input logic [            15:0] s_pin_cap,
@@ -89,7 +88,6 @@ module dsc_formal_packer #(
       .s_pin_end           (s_pin_end),
       .s_pin_index         (s_pin_index),
       .s_pin_slot          (s_pin_slot),
-      .s_pin_last_slot     (s_pin_last_slot),
       .s_pin_start         (s_pin_start),
       .s_pin_words         (s_pin_words),
       .s_pin_cap           (s_pin_cap),
@@ -200,13 +198,13 @@ module dsc_formal_packer #(
   end
 
   logic       pin_hold_reg;
-  logic [84:0] pin_data_reg;
+  logic [83:0] pin_data_reg;
   logic       be_hold_reg;
   logic [44:0] be_data_reg;
 
-  wire [84:0] pin_data = {
+  wire [83:0] pin_data = {
     s_pin_end, s_pin_index, s_pin_slot, s_pin_start, s_pin_words, s_pin_cap, s_pin_bytes[15:0],
-    s_pin_onu, s_pin_profile, s_pin_last_slot
+    s_pin_onu, s_pin_profile
   };
   wire [44:0] be_data = {
     s_be_end, s_be_index, s_be_alloc_id[0], s_be_onu, s_be_profile, s_be_words, s_be_status_request,

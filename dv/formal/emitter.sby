@@ -12,7 +12,7 @@ reach: depth 40
 smtbmc yices
 
 [script]
-read_slang --top dsc_formal_emitter dsc_fifo.v dsc_ram_1p_macro.v dsc_ram_1p_tiles.v dsc_ram_1p.v dsc_emitter.v dsc_formal_emitter.sv
+read_slang --top dsc_formal_emitter dsc_fifo.v dsc_ram_1p_macro.v dsc_ram_1p_tiles.v dsc_ram_1p.v dsc_emitter_stream.v dsc_emitter.v dsc_formal_emitter.sv
 prep -top dsc_formal_emitter
 memory_map
 
@@ -24,5 +24,6 @@ rtl/dsc_fifo.v
 rtl/dsc_ram_1p_macro.v
 rtl/dsc_ram_1p_tiles.v
 rtl/dsc_ram_1p.v
+rtl/dsc_emitter_stream.v
 rtl/dsc_emitter.v
 dv/formal/dsc_formal_emitter.sv

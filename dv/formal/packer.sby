@@ -12,7 +12,7 @@ reach: depth 30
 smtbmc yices
 
 [script]
-read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_pinned.v dsc_packer_fill.v dsc_packer.v dsc_formal_packer.sv
+read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer.v dsc_formal_packer.sv
 prep -top dsc_formal_packer
 memory_map
 
@@ -20,12 +20,20 @@ memory_map
 rtl/dsc_defs.vh
 rtl/dsc_widths.vh
 rtl/dsc_ram_best_macro.vh
+rtl/dsc_packer_widths.vh
+rtl/dsc_packer_fields.vh
 rtl/dsc_fifo.v
 rtl/dsc_ram_1r1w.v
 rtl/dsc_ram_1r1w_tiles.v
 rtl/dsc_ram_1r1w_macro.v
 rtl/dsc_packer_head.v
+rtl/dsc_packer_spill.v
+rtl/dsc_packer_cache.v
+rtl/dsc_packer_occupancy.v
+rtl/dsc_packer_terms.v
 rtl/dsc_packer_pinned.v
+rtl/dsc_packer_readout.v
+rtl/dsc_packer_lookup.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer.v
 dv/formal/dsc_formal_packer.sv
