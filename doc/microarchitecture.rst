@@ -436,12 +436,36 @@ between.
      - at the queue head from t + 1 when the queue is empty
 
 A build context holds the build in progress, an ended build until its list
-or discard, a discarded build that waits for its frame's list, or the build of
-the last list sent, which caps repeated tags. There are six. When all six are
-in use, a new build takes the last list's context, and a repeated list sent
-before the next list from a build then credits nothing. With no context left
-at all a build's bytes would be lost, which the bound checker reports. We have
-not worked out whether the time base can leave six builds waiting.
+or discard, or a discarded build that waits for its frame's list. There are
+six, and a build that finds none free keeps none of its bytes, which the bound
+checker reports. At the top level we need at most four:
+
+* The emitter has two record buffers. A build that starts while both are
+  taken is discarded as soon as it ends, so apart from the build in progress
+  at most two builds wait for a list, one streaming and one ready.
+* A discarded build is held only when it belongs to the current frame and
+  that frame's list has not ended. That list is then a repeat or the empty
+  record, which holds no buffer, so the discarded build takes the place of
+  the streaming one.
+* The ledger frees a context when its queue reaches the list end or discard,
+  which can lag the emitter. Outcomes never come during a build, so the queue
+  of 16 events, a few cycles each, drains long before the build ends, because
+  every build takes at least the DBA's assured walk of 480 Alloc-IDs. At a
+  build start, only builds still unresolved when the previous build started
+  can be held.
+
+So a build start finds at most three earlier builds in the ledger, and six
+contexts leave two spare.
+
+A repeated tag is capped by a store of its own, with one 18-bit word per
+fronthaul entry and slot tag (a 1R1W RAM of 512 words in the default build).
+Every pinned record of a list from a build reads its tag bytes from the
+build's context, also when no exposure slot takes them, and the word read (or
+0 without a context) is written to the store three cycles after the record.
+A repeated list reads its caps from this store, so they do not depend on a
+context that later builds may reuse. The list end lies between the last copy
+and the first record of a repeated list, which the bound checker asserts.
+A stop clears the store's valid flag, so a repeat after a restart caps at 0.
 
 Every stage holds at most one addition of 32 bits or less. The flushed count
 adds a backlog flush or a list move and an outcome closure in one stage, as

@@ -238,7 +238,6 @@ module dsc_ledger #(
   wire                                        take_stale;
   wire                                        release_valid;
   wire [                       CONTEXT_W-1:0] release_context;
-  wire                                        release_keep;
   wire [                       CONTEXT_W-1:0] release_pick;
   wire                                        release_wait;
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] release_bytes;
@@ -252,7 +251,9 @@ module dsc_ledger #(
   wire [           CONTEXTS*SLOT_INDEX_W-1:0] context_exposure;
   wire [               CONTEXTS*CONTEXTS-1:0] context_older;
   wire                                        last_valid;
-  wire [                       CONTEXT_W-1:0] last_context;
+  wire                                        read_last;
+  wire                                        keep_enable;
+  wire                                        last_clear;
   wire                                        building_valid;
   wire                                        read_enable;
   wire [                       CONTEXT_W-1:0] read_context;
@@ -287,7 +288,6 @@ module dsc_ledger #(
       .take_stale      (take_stale),
       .release_valid   (release_valid),
       .release_context (release_context),
-      .release_keep    (release_keep),
       .release_pick    (release_pick),
       .release_wait    (release_wait),
       .release_bytes   (release_bytes),
@@ -303,14 +303,16 @@ module dsc_ledger #(
       .context_frame   (context_frame),
       .context_exposure(context_exposure),
       .context_older   (context_older),
-      .last_valid      (last_valid),
-      .last_context    (last_context),
       .building_valid  (building_valid),
       .read_enable     (read_enable),
+      .read_last       (read_last),
       .read_context    (read_context),
       .read_index      (read_index),
       .read_slot       (read_slot),
       .read_data       (read_data),
+      .keep_enable     (keep_enable),
+      .last_clear      (last_clear),
+      .last_valid      (last_valid),
       .scheduled_totals(scheduled_totals)
   );
 
@@ -416,7 +418,6 @@ module dsc_ledger #(
       .context_exposure (context_exposure),
       .context_older    (context_older),
       .last_valid       (last_valid),
-      .last_context     (last_context),
       .take_valid       (take_valid),
       .take_context     (take_context),
       .take_select      (take_select),
@@ -426,7 +427,6 @@ module dsc_ledger #(
       .take_stale       (take_stale),
       .release_valid    (release_valid),
       .release_context  (release_context),
-      .release_keep     (release_keep),
       .release_pick     (release_pick),
       .release_wait     (release_wait),
       .release_bytes    (release_bytes),
@@ -436,10 +436,13 @@ module dsc_ledger #(
       .defer_valid      (defer_valid),
       .defer_context    (defer_context),
       .read_enable      (read_enable),
+      .read_last        (read_last),
       .read_context     (read_context),
       .read_index       (read_index),
       .read_slot        (read_slot),
       .read_data        (read_data),
+      .keep_enable      (keep_enable),
+      .last_clear       (last_clear),
       .slot_valid       (slot_valid),
       .slot_frame       (slot_frame),
       .slot_closing     (slot_closing),

@@ -38,7 +38,6 @@ module dsc_ledger_builds #(
     // ahead by release_pick, the context to be released in the next cycle.
     input wire release_valid,
     input wire [$clog2(CONTEXTS)-1:0] release_context,
-    input wire release_keep,
     input wire [$clog2(CONTEXTS)-1:0] release_pick,
     output wire release_wait,  // the picked views are behind
     output wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] release_bytes,
@@ -59,16 +58,22 @@ module dsc_ledger_builds #(
     output wire [CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
     output wire [CONTEXTS*$clog2(EXPOSURE_SLOTS)-1:0] context_exposure,
     output wire [CONTEXTS*CONTEXTS-1:0] context_older,  // c*CONTEXTS+d: c came before d
-    output wire last_valid,
-    output wire [$clog2(CONTEXTS)-1:0] last_context,
     output wire building_valid,
 
-    // Tag bytes, two cycles of read latency
+    // Tag bytes of a context, or with read_last of the last list from a
+    // build, two cycles of read latency
     input  wire                                 read_enable,
+    input  wire                                 read_last,
     input  wire [         $clog2(CONTEXTS)-1:0] read_context,
     input  wire [          `DSC_FH_INDEX_W-1:0] read_index,
     input  wire [              `DSC_SLOT_W-1:0] read_slot,
     output wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] read_data,
+
+    // Record of a list from a build, whose tag bytes as read (zero with no
+    // read) cap that tag in later repeated lists
+    input  wire keep_enable,
+    input  wire last_clear,
+    output wire last_valid,
 
     // Scheduled totals, context c entry i at (c * FH_ALLOCS + i) * 18
     output wire [CONTEXTS*FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] scheduled_totals
@@ -84,16 +89,17 @@ module dsc_ledger_builds #(
   localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;  // at most 4 * 65535
   localparam integer STATE_W = `DSC_LEDGER_STATE_W;
   localparam integer TABLE_DEPTH = CONTEXTS << (ENTRY_W + TAG_SLOT_W);
+  localparam integer TAG_ADDRESS_W = ENTRY_W + TAG_SLOT_W;
+  localparam integer LAST_DEPTH = 1 << TAG_ADDRESS_W;
   localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
   localparam integer CONTEXT_SPAN = 1 << CONTEXT_W;
   localparam integer ROW_W = FH_ALLOCS * FRAME_BYTES_W;
 
   // CONTEXT STATES
-  localparam [STATE_W-1:0] CONTEXT_FREE = 3'd0;
-  localparam [STATE_W-1:0] CONTEXT_BUILDING = 3'd1;
-  localparam [STATE_W-1:0] CONTEXT_ENDED = 3'd2;
-  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 3'd3;
-  localparam [STATE_W-1:0] CONTEXT_LAST = 3'd4;
+  localparam [STATE_W-1:0] CONTEXT_FREE = 2'd0;
+  localparam [STATE_W-1:0] CONTEXT_BUILDING = 2'd1;
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
+  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 2'd3;
 
   integer c;
   integer i;
@@ -113,12 +119,10 @@ module dsc_ledger_builds #(
 
   reg building_valid_reg;
   reg [CONTEXT_W-1:0] building_context_reg;
-  reg last_valid_reg;
-  reg [CONTEXT_W-1:0] last_context_reg;
 
   // ALLOCATION
-  // The lowest free context takes the build. With none free, the context of
-  // the last sent list is given up, because it only caps repeated grants.
+  // The lowest free context takes the build. None is free only past the
+  // builds that the emitter can hold, and the bound checker reports it.
   reg free_found;
   reg [CONTEXT_W-1:0] free_context;
 
@@ -133,9 +137,8 @@ module dsc_ledger_builds #(
     end
   end
 
-  wire evict_last = ~free_found & last_valid_reg;
-  wire allocate = build_start & (free_found | last_valid_reg);
-  wire [CONTEXT_W-1:0] allocate_context = free_found ? free_context : last_context_reg;
+  wire allocate = build_start & free_found;
+  wire [CONTEXT_W-1:0] allocate_context = free_context;
 
   // CONTEXT STATE
   always @* begin
@@ -151,14 +154,8 @@ module dsc_ledger_builds #(
         state_next[c] = CONTEXT_DEFERRED;
       end
 
-      // a new last list frees the context of the previous one
-      if (release_valid && release_keep && last_valid_reg &&
-          last_context_reg == c[CONTEXT_W-1:0] && release_context != c[CONTEXT_W-1:0]) begin
-        state_next[c] = CONTEXT_FREE;
-      end
-
       if (release_valid && release_context == c[CONTEXT_W-1:0]) begin
-        state_next[c] = release_keep ? CONTEXT_LAST : CONTEXT_FREE;
+        state_next[c] = CONTEXT_FREE;
       end
 
       // a build that never saw build_done ends when the next one starts
@@ -185,8 +182,6 @@ module dsc_ledger_builds #(
       end
       building_valid_reg   <= 1'b0;
       building_context_reg <= {CONTEXT_W{1'b0}};
-      last_valid_reg       <= 1'b0;
-      last_context_reg     <= {CONTEXT_W{1'b0}};
     end else begin
       for (c = 0; c < CONTEXTS; c = c + 1) begin
         state_reg[c] <= state_next[c];
@@ -226,14 +221,6 @@ module dsc_ledger_builds #(
         building_context_reg <= allocate_context;
       end else if (build_done) begin
         building_valid_reg <= 1'b0;
-      end
-
-      if ((evict_last && build_start) ||
-          (release_valid && !release_keep && release_context == last_context_reg)) begin
-        last_valid_reg <= 1'b0;
-      end else if (release_valid && release_keep) begin
-        last_valid_reg   <= 1'b1;
-        last_context_reg <= release_context;
       end
     end
   end
@@ -380,25 +367,82 @@ module dsc_ledger_builds #(
   end
 
   // TAG BYTES
+  wire [TAG_ADDRESS_W-1:0] tag_address = {read_index[ENTRY_W-1:0], read_slot[TAG_SLOT_W-1:0]};
   wire [TABLE_ADDRESS_W-1:0] write_address = {
     building_context_reg, scheduled_index[ENTRY_W-1:0], scheduled_slot[TAG_SLOT_W-1:0]
   };
-  wire [TABLE_ADDRESS_W-1:0] read_address = {
-    read_context, read_index[ENTRY_W-1:0], read_slot[TAG_SLOT_W-1:0]
-  };
+  wire [TABLE_ADDRESS_W-1:0] read_address = {read_context, tag_address};
+  wire [FRAME_BYTES_W-1:0] context_data;
 
   dsc_ram_1r1w #(
       .WIDTH(FRAME_BYTES_W),
       .DEPTH(TABLE_DEPTH)
   ) u_tag_bytes (
       .clk          (clk),
-      .read_enable  (rst_n & read_enable),
+      .read_enable  (rst_n & read_enable & ~read_last),
       .read_address (read_address),
-      .read_data    (read_data),
+      .read_data    (context_data),
       .write_enable (rst_n & scheduled_valid & building_valid_reg),
       .write_address(write_address),
       .write_data   (scheduled_bytes)
   );
+
+  // LAST LIST CAPS
+  // The tag bytes of every record of a list from a build are copied here as
+  // they are read, so a repeated list keeps its caps whatever happens to the
+  // contexts. The copy is registered once more on its way in, and the list
+  // end lies between the last copy and the first read of a repeated list.
+  reg [1:0] context_read_pipe_reg;
+  reg [1:0] last_read_pipe_reg;
+  reg [1:0] keep_pipe_reg;
+  reg [TAG_ADDRESS_W-1:0] keep_address_reg[0:1];
+  reg keep_write_reg;
+  reg [TAG_ADDRESS_W-1:0] keep_write_address_reg;
+  reg [FRAME_BYTES_W-1:0] keep_write_data_reg;
+  reg last_valid_reg;
+  wire [FRAME_BYTES_W-1:0] last_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      context_read_pipe_reg <= 2'b00;
+      last_read_pipe_reg    <= 2'b00;
+      keep_pipe_reg         <= 2'b00;
+      keep_write_reg        <= 1'b0;
+      last_valid_reg        <= 1'b0;
+    end else begin
+      context_read_pipe_reg <= {context_read_pipe_reg[0], read_enable & ~read_last};
+      last_read_pipe_reg    <= {last_read_pipe_reg[0], read_enable & read_last};
+      keep_pipe_reg         <= {keep_pipe_reg[0], keep_enable};
+      keep_write_reg        <= keep_pipe_reg[1];
+      if (last_clear) begin
+        last_valid_reg <= 1'b0;
+      end else if (keep_enable) begin
+        last_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    keep_address_reg[0]    <= tag_address;
+    keep_address_reg[1]    <= keep_address_reg[0];
+    keep_write_address_reg <= keep_address_reg[1];
+    keep_write_data_reg    <= context_read_pipe_reg[1] ? context_data : {FRAME_BYTES_W{1'b0}};
+  end
+
+  dsc_ram_1r1w #(
+      .WIDTH(FRAME_BYTES_W),
+      .DEPTH(LAST_DEPTH)
+  ) u_last_bytes (
+      .clk          (clk),
+      .read_enable  (rst_n & read_enable & read_last),
+      .read_address (tag_address),
+      .read_data    (last_data),
+      .write_enable (rst_n & keep_write_reg),
+      .write_address(keep_write_address_reg),
+      .write_data   (keep_write_data_reg)
+  );
+
+  assign read_data = last_read_pipe_reg[1] ? last_data : context_data;
 
   // OUTPUTS
   generate
@@ -411,7 +455,6 @@ module dsc_ledger_builds #(
   endgenerate
 
   assign last_valid     = last_valid_reg;
-  assign last_context   = last_context_reg;
   assign building_valid = building_valid_reg;
 
 endmodule

@@ -38,7 +38,6 @@ module dsc_ledger_control #(
     input  wire [  CONTEXTS*$clog2(OUTCOME_FRAMES+1)-1:0] context_exposure,
     input  wire [                  CONTEXTS*CONTEXTS-1:0] context_older,
     input  wire                                           last_valid,
-    input  wire [                   $clog2(CONTEXTS)-1:0] last_context,
     output wire                                           take_valid,
     output wire [                   $clog2(CONTEXTS)-1:0] take_context,
     output wire [                          FH_ALLOCS-1:0] take_select,
@@ -48,7 +47,6 @@ module dsc_ledger_control #(
     input  wire                                           take_stale,
     output wire                                           release_valid,
     output wire [                   $clog2(CONTEXTS)-1:0] release_context,
-    output wire                                           release_keep,
     output wire [                   $clog2(CONTEXTS)-1:0] release_pick,
     input  wire                                           release_wait,
     input  wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] release_bytes,
@@ -58,10 +56,13 @@ module dsc_ledger_control #(
     output wire                                           defer_valid,
     output wire [                   $clog2(CONTEXTS)-1:0] defer_context,
     output wire                                           read_enable,
+    output wire                                           read_last,
     output wire [                   $clog2(CONTEXTS)-1:0] read_context,
     output wire [                    `DSC_FH_INDEX_W-1:0] read_index,
     output wire [                        `DSC_SLOT_W-1:0] read_slot,
     input  wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] read_data,
+    output wire                                           keep_enable,
+    output wire                                           last_clear,
 
     // Exposure
     input  wire [                       OUTCOME_FRAMES:0] slot_valid,
@@ -126,9 +127,8 @@ module dsc_ledger_control #(
   localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
-  localparam [STATE_W-1:0] CONTEXT_ENDED = 3'd2;
-  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 3'd3;
-  localparam [STATE_W-1:0] CONTEXT_LAST = 3'd4;
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
+  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 2'd3;
 
   // LIST SOURCES
   localparam [SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
@@ -449,8 +449,7 @@ module dsc_ledger_control #(
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       if (stop_context == c[CONTEXT_W-1:0]) begin
         stop_context_held = context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
-            context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED ||
-            context_state[c*STATE_W+:STATE_W] == CONTEXT_LAST;
+            context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED;
       end
     end
   end
@@ -505,7 +504,6 @@ module dsc_ledger_control #(
     end
   end
 
-  // The list end of a build keeps its context as the last list for repeats.
   // A discard of the current frame's build waits for that frame's list, which
   // may repeat the last list and take the discarded bytes as its exposure.
   wire stop_release = in_stop & stop_in_contexts & stop_context_held;
@@ -577,7 +575,6 @@ module dsc_ledger_control #(
   // COMMANDS
   wire record_step = go & in_record;
   wire record_first = record_step & first_tag & list_slot_valid_reg;
-  wire [CONTEXT_W-1:0] copy_source = list_repeat_reg ? last_context : list_context_reg;
   wire copy_source_valid = list_repeat_reg ? last_valid : list_context_valid_reg;
 
   assign take_valid = record_first & list_context_valid_reg;
@@ -592,8 +589,11 @@ module dsc_ledger_control #(
   assign first_bytes = list_context_valid_reg ? take_bytes : {FRAME_BYTES_W{1'b0}};
   assign first_stale = list_context_valid_reg & take_stale;
 
-  assign read_enable = record_step & list_slot_valid_reg & copy_source_valid;
-  assign read_context = copy_source;
+  // A record of a list from a build is read even with no exposure slot, so
+  // that its bytes still cap the tag in a later repeated list.
+  assign read_enable = record_step & copy_source_valid;
+  assign read_last = list_repeat_reg;
+  assign read_context = list_context_reg;
   assign read_index = e_index;
   assign read_slot = e_tag;
 
@@ -617,6 +617,8 @@ module dsc_ledger_control #(
   assign close_slot = close_at_end ? list_slot_reg :
       (close_evicted ? evict_target : (close_stopped ? stop_slot : close_target));
   assign backlog_flush = stop_step_go & stop_at_end;
+  assign keep_enable = record_step & ~list_repeat_reg;
+  assign last_clear = backlog_flush;
 
   // The context to release is always target_reg. A stop steps it through
   // the contexts one step ahead, so the build contexts pick their totals a
@@ -637,7 +639,6 @@ module dsc_ledger_control #(
   assign release_valid = release_step;
   assign release_context = target_reg;
   assign release_pick = target_next;
-  assign release_keep = in_context & context_build;
   assign defer_valid = go & act & found_reg & defer_reg;
   assign defer_context = target_reg;
 

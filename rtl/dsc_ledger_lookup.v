@@ -71,9 +71,9 @@ module dsc_ledger_lookup #(
   localparam [FRAME_W-1:0] AGE_LIMIT = OUTCOME_FRAMES;
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
-  localparam [STATE_W-1:0] CONTEXT_BUILDING = 3'd1;
-  localparam [STATE_W-1:0] CONTEXT_ENDED = 3'd2;
-  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 3'd3;
+  localparam [STATE_W-1:0] CONTEXT_BUILDING = 2'd1;
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
+  localparam [STATE_W-1:0] CONTEXT_DEFERRED = 2'd3;
 
   integer c;
   integer s;

@@ -7,6 +7,6 @@
 `define DSC_LEDGER_FRAME_BYTES_W 18
 
 // BUILD CONTEXTS
-`define DSC_LEDGER_STATE_W 3
+`define DSC_LEDGER_STATE_W 2
 
 `endif

@@ -42,5 +42,8 @@ bind dsc_ledger dsc_ledger_checker #(
     .moving              (moving_flat),
     .closing             (closing_flat),
     .building_valid      (building_valid),
-    .queue_overflow      (queue_overflow)
+    .queue_overflow      (queue_overflow),
+    .read_enable         (read_enable),
+    .read_last           (read_last),
+    .keep_enable         (keep_enable)
 );

@@ -47,7 +47,10 @@ module dsc_ledger_checker #(
     input logic [                 FH_ALLOCS*2*18-1:0] moving,
     input logic [                 FH_ALLOCS*2*18-1:0] closing,
     input logic                                       building_valid,
-    input logic                                       queue_overflow
+    input logic                                       queue_overflow,
+    input logic                                       read_enable,
+    input logic                                       read_last,
+    input logic                                       keep_enable
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -223,6 +226,19 @@ module dsc_ledger_checker #(
   assert_context_for_build :
   assert property (build_start |=> building_valid)
   else $error("no build context free at build start");
+
+  // The caps of a list from a build are written three cycles after their
+  // record, so a repeated list may read them from the fourth cycle on.
+  logic [2:0] keep_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) keep_recent <= '0;
+    else keep_recent <= {keep_recent[1:0], keep_enable};
+  end
+
+  assert_caps_before_repeat :
+  assert property (read_enable && read_last |-> keep_recent == '0)
+  else $error("repeated tag read while the caps of the last list are still on their way");
 
   assert_queue_never_full :
   assert property (!queue_overflow)

@@ -520,11 +520,10 @@ task automatic case_close_at_list_end();
   checkpoint("outcome after the list-end closure");
 endtask
 
-// Every build context in use: the last list's context and five ended builds
-// whose lists have not come. The next build takes the last list's context,
-// and every list then sent from a build still finds its own.
+// Every build context in use by ended builds whose lists have not come, each
+// list then sent from a build still finding its own.
 task automatic case_all_contexts_in_use();
-  int evictions;
+  int fills;
   longint delivered;
   begin_case("every build context in use");
   model_report_queue(0, 6000);
@@ -532,13 +531,13 @@ task automatic case_all_contexts_in_use();
   schedule(0, 0, 100);
   end_build();
   next_frame_with_list(tags_of(0, 0, 1));
-  evictions = seen_context_evict;
+  fills = seen_contexts_full;
   for (int n = 1; n <= CONTEXTS; n++) begin
     start_build(frame_now + n, '0, 1'b0);
     schedule(0, 0, 100 + n);
     end_build();
   end
-  expect_value("builds that took the last list's context", seen_context_evict - evictions, 1);
+  expect_value("times every context was in use", seen_contexts_full - fills, 1);
   delivered = 0;
   for (int n = 1; n <= CONTEXTS; n++) begin
     frame_now = frame_now + 1;
@@ -553,11 +552,11 @@ task automatic case_all_contexts_in_use();
   checkpoint("every context in use");
 endtask
 
-// A repeated list right after the last list's context was given up: each
+// A repeated list right after every build context took a build: each
 // repeated tag must still be capped at the bytes its record carried when it
 // was built.
 task automatic case_repeat_after_eviction();
-  begin_case("repeated list after the last list's context was given up");
+  begin_case("repeated list after every context was in use");
   model_report_queue(0, 6000);
   build_next('0, 1'b0);
   schedule(0, 0, 100);
@@ -579,6 +578,32 @@ task automatic case_repeat_after_eviction();
   checkpoint("repeat after eviction");
 endtask
 
+// One build more than there are contexts, none of them with its list yet.
+// The last build finds no context, and its list must still expose and
+// credit its bytes.
+task automatic case_no_context();
+  longint delivered;
+  begin_case("one build more than there are contexts");
+  model_report_queue(0, 6000);
+  for (int n = 1; n <= CONTEXTS + 1; n++) begin
+    start_build(frame_now + n, '0, 1'b0);
+    schedule(0, 0, 100 + n);
+    end_build();
+  end
+  delivered = 0;
+  for (int n = 1; n <= CONTEXTS + 1; n++) begin
+    frame_now = frame_now + 1;
+    strobe(frame_now);
+    send_build_list(frame_now, tags_of(0, 0, 1), 1);
+    drain();
+    send_outcome(frame_now, 0, 0, 1'b1, 20);
+    delivered += 80;
+    drain();
+  end
+  expect_counter("no context", 0, D, delivered);
+  checkpoint("no context");
+endtask
+
 task automatic model_report_queue(int index, longint bytes);
   bytes_t item;
   while (bytes > 0) begin
@@ -593,6 +618,10 @@ endtask
 task automatic run_directed();
 `ifdef LEDGER_REPEAT_AFTER_EVICTION
   case_repeat_after_eviction();
+  return;
+`endif
+`ifdef LEDGER_NO_CONTEXT
+  case_no_context();
   return;
 `endif
   case_readout();

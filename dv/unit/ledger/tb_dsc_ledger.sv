@@ -220,17 +220,26 @@ module tb_dsc_ledger;
   bit         outcome_sent [longint];
 
   // RARE PATHS
-  // Cycles in which the ledger takes its two rarest paths, seen inside the
-  // design: a frame closed at the end of its list, and a build that finds
-  // every context in use and takes that of the last list.
+  // The ledger's two rarest paths, seen inside the design: a frame closed at
+  // the end of its list, and every build context taking a build.
   int seen_close_at_end = 0;
-  int seen_context_evict = 0;
+  int seen_contexts_full = 0;
+  bit contexts_full;
+  bit contexts_full_before = 1'b0;
+
+  always_comb begin
+    contexts_full = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (dut.context_state[c*2+:2] == 2'd0) contexts_full = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_control.close_at_end) seen_close_at_end++;
-      if (dut.u_builds.build_start && dut.u_builds.evict_last) seen_context_evict++;
+      if (contexts_full && !contexts_full_before) seen_contexts_full++;
     end
+    contexts_full_before <= rst_n && contexts_full;
   end
 
   // WATCHDOG
@@ -744,11 +753,13 @@ module tb_dsc_ledger;
     apply_reset(4);
     run_directed();
 `ifndef LEDGER_REPEAT_AFTER_EVICTION
+`ifndef LEDGER_NO_CONTEXT
     run_random();
 `endif
+`endif
     if (errors == 0) begin
-      $display("ledger test: %0d cycles, %0d list-end closures, %0d context evictions", cycle_count,
-               seen_close_at_end, seen_context_evict);
+      $display("ledger test: %0d cycles, %0d list-end closures, %0d times every context in use",
+               cycle_count, seen_close_at_end, seen_contexts_full);
       $display("TEST PASSED");
     end else begin
       $fatal(1, "ledger test: %0d errors", errors);

@@ -6,7 +6,7 @@ LEDGER_FILES := $(COMMON_FILES) $(LEDGER_RTL) \
   dv/checkers/dsc_ledger_checker.sv dv/checkers/dsc_ledger_bind.sv \
   +incdir+dv/unit/ledger dv/unit/ledger/tb_dsc_ledger.sv
 
-UNIT_TESTS += ledger ledger_small ledger_evicted_repeat
+UNIT_TESTS += ledger ledger_small ledger_evicted_repeat ledger_no_context
 
 ledger_TOP := tb_dsc_ledger
 ledger_FILES := $(LEDGER_FILES)
@@ -18,15 +18,20 @@ ledger_small_FILES := $(LEDGER_FILES)
 ledger_small_SEEDS := 4 5
 ledger_small_PARAMS := FH_ALLOCS=1 MAX_SPLITS=1 RANDOM_FRAMES=400
 
-# A repeated list right after every build context was in use, so that the
-# context of the last list was given up
+# A repeated list right after every build context took a build
 ledger_evicted_repeat_TOP := tb_dsc_ledger
 ledger_evicted_repeat_FILES := $(LEDGER_FILES)
 ledger_evicted_repeat_SEEDS := 1
 ledger_evicted_repeat_DEFINES := LEDGER_REPEAT_AFTER_EVICTION
 
-# With every build context in use the ledger gives up the last list's
-# context, and with it the bytes that cap each repeated tag, so a repeated
-# list that follows credits nothing. The time base starts one build per
-# strobe, which is not seen to leave six builds waiting for their lists.
-KNOWN_FAILING += ledger_evicted_repeat
+# One build more than there are contexts, each waiting for its list
+ledger_no_context_TOP := tb_dsc_ledger
+ledger_no_context_FILES := $(LEDGER_FILES)
+ledger_no_context_SEEDS := 1
+ledger_no_context_DEFINES := LEDGER_NO_CONTEXT
+
+# A build that finds every context taken keeps none of its bytes, so the
+# seventh build here loses its scheduled bytes and its list credits nothing.
+# The emitter holds at most four builds at once, so the top level never
+# reaches this.
+KNOWN_FAILING += ledger_no_context
