@@ -56,7 +56,10 @@ module dsc_ledger_checker #(
     input logic [                 FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving,
     input logic [                 FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing,
     input logic                                                  building_valid,
-    input logic                                                  queue_overflow
+    input logic                                                  queue_overflow,
+    input logic                                                  read_enable,
+    input logic                                                  read_last,
+    input logic                                                  keep_enable
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -180,14 +183,14 @@ module dsc_ledger_checker #(
 
   typedef logic [`DSC_FRAME_W+`DSC_TAG_W-1:0] outcome_key_t;
 
-  int unsigned                sendings        [outcome_key_t];
-  int unsigned                matched_sending [outcome_key_t];
-  logic [MATCH_LATENCY-1:0]   outcome_pipe;
-  outcome_key_t               outcome_keys    [MATCH_LATENCY];
-  int unsigned                outcome_sendings[MATCH_LATENCY];
-  logic                       repeat_reg;
+  int unsigned sendings[outcome_key_t];
+  int unsigned matched_sending[outcome_key_t];
+  logic [MATCH_LATENCY-1:0] outcome_pipe;
+  outcome_key_t outcome_keys[MATCH_LATENCY];
+  int unsigned outcome_sendings[MATCH_LATENCY];
+  logic repeat_reg;
   logic [`DSC_FH_INDEX_W-1:0] repeat_entry_reg;
-  logic [FH_ALLOCS*32-1:0]    delivered_last;
+  logic [FH_ALLOCS*32-1:0] delivered_last;
 
   wire outcome_key_t outcome_key = {outcome_frame, outcome_index, outcome_slot};
   wire outcome_key_t sent_key = {sent_frame, sent_tag};
@@ -211,8 +214,9 @@ module dsc_ledger_checker #(
         outcome_keys[k]     <= outcome_keys[k-1];
         outcome_sendings[k] <= outcome_sendings[k-1];
       end
-      repeat_reg <= judged && matched_sending.exists(judged_key) &&
-          matched_sending[judged_key] == outcome_sendings[MATCH_LATENCY-1];
+      repeat_reg <= judged && matched_sending.exists(
+          judged_key
+      ) && matched_sending[judged_key] == outcome_sendings[MATCH_LATENCY-1];
       repeat_entry_reg <= judged_key[`DSC_TAG_SUB_W+:`DSC_FH_INDEX_W];
       if (judged && !judged_dropped) begin
         matched_sending[judged_key] = outcome_sendings[MATCH_LATENCY-1];
@@ -281,6 +285,19 @@ module dsc_ledger_checker #(
   assert_context_for_build :
   assert property (build_start |=> building_valid)
   else $error("no build context free at build start");
+
+  // The caps of a list from a build are written three cycles after their
+  // record, so a repeated list may read them from the fourth cycle on.
+  logic [2:0] keep_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) keep_recent <= '0;
+    else keep_recent <= {keep_recent[1:0], keep_enable};
+  end
+
+  assert_caps_before_repeat :
+  assert property (read_enable && read_last |-> keep_recent == '0)
+  else $error("repeated tag read while the caps of the last list are still on their way");
 
   assert_queue_never_full :
   assert property (!queue_overflow)
