@@ -19,6 +19,7 @@
 # is reported, but does not fail the target.
 #
 #   make lint test elab           what CI runs
+#   make -j2 formal               the SymbiYosys proofs of dv/formal
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make BUILD_DIR=build/x ...    another output folder
@@ -57,13 +58,13 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
-.PHONY: all lint elab synth pnr gls test vtest mutants build-check tools-check versions clean FORCE
+.PHONY: all lint elab synth pnr gls test vtest mutants build-check formal formal-tools tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
 
 # HELPERS
-file_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
+file_args = +incdir+dv/checkers $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 seeds_of = $(or $(SEED),$($(1)_SEEDS),none)
 run_results = $(foreach t,$(2),$(foreach s,$(call seeds_of,$(t)),$(BUILD_DIR)/$(1)/$(t)/seed$(s)/result))
 stem_test = $(word 1,$(subst /, ,$(1)))
@@ -223,6 +224,49 @@ $(BUILD_DIR)/vsim/%/build.status: FORCE
 
 $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.status FORCE
 	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),sh -c '[ "$$(cat $<)" = 0 ] || { echo "build failed: $(<D)/build.log"; exit 1; }; exec $(<D)/obj/sim +verilator+seed+$(call stem_seed,$*) $(VSIM_RUN_FLAGS)',$(VSIM_TRAILER))
+
+# FORMAL PROOFS
+# Each proof is a .sby file of dv/formal, or FILE.TASK for one task of it. A
+# proof passes only when SymbiYosys ends with PASS within FORMAL_TIMEOUT
+# seconds. FAIL, ERROR, UNKNOWN, a time-out or a missing tool fails it. A
+# proof in bmc mode passes as bounded to its depth. Each proof runs one
+# solver process, so -j2 keeps to two.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 900
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
+FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice
+
+# $(call sby_option,file,task,option) reads "task: option value" or "option value"
+sby_option = $$( { sed -n "s/^$(2): *$(3)  *//p" $(1); sed -n "s/^$(3)  *//p" $(1); } 2>/dev/null | head -n 1)
+
+formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD_DIR)/formal/$(p)/result)
+	@$(call summarize,$^)
+
+formal-%: $(BUILD_DIR)/formal/%/result
+	@$(call summarize,$^)
+
+formal-tools:
+	@for tool in $(FORMAL_TOOLS) timeout; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+$(BUILD_DIR)/formal/%/result: formal-tools FORCE
+	@file=dv/formal/$(word 1,$(subst ., ,$*)).sby; task=$(word 2,$(subst ., ,$*)); \
+	mkdir -p $(@D); rm -f $@; rc=0; begin=$$(date +%s); \
+	if [ -f $$file ]; then \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(@D)/run $$file $$task > $(@D)/sby.log 2>&1 || rc=$$?; \
+	fi; \
+	seconds=$$(( $$(date +%s) - begin )); \
+	verdict=$$(sed -n 's/.* DONE (\([A-Z]*\), rc=.*/\1/p' $(@D)/sby.log 2>/dev/null | tail -n 1); \
+	mode=$(call sby_option,$$file,$$task,mode); depth=$(call sby_option,$$file,$$task,depth); \
+	if [ ! -f $$file ]; then status="FAIL (no $$file)"; \
+	elif [ $$rc -eq 124 ]; then status="FAIL (time-out after $(FORMAL_TIMEOUT) s)"; \
+	elif [ -z "$$verdict" ]; then status="FAIL (no verdict, exit $$rc)"; \
+	elif [ "$$verdict" != PASS ] || [ $$rc -ne 0 ]; then status="FAIL ($$verdict)"; \
+	elif [ "$$mode" = prove ]; then status="PASS (proved)"; \
+	elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then status="PASS (bounded to depth $$depth)"; \
+	else status="FAIL (mode $$mode without a depth)"; fi; \
+	echo "$$status $* $$seconds s $(@D)/sby.log" | tee $@
 
 # TOOLS
 tools-check:

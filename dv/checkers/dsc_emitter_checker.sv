@@ -1,38 +1,31 @@
 // Stream, list and build protocol checks for dsc_emitter.
+`include "dsc_widths.vh"
+
 module dsc_emitter_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        init_done_emitter,
-    input logic        running,
-    input logic        build_start,
-    input logic        build_done,
-    input logic        building,
-    input logic        record_write_valid,
-    input logic        m_axis_rec_tvalid,
-    input logic        m_axis_rec_tready,
-    input logic [63:0] m_axis_rec_tdata,
-    input logic        m_axis_rec_tlast,
-    input logic        sent_valid,
-    input logic        list_done,
-    input logic        build_discard,
-    input logic [22:0] event_emitter,
-    input logic        list_active,
-    input logic        queue_push,
-    input logic        queue_ready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        init_done_emitter,
+    input logic                        running,
+    input logic                        build_start,
+    input logic                        build_done,
+    input logic                        building,
+    input logic                        record_write_valid,
+    input logic                        m_axis_rec_tvalid,
+    input logic                        m_axis_rec_tready,
+    input logic [     `DSC_AXIS_W-1:0] m_axis_rec_tdata,
+    input logic                        m_axis_rec_tlast,
+    input logic                        sent_valid,
+    input logic                        list_done,
+    input logic                        build_discard,
+    input logic [`DSC_EVENT_COUNT-1:0] event_emitter,
+    input logic                        list_active,
+    input logic                        queue_push,
+    input logic                        queue_ready
 );
 
   localparam int DEADLINE_MISS_BIT = 15;
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 
@@ -80,6 +73,47 @@ module dsc_emitter_checker (
   assert_known_stream :
   assert property (!$isunknown({m_axis_rec_tvalid, sent_valid, list_done, build_discard}))
   else $error("emitter control output unknown");
+
+  // LIST ORDER AND PROGRESS
+  // A list runs from its first valid beat to its last beat. Its records leave
+  // in increasing start word, and once begun it never leaves TVALID low for
+  // more than STALL_LIMIT cycles in a row.
+  localparam int STALL_LIMIT = 8;
+
+  logic                   list_open;
+  logic                   list_record;
+  logic [`DSC_WORD_W-1:0] list_start;
+  int                     stall_cycles;
+
+  wire [`DSC_WORD_W-1:0] beat_start = m_axis_rec_tdata[16+:`DSC_WORD_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_open    <= 1'b0;
+      list_record  <= 1'b0;
+      stall_cycles <= 0;
+    end else begin
+      if (beat_move && m_axis_rec_tlast) begin
+        list_open   <= 1'b0;
+        list_record <= 1'b0;
+      end else if (m_axis_rec_tvalid) begin
+        list_open <= 1'b1;
+      end
+      if (beat_move && !second_beat) begin
+        list_record <= !m_axis_rec_tlast;
+        list_start  <= beat_start;
+      end
+      stall_cycles <= (list_open && !m_axis_rec_tvalid) ? stall_cycles + 1 : 0;
+    end
+  end
+
+  assert_start_order :
+  assert property (m_axis_rec_tvalid && !second_beat && list_record |-> beat_start > list_start)
+  else $error("record at word %0d after one at %0d in the same list", beat_start, list_start);
+
+  assert_list_progress :
+  assert property (stall_cycles < STALL_LIMIT)
+  else $error("begun list without a beat for %0d cycles", stall_cycles);
 
   // LIST EVENTS
   assert_sent_after_record :

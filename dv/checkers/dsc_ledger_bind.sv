@@ -21,6 +21,12 @@ bind dsc_ledger dsc_ledger_checker #(
     .cfg_fh_regrant_bound(cfg_fh_regrant_bound),
     .regrant_bytes       (regrant_bytes),
     .outcome_valid       (outcome_valid),
+    .outcome_index       (outcome_index),
+    .outcome_slot        (outcome_slot),
+    .outcome_frame       (outcome_frame),
+    .sent_valid          (sent_valid),
+    .sent_frame          (sent_frame),
+    .sent_tag            (sent_tag),
     .readout_request     (readout_request),
     .readout_address     (readout_address),
     .readout_ack         (readout_ack),
@@ -42,5 +48,8 @@ bind dsc_ledger dsc_ledger_checker #(
     .moving              (moving_flat),
     .closing             (closing_flat),
     .building_valid      (building_valid),
-    .queue_overflow      (queue_overflow)
+    .queue_overflow      (queue_overflow),
+    .read_enable         (read_enable),
+    .read_last           (read_last),
+    .keep_enable         (keep_enable)
 );

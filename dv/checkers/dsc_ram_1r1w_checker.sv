@@ -1,13 +1,15 @@
 // Access checks for dsc_ram_1r1w.
+`include "dsc_widths.vh"
+
 module dsc_ram_1r1w_checker #(
     parameter WIDTH = 32,
     parameter DEPTH = 512
 ) (
     input logic                     clk,
     input logic                     read_enable,
-    input logic [$clog2(DEPTH)-1:0] read_address,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] read_address,
     input logic                     write_enable,
-    input logic [$clog2(DEPTH)-1:0] write_address
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] write_address
 );
 
   default clocking @(posedge clk);

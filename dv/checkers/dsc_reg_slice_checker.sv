@@ -1,4 +1,6 @@
 // Handshake checks for dsc_reg_slice.
+`include "dsc_widths.vh"
+
 module dsc_reg_slice_checker #(
     parameter WIDTH = 32
 ) (
@@ -12,16 +14,7 @@ module dsc_reg_slice_checker #(
     input logic [WIDTH-1:0] m_data
 );
 
-  default clocking @(posedge clk);
-  endclocking
-
-  // A reset of one cycle is already released when the assertions look at the
-  // edge that sampled it low, so a flag set by that edge disables it too.
-  logic reset_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_edge <= !rst_n;
-  end
+  `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
 
@@ -62,5 +55,32 @@ module dsc_reg_slice_checker #(
   assert_ready_when_room :
   assert property ($past(rst_n) |-> s_ready == (held != 2))
   else $error("slice ready %0b with %0d words held", s_ready, held);
+
+  // CONTENT
+  // Every word taken leaves exactly once, in order and unchanged.
+  logic [WIDTH-1:0] expected       [$];
+  logic [WIDTH-1:0] expected_head;
+  int               expected_count;
+
+  // The queue methods act at once, so the count and head are taken from the
+  // queue after them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+    end else begin
+      if (m_valid && m_ready && expected.size() != 0) void'(expected.pop_front());
+      if (s_valid && s_ready) expected.push_back(s_data);
+    end
+    expected_count <= expected.size();
+    expected_head  <= (expected.size() != 0) ? expected[0] : '0;
+  end
+
+  assert_word_held :
+  assert property (m_valid |-> expected_count != 0)
+  else $error("slice valid with no word held");
+
+  assert_word_in_order :
+  assert property (m_valid |-> m_data === expected_head)
+  else $error("slice output %0h, expected %0h", m_data, expected_head);
 
 endmodule
