@@ -23,10 +23,10 @@ UNITS = [
     ("ingest", r"dsc_ingest.*\.v", "ingest_default"),
     ("predictor", r"dsc_predictor.*\.v", "predictor_default"),
     ("ledger", r"dsc_ledger.*\.v", "ledger"),
-    ("splitter", r"dsc_(splitter|merge_node)\.v", "splitter_default"),
+    ("splitter", r"dsc_(splitter.*|merge_node)\.v", "splitter_default"),
     ("packer", r"dsc_packer.*\.v", "packer_default"),
     ("dba", r"dsc_dba.*\.v", "dba_default"),
-    ("emitter", r"dsc_emitter\.v", "emitter"),
+    ("emitter", r"dsc_emitter.*\.v", "emitter"),
     ("stats", r"dsc_stats.*\.v", "stats"),
 ]
 UNIT_ORDER = ["regs", "timebase", "ingest", "predictor", "ledger",
