@@ -554,6 +554,32 @@ module tb_dsc_stats;
     report("wide counters and high-word latch");
   endtask
 
+  // Seven reads of one counter under an update every cycle. Each read takes
+  // the slot after its patience and leaves one update in the queue, so the
+  // last read finds six queued updates. All of them must have arrived after
+  // its request, or the answer misses an update older than the access.
+  task automatic test_queued_updates();
+    bit reads_done = 1'b0;
+    direct_drive = 1'b1;
+    drive_idle();
+    tick(20);
+    fork
+      begin
+        while (!reads_done) drive(5, 16'h0101, -1);
+        drive_idle();
+      end
+      begin
+        tick(4);
+        repeat (7) readout(statistics_address(5, 0));
+        reads_done = 1'b1;
+      end
+    join
+    tick(20);
+    readout(statistics_address(5, 0));
+    direct_drive = 1'b0;
+    report("reads behind a full update queue");
+  endtask
+
   task automatic test_reset_in_traffic();
     load_mode = LOAD_FULL;
     events_on = 1'b1;
@@ -585,6 +611,7 @@ module tb_dsc_stats;
     test_load(LOAD_FULL, 400, "updates nearly every cycle");
     test_load(LOAD_SOLID, 6, "updates every cycle, solid");
     test_wide_counters();
+    test_queued_updates();
     test_reset_in_traffic();
     test_load(LOAD_FULL, 200, "updates after reset");
     if (foreign_waits == 0) fail("no foreign readout tried");
