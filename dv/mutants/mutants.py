@@ -252,7 +252,12 @@ def locate(row, tree):
         number = int(row["line"])
         if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
             return path, lines, number
-    # A line that moved, also into a file split off the unit, is the same line.
+    # A line that moved is the same line: in its own file the match nearest
+    # its old number, else the one match in a file split off the unit.
+    if os.path.exists(path):
+        own = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if own:
+            return path, lines, min(own, key=lambda found: abs(found - int(row["line"])))
     matches = []
     for name in sorted(os.listdir(os.path.join(tree, "rtl"))):
         if unit_of(name)[0] != row["unit"]:
