@@ -1053,6 +1053,31 @@ module tb_dsc_packer;
     run_frame("spill to the next slot and the carry");
   endtask
 
+  // Fixed words one below, equal to and one above the cap of a last slot
+  // (500 words), which takes the bytes of a dropped first slot and is split
+  // again. The first slot's cap is larger, so it has bytes to pass on.
+  task automatic case_fixed_at_cap();
+    if (MAX_SPLITS < 2 || FH_ALLOCS < 2) return;
+    for (int delta = -1; delta <= 1; delta++) begin
+      int resplits = dut.packer_checker.count_resplit;
+      base_config();
+      frame_length = 3500;
+      set_entry(1, 1000, 2000, 2, 2, 2);
+      fixed_words[1] = 500 + delta;
+      demand[1][0] = 600;
+      demand[1][1] = 100;
+      set_entry(0, 900, 2000, 1, 0, 1);
+      demand[0][0] = 800;
+      split_entries();
+      add_grant(307, 9, 1, 400, 1'b0);
+      run_frame($sformatf("fixed words at the cap %0d", delta));
+      if (dut.packer_checker.count_resplit == resplits) begin
+        errors++;
+        $error("fixed words at the cap %0d: no slot split again", delta);
+      end
+    end
+  endtask
+
   // One Alloc-ID index at distances 1 to 6 in the list, with short gaps so
   // that its grants split and the fragment numbers run on across grants.
   task automatic case_fragment_numbers();
@@ -1316,6 +1341,7 @@ module tb_dsc_packer;
     case_same_onu_pair();
     case_edges();
     case_spill();
+    case_fixed_at_cap();
     case_fragment_numbers();
     case_throughput();
     case_record_cap();
