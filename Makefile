@@ -20,6 +20,7 @@
 #
 #   make lint test elab           what CI runs
 #   make -j2 formal               the SymbiYosys proofs of dv/formal
+#   make mutant-proofs            the equivalence proofs of surviving mutants
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make BUILD_DIR=build/x ...    another output folder
@@ -58,7 +59,7 @@ VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -W
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
-.PHONY: all lint elab synth pnr gls test vtest mutants build-check formal formal-tools tools-check versions clean FORCE
+.PHONY: all lint elab synth pnr gls test vtest mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -131,6 +132,11 @@ MUTANT_JOBS ?= 2
 
 mutants: FORCE
 	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutants
+
+# Survivors taken to a proof. Each joins the original and the mutated unit and
+# proves them equal by k-induction. A proof that does not close fails.
+mutant-proofs: formal-tools
+	python3 dv/mutants/prove.py --build $(abspath $(BUILD_DIR))/mutant-proofs
 
 # ELABORATION
 elab: $(foreach b,$(BUILDS),elab-$(b))

@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mutants  # noqa: E402
+
+ROOT = mutants.ROOT
+
+# PROOFS
+# A proof builds the unit from the original and the mutated sources, matches
+# every signal of the two copies by name and asserts each pair equal. The
+# signals listed under differ stay unmatched, and the harness ties each of
+# their copies to the registers of its stage. The harness names the signals
+# it reads as NAME_gold or NAME_gate, which become ports of the joined unit.
+PACKER = ["dsc_fifo.v", "dsc_packer_head.v", "dsc_packer_spill.v", "dsc_packer_cache.v",
+          "dsc_packer_occupancy.v", "dsc_packer_terms.v", "dsc_packer_pinned.v"]
+
+PROOFS = {
+    "m20": {
+        "top": "dsc_packer_pinned",
+        "sources": PACKER,
+        "differ": ["head.p2_covers_reg", "head.p3_covers_reg", "head_covers_reg",
+                   "head.m_head_covers", "next_covers", "split_words", "split_end_word"],
+        "harness": "dv/mutants/m20_covers.v",
+        "depth": 3,
+    },
+    "m14": {
+        "top": "dsc_ledger_exposure",
+        "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v",
+                    "dsc_ledger_exposure.v"],
+        "parameters": {"FH_ALLOCS": 8, "MAX_SPLITS": 4, "OUTCOME_FRAMES": 4},
+        "differ": ["exposure_slot[%d].exposure_entry[%d].received_reg" % (slot, entry)
+                   for slot in range(5) for entry in range(8)] +
+                  ["received_flat", "x3_row", "x3_received_row", "x3_duplicate", "x3_all_received"],
+        "harness": "dv/mutants/m14_received.v",
+        "depth": 3,
+    },
+}
+
+
+def prepare(row, folder):
+    """Original and mutated copies of rtl/, as folder/gold and folder/gate."""
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, side, "rtl"))
+    problem = mutants.apply(row, os.path.join(folder, "gate"))
+    if problem:
+        sys.exit("prove: %s: %s" % (row["id"], problem))
+
+
+def script(proof, folder):
+    lines = []
+    parameters = proof.get("parameters", {})
+    overrides = " ".join("-G %s=%d" % item for item in sorted(parameters.items()))
+    for side in ("gold", "gate"):
+        rtl = os.path.join(folder, side, "rtl")
+        sources = " ".join(os.path.join(rtl, name) for name in proof["sources"])
+        lines += [
+            "read_slang --top %s -I %s %s %s" % (proof["top"], rtl, overrides, sources),
+            "hierarchy -top %s" % proof["top"],
+            "proc; memory -nomap; memory_map; flatten; opt_clean",
+            "rename %s %s" % (proof["top"], side),
+            "design -stash %s" % side,
+        ]
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "equiv_make -make_assert -blacklist %s gold gate joined" % os.path.join(folder, "differ.txt"),
+              "hierarchy -top joined"]
+
+    # Every signal the harness reads becomes a port of the joined unit.
+    with open(os.path.join(ROOT, proof["harness"])) as handle:
+        names = sorted(set(re.findall(r"\.\\(\S+_(?:gold|gate))\s", handle.read())))
+    lines += ["expose joined/w:%s" % name for name in names]
+
+    lines += ["read_verilog -formal %s" % os.path.join(ROOT, proof["harness"]),
+              "hierarchy -top harness %s" % " ".join(
+                  "-chparam %s %d" % item for item in sorted(parameters.items())), "proc", "flatten",
+              "setundef -zero -init", "opt_clean",
+              "write_rtlil %s" % os.path.join(folder, "proof.il")]
+    return "\n".join(lines) + "\n"
+
+
+def prove(row, build):
+    proof = PROOFS[row["id"]]
+    folder = os.path.join(build, row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    prepare(row, folder)
+    with open(os.path.join(folder, "differ.txt"), "w") as handle:
+        handle.write("\n".join(proof["differ"]) + "\n")
+    with open(os.path.join(folder, "join.ys"), "w") as handle:
+        handle.write(script(proof, folder))
+    with open(os.path.join(folder, "proof.sby"), "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\nsmtbmc yices\n\n"
+                     "[script]\nread_rtlil proof.il\nprep -top harness\n\n[files]\n%s\n"
+                     % (proof["depth"], os.path.join(folder, "proof.il")))
+
+    log = os.path.join(folder, "join.log")
+    with open(log, "w") as handle:
+        joined = subprocess.run(["yosys", "-q", "-s", os.path.join(folder, "join.ys")],
+                                stdout=handle, stderr=subprocess.STDOUT)
+    if joined.returncode != 0:
+        return "FAIL (the copies did not join, see %s)" % log
+    log = os.path.join(folder, "sby.log")
+    with open(log, "w") as handle:
+        subprocess.run(["sby", "-f", "-d", os.path.join(folder, "run"),
+                        os.path.join(folder, "proof.sby")], stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        verdicts = re.findall(r"DONE \(([A-Z]+), rc=", handle.read())
+    verdict = verdicts[-1] if verdicts else "no verdict"
+    if verdict != "PASS":
+        return "FAIL (%s, see %s)" % (verdict, log)
+    return "PASS (equivalent, k-induction to depth %d)" % proof["depth"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", default=sorted(PROOFS))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutant-proofs"))
+    arguments = parser.parse_args()
+    rows = {row["id"]: row for row in mutants.read_table()}
+    failed = False
+    for name in arguments.ids:
+        if name not in PROOFS or name not in rows:
+            print("FAIL %s (no proof)" % name)
+            failed = True
+            continue
+        status = prove(rows[name], os.path.abspath(arguments.build))
+        print("%s %s" % (status.split(" ", 1)[0], name), status.split(" ", 1)[1])
+        failed |= not status.startswith("PASS")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
