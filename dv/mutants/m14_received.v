@@ -1,5 +1,5 @@
 module harness #(
-    parameter integer FH_ALLOCS = 8,
+    parameter integer FH_ALLOCS = 4,
     parameter integer MAX_SPLITS = 4,
     parameter integer OUTCOME_FRAMES = 4
 ) (
@@ -81,7 +81,7 @@ module harness #(
   // and an entry is copied to only after its first record in the slot.
   reg [PLACES-1:0] unrecorded = {PLACES{1'b0}};  // allocated, first record not yet seen
 
-  integer place;
+  integer place, copy_place, check_place;
   always @(posedge clk) begin
     for (place = 0; place < PLACES; place = place + 1) begin
       if (!rst_n) begin
@@ -98,10 +98,10 @@ module harness #(
     if (rst_n && allocate_valid) begin
       assume (allocate_slot < SLOTS && !slot_busy[allocate_slot]);
     end
-    for (place = 0; place < PLACES; place = place + 1) begin
-      if (rst_n && copy_valid && copy_slot == place / FH_ALLOCS && copy_index == place % FH_ALLOCS &&
-          !(first_valid && first_slot == place / FH_ALLOCS && first_select[place%FH_ALLOCS])) begin
-        assume (!unrecorded[place] && !(allocate_valid && allocate_slot == place / FH_ALLOCS));
+    for (copy_place = 0; copy_place < PLACES; copy_place = copy_place + 1) begin
+      if (rst_n && copy_valid && copy_slot == copy_place / FH_ALLOCS && copy_index == copy_place % FH_ALLOCS &&
+          !(first_valid && first_slot == copy_place / FH_ALLOCS && first_select[copy_place%FH_ALLOCS])) begin
+        assume (!unrecorded[copy_place] && !(allocate_valid && allocate_slot == copy_place / FH_ALLOCS));
       end
     end
   end
@@ -110,15 +110,15 @@ module harness #(
   // The copies part only between an allocation and the first record, while
   // nothing is sent or open and no outcome can commit to the entry.
   always @* begin
-    for (place = 0; place < PLACES; place = place + 1) begin
-      if (received_gold[place*MAX_SPLITS+:MAX_SPLITS] != received_gate[place*MAX_SPLITS+:MAX_SPLITS]) begin
-        assert (received_gold[place*MAX_SPLITS+:MAX_SPLITS] == {MAX_SPLITS{1'b0}});
-        assert (received_gate[place*MAX_SPLITS+:MAX_SPLITS] == {MAX_SPLITS{1'b1}});
-        assert (sent[place*MAX_SPLITS+:MAX_SPLITS] == {MAX_SPLITS{1'b0}});
-        assert (!open[place] && unrecorded[place]);
-        assert (!(x2_valid && x2_hit && x2_tag_ok && x2_slot == place / FH_ALLOCS &&
-                  x2_index == place % FH_ALLOCS && x2_sent[place/FH_ALLOCS]));
-        assert (!(x3_valid && x3_class == 2'd0 && row_select[place]));
+    for (check_place = 0; check_place < PLACES; check_place = check_place + 1) begin
+      if (received_gold[check_place*MAX_SPLITS+:MAX_SPLITS] != received_gate[check_place*MAX_SPLITS+:MAX_SPLITS]) begin
+        assert (received_gold[check_place*MAX_SPLITS+:MAX_SPLITS] == {MAX_SPLITS{1'b0}});
+        assert (received_gate[check_place*MAX_SPLITS+:MAX_SPLITS] == {MAX_SPLITS{1'b1}});
+        assert (sent[check_place*MAX_SPLITS+:MAX_SPLITS] == {MAX_SPLITS{1'b0}});
+        assert (!open[check_place] && unrecorded[check_place]);
+        assert (!(x2_valid && x2_hit && x2_tag_ok && x2_slot == check_place / FH_ALLOCS &&
+                  x2_index == check_place % FH_ALLOCS && x2_sent[check_place/FH_ALLOCS]));
+        assert (!(x3_valid && x3_class == 2'd0 && row_select[check_place]));
       end
     end
   end

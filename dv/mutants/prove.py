@@ -17,8 +17,12 @@ ROOT = mutants.ROOT
 # signals listed under differ stay unmatched, and the harness ties each of
 # their copies to the registers of its stage. The harness names the signals
 # it reads as NAME_gold or NAME_gate, which become ports of the joined unit.
+# A harness that assumes anything of the unit's inputs says so in its entry.
 PACKER = ["dsc_fifo.v", "dsc_packer_head.v", "dsc_packer_spill.v", "dsc_packer_cache.v",
           "dsc_packer_occupancy.v", "dsc_packer_terms.v", "dsc_packer_pinned.v"]
+
+# The tag bytes of the full-size exposure would need the RAM macros' models.
+LEDGER_SIZES = {"FH_ALLOCS": 4, "MAX_SPLITS": 4, "OUTCOME_FRAMES": 4}
 
 PROOFS = {
     "m20": {
@@ -33,11 +37,13 @@ PROOFS = {
         "top": "dsc_ledger_exposure",
         "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v",
                     "dsc_ledger_exposure.v"],
-        "parameters": {"FH_ALLOCS": 8, "MAX_SPLITS": 4, "OUTCOME_FRAMES": 4},
+        "parameters": LEDGER_SIZES,
         "differ": ["exposure_slot[%d].exposure_entry[%d].received_reg" % (slot, entry)
-                   for slot in range(5) for entry in range(8)] +
+                   for slot in range(LEDGER_SIZES["OUTCOME_FRAMES"] + 1)
+                   for entry in range(LEDGER_SIZES["FH_ALLOCS"])] +
                   ["received_flat", "x3_row", "x3_received_row", "x3_duplicate", "x3_all_received"],
         "harness": "dv/mutants/m14_received.v",
+        "assumes": True,
         "depth": 3,
     },
 }
@@ -50,6 +56,10 @@ def prepare(row, folder):
     problem = mutants.apply(row, os.path.join(folder, "gate"))
     if problem:
         sys.exit("prove: %s: %s" % (row["id"], problem))
+    changed = subprocess.run(["diff", "-rq", os.path.join(folder, "gold"), os.path.join(folder, "gate")],
+                             stdout=subprocess.DEVNULL)
+    if changed.returncode != 1:
+        sys.exit("prove: %s: the mutant left the sources unchanged" % row["id"])
 
 
 def script(proof, folder):
@@ -62,13 +72,13 @@ def script(proof, folder):
         lines += [
             "read_slang --top %s -I %s %s %s" % (proof["top"], rtl, overrides, sources),
             "hierarchy -top %s" % proof["top"],
-            "proc; memory -nomap; memory_map; flatten; opt_clean",
+            "proc; memory -nomap; memory_map; flatten; opt_clean; setundef -zero -init",
             "rename %s %s" % (proof["top"], side),
             "design -stash %s" % side,
         ]
     lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
               "equiv_make -make_assert -blacklist %s gold gate joined" % os.path.join(folder, "differ.txt"),
-              "hierarchy -top joined"]
+              "hierarchy -top joined", "select -assert-min 1 joined/t:$assert"]
 
     # Every signal the harness reads becomes a port of the joined unit.
     with open(os.path.join(ROOT, proof["harness"])) as handle:
@@ -78,7 +88,7 @@ def script(proof, folder):
     lines += ["read_verilog -formal %s" % os.path.join(ROOT, proof["harness"]),
               "hierarchy -top harness %s" % " ".join(
                   "-chparam %s %d" % item for item in sorted(parameters.items())), "proc", "flatten",
-              "setundef -zero -init", "opt_clean",
+              "opt_clean",
               "write_rtlil %s" % os.path.join(folder, "proof.il")]
     return "\n".join(lines) + "\n"
 
@@ -113,7 +123,8 @@ def prove(row, build):
     verdict = verdicts[-1] if verdicts else "no verdict"
     if verdict != "PASS":
         return "FAIL (%s, see %s)" % (verdict, log)
-    return "PASS (equivalent, k-induction to depth %d)" % proof["depth"]
+    claim = "equivalent under the harness's assumptions" if proof.get("assumes") else "equivalent"
+    return "PASS (%s, k-induction to depth %d)" % (claim, proof["depth"])
 
 
 def main():
