@@ -44,6 +44,15 @@ PROOFS = {
                   ["received_flat", "x3_row", "x3_received_row", "x3_duplicate", "x3_all_received"],
         "harness": "dv/mutants/m14_received.v",
         "assumes": True,
+        "guarantee": {
+            "top": "dsc_ledger",
+            "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v",
+                        "dsc_ledger_queue.v", "dsc_ledger_lookup.v", "dsc_ledger_builds.v",
+                        "dsc_ledger_exposure.v", "dsc_ledger_control.v", "dsc_ledger.v"],
+            "parameters": {"FH_ALLOCS": 2, "MAX_SPLITS": 2, "CONTEXTS": 2, "QUEUE_DEPTH": 2},
+            "checker": "dv/mutants/m14_control.sv",
+            "depth": 2,
+        },
         "depth": 3,
     },
 }
@@ -93,6 +102,33 @@ def script(proof, folder):
     return "\n".join(lines) + "\n"
 
 
+def run_sby(folder, name, depth, script_lines, files):
+    """Runs one k-induction proof and returns its verdict and log."""
+    path = os.path.join(folder, name + ".sby")
+    with open(path, "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\nsmtbmc yices\n\n[script]\n%s\n\n"
+                     "[files]\n%s\n" % (depth, "\n".join(script_lines), "\n".join(files)))
+    log = os.path.join(folder, name + ".log")
+    with open(log, "w") as handle:
+        subprocess.run(["sby", "-f", "-d", os.path.join(folder, name), path],
+                       stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        verdicts = re.findall(r"DONE \(([A-Z]+), rc=", handle.read())
+    return (verdicts[-1] if verdicts else "no verdict"), log
+
+
+def check_guarantee(guarantee, folder):
+    """Proves on the original unit what the harness assumes of its inputs."""
+    rtl = os.path.join(folder, "gold", "rtl")
+    overrides = " ".join("-G %s=%d" % item for item in sorted(guarantee["parameters"].items()))
+    sources = [os.path.join(rtl, name) for name in guarantee["sources"]]
+    checker = os.path.join(ROOT, guarantee["checker"])
+    lines = ["read_slang --top %s -I %s %s %s %s" % (guarantee["top"], rtl, overrides,
+                                                    " ".join(sources), checker),
+             "prep -top %s" % guarantee["top"], "memory_map", "select -assert-min 1 t:$check"]
+    return run_sby(folder, "guarantee", guarantee["depth"], lines, [])
+
+
 def prove(row, build):
     proof = PROOFS[row["id"]]
     folder = os.path.join(build, row["id"])
@@ -103,10 +139,6 @@ def prove(row, build):
         handle.write("\n".join(proof["differ"]) + "\n")
     with open(os.path.join(folder, "join.ys"), "w") as handle:
         handle.write(script(proof, folder))
-    with open(os.path.join(folder, "proof.sby"), "w") as handle:
-        handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\nsmtbmc yices\n\n"
-                     "[script]\nread_rtlil proof.il\nprep -top harness\n\n[files]\n%s\n"
-                     % (proof["depth"], os.path.join(folder, "proof.il")))
 
     log = os.path.join(folder, "join.log")
     with open(log, "w") as handle:
@@ -114,15 +146,15 @@ def prove(row, build):
                                 stdout=handle, stderr=subprocess.STDOUT)
     if joined.returncode != 0:
         return "FAIL (the copies did not join, see %s)" % log
-    log = os.path.join(folder, "sby.log")
-    with open(log, "w") as handle:
-        subprocess.run(["sby", "-f", "-d", os.path.join(folder, "run"),
-                        os.path.join(folder, "proof.sby")], stdout=handle, stderr=subprocess.STDOUT)
-    with open(log) as handle:
-        verdicts = re.findall(r"DONE \(([A-Z]+), rc=", handle.read())
-    verdict = verdicts[-1] if verdicts else "no verdict"
+    verdict, log = run_sby(folder, "proof", proof["depth"],
+                           ["read_rtlil proof.il", "prep -top harness"],
+                           [os.path.join(folder, "proof.il")])
     if verdict != "PASS":
         return "FAIL (%s, see %s)" % (verdict, log)
+    if "guarantee" in proof:
+        verdict, log = check_guarantee(proof["guarantee"], folder)
+        if verdict != "PASS":
+            return "FAIL (guarantee %s, see %s)" % (verdict, log)
     claim = "equivalent under the harness's assumptions" if proof.get("assumes") else "equivalent"
     return "PASS (%s, k-induction to depth %d)" % (claim, proof["depth"])
 
