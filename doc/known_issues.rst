@@ -4,38 +4,51 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found by a probe or by reading, with its reason. Work may land with
-them; a release may not.
+them; a release may not carry data corruption, a hang or a missing feature.
 
 Failing tests
 =============
 
-None: every test in ``make test`` passes, and ``KNOWN_FAILING`` is empty.
+* ``ledger_no_context`` (ledger unit test, in ``KNOWN_FAILING``). A build that
+  finds all six build contexts of the ledger in use keeps none of its
+  scheduled bytes, so the conservation and context assertions fire. At the
+  top level at most four contexts are in use at once (the argument is in the
+  ledger section of the microarchitecture note), so the block cannot reach
+  this case. A lossless rule for it would need a specification change.
+
+Surviving mutants
+=================
+
+``make mutants`` kills 26 of the 30 deliberate test bugs. Two survivors are
+waived in the mutant table with their reasons (``m28`` and ``m30``, both in the
+statistics unit and observable only in timing within the specification's bound
+or outside the readout handshake). Two more are reported as known survivors:
+
+* ``m14`` (ledger exposure, received bits at slot allocation) is equivalent by
+  reading as long as outcomes stop before a flush and a build start, as the
+  time base guarantees. No tool proof has closed yet.
+* ``m20`` (packer head, ``>=`` against ``>`` on the fixed words and the cap)
+  is equivalent by reading: at equality the byte limit is 0 and a re-split
+  gives cap words either way. ``eqy`` stops at the unmatched flag flops, so no
+  tool proof has closed yet.
 
 Not built or not run
 ====================
 
-* The per-landing targets ``coverage``, ``formal`` and ``mutants`` are not in
-  the flow yet. Line and branch coverage has not been measured, no SymbiYosys
-  proof has been run, and the ledger's conservation is checked only by its
-  concurrent assertion and the tests.
 * Place and route covers the small build only. The default build, about
-  322,000 cells, is past what one layout here takes in reasonable time, so
-  ``make pnr`` lays out the small build whole (about 128,000 cells and 74
-  RAM macros) from the same config and constraints. No unit has been laid
-  out at the default parameters, and the default build is synthesized and
-  timed by ``make synth`` alone.
-* The small build misses 1,876 ps by 8 ps in the synthesis estimate
-  (``make synth-small`` fails), while its routed layout meets the clock at
-  both corners. ``make pnr`` reports the estimate and lets the layout's
-  timing decide.
+  330,000 cells, is past what one layout here takes in reasonable time, so
+  ``make pnr`` lays out the small build whole (about 136,000 cells and 74 RAM
+  macros) from the same config and constraints. No unit has been laid out at
+  the default parameters, and the default build is synthesized and timed by
+  ``make synth`` alone.
 * ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
   synthesized netlist of the small build. The routed netlist is proved equal
   to the RTL but not simulated.
-* ``make synth`` of the default build meets 1,876 ps only by the synthesis
-  tool's layout estimate (+3 ps); timed with ideal clocks the same netlist
-  shows -856 ps, and the worst estimated path is a 32-bit frame subtract in the
-  predictor's report store. The reset net is timed as ideal before layout.
-  Synthesis does not time hold.
+* The formal proofs of the ledger, the packer and the emitter are bounded and
+  shallow (the note on formal proofs gives each depth). Ledger conservation
+  reaches only 5 cycles, too few to see a list sent or an outcome, because the
+  solvers gave no answer at the sixth cycle within 10 minutes. Only the FIFO
+  and the register slice are proved unbounded.
 * ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
   specification's lower bound of a build does not exceed the minimum strobe
   spacing, so no test can force a miss from the specification alone. The tests
@@ -43,33 +56,63 @@ Not built or not run
   strobe, and fail if the case they need did not happen.
 * ``ledger_slot_credit`` runs on the default build only, because the small
   build has one slot per frame.
-* CI runs the tests in the simulator only. Under Verilator with random start
-  values, ``make vtest`` was run for the unit tests by their designers and, at
-  the top level, for ``fronthaul_path``, ``fronthaul_path_small``,
-  ``reset`` and ``reset_pulse_small``, which pass; the other top-level tests were not run under
-  Verilator in this landing.
+* The cover point of a commit with eight predicted frames in flight needs a
+  lookahead of 8, so only the default build hits it.
+* CI time on two cores has not been measured; the figures in the README were
+  taken on an 8-core machine shared with other jobs.
+
+Missed budgets
+==============
+
+* The packer's pinned placement takes one cycle per item plus one per item it
+  pops, up to about 1,022 cycles for 512 items when every item pops the one
+  before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's
+  530-cycle budget. The splitter needs about 1,018 cycles from the first slot
+  to its end beat for 512 slots, against a 530-cycle merge budget. The
+  worst-case build measured at the top level is 6,769 cycles, well inside
+  ``BUILD_BOUND``, and the record deadline is met.
 
 Weaknesses
 ==========
 
-* The packer's pinned placement takes up to about 3,650 cycles in a frame where
-  every item collides, against the architecture's 530-cycle budget; the build
-  stays under ``BUILD_BOUND``. The fill takes two cycles per fragment.
-* The predictor rebuilds its slot-start table after every switch grant, which
-  is every build: 129 cycles in the default build before the drain.
-* The register unit's Alloc-ID copy visits all entries whenever any entry is
-  dirty, so one table write costs about 512 cycles at the next switch.
+* Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
+  about 2 ps to spare, as it trades spare time for area. With ideal clocks the
+  same netlist shows -347 ps, on ripple adders that it chose to keep small
+  (the ledger's own-flush counts) and on the time base's 16x16 partial
+  products, whose multiplier inputs fan out to about 40 loads. Every unit
+  keeps at least 188 ps with the speed goal, and the routed small build meets
+  the clock at both corners.
+* Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
+  run that ignores it joins them again.
+* Several RAM users drive macro address pins straight from multiplexers (the
+  DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
+  which leaves high slew before layout. Layout buffers them; registering the
+  addresses would cost a cycle of latency.
+* The FIFO's head is read through a multiplexer, and consumers pop in the
+  cycle they compare heads. This sits behind the splitter's and the packer's
+  worst paths.
+* The register unit's zero-wait-state read decodes the APB address straight
+  into ``PRDATA``. The specification allows no wait state there, so the
+  decode cannot move behind a register.
 * A counter readout has no time-out: if the owning unit never answered, the
   APB access would hang. Every owner answers within 64 cycles by design.
 * The time base trusts the ingest's and predictor's ready levels from the
   fourth cycle after a hold rises, a timing contract between units that a
   checker watches.
-* The ledger's list-end closure path and its fallback when all six build
-  contexts are in use are never exercised by the tests.
 * The ledger needs ``outcome_valid`` at least 5 cycles before a flush and 6
   before a build start; the time base meets this with about one cycle to
-  spare.
-* The ANSI port lists of most units write field widths as literals
-  (``[15:0]``, ``[4:0]``), because the shared definitions are included in the
-  module body and their names are not visible in the port list; the module
-  bodies use the names.
+  spare. Two ledger behaviours found by the proofs lie outside this contract
+  and are assumed away there: scheduled bytes pulsed in the ``build_done``
+  cycle are not counted, and a list sent twice without a strobe between lets
+  a second outcome for one tag be credited against the newer exposure.
+* An event reaching the ledger's queue while it is full and its head is
+  popping is lost. The checker asserts that the queue never overflows.
+* The ledger still has one adder per entry for the own-flush counts, the
+  backlog and the released exposure (160 adders of 18 bits).
+* The quiet-window copy in the packer lags the configuration by one cycle.
+  Pinned items reach the packer many cycles after a switch, so this is safe,
+  but nothing checks it.
+* ``record_deadline`` and ``record_deadline_full`` measure the first full
+  frame after a strobe; with a large random deadline the strobe can come while
+  the previous build still runs, and the measured time then includes that
+  wait. Both pass on their seeds.
