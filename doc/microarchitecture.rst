@@ -2,11 +2,14 @@
 Discus-DBA microarchitecture
 =============================
 
-The block is ten units on one clock, wired in ``dsc_top``. This note gives the
-contract at every boundary between units: what each signal means and when it
-is valid. The behaviour seen at the block's ports is in the interface
-specification; this note only splits it among the units. Field widths and event
-numbers are in ``rtl/dsc_defs.vh``.
+The block is ten units on one clock, wired in ``dsc_top``. A build passes from
+the predictor through the splitter and the packer to the DBA and back to the
+packer's fill, each stage started by the one before and answering with its end
+beat, while the ingest, the ledger and the statistics follow the inputs and
+the records sent. Every boundary between units is a valid/ready stream or a
+pulse with a fixed latency, given below with what each signal means and when
+it is valid. Shared widths are in ``rtl/dsc_widths.vh``, and field positions
+and event numbers in ``rtl/dsc_defs.vh``.
 
 General rules
 =============
