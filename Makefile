@@ -2,12 +2,16 @@
 # and top-level tests in dv/tests.mk. Each file appends its test names to
 # UNIT_TESTS or TOP_TESTS and sets, for a test NAME:
 #
-#   NAME_TOP      testbench top module
+#   NAME_TOP      testbench top module, or several tops
 #   NAME_FILES    .f lists (read with -f, paths from the repository root) and
 #                 sources: RTL, testbench, checkers and their bind files
 #   NAME_SEEDS    fixed seeds, positive integers, one run each
 #   NAME_PARAMS   parameter overrides on the testbench top, as P=V (optional)
 #   NAME_DEFINES  macro definitions, as D or D=V (optional)
+#   NAME_PLUSARGS run-time options, as WORD or WORD=V, given as +WORD (optional)
+#   NAME_BINARY   the Verilator binary that the test shares with others; its
+#                 own _TOP, _FILES, _PARAMS and _DEFINES build it (optional,
+#                 by default every test has a binary of its own)
 #   NAME_RANDOM_INIT  a module whose instances start from a random two-state
 #                 value drawn from the seed, instead of unknown (optional)
 #
@@ -21,10 +25,31 @@
 #   make lint test elab           what CI runs
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
+#   make vtest                    every test under Verilator
 #   make BUILD_DIR=build/x ...    another output folder
 #
 # The builds of dsc_top are rtl/build_<name>.f, which hold the source list
 # and the parameter overrides of that build.
+#
+# ADDING A TOP-LEVEL TEST
+# A test is a file dv/tests/test_<file>.sv holding the module test_<file>.
+# Its main initial block starts with the selection, so that all tests of a
+# build share one Verilator binary and +test=<file> picks one at run time:
+#
+#   module test_<file>;
+#     initial if (tb_dsc_top.selected("<file>")) begin
+#       ...
+#     end
+#   endmodule
+#
+# It is registered in dv/tests.mk with
+#   $(eval $(call top_test,NAME,BUILD,<file>,SEEDS,PLUSARGS))
+# and NAME appended to TOP_TESTS. PLUSARGS may set variant=N, which the test
+# reads as tb_dsc_top.variant, and frames=N or watchdog=N (cycles).
+# A test written as "module dsc_test" with "initial begin" and parameter
+# VARIANT is converted by renaming the module, starting the initial block
+# as above, reading tb_dsc_top.variant for tb_dsc_top.VARIANT and giving
+# VARIANT=N, FRAMES=N and WATCHDOG=N as variant=N, frames=N, watchdog=N.
 
 BUILD_DIR ?= build
 SIM_TIMEOUT ?= 600
@@ -52,6 +77,8 @@ SLANG ?= slang
 VERILATOR_LINT_FLAGS := --lint-only -Wall
 SLANG_LINT_FLAGS := -Wextra -Werror
 VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal --build-jobs 2
+VSIM_BUILD_FLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0
+CCACHE ?= $(shell command -v ccache)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 
@@ -66,6 +93,7 @@ seeds_of = $(or $(SEED),$($(1)_SEEDS),none)
 run_results = $(foreach t,$(2),$(foreach s,$(call seeds_of,$(t)),$(BUILD_DIR)/$(1)/$(t)/seed$(s)/result))
 stem_test = $(word 1,$(subst /, ,$(1)))
 stem_seed = $(patsubst seed%,%,$(word 2,$(subst /, ,$(1))))
+binary_of = $(or $($(1)_BINARY),$(1))
 
 # $(call judge,test,seed,run folder,command,trailer pattern)
 # Lines matching the trailer pattern, which the simulator itself prints after
@@ -135,7 +163,7 @@ test-%: $$(call run_results,sim,$$*)
 	@$(if $(filter $*,$(ALL_TESTS) $(LONG_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
 
 $(BUILD_DIR)/sim/%/result: FORCE
-	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT)))
+	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT),$($(call stem_test,$*)_PLUSARGS)))
 
 # VERILATOR SIMULATION
 vtest: $(call run_results,vsim,$(ALL_TESTS))
@@ -144,18 +172,35 @@ vtest: $(call run_results,vsim,$(ALL_TESTS))
 vtest-%: $$(call run_results,vsim,$$*)
 	@$(if $(filter $*,$(ALL_TESTS) $(LONG_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
 
-# A failed build leaves its exit code in build.status, and every seed of the
-# test then fails on it.
-$(BUILD_DIR)/vsim/%/build.status: FORCE
-	@mkdir -p $(@D); rc=0; \
-	timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(VSIM_FLAGS) --top-module $($*_TOP) \
-	  -Mdir $(@D)/obj -o sim $(foreach p,$($*_PARAMS),-G$(p)) $(foreach d,$($*_DEFINES),+define+$(d)) \
-	  $(call file_args,$($*_FILES)) > $(@D)/build.log 2>&1 || rc=$$?; \
-	echo $$rc > $@; \
-	if [ $$rc -ne 0 ]; then echo "Verilator build of $* failed, see $(@D)/build.log"; fi
+# $(call verilator_build,binary,options)
+# A failed build leaves its exit code in build.status, and every run of the
+# binary then fails on it. Verilator takes every module that no other one
+# instantiates as a top when a binary has several.
+#
+# A binary takes VSIM_BUILD_FLAGS unless it sets NAME_BUILD_FLAGS. The unit
+# testbenches run for a second or less, so they are compiled without
+# optimization in one piece, which takes a third of the time. ccache, where
+# installed, keeps the Verilator runtime that every build compiles again.
+define verilator_build
+mkdir -p $(@D); rc=0; \
+CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache \
+timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(2) \
+  $(or $($(1)_BUILD_FLAGS),$(VSIM_BUILD_FLAGS)) $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) \
+  $(if $(word 2,$($(1)_TOP)),-Wno-MULTITOP,--top-module $($(1)_TOP)) \
+  -Mdir $(@D)/obj -o sim $(foreach p,$($(1)_PARAMS),-G$(p)) $(foreach d,$($(1)_DEFINES),+define+$(d)) \
+  $(call file_args,$($(1)_FILES)) > $(@D)/build.log 2>&1 || rc=$$?; \
+echo $$rc > $@; \
+if [ $$rc -ne 0 ]; then echo "Verilator build of $(1) failed, see $(@D)/build.log"; fi
+endef
 
-$(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim/$$(call stem_test,$$*)/build.status FORCE
-	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),sh -c '[ "$$(cat $<)" = 0 ] || { echo "build failed: $(<D)/build.log"; exit 1; }; exec $(<D)/obj/sim +verilator+seed+$(call stem_seed,$*) $(VSIM_RUN_FLAGS)',$(VSIM_TRAILER))
+# $(call verilator_run,test,seed,build status,extra run options)
+verilator_run = $(call judge,$(1),$(2),$(@D),sh -c '[ "$$(cat $(3))" = 0 ] || { echo "build failed: $(dir $(3))build.log"; exit 1; }; exec $(dir $(3))obj/sim +verilator+seed+$(2) $(VSIM_RUN_FLAGS) $(foreach a,$($(1)_PLUSARGS),+$(a)) $(4)',$(VSIM_TRAILER))
+
+$(BUILD_DIR)/vsim-build/%/build.status: FORCE
+	@$(call verilator_build,$*,$(VSIM_FLAGS))
+
+$(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim-build/$$(call binary_of,$$(call stem_test,$$*))/build.status FORCE
+	@$(call verilator_run,$(call stem_test,$*),$(call stem_seed,$*),$<)
 
 # TOOLS
 tools-check:

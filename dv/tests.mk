@@ -1,14 +1,31 @@
 # Top-level tests on the default build and, as NAME_small, on the small build.
 # random_long is the 2,000-frame run; +frames=N changes its length.
+#
+# Every test file dv/tests/test_<file>.sv holds the module test_<file>, whose
+# initial block runs only under +test=<file>. All test files of a build are
+# compiled together, so Verilator builds one binary per build (top_<build>)
+# and the test, its variant, frame count and watchdog are chosen at run time.
 
 TOP_TB_FILES = dv/models/models.f $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb.f
+TOP_TEST_FILES = $(sort $(wildcard dv/tests/test_*.sv))
+TOP_TEST_MODULES = $(basename $(notdir $(TOP_TEST_FILES)))
 
-# $(call top_test,name,build,test file,seeds,parameters)
+# $(call top_build,build)
+define top_build
+top_$(1)_TOP = tb_dsc_top $$(TOP_TEST_MODULES)
+top_$(1)_BUILD_FLAGS := --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS --file=$(abspath dv/tb/verilator.mk)
+top_$(1)_FILES = rtl/build_$(1).f $$(TOP_TB_FILES) $$(TOP_TEST_FILES)
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call top_build,$(b))))
+
+# $(call top_test,name,build,test file,seeds,plusargs)
 define top_test
-$(1)_TOP := tb_dsc_top
-$(1)_FILES = rtl/build_$(2).f $$(TOP_TB_FILES) dv/tests/test_$(3).sv
+$(1)_TOP := tb_dsc_top test_$(3)
+$(1)_FILES = $$(top_$(2)_FILES)
+$(1)_BINARY := top_$(2)
 $(1)_SEEDS := $(4)
-$(1)_PARAMS := $(5)
+$(1)_PLUSARGS := test=$(3) $(5)
 endef
 
 TOP_TESTS += \
@@ -63,10 +80,10 @@ TOP_TESTS += \
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
 $(eval $(call top_test,fronthaul_path_small,small,fronthaul_path,1,))
-$(eval $(call top_test,fronthaul_path_one,default,fronthaul_path,2,VARIANT=1))
-$(eval $(call top_test,radio_slot_boundary,default,radio_slot_boundary,1,VARIANT=0))
-$(eval $(call top_test,radio_slot_boundary_wide,default,radio_slot_boundary,1,VARIANT=1))
-$(eval $(call top_test,radio_slot_boundary_small,small,radio_slot_boundary,1,VARIANT=1))
+$(eval $(call top_test,fronthaul_path_one,default,fronthaul_path,2,variant=1))
+$(eval $(call top_test,radio_slot_boundary,default,radio_slot_boundary,1,variant=0))
+$(eval $(call top_test,radio_slot_boundary_wide,default,radio_slot_boundary,1,variant=1))
+$(eval $(call top_test,radio_slot_boundary_small,small,radio_slot_boundary,1,variant=1))
 $(eval $(call top_test,late_report,default,late_report,1,))
 $(eval $(call top_test,late_report_small,small,late_report,1,))
 $(eval $(call top_test,frame_edges,default,frame_edges,1,))
@@ -129,7 +146,7 @@ fronthaul_path_random_state_RANDOM_INIT := dsc_top
 reset_random_state_RANDOM_INIT := dsc_top
 random_traffic_small_random_state_RANDOM_INIT := dsc_top
 
-$(eval $(call top_test,random_long,default,random_traffic,3,FRAMES=2000 WATCHDOG=60000000))
+$(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
 # Long runs, outside make test
 LONG_TESTS += random_long

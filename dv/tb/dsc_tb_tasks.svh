@@ -54,7 +54,7 @@ initial begin
   tod_manual = 0;
   tod_offset_ticks = 0;
   frames_run = 0;
-  watchdog_limit = WATCHDOG;
+  watchdog_limit = 10000000;           // cycles, +watchdog=N overrides
   void'($value$plusargs("watchdog=%d", watchdog_limit));
   if ($test$plusargs("ledger")) ledger_checks = 1;
   clear_schedule();
@@ -577,7 +577,7 @@ endtask
 
 function automatic int frame_count(input int default_frames);
   int frames;
-  frames = (FRAMES > 0) ? FRAMES : default_frames;
+  frames = default_frames;
   void'($value$plusargs("frames=%d", frames));
   return frames;
 endfunction

@@ -8,10 +8,7 @@ module tb_dsc_top #(
     parameter integer LOOKAHEAD = 8,
     parameter integer MAX_RECORDS = 1024,
     parameter integer REPORT_DEPTH = 1024,
-    parameter integer OUTCOME_FRAMES = 4,
-    parameter integer VARIANT = 0,          // test-defined variant
-    parameter integer FRAMES = 0,           // frame count of a long run, +frames=N overrides
-    parameter longint WATCHDOG = 10000000   // cycles, +watchdog=N overrides
+    parameter integer OUTCOME_FRAMES = 4
 );
 
   import dsc_tb_pkg::*;
@@ -206,7 +203,26 @@ module tb_dsc_top #(
       .strobe_open    (strobe_open)
   );
 
-  dsc_test test ();
+  // TEST SELECTION
+  // Every test module is a top of its own and runs only when +test=NAME names
+  // it, so that one build holds all tests. A test reads its variant from
+  // +variant=N.
+  string test_name = "";
+  int    variant = 0;
+  int    tests_selected = 0;
+
+  function automatic bit selected(input string name);
+    if (!$value$plusargs("test=%s", test_name) || test_name != name) return 0;
+    if (!$value$plusargs("variant=%d", variant)) variant = 0;
+    tests_selected++;
+    return 1;
+  endfunction
+
+  initial begin
+    #1;
+    if (tests_selected != 1)
+      $fatal(1, "%0d test modules answer +test=%s", tests_selected, test_name);
+  end
 
   `include "dsc_tb_tasks.svh"
 

@@ -1,8 +1,8 @@
-module dsc_test;
+module test_best_effort_fill;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("best_effort_fill")) begin
     int entries, first_best_effort, count;
     entries = (tb_dsc_top.FH_ALLOCS < 4) ? tb_dsc_top.FH_ALLOCS : 4;
     first_best_effort = tb_dsc_top.FH_ALLOCS;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_commit_in_flight;
 
   import dsc_tb_pkg::*;
 
@@ -16,7 +16,7 @@ module dsc_test;
     tb_dsc_top.commit(first);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("commit_in_flight")) begin
     int entries;
     entries = tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.framer.ready_percent = 40;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_deadline_miss;
 
   import dsc_tb_pkg::*;
 
@@ -25,7 +25,7 @@ module dsc_test;
     tb_dsc_top.run_frames(3, 2 * entries);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("deadline_miss")) begin
     int entries, last_onu;
     bit [31:0] frame;
     tb_dsc_top.deadline_mode = 1;

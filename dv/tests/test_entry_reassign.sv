@@ -1,4 +1,4 @@
-module dsc_test;
+module test_entry_reassign;
 
   import dsc_tb_pkg::*;
 
@@ -76,7 +76,7 @@ module dsc_test;
                                    bytes));
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("entry_reassign")) begin
     int entries, other, onu_a, onu_b, flushed_reports, unknown, inactive, reports;
     bit [13:0] alloc_a, alloc_b;
     bit [31:0] switch_a, switch_b, frame;

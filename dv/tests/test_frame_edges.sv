@@ -1,8 +1,8 @@
-module dsc_test;
+module test_frame_edges;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("frame_edges")) begin
     int fl, overhead, tail;
     bit [31:0] frame;
     tb_dsc_top.framer.ready_percent = 60;

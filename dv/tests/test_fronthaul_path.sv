@@ -1,10 +1,10 @@
-module dsc_test;
+module test_fronthaul_path;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("fronthaul_path")) begin
     int entries;
-    entries = (tb_dsc_top.VARIANT == 1) ? 1 : tb_dsc_top.FH_ALLOCS;
+    entries = (tb_dsc_top.variant == 1) ? 1 : tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.framer.ready_percent = 50;
     tb_dsc_top.du.stream.gap_percent = 20;
     tb_dsc_top.reset_dut();

@@ -1,8 +1,8 @@
-module dsc_test;
+module test_fronthaul_wait;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("fronthaul_wait")) begin
     int entries, splits, frames;
     real share;
     longint bytes, late;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_input_errors;
 
   import dsc_tb_pkg::*;
 
@@ -201,7 +201,7 @@ module dsc_test;
     tb_dsc_top.read(REG_FRAME_LENGTH, value);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("input_errors")) begin
     int entries, alarms;
     bit [31:0] value;
     foreach (counts[k]) counts[k] = 0;

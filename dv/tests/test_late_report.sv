@@ -1,8 +1,8 @@
-module dsc_test;
+module test_late_report;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("late_report")) begin
     int entries, late, out_of_window;
     bit [31:0] frame;
     entries = (tb_dsc_top.FH_ALLOCS < 4) ? tb_dsc_top.FH_ALLOCS : 4;

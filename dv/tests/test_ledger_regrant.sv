@@ -1,4 +1,4 @@
-module dsc_test;
+module test_ledger_regrant;
 
   import dsc_tb_pkg::*;
 
@@ -14,7 +14,7 @@ module dsc_test;
     return 0;
   endfunction
 
-  initial begin
+  initial if (tb_dsc_top.selected("ledger_regrant")) begin
     int entries, duplicates, stale, unknown;
     tb_record_t record;
     entries = (tb_dsc_top.FH_ALLOCS < 8) ? tb_dsc_top.FH_ALLOCS : 8;

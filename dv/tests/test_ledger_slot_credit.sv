@@ -1,4 +1,4 @@
-module dsc_test;
+module test_ledger_slot_credit;
 
   import dsc_tb_pkg::*;
 
@@ -68,7 +68,7 @@ module dsc_test;
     if (value != 0) tb_dsc_top.tb_fail($sformatf("FLUSHED %0d, the test expected 0", value));
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("ledger_slot_credit")) begin
     int missing;
     bit [31:0] target;
     tb_dsc_top.ledger_checks = 1;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_miss_backlog;
 
   import dsc_tb_pkg::*;
 
@@ -97,7 +97,7 @@ module dsc_test;
     tb_dsc_top.settle();
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("miss_backlog")) begin
     bit [31:0] value;
     entries = tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.ledger_checks = 1;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_onu_deactivate;
 
   import dsc_tb_pkg::*;
 
@@ -15,7 +15,7 @@ module dsc_test;
     end
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("onu_deactivate")) begin
     int entries, onu, inactive_reports;
     bit [31:0] switch_frame;
     entries = (tb_dsc_top.FH_ALLOCS < 4) ? tb_dsc_top.FH_ALLOCS : 4;

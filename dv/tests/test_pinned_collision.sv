@@ -1,4 +1,4 @@
-module dsc_test;
+module test_pinned_collision;
 
   import dsc_tb_pkg::*;
 
@@ -110,7 +110,7 @@ module dsc_test;
     tb_dsc_top.run_frames(tb_dsc_top.LOOKAHEAD + 3, 1);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("pinned_collision")) begin
     tb_dsc_top.framer.ready_percent = 50;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();

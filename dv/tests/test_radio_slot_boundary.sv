@@ -1,4 +1,4 @@
-module dsc_test;
+module test_radio_slot_boundary;
 
   import dsc_tb_pkg::*;
 
@@ -37,7 +37,7 @@ module dsc_test;
     return longint'(ceil_div_wide(words, 128'(t.num)));
   endfunction
 
-  initial begin
+  initial if (tb_dsc_top.selected("radio_slot_boundary")) begin
     time_cfg_t t;
     int eqd;
     int k_ahead;
@@ -60,7 +60,7 @@ module dsc_test;
 
     // The remainder of the frame start repeats every NUM frames. The anchor
     // lies more than one such period before the first frame.
-    if (tb_dsc_top.VARIANT == 0) begin
+    if (tb_dsc_top.variant == 0) begin
       tb_dsc_top.cfg.timing.num = 24'd7;
       tb_dsc_top.cfg.timing.den = 24'd25;
       tb_dsc_top.cfg.timing.f0 = first_frame - tb_dsc_top.cfg.timing.num - 32'd3;
@@ -97,7 +97,7 @@ module dsc_test;
       target = tb_dsc_top.current_frame + k_ahead;
 
       // Boundaries just at and below the slot start
-      if (tb_dsc_top.VARIANT == 0) begin
+      if (tb_dsc_top.variant == 0) begin
         logic signed [127:0] top;
         longint k;
         top = 128'(target - t.f0) * 128'(t.fl) + 128'(phase - eqd);

@@ -1,8 +1,8 @@
-module dsc_test;
+module test_random_traffic;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("random_traffic")) begin
     int entries, frames, next_commit, commits;
     frames = tb_dsc_top.frame_count(200);
     entries = tb_dsc_top.FH_ALLOCS;

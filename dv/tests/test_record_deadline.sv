@@ -1,8 +1,8 @@
-module dsc_test;
+module test_record_deadline;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("record_deadline")) begin
     int entries, splits, fl, width, records, full_lists;
     longint worst;
     entries = tb_dsc_top.FH_ALLOCS;

@@ -1,8 +1,8 @@
-module dsc_test;
+module test_record_deadline_full;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("record_deadline_full")) begin
     int entries, splits, fl, width, full_lists, lists;
     longint worst;
     bit [31:0] build_cycles;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_reset;
 
   import dsc_tb_pkg::*;
 
@@ -59,7 +59,7 @@ module dsc_test;
     tb_dsc_top.framer.ready_percent = 50;
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("reset")) begin
     int entries;
     entries = tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.framer.ready_percent = 50;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_reset_pulse;
 
   import dsc_tb_pkg::*;
 
@@ -10,7 +10,7 @@ module dsc_test;
     tb_dsc_top.run_frames(tb_dsc_top.LOOKAHEAD + 2, 3 * entries);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("reset_pulse")) begin
     int entries;
     entries = (tb_dsc_top.FH_ALLOCS < 4) ? tb_dsc_top.FH_ALLOCS : 4;
     tb_dsc_top.framer.ready_percent = 50;

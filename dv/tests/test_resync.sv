@@ -1,8 +1,8 @@
-module dsc_test;
+module test_resync;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("resync")) begin
     int entries, resyncs;
     bit [31:0] frame;
     bit [31:0] status;

@@ -1,4 +1,4 @@
-module dsc_test;
+module test_resync_commit;
 
   import dsc_tb_pkg::*;
 
@@ -53,7 +53,7 @@ module dsc_test;
     tb_dsc_top.write_config();
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("resync_commit")) begin
     int entries, resyncs;
     bit [31:0] start, first, status;
     tb_config_t old_layout, new_layout;

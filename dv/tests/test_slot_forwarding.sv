@@ -1,4 +1,4 @@
-module dsc_test;
+module test_slot_forwarding;
 
   import dsc_tb_pkg::*;
 
@@ -16,7 +16,7 @@ module dsc_test;
     end
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("slot_forwarding")) begin
     int entries, splits, others;
     bit [31:0] frame;
     entries = (tb_dsc_top.FH_ALLOCS < 4) ? tb_dsc_top.FH_ALLOCS : 4;

@@ -1,8 +1,8 @@
-module dsc_test;
+module test_upstream_efficiency;
 
   import dsc_tb_pkg::*;
 
-  initial begin
+  initial if (tb_dsc_top.selected("upstream_efficiency")) begin
     int entries, splits, fl;
     longint granted, offered;
     real efficiency, worst;
