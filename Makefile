@@ -26,6 +26,9 @@
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make vtest                    every test under Verilator
+#   make coverage                 every test under Verilator with line, branch
+#                                 and cover point coverage, checked against
+#                                 dv/coverage/exclusions.txt
 #   make BUILD_DIR=build/x ...    another output folder
 #
 # The builds of dsc_top are rtl/build_<name>.f, which hold the source list
@@ -65,6 +68,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 KNOWN_FAILING :=
 LONG_TESTS :=
+NO_COVERAGE_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include dv/tests.mk
 
@@ -81,8 +85,10 @@ VSIM_BUILD_FLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0
 CCACHE ?= $(shell command -v ccache)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
+VCOV_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
+PYTHON ?= python3
 
-.PHONY: all lint elab synth test vtest tools-check versions clean FORCE
+.PHONY: all lint elab synth test vtest coverage tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -91,6 +97,7 @@ all: lint test elab
 file_args = $(foreach f,$(1),$(if $(filter %.f,$(f)),-f $(f),$(f)))
 seeds_of = $(or $(SEED),$($(1)_SEEDS),none)
 run_results = $(foreach t,$(2),$(foreach s,$(call seeds_of,$(t)),$(BUILD_DIR)/$(1)/$(t)/seed$(s)/result))
+coverage_results = $(foreach t,$(1),$(foreach s,$(or $(SEED),$($(t)_COVERAGE_SEEDS),$($(t)_SEEDS),none),$(BUILD_DIR)/vcov/$(t)/seed$(s)/result))
 stem_test = $(word 1,$(subst /, ,$(1)))
 stem_seed = $(patsubst seed%,%,$(word 2,$(subst /, ,$(1))))
 binary_of = $(or $($(1)_BINARY),$(1))
@@ -193,14 +200,30 @@ echo $$rc > $@; \
 if [ $$rc -ne 0 ]; then echo "Verilator build of $(1) failed, see $(@D)/build.log"; fi
 endef
 
-# $(call verilator_run,test,seed,build status,extra run options)
-verilator_run = $(call judge,$(1),$(2),$(@D),sh -c '[ "$$(cat $(3))" = 0 ] || { echo "build failed: $(dir $(3))build.log"; exit 1; }; exec $(dir $(3))obj/sim +verilator+seed+$(2) $(VSIM_RUN_FLAGS) $(foreach a,$($(1)_PLUSARGS),+$(a)) $(4)',$(VSIM_TRAILER))
+# $(call verilator_run,test,seed,build status,extra run options,leading plusargs)
+verilator_run = $(call judge,$(1),$(2),$(@D),sh -c '[ "$$(cat $(3))" = 0 ] || { echo "build failed: $(dir $(3))build.log"; exit 1; }; exec $(dir $(3))obj/sim +verilator+seed+$(2) $(VSIM_RUN_FLAGS) $(foreach a,$(5) $($(1)_PLUSARGS),+$(a)) $(4)',$(VSIM_TRAILER))
 
 $(BUILD_DIR)/vsim-build/%/build.status: FORCE
 	@$(call verilator_build,$*,$(VSIM_FLAGS))
 
 $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim-build/$$(call binary_of,$$(call stem_test,$$*))/build.status FORCE
 	@$(call verilator_run,$(call stem_test,$*),$(call stem_seed,$*),$<)
+
+# COVERAGE
+# A test may run fewer seeds (NAME_COVERAGE_SEEDS) or shorter
+# (NAME_COVERAGE_PLUSARGS, read ahead of its own run-time options) here.
+coverage: $(call coverage_results,$(ALL_TESTS))
+	@status=0; { $(call summarize,$^); } || status=1; \
+	$(PYTHON) dv/coverage/check_coverage.py --out $(BUILD_DIR)/coverage \
+	  --exclusions dv/coverage/exclusions.txt --no-data "$(NO_COVERAGE_TESTS)" $^ || status=1; \
+	exit $$status
+
+$(BUILD_DIR)/vcov-build/%/build.status: FORCE
+	@$(call verilator_build,$*,$(VSIM_FLAGS) $(VCOV_FLAGS))
+
+$(BUILD_DIR)/vcov/%/result: $$(BUILD_DIR)/vcov-build/$$(call binary_of,$$(call stem_test,$$*))/build.status FORCE
+	@rm -f $(@D)/coverage.dat; \
+	$(call verilator_run,$(call stem_test,$*),$(call stem_seed,$*),$<,+verilator+coverage+file+$(@D)/coverage.dat,$($(call stem_test,$*)_COVERAGE_PLUSARGS))
 
 # TOOLS
 tools-check:

@@ -148,5 +148,13 @@ random_traffic_small_random_state_RANDOM_INIT := dsc_top
 
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
+# The random runs are ten times longer than the others, so make coverage runs
+# them on their first seed for 50 frames instead of 200.
+random_traffic_COVERAGE_SEEDS := 1
+random_traffic_COVERAGE_PLUSARGS := frames=50
+random_traffic_small_COVERAGE_SEEDS := 1
+random_traffic_small_COVERAGE_PLUSARGS := frames=50
+random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=50
+
 # Long runs, outside make test
 LONG_TESTS += random_long

@@ -31,3 +31,9 @@ $(BUILD_DIR)/sim/regs_header/%/result: FORCE
 
 $(BUILD_DIR)/vsim/regs_header/%/result: FORCE
 	$(regs_header_check)
+
+# No simulation, so no coverage data
+NO_COVERAGE_TESTS += regs_header
+
+$(BUILD_DIR)/vcov/regs_header/%/result: FORCE
+	$(regs_header_check)

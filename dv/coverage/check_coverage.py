@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+LIMIT = 90.0
+SOURCES = "rtl/dsc_*.v"
+COVER_ROOT = "dv"
+HEADER = "# SystemC::Coverage-3"
+DECISIONS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+errors = []
+
+
+def fail(text):
+    errors.append(text)
+
+
+def line_set(spec):
+    lines = set()
+    for part in spec.split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+# COVERAGE DATA
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if number == 1 and text == HEADER:
+                continue
+            match = re.fullmatch(r"C '\x01(.*)' (\d+)", text)
+            fields = {}
+            if match:
+                for item in match.group(1).split("\x01"):
+                    key, mark, value = item.partition("\x02")
+                    if not mark or key in fields:
+                        match = None
+                        break
+                    fields[key] = value
+            if not match or "t" not in fields or "f" not in fields:
+                fail(f"{path}:{number}: line not understood: {text[:120]!r}")
+                continue
+            fields["f"] = os.path.normpath(fields["f"])
+            try:
+                fields["lines"] = line_set(fields["S"]) if fields.get("S") else set()
+                fields["l"] = int(fields.get("l", "0"))
+            except ValueError:
+                fail(f"{path}:{number}: line numbers not understood: {text[:120]!r}")
+                continue
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def merge(results, no_data, out):
+    inputs = []
+    for result in results:
+        words = open(result).read().split()
+        status, test = (words[0], words[1]) if len(words) > 1 else ("?", result)
+        data = os.path.join(os.path.dirname(result), "coverage.dat")
+        if os.path.isfile(data):
+            inputs.append(data)
+        elif test in no_data:
+            pass
+        elif status == "KNOWN":
+            print(f"no coverage data from the known failing run {result}")
+        else:
+            fail(f"coverage data missing: {data}")
+    if not inputs:
+        fail("no coverage data to merge")
+        return None
+    merged = os.path.join(out, "coverage.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    command = ["verilator_coverage", "-write", merged] + inputs
+    if subprocess.run(command).returncode != 0 or not os.path.isfile(merged):
+        fail("verilator_coverage could not merge the data")
+        return None
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"), merged],
+                   stdout=subprocess.DEVNULL)
+    return merged
+
+
+# EXCLUSIONS
+def read_exclusions(path, sources):
+    excluded = defaultdict(dict)
+    for number, text in enumerate(open(path), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = [field.strip() for field in text.split("|")]
+        place = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?", fields[0])
+        where = f"{path}:{number}"
+        if len(fields) != 3 or not place:
+            fail(f"{where}: expected FILE:LINE[-LINE] | source text | reason")
+            continue
+        name, first, last = place.group(1), int(place.group(2)), int(place.group(3) or place.group(2))
+        if not fields[2]:
+            fail(f"{where}: exclusion without a reason")
+            continue
+        if name not in sources:
+            fail(f"{where}: {name} is not an RTL source")
+            continue
+        body = sources[name]
+        if last > len(body) or first > last or body[first - 1].strip() != fields[1]:
+            fail(f"{where}: line {first} of {name} no longer reads '{fields[1]}'")
+            continue
+        for line in range(first, last + 1):
+            excluded[name][line] = where
+    return excluded
+
+
+# COVER POINTS
+def declared_cover_points():
+    properties, groups = [], []
+    for folder, _, names in os.walk(COVER_ROOT):
+        for name in sorted(names):
+            if not name.endswith((".sv", ".svh", ".v")):
+                continue
+            path = os.path.normpath(os.path.join(folder, name))
+            text = open(path, encoding="utf-8", errors="replace").read()
+            text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+            text = re.sub(r"//[^\n]*", " ", text)
+            properties += [(path, label) for label in
+                           re.findall(r"\b(cp_\w+)\s*:\s*cover\s+property\b", text)]
+            groups += [(path, group) for group in re.findall(r"\bcovergroup\s+(\w+)", text)]
+    return properties, groups
+
+
+def check_cover_points(points):
+    properties, groups = declared_cover_points()
+    hits = defaultdict(int)
+    seen = set()
+    bins = defaultdict(int)
+    for point in points:
+        if point["t"] == "user":
+            key = (point["f"], point.get("o", ""))
+            hits[key] += point["count"]
+            seen.add(key)
+        elif point["t"] == "covergroup":
+            kind = point.get("bin_type", "")
+            group = point.get("page", "").partition("/")[2]
+            if kind == "illegal" and point["count"] > 0:
+                fail(f"illegal bin hit: {point['f']} {point.get('h')}")
+            if kind in ("ignore", "illegal"):
+                continue
+            bins[(point["f"], group, point.get("h", point.get("bin", "")))] += point["count"]
+    unhit = []
+    for path, label in properties:
+        if (path, label) not in seen:
+            unhit.append(f"{path} {label} (in no coverage build)")
+        elif hits[(path, label)] == 0:
+            unhit.append(f"{path} {label}")
+    total = len(properties)
+    for path, group in groups:
+        mine = {key: count for key, count in bins.items() if key[:2] == (path, group)}
+        total += max(len(mine), 1)
+        if not mine:
+            unhit.append(f"{path} covergroup {group} (never sampled in a coverage build)")
+        unhit += [f"{path} {key[2]}" for key, count in sorted(mine.items()) if count == 0]
+    return total, unhit
+
+
+# LINES AND BRANCHES
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def measure(points, sources, excluded):
+    lines = defaultdict(dict)          # file -> line -> hit
+    branches = defaultdict(dict)       # file -> (line, column, kind) -> count
+    spans = {}                         # (file, line, column, kind) -> lines of the arm
+    for point in points:
+        name = point["f"]
+        if name not in sources or point["t"] not in ("line", "branch"):
+            continue
+        for line in point["lines"]:
+            lines[name][line] = lines[name].get(line, False) or point["count"] > 0
+        if point.get("o") in DECISIONS:
+            key = (point["l"], point.get("n", ""), point["o"])
+            branches[name][key] = branches[name].get(key, 0) + point["count"]
+            spans.setdefault((name,) + key, set()).update(point["lines"])
+
+    used = set()
+    for name, marks in excluded.items():
+        for line, where in marks.items():
+            if line in lines[name]:
+                used.add(where)
+                if lines[name].pop(line):
+                    fail(f"{where}: excluded line {name}:{line} was hit")
+        for key in list(branches[name]):
+            arm = spans[(name,) + key]
+            if arm <= marks.keys() if arm else key[0] in marks:
+                used.add(marks[min(arm)] if arm else marks[key[0]])
+                if branches[name].pop(key) > 0:
+                    fail(f"excluded branch {name}:{key[0]} {key[2]} was hit")
+    for marks in excluded.values():
+        for where in set(marks.values()) - used:
+            fail(f"{where}: exclusion matches no coverage point")
+    return lines, branches
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--no-data", default="", help="tests that run no simulation")
+    parser.add_argument("results", nargs="+")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    sources = {}
+    for name in sorted(fnmatch.filter(
+            (os.path.join("rtl", entry) for entry in os.listdir("rtl")), SOURCES)):
+        sources[name] = open(name).read().split("\n")
+    if not sources:
+        fail(f"no RTL sources match {SOURCES}")
+    if not os.path.isfile(args.exclusions):
+        fail(f"exclusions file missing: {args.exclusions}")
+        excluded = {}
+    else:
+        excluded = read_exclusions(args.exclusions, sources)
+
+    merged = merge(args.results, set(args.no_data.split()), args.out)
+    points = read_points(merged) if merged else []
+    lines, branches = measure(points, sources, excluded)
+    cover_total, unhit = check_cover_points(points)
+
+    # FIGURES
+    line_hit = sum(sum(marks.values()) for marks in lines.values())
+    line_total = sum(len(marks) for marks in lines.values())
+    branch_hit = sum(sum(count > 0 for count in arms.values()) for arms in branches.values())
+    branch_total = sum(len(arms) for arms in branches.values())
+    line_rate = percent(line_hit, line_total)
+    branch_rate = percent(branch_hit, branch_total)
+    excluded_lines = sum(len(marks) for marks in excluded.values())
+    never = sorted(set(sources) - set(lines))
+
+    rows = []
+    for name in sources:
+        if name in lines:
+            rows.append((percent(sum(lines[name].values()), len(lines[name])),
+                         percent(sum(c > 0 for c in branches[name].values()), len(branches[name])),
+                         name, len(lines[name]), len(branches[name])))
+    rows.sort()
+
+    summary = [
+        f"line coverage    {line_rate:5.1f}%  ({line_hit} of {line_total} lines of {SOURCES}, "
+        f"{excluded_lines} excluded)",
+        f"branch coverage  {branch_rate:5.1f}%  ({branch_hit} of {branch_total} branches)",
+        f"cover points     {cover_total - len(unhit)} of {cover_total} hit",
+    ]
+    summary += [f"unhit cover point: {text}" for text in unhit]
+    summary += [f"not built into any coverage run: {name}" for name in never]
+    summary.append("least covered files (lines, branches):")
+    summary += [f"  {row[0]:5.1f}%  {row[1]:5.1f}%  {row[2]}" for row in rows[:10]]
+
+    with open(os.path.join(args.out, "report.txt"), "w") as report:
+        report.write("\n".join(summary) + "\n\nFILES\n")
+        for row in rows:
+            report.write(f"{row[0]:5.1f}%  {row[1]:5.1f}%  {row[3]:5d} lines  {row[4]:5d} branches  {row[2]}\n")
+        report.write("\nUNHIT LINES AND BRANCHES\n")
+        for name in sources:
+            missed = sorted(line for line, hit in lines.get(name, {}).items() if not hit)
+            arms = sorted(key for key, count in branches.get(name, {}).items() if count == 0)
+            for line in missed:
+                report.write(f"{name}:{line}: line: {sources[name][line - 1].strip()}\n")
+            for line, _, kind in arms:
+                report.write(f"{name}:{line}: {kind}: {sources[name][line - 1].strip()}\n")
+
+    print("\n".join(summary))
+    print(f"full report: {os.path.join(args.out, 'report.txt')}")
+    if line_total == 0 or branch_total == 0:
+        fail("no line or branch coverage of the RTL in the data")
+    if line_rate < LIMIT:
+        fail(f"line coverage {line_rate:.1f}% is under {LIMIT:.0f}%")
+    if branch_rate < LIMIT:
+        fail(f"branch coverage {branch_rate:.1f}% is under {LIMIT:.0f}%")
+    if unhit:
+        fail(f"{len(unhit)} cover points not hit")
+    if never:
+        fail(f"{len(never)} RTL files have no coverage data")
+    for text in errors:
+        print(f"COVERAGE FAIL: {text}")
+    print("COVERAGE PASSED" if not errors else "COVERAGE FAILED")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
