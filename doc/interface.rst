@@ -9,10 +9,11 @@ Every other Alloc-ID shares the rest of the frame by status reports. The output
 is a list of allocation records per frame in start-word order, which the framer
 turns into the bandwidth map.
 
-This document is the specification. It gives everything seen at the ports and
-registers, and every rule that decides a record, so that a reference model can
-be written from it alone. Where two requests can meet on one address or
-resource, the outcome is stated, or it is stated that the order is free.
+The block runs on one clock with one synchronous reset. Software sets it up
+over APB, the distributed unit and the burst receiver feed it two AXI4-Stream
+inputs, and the framer's strobe paces it one frame at a time. Records depend
+only on the order of the inputs and the strobes, never on cycle timing, except
+at a deadline miss.
 
 Conventions
 ===========
@@ -887,8 +888,8 @@ The wait histogram has 16 bins of bytes. Each report binned into a slot adds
 its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
 carry are added to bin 15.
 
-``GRANTED`` does not count quiet window or empty records. Error counters are 32
-bits, saturate, and are cleared together by
+``GRANTED`` does not count quiet window or empty records. Error counters and
+histogram bins are 32 bits, saturate, and are cleared together by
 ``CTRL.CLEAR_COUNTERS``.
 
 Registers
@@ -927,7 +928,7 @@ Control and status
    * - 0x0010
      - ``CTRL``
      - RW
-     - [0] ``ENABLE``; [1] ``CLEAR_COUNTERS``, write 1 to clear every error counter, reads 0
+     - [0] ``ENABLE``; [1] ``CLEAR_COUNTERS``, write 1 to clear every error counter and histogram bin, reads 0
    * - 0x0014
      - ``STATUS``
      - RO
@@ -1148,8 +1149,8 @@ Where APB meets the logic:
 * Configuration writes reach only the shadow copy, so they never meet a reader.
 * A statistics or ledger read returns a value from one cycle of the access;
   which updates of that cycle it includes is free.
-* ``CTRL.CLEAR_COUNTERS`` in the same cycle as a counter event clears the
-  counter and loses that event.
+* ``CTRL.CLEAR_COUNTERS`` in the same cycle as a counter event or a histogram
+  addition clears the counter or bin and loses that event.
 * ``IRQ_STATUS`` write-one-to-clear in the same cycle as a new event of that bit
   leaves the bit set.
 
