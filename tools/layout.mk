@@ -20,13 +20,13 @@ layout_command = FLOW_HOME=$(LAYOUT_FLOW_HOME) tools/layout.sh $(1) $(2) $(3) $(
 equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(EQUIV_WALL) $(EQUIV_THREADS) \
   $(SYNTH_CELL_LIBS) $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(5))) -- $(6)
 
-# $(call gls_command,top,file arguments,seed,defines)
+# $(call gls_command,tops,file arguments,seed,defines,plusargs)
 # The netlist runs in four states from unknown, with the platform's cell
 # models and without their timing.
 GLS_CELL_MODELS = $(sort $(wildcard $(LAYOUT_FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(LAYOUT_FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 gls_command = poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) \
-  --top $(1) --seed $(3) -nospecify $(foreach d,$(4),+define+$(d)) \
-  $(foreach model,$(GLS_CELL_MODELS),-v $(model)) $(2)
+  $(foreach t,$(1),--top $(t)) --seed $(3) -nospecify $(foreach d,$(4),+define+$(d)) \
+  $(foreach model,$(GLS_CELL_MODELS),-v $(model)) $(2) $(foreach a,$(5),+$(a))
 
 layout_versions = laypnr -version; eqcheck --version
