@@ -212,7 +212,7 @@ gls-%: SIM_TIMEOUT = $(GLS_TIMEOUT)
 gls-%: FORCE
 	@[ -s $(call pnr_netlist,$*) ] || $(MAKE) --no-print-directory pnr-synth-$*
 	@mkdir -p $(BUILD_DIR)/gls/$*; grep '^-G' rtl/build_$*.f > $(BUILD_DIR)/gls/$*/parameters.f
-	@$(call judge,$(GLS_TEST_$*),$(firstword $($(GLS_TEST_$*)_SEEDS)),$(BUILD_DIR)/gls/$*,$(call gls_command,$($(GLS_TEST_$*)_TOP),-f $(BUILD_DIR)/gls/$*/parameters.f $(call pnr_netlist,$*) $(GLS_FILES) $(lastword $($(GLS_TEST_$*)_FILES)),$(firstword $($(GLS_TEST_$*)_SEEDS)),DSC_NETLIST))
+	@$(call judge,$(GLS_TEST_$*),$(firstword $($(GLS_TEST_$*)_SEEDS)),$(BUILD_DIR)/gls/$*,$(call gls_command,$($(GLS_TEST_$*)_TOP),-f $(BUILD_DIR)/gls/$*/parameters.f $(call pnr_netlist,$*) $(GLS_FILES) $(TOP_TEST_FILES),$(firstword $($(GLS_TEST_$*)_SEEDS)),DSC_NETLIST,$($(GLS_TEST_$*)_PLUSARGS)))
 	@grep -q '^PASS' $(BUILD_DIR)/gls/$*/result
 
 # SIMULATION
