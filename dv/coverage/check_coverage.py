@@ -77,6 +77,8 @@ def merge(results, no_data, out):
     if not inputs:
         fail("no coverage data to merge")
         return None
+    for data in inputs:
+        read_points(data)
     merged = os.path.join(out, "coverage.dat")
     if os.path.exists(merged):
         os.remove(merged)
@@ -92,30 +94,35 @@ def merge(results, no_data, out):
 # EXCLUSIONS
 def read_exclusions(path, sources):
     excluded = defaultdict(dict)
+    whole = {}
     for number, text in enumerate(open(path), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
         fields = [field.strip() for field in text.split("|")]
-        place = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?", fields[0])
+        place = re.fullmatch(r"([^\s:]+)(?::(\d+)(?:-(\d+))?)?", fields[0])
         where = f"{path}:{number}"
         if len(fields) != 3 or not place:
-            fail(f"{where}: expected FILE:LINE[-LINE] | source text | reason")
+            fail(f"{where}: expected FILE[:LINE[-LINE]] | source text | reason")
             continue
-        name, first, last = place.group(1), int(place.group(2)), int(place.group(3) or place.group(2))
         if not fields[2]:
             fail(f"{where}: exclusion without a reason")
             continue
+        name = place.group(1)
         if name not in sources:
             fail(f"{where}: {name} is not an RTL source")
             continue
+        if not place.group(2):
+            whole[name] = where
+            continue
+        first, last = int(place.group(2)), int(place.group(3) or place.group(2))
         body = sources[name]
         if last > len(body) or first > last or body[first - 1].strip() != fields[1]:
             fail(f"{where}: line {first} of {name} no longer reads '{fields[1]}'")
             continue
         for line in range(first, last + 1):
             excluded[name][line] = where
-    return excluded
+    return excluded, whole
 
 
 # COVER POINTS
@@ -174,6 +181,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def shown(hit, total):
+    return f"{100.0 * hit / total:5.1f}%" if total else "    -"
+
+
 def measure(points, sources, excluded):
     lines = defaultdict(dict)          # file -> line -> hit
     branches = defaultdict(dict)       # file -> (line, column, kind) -> count
@@ -190,22 +201,25 @@ def measure(points, sources, excluded):
             spans.setdefault((name,) + key, set()).update(point["lines"])
 
     used = set()
+    dropped = [0, 0]
     for name, marks in excluded.items():
         for line, where in marks.items():
             if line in lines[name]:
                 used.add(where)
+                dropped[0] += 1
                 if lines[name].pop(line):
                     fail(f"{where}: excluded line {name}:{line} was hit")
         for key in list(branches[name]):
             arm = spans[(name,) + key]
             if arm <= marks.keys() if arm else key[0] in marks:
                 used.add(marks[min(arm)] if arm else marks[key[0]])
+                dropped[1] += 1
                 if branches[name].pop(key) > 0:
                     fail(f"excluded branch {name}:{key[0]} {key[2]} was hit")
     for marks in excluded.values():
         for where in set(marks.values()) - used:
             fail(f"{where}: exclusion matches no coverage point")
-    return lines, branches
+    return lines, branches, dropped
 
 
 def main():
@@ -225,13 +239,13 @@ def main():
         fail(f"no RTL sources match {SOURCES}")
     if not os.path.isfile(args.exclusions):
         fail(f"exclusions file missing: {args.exclusions}")
-        excluded = {}
+        excluded, whole = {}, {}
     else:
-        excluded = read_exclusions(args.exclusions, sources)
+        excluded, whole = read_exclusions(args.exclusions, sources)
 
     merged = merge(args.results, set(args.no_data.split()), args.out)
     points = read_points(merged) if merged else []
-    lines, branches = measure(points, sources, excluded)
+    lines, branches, dropped = measure(points, sources, excluded)
     cover_total, unhit = check_cover_points(points)
 
     # FIGURES
@@ -241,32 +255,38 @@ def main():
     branch_total = sum(len(arms) for arms in branches.values())
     line_rate = percent(line_hit, line_total)
     branch_rate = percent(branch_hit, branch_total)
-    excluded_lines = sum(len(marks) for marks in excluded.values())
-    never = sorted(set(sources) - set(lines))
+    never = sorted(set(sources) - set(lines) - set(whole))
+    for name, where in whole.items():
+        if name in lines:
+            fail(f"{where}: {name} now has lines or branches in the data")
 
     rows = []
     for name in sources:
         if name in lines:
-            rows.append((percent(sum(lines[name].values()), len(lines[name])),
-                         percent(sum(c > 0 for c in branches[name].values()), len(branches[name])),
-                         name, len(lines[name]), len(branches[name])))
+            line_hits = sum(lines[name].values())
+            branch_hits = sum(c > 0 for c in branches[name].values())
+            rows.append((percent(line_hits, len(lines[name])),
+                         percent(branch_hits, len(branches[name])) if branches[name] else 100.0,
+                         name, len(lines[name]), len(branches[name]),
+                         shown(line_hits, len(lines[name])), shown(branch_hits, len(branches[name]))))
     rows.sort()
 
     summary = [
         f"line coverage    {line_rate:5.1f}%  ({line_hit} of {line_total} lines of {SOURCES}, "
-        f"{excluded_lines} excluded)",
-        f"branch coverage  {branch_rate:5.1f}%  ({branch_hit} of {branch_total} branches)",
+        f"{dropped[0]} excluded)",
+        f"branch coverage  {branch_rate:5.1f}%  ({branch_hit} of {branch_total} branches, "
+        f"{dropped[1]} excluded)",
         f"cover points     {cover_total - len(unhit)} of {cover_total} hit",
     ]
     summary += [f"unhit cover point: {text}" for text in unhit]
     summary += [f"not built into any coverage run: {name}" for name in never]
     summary.append("least covered files (lines, branches):")
-    summary += [f"  {row[0]:5.1f}%  {row[1]:5.1f}%  {row[2]}" for row in rows[:10]]
+    summary += [f"  {row[5]}  {row[6]}  {row[2]}" for row in rows[:10]]
 
     with open(os.path.join(args.out, "report.txt"), "w") as report:
         report.write("\n".join(summary) + "\n\nFILES\n")
         for row in rows:
-            report.write(f"{row[0]:5.1f}%  {row[1]:5.1f}%  {row[3]:5d} lines  {row[4]:5d} branches  {row[2]}\n")
+            report.write(f"{row[5]}  {row[6]}  {row[3]:5d} lines  {row[4]:5d} branches  {row[2]}\n")
         report.write("\nUNHIT LINES AND BRANCHES\n")
         for name in sources:
             missed = sorted(line for line, hit in lines.get(name, {}).items() if not hit)
