@@ -1,4 +1,7 @@
 // Pinned placement of quiet windows and fronthaul grants on a stack in start order.
+
+`include "dsc_widths.vh"
+
 module dsc_packer_pinned #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer STACK_DEPTH = 516,
@@ -10,24 +13,24 @@ module dsc_packer_pinned #(
     input wire start,
 
     // Active configuration
-    input wire [FH_ALLOCS*16-1:0] cfg_fh_fixed_words,
-    input wire [            39:0] cfg_profile_overhead,
-    input wire [             3:0] cfg_quiet_enable,
-    input wire [            63:0] cfg_quiet_start,
-    input wire [            63:0] cfg_quiet_length,
+    input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
+    input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input wire [`DSC_QUIET_WINDOWS-1:0] cfg_quiet_enable,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_start,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_length,
 
     // Pinned items in start-word order
-    input  wire        s_pin_valid,
-    output wire        s_pin_ready,
-    input  wire        s_pin_end,
-    input  wire [ 4:0] s_pin_index,
-    input  wire [ 3:0] s_pin_slot,
-    input  wire [15:0] s_pin_start,
-    input  wire [15:0] s_pin_words,
-    input  wire [15:0] s_pin_cap,
-    input  wire [31:0] s_pin_bytes,
-    input  wire [ 7:0] s_pin_onu,
-    input  wire [ 1:0] s_pin_profile,
+    input  wire                       s_pin_valid,
+    output wire                       s_pin_ready,
+    input  wire                       s_pin_end,
+    input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
+    input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_start,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_words,
+    input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
+    input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
+    input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
+    input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
 
     // Stack list RAM
     output wire                           stack_read_enable,
@@ -40,14 +43,14 @@ module dsc_packer_pinned #(
     // Result
     output wire                             placed,          // pulse, stack complete in RAM
     output wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
-    output wire [                     15:0] occupied_words,
+    output wire [          `DSC_WORD_W-1:0] occupied_words,
     output wire                             carry_done,
     output wire                             collision,
 
     // Spill of each entry to its carry
-    output wire        carry_valid,
-    output wire [ 4:0] carry_index,
-    output wire [31:0] carry_bytes
+    output wire                       carry_valid,
+    output wire [`DSC_FH_INDEX_W-1:0] carry_index,
+    output wire [   `DSC_BYTES_W-1:0] carry_bytes
 );
 
   `include "dsc_defs.vh"
@@ -79,8 +82,6 @@ module dsc_packer_pinned #(
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RUN = 4'd1;
   localparam [3:0] ST_LOOP = 4'd2;
-  localparam [3:0] ST_SPLIT1 = 4'd3;
-  localparam [3:0] ST_SPLIT2 = 4'd4;
   localparam [3:0] ST_DRAIN = 4'd5;
   localparam [3:0] ST_CARRY = 4'd6;
   localparam [3:0] ST_DONE = 4'd7;
@@ -133,6 +134,10 @@ module dsc_packer_pinned #(
   wire [   ITEM_BYTES_W:0] next_over;
   wire [ ITEM_BYTES_W+1:0] next_round;
   wire                     head_load;
+  wire [   FH_INDEX_W-1:0] incoming_index;
+  wire [ ITEM_BYTES_W-1:0] incoming_bytes;
+  wire [   ITEM_BYTES_W:0] incoming_over;
+  wire [ ITEM_BYTES_W+1:0] incoming_round;
 
   dsc_packer_head #(
       .FH_ALLOCS(FH_ALLOCS)
@@ -176,7 +181,11 @@ module dsc_packer_pinned #(
       .m_head_covers       (next_covers),
       .m_head_limit        (next_limit),
       .m_head_over         (next_over),
-      .m_head_round        (next_round)
+      .m_head_round        (next_round),
+      .m_head_pin_index    (incoming_index),
+      .m_head_pin_bytes    (incoming_bytes),
+      .m_head_pin_over     (incoming_over),
+      .m_head_pin_round    (incoming_round)
   );
 
   // HEAD ITEM
@@ -211,14 +220,22 @@ module dsc_packer_pinned #(
 
   // Re-split results
   reg split_tail;  // bytes beyond the limit remain
-  reg [BYTES_W:0] split_total_reg;  // bytes + spill
-  reg [BYTES_W+1:0] split_over_reg;  // bytes + spill - limit, signed
-  reg [BYTES_W+1:0] split_round_reg;  // bytes + spill + 4F + 3
+  reg resplit;
+  wire [BYTES_W:0] split_total;  // bytes + spill
+  wire [BYTES_W+1:0] split_over;  // bytes + spill - limit, signed
+  wire [BYTES_W+1:0] split_round;  // bytes + spill + 4F + 3
 
   wire [WORD_W-1:0] split_words = (head_covers_reg | split_tail) ? head_cap_reg :
-      split_round_reg[WORD_W+1:2];
-  wire [ITEM_BYTES_W-1:0] split_bytes = split_tail ? head_limit_reg :
-      split_total_reg[ITEM_BYTES_W-1:0];
+      split_round[WORD_W+1:2];
+  wire [ITEM_BYTES_W-1:0] split_bytes = split_tail ? head_limit_reg : split_total[ITEM_BYTES_W-1:0];
+
+  // Head as pushed, also in its re-split cycle
+  wire [WORD_W-1:0] split_end_word = head_start_reg + split_words;
+  wire [BYTES_FIXED_W-1:0] split_bytes_fixed = {2'b00, split_bytes} + {1'b0, head_fixed_start_reg, 2'b00};
+  wire [WORD_W-1:0] push_words = resplit ? split_words : head_words_reg;
+  wire [ITEM_BYTES_W-1:0] push_bytes = resplit ? split_bytes : head_bytes_reg;
+  wire [WORD_W-1:0] push_end_word = resplit ? split_end_word : head_end_word_reg;
+  wire [BYTES_FIXED_W-1:0] push_bytes_fixed = resplit ? split_bytes_fixed : head_bytes_fixed_reg;
 
   reg head_collision_set;
 
@@ -257,11 +274,11 @@ module dsc_packer_pinned #(
       if (head_collision_set) begin
         head_collision_reg <= 1'b1;
       end
-      if (state_reg == ST_SPLIT2) begin
+      if (resplit) begin
         head_words_reg       <= split_words;
         head_bytes_reg       <= split_bytes;
-        head_end_word_reg    <= head_start_reg + split_words;
-        head_bytes_fixed_reg <= {2'b00, split_bytes} + {1'b0, head_fixed_start_reg, 2'b00};
+        head_end_word_reg    <= split_end_word;
+        head_bytes_fixed_reg <= split_bytes_fixed;
         head_resplit_reg     <= 1'b1;
       end
     end
@@ -314,8 +331,7 @@ module dsc_packer_pinned #(
   wire refill_busy = refill1_valid_reg | refill2_valid_reg;
   wire [1:0] refill_in_flight = {1'b0, refill1_valid_reg} + {1'b0, refill2_valid_reg};
   wire [SIZE_W-1:0] refill_depth = {{(SIZE_W - 2) {1'b0}}, refill_in_flight} + SIZE_ONE;
-  wire refill_allowed = (state_reg == ST_RUN) | (state_reg == ST_LOOP) |
-      (state_reg == ST_SPLIT1) | (state_reg == ST_SPLIT2);
+  wire refill_allowed = (state_reg == ST_RUN) | (state_reg == ST_LOOP);
   wire refill_room = ({1'b0, cache_count_reg} + {{(CACHE_COUNT_W - 1) {1'b0}}, refill_in_flight}) <
       {1'b0, CACHE_FULL};
   wire refill_issue = rst_n & refill_allowed & refill_room & (base_reg >= refill_depth);
@@ -348,11 +364,18 @@ module dsc_packer_pinned #(
   // collision loop the head never joins a burst, so a is start - OH there.
   wire head_item = head_valid_reg & ~head_end_reg;
   wire spill_pending_hit;
+  wire split_ready;
   wire head_spill_hit = ~head_quiet_reg & ~head_resplit_reg & spill_pending_hit;
-  wire head_skip = ~head_quiet_reg & (head_words_reg == {WORD_W{1'b0}});
+  wire head_no_cap = head_cap_reg == {WORD_W{1'b0}};
+  wire head_no_words = head_words_reg == {WORD_W{1'b0}};
+
+  // With a spill the re-split gives words unless the cap is 0, so the skip is
+  // known before the re-split.
+  wire head_skip = ~head_quiet_reg & (head_spill_hit ? head_no_cap : head_no_words);
   wire run_join = ~head_quiet_reg & top_valid & ~top_quiet & (top_onu == head_onu_reg) &
       (top_end == head_start_reg);
   wire run_collide = top_valid & ~run_join & (top_end > head_span_start_reg);
+  wire run_higher = top_quiet | (~head_quiet_reg & (top_index <= head_index_reg));
 
   // Loop terms against a chosen stack item: the top, or the one below it when
   // the top is being popped.
@@ -380,6 +403,17 @@ module dsc_packer_pinned #(
   wire [FIXED_START_W:0] probe_limit_words = {2'b00, head_span_start_reg} - {1'b0, probe_fixed_start};
   wire [BYTES_FIXED_W:0] probe_trim = {1'b0, probe_bytes_fixed} - {3'b000, head_span_start_reg, 2'b00};
 
+  // The same terms against the top alone, for a cut in the first cycle
+  wire [WORD_W-1:0] top_start = top_item[ITEM_START_LSB+:WORD_W];
+  wire [BYTES_FIXED_W-1:0] top_bytes_fixed = top_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W];
+  wire [WORD_W:0] top_diff = {1'b0, head_span_start_reg} - {1'b0, top_start};
+  wire [FIXED_START_W:0] top_limit_words = {2'b00, head_span_start_reg} - {1'b0, cache_fixed_start_reg[0]};
+  wire [BYTES_FIXED_W:0] top_trim = {1'b0, top_bytes_fixed} - {3'b000, head_span_start_reg, 2'b00};
+  wire top_keep = ~top_diff[WORD_W] & (top_diff[WORD_W-1:0] != {WORD_W{1'b0}});
+  wire top_limit_positive = ~top_limit_words[FIXED_START_W] &
+      (top_limit_words[FIXED_START_W-1:0] != {FIXED_START_W{1'b0}});
+  wire top_trim_any = ~top_trim[BYTES_FIXED_W] & (top_trim[BYTES_FIXED_W-1:0] != {BYTES_FIXED_W{1'b0}});
+
   always @(posedge clk) begin
     if (!rst_n) begin
       loop_valid_reg <= 1'b0;
@@ -397,7 +431,7 @@ module dsc_packer_pinned #(
       loop_limit_positive_reg <= ~probe_limit_words[FIXED_START_W] &
           (probe_limit_words[FIXED_START_W-1:0] != {FIXED_START_W{1'b0}});
       loop_limit_words_reg <= probe_limit_words[WORD_W-1:0];
-      loop_trim_reg           <= ~probe_trim[BYTES_FIXED_W] &
+      loop_trim_reg <= ~probe_trim[BYTES_FIXED_W] &
           (probe_trim[BYTES_FIXED_W-1:0] != {BYTES_FIXED_W{1'b0}});
       loop_trim_bytes_reg <= probe_trim[ITEM_BYTES_W-1:0];
     end
@@ -419,8 +453,17 @@ module dsc_packer_pinned #(
   reg flush;
   reg finish_placement;
 
-  wire [  ITEM_BYTES_W-1:0] cut_removed = ~loop_limit_positive_reg ? top_bytes :
-      (loop_trim_reg ? loop_trim_bytes_reg : {ITEM_BYTES_W{1'b0}});
+  // A cut in the first cycle takes its terms straight from the top, and a
+  // cut after pops takes them from the loop registers.
+  wire cut_in_loop = state_reg == ST_LOOP;
+  wire [WORD_W-1:0] cut_words = cut_in_loop ? loop_words_reg : top_diff[WORD_W-1:0];
+  wire cut_limit_positive = cut_in_loop ? loop_limit_positive_reg : top_limit_positive;
+  wire [WORD_W-1:0] cut_limit_words = cut_in_loop ? loop_limit_words_reg : top_limit_words[WORD_W-1:0];
+  wire cut_trim = cut_in_loop ? loop_trim_reg : top_trim_any;
+  wire [ITEM_BYTES_W-1:0] cut_trim_bytes = cut_in_loop ? loop_trim_bytes_reg : top_trim[ITEM_BYTES_W-1:0];
+
+  wire [  ITEM_BYTES_W-1:0] cut_removed = ~cut_limit_positive ? top_bytes :
+      (cut_trim ? cut_trim_bytes : {ITEM_BYTES_W{1'b0}});
 
   reg occupancy_idle;
   reg spill_idle;
@@ -442,6 +485,7 @@ module dsc_packer_pinned #(
     loop_load          = 1'b0;
     loop_from_second   = 1'b0;
     head_collision_set = 1'b0;
+    resplit            = 1'b0;
     flush              = 1'b0;
     finish_placement   = 1'b0;
 
@@ -452,18 +496,51 @@ module dsc_packer_pinned #(
         end
       end
 
+      // The loop terms are always taken against the item below the top,
+      // because the loop is entered only with the top popped.
       ST_RUN: begin
-        loop_load = 1'b1;
+        loop_load        = 1'b1;
+        loop_from_second = 1'b1;
         if (head_valid_reg && head_end_reg) begin
           state_next = ST_DRAIN;
-        end else if (head_item && head_spill_hit) begin
-          state_next = ST_SPLIT1;
         end else if (head_item && head_skip) begin
           take_head = 1'b1;
         end else if (head_item && !top_missing) begin
-          if (run_collide) begin
-            state_next = ST_LOOP;
+          if (run_collide && run_higher) begin
+            // Dropped at once. The bytes go to the spill, which is what the
+            // re-split and the drop together would leave there.
+            flag_top      = 1'b1;
+            take_head     = 1'b1;
+            collide_event = 1'b1;
+            spill_add     = ~head_quiet_reg;
+          end else if (head_spill_hit && !split_ready) begin
+            // Wait for the sums to take in the spill add in flight.
+          end else if (run_collide && top_keep) begin
+            // The top is cut short and nothing below it can reach a.
+            resplit         = head_spill_hit;
+            cut             = 1'b1;
+            push            = 1'b1;
+            push_first      = ~head_quiet_reg;
+            take_head       = 1'b1;
+            collide_event   = 1'b1;
+            spill_add       = 1'b1;
+            spill_add_index = top_index;
+            spill_add_bytes = cut_removed;
+            occupancy_event = 1'b1;
+            occupancy_kind  = OCC_CUT_PUSH;
+          end else if (run_collide) begin
+            resplit            = head_spill_hit;
+            pop                = 1'b1;
+            collide_event      = 1'b1;
+            head_collision_set = 1'b1;
+            spill_add          = 1'b1;
+            spill_add_index    = top_index;
+            spill_add_bytes    = top_bytes;
+            occupancy_event    = 1'b1;
+            occupancy_kind     = OCC_POP;
+            state_next         = ST_LOOP;
           end else begin
+            resplit         = head_spill_hit;
             push            = 1'b1;
             push_first      = ~run_join & ~head_quiet_reg;
             take_head       = 1'b1;
@@ -522,9 +599,6 @@ module dsc_packer_pinned #(
         end
       end
 
-      ST_SPLIT1: state_next = ST_SPLIT2;
-      ST_SPLIT2: state_next = ST_RUN;
-
       ST_DRAIN: begin
         if (!refill_busy) begin
           if (top_valid) begin
@@ -582,9 +656,9 @@ module dsc_packer_pinned #(
     push_item[ITEM_ONU_LSB+:ONU_W]                 = head_onu_reg;
     push_item[ITEM_PROFILE_LSB+:PROFILE_W]         = head_profile_reg;
     push_item[ITEM_START_LSB+:WORD_W]              = head_start_reg;
-    push_item[ITEM_WORDS_LSB+:WORD_W]              = head_words_reg;
-    push_item[ITEM_BYTES_LSB+:ITEM_BYTES_W]        = head_bytes_reg;
-    push_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = head_bytes_fixed_reg;
+    push_item[ITEM_WORDS_LSB+:WORD_W]              = push_words;
+    push_item[ITEM_BYTES_LSB+:ITEM_BYTES_W]        = push_bytes;
+    push_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = push_bytes_fixed;
 
     // Top after a cut or a flag. The cut keeps
     // min(bytes, 4 * max(words - F, 0)) with the new words.
@@ -593,12 +667,12 @@ module dsc_packer_pinned #(
       top_updated[ITEM_COLLISION] = 1'b1;
     end
     if (cut) begin
-      top_updated[ITEM_WORDS_LSB+:WORD_W] = loop_words_reg;
-      if (!loop_limit_positive_reg) begin
+      top_updated[ITEM_WORDS_LSB+:WORD_W] = cut_words;
+      if (!cut_limit_positive) begin
         top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {ITEM_BYTES_W{1'b0}};
         top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {1'b0, cache_fixed_start_reg[0], 2'b00};
-      end else if (loop_trim_reg) begin
-        top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {loop_limit_words_reg, 2'b00};
+      end else if (cut_trim) begin
+        top_updated[ITEM_BYTES_LSB+:ITEM_BYTES_W] = {cut_limit_words, 2'b00};
         top_updated[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = {2'b00, head_span_start_reg, 2'b00};
       end
     end
@@ -622,7 +696,7 @@ module dsc_packer_pinned #(
         cache_fixed_start_next[slot_index] = cache_fixed_start_next[slot_index-1];
       end
       cache_item_next[0]        = push_item;
-      cache_end_next[0]         = head_end_word_reg;
+      cache_end_next[0]         = push_end_word;
       cache_fixed_start_next[0] = head_fixed_start_reg;
       if (evict) begin
         base_next = base_reg + SIZE_ONE;
@@ -737,38 +811,80 @@ module dsc_packer_pinned #(
     spill_add_bytes_reg <= spill_add_bytes;
   end
 
+  // RE-SPLIT SUMS
+  // The sums are taken every cycle both for the head and for the item behind
+  // it, so a head with a spill is split again in its first cycle unless an
+  // add to its entry landed since the sums were taken.
+  wire [BYTES_W-1:0] incoming_spill = spill_reg[incoming_index[ENTRY_BITS-1:0]];
+  wire spill_lands_head = spill_add_valid_reg & (spill_add_index_reg == head_index_reg);
+  wire spill_lands_incoming = spill_add_valid_reg & (spill_add_index_reg == incoming_index);
+
+  reg [BYTES_W:0] head_total_reg;
+  reg [BYTES_W+1:0] head_over_sum_reg;
+  reg [BYTES_W+1:0] head_round_sum_reg;
+  reg head_sums_fresh_reg;
+  reg [BYTES_W:0] incoming_total_reg;
+  reg [BYTES_W+1:0] incoming_over_sum_reg;
+  reg [BYTES_W+1:0] incoming_round_sum_reg;
+  reg incoming_sums_fresh_reg;
+  reg head_loaded_reg;  // the head came in at the last edge
+
   always @(posedge clk) begin
-    if (state_reg == ST_SPLIT1) begin
-      split_total_reg <= {1'b0, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes_reg};
-      split_over_reg  <= {2'b00, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over_reg[ITEM_BYTES_W]}}, head_over_reg};
-      split_round_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round_reg};
+    head_total_reg <= {1'b0, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes_reg};
+    head_over_sum_reg <= {2'b00, head_spill} +
+        {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over_reg[ITEM_BYTES_W]}}, head_over_reg};
+    head_round_sum_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round_reg};
+    incoming_total_reg <= {1'b0, incoming_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, incoming_bytes};
+    incoming_over_sum_reg <= {2'b00, incoming_spill} +
+        {{(BYTES_W + 1 - ITEM_BYTES_W) {incoming_over[ITEM_BYTES_W]}}, incoming_over};
+    incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, incoming_round};
+    head_sums_fresh_reg <= ~spill_lands_head & ~resplit;
+    incoming_sums_fresh_reg <= ~spill_lands_incoming & ~(resplit & (head_index_reg == incoming_index));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_loaded_reg <= 1'b0;
+    end else begin
+      head_loaded_reg <= head_load;
     end
   end
+
+  assign split_total = head_loaded_reg ? incoming_total_reg : head_total_reg;
+  assign split_over  = head_loaded_reg ? incoming_over_sum_reg : head_over_sum_reg;
+  assign split_round = head_loaded_reg ? incoming_round_sum_reg : head_round_sum_reg;
+
+  wire split_fresh = head_loaded_reg ? incoming_sums_fresh_reg : head_sums_fresh_reg;
+  assign split_ready = split_fresh & ~spill_lands_head;
 
   always @* begin
-    split_tail = ~split_over_reg[BYTES_W+1] & (split_over_reg[BYTES_W:0] != {(BYTES_W + 1) {1'b0}});
+    split_tail = ~split_over[BYTES_W+1] & (split_over[BYTES_W:0] != {(BYTES_W + 1) {1'b0}});
   end
 
+  // A re-split and an add never meet on one entry, because the re-split
+  // waits for an add in flight to its entry.
   integer entry;
   always @(posedge clk) begin
-    if (start) begin
-      for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
+    for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
+      if (start) begin
         spill_reg[entry] <= {BYTES_W{1'b0}};
+      end else if (resplit && head_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_reg[entry] <= split_tail ? split_over[BYTES_W-1:0] : {BYTES_W{1'b0}};
+      end else if (spill_add_valid_reg && spill_add_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_reg[entry] <= spill_add_sum;
       end
-    end else if (state_reg == ST_SPLIT2) begin
-      spill_reg[head_index_reg[ENTRY_BITS-1:0]] <= split_tail ? split_over_reg[BYTES_W-1:0] : {BYTES_W{1'b0}};
-    end else if (spill_add_valid_reg) begin
-      spill_reg[spill_add_index_reg[ENTRY_BITS-1:0]] <= spill_add_sum;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || start) begin
-      spill_nonzero_reg <= {SPILL_SLOTS{1'b0}};
-    end else if (state_reg == ST_SPLIT2) begin
-      spill_nonzero_reg[head_index_reg[ENTRY_BITS-1:0]] <= split_tail;
-    end else if (spill_add_valid_reg) begin
-      spill_nonzero_reg[spill_add_index_reg[ENTRY_BITS-1:0]] <= 1'b1;
+    for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
+      if (!rst_n || start) begin
+        spill_nonzero_reg[entry] <= 1'b0;
+      end else if (resplit && head_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_nonzero_reg[entry] <= split_tail;
+      end else if (spill_add_valid_reg && spill_add_index_reg[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
+        spill_nonzero_reg[entry] <= 1'b1;
+      end
     end
   end
 
@@ -808,9 +924,9 @@ module dsc_packer_pinned #(
 
   always @(posedge clk) begin
     occupancy1_kind_reg <= occupancy_kind;
-    occupancy1_words_reg <= (occupancy_kind == OCC_POP) ? top_words : head_words_reg;
+    occupancy1_words_reg <= (occupancy_kind == OCC_POP) ? top_words : push_words;
     occupancy1_overhead_reg <= event_overhead;
-    occupancy1_new_end_reg <= head_end_word_reg;
+    occupancy1_new_end_reg <= push_end_word;
     occupancy1_old_end_reg <= top_end;
     occupancy2_negative_reg <= occupancy1_kind_reg == OCC_POP;
     occupancy2_delta_reg    <= (occupancy1_kind_reg == OCC_CUT_PUSH) ?
@@ -888,9 +1004,11 @@ module dsc_packer_pinned #(
     occupancy_reg[WORD_W],
     probe_limit_words[FIXED_START_W-1:WORD_W],
     probe_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
-    split_total_reg[BYTES_W:ITEM_BYTES_W],
-    split_round_reg[BYTES_W+1:WORD_W+2],
-    split_round_reg[1:0],
+    top_limit_words[FIXED_START_W-1:WORD_W],
+    top_trim[BYTES_FIXED_W-1:ITEM_BYTES_W],
+    split_total[BYTES_W:ITEM_BYTES_W],
+    split_round[BYTES_W+1:WORD_W+2],
+    split_round[1:0],
     flush_slot,
     base_below
   };

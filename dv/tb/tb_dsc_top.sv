@@ -208,6 +208,8 @@ module tb_dsc_top #(
       .strobe_open    (strobe_open)
   );
 
+  dsc_cover #(.ONUS(ONUS), .FH_ALLOCS(FH_ALLOCS), .LOOKAHEAD(LOOKAHEAD)) cover_points (.*);
+
   // TEST SELECTION
   // Every test module is a top of its own and runs only when +test=NAME names
   // it, so that one build holds all tests. A test reads its variant from
