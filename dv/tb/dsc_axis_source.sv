@@ -15,13 +15,12 @@ module dsc_axis_source (
   } beat_t;
 
   beat_t pending[$];
-  int unsigned gap_percent;  // chance of an idle cycle before a beat
+  int unsigned gap_percent = 0;  // chance of an idle cycle before a beat
   int unsigned beats_sent;
   bit          paused;
 
   // Run-time knobs start from known values whatever the simulator's start state
   initial begin
-    gap_percent = 0;
     beats_sent = 0;
     paused = 0;
   end

@@ -29,17 +29,13 @@ module dsc_burst_receiver #(
   bit          have_beat0;
   tb_record_t  list[$];
 
-  bit          send_outcomes;
-  bit          send_status;
-  int unsigned status_percent;     // chance of a status report in a plain best-effort grant
-  int unsigned outcome_delay_max;  // strobes before a frame's outcomes are sent
+  bit          send_outcomes = 1;
+  bit          send_status = 1;
+  int unsigned status_percent = 25;    // chance of a status report in a plain best-effort grant
+  int unsigned outcome_delay_max = 2; // strobes before a frame's outcomes are sent
   int unsigned outcomes_sent;
 
   initial begin
-    send_outcomes = 1;
-    send_status = 1;
-    status_percent = 25;
-    outcome_delay_max = 2;
     outcomes_sent = 0;
     have_beat0 = 0;
   end

@@ -17,8 +17,8 @@ module dsc_framer (
     READY_STALL
   } ready_mode_e;
 
-  ready_mode_e ready_mode;
-  int unsigned ready_percent;
+  ready_mode_e ready_mode = READY_RANDOM;
+  int unsigned ready_percent = 50;
   longint      cycle;
   longint      last_strobe_cycle;
   longint      last_list_end_cycle;
@@ -30,8 +30,6 @@ module dsc_framer (
   bit          toggle;
 
   initial begin
-    ready_mode = READY_RANDOM;
-    ready_percent = 50;
     cycle = 0;
     last_strobe_cycle = -1;
     last_list_end_cycle = -1;

@@ -19,7 +19,7 @@ bit               built_config_valid;
 stimulus_config_t waiting_commit;      // accepted while running, not yet switched
 bit               commit_waiting;
 int unsigned      tb_errors;
-bit               ledger_checks;       // ledger registers and counters are compared
+bit               ledger_checks = 0;   // ledger registers and counters are compared
 bit [31:0]        current_frame;
 bit               have_frame;
 bit               running;
@@ -33,28 +33,22 @@ int unsigned      flush_allowance;     // hold cycles for reports flushed at the
 longint           planned_strobe_cycle;
 bit               strobe_planned;
 longint           apb_free_cycle;      // accesses wait until this cycle after a strobe
-int unsigned      post_strobe_guard;
-int unsigned      strobe_margin_max;
-int unsigned      deadline_mode;       // 0 random, 1 fixed
-bit [15:0]        fixed_deadline;
-int unsigned      tod_jitter;
-bit               tod_manual;          // the test drives TOD itself
-longint           tod_offset_ticks;    // added to the TOD of every strobe
-longint           watchdog_limit;
+int unsigned      post_strobe_guard = HOLD_BOUND + 16;
+int unsigned      strobe_margin_max = 200;
+int unsigned      deadline_mode = 0;   // 0 random, 1 fixed
+bit [15:0]        fixed_deadline = 0;
+int unsigned      tod_jitter = 16;
+bit               tod_manual = 0;      // the test drives TOD itself
+longint           tod_offset_ticks = 0; // added to the TOD of every strobe
+longint           watchdog_limit = 10000000; // cycles, +watchdog=N overrides
 int unsigned      frames_run;
 
+// Settings that a test may change take their defaults in the declarations
+// above, which are applied before any initial block runs. Each test module is
+// a top of its own, so its initial block can run before this one.
 initial begin
   tb_errors = 0;
-  ledger_checks = 0;
-  post_strobe_guard = HOLD_BOUND + 16;
-  strobe_margin_max = 200;
-  deadline_mode = 0;
-  fixed_deadline = 0;
-  tod_jitter = 16;
-  tod_manual = 0;
-  tod_offset_ticks = 0;
   frames_run = 0;
-  watchdog_limit = 10000000;           // cycles, +watchdog=N overrides
   void'($value$plusargs("watchdog=%d", watchdog_limit));
   if ($test$plusargs("ledger")) ledger_checks = 1;
   clear_schedule();
