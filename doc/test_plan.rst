@@ -42,9 +42,10 @@ The top-level testbench (``tb_dsc_top``) holds these models around ``dsc_top``:
    * - ``dsc_cover``
      - the cover points below
 
-A test is a ``dsc_test`` module in ``dv/tests`` that calls the testbench's
-tasks. It runs on fixed seeds and passes only when its last line is
-``TEST PASSED``. Strobes come at the earliest cycle at which the
+A test is a module ``test_<name>`` in ``dv/tests`` that calls the
+testbench's tasks once ``+test=<name>`` selects it. Every test of a build is
+compiled into one testbench, so Verilator builds one binary per build. A test
+runs on fixed seeds and passes only when its last line is ``TEST PASSED``. Strobes come at the earliest cycle at which the
 specification's build and hold bounds put the build before its deadline,
 unless a test asks for a miss or an open strobe, whose outcome the scoreboard
 reads from the list's ``MISS`` flag.

@@ -8,6 +8,9 @@ Alloc-IDs by status reports. Each frame it emits up to 1,024 allocation records
 in start-word order for the framer. The RTL is Verilog-2005 for one 533 MHz
 clock on ASAP7.
 
+This is release 1.0. Its known issues are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
 ```
                  +-----------+        +-----------+
  APB4 ---------->| registers |------->| statistics|<---- events from every unit
@@ -42,7 +45,8 @@ clock on ASAP7.
 - Micro-TDM split with per-slot cap and burst overhead, merged into start-word
   order at one grant per cycle.
 - Pinned placement with quiet windows, fixed-priority collision resolution and
-  burst membership decided after cuts.
+  burst membership decided after cuts, at one cycle per item plus one per item
+  it displaces; gap fill at one fragment per cycle.
 - Best-effort DBA: status demand net of grants already built, assured words,
   polls, and weighted deficit sharing in four classes with a per-Alloc-ID
   maximum, filled into the gaps around the pinned grants.
@@ -51,15 +55,15 @@ clock on ASAP7.
   the same bytes twice.
 - Record emitter with double buffering, deadline, repeat of the last pinned
   schedule and the empty record.
-- Error counters, per-Alloc-ID granted, used and unused words and a fronthaul
-  wait histogram.
+- Saturating error counters and wait histogram, and per-Alloc-ID granted,
+  used and unused words.
 
 The specification is [doc/interface.rst](doc/interface.rst) and the contract
 between units is [doc/microarchitecture.rst](doc/microarchitecture.rst). The
-design review is [doc/design_review.rst](doc/design_review.rst). What is not
-built, not run or not passing yet is listed in
-[doc/known_issues.rst](doc/known_issues.rst). The C register header is
-[sw/dsc_regs.h](sw/dsc_regs.h).
+test plan with its cover points is [doc/test_plan.rst](doc/test_plan.rst), the
+formal proofs are described in [doc/formal.rst](doc/formal.rst), and the
+design review is [doc/design_review.rst](doc/design_review.rst). The C register
+header is [sw/dsc_regs.h](sw/dsc_regs.h).
 
 ## Measured results
 
@@ -68,37 +72,52 @@ the requirements.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| records against the reference model | 173,293 records of 2,000 random frames word for word, 171 commits in flight | every record | `make test-random_long` |
+| records against the reference model | RESULT_LONG | every record | `make test-random_long` |
+| radio slot boundary after one full period of the ratio | on the model's word | exact | `make test-radio_slot_boundary` |
 | fronthaul wait, default build | 100.000% of 195,356 bytes | 99.9% | `make test-fronthaul_wait` |
 | fronthaul wait, small build | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
-| 1,024 records, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-record_deadline_full` |
-| 512 pinned records, output ready half the time | 2,054 cycles | | `make test-record_deadline` |
-| longest build | 6,115 cycles | 16,384 | `make test-record_deadline_full` |
+| 1,024 records, output ready half the time | 4,101 cycles after the strobe | 6,000 | `make test-worst_case_build` |
+| longest build, every pinned item colliding, 1,024 records | 6,769 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
 | upstream efficiency, 32 entries split eight ways | 99.06% | 97% | `make test-upstream_efficiency` |
 | upstream efficiency, small build | 99.97% | 97% | `make test-upstream_efficiency_small` |
-| synthesis, default build, slow corner | 1,876 ps met with +3 ps by the layout estimate (ideal clocks: -856 ps); 321,867 cells, 73,179 registers, 117,490 um2 | 533 MHz | `make synth` |
+| synthesis, default build, slow corner | met by the layout estimate (+2 ps; 532 ps with the speed goal); 329,792 cells, 76,447 registers, 119,638 um2 | 1,876 ps | `make synth` |
+| layout, small build, WC corner | setup +18.9 ps, hold +32.1 ps | no negative slack | `make pnr` |
+| layout, small build, BC corner | setup +421.9 ps, hold +14.6 ps | no negative slack | `make pnr` |
+| layout, small build | 169,632 cells and 74 RAM macros, 56,775 um2 of cells, die 427.4 um square, 178,184 nets, 0 unrouted, 0 DRC | every net routed, no DRC | `make pnr` |
+| routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls` |
+| line and branch coverage | RESULT_COVERAGE | 90% | `make coverage` |
+| formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 5 to 23) | proved or bounded with depth | `make formal` |
+| mutants | 26 of 30 killed, 2 waived, 2 known survivors | every survivor killed, proved or waived (at most 2) | `make mutants` |
 
-`make lint test elab` passed with 131 test runs, 0 failed, on an 8-core
-machine in 3 to 6 minutes; on 2 cores expect about four times that.
-The synthesis figure is the synthesis tool's pre-layout estimate; layout,
-equivalence, coverage, formal proofs and mutants have not been run (see the
-known issues).
+The synthesis slack is the synthesis tool's estimate of the layout, since the
+tool spends spare time on area; with ideal clocks the same netlist shows
+-347 ps on adders it kept small. The default build is about 330,000 cells, so
+layout, equivalence and gate-level simulation run on the small build whole
+(8 ONUs, 1 fronthaul Alloc-ID, 1 split, lookahead 2), from the same config and
+constraints.
+
+RESULT_CI
 
 ## Layout
 
 | folder | content |
 |---|---|
 | `rtl/` | RTL, file lists `dsc.f`, `build_default.f`, `build_small.f`, lint waivers |
-| `dv/` | testbench, reference model, checkers, unit tests, RAM macro models |
-| `doc/` | specification, microarchitecture, design review, known issues |
+| `dv/` | testbench, reference model, checkers, unit tests, formal harnesses, mutant table, coverage exclusions, RAM macro models |
+| `doc/` | specification, microarchitecture, test plan, formal proofs, design review, known issues |
+| `syn/` | constraints, layout config, layout hooks and the layout check |
 | `sw/` | C register header |
-| `tools/` | everything that names the simulator and synthesis tools |
+| `tools/` | everything that names the simulator, synthesis, layout and equivalence tools |
 
 ## Building and testing
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-`make test-NAME` runs one test and `make vtest-NAME` runs it under Verilator.
-The tools and their versions are in [tools/README.rst](tools/README.rst).
+This is what CI runs (`.ci/run`). `make test-NAME` runs one test in the
+simulator and `make vtest-NAME` runs it under Verilator. `make synth`, `make
+pnr` and `make gls` form the release flow outside CI. The tools, their
+versions and which one runs each step are in
+[tools/README.rst](tools/README.rst).
