@@ -112,6 +112,14 @@ Weaknesses
 * The quiet-window copy in the packer lags the configuration by one cycle.
   Pinned items reach the packer many cycles after a switch, so this is safe,
   but nothing checks it.
+* The testbench places each strobe from the specification's build and hold
+  bounds, but does not foresee a build that the emitter discards because one
+  list still streams under slow record backpressure while another waits. With
+  the framer ready half the time in ``upstream_efficiency_small`` (seed 1) the
+  block discards the build as specified and counts a deadline miss, while the
+  model is told the strobe was on time, so every later list is one frame off.
+  No test in the suite runs that stimulus; the test runs with the framer ready
+  70% of the time.
 * ``record_deadline`` and ``record_deadline_full`` measure the first full
   frame after a strobe; with a large random deadline the strobe can come while
   the previous build still runs, and the measured time then includes that

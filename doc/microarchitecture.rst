@@ -25,6 +25,12 @@ General rules
   ready is low, and valid does not wait for ready.
 * Every stream of one build ends with a beat whose ``end`` bit is set. That
   beat carries no data. A build with no items sends only the end beat.
+* Every array of 64 or more entries sits behind a RAM wrapper, except the
+  tables that must be read in parallel, switched or cleared in one cycle. These
+  stay flops: the ONU table's shadow and active copies (equalization delay and
+  active bit, 128 entries each, switched at once and read by every fronthaul
+  entry), the register unit's changed-ONU and dirty-entry bits, and the fill's
+  fragment-number valid bits, which are cleared at the start of every build.
 
 Configuration
 =============
