@@ -28,9 +28,10 @@ General rules
 * Every array of 64 or more entries sits behind a RAM wrapper, except the
   tables that must be read in parallel, switched or cleared in one cycle. These
   stay flops: the ONU table's shadow and active copies (equalization delay and
-  active bit, 128 entries each, switched at once and read by every fronthaul
-  entry), the register unit's changed-ONU and dirty-entry bits, and the fill's
-  fragment-number valid bits, which are cleared at the start of every build.
+  active bit, 128 entries each, switched at once at a commit), the register
+  unit's changed-ONU and dirty-entry bits, which are scanned many at a time,
+  and the fill's fragment-number valid bits, which are cleared at the start of
+  every build.
 
 Configuration
 =============
