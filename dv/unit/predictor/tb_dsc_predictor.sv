@@ -15,6 +15,7 @@ module tb_dsc_predictor;
   localparam int EV_ADV_BANK_FULL = 6;
   localparam int EV_FLUSHED_REPORTS = 22;
   localparam int FRAME_LENGTH = 38880;
+  localparam int ROTATION_LEAD = 8;  // cycles from queueing a timed burst to its strobe
   localparam logic [1:0] KIND_START = 2'd0;
   localparam logic [1:0] KIND_NORMAL = 2'd1;
   localparam logic [1:0] KIND_RESYNC = 2'd2;
@@ -401,13 +402,30 @@ module tb_dsc_predictor;
     report_t report;
   } write_t;
 
+  typedef struct {
+    int cycle;
+    write_t write;
+  } timed_write_t;
+
   write_t write_queue[$];
+  timed_write_t timed_queue[$];  // writes driven in a given cycle, ahead of the queue
   int write_rate = 60;  // percent of cycles with a write
 
   always @(negedge clk) begin
+    automatic bit send = 1'b0;
+    automatic write_t w;
     store_write_valid <= 1'b0;
-    if (rst_n && write_queue.size() != 0 && $urandom_range(0, 99) < write_rate) begin
-      automatic write_t w = write_queue.pop_front();
+    if (rst_n && timed_queue.size() != 0 && timed_queue[0].cycle <= cycle) begin
+      automatic timed_write_t timed = timed_queue.pop_front();
+      if (timed.cycle != cycle)
+        fail($sformatf("write for cycle %0d sent in %0d", timed.cycle, cycle));
+      w = timed.write;
+      send = 1'b1;
+    end else if (rst_n && write_queue.size() != 0 && $urandom_range(0, 99) < write_rate) begin
+      w = write_queue.pop_front();
+      send = 1'b1;
+    end
+    if (send) begin
       store_write_valid      <= 1'b1;
       store_write_frame      <= w.frame;
       store_write_index      <= w.report.index;
@@ -811,6 +829,46 @@ module tb_dsc_predictor;
     end
   endtask
 
+  // A resync to n + L retires frames n + 1 to n + L and keeps n + L + 1. Frame
+  // n + 2 is filled to one report short of full, and writes for n + 2, n + L,
+  // n + 2 and n + L + 1 are driven in consecutive cycles from offset cycles
+  // after the strobe event. The second write for n + 2 must be dropped
+  // whichever phase of the bank rotation it meets.
+  task automatic rotation_writes(int offset);
+    int unsigned full_frame = current_frame + 2;
+    int unsigned burst[4];
+    int strobe_cycle;
+    writes_open = 1'b0;
+    while (write_queue.size() != 0) @(negedge clk);
+    burst = '{full_frame, current_frame + LOOKAHEAD, full_frame, current_frame + LOOKAHEAD + 1};
+
+    // Fill
+    while (banks[full_frame].size() < REPORT_DEPTH - 1) begin
+      automatic report_t report = random_report();
+      report.late = 1'b0;
+      write_queue.push_back('{frame: full_frame, report: report});
+      model_write(full_frame, report);
+    end
+    while (write_queue.size() != 0) @(negedge clk);
+    wait_for(UNTIL_STORE_READY);
+
+    // Burst around the strobe
+    strobe_cycle = cycle + ROTATION_LEAD;
+    foreach (burst[k]) begin
+      automatic report_t report = random_report();
+      report.late = 1'b0;
+      model_write(burst[k], report);
+      timed_queue.push_back('{cycle: strobe_cycle + offset + k,
+                             write: '{frame: burst[k], report: report}});
+    end
+    repeat (ROTATION_LEAD - 1) @(negedge clk);
+    frame_number = current_frame + LOOKAHEAD;
+    strobe(frame_number, KIND_RESYNC);
+    while (timed_queue.size() != 0) @(negedge clk);
+    start_build(0);
+    run_build();
+  endtask
+
   // TEST SEQUENCE
 
   int wait_widths[2] = '{2400, 1500};
@@ -980,6 +1038,12 @@ module tb_dsc_predictor;
           slot_end_cycle - build_start_cycle, FH_ALLOCS * MAX_SPLITS);
       check_totals("full bank");
     end
+
+    // Writes for a full retiring bank at every offset from a resync
+    write_rate = 100;
+    slot_ready_percent = 100;
+    for (int offset = -3; offset <= 7; offset++) rotation_writes(offset);
+    check_totals("rotation");
 
     disable_block();
     check_totals("end");
