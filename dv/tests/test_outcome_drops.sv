@@ -1,4 +1,4 @@
-module dsc_test;
+module test_outcome_drops;
 
   import dsc_tb_pkg::*;
 
@@ -25,7 +25,7 @@ module dsc_test;
     while (!tb_dsc_top.receiver.stream.idle()) @(posedge tb_dsc_top.clk);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("outcome_drops")) begin
     int entries, duplicates, stale, unknown, timeouts;
     bit [31:0] frame;
     tb_record_t record;

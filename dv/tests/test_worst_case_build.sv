@@ -1,4 +1,4 @@
-module dsc_test;
+module test_worst_case_build;
 
   import dsc_tb_pkg::*;
 
@@ -19,7 +19,7 @@ module dsc_test;
     fill_bank(tb_dsc_top.current_frame + 3);
   endtask
 
-  initial begin
+  initial if (tb_dsc_top.selected("worst_case_build")) begin
     int entries, splits, overhead, lists, full_lists, worst_build;
     longint worst_leave;
     bit [31:0] build_cycles;
