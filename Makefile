@@ -24,6 +24,7 @@
 #
 #   make lint test elab           what CI runs
 #   make -j2 formal               the SymbiYosys proofs of dv/formal
+#   make mutant-proofs            the equivalence proofs of surviving mutants
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make vtest                    every test under Verilator
@@ -91,7 +92,7 @@ VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 VCOV_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 PYTHON ?= python3
 
-.PHONY: all lint elab synth pnr gls test vtest coverage mutants build-check formal formal-tools tools-check versions clean FORCE
+.PHONY: all lint elab synth pnr gls test vtest coverage mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -166,6 +167,11 @@ MUTANT_JOBS ?= 2
 
 mutants: FORCE
 	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutants
+
+# Survivors taken to a proof. Each joins the original and the mutated unit and
+# proves them equal by k-induction. A proof that does not close fails.
+mutant-proofs: formal-tools
+	python3 dv/mutants/prove.py --build $(abspath $(BUILD_DIR))/mutant-proofs
 
 # ELABORATION
 elab: $(foreach b,$(BUILDS),elab-$(b))
