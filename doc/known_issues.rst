@@ -19,18 +19,20 @@ Failing tests
 Surviving mutants
 =================
 
-``make mutants`` kills 26 of the 30 deliberate test bugs. Two survivors are
-waived in the mutant table with their reasons (``m28`` and ``m30``, both in the
-statistics unit and observable only in timing within the specification's bound
-or outside the readout handshake). Two more are reported as known survivors:
+``make mutants`` kills 27 of the 30 deliberate test bugs, and ``make
+mutant-proofs`` proves one survivor (``m20``, packer head) equivalent to the
+design by k-induction. Two survivors are waived in the mutant table with their
+reasons (``m28`` and ``m30``, both in the statistics unit and observable only
+in timing within the specification's bound or outside the readout handshake).
+One is reported as a known survivor:
 
-* ``m14`` (ledger exposure, received bits at slot allocation) is equivalent by
-  reading as long as outcomes stop before a flush and a build start, as the
-  time base guarantees. No tool proof has closed yet.
-* ``m20`` (packer head, ``>=`` against ``>`` on the fixed words and the cap)
-  is equivalent by reading: at equality the byte limit is 0 and a re-split
-  gives cap words either way. ``eqy`` stops at the unmatched flag flops, so no
-  tool proof has closed yet.
+* ``m14`` (ledger exposure, received bits at slot allocation) is proved
+  equivalent in the exposure unit given two guarantees of the ledger control.
+  The first (no outcome in the match pipeline at a slot's allocation) is
+  proved on the ledger at small sizes. The second (an entry is copied to only
+  after its first record in the slot) held in the ledger unit tests with a
+  checker bound in, but its induction does not close without invariants of
+  the control and queue that have not been written.
 
 Not built or not run
 ====================

@@ -72,7 +72,7 @@ the requirements.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| records against the reference model | RESULT_LONG | every record | `make test-random_long` |
+| records against the reference model | 173,293 records of 2,000 random frames word for word, 171 commits in flight | every record | `make test-random_long SIM_TIMEOUT=3600` |
 | radio slot boundary after one full period of the ratio | on the model's word | exact | `make test-radio_slot_boundary` |
 | fronthaul wait, default build | 100.000% of 195,356 bytes | 99.9% | `make test-fronthaul_wait` |
 | fronthaul wait, small build | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
@@ -86,9 +86,9 @@ the requirements.
 | layout, small build | 169,632 cells and 74 RAM macros, 56,775 um2 of cells, die 427.4 um square, 178,184 nets, 0 unrouted, 0 DRC | every net routed, no DRC | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent | `make pnr` |
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls` |
-| line and branch coverage | RESULT_COVERAGE | 90% | `make coverage` |
+| line and branch coverage | 99.7% of lines (5,165 of 5,178), 99.3% of branches (2,037 of 2,052); 61 of 61 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 5 to 23) | proved or bounded with depth | `make formal` |
-| mutants | 26 of 30 killed, 2 waived, 2 known survivors | every survivor killed, proved or waived (at most 2) | `make mutants` |
+| mutants | 27 of 30 killed, 1 proved equivalent, 2 waived, 1 known survivor | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 
 The synthesis slack is the synthesis tool's estimate of the layout, since the
 tool spends spare time on area; with ideal clocks the same netlist shows
@@ -97,7 +97,11 @@ layout, equivalence and gate-level simulation run on the small build whole
 (8 ONUs, 1 fronthaul Alloc-ID, 1 split, lookahead 2), from the same config and
 constraints.
 
-RESULT_CI
+`.ci/run` runs `make lint test elab`, `coverage`, `formal` and `mutants
+mutant-proofs` in turn and prints each one's result. On an 8-core machine
+shared with other jobs it took about 25 minutes (lint, test and elab 4,
+coverage 11, formal 2, mutants and their proofs about 8); it has not been timed
+on two cores, where we expect about an hour.
 
 ## Layout
 
@@ -113,7 +117,7 @@ RESULT_CI
 ## Building and testing
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab coverage formal mutants mutant-proofs
 ```
 
 This is what CI runs (`.ci/run`). `make test-NAME` runs one test in the
