@@ -19,7 +19,7 @@ Failing tests
 Surviving mutants
 =================
 
-``make mutants`` kills 27 of the 30 deliberate test bugs, and ``make
+``make mutants`` kills 26 of the 30 deliberate test bugs, and ``make
 mutant-proofs`` proves one survivor (``m20``, packer head) equivalent to the
 design by k-induction. Two survivors are waived in the mutant table with their
 reasons (``m28`` and ``m30``, both in the statistics unit and observable only
