@@ -99,9 +99,9 @@ constraints.
 
 `.ci/run` runs `make lint test elab`, `coverage`, `formal` and `mutants
 mutant-proofs` in turn and prints each one's result. On an 8-core machine
-shared with other jobs it took about 25 minutes (lint, test and elab 4,
-coverage 11, formal 2, mutants and their proofs about 8); it has not been timed
-on two cores, where we expect about an hour.
+shared with other jobs it passed in 23 minutes (lint, test and elab 4,
+coverage 10, formal 3, mutants and their proofs 6); it has not been timed on
+two cores, where we expect about an hour.
 
 ## Layout
 
