@@ -2,12 +2,13 @@
 Discus-DBA interface
 ==========================
 
-Discus-DBA builds the upstream schedule of one 10-gigabit-class PON port, one
-upstream frame at a time. Fronthaul Alloc-IDs are granted from the distributed
-unit's advance reports before their data exists, in pinned sub-frame grants.
-Every other Alloc-ID shares the rest of the frame by status reports. The output
-is a list of allocation records per frame in start-word order, which the framer
-turns into the bandwidth map.
+Discus-DBA builds the upstream schedule of one 10-gigabit-class PON port with
+up to four upstream wavelengths, one frame at a time. Fronthaul Alloc-IDs are
+granted from the distributed unit's advance reports before their data exists,
+in pinned sub-frame grants. Every other Alloc-ID shares the rest of the frame by
+status reports. The output is a list of allocation records per frame, grouped
+by wavelength and in start-word order within each wavelength, which the framer
+turns into one bandwidth map per wavelength.
 
 The block runs on one clock with one synchronous reset. Software sets it up
 over APB, the distributed unit and the burst receiver feed it two AXI4-Stream
@@ -71,9 +72,14 @@ Parameters
    * - ``PROFILES``
      - 4
      - burst profiles
+   * - ``WAVELENGTHS``
+     - 4
+     - upstream wavelengths, 1, 2 or 4
 
-Two builds are tested: the default build, and the small build with
-``ONUS = 8``, ``FH_ALLOCS = 1``, ``MAX_SPLITS = 1`` and ``LOOKAHEAD = 2``.
+Three builds are tested: the default build; the small build with
+``ONUS = 8``, ``FH_ALLOCS = 1``, ``MAX_SPLITS = 1``, ``LOOKAHEAD = 2`` and
+``WAVELENGTHS = 1``; and the small four-wavelength build, which is the small
+build with ``WAVELENGTHS = 4``.
 
 Ports
 =====
@@ -286,16 +292,20 @@ Record
      - 45:32
      - ``ALLOC_ID``
    * - 1
-     - 31:16
+     - 31:18
      - reserved, 0
+   * - 1
+     - 17:16
+     - ``WAVELENGTH``
    * - 1
      - 15:0
      - ``TAG``
 
 The grant tag holds the Alloc-ID table index in bits 15:7 and the slot number
 (fronthaul) or fragment number (best effort) in bits 6:0. A quiet window record
-has tag 0, ``ONU`` 255 and ``PROFILE`` 0. The empty record has every field 0
-except ``FRAME`` and ``FLAGS``.
+has tag 0, ``ONU`` 255, ``PROFILE`` 0 and the window's ``WAVELENGTH``. Every
+other record carries the wavelength of its ONU. The empty record has every
+field 0 except ``FRAME`` and ``FLAGS``.
 
 .. list-table::
    :header-rows: 1
@@ -540,11 +550,13 @@ nothing. Otherwise the write holds PREADY low while the shadow copy is checked
    * - ``FRONTHAUL``
      - an enabled fronthaul entry has ``SPLITS`` of 0 or above ``MAX_SPLITS``, ``ONU`` at least ``ONUS``, ``PHASE`` below ``OH`` of its profile, ``PHASE + (SPLITS - 1) * SPACING`` at least ``FL``, ``SPLITS`` above 1 with ``SPACING`` at most ``OH``, or the same ``ALLOC_ID`` as a lower enabled entry
    * - ``ONU``
-     - an active ONU has ``EQD`` above ``FL``
+     - an active ONU has ``EQD`` above ``FL``, or any ONU has ``WAVELENGTH`` not below ``WAVELENGTHS``
    * - ``QUIET``
-     - enabled quiet windows are not in increasing ``START`` order, overlap, have ``LENGTH`` 0, or end past ``FL``
+     - an enabled quiet window has ``LENGTH`` 0, ends past ``FL`` or has ``WAVELENGTH`` not below ``WAVELENGTHS``, or the enabled windows of one wavelength are not in increasing ``START`` order in the table or overlap
    * - ``SCALAR``
      - ``MIN_GRANT`` or ``WAIT_BIN`` is 0
+   * - ``TUNING``
+     - an ONU whose shadow ``WAVELENGTH`` differs from its active one has ``TUNE_WORDS + max(0, EQD_shadow - EQD_active)`` above the smaller of the active and the shadow ``FL``
 
 A write to ``COMMIT`` merges its enabled bytes into the last C written and always
 starts a commit; a refused commit still updates the value read back. A refused
@@ -589,6 +601,128 @@ ONU deactivated and reactivated gets no grant from reports made before.
 
 An ONU that is not active gets no grant. Its advance reports are dropped and
 counted, and outcomes of its earlier grants are still accounted.
+
+Wavelengths and tuning
+======================
+
+The ``WAVELENGTHS`` upstream wavelengths of the port share the frame timing:
+one strobe, one frame number and one ``FL``, and word w is the same instant at
+the OLT on every wavelength. Each wavelength has its own burst receiver and its
+own bandwidth map. In the build of frame Y, ONU o is on the wavelength in the
+``WAVELENGTH`` field of its entry in the active copy, and every Alloc-ID of the
+ONU goes with it: a fronthaul entry and a best-effort entry are on the
+wavelength of their ``ONU``. A quiet window is on its own ``WAVELENGTH``. With
+``WAVELENGTHS = 1`` every field is 0 and the block behaves as a one-wavelength
+scheduler.
+
+Timelines
+---------
+
+Each wavelength has its own timeline ``[0, FL)``. Pinned placement, quiet
+windows, collisions, burst membership, gaps and the fill of `Fronthaul path`_
+and `Best-effort DBA`_ run on each wavelength alone: items of different
+wavelengths never collide, never join one burst and may occupy the same words.
+No two spans of one wavelength overlap.
+
+List order
+----------
+
+The list of frame Y is grouped by wavelength. The groups follow in the order
+``g0, g0 + 1, ...`` modulo ``WAVELENGTHS``, with ``g0 = Y mod WAVELENGTHS``,
+and within a group the records are in start-word order as for one wavelength.
+A wavelength with no record has no group. A build with no record on any
+wavelength gives the empty record.
+
+``MAX_RECORDS`` counts the records of all wavelengths together. The pinned and
+quiet records of every wavelength are counted first. The fill then runs group
+by group in the same order, so a record cap stops the fill in one group and the
+later groups get no fill fragment, while their pinned and quiet records are
+still sent. The cap falls on a different wavelength from frame to frame.
+
+A repeated list sends the saved pinned and quiet records in their saved order.
+
+Moves
+-----
+
+ONU o moves at frame Y when the commit switched in at the start of the build
+of frame Y changes its ``WAVELENGTH``, whatever its ``ACTIVE`` bits. A commit
+switched in while the block is not running moves no ONU. The block never moves
+an ONU by itself. ``E_Y(o)`` is the ONU's ``EQD`` in the active copy of the
+build of Y and ``E_{Y-1}(o)`` the one just before that switch.
+
+An ONU needs ``TUNE_WORDS`` words between the end of its last burst on the old
+wavelength and the first word of its first burst on the new one, overhead
+included, counted at the ONU. A burst that reaches the OLT at word s leaves the
+ONU at ``s - E``, so a rise of ``E`` at the move shortens the gap at the ONU
+and a fall lengthens it.
+
+End distance
+------------
+
+For the list chosen for frame X, the end ``END_X(o)`` of each ONU is:
+
+* for a list from the build of X (the empty record of a build with no record
+  included): the largest of ``B_X(o)`` and ``START + SIZE`` of every record of
+  the list with ``ONU`` o, or 0 if there is neither;
+* for a repeated list: ``FL(X)``;
+* for the empty record of a start strobe, a resync or a missed deadline, and
+  for a strobe that gets no list because a later strobe came first:
+  ``B_X(o)`` if the latest build started before that choice is a build of
+  frame X, and 0 otherwise.
+
+``FL(X)`` is the ``FL`` of the active copy of the latest build of frame X, or of
+the copy active at the choice if there is no such build. ``B_X(o)`` is the
+blackout end of o in the build of X (below, 0 if o did not move at X). The end
+distance is ``D_X(o) = FL(X) - END_X(o)``.
+
+A list is chosen for strobe X when the emitter decides what to send for it:
+the list of the build, a repeat or the empty record (see `Emission`_). The
+build of frame Y uses ``D_{Y-1}``. If an ONU moves at Y and no list has been
+chosen yet for strobe Y - 1 when the build of Y starts, the build waits until
+one is, before its pinned placement. Such a wait happens only while the list of
+an earlier strobe is still being sent, so the records never depend on when the
+choice was made.
+
+Blackout
+--------
+
+A moving ONU o is blacked out in frame Y on its new wavelength for the words
+``[0, B_Y(o))`` with::
+
+    B_Y(o) = max(0, TUNE_WORDS(o) + E_Y(o) - E_{Y-1}(o) - D_{Y-1}(o))
+
+The commit check keeps ``B_Y(o)`` at or below ``FL``. Only bursts of frame
+Y - 1, and the blackout of a move at Y - 1, can be closer than ``TUNE_WORDS``.
+
+* A pinned item of an entry whose ONU moves at Y, with ``s - OH`` of its
+  profile below ``B_Y(o)``, is not placed. The test is made after the spill
+  re-split and the zero-word skip, and before burst membership and collisions:
+  all its bytes go to ``spill_i`` as for a dropped item, ``BLACKOUT_DROP`` is
+  counted once for the item, it cuts nothing and is flagged nowhere.
+* A best-effort Alloc-ID of a moving ONU gets no assured, poll or class grant
+  in frame Y and is left out of the weight sums. Its demand, deficit and poll
+  count go on unchanged.
+
+Outcomes of an ONU's grants on its old wavelength arrive on the one status
+stream and are matched by frame and tag as before. A missed deadline after a
+switch sends the empty record, so a repeat never places an ONU on its old
+wavelength.
+
+Load report
+-----------
+
+At the end of every build, discarded ones included, the statistics latch for
+each wavelength w, from the build's list:
+
+* ``PINNED_WORDS``: the ``SIZE`` of every pinned record of w;
+* ``BE_WORDS``: the ``SIZE`` of every fill record of w;
+* ``IDLE_WORDS``: ``FL`` less the ``SIZE`` of every record of w and less
+  ``OH`` of the profile of every ``FIRST`` record of w;
+* ``UNSERVED_WORDS``: the demand left after the fill (returned words included)
+  of every best-effort Alloc-ID whose ONU is on w;
+
+and ``LOAD_FRAME``, the frame of that build. The sums are 32 bits and wrap.
+Software reads them to balance the wavelengths.
 
 Fronthaul path
 ==============
@@ -649,18 +783,21 @@ slot j - 1 (0 for slot 0)::
 
 The excess of the last slot goes to the carry of entry i for the next build.
 Every slot gives one pinned item (i, j, ``s_j``, words, bytes, ``cap_j``, ONU,
-profile), also with 0 words. Items are ordered by start word, and by entry
-index at equal start words.
+profile, wavelength), also with 0 words. Items are ordered by the wavelength of
+their ONU, then by start word, and by entry index at equal start words.
 
 Pinned placement
 ----------------
 
 The packer takes the enabled quiet windows and the pinned items in one sequence
-ordered by start word. At an equal start word a quiet window comes first, then
-pinned items by index. A quiet window has a higher priority than every grant,
-and a grant of lower index has a higher priority. The placed items form a stack
-in start order; each has a span, the words it occupies with its overhead.
-``spill_i`` holds bytes of entry i waiting for a later slot, 0 at the start.
+ordered by wavelength and then by start word. At an equal wavelength and start
+word a quiet window comes first, then pinned items by index. A quiet window has
+a higher priority than every grant, and a grant of lower index has a higher
+priority. The placed items form a stack in that order; each has a span, the
+words it occupies with its overhead. The steps below compare an item only with
+placed items of its own wavelength: at the first item of a wavelength the stack
+holds none, so its top is taken as absent. ``spill_i`` holds bytes of entry i
+waiting for a later slot, 0 at the start.
 
 For a quiet window q: while the top of the stack ends after ``START_q``, the top
 is cut to end at ``START_q`` (dropped if that leaves no word), both are flagged
@@ -676,6 +813,8 @@ For a pinned item g of entry i at start s:
    is applied again with the item's ``cap_j``; what does not fit stays in
    ``spill_i``.
 #. An item with 0 words is skipped.
+#. Blackout: an item whose ONU moves at this frame, with ``s - OH`` of its
+   profile below the ONU's blackout end, is not placed (see `Blackout`_).
 #. Membership: if the top of the stack is a grant of the same ONU that ends
    exactly at s, g joins its burst: its span starts at s and it is not
    ``FIRST``. Otherwise its span starts at ``a = s - OH`` of its profile and it
@@ -702,12 +841,13 @@ first span starts before word 0.
 Gaps and fill
 -------------
 
-The gaps are the maximal runs of words in ``[0, FL)`` covered by no placed span,
-in increasing order. The best-effort list (below) is placed into them in list
-order. For each list grant of ``W`` words, with the position ``p`` in the
+The gaps of a wavelength are the maximal runs of words in ``[0, FL)`` covered
+by no placed span of that wavelength, in increasing order. The items of the
+best-effort list (below) on that wavelength are placed into them in list order,
+wavelength by wavelength in the group order of `List order`_. For each list grant of ``W`` words, with the position ``p`` in the
 current gap ``[p, e)``:
 
-#. If the item ending exactly at p is a grant of the same ONU, the fragment
+#. If the item of the wavelength ending exactly at p is a grant of the same ONU, the fragment
    joins its burst and needs no overhead; otherwise it needs ``OH`` of the
    grant's profile.
 #. If ``e - p`` is less than the overhead plus ``MIN_GRANT``, the gap is
@@ -754,36 +894,40 @@ A later report replaces an earlier one.
 Walks
 -----
 
-The capacity ``C`` offered to the DBA is the total length of the gaps. The list
-is built in passes over the best-effort entries, each grant appended in the
-order made. A grant costs its words plus ``OH`` of its profile when its ONU
-differs from the ONU of the grant before it in the list (the first grant always
-pays it), and ``C`` falls by that cost. A grant is limited to ``C`` less the
-overhead it would pay, and to ``MAXIMUM_a`` less the words already listed for
-entry a in this build. A grant of 0 words is not listed. Every grant is
-subtracted from the demand when listed.
+Each wavelength w has its own capacity ``C_w``, the total length of its gaps.
+An entry's wavelength ``w(a)`` is that of its ONU. The list is built in passes
+over the best-effort entries, each grant appended in the order made. A grant
+costs its words plus ``OH`` of its profile when its ONU differs from the ONU of
+the grant before it in the list on the same wavelength (the first grant of each
+wavelength always pays it), and ``C_w(a)`` falls by that cost. A grant is
+limited to ``C_w(a)`` less the overhead it would pay, and to ``MAXIMUM_a`` less
+the words already listed for entry a in this build. A grant of 0 words is not
+listed. Every grant is subtracted from the demand when listed. An entry of an
+ONU that moves at this frame takes part in no walk (see `Blackout`_).
 
 #. Assured: in index order, each entry with demand gets
-   ``min(demand, ASSURED_a)`` within the limits. The walk then sums, per class,
-   the ``WEIGHT`` of the entries that still have demand.
+   ``min(demand, ASSURED_a)`` within the limits. The walk then sums, per class
+   and wavelength, the ``WEIGHT`` of the entries that still have demand.
 #. Polls: in index order, each entry that has no grant in the list and is due
    gets ``POLL_WORDS`` (limited as above) with ``STATUS_REQUEST``. An entry is
    due when ``POLL_INTERVAL`` or more builds have passed since the last build
    that placed a grant for it or, if none has, since reset or the last disable. Discarded builds
    count. ``POLL_INTERVAL``
    0 turns polls off.
-#. Classes 0 to 3 in turn, if the class weight sum ``S`` and ``C`` are not 0:
-   ``r = ceil(C / S)``, with ``C`` taken at the start of the class. The first
-   walk visits the class's entries with demand, starting at the rotating start
-   index and wrapping. It adds ``r * WEIGHT_a`` to the deficit, saturating at
-   ``MAXIMUM_a``, grants ``min(deficit, demand)`` within the limits, and
-   subtracts the grant from the deficit. The second walk, in the same order,
-   grants each entry with demand left ``demand`` within the limits and leaves
-   the deficit alone.
+#. Classes 0 to 3 in turn. For each wavelength w whose class weight sum
+   ``S_w`` and ``C_w`` are not 0, ``r_w = ceil(C_w / S_w)``, with ``C_w``
+   taken at the start of the class. The first walk visits the class's entries
+   with demand whose wavelength has an ``r_w``, starting at the rotating start
+   index and wrapping. It adds ``r_w(a) * WEIGHT_a`` to the deficit, saturating
+   at ``MAXIMUM_a``, grants ``min(deficit, demand)`` within the limits, and
+   subtracts the grant from the deficit. The second walk, in the same order and
+   over the same entries, grants each entry with demand left ``demand`` within
+   the limits and leaves the deficit alone.
 
 The rotating start index is ``FH_ALLOCS`` after reset and moves on by one entry
 every build, wrapping from ``ALLOCS - 1`` to ``FH_ALLOCS``. The list items carry
-the entry index, ``ALLOC_ID``, ONU, profile, words and the status-request flag.
+the entry index, ``ALLOC_ID``, ONU, profile, wavelength, words and the
+status-request flag.
 Every fragment of a poll grant carries ``STATUS_REQUEST``.
 
 Words of a list item that the packer does not place return to where the item
@@ -888,6 +1032,7 @@ The wait histogram has 16 bins of bytes. Each report binned into a slot adds
 its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
 carry are added to bin 15.
 
+``BLACKOUT_DROP`` counts pinned items not placed because of a blackout.
 ``GRANTED`` does not count quiet window or empty records. Error counters and
 histogram bins are 32 bits, saturate, and are cleared together by
 ``CTRL.CLEAR_COUNTERS``.
@@ -940,7 +1085,7 @@ Control and status
    * - 0x001C
      - ``COMMIT_STATUS``
      - RO
-     - [0] ``PENDING``, [1] ``REFUSED`` (last commit), [8] ``PASSED``, [9] ``RATIO``, [10] ``FRAME``, [11] ``FRONTHAUL``, [12] ``ONU``, [13] ``QUIET``, [14] ``SCALAR``, [31:16] ``EPOCH``
+     - [0] ``PENDING``, [1] ``REFUSED`` (last commit), [8] ``PASSED``, [9] ``RATIO``, [10] ``FRAME``, [11] ``FRONTHAUL``, [12] ``ONU``, [13] ``QUIET``, [14] ``SCALAR``, [15] ``TUNING``, [31:16] ``EPOCH``
    * - 0x0020
      - ``CURRENT_FRAME``
      - RO
@@ -965,12 +1110,16 @@ Control and status
      - ``IRQ_ENABLE``
      - RW
      - one enable per status bit
+   * - 0x0038
+     - ``PARAM3``
+     - RO
+     - [7:0] ``WAVELENGTHS``
 
 ``IRQ_STATUS`` bits: [0] ``ADV_DROP`` (any advance drop counter), [1]
 ``ADV_LATE``, [2] ``STS_DROP`` (any status or outcome drop counter), [3]
 ``COLLISION``, [4] ``DEADLINE_MISS``, [5] ``RECORD_CAP``, [6]
 ``COMMIT_REFUSED``, [7] ``RESYNC``, [8] ``TOD_ALARM``, [9] ``COMMIT_DONE``,
-[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``. ``ADV_DROP`` is set by counters 0
+[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``, [12] ``BLACKOUT_DROP``. ``ADV_DROP`` is set by counters 0
 to 4 and 6, ``STS_DROP`` by counters 7 to 13, and every other bit by the counter
 of its name; ``FLUSHED_REPORTS`` sets no bit.
 
@@ -1071,8 +1220,8 @@ Read only, at ``0x0100 + 4 * k``.
      - ``FLUSHED_REPORTS``
    * - 11
      - ``OUT_STALE``
-     -
-     -
+     - 23
+     - ``BLACKOUT_DROP``
 
 ``FLUSHED_REPORTS`` counts every stored report that is flushed: at a strobe,
 by the generation check when its bank is drained, or when ``ENABLE`` is
@@ -1095,7 +1244,7 @@ Tables
    * - ONU
      - 0x0800 + 4 * o, o < ``ONUS``
      - 4
-     - [15:0] ``EQD`` words, [31] ``ACTIVE``
+     - [15:0] ``EQD`` words, [17:16] ``WAVELENGTH``, [31] ``ACTIVE``
    * - burst profile
      - 0x0A00 + 4 * p, p < 4
      - 4
@@ -1103,7 +1252,7 @@ Tables
    * - quiet window
      - 0x0A40 + 8 * q, q < 4
      - 8
-     - +0 [15:0] ``START``, [31:16] ``LENGTH``; +4 [13:0] ``ALLOC_ID``, [31] ``ENABLE``
+     - +0 [15:0] ``START``, [31:16] ``LENGTH``; +4 [13:0] ``ALLOC_ID``, [17:16] ``WAVELENGTH``, [31] ``ENABLE``
    * - ledger
      - 0x0C00 + 16 * i, i < ``FH_ALLOCS``
      - 16
@@ -1112,6 +1261,18 @@ Tables
      - 0x0E00 + 4 * b, b < 16
      - 4
      - RO: bytes
+   * - ONU tuning
+     - 0x1000 + 4 * o, o < ``ONUS``
+     - 4
+     - [15:0] ``TUNE_WORDS``
+   * - load report
+     - 0x1200 + 16 * w, w < ``WAVELENGTHS``
+     - 16
+     - RO: +0 ``PINNED_WORDS``, +4 ``BE_WORDS``, +8 ``IDLE_WORDS``, +12 ``UNSERVED_WORDS``
+   * - load frame
+     - 0x1240
+     - 4
+     - RO: ``LOAD_FRAME``
    * - Alloc-ID
      - 0x2000 + 16 * a, a < ``ALLOCS``
      - 16
@@ -1121,7 +1282,9 @@ Tables
      - 32
      - RO: +0 ``GRANTED`` [31:0], +4 [15:0] ``GRANTED`` [47:32], +8 and +12 ``USED``, +16 and +20 ``UNUSED``; +24 and +28 unmapped
 
-Fronthaul, ONU, profile, quiet window, scalar and Alloc-ID fields are shadowed.
+Fronthaul, ONU, ONU tuning, profile, quiet window, scalar and Alloc-ID fields
+are shadowed. The load report and ``LOAD_FRAME`` are 0 after reset and are not
+cleared by ``CTRL.CLEAR_COUNTERS``.
 Alloc-ID entries below ``FH_ALLOCS`` are stored but not used. There is one latch for the
 high words of the 48-bit statistics counters. A read of a low word replaces it
 with that counter's high word. The next read of the high word of the same
@@ -1132,8 +1295,8 @@ APB
 ---
 
 Register and flop-table accesses complete with no wait state. Accesses to the
-Alloc-ID table, the counter ranges (error counters, ledger, wait histogram and
-statistics) and writes to ``COMMIT`` add wait states, at most 64. A write takes
+Alloc-ID table, the counter ranges (error counters, ledger, wait histogram,
+load report and statistics) and writes to ``COMMIT`` add wait states, at most 64. A write takes
 effect at the clock edge that completes the access, and "the same cycle" below
 means that edge. An access still held by the master when a reset ends is served
 from its start once the initialization walk ends. PSLVERR is returned,

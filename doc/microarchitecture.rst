@@ -102,13 +102,83 @@ Every counter has one source:
    * - predictor
      - ``ADV_BANK_FULL``, ``FLUSHED_REPORTS``
    * - packer
-     - ``COLLISION``, ``RECORD_CAP``
+     - ``COLLISION``, ``RECORD_CAP``, ``BLACKOUT_DROP``
    * - emitter
      - ``DEADLINE_MISS``
    * - ledger
      - ``OUT_DUPLICATE``, ``OUT_STALE``, ``OUT_UNKNOWN``, ``OUT_TIMEOUT``
    * - DBA
      - ``STS_UNKNOWN``, ``STS_STALE``
+
+Wavelength signals
+==================
+
+The wavelength field is ``WAVELENGTH_W`` (2) bits wherever it appears, and
+vectors per wavelength are flattened with wavelength 0 in the low bits. With
+``WAVELENGTHS = 1`` every wavelength field is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning and timing
+   * - ``cfg_onu_wavelength``
+     - registers, DBA
+     - ``ONUS x WAVELENGTH_W``, the active ``WAVELENGTH`` of each ONU, switched
+       with the other ``cfg_*`` buses
+   * - ``cfg_fh_wavelength``
+     - registers, splitter
+     - ``FH_ALLOCS x WAVELENGTH_W``, the active wavelength of each fronthaul
+       entry's ONU, switched with the other ``cfg_*`` buses
+   * - ``cfg_quiet_wavelength``
+     - registers, packer
+     - ``QUIET_WINDOWS x WAVELENGTH_W``, active ``WAVELENGTH`` of each window
+   * - ``cfg_onu_moving``
+     - registers, packer and DBA
+     - ``ONUS`` bits, set at a ``switch_grant`` for every ONU whose
+       ``WAVELENGTH`` that switch changed, and cleared at every other
+       ``switch_grant`` and at a switch made while the block is not running;
+       so it holds for the whole build that the switch started
+   * - ``cfg_onu_tune_need``
+     - registers, packer
+     - ``ONUS x WORD_W``, ``max(0, TUNE_WORDS + E_Y - E_{Y-1})`` of each ONU,
+       valid where ``cfg_onu_moving`` is set and with the same timing
+   * - ``m_pin_wavelength``
+     - splitter, packer
+     - the item's wavelength, the most significant part of the merge key
+   * - ``dba_capacity``
+     - packer, DBA
+     - ``WAVELENGTHS x FREE_WORDS_W``, the gap words of each wavelength, valid
+       with ``dba_start``
+   * - ``m_be_wavelength``
+     - DBA, packer
+     - the list item's wavelength; the DBA sends the list grouped by
+       wavelength in the group order of the frame being built, each group in
+       the order its grants were made
+   * - ``list_choice_valid``, ``list_choice_frame``, ``list_choice_source``
+     - emitter, packer
+     - a pulse when the emitter decides what strobe n gets, with n and the
+       source (0 the build's list, 1 a repeat, 2 the empty record, also for a
+       strobe that gets no list); one pulse per accepted strobe while running,
+       in strobe order
+   * - ``load_pinned``, ``load_be``, ``load_idle``
+     - packer, statistics
+     - ``WAVELENGTHS x LOAD_W``, the build's load sums, final in the
+       ``build_done`` cycle and held until the next ``build_done``
+   * - ``load_unserved``
+     - DBA, statistics
+     - ``WAVELENGTHS x LOAD_W``, final four cycles after ``build_done`` and
+       held until the DBA's next assured walk begins
+   * - ``sent_ready``
+     - ledger, emitter
+     - the ledger's queue can take the report of the next record; the emitter
+       holds the record's second beat while it is low
+
+The statistics unit latches the packer's sums and ``build_frame`` in the
+``build_done`` cycle and ``load_unserved`` four cycles later. It owns the load
+report range 0x1200 to 0x1243 for the counter readout. ``BLACKOUT_DROP`` is an
+event of the packer.
 
 Frame sequencing
 ================
