@@ -62,7 +62,7 @@ SIM_TIMEOUT ?= 600
 VSIM_BUILD_TIMEOUT ?= 900
 SEED ?=
 TOP := dsc_top
-BUILDS := default small
+BUILDS := default small small4
 
 include tools/tools.mk
 include tools/synth.mk

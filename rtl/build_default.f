@@ -7,3 +7,4 @@
 -GMAX_RECORDS=1024
 -GREPORT_DEPTH=1024
 -GOUTCOME_FRAMES=4
+-GWAVELENGTHS=4

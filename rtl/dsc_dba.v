@@ -8,7 +8,8 @@ module dsc_dba #(
     parameter integer ALLOCS         = 512,
     parameter integer FH_ALLOCS      = 32,
     parameter integer OUTCOME_FRAMES = 4,
-    parameter integer LIST_DEPTH     = 16
+    parameter integer LIST_DEPTH     = 16,
+    parameter integer WAVELENGTHS    = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,6 +23,8 @@ module dsc_dba #(
 
     // Configuration
     input wire [ONUS-1:0] cfg_onu_active,
+    input wire [ONUS*`DSC_WAVELENGTH_W-1:0] cfg_onu_wavelength,
+    input wire [ONUS-1:0] cfg_onu_moving,
     input wire [`DSC_WORD_W-1:0] cfg_poll_words,
     input wire [`DSC_WORD_W-1:0] cfg_poll_interval,
     input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
@@ -39,7 +42,7 @@ module dsc_dba #(
 
     // Best-effort list
     input  wire                         dba_start,
-    input  wire [`DSC_FREE_WORDS_W-1:0] dba_capacity,
+    input  wire [WAVELENGTHS*`DSC_FREE_WORDS_W-1:0] dba_capacity,
     output wire                         m_be_valid,
     input  wire                         m_be_ready,
     output wire                         m_be_end,
@@ -49,6 +52,7 @@ module dsc_dba #(
     output wire [   `DSC_PROFILE_W-1:0] m_be_profile,
     output wire [      `DSC_WORD_W-1:0] m_be_words,
     output wire                         m_be_status_request,
+    output wire [ `DSC_WAVELENGTH_W-1:0] m_be_wavelength,
 
     // Placement results
     input wire                    unplaced_valid,
@@ -57,6 +61,9 @@ module dsc_dba #(
     input wire                    placed_valid,
     input wire [`DSC_INDEX_W-1:0] placed_index,
     input wire [ `DSC_WORD_W-1:0] placed_words,
+
+    // Demand left on each wavelength
+    output wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_unserved,
 
     output wire [`DSC_EVENT_COUNT-1:0] event_dba
 );
@@ -674,7 +681,13 @@ module dsc_dba #(
 
   // The gaps lie inside one frame, so the capacity offered is below 2**16
   // and its high bits are zero.
-  wire unused = &{1'b0, divide_busy, dba_capacity[CAPACITY_IN_W-1:CAPACITY_W]};
+  wire unused = &{1'b0, divide_busy, dba_capacity[WAVELENGTHS*CAPACITY_IN_W-1:CAPACITY_W]};
+
+  // WAVELENGTHS
+  assign m_be_wavelength = {WAVELENGTH_W{1'b0}};
+  assign load_unserved = {(WAVELENGTHS * LOAD_W) {1'b0}};
+
+  wire unused_wavelength = ^{cfg_onu_wavelength, cfg_onu_moving};
 
   generate
     if (ADDRESS_W < INDEX_W) begin : narrow

@@ -35,6 +35,10 @@ localparam integer ALLOC_ENTRY_W = `DSC_ALLOC_ENTRY_W;
 localparam integer HIST_BINS = `DSC_HIST_BINS;
 localparam integer QUIET_WINDOWS = `DSC_QUIET_WINDOWS;
 localparam integer PROFILES = `DSC_PROFILES;
+localparam integer WAVELENGTH_W = `DSC_WAVELENGTH_W;
+localparam integer LOAD_W = `DSC_LOAD_W;
+localparam integer LIST_SOURCE_W = `DSC_LIST_SOURCE_W;
+localparam integer FREE_WORDS_W = `DSC_FREE_WORDS_W;
 
 // MESSAGE TYPES
 localparam [3:0] TYPE_ADVANCE = 4'd1;
@@ -59,6 +63,7 @@ localparam integer REC_FLAGS_LSB = 56;
 localparam integer REC_ONU_LSB = 48;
 localparam integer REC_PROFILE_LSB = 46;
 localparam integer REC_ALLOC_ID_LSB = 32;
+localparam integer REC_WAVELENGTH_LSB = 16;
 localparam integer REC_TAG_LSB = 0;
 
 // STROBE KINDS
@@ -96,4 +101,5 @@ localparam integer EV_TOD_ALARM = 19;
 localparam integer EV_IDLE_DROP = 20;
 localparam integer EV_STROBE_EARLY = 21;
 localparam integer EV_FLUSHED_REPORTS = 22;
+localparam integer EV_BLACKOUT_DROP = 23;
 /* verilator lint_on UNUSEDPARAM */

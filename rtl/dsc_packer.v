@@ -7,7 +7,9 @@ module dsc_packer #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer MAX_RECORDS = 1024,
     parameter integer MAX_SPLITS  = 16,
-    parameter integer CACHE_DEPTH = 4
+    parameter integer CACHE_DEPTH = 4,
+    parameter integer ONUS        = 128,
+    parameter integer WAVELENGTHS = 4
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -28,6 +30,9 @@ module dsc_packer #(
     input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_start,
     input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_length,
     input wire [`DSC_QUIET_WINDOWS*`DSC_ALLOC_ID_W-1:0] cfg_quiet_alloc_id,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WAVELENGTH_W-1:0] cfg_quiet_wavelength,
+    input wire [ONUS-1:0] cfg_onu_moving,
+    input wire [ONUS*`DSC_WORD_W-1:0] cfg_onu_tune_need,
 
     // Pinned items in start-word order
     input  wire                       s_pin_valid,
@@ -41,6 +46,7 @@ module dsc_packer #(
     input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
     input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
     input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
+    input  wire [`DSC_WAVELENGTH_W-1:0] s_pin_wavelength,
 
     // Spill of each entry for the next build
     output wire                       carry_valid,
@@ -49,7 +55,7 @@ module dsc_packer #(
 
     // Best-effort list
     output wire                         dba_start,
-    output wire [`DSC_FREE_WORDS_W-1:0] dba_capacity,
+    output wire [WAVELENGTHS*`DSC_FREE_WORDS_W-1:0] dba_capacity,
     input  wire                         s_be_valid,
     output wire                         s_be_ready,
     input  wire                         s_be_end,
@@ -59,6 +65,7 @@ module dsc_packer #(
     input  wire [   `DSC_PROFILE_W-1:0] s_be_profile,
     input  wire [      `DSC_WORD_W-1:0] s_be_words,
     input  wire                         s_be_status_request,
+    input  wire [`DSC_WAVELENGTH_W-1:0] s_be_wavelength,
     output wire                         unplaced_valid,
     output wire [     `DSC_INDEX_W-1:0] unplaced_index,
     output wire [      `DSC_WORD_W-1:0] unplaced_words,
@@ -76,6 +83,16 @@ module dsc_packer #(
     output wire                     record_write_valid,
     output wire [`DSC_RECORD_W-1:0] record_write_data,
     output wire                     record_write_pinned,
+
+    // List chosen for each strobe
+    input wire                          list_choice_valid,
+    input wire [      `DSC_FRAME_W-1:0] list_choice_frame,
+    input wire [`DSC_LIST_SOURCE_W-1:0] list_choice_source,
+
+    // Load of each wavelength
+    output wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_pinned,
+    output wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_be,
+    output wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_idle,
 
     output wire [`DSC_EVENT_COUNT-1:0] event_packer
 );
@@ -180,7 +197,29 @@ module dsc_packer #(
   end
 
   assign dba_start    = dba_start_reg;
-  assign dba_capacity = dba_capacity_reg;
+  assign dba_capacity[CAPACITY_W-1:0] = dba_capacity_reg;
+
+  generate
+    if (WAVELENGTHS > 1) begin : more_wavelengths
+      assign dba_capacity[WAVELENGTHS*CAPACITY_W-1:CAPACITY_W] = {((WAVELENGTHS - 1) * CAPACITY_W) {1'b0}};
+    end
+  endgenerate
+
+  // LOAD REPORT
+  assign load_pinned = {(WAVELENGTHS * LOAD_W) {1'b0}};
+  assign load_be = {(WAVELENGTHS * LOAD_W) {1'b0}};
+  assign load_idle = {(WAVELENGTHS * LOAD_W) {1'b0}};
+
+  wire unused_wavelength = ^{
+    s_pin_wavelength,
+    cfg_quiet_wavelength,
+    cfg_onu_moving,
+    cfg_onu_tune_need,
+    s_be_wavelength,
+    list_choice_valid,
+    list_choice_frame,
+    list_choice_source
+  };
 
   // STACK LIST RAM
   wire                 pinned_read_enable;

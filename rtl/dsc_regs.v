@@ -10,7 +10,8 @@ module dsc_regs #(
     parameter integer LOOKAHEAD = 8,
     parameter integer MAX_RECORDS = 1024,
     parameter integer REPORT_DEPTH = 1024,
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer WAVELENGTHS = 4
 ) (
     clk,
     rst_n,
@@ -78,7 +79,12 @@ module dsc_regs #(
     cfg_quiet_enable,
     cfg_quiet_start,
     cfg_quiet_length,
-    cfg_quiet_alloc_id
+    cfg_quiet_alloc_id,
+    cfg_quiet_wavelength,
+    cfg_onu_wavelength,
+    cfg_onu_moving,
+    cfg_onu_tune_need,
+    cfg_fh_wavelength
 );
 
   `include "dsc_defs.vh"
@@ -227,6 +233,11 @@ module dsc_regs #(
   output wire [QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_start;
   output wire [QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_length;
   output wire [QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
+  output wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] cfg_quiet_wavelength;
+  output wire [ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
+  output wire [ONUS-1:0] cfg_onu_moving;
+  output wire [ONUS*WORD_W-1:0] cfg_onu_tune_need;
+  output wire [FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
 
   // STATE
   reg [2:0] apb_state_reg;
@@ -792,5 +803,14 @@ module dsc_regs #(
   // Accepted and ignored: PPROT, the byte offset and the flushed-report event
   wire unused_inputs = &{1'b0, s_apb_pprot, s_apb_paddr[1:0], s_apb_penable,
                          event_pulse[EV_FLUSHED_REPORTS]};
+
+  // WAVELENGTH TABLES
+  localparam integer WAVELENGTHS_VALUE = WAVELENGTHS;
+  wire unused_wavelengths = WAVELENGTHS_VALUE[0];
+  assign cfg_quiet_wavelength = {(QUIET_WINDOWS * WAVELENGTH_W) {1'b0}};
+  assign cfg_onu_wavelength = {(ONUS * WAVELENGTH_W) {1'b0}};
+  assign cfg_onu_moving = {ONUS{1'b0}};
+  assign cfg_onu_tune_need = {(ONUS * WORD_W) {1'b0}};
+  assign cfg_fh_wavelength = {(FH_ALLOCS * WAVELENGTH_W) {1'b0}};
 
 endmodule

@@ -4,7 +4,8 @@
 
 module dsc_splitter #(
     parameter integer FH_ALLOCS  = 32,
-    parameter integer MAX_SPLITS = 16
+    parameter integer MAX_SPLITS = 16,
+    parameter integer WAVELENGTHS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +19,7 @@ module dsc_splitter #(
     input wire [FH_ALLOCS*`DSC_PROFILE_W-1:0] cfg_fh_profile,
     input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
     input wire [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
+    input wire [FH_ALLOCS*`DSC_WAVELENGTH_W-1:0] cfg_fh_wavelength,
 
     // Slot demand in entry and slot order
     input  wire                       s_slot_valid,
@@ -43,7 +45,8 @@ module dsc_splitter #(
     output wire [    `DSC_WORD_W-1:0] m_pin_cap,
     output wire [   `DSC_BYTES_W-1:0] m_pin_bytes,
     output wire [     `DSC_ONU_W-1:0] m_pin_onu,
-    output wire [ `DSC_PROFILE_W-1:0] m_pin_profile
+    output wire [ `DSC_PROFILE_W-1:0] m_pin_profile,
+    output wire [`DSC_WAVELENGTH_W-1:0] m_pin_wavelength
 );
 
   `include "dsc_defs.vh"
@@ -619,7 +622,12 @@ module dsc_splitter #(
       .out_end_taken (out_end_taken)
   );
 
+  assign m_pin_wavelength = {WAVELENGTH_W{1'b0}};
+  localparam integer WAVELENGTHS_VALUE = WAVELENGTHS;
+  wire unused_wavelengths = WAVELENGTHS_VALUE[0];
+
   wire unused_splitter = ^{
+    cfg_fh_wavelength,
     s6_placed[BYTES_W:ITEM_BYTES_W],
     s3_room[WORD_W],
     s5_excess_sum[DELTA_W-2:BYTES_W]

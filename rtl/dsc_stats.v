@@ -3,7 +3,8 @@
 `include "dsc_widths.vh"
 
 module dsc_stats #(
-    parameter integer ALLOCS = 512
+    parameter integer ALLOCS = 512,
+    parameter integer WAVELENGTHS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,6 +31,14 @@ module dsc_stats #(
     input wire                              wait_valid,
     input wire [$clog2(`DSC_HIST_BINS)-1:0] wait_bin,
     input wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
+
+    // Load of each wavelength
+    input wire                                build_done,
+    input wire [             `DSC_FRAME_W-1:0] build_frame,
+    input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_pinned,
+    input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_be,
+    input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_idle,
+    input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_unserved,
 
     // Counter readout
     input  wire                       readout_request,
@@ -304,5 +313,7 @@ module dsc_stats #(
   assign init_done_stats = granted_init_done & used_init_done;
   assign readout_ack     = ack_reg;
   assign readout_data    = data_reg;
+
+  wire unused_load = ^{build_done, build_frame, load_pinned, load_be, load_idle, load_unserved};
 
 endmodule

@@ -10,7 +10,8 @@ module dsc_top #(
     parameter integer LOOKAHEAD = 8,
     parameter integer MAX_RECORDS = 1024,
     parameter integer REPORT_DEPTH = 1024,
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer WAVELENGTHS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -89,6 +90,11 @@ module dsc_top #(
   wire [    QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_start;
   wire [    QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_length;
   wire [QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
+  wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] cfg_quiet_wavelength;
+  wire [ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
+  wire [ONUS-1:0] cfg_onu_moving;
+  wire [ONUS*WORD_W-1:0] cfg_onu_tune_need;
+  wire [FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
 
   // Alloc-ID table read port (active copy)
   wire                                alloc_rd_enable;
@@ -227,10 +233,11 @@ module dsc_top #(
   wire [                 BYTES_W-1:0] pin_bytes;
   wire [                   ONU_W-1:0] pin_onu;
   wire [               PROFILE_W-1:0] pin_profile;
+  wire [            WAVELENGTH_W-1:0] pin_wavelength;
 
   // Best-effort list between DBA and packer
   wire                                dba_start;
-  wire [                        31:0] dba_capacity;
+  wire [WAVELENGTHS*FREE_WORDS_W-1:0] dba_capacity;
   wire                                be_valid;
   wire                                be_ready;
   wire                                be_end;
@@ -240,6 +247,7 @@ module dsc_top #(
   wire [               PROFILE_W-1:0] be_profile;
   wire [                  WORD_W-1:0] be_words;
   wire                                be_status_request;
+  wire [            WAVELENGTH_W-1:0] be_wavelength;
   wire                                unplaced_valid;
   wire [                 INDEX_W-1:0] unplaced_index;
   wire [                  WORD_W-1:0] unplaced_words;
@@ -269,11 +277,27 @@ module dsc_top #(
   wire [                         1:0] list_source;
   wire                                build_discard;
 
+  // List chosen for each strobe, to the packer
+  wire                                list_choice_valid;
+  wire [                 FRAME_W-1:0] list_choice_frame;
+  wire [           LIST_SOURCE_W-1:0] list_choice_source;
+
+  // Load of each wavelength
+  wire [      WAVELENGTHS*LOAD_W-1:0] load_pinned;
+  wire [      WAVELENGTHS*LOAD_W-1:0] load_be;
+  wire [      WAVELENGTHS*LOAD_W-1:0] load_idle;
+  wire [      WAVELENGTHS*LOAD_W-1:0] load_unserved;
+
   assign init_done = init_done_regs & init_done_predictor & init_done_packer & init_done_emitter &
       init_done_ledger & init_done_dba & init_done_stats;
 
   assign event_pulse = event_regs | event_timebase | event_ingest | event_predictor |
       event_packer | event_emitter | event_ledger | event_dba;
+
+  // Tied until the emitter reports its choice
+  assign list_choice_valid  = 1'b0;
+  assign list_choice_frame  = {FRAME_W{1'b0}};
+  assign list_choice_source = {LIST_SOURCE_W{1'b0}};
 
   // REGISTERS
   dsc_regs #(
@@ -284,7 +308,8 @@ module dsc_top #(
       .LOOKAHEAD(LOOKAHEAD),
       .MAX_RECORDS(MAX_RECORDS),
       .REPORT_DEPTH(REPORT_DEPTH),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS(WAVELENGTHS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -352,7 +377,12 @@ module dsc_top #(
       .cfg_quiet_enable(cfg_quiet_enable),
       .cfg_quiet_start(cfg_quiet_start),
       .cfg_quiet_length(cfg_quiet_length),
-      .cfg_quiet_alloc_id(cfg_quiet_alloc_id)
+      .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_wavelength(cfg_onu_wavelength),
+      .cfg_onu_moving(cfg_onu_moving),
+      .cfg_onu_tune_need(cfg_onu_tune_need),
+      .cfg_fh_wavelength(cfg_fh_wavelength)
   );
 
   // TIME BASE AND FRAME SEQUENCER
@@ -527,7 +557,8 @@ module dsc_top #(
   // MICRO-TDM SPLITTER
   dsc_splitter #(
       .FH_ALLOCS (FH_ALLOCS),
-      .MAX_SPLITS(MAX_SPLITS)
+      .MAX_SPLITS(MAX_SPLITS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) u_splitter (
       .clk(clk),
       .rst_n(rst_n),
@@ -539,6 +570,7 @@ module dsc_top #(
       .cfg_fh_profile(cfg_fh_profile),
       .cfg_fh_fixed_words(cfg_fh_fixed_words),
       .cfg_profile_overhead(cfg_profile_overhead),
+      .cfg_fh_wavelength(cfg_fh_wavelength),
       .s_slot_valid(slot_valid),
       .s_slot_ready(slot_ready),
       .s_slot_end(slot_end),
@@ -558,14 +590,17 @@ module dsc_top #(
       .m_pin_cap(pin_cap),
       .m_pin_bytes(pin_bytes),
       .m_pin_onu(pin_onu),
-      .m_pin_profile(pin_profile)
+      .m_pin_profile(pin_profile),
+      .m_pin_wavelength(pin_wavelength)
   );
 
   // TIMELINE PACKER
   dsc_packer #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_SPLITS (MAX_SPLITS),
-      .MAX_RECORDS(MAX_RECORDS)
+      .MAX_RECORDS(MAX_RECORDS),
+      .ONUS(ONUS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) u_packer (
       .clk(clk),
       .rst_n(rst_n),
@@ -582,6 +617,9 @@ module dsc_top #(
       .cfg_quiet_start(cfg_quiet_start),
       .cfg_quiet_length(cfg_quiet_length),
       .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_moving(cfg_onu_moving),
+      .cfg_onu_tune_need(cfg_onu_tune_need),
       .s_pin_valid(pin_valid),
       .s_pin_ready(pin_ready),
       .s_pin_end(pin_end),
@@ -593,6 +631,7 @@ module dsc_top #(
       .s_pin_bytes(pin_bytes),
       .s_pin_onu(pin_onu),
       .s_pin_profile(pin_profile),
+      .s_pin_wavelength(pin_wavelength),
       .carry_valid(packer_carry_valid),
       .carry_index(packer_carry_index),
       .carry_bytes(packer_carry_bytes),
@@ -607,6 +646,7 @@ module dsc_top #(
       .s_be_profile(be_profile),
       .s_be_words(be_words),
       .s_be_status_request(be_status_request),
+      .s_be_wavelength(be_wavelength),
       .unplaced_valid(unplaced_valid),
       .unplaced_index(unplaced_index),
       .unplaced_words(unplaced_words),
@@ -620,6 +660,12 @@ module dsc_top #(
       .record_write_valid(record_write_valid),
       .record_write_data(record_write_data),
       .record_write_pinned(record_write_pinned),
+      .list_choice_valid(list_choice_valid),
+      .list_choice_frame(list_choice_frame),
+      .list_choice_source(list_choice_source),
+      .load_pinned(load_pinned),
+      .load_be(load_be),
+      .load_idle(load_idle),
       .event_packer(event_packer)
   );
 
@@ -628,7 +674,8 @@ module dsc_top #(
       .ONUS(ONUS),
       .ALLOCS(ALLOCS),
       .FH_ALLOCS(FH_ALLOCS),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS(WAVELENGTHS)
   ) u_dba (
       .clk(clk),
       .rst_n(rst_n),
@@ -637,6 +684,8 @@ module dsc_top #(
       .build_start(build_start),
       .build_frame(build_frame),
       .cfg_onu_active(cfg_onu_active),
+      .cfg_onu_wavelength(cfg_onu_wavelength),
+      .cfg_onu_moving(cfg_onu_moving),
       .cfg_poll_words(cfg_poll_words),
       .cfg_poll_interval(cfg_poll_interval),
       .cfg_profile_overhead(cfg_profile_overhead),
@@ -658,12 +707,14 @@ module dsc_top #(
       .m_be_profile(be_profile),
       .m_be_words(be_words),
       .m_be_status_request(be_status_request),
+      .m_be_wavelength(be_wavelength),
       .unplaced_valid(unplaced_valid),
       .unplaced_index(unplaced_index),
       .unplaced_words(unplaced_words),
       .placed_valid(placed_valid),
       .placed_index(placed_index),
       .placed_words(placed_words),
+      .load_unserved(load_unserved),
       .event_dba(event_dba)
   );
 
@@ -761,7 +812,8 @@ module dsc_top #(
 
   // STATISTICS
   dsc_stats #(
-      .ALLOCS(ALLOCS)
+      .ALLOCS(ALLOCS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) u_stats (
       .clk(clk),
       .rst_n(rst_n),
@@ -779,6 +831,12 @@ module dsc_top #(
       .wait_valid(wait_valid),
       .wait_bin(wait_bin),
       .wait_bytes(wait_bytes),
+      .build_done(build_done),
+      .build_frame(build_frame),
+      .load_pinned(load_pinned),
+      .load_be(load_be),
+      .load_idle(load_idle),
+      .load_unserved(load_unserved),
       .readout_request(readout_request),
       .readout_address(readout_address),
       .readout_ack(stats_readout_ack),

@@ -45,11 +45,13 @@
 `define DSC_FLAGS_W 8
 `define DSC_LIST_SOURCE_W 2
 `define DSC_FREE_WORDS_W 32
+`define DSC_WAVELENGTH_W 2
+`define DSC_LOAD_W 32
 
 // TABLE SIZES
 `define DSC_HIST_BINS 16
 `define DSC_QUIET_WINDOWS 4
 `define DSC_PROFILES 4
-`define DSC_EVENT_COUNT 23
+`define DSC_EVENT_COUNT 24
 
 `endif

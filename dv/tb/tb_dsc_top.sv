@@ -8,7 +8,8 @@ module tb_dsc_top #(
     parameter integer LOOKAHEAD = 8,
     parameter integer MAX_RECORDS = 1024,
     parameter integer REPORT_DEPTH = 1024,
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer WAVELENGTHS = 4
 );
 
   import dsc_tb_pkg::*;
@@ -66,7 +67,8 @@ module tb_dsc_top #(
       .LOOKAHEAD     (LOOKAHEAD),
       .MAX_RECORDS   (MAX_RECORDS),
       .REPORT_DEPTH  (REPORT_DEPTH),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS   (WAVELENGTHS)
   )
 `endif
   dut (
