@@ -92,7 +92,7 @@ VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 VCOV_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 PYTHON ?= python3
 
-.PHONY: all lint elab synth pnr gls test vtest coverage mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
+.PHONY: all lint elab synth pnr pnr-units gls test vtest coverage mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -186,20 +186,30 @@ synth-%: FORCE
 	$(call synth_command,$(if $(filter $*,$(BUILDS)),$(TOP),$*),$(if $(filter $*,$(BUILDS)),-f rtl/build_$*.f,-f rtl/dsc.f),$(BUILD_DIR)/synth/$*,$(MACRO_MODELS))
 
 # PLACE AND ROUTE
-# The default build is about 320,000 cells, so the small build is laid out
-# whole from the same config and constraints; make synth still synthesizes
-# and times the default build. The layout's timing decides, so a miss by the
-# synthesis estimate is only reported here. Each step can be rerun alone on
-# the files of the one before.
-PNR_BUILDS := small
+# The default build is about 330,000 cells, so the small four-wavelength
+# build is laid out whole, and the units that the small builds shrink most
+# are laid out alone at their default parameters, those of the default build.
+# Both take the same config and constraints, and make synth still synthesizes
+# and times the whole default build. A NAME of pnr-NAME is a build or a unit.
+# The layout's timing decides, so a miss by the synthesis estimate is only
+# reported here. Each step can be rerun alone on the files of the one before.
+PNR_BUILDS := small4
+PNR_UNITS := dsc_predictor dsc_ledger dsc_splitter dsc_packer
 PNR_PERIOD := 1876
 PNR_DIR := $(BUILD_DIR)/pnr
-pnr_netlist = $(PNR_DIR)/$(1)/synth/$(TOP).v
-pnr_reports = $(PNR_DIR)/$(1)/layout/reports/asap7/$(TOP)_$(1)/base
-pnr_logs = $(PNR_DIR)/$(1)/layout/logs/asap7/$(TOP)_$(1)/base
-pnr_routed = $(PNR_DIR)/$(1)/layout/results/asap7/$(TOP)_$(1)/base/6_final.v
+pnr_is_build = $(filter $(1),$(BUILDS))
+pnr_top = $(if $(call pnr_is_build,$(1)),$(TOP),$(1))
+pnr_build = $(if $(call pnr_is_build,$(1)),$(1),default)
+pnr_files = $(if $(call pnr_is_build,$(1)),-f rtl/build_$(1).f,-f rtl/dsc.f)
+pnr_nickname = $(call pnr_top,$(1))_$(call pnr_build,$(1))
+pnr_netlist = $(PNR_DIR)/$(1)/synth/$(call pnr_top,$(1)).v
+pnr_reports = $(PNR_DIR)/$(1)/layout/reports/asap7/$(call pnr_nickname,$(1))/base
+pnr_logs = $(PNR_DIR)/$(1)/layout/logs/asap7/$(call pnr_nickname,$(1))/base
+pnr_routed = $(PNR_DIR)/$(1)/layout/results/asap7/$(call pnr_nickname,$(1))/base/6_final.v
 
-pnr: $(foreach b,$(PNR_BUILDS),pnr-$(b))
+pnr: $(foreach b,$(PNR_BUILDS) $(PNR_UNITS),pnr-$(b))
+
+pnr-units: $(foreach u,$(PNR_UNITS),pnr-$(u))
 
 pnr-%: FORCE
 	$(MAKE) --no-print-directory pnr-synth-$*
@@ -209,21 +219,24 @@ pnr-%: FORCE
 
 pnr-synth-%: FORCE
 	rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/stages
-	$(call synth_command,$(TOP),-f rtl/build_$*.f,$(PNR_DIR)/$*/synth,$(MACRO_MODELS),$(abspath $(PNR_DIR)/$*/stages),report)
+	$(call synth_command,$(call pnr_top,$*),$(call pnr_files,$*),$(PNR_DIR)/$*/synth,$(MACRO_MODELS),$(abspath $(PNR_DIR)/$*/stages),report)
 
 pnr-layout-%: FORCE
-	$(call layout_command,$(PNR_DIR)/$*/layout,$(call pnr_netlist,$*),syn/dsc_top.sdc,syn/config.mk,$(TOP)_$*,DSC_BUILD=$*)
+	$(call layout_command,$(PNR_DIR)/$*/layout,$(call pnr_netlist,$*),syn/dsc_top.sdc,syn/config.mk,$(call pnr_nickname,$*),DSC_BUILD=$(call pnr_build,$*) DSC_TOP=$(call pnr_top,$*))
 
 pnr-check-%: FORCE
 	syn/check_layout.py $(call pnr_reports,$*) $(call pnr_logs,$*)/5_2_route.log --period $(PNR_PERIOD)
 
 pnr-equiv-%: FORCE
-	$(call equiv_command,$(PNR_DIR)/$*/equiv,$(TOP),$(call pnr_routed,$*),$(PNR_DIR)/$*/stages,$(MACRO_MODELS),-f rtl/build_$*.f)
+	$(call equiv_command,$(PNR_DIR)/$*/equiv,$(call pnr_top,$*),$(call pnr_routed,$*),$(PNR_DIR)/$*/stages,$(MACRO_MODELS),$(call pnr_files,$*))
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist of each laid-out build runs one top-level test from
 # unknown, with a checker that every control output is known after reset.
+# No test of the small4 build moves an ONU yet, so it runs the fronthaul path
+# test of the default build with its own parameters.
 GLS_TEST_small := fronthaul_path_small
+GLS_TEST_small4 := fronthaul_path
 GLS_TEST_default := fronthaul_path
 GLS_FILES := -f dv/models/models.f -f dv/tb/tb.f dv/gls/dsc_top_known_checker.sv
 

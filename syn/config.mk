@@ -2,11 +2,12 @@ export PLATFORM = asap7
 
 # DESIGN
 # DSC_BUILD picks one of rtl/build_<name>.f, whose -G lines become the top
-# parameters. DSC_TOP can name one unit instead of the top.
+# parameters. DSC_TOP can name one unit instead of the top, which then keeps
+# its own parameter defaults, those of the default build.
 DSC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-DSC_BUILD ?= small
+DSC_BUILD ?= small4
 DSC_TOP ?= dsc_top
-DSC_BUILD_WORDS := $(shell cat $(DSC_ROOT)/rtl/build_$(DSC_BUILD).f)
+DSC_BUILD_WORDS := $(if $(filter dsc_top,$(DSC_TOP)),$(shell cat $(DSC_ROOT)/rtl/build_$(DSC_BUILD).f))
 DSC_SOURCES := $(filter %.v,$(shell cat $(DSC_ROOT)/rtl/dsc.f))
 
 export DESIGN_NAME = $(DSC_TOP)
