@@ -37,12 +37,14 @@ One is reported as a known survivor:
 Not built or not run
 ====================
 
-* Place and route covers the small build only. The default build, about
-  330,000 cells, is past what one layout here takes in reasonable time, so
-  ``make pnr`` lays out the small build whole (about 136,000 cells and 74 RAM
-  macros) from the same config and constraints. No unit has been laid out at
-  the default parameters, and the default build is synthesized and timed by
-  ``make synth`` alone.
+* The default build, about 330,000 cells, is past what one layout here takes
+  in reasonable time, so it is synthesized and timed by ``make synth`` alone.
+  ``make pnr`` lays out the small four-wavelength build whole and the
+  predictor, ledger, splitter and packer alone at default parameters, from the
+  same config and constraints. The other six units are laid out only inside
+  the small builds, where their size changes little. A unit laid out alone is
+  timed against the port delays of the constraints, not against its
+  neighbours' real paths.
 * ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
   synthesized netlist of the small build. The routed netlist is proved equal
   to the RTL but not simulated.

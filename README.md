@@ -85,6 +85,7 @@ the requirements.
 | layout, small build, BC corner | setup +421.9 ps, hold +14.6 ps | no negative slack | `make pnr` |
 | layout, small build | 169,632 cells and 74 RAM macros, 56,775 um2 of cells, die 427.4 um square, 178,184 nets, 0 unrouted, 0 DRC | every net routed, no DRC | `make pnr` |
 | routed netlist against the RTL | equivalent | equivalent | `make pnr` |
+| layout, `dsc_predictor` alone, default parameters | WC setup +138.1 ps, hold +48.9 ps; BC setup +467.3 ps, hold +19.8 ps; 43,883 cells and 46 RAM macros, 32,671 um2 with the macros, die 328.5 um square, 49,001 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-dsc_predictor` |
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls` |
 | line and branch coverage | 99.7% of lines (5,165 of 5,178), 99.3% of branches (2,037 of 2,052); 61 of 61 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 5 to 23) | proved or bounded with depth | `make formal` |
