@@ -48,6 +48,11 @@ export PLACE_DENSITY = 0.55
 # leaves room for those wires to turn up to M5 beside the macro.
 export MACRO_PLACE_HALO = 4 4
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps over zero, because detailed routing comes after
+# the last repair and its wires left the fast corner 1 ps short on the ledger.
+export HOLD_SLACK_MARGIN = 20
+
 # ROUTING
 # M5 is kept off the macro pin columns before global routing.
 export PRE_GLOBAL_ROUTE_TCL = $(DSC_ROOT)/syn/macro_pins.tcl
