@@ -49,8 +49,11 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
-# Hold is repaired to 20 ps over zero, because detailed routing comes after
-# the last repair and its wires left the fast corner 1 ps short on the ledger.
+# Setup and hold are repaired to 20 ps over zero, because detailed routing
+# comes after the last repair and its wires cost the ledger 1 ps of hold at
+# the fast corner, and then 13 ps of setup at the slow one where hold buffers
+# had taken the setup slack.
+export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
 
 # ROUTING
