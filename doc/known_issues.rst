@@ -42,9 +42,8 @@ Not built or not run
   ``make pnr`` lays out the small four-wavelength build whole and the
   predictor, ledger, splitter and packer alone at default parameters, from the
   same config and constraints. The other six units are laid out only inside
-  the small builds, where their size changes little. A unit laid out alone is
-  timed against the port delays of the constraints, not against its
-  neighbours' real paths.
+  the small four-wavelength build. A unit laid out alone is timed against the
+  port delays of the constraints, not against its neighbours' real paths.
 * ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
   synthesized netlist of the small build. The routed netlist is proved equal
   to the RTL but not simulated.
