@@ -114,15 +114,17 @@ module dsc_regs #(
   localparam [3:0] REG_BUILD_CYCLES = 4'd11;
   localparam [3:0] REG_IRQ_STATUS = 4'd12;
   localparam [3:0] REG_IRQ_ENABLE = 4'd13;
+  localparam [3:0] REG_PARAM3 = 4'd14;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h4453_4331;
   localparam [DATA_W-1:0] PARAM0_VALUE = ALLOCS * 65536 + ONUS;
   localparam [DATA_W-1:0] PARAM1_VALUE = OUTCOME_FRAMES * 16777216 + LOOKAHEAD * 65536 +
       MAX_SPLITS * 256 + FH_ALLOCS;
   localparam [DATA_W-1:0] PARAM2_VALUE = REPORT_DEPTH * 65536 + MAX_RECORDS;
+  localparam [DATA_W-1:0] PARAM3_VALUE = WAVELENGTHS;
 
   // IRQ STATUS BITS
-  localparam integer IRQ_BITS = 12;
+  localparam integer IRQ_BITS = 13;
   localparam integer IRQ_ADV_DROP = 0;
   localparam integer IRQ_ADV_LATE = 1;
   localparam integer IRQ_STS_DROP = 2;
@@ -135,8 +137,9 @@ module dsc_regs #(
   localparam integer IRQ_COMMIT_DONE = 9;
   localparam integer IRQ_STROBE_EARLY = 10;
   localparam integer IRQ_IDLE_DROP = 11;
+  localparam integer IRQ_BLACKOUT_DROP = 12;
 
-  localparam integer REASONS = 7;
+  localparam integer REASONS = 8;
 
   // APB STATES
   localparam [2:0] AP_IDLE = 3'd0;
@@ -304,6 +307,9 @@ module dsc_regs #(
   wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
   wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start;
   wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_length;
+  wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] shadow_quiet_wavelength;
+  wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
+  wire [ONUS*WORD_W-1:0] shadow_onu_tune_words;
 
   // ADDRESS DECODE
   wire [ADDR_W-1:0] address = {s_apb_paddr[ADDR_W-1:2], 2'b00};
@@ -318,11 +324,15 @@ module dsc_regs #(
   wire histogram_region = address[15:6] == 10'h038;
   wire stats_region = address[15:14] == 2'b10;
   wire alloc_region = address[15:13] == 3'b001;
+  wire load_region = address[15:6] == 10'h048;  // 0x1200 to 0x123F
+  wire load_frame_address = address[15:2] == 14'h0490;  // 0x1240
 
   wire error_mapped = error_region && ({26'd0, address[7:2]} < EVENT_COUNT);
   wire ledger_mapped = ledger_region && ({27'd0, address[8:4]} < FH_ALLOCS);
   wire stats_mapped = stats_region && ({23'd0, address[13:5]} < ALLOCS) && (address[4:2] < 3'd6);
-  wire counter_mapped = error_mapped | ledger_mapped | histogram_region | stats_mapped;
+  wire load_mapped = (load_region && ({30'd0, address[5:4]} < WAVELENGTHS)) | load_frame_address;
+  wire counter_mapped = error_mapped | ledger_mapped | histogram_region | stats_mapped |
+      load_mapped;
   wire alloc_mapped = alloc_region && ({23'd0, address[12:4]} < ALLOCS) && (address[3:2] != 2'd3);
 
   reg control_mapped;
@@ -347,8 +357,7 @@ module dsc_regs #(
         control_writable = 1'b1;
         control_data = commit_frame_reg;
       end
-      REG_COMMIT_STATUS:
-      control_data = {epoch_reg, 1'b0, reasons_reg, 6'd0, refused_reg, pending_reg};
+      REG_COMMIT_STATUS: control_data = {epoch_reg, reasons_reg, 6'd0, refused_reg, pending_reg};
       REG_CURRENT_FRAME: control_data = current_frame;
       REG_TOD_OFFSET: control_data = tod_offset;
       REG_TOD_THRESHOLD: begin
@@ -364,6 +373,7 @@ module dsc_regs #(
         control_writable = 1'b1;
         control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
       end
+      REG_PARAM3: control_data = PARAM3_VALUE;
       default: control_mapped = 1'b0;
     endcase
   end
@@ -529,6 +539,7 @@ module dsc_regs #(
     irq_set[IRQ_COMMIT_DONE] = switch_apply;
     irq_set[IRQ_STROBE_EARLY] = event_pulse[EV_STROBE_EARLY];
     irq_set[IRQ_IDLE_DROP] = event_pulse[EV_IDLE_DROP];
+    irq_set[IRQ_BLACKOUT_DROP] = event_pulse[EV_BLACKOUT_DROP];
   end
 
   always @(posedge clk) begin
@@ -598,6 +609,8 @@ module dsc_regs #(
   wire [WORD_W-1:0] switch_high = switch_frame_reg[FRAME_W-1:WORD_W] -
       commit_frame_reg[FRAME_W-1:WORD_W] - {{(WORD_W - 1) {1'b0}}, switch_low_reg[WORD_W]};
   wire switch_due = pending_reg & (immediate_reg | ~switch_high[WORD_W-1]);
+  // A grant with nothing switched ends the moves of the previous build
+  wire grant_without_switch = (switch_state_reg == SW_COMPARE) & ~commit_hold & ~switch_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -679,6 +692,8 @@ module dsc_regs #(
       .write_data(write_data_reg),
       .prepare(switch_state_reg == SW_PREPARE),
       .apply(switch_apply),
+      .apply_moves(serving_request_reg),
+      .clear_moves(grant_without_switch),
       .shadow_frame_length(shadow_frame_length),
       .shadow_ratio_num(shadow_ratio_num),
       .shadow_ratio_den(shadow_ratio_den),
@@ -693,10 +708,13 @@ module dsc_regs #(
       .shadow_fh_profile(shadow_fh_profile),
       .shadow_onu_active(shadow_onu_active),
       .shadow_onu_eqd(shadow_onu_eqd),
+      .shadow_onu_wavelength(shadow_onu_wavelength),
+      .shadow_onu_tune_words(shadow_onu_tune_words),
       .shadow_profile_overhead(shadow_profile_overhead),
       .shadow_quiet_enable(shadow_quiet_enable),
       .shadow_quiet_start(shadow_quiet_start),
       .shadow_quiet_length(shadow_quiet_length),
+      .shadow_quiet_wavelength(shadow_quiet_wavelength),
       .cfg_frame_length(cfg_frame_length),
       .cfg_ratio_num(cfg_ratio_num),
       .cfg_ratio_den(cfg_ratio_den),
@@ -724,14 +742,20 @@ module dsc_regs #(
       .cfg_quiet_enable(cfg_quiet_enable),
       .cfg_quiet_start(cfg_quiet_start),
       .cfg_quiet_length(cfg_quiet_length),
-      .cfg_quiet_alloc_id(cfg_quiet_alloc_id)
+      .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_wavelength(cfg_onu_wavelength),
+      .cfg_onu_moving(cfg_onu_moving),
+      .cfg_onu_tune_need(cfg_onu_tune_need),
+      .cfg_fh_wavelength(cfg_fh_wavelength)
   );
 
   // COMMIT CHECKS
   dsc_regs_check #(
       .ONUS(ONUS),
       .FH_ALLOCS(FH_ALLOCS),
-      .MAX_SPLITS(MAX_SPLITS)
+      .MAX_SPLITS(MAX_SPLITS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -756,6 +780,12 @@ module dsc_regs #(
       .shadow_quiet_enable(shadow_quiet_enable),
       .shadow_quiet_start(shadow_quiet_start),
       .shadow_quiet_length(shadow_quiet_length),
+      .shadow_quiet_wavelength(shadow_quiet_wavelength),
+      .shadow_onu_wavelength(shadow_onu_wavelength),
+      .shadow_onu_tune_words(shadow_onu_tune_words),
+      .active_frame_length(cfg_frame_length),
+      .active_onu_eqd(cfg_onu_eqd),
+      .active_onu_wavelength(cfg_onu_wavelength),
       .done(check_done),
       .reasons(check_reasons)
   );
@@ -803,14 +833,5 @@ module dsc_regs #(
   // Accepted and ignored: PPROT, the byte offset and the flushed-report event
   wire unused_inputs = &{1'b0, s_apb_pprot, s_apb_paddr[1:0], s_apb_penable,
                          event_pulse[EV_FLUSHED_REPORTS]};
-
-  // WAVELENGTH TABLES
-  localparam integer WAVELENGTHS_VALUE = WAVELENGTHS;
-  wire unused_wavelengths = WAVELENGTHS_VALUE[0];
-  assign cfg_quiet_wavelength = {(QUIET_WINDOWS * WAVELENGTH_W) {1'b0}};
-  assign cfg_onu_wavelength = {(ONUS * WAVELENGTH_W) {1'b0}};
-  assign cfg_onu_moving = {ONUS{1'b0}};
-  assign cfg_onu_tune_need = {(ONUS * WORD_W) {1'b0}};
-  assign cfg_fh_wavelength = {(FH_ALLOCS * WAVELENGTH_W) {1'b0}};
 
 endmodule

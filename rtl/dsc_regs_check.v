@@ -5,7 +5,8 @@
 module dsc_regs_check #(
     parameter integer ONUS = 128,
     parameter integer FH_ALLOCS = 32,
-    parameter integer MAX_SPLITS = 16
+    parameter integer MAX_SPLITS = 16,
+    parameter integer WAVELENGTHS = 4
 ) (
     clk,
     rst_n,
@@ -26,10 +27,16 @@ module dsc_regs_check #(
     shadow_fh_profile,
     shadow_onu_active,
     shadow_onu_eqd,
+    shadow_onu_wavelength,
+    shadow_onu_tune_words,
     shadow_profile_overhead,
     shadow_quiet_enable,
     shadow_quiet_start,
     shadow_quiet_length,
+    shadow_quiet_wavelength,
+    active_frame_length,
+    active_onu_eqd,
+    active_onu_wavelength,
     done,
     reasons
 );
@@ -44,7 +51,8 @@ module dsc_regs_check #(
   localparam integer REASON_ONU = 4;
   localparam integer REASON_QUIET = 5;
   localparam integer REASON_SCALAR = 6;
-  localparam integer REASONS = 7;
+  localparam integer REASON_TUNING = 7;
+  localparam integer REASONS = 8;
 
   // WALK SHAPE
   localparam integer ONU_LANES = (ONUS + 31) / 32;
@@ -77,6 +85,12 @@ module dsc_regs_check #(
   input wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
   input wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start;
   input wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_length;
+  input wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] shadow_quiet_wavelength;
+  input wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
+  input wire [ONUS*WORD_W-1:0] shadow_onu_tune_words;
+  input wire [WORD_W-1:0] active_frame_length;
+  input wire [ONUS*WORD_W-1:0] active_onu_eqd;
+  input wire [ONUS*WAVELENGTH_W-1:0] active_onu_wavelength;
   output reg done;
   output reg [REASONS-1:0] reasons;
 
@@ -117,6 +131,10 @@ module dsc_regs_check #(
   reg [OVERHEAD_W-1:0] s1_overhead_reg;
   reg [ONU_LANES-1:0] s1_onu_active_reg;
   reg [ONU_LANES*WORD_W-1:0] s1_onu_eqd_reg;
+  reg [ONU_LANES*WORD_W-1:0] s1_onu_active_eqd_reg;
+  reg [ONU_LANES*WORD_W-1:0] s1_onu_tune_reg;
+  reg [ONU_LANES*WAVELENGTH_W-1:0] s1_onu_wavelength_reg;
+  reg [ONU_LANES-1:0] s1_onu_moving_reg;
 
   // Entry and ONU selects are AND-OR trees, so no index reaches past a table
   reg step_enable;
@@ -128,6 +146,11 @@ module dsc_regs_check #(
   reg [PROFILE_W-1:0] step_profile;
   reg [ONU_LANES-1:0] step_onu_active;
   reg [ONU_LANES*WORD_W-1:0] step_onu_eqd;
+  reg [ONU_LANES*WORD_W-1:0] step_onu_active_eqd;
+  reg [ONU_LANES*WORD_W-1:0] step_onu_tune;
+  reg [ONU_LANES*WAVELENGTH_W-1:0] step_onu_wavelength;
+  reg [ONU_LANES*WAVELENGTH_W-1:0] step_onu_active_wavelength;
+  reg [ONU_LANES-1:0] step_onu_moving;
   reg step_selected;
   wire step_is_fh = {{(32 - STEP_W) {1'b0}}, step_reg} < FH_ALLOCS;
 
@@ -154,6 +177,10 @@ module dsc_regs_check #(
     end
     step_onu_active = {ONU_LANES{1'b0}};
     step_onu_eqd = {(ONU_LANES * WORD_W) {1'b0}};
+    step_onu_active_eqd = {(ONU_LANES * WORD_W) {1'b0}};
+    step_onu_tune = {(ONU_LANES * WORD_W) {1'b0}};
+    step_onu_wavelength = {(ONU_LANES * WAVELENGTH_W) {1'b0}};
+    step_onu_active_wavelength = {(ONU_LANES * WAVELENGTH_W) {1'b0}};
     for (i = 0; i < ONU_GROUPS; i = i + 1) begin
       step_selected = {{(32 - STEP_W) {1'b0}}, step_reg} == i;
       for (j = 0; j < ONU_LANES; j = j + 1) begin
@@ -162,8 +189,23 @@ module dsc_regs_check #(
               (step_selected & shadow_onu_active[i*ONU_LANES+j]);
           step_onu_eqd[j*WORD_W+:WORD_W] = step_onu_eqd[j*WORD_W+:WORD_W] |
               ({WORD_W{step_selected}} & shadow_onu_eqd[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+          step_onu_active_eqd[j*WORD_W+:WORD_W] = step_onu_active_eqd[j*WORD_W+:WORD_W] |
+              ({WORD_W{step_selected}} & active_onu_eqd[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+          step_onu_tune[j*WORD_W+:WORD_W] = step_onu_tune[j*WORD_W+:WORD_W] |
+              ({WORD_W{step_selected}} & shadow_onu_tune_words[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+          step_onu_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] =
+              step_onu_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] | ({WAVELENGTH_W{step_selected}} &
+              shadow_onu_wavelength[(i*ONU_LANES+j)*WAVELENGTH_W+:WAVELENGTH_W]);
+          step_onu_active_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] =
+              step_onu_active_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] |
+              ({WAVELENGTH_W{step_selected}} &
+               active_onu_wavelength[(i*ONU_LANES+j)*WAVELENGTH_W+:WAVELENGTH_W]);
         end
       end
+    end
+    for (j = 0; j < ONU_LANES; j = j + 1) begin
+      step_onu_moving[j] = step_onu_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] !=
+          step_onu_active_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W];
     end
   end
 
@@ -183,6 +225,10 @@ module dsc_regs_check #(
       s1_overhead_reg <= {OVERHEAD_W{1'b0}};
       s1_onu_active_reg <= {ONU_LANES{1'b0}};
       s1_onu_eqd_reg <= {(ONU_LANES * WORD_W) {1'b0}};
+      s1_onu_active_eqd_reg <= {(ONU_LANES * WORD_W) {1'b0}};
+      s1_onu_tune_reg <= {(ONU_LANES * WORD_W) {1'b0}};
+      s1_onu_wavelength_reg <= {(ONU_LANES * WAVELENGTH_W) {1'b0}};
+      s1_onu_moving_reg <= {ONU_LANES{1'b0}};
     end else begin
       s1_valid_reg <= issuing_reg;
       s1_last_reg <= issuing_reg && ({{(32 - STEP_W) {1'b0}}, step_reg} == STEPS - 1);
@@ -198,6 +244,11 @@ module dsc_regs_check #(
       s1_overhead_reg <= shadow_profile_overhead[step_profile*OVERHEAD_W+:OVERHEAD_W];
       s1_onu_active_reg <= issuing_reg ? step_onu_active : {ONU_LANES{1'b0}};
       s1_onu_eqd_reg <= step_onu_eqd;
+      s1_onu_active_eqd_reg <= step_onu_active_eqd;
+      s1_onu_tune_reg <= step_onu_tune;
+      s1_onu_wavelength_reg <= issuing_reg ? step_onu_wavelength :
+          {(ONU_LANES * WAVELENGTH_W) {1'b0}};
+      s1_onu_moving_reg <= issuing_reg ? step_onu_moving : {ONU_LANES{1'b0}};
     end
   end
 
@@ -232,7 +283,9 @@ module dsc_regs_check #(
     onu_bad_next = 1'b0;
     for (j = 0; j < ONU_LANES; j = j + 1) begin
       onu_bad_next = onu_bad_next |
-          (s1_onu_active_reg[j] && (s1_onu_eqd_reg[j*WORD_W+:WORD_W] > shadow_frame_length));
+          (s1_onu_active_reg[j] && (s1_onu_eqd_reg[j*WORD_W+:WORD_W] > shadow_frame_length)) |
+          ({{(32 - WAVELENGTH_W) {1'b0}}, s1_onu_wavelength_reg[j*WAVELENGTH_W+:WAVELENGTH_W]} >=
+           WAVELENGTHS);
     end
   end
 
@@ -305,9 +358,68 @@ module dsc_regs_check #(
     end
   end
 
+  // TUNING TIME OF MOVING ONUS
+  // Rise of EQD, then TUNE_WORDS plus the rise, then the compare, one add per stage.
+  reg [ONU_LANES-1:0] t2_moving_reg;
+  reg [ONU_LANES*WORD_W-1:0] t2_rise_reg;
+  reg [ONU_LANES*WORD_W-1:0] t2_tune_reg;
+  reg [ONU_LANES-1:0] t3_moving_reg;
+  reg [ONU_LANES*(WORD_W+1)-1:0] t3_need_reg;
+  reg [WORD_W-1:0] tune_limit_reg;  // smaller of the active and the shadow FL
+  wire [ONU_LANES*(WORD_W+1)-1:0] rise_next;
+  reg tuning_bad_next;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < ONU_LANES; lane = lane + 1) begin : tune_lane
+      assign rise_next[lane*(WORD_W+1)+:WORD_W+1] =
+          {1'b0, s1_onu_eqd_reg[lane*WORD_W+:WORD_W]} -
+          {1'b0, s1_onu_active_eqd_reg[lane*WORD_W+:WORD_W]};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          t2_rise_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t2_tune_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t3_need_reg[lane*(WORD_W+1)+:WORD_W+1] <= {(WORD_W + 1) {1'b0}};
+        end else begin
+          // A fall of EQD counts as no rise
+          t2_rise_reg[lane*WORD_W+:WORD_W] <= rise_next[lane*(WORD_W+1)+WORD_W] ?
+              {WORD_W{1'b0}} : rise_next[lane*(WORD_W+1)+:WORD_W];
+          t2_tune_reg[lane*WORD_W+:WORD_W] <= s1_onu_tune_reg[lane*WORD_W+:WORD_W];
+          t3_need_reg[lane*(WORD_W+1)+:WORD_W+1] <= {1'b0, t2_tune_reg[lane*WORD_W+:WORD_W]} +
+              {1'b0, t2_rise_reg[lane*WORD_W+:WORD_W]};
+        end
+      end
+    end
+  endgenerate
+
+  always @* begin
+    tuning_bad_next = 1'b0;
+    for (j = 0; j < ONU_LANES; j = j + 1) begin
+      tuning_bad_next = tuning_bad_next | (t3_moving_reg[j] &&
+          (t3_need_reg[j*(WORD_W+1)+:WORD_W+1] > {1'b0, tune_limit_reg}));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_moving_reg  <= {ONU_LANES{1'b0}};
+      t3_moving_reg  <= {ONU_LANES{1'b0}};
+      tune_limit_reg <= {WORD_W{1'b0}};
+    end else begin
+      t2_moving_reg <= s1_onu_moving_reg;
+      t3_moving_reg <= t2_moving_reg;
+      if (start) begin
+        tune_limit_reg <= (active_frame_length < shadow_frame_length) ? active_frame_length :
+            shadow_frame_length;
+      end
+    end
+  end
+
   // FRONTHAUL AND ONU VERDICT
   reg fronthaul_bad_reg;
   reg onu_bad_reg;
+  reg tuning_bad_reg;
   reg walk_done_reg;
   wire span_over = span_check_reg[SPAN_STAGES] &&
       (span_sum_reg[SPAN_STAGES] >= {{(SPAN_W - WORD_W) {1'b0}}, shadow_frame_length});
@@ -316,15 +428,20 @@ module dsc_regs_check #(
     if (!rst_n) begin
       fronthaul_bad_reg <= 1'b0;
       onu_bad_reg <= 1'b0;
+      tuning_bad_reg <= 1'b0;
       walk_done_reg <= 1'b0;
     end else if (start) begin
       fronthaul_bad_reg <= 1'b0;
       onu_bad_reg <= 1'b0;
+      tuning_bad_reg <= 1'b0;
       walk_done_reg <= 1'b0;
     end else begin
       walk_done_reg <= span_valid_reg[SPAN_STAGES] && span_last_reg[SPAN_STAGES];
       if (s2_valid_reg && s2_onu_bad_reg) begin
         onu_bad_reg <= 1'b1;
+      end
+      if (tuning_bad_next) begin
+        tuning_bad_reg <= 1'b1;
       end
       if (s2_valid_reg && (s2_field_bad_reg || (|s2_alias_reg))) begin
         fronthaul_bad_reg <= 1'b1;
@@ -353,12 +470,17 @@ module dsc_regs_check #(
 
   always @* begin
     quiet_bad_next = 1'b0;
+    // A later window of the same wavelength must start at or after the end of this one
     for (i = 0; i < QUIET_WINDOWS; i = i + 1) begin
       if (shadow_quiet_enable[i]) begin
         quiet_bad_next = quiet_bad_next | quiet_empty_reg[i] |
-            (quiet_end_reg[i] > {1'b0, shadow_frame_length});
+            (quiet_end_reg[i] > {1'b0, shadow_frame_length}) |
+            ({{(32 - WAVELENGTH_W) {1'b0}},
+              shadow_quiet_wavelength[i*WAVELENGTH_W+:WAVELENGTH_W]} >= WAVELENGTHS);
         for (j = i + 1; j < QUIET_WINDOWS; j = j + 1) begin
           quiet_bad_next = quiet_bad_next | (shadow_quiet_enable[j] &&
+              (shadow_quiet_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] ==
+               shadow_quiet_wavelength[i*WAVELENGTH_W+:WAVELENGTH_W]) &&
               (quiet_end_reg[i] > {1'b0, shadow_quiet_start[j*WORD_W+:WORD_W]}));
         end
       end
@@ -422,6 +544,7 @@ module dsc_regs_check #(
         reasons[REASON_ONU] <= onu_bad_reg;
         reasons[REASON_QUIET] <= quiet_bad_reg;
         reasons[REASON_SCALAR] <= scalar_bad_reg;
+        reasons[REASON_TUNING] <= tuning_bad_reg;
       end
     end
   end

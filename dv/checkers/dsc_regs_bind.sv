@@ -1,7 +1,9 @@
 bind dsc_regs dsc_regs_checker #(
-    .ALLOCS  (ALLOCS),
-    .CONFIG_W(468 + 106 * FH_ALLOCS + 17 * ONUS),
-    .IRQ_BITS(IRQ_BITS)
+    .ALLOCS     (ALLOCS),
+    .ONUS       (ONUS),
+    .WAVELENGTHS(WAVELENGTHS),
+    .CONFIG_W   (476 + 108 * FH_ALLOCS + 35 * ONUS),
+    .IRQ_BITS   (IRQ_BITS)
 ) regs_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -54,8 +56,18 @@ bind dsc_regs dsc_regs_checker #(
       cfg_quiet_enable,
       cfg_quiet_start,
       cfg_quiet_length,
-      cfg_quiet_alloc_id
+      cfg_quiet_alloc_id,
+      cfg_quiet_wavelength,
+      cfg_onu_wavelength,
+      cfg_onu_moving,
+      cfg_onu_tune_need,
+      cfg_fh_wavelength
     }),
     .irq_set(irq_set),
-    .irq_status(irq_status_reg)
+    .irq_status(irq_status_reg),
+    .onu_wavelength(cfg_onu_wavelength),
+    .onu_moving(cfg_onu_moving),
+    .onu_tune_need(cfg_onu_tune_need),
+    .quiet_enable(cfg_quiet_enable),
+    .quiet_wavelength(cfg_quiet_wavelength)
 );

@@ -2,37 +2,44 @@
 `include "dsc_widths.vh"
 
 module dsc_regs_checker #(
-    parameter integer ALLOCS   = 512,
-    parameter integer CONFIG_W = 32,
-    parameter integer IRQ_BITS = 12
+    parameter integer ALLOCS      = 512,
+    parameter integer ONUS        = 128,
+    parameter integer WAVELENGTHS = 4,
+    parameter integer CONFIG_W    = 32,
+    parameter integer IRQ_BITS    = 12
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       s_apb_psel,
-    input logic                       s_apb_penable,
-    input logic                       s_apb_pwrite,
-    input logic [`DSC_APB_ADDR_W-1:0] s_apb_paddr,
-    input logic                       s_apb_pready,
-    input logic                       s_apb_pslverr,
-    input logic                       init_done,
-    input logic                       running,
-    input logic                       switch_request,
-    input logic                       switch_grant,
-    input logic                       readout_request,
-    input logic [`DSC_APB_ADDR_W-1:0] readout_address,
-    input logic                       readout_waiting,
-    input logic                       stats_readout_ack,
-    input logic                       ledger_readout_ack,
-    input logic                       alloc_rd_enable,
-    input logic                       copy_write,
-    input logic                       switch_prepare,
-    input logic                       switch_apply,
-    input logic                       unrequested_apply,
-    input logic                       pending,
-    input logic                       refused,
-    input logic [       CONFIG_W-1:0] active_config,
-    input logic [       IRQ_BITS-1:0] irq_set,
-    input logic [       IRQ_BITS-1:0] irq_status
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            s_apb_psel,
+    input logic                                            s_apb_penable,
+    input logic                                            s_apb_pwrite,
+    input logic [                     `DSC_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic                                            s_apb_pready,
+    input logic                                            s_apb_pslverr,
+    input logic                                            init_done,
+    input logic                                            running,
+    input logic                                            switch_request,
+    input logic                                            switch_grant,
+    input logic                                            readout_request,
+    input logic [                     `DSC_APB_ADDR_W-1:0] readout_address,
+    input logic                                            readout_waiting,
+    input logic                                            stats_readout_ack,
+    input logic                                            ledger_readout_ack,
+    input logic                                            alloc_rd_enable,
+    input logic                                            copy_write,
+    input logic                                            switch_prepare,
+    input logic                                            switch_apply,
+    input logic                                            unrequested_apply,
+    input logic                                            pending,
+    input logic                                            refused,
+    input logic [                            CONFIG_W-1:0] active_config,
+    input logic [                            IRQ_BITS-1:0] irq_set,
+    input logic [                            IRQ_BITS-1:0] irq_status,
+    input logic [              ONUS*`DSC_WAVELENGTH_W-1:0] onu_wavelength,
+    input logic [                                ONUS-1:0] onu_moving,
+    input logic [                    ONUS*`DSC_WORD_W-1:0] onu_tune_need,
+    input logic [                  `DSC_QUIET_WINDOWS-1:0] quiet_enable,
+    input logic [`DSC_QUIET_WINDOWS*`DSC_WAVELENGTH_W-1:0] quiet_wavelength
 );
 
   localparam logic [15:0] COMMIT_ADDRESS = 16'h0018;
@@ -104,6 +111,43 @@ module dsc_regs_checker #(
   assert_no_read_during_copy :
   assert property (copy_write |-> !alloc_rd_enable)
   else $error("regs Alloc-ID read port used during the switch copy");
+
+  // MOVES
+  // The moves of a build change only with its switch_grant, or at a switch made
+  // while not running, which clears them.
+  assert_moves_with_grant :
+  assert property (!switch_grant && !$past(switch_apply) |-> $stable(onu_moving))
+  else $error("regs cfg_onu_moving changed without switch_grant");
+
+  assert_moves_cleared_without_request :
+  assert property ($past(unrequested_apply) |-> onu_moving == '0)
+  else $error("regs cfg_onu_moving set by a switch that served no build");
+
+  genvar onu_index;
+  generate
+    for (onu_index = 0; onu_index < ONUS; onu_index = onu_index + 1) begin : onu_lane
+      assert_need_only_when_moving :
+      assert property (!onu_moving[onu_index] |->
+                       onu_tune_need[onu_index*`DSC_WORD_W+:`DSC_WORD_W] == '0)
+      else $error("regs tuning need of ONU %0d without a move", onu_index);
+
+      assert_onu_wavelength_range :
+      assert property (32'(onu_wavelength[onu_index*`DSC_WAVELENGTH_W+:`DSC_WAVELENGTH_W]) <
+                       WAVELENGTHS)
+      else $error("regs active wavelength of ONU %0d out of range", onu_index);
+    end
+  endgenerate
+
+  genvar window;
+  generate
+    for (window = 0; window < `DSC_QUIET_WINDOWS; window = window + 1) begin : quiet_lane
+      assert_quiet_wavelength_range :
+      assert property (quiet_enable[window] |->
+                       32'(quiet_wavelength[window*`DSC_WAVELENGTH_W+:`DSC_WAVELENGTH_W]) <
+                       WAVELENGTHS)
+      else $error("regs active wavelength of quiet window %0d out of range", window);
+    end
+  endgenerate
 
   // READOUT
   assert_readout_pulse :

@@ -9,6 +9,7 @@ module tb_dsc_regs;
   parameter integer MAX_RECORDS = 1024;
   parameter integer REPORT_DEPTH = 1024;
   parameter integer OUTCOME_FRAMES = 4;
+  parameter integer WAVELENGTHS = 4;
 
   `include "dsc_defs.vh"
 
@@ -33,6 +34,7 @@ module tb_dsc_regs;
   localparam logic [15:0] A_BUILD_CYCLES = 16'h002C;
   localparam logic [15:0] A_IRQ_STATUS = 16'h0030;
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
+  localparam logic [15:0] A_PARAM3 = 16'h0038;
   localparam logic [15:0] A_FRAME_LENGTH = 16'h0040;
   localparam logic [15:0] A_RATIO_NUM = 16'h0044;
   localparam logic [15:0] A_RATIO_DEN = 16'h0048;
@@ -49,6 +51,9 @@ module tb_dsc_regs;
   localparam logic [15:0] A_QUIET = 16'h0A40;
   localparam logic [15:0] A_LEDGER = 16'h0C00;
   localparam logic [15:0] A_HISTOGRAM = 16'h0E00;
+  localparam logic [15:0] A_TUNE = 16'h1000;
+  localparam logic [15:0] A_LOAD = 16'h1200;
+  localparam logic [15:0] A_LOAD_FRAME = 16'h1240;
   localparam logic [15:0] A_ALLOC = 16'h2000;
   localparam logic [15:0] A_STATISTICS = 16'h8000;
 
@@ -60,6 +65,7 @@ module tb_dsc_regs;
   localparam integer R_ONU = 4;
   localparam integer R_QUIET = 5;
   localparam integer R_SCALAR = 6;
+  localparam integer R_TUNING = 7;
 
   typedef enum int {
     K_UNMAPPED,
@@ -145,6 +151,11 @@ module tb_dsc_regs;
   logic [QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_start;
   logic [QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_length;
   logic [QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
+  logic [QUIET_WINDOWS*WAVELENGTH_W-1:0] cfg_quiet_wavelength;
+  logic [ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
+  logic [ONUS-1:0] cfg_onu_moving;
+  logic [ONUS*WORD_W-1:0] cfg_onu_tune_need;
+  logic [FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
 
   assign init_done = init_done_regs & others_done;
 
@@ -158,7 +169,8 @@ module tb_dsc_regs;
       .LOOKAHEAD(LOOKAHEAD),
       .MAX_RECORDS(MAX_RECORDS),
       .REPORT_DEPTH(REPORT_DEPTH),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS(WAVELENGTHS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -225,7 +237,12 @@ module tb_dsc_regs;
       .cfg_quiet_enable(cfg_quiet_enable),
       .cfg_quiet_start(cfg_quiet_start),
       .cfg_quiet_length(cfg_quiet_length),
-      .cfg_quiet_alloc_id(cfg_quiet_alloc_id)
+      .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_wavelength(cfg_onu_wavelength),
+      .cfg_onu_moving(cfg_onu_moving),
+      .cfg_onu_tune_need(cfg_onu_tune_need),
+      .cfg_fh_wavelength(cfg_fh_wavelength)
   );
 
   // ERRORS
@@ -246,17 +263,20 @@ module tb_dsc_regs;
   logic [FH_ALLOCS-1:0] flush_expected;
   logic ctrl_enable_model;
   logic [31:0] tod_threshold_model;
-  logic [11:0] irq_status_model;
-  logic [11:0] irq_enable_model;
-  logic [11:0] irq_read_snapshot;
+  logic [12:0] irq_status_model;
+  logic [12:0] irq_enable_model;
+  logic [12:0] irq_read_snapshot;
   logic [31:0] commit_frame_model;
   logic pending_model;
   logic immediate_model;  // accepted while not running
   logic stopped_model;  // pending and seen not running
   logic refused_model;
-  logic [6:0] reasons_model;
-  logic [6:0] shadow_reasons_model;  // kept up to date by the APB server
+  logic [7:0] reasons_model;
+  logic [7:0] shadow_reasons_model;  // kept up to date by the APB server
   logic [15:0] epoch_model;
+  logic [ONUS-1:0] moving_model;
+  logic [WORD_W-1:0] tune_need_model[ONUS];
+  int moving_cycles = 0;  // cycles with a move shown, for the timing test
   logic [31:0] latest_build_model;
   logic latest_build_valid_model;
   int refused_events_expected;
@@ -285,8 +305,10 @@ module tb_dsc_regs;
     refused_model = 1'b0;
     reasons_model = '0;
     // NUM, DEN, FL, MIN_GRANT and WAIT_BIN are 0 after reset
-    shadow_reasons_model = (7'd1 << R_RATIO) | (7'd1 << R_FRAME) | (7'd1 << R_SCALAR);
+    shadow_reasons_model = (8'd1 << R_RATIO) | (8'd1 << R_FRAME) | (8'd1 << R_SCALAR);
     epoch_model = '0;
+    moving_model = '0;
+    for (int o = 0; o < ONUS; o++) tune_need_model[o] = '0;
     latest_build_model = '0;
     latest_build_valid_model = 1'b0;
     refused_events_expected = 0;
@@ -324,6 +346,14 @@ module tb_dsc_regs;
     return A_ONU + 16'(4 * o);
   endfunction
 
+  function automatic logic [15:0] tune_address(input int o);
+    return A_TUNE + 16'(4 * o);
+  endfunction
+
+  function automatic logic [15:0] quiet_address(input int q, input int word);
+    return A_QUIET + 16'(8 * q + 4 * word);
+  endfunction
+
   function automatic logic [15:0] alloc_address(input int a, input int word);
     return A_ALLOC + 16'(16 * a + 4 * word);
   endfunction
@@ -333,7 +363,8 @@ module tb_dsc_regs;
     logic [15:0] a = {byte_address[15:2], 2'b00};
     int offset;
     case (a)
-      A_ID, A_PARAM0, A_PARAM1, A_PARAM2: return K_CONST;
+      A_ID, A_PARAM0, A_PARAM1, A_PARAM2, A_PARAM3: return K_CONST;
+      A_LOAD_FRAME: return K_STATS;
       A_STATUS, A_CURRENT_FRAME, A_TOD_OFFSET, A_BUILD_CYCLES: return K_INPUT;
       A_CTRL: return K_CTRL;
       A_COMMIT: return K_COMMIT;
@@ -351,6 +382,8 @@ module tb_dsc_regs;
     if (a >= A_QUIET && a < A_QUIET + 8 * QUIET_WINDOWS) return K_SHADOW;
     if (a >= A_LEDGER && a < A_LEDGER + 16 * FH_ALLOCS) return K_LEDGER;
     if (a >= A_HISTOGRAM && a < A_HISTOGRAM + 4 * HIST_BINS) return K_STATS;
+    if (a >= A_TUNE && a < A_TUNE + 4 * ONUS) return K_SHADOW;
+    if (a >= A_LOAD && a < A_LOAD + 16 * WAVELENGTHS) return K_STATS;
     if (a >= A_ALLOC && 32'(a) < 32'(A_ALLOC) + 16 * ALLOCS) begin
       offset = (a - A_ALLOC) % 16;
       return (offset == 12) ? K_UNMAPPED : K_ALLOC;
@@ -379,10 +412,11 @@ module tb_dsc_regs;
         default: return 32'h00FF_FFFF;
       endcase
     end
-    if (a >= A_ONU && a < A_ONU + 4 * ONUS) return 32'h8000_FFFF;
+    if (a >= A_ONU && a < A_ONU + 4 * ONUS) return 32'h8003_FFFF;
+    if (a >= A_TUNE && a < A_TUNE + 4 * ONUS) return 32'h0000_FFFF;
     if (a >= A_PROFILE && a < A_PROFILE + 4 * PROFILES) return 32'h00FF_FFFF;
     if (a >= A_QUIET && a < A_QUIET + 8 * QUIET_WINDOWS)
-      return a[2] ? 32'h8000_3FFF : 32'hFFFF_FFFF;
+      return a[2] ? 32'h8003_3FFF : 32'hFFFF_FFFF;
     if (a >= A_ALLOC && 32'(a) < 32'(A_ALLOC) + 16 * ALLOCS) begin
       case (a[3:2])
         2'd0: return 32'h8FFF_3FFF;
@@ -406,6 +440,7 @@ module tb_dsc_regs;
           A_ID: return 32'h4453_4331;
           A_PARAM0: return {16'(ALLOCS), 16'(ONUS)};
           A_PARAM1: return {8'(OUTCOME_FRAMES), 8'(LOOKAHEAD), 8'(MAX_SPLITS), 8'(FH_ALLOCS)};
+          A_PARAM3: return 32'(WAVELENGTHS);
           default: return {16'(REPORT_DEPTH), 16'(MAX_RECORDS)};
         endcase
       end
@@ -419,11 +454,10 @@ module tb_dsc_regs;
       end
       K_CTRL: return {31'd0, ctrl_enable_model};
       K_COMMIT: return commit_frame_model;
-      K_COMMIT_STATUS:
-      return {epoch_model, 1'b0, reasons_model, 6'd0, refused_model, pending_model};
+      K_COMMIT_STATUS: return {epoch_model, reasons_model, 6'd0, refused_model, pending_model};
       K_TOD_THRESHOLD: return tod_threshold_model;
-      K_IRQ_STATUS: return {20'd0, irq_read_snapshot};
-      K_IRQ_ENABLE: return {20'd0, irq_enable_model};
+      K_IRQ_STATUS: return {19'd0, irq_read_snapshot};
+      K_IRQ_ENABLE: return {19'd0, irq_enable_model};
       K_SHADOW, K_ALLOC: return shadow_word(a);
       K_STATS, K_LEDGER: return readout_value(a);
       default: return 32'd0;
@@ -437,10 +471,11 @@ module tb_dsc_regs;
   endfunction
 
   // Every refusal reason but PASSED, from the shadow copy
-  function automatic logic [6:0] shadow_reasons();
-    logic [6:0] r = '0;
+  function automatic logic [7:0] shadow_reasons();
+    logic [7:0] r = '0;
     logic [31:0] word;
     int fl;
+    int tune_limit;
     int enabled_quiet[$];
     word = shadow_word(A_FRAME_LENGTH);
     fl = word[15:0];
@@ -466,26 +501,46 @@ module tb_dsc_regs;
         end
       end
     end
+    word = active_word(A_FRAME_LENGTH);
+    tune_limit = (int'(word[15:0]) < fl) ? int'(word[15:0]) : fl;
     for (int o = 0; o < ONUS; o++) begin
       logic [31:0] w = shadow_word(onu_address(o));
+      logic [31:0] v = active_word(onu_address(o));
+      logic [31:0] t = shadow_word(tune_address(o));
+      int rise = int'(w[15:0]) - int'(v[15:0]);
       if (w[31] && int'(w[15:0]) > fl) r[R_ONU] = 1'b1;
+      if (int'(w[17:16]) >= WAVELENGTHS) r[R_ONU] = 1'b1;
+      if (w[17:16] != v[17:16] && int'(t[15:0]) + (rise > 0 ? rise : 0) > tune_limit)
+        r[R_TUNING] = 1'b1;
     end
     for (int q = 0; q < QUIET_WINDOWS; q++) begin
-      word = shadow_word(A_QUIET + 16'(8 * q + 4));
-      if (word[31]) enabled_quiet.push_back(q);
+      word = shadow_word(quiet_address(q, 1));
+      if (word[31]) begin
+        if (int'(word[17:16]) >= WAVELENGTHS) r[R_QUIET] = 1'b1;
+        enabled_quiet.push_back(q);
+      end
     end
+    // Order and overlap count only among the windows of one wavelength
     foreach (enabled_quiet[n]) begin
-      logic [31:0] w = shadow_word(A_QUIET + 16'(8 * enabled_quiet[n]));
+      logic [31:0] w = shadow_word(quiet_address(enabled_quiet[n], 0));
+      logic [31:0] x = shadow_word(quiet_address(enabled_quiet[n], 1));
       int start = w[15:0];
       int length = w[31:16];
+      int previous = -1;
       if (length == 0 || start + length > fl) r[R_QUIET] = 1'b1;
-      if (n > 0) begin
-        logic [31:0] p = shadow_word(A_QUIET + 16'(8 * enabled_quiet[n-1]));
+      for (int m = 0; m < n; m++) begin
+        logic [31:0] y = shadow_word(quiet_address(enabled_quiet[m], 1));
+        if (y[17:16] == x[17:16]) previous = enabled_quiet[m];
+      end
+      if (previous >= 0) begin
+        logic [31:0] p = shadow_word(quiet_address(previous, 0));
         if (start <= int'(p[15:0])) r[R_QUIET] = 1'b1;
       end
       foreach (enabled_quiet[m]) begin
-        logic [31:0] v = shadow_word(A_QUIET + 16'(8 * enabled_quiet[m]));
-        if (m != n && int'(v[15:0]) < start + length && start < int'(v[15:0]) + int'(v[31:16]))
+        logic [31:0] v = shadow_word(quiet_address(enabled_quiet[m], 0));
+        logic [31:0] y = shadow_word(quiet_address(enabled_quiet[m], 1));
+        if (m != n && y[17:16] == x[17:16] && int'(v[15:0]) < start + length &&
+            start < int'(v[15:0]) + int'(v[31:16]))
           r[R_QUIET] = 1'b1;
       end
     end
@@ -496,14 +551,26 @@ module tb_dsc_regs;
     return r;
   endfunction
 
-  function automatic logic [6:0] expected_reasons(input logic [31:0] c);
-    logic [6:0] r = shadow_reasons_model;
+  function automatic logic [7:0] expected_reasons(input logic [31:0] c);
+    logic [7:0] r = shadow_reasons_model;
     r[R_PASSED] = running && latest_build_valid_model &&
         !(frame_at_or_after(c, latest_build_model) && c != latest_build_model);
     return r;
   endfunction
 
   // SWITCH MODEL
+  // A switch that serves a build moves every ONU whose wavelength it changes
+  task automatic model_moves(input bit serves_build);
+    for (int o = 0; o < ONUS; o++) begin
+      logic [31:0] old_word = active_word(onu_address(o));
+      logic [31:0] new_word = shadow_word(onu_address(o));
+      logic [31:0] tune = shadow_word(tune_address(o));
+      int need = int'(tune[15:0]) + int'(new_word[15:0]) - int'(old_word[15:0]);
+      moving_model[o] = serves_build && old_word[17:16] != new_word[17:16];
+      tune_need_model[o] = (moving_model[o] && need > 0) ? WORD_W'(need) : '0;
+    end
+  endtask
+
   task automatic model_switch();
     logic [FH_ALLOCS-1:0] bump = '0;
     for (int i = 0; i < FH_ALLOCS; i++) begin
@@ -523,6 +590,8 @@ module tb_dsc_regs;
     end
     flush_expected = bump;
     active_model = shadow_model;
+    // TUNING compares against the active copy, which has just changed
+    shadow_reasons_model = shadow_reasons();
     epoch_model = epoch_model + 1'b1;
     pending_model = 1'b0;
     immediate_model = 1'b0;
@@ -571,8 +640,22 @@ module tb_dsc_regs;
     end
     for (int o = 0; o < ONUS; o++) begin
       w0 = active_word(onu_address(o));
-      if (cfg_onu_active[o] !== w0[31] || cfg_onu_eqd[o*WORD_W+:WORD_W] !== w0[15:0])
+      if (cfg_onu_active[o] !== w0[31] || cfg_onu_eqd[o*WORD_W+:WORD_W] !== w0[15:0] ||
+          cfg_onu_wavelength[o*WAVELENGTH_W+:WAVELENGTH_W] !== w0[17:16])
         fail($sformatf("cfg ONU %0d", o));
+    end
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      int onu;
+      w0  = active_word(fh_address(i, 0));
+      onu = w0[23:16];
+      w1  = (onu < ONUS) ? active_word(onu_address(onu)) : 32'd0;
+      if (cfg_fh_wavelength[i*WAVELENGTH_W+:WAVELENGTH_W] !== w1[17:16])
+        fail($sformatf(
+             "cfg_fh_wavelength %0d: %0d, expected %0d",
+             i,
+             cfg_fh_wavelength[i*WAVELENGTH_W+:WAVELENGTH_W],
+             w1[17:16]
+             ));
     end
     for (int p = 0; p < PROFILES; p++) begin
       w0 = active_word(A_PROFILE + 16'(4 * p));
@@ -586,7 +669,8 @@ module tb_dsc_regs;
       if (cfg_quiet_enable[q] !== w1[31] ||
           cfg_quiet_alloc_id[q*ALLOC_ID_W+:ALLOC_ID_W] !== w1[13:0] ||
           cfg_quiet_start[q*WORD_W+:WORD_W] !== w0[15:0] ||
-          cfg_quiet_length[q*WORD_W+:WORD_W] !== w0[31:16])
+          cfg_quiet_length[q*WORD_W+:WORD_W] !== w0[31:16] ||
+          cfg_quiet_wavelength[q*WAVELENGTH_W+:WAVELENGTH_W] !== w1[17:16])
         fail($sformatf("cfg quiet window %0d", q));
     end
   endfunction
@@ -599,8 +683,8 @@ module tb_dsc_regs;
   endfunction
 
   // IRQ MAPPING
-  function automatic logic [11:0] irq_bits_of_events(input logic [EVENT_COUNT-1:0] e);
-    logic [11:0] bits = '0;
+  function automatic logic [12:0] irq_bits_of_events(input logic [EVENT_COUNT-1:0] e);
+    logic [12:0] bits = '0;
     bits[0] = e[EV_ADV_MALFORMED] | e[EV_ADV_UNKNOWN] | e[EV_ADV_ONU_MISMATCH] |
         e[EV_ADV_ONU_INACTIVE] | e[EV_ADV_OUT_OF_WINDOW] | e[EV_ADV_BANK_FULL];
     bits[1] = e[EV_ADV_LATE];
@@ -614,6 +698,7 @@ module tb_dsc_regs;
     bits[8] = e[EV_TOD_ALARM];
     bits[10] = e[EV_STROBE_EARLY];
     bits[11] = e[EV_IDLE_DROP];
+    bits[12] = e[EV_BLACKOUT_DROP];
     return bits;
   endfunction
 
@@ -636,8 +721,8 @@ module tb_dsc_regs;
 
   always @(posedge clk) begin
     logic completion;
-    logic [11:0] clear_now;
-    logic [11:0] set_now;
+    logic [12:0] clear_now;
+    logic [12:0] set_now;
     logic [31:0] mask;
     if (!rst_n) begin
       cycles_in_reset++;
@@ -662,6 +747,7 @@ module tb_dsc_regs;
             ))) begin
           fail($sformatf("switch at frame %0d, C %0d", switch_frame, commit_frame_model));
         end
+        model_moves(switch_grant && !immediate_model && !stopped_model);
         model_switch();
         if (cfg_fh_flush !== flush_expected)
           fail($sformatf("cfg_fh_flush %h, expected %h", cfg_fh_flush, flush_expected));
@@ -676,6 +762,22 @@ module tb_dsc_regs;
               $sformatf(
               "grant of frame %0d without the due switch to C %0d", switch_frame, commit_frame_model
               ));
+      end
+      // A grant with no switch ends the moves of the build before
+      if (monitor_live && switch_grant && cfg_epoch === last_epoch) model_moves(1'b0);
+      if (monitor_live) begin
+        if (cfg_onu_moving !== moving_model)
+          fail($sformatf("cfg_onu_moving %h, expected %h", cfg_onu_moving, moving_model));
+        for (int o = 0; o < ONUS; o++) begin
+          if (cfg_onu_tune_need[o*WORD_W+:WORD_W] !== tune_need_model[o])
+            fail($sformatf(
+                 "cfg_onu_tune_need %0d: %0d, expected %0d",
+                 o,
+                 cfg_onu_tune_need[o*WORD_W+:WORD_W],
+                 tune_need_model[o]
+                 ));
+        end
+        if (cfg_onu_moving != '0) moving_cycles++;
       end
       last_epoch <= cfg_epoch;
       if (config_check_requested) begin
@@ -712,9 +814,9 @@ module tb_dsc_regs;
         if (psel && !penable) irq_read_snapshot = irq_status_model;
         clear_now = '0;
         if (completion && pwrite && !pslverr && paddr[15:2] == A_IRQ_STATUS[15:2])
-          clear_now = pwdata[11:0] & mask[11:0];
+          clear_now = pwdata[12:0] & mask[12:0];
         if (completion && pwrite && !pslverr && paddr[15:2] == A_IRQ_ENABLE[15:2])
-          irq_enable_model = (irq_enable_model & ~mask[11:0]) | (pwdata[11:0] & mask[11:0]);
+          irq_enable_model = (irq_enable_model & ~mask[12:0]) | (pwdata[12:0] & mask[12:0]);
         set_now = irq_bits_of_events(event_pulse);
         if (event_regs[EV_COMMIT_REFUSED]) set_now[6] = 1'b1;
         irq_status_model = (irq_status_model & ~clear_now) | set_now;
@@ -816,7 +918,7 @@ module tb_dsc_regs;
     bit expect_error;
     bit zero_wait;
     logic [31:0] expected;
-    logic [6:0] reasons;
+    logic [7:0] reasons;
     logic [31:0] commit_value;
     // The expectation is formed after the setup edge, where the unit decides the access
     apb_begin(write, address, data, strobe);
@@ -836,7 +938,7 @@ module tb_dsc_regs;
            "%s %h: PSLVERR %b, expected %b", write ? "write" : "read", address, error, expect_error
            ));
     if (!write && !error) begin
-      if (kind == K_IRQ_STATUS) expected = {20'd0, irq_read_snapshot};
+      if (kind == K_IRQ_STATUS) expected = {19'd0, irq_read_snapshot};
       if (read_data !== expected)
         fail($sformatf("read %h: %h, expected %h", address, read_data, expected));
     end
@@ -1063,7 +1165,9 @@ module tb_dsc_regs;
   task automatic write_valid_config(input int enabled_percent = 70);
     int used_ids[int];
     int overheads[PROFILES];
-    int position = 0;
+    int positions[4] = '{0, 0, 0, 0};
+    int tune_limit;
+    logic [31:0] word;
     frame_length = $urandom_range(2000, 65535);
     write_word(A_FRAME_LENGTH, {16'($urandom), 16'(frame_length)});
     write_word(A_RATIO_NUM, $urandom_range(1, 32'hFF_FFFF) | 32'hAB00_0000);
@@ -1101,18 +1205,34 @@ module tb_dsc_regs;
                  16'($urandom), 6'($urandom), 2'(profile), 3'($urandom), 5'(splits)});
       write_word(fh_address(i, 3), $urandom);
     end
+    // A moved ONU gets a tuning time that fits the smaller FL with its EQD rise
+    word = active_word(A_FRAME_LENGTH);
+    tune_limit = (int'(word[15:0]) < frame_length) ? int'(word[15:0]) : frame_length;
     for (int o = 0; o < ONUS; o++) begin
       bit active = $urandom_range(0, 99) < 70;
-      write_word(onu_address(o), {
-                 active, 15'($urandom), 16'(active ? $urandom_range(0, frame_length) : $urandom)});
+      int eqd = active ? $urandom_range(0, frame_length) : $urandom_range(0, 65535);
+      int wavelength = $urandom_range(0, WAVELENGTHS - 1);
+      int tune = $urandom_range(0, 65535);
+      logic [31:0] old = active_word(onu_address(o));
+      int rise = eqd - int'(old[15:0]);
+      if (rise < 0) rise = 0;
+      if (wavelength != int'(old[17:16])) begin
+        if (rise > tune_limit) wavelength = old[17:16];
+        else tune = $urandom_range(0, tune_limit - rise);
+      end
+      write_word(onu_address(o), {active, 13'($urandom), 2'(wavelength), 16'(eqd)});
+      write_word(tune_address(o), {16'($urandom), 16'(tune)});
     end
+    // Windows of one wavelength in order, and free to overlap another's
     for (int q = 0; q < QUIET_WINDOWS; q++) begin
       bit enable = $urandom_range(0, 99) < 60;
-      int start = position + $urandom_range(0, frame_length / 8);
+      int wavelength = $urandom_range(0, WAVELENGTHS - 1);
+      int start = positions[wavelength] + $urandom_range(0, frame_length / 8);
       int length = $urandom_range(1, frame_length / 8);
-      if (enable) position = start + length;
-      write_word(A_QUIET + 16'(8 * q), {16'(length), 16'(start)});
-      write_word(A_QUIET + 16'(8 * q + 4), {enable, 17'($urandom), 14'($urandom)});
+      if (enable) positions[wavelength] = start + length;
+      write_word(quiet_address(q, 0), {16'(length), 16'(start)});
+      write_word(quiet_address(q, 1), {
+                 enable, 13'($urandom), 2'(wavelength), 2'($urandom), 14'($urandom)});
     end
     if (expected_reasons(latest_build_model + 1) != 0)
       fail("test setup: a valid configuration is refused by the model");
@@ -1131,8 +1251,8 @@ module tb_dsc_regs;
     end
   endtask
 
-  task automatic commit_and_expect(input logic [31:0] c, input logic [6:0] reasons);
-    logic [6:0] predicted = expected_reasons(c);
+  task automatic commit_and_expect(input logic [31:0] c, input logic [7:0] reasons);
+    logic [7:0] predicted = expected_reasons(c);
     if (predicted !== reasons)
       fail($sformatf("test setup: model predicts reasons %b, test expects %b", predicted, reasons));
     write_word(A_COMMIT, c);
@@ -1153,6 +1273,9 @@ module tb_dsc_regs;
     for (int o = 0; o < ONUS; o++) read_word(onu_address(o));
     for (int p = 0; p < PROFILES; p++) read_word(A_PROFILE + 16'(4 * p));
     for (int q = 0; q < 2 * QUIET_WINDOWS; q++) read_word(A_QUIET + 16'(4 * q));
+    for (int o = 0; o < ONUS; o++) read_word(tune_address(o));
+    for (int a = 0; a < 16 * WAVELENGTHS; a += 4) read_word(A_LOAD + 16'(a));
+    read_word(A_LOAD_FRAME);
     for (int a = 0; a < ALLOCS; a++) begin
       for (int word = 0; word < 3; word++) read_word(alloc_address(a, word));
     end
@@ -1167,6 +1290,7 @@ module tb_dsc_regs;
     for (int a = A_FRAME_LENGTH; a <= A_WAIT_BIN; a += 4) writable.push_back(16'(a));
     for (int a = 0; a < 16 * FH_ALLOCS; a += 4) writable.push_back(A_FRONTHAUL + 16'(a));
     for (int o = 0; o < ONUS; o++) writable.push_back(onu_address(o));
+    for (int o = 0; o < ONUS; o++) writable.push_back(tune_address(o));
     for (int p = 0; p < PROFILES; p++) writable.push_back(A_PROFILE + 16'(4 * p));
     for (int q = 0; q < 2 * QUIET_WINDOWS; q++) writable.push_back(A_QUIET + 16'(4 * q));
     for (int round = 0; round < 3; round++) begin
@@ -1200,7 +1324,6 @@ module tb_dsc_regs;
     logic [15:0] probes[$];
     logic [15:0] read_only[$];
     probes = '{
-        16'h0038,
         16'h003C,
         16'h0064,
         16'h00FC,
@@ -1220,7 +1343,12 @@ module tb_dsc_regs;
         16'h0DFC,
         16'h0E40,
         16'h0FFC,
-        16'h1000,
+        16'h1000 + 16'(4 * ONUS),
+        16'h11FC,
+        16'h1200 + 16'(16 * WAVELENGTHS),
+        16'h123C + 16'(16 * (WAVELENGTHS - 4)),
+        16'h1244,
+        16'h1400,
         16'h1FFC,
         16'h200C,
         alloc_address(ALLOCS - 1, 3),
@@ -1237,6 +1365,11 @@ module tb_dsc_regs;
         A_PARAM0,
         A_PARAM1,
         A_PARAM2,
+        A_PARAM3,
+        A_LOAD,
+        A_LOAD + 16'(16 * WAVELENGTHS - 4),
+        A_LOAD_FRAME,
+        A_ERRORS + 16'h5C,
         A_STATUS,
         A_COMMIT_STATUS,
         A_CURRENT_FRAME,
@@ -1274,6 +1407,8 @@ module tb_dsc_regs;
     for (int k = 0; k < EVENT_COUNT; k++) read_word(A_ERRORS + 16'(4 * k));
     for (int b = 0; b < HIST_BINS; b++) read_word(A_HISTOGRAM + 16'(4 * b));
     for (int i = 0; i < 4 * FH_ALLOCS; i++) read_word(A_LEDGER + 16'(4 * i));
+    for (int a = 0; a <= 16 * WAVELENGTHS; a += 4)
+      read_word(a == 16 * WAVELENGTHS ? A_LOAD_FRAME : A_LOAD + 16'(a));
     // Answers in the request cycle and at the longest delay
     for (int n = 0; n < 200; n++) begin
       readout_latency_min = (n % 3 == 0) ? READOUT_LATENCY_MAX : 0;
@@ -1300,16 +1435,16 @@ module tb_dsc_regs;
   endtask
 
   task automatic test_irq();
-    apb_check(1'b1, A_IRQ_ENABLE, 32'hFFF, 4'hF);
-    apb_check(1'b1, A_IRQ_STATUS, 32'hFFF, 4'hF);
+    apb_check(1'b1, A_IRQ_ENABLE, 32'h1FFF, 4'hF);
+    apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'hF);
     read_word(A_IRQ_STATUS);
     // Each event alone on a clear status, so every mapping is seen by itself
     for (int k = 0; k < EVENT_COUNT; k++) begin
       pulse_events(EVENT_COUNT'(1) << k);
       read_word(A_IRQ_STATUS);
-      apb_check(1'b1, A_IRQ_STATUS, 32'hFFF, 4'($urandom));
+      apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'($urandom));
       read_word(A_IRQ_STATUS);
-      apb_check(1'b1, A_IRQ_STATUS, 32'hFFF, 4'hF);
+      apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'hF);
     end
     // A clear and a new event of the same bit on the completing edge
     for (int n = 0; n < 24; n++) begin
@@ -1318,7 +1453,7 @@ module tb_dsc_regs;
       psel   = 1'b1;
       pwrite = 1'b1;
       paddr  = A_IRQ_STATUS;
-      pwdata = 32'hFFF;
+      pwdata = 32'h1FFF;
       pstrb  = 4'hF;
       @(negedge clk);
       penable = 1'b1;
@@ -1342,13 +1477,13 @@ module tb_dsc_regs;
     int start;
     write_valid_config();
     write_alloc_entries(40);
-    commit_and_expect($urandom, 7'd0);
+    commit_and_expect($urandom, 8'd0);
     wait_commit_done();
     check_active_alloc_table();
     read_word(A_IRQ_STATUS);
     // Every entry written: the copy bound
     write_all_alloc_entries();
-    commit_and_expect($urandom, 7'd0);
+    commit_and_expect($urandom, 8'd0);
     start = cycle;
     while (pending_model) @(negedge clk);
     if (cycle - start > SWITCH_BOUND)
@@ -1371,7 +1506,7 @@ module tb_dsc_regs;
   task automatic break_and_check(input int reason, input int variant);
     logic [31:0] saved[logic [15:0]];
     int i = $urandom_range(0, FH_ALLOCS - 1);
-    logic [6:0] predicted;
+    logic [7:0] predicted;
     bit accepted_edge = 1'b0;
     saved = shadow_model;
     case (reason)
@@ -1492,9 +1627,10 @@ module tb_dsc_regs;
   endtask
 
   task automatic test_refusals();
+    logic [31:0] word;
     set_running(1'b0);
     write_valid_config();
-    commit_and_expect(32'd7, 7'd0);
+    commit_and_expect(32'd7, 8'd0);
     wait_commit_done();
     for (int variant = 0; variant < 2; variant++) break_and_check(R_RATIO, variant);
     break_and_check(R_FRAME, 0);
@@ -1503,10 +1639,15 @@ module tb_dsc_regs;
     for (int variant = 0; variant < 5; variant++) break_and_check(R_QUIET, variant);
     for (int variant = 0; variant < 24; variant++) break_and_check(R_FRONTHAUL, variant);
 
-    // An active ONU at exactly FL and an inactive ONU past FL are accepted
-    write_word(onu_address(0), {1'b1, 15'd0, 16'(frame_length)});
-    if (ONUS > 1) write_word(onu_address(1), {1'b0, 15'd0, 16'hFFFF});
-    commit_and_expect(32'd9, 7'd0);
+    // An active ONU at exactly FL and an inactive ONU past FL are accepted, both
+    // left on their wavelengths
+    word = active_word(onu_address(0));
+    write_word(onu_address(0), {1'b1, 13'd0, word[17:16], 16'(frame_length)});
+    if (ONUS > 1) begin
+      word = active_word(onu_address(1));
+      write_word(onu_address(1), {1'b0, 13'd0, word[17:16], 16'hFFFF});
+    end
+    commit_and_expect(32'd9, 8'd0);
     wait_commit_done();
 
     // Random damage, judged by the model
@@ -1539,6 +1680,8 @@ module tb_dsc_regs;
         A_FRONTHAUL,
         A_FRONTHAUL + 16'(16 * FH_ALLOCS - 4),
         onu_address(ONUS - 1),
+        tune_address(0),
+        tune_address(ONUS - 1),
         A_PROFILE + 12,
         A_QUIET + 4,
         alloc_address(0, 1),
@@ -1553,7 +1696,7 @@ module tb_dsc_regs;
     // Unshadowed registers still take writes
     apb_check(1'b1, A_TOD_THRESHOLD, $urandom, 4'hF);
     apb_check(1'b1, A_IRQ_ENABLE, $urandom, 4'hF);
-    apb_check(1'b1, A_IRQ_STATUS, 32'hFFF, 4'hF);
+    apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'hF);
     read_word(A_COMMIT_STATUS);
     check_config_now();
   endtask
@@ -1562,7 +1705,7 @@ module tb_dsc_regs;
     logic [31:0] base;
     set_running(1'b0);
     write_valid_config();
-    commit_and_expect(0, 7'd0);
+    commit_and_expect(0, 8'd0);
     wait_commit_done();
     set_running(1'b1);
 
@@ -1573,7 +1716,7 @@ module tb_dsc_regs;
       build(base);
       write_valid_config();
       write_alloc_entries($urandom_range(0, 30));
-      commit_and_expect(base + ahead, 7'd0);
+      commit_and_expect(base + ahead, 8'd0);
       for (int k = 1; k <= ahead + 1; k++) build(base + k);
       if (pending_model) fail("commit still pending after its frame");
       check_active_alloc_table();
@@ -1583,7 +1726,7 @@ module tb_dsc_regs;
     base = $urandom;
     build(base);
     write_valid_config();
-    commit_and_expect(base + 5, 7'd0);
+    commit_and_expect(base + 5, 8'd0);
     build(base + 1);
     build(base + 2);
     build(base + 9);
@@ -1593,7 +1736,7 @@ module tb_dsc_regs;
     base = $urandom;
     build(base);
     write_valid_config();
-    commit_and_expect(base + 3, 7'd0);
+    commit_and_expect(base + 3, 8'd0);
     build(base - 40);
     build(base - 39);
     build(base + 3);
@@ -1603,10 +1746,10 @@ module tb_dsc_regs;
     base = $urandom;
     build(base);
     write_valid_config();
-    commit_and_expect(base, 7'd1 << R_PASSED);
-    commit_and_expect(base - 1, 7'd1 << R_PASSED);
-    commit_and_expect(base + 32'h8000_0000, 7'd1 << R_PASSED);
-    commit_and_expect(base + 32'h7FFF_FFFF, 7'd0);
+    commit_and_expect(base, 8'd1 << R_PASSED);
+    commit_and_expect(base - 1, 8'd1 << R_PASSED);
+    commit_and_expect(base + 32'h8000_0000, 8'd1 << R_PASSED);
+    commit_and_expect(base + 32'h7FFF_FFFF, 8'd0);
     build(base + 1);
     if (!pending_model) fail("far commit switched early");
     test_pending_refusals();
@@ -1616,28 +1759,28 @@ module tb_dsc_regs;
     set_running(1'b0);
     idle(2);
     set_running(1'b1);
-    commit_and_expect(base, 7'd0);
+    commit_and_expect(base, 8'd0);
     build(base - 10);
     build(base);
     if (pending_model) fail("commit of a new run not switched");
 
     // A pending commit is switched when the block stops running
     build(base + 1);
-    commit_and_expect(base + 100, 7'd0);
+    commit_and_expect(base + 100, 8'd0);
     build(base + 2);
     set_running(1'b0);
     wait_commit_done();
 
     // While not running, C is ignored and the switch is immediate
     write_valid_config();
-    commit_and_expect(base - 100, 7'd0);
+    commit_and_expect(base - 100, 8'd0);
     wait_commit_done();
   endtask
 
   task automatic test_generations();
     set_running(1'b0);
     write_valid_config(100);
-    commit_and_expect($urandom, 7'd0);
+    commit_and_expect($urandom, 8'd0);
     wait_commit_done();
     for (int step = 0; step < 48; step++) begin
       int i = $urandom_range(0, FH_ALLOCS - 1);
@@ -1660,16 +1803,16 @@ module tb_dsc_regs;
         write_word(fh_address(i, 0), w0);
         for (int r = 0; r < ONUS; r++) begin
           logic [31:0] w = shadow_word(onu_address(r));
-          if (w[31] && int'(w[15:0]) > frame_length) write_word(onu_address(r), w & 32'h0000_FFFF);
+          if (w[31] && int'(w[15:0]) > frame_length) write_word(onu_address(r), w & 32'h0003_FFFF);
         end
       end
       if (step % 2) begin
-        commit_and_expect($urandom, 7'd0);
+        commit_and_expect($urandom, 8'd0);
         wait_commit_done();
       end else begin
         set_running(1'b1);
         build(32'd1000 + step);
-        commit_and_expect(32'd1002 + step, 7'd0);
+        commit_and_expect(32'd1002 + step, 8'd0);
         build(32'd1001 + step);
         build(32'd1002 + step);
         set_running(1'b0);
@@ -1699,7 +1842,7 @@ module tb_dsc_regs;
     check_active_alloc_table();
     // A refused COMMIT and Alloc-ID reads while the copy runs
     write_all_alloc_entries();
-    commit_and_expect(base + 3, 7'd0);
+    commit_and_expect(base + 3, 8'd0);
     fork
       build(base + 3);
       begin
@@ -1731,7 +1874,8 @@ module tb_dsc_regs;
           write_word(A_COMMIT, base + 1);
         end
       join
-      if (pending_model) fail($sformatf("commit at offset %0d still pending after build C", offset));
+      if (pending_model)
+        fail($sformatf("commit at offset %0d still pending after build C", offset));
       if (refused_model) refused++;
       else accepted++;
     end
@@ -1745,7 +1889,7 @@ module tb_dsc_regs;
     set_running(1'b1);
     build(base);
     write_all_alloc_entries();
-    commit_and_expect(base + 1, 7'd0);
+    commit_and_expect(base + 1, 8'd0);
     fork
       build(base + 1);
       for (int n = 0; n < 80; n++)
@@ -1767,7 +1911,9 @@ module tb_dsc_regs;
             0, 4
         ))
           0: address = A_FRONTHAUL + 16'(4 * $urandom_range(0, 4 * FH_ALLOCS - 1));
-          1: address = onu_address($urandom_range(0, ONUS - 1));
+          1:
+          address = $urandom_range(0, 1) ? onu_address($urandom_range(0, ONUS - 1)) :
+              tune_address($urandom_range(0, ONUS - 1));
           2: address = A_ALLOC + 16'(4 * $urandom_range(0, 4 * ALLOCS - 1));
           3: address = A_FRAME_LENGTH + 16'(4 * $urandom_range(0, 8));
           default: address = 16'($urandom);
@@ -1837,7 +1983,7 @@ module tb_dsc_regs;
     join
     commit_frame_model = 32'd5;
     refused_model = 1'b1;
-    reasons_model = (7'd1 << R_RATIO) | (7'd1 << R_FRAME) | (7'd1 << R_SCALAR);
+    reasons_model = (8'd1 << R_RATIO) | (8'd1 << R_FRAME) | (8'd1 << R_SCALAR);
     refused_events_expected++;
     read_word(A_COMMIT_STATUS);
     read_word(A_COMMIT);
@@ -1853,6 +1999,234 @@ module tb_dsc_regs;
       join
       test_reset_values_quick();
     end
+  endtask
+
+  // WAVELENGTHS AND TUNING
+  // Commits one shadow change and checks the reasons against the expected ones
+  task automatic expect_after(input string what, input logic [7:0] reasons);
+    logic [7:0] predicted = expected_reasons(commit_frame_model + 1);
+    if (predicted !== reasons)
+      fail($sformatf("test setup, %s: model predicts %b, test expects %b", what, predicted, reasons
+           ));
+    commit_and_expect(commit_frame_model + 1, reasons);
+    if (pending_model) wait_commit_done();
+  endtask
+
+  task automatic clear_quiet_windows();
+    for (int q = 0; q < QUIET_WINDOWS; q++) write_word(quiet_address(q, 1), 32'd0);
+  endtask
+
+  task automatic write_quiet(input int q, input int start, input int length, input int wavelength,
+                             input bit enable = 1'b1);
+    write_word(quiet_address(q, 0), {16'(length), 16'(start)});
+    write_word(quiet_address(q, 1), {enable, 13'd0, 2'(wavelength), 2'd0, 14'(q)});
+  endtask
+
+  // Disables what a shorter FL would refuse, leaving every wavelength alone
+  task automatic fit_frame_length(input int fl);
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      logic [31:0] word = shadow_word(fh_address(i, 0));
+      if (word[31]) write_word(fh_address(i, 0), word & 32'h7FFF_FFFF);
+    end
+    for (int o = 0; o < ONUS; o++) begin
+      logic [31:0] word = shadow_word(onu_address(o));
+      if (word[31] && int'(word[15:0]) > fl) write_word(onu_address(o), word & 32'h7FFF_FFFF);
+    end
+  endtask
+
+  task automatic test_wavelength_checks();
+    int other = (WAVELENGTHS > 1) ? 1 : 0;
+    set_running(1'b0);
+    write_valid_config();
+    commit_and_expect(commit_frame_model + 1, 8'd0);
+    wait_commit_done();
+
+    // ONU wavelength range, whatever the ACTIVE bit
+    if (WAVELENGTHS < 4) begin
+      for (int w = WAVELENGTHS; w < 4; w++) begin
+        int o = $urandom_range(0, ONUS - 1);
+        logic [31:0] saved = shadow_word(onu_address(o));
+        logic [31:0] word = saved;
+        logic [31:0] old = active_word(onu_address(o));
+        word[17:16] = 2'(w);
+        word[31] = w[0];
+        word[15:0] = old[15:0];
+        write_word(onu_address(o), word);
+        write_word(tune_address(o), 32'd0);
+        expect_after("ONU wavelength out of range", 8'd1 << R_ONU);
+        write_word(onu_address(o), saved);
+      end
+    end
+    begin
+      int o = $urandom_range(0, ONUS - 1);
+      logic [31:0] word = shadow_word(onu_address(o));
+      logic [31:0] old = active_word(onu_address(o));
+      word[17:16] = 2'(WAVELENGTHS - 1);
+      word[15:0]  = old[15:0];
+      if (!word[31] || int'(word[15:0]) <= frame_length) begin
+        write_word(onu_address(o), word);
+        write_word(tune_address(o), 32'd0);
+        expect_after("ONU on the last wavelength", 8'd0);
+      end
+    end
+
+    // Quiet windows: order and overlap within one wavelength only
+    clear_quiet_windows();
+    write_quiet(0, 200, 10, 0);
+    write_quiet(1, 100, 10, 0);
+    expect_after("same wavelength out of order", 8'd1 << R_QUIET);
+    write_quiet(1, 205, 10, 0);
+    expect_after("same wavelength overlap", 8'd1 << R_QUIET);
+    write_quiet(1, 210, 10, 0);
+    expect_after("same wavelength abutting", 8'd0);
+    if (WAVELENGTHS > 1) begin
+      write_quiet(1, 100, 200, other);
+      expect_after("another wavelength out of order and overlapping", 8'd0);
+      // The window between two of wavelength 0 does not hide their overlap
+      write_quiet(2, 205, 10, 0);
+      expect_after("overlap across a window of another wavelength", 8'd1 << R_QUIET);
+      write_quiet(2, 150, 10, 0);
+      expect_after("order across a window of another wavelength", 8'd1 << R_QUIET);
+      write_quiet(1, 100, 200, other, 1'b0);
+      write_quiet(2, 210, frame_length - 210, 0);
+      write_quiet(3, 0, frame_length, other);
+      expect_after("windows ending at FL on two wavelengths", 8'd0);
+    end
+    if (WAVELENGTHS < 4) begin
+      clear_quiet_windows();
+      write_quiet(0, 100, 10, WAVELENGTHS);
+      expect_after("quiet window wavelength out of range", 8'd1 << R_QUIET);
+      write_quiet(0, 100, 10, 3, 1'b0);
+      expect_after("disabled window with its wavelength out of range", 8'd0);
+    end
+    clear_quiet_windows();
+    expect_after("no quiet window", 8'd0);
+
+    // Tuning time of a moving ONU, at the limit and one above
+    if (WAVELENGTHS > 1) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        int o = $urandom_range(0, ONUS - 1);
+        logic [31:0] old = active_word(onu_address(o));
+        logic [31:0] fl_word = active_word(A_FRAME_LENGTH);
+        int active_fl = fl_word[15:0];
+        int shadow_fl = active_fl;
+        int limit;
+        int eqd = old[15:0];
+        int rise;
+        logic [31:0] word;
+        case (variant % 4)
+          0: ;  // EQD unchanged
+          1: eqd = old[15:0] + $urandom_range(1, 300);  // a rise is charged
+          2: eqd = (old[15:0] > 0) ? $urandom_range(0, old[15:0] - 1) : 0;  // a fall is not
+          default: begin  // the smaller FL limits, the new one or the old one
+            shadow_fl = (variant < 4) ? active_fl - $urandom_range(1, 500) :
+                active_fl + $urandom_range(1, 500);
+            if (shadow_fl > 65535) shadow_fl = 65535;
+          end
+        endcase
+        write_word(A_FRAME_LENGTH, 32'(shadow_fl));
+        if (shadow_fl < active_fl) fit_frame_length(shadow_fl);
+        if (eqd > 65535) eqd = 65535;
+        limit = (active_fl < shadow_fl) ? active_fl : shadow_fl;
+        rise  = eqd - int'(old[15:0]);
+        if (rise < 0) rise = 0;
+        word = {
+          1'($urandom),
+          13'd0,
+          2'((int'(old[17:16]) + $urandom_range(1, WAVELENGTHS - 1)) % WAVELENGTHS),
+          16'(eqd)
+        };
+        if (word[31] && eqd > shadow_fl) word[31] = 1'b0;
+        write_word(onu_address(o), word);
+        write_word(tune_address(o), {16'($urandom), 16'(limit - rise + 1)});
+        expect_after($sformatf("tuning one above the limit, variant %0d", variant),
+                     8'd1 << R_TUNING);
+        write_word(tune_address(o), {16'($urandom), 16'(limit - rise)});
+        expect_after($sformatf("tuning at the limit, variant %0d", variant), 8'd0);
+        // Back to the active FL, which the rest of the configuration fits
+        write_word(A_FRAME_LENGTH, 32'(active_fl));
+      end
+      // No move, no tuning check
+      begin
+        int o = $urandom_range(0, ONUS - 1);
+        logic [31:0] word = shadow_word(onu_address(o));
+        word[31]   = 1'b0;
+        word[15:0] = 16'hFFFF;
+        write_word(onu_address(o), word);
+        write_word(tune_address(o), 32'h0000_FFFF);
+        expect_after("large tuning time without a move", 8'd0);
+      end
+    end
+  endtask
+
+  // cfg_onu_moving and cfg_onu_tune_need are compared every cycle by the monitor
+  task automatic move_some_onus();
+    logic [31:0] fl_word = active_word(A_FRAME_LENGTH);
+    int limit = fl_word[15:0];
+    for (int n = 0; n < 1 + ONUS / 4; n++) begin
+      int o = $urandom_range(0, ONUS - 1);
+      logic [31:0] old = active_word(onu_address(o));
+      int eqd = $urandom_range(0, (limit < 2 * int'(old[15:0])) ? limit : 2 * int'(old[15:0]));
+      int rise = eqd - int'(old[15:0]);
+      if (rise < 0) rise = 0;
+      if (rise > limit) continue;
+      write_word(onu_address(o), {
+                 1'b1,
+                 13'd0,
+                 2'((int'(old[17:16]) + $urandom_range(1, WAVELENGTHS - 1)) % WAVELENGTHS),
+                 16'(eqd)
+                 });
+      write_word(tune_address(o), {16'd0, 16'($urandom_range(0, limit - rise))});
+    end
+  endtask
+
+  task automatic test_moves();
+    logic [31:0] base = $urandom;
+    int cycles_before;
+    if (WAVELENGTHS == 1) return;
+    set_running(1'b0);
+    write_valid_config();
+    commit_and_expect(commit_frame_model + 1, 8'd0);
+    wait_commit_done();
+
+    // Grants before C keep no moves, the build of C shows them, the next clears them
+    set_running(1'b1);
+    build(base);
+    move_some_onus();
+    commit_and_expect(base + 2, 8'd0);
+    cycles_before = moving_cycles;
+    build(base + 1);
+    if (moving_cycles != cycles_before) fail("moves shown before the build of C");
+    build(base + 2);
+    if (pending_model) fail("commit not switched at C");
+    if (moving_model == '0) fail("test setup: no ONU moved");
+    idle(20);
+    if (cfg_onu_moving == '0) fail("moves not held through the build");
+    build(base + 3);
+    if (cfg_onu_moving != '0) fail("moves not cleared by the next grant");
+
+    // A move switched while not running is no move, and clears the last one
+    move_some_onus();
+    commit_and_expect(base + 4, 8'd0);
+    build(base + 4);
+    if (cfg_onu_moving == '0) fail("no move shown at the build of C");
+    set_running(1'b0);
+    move_some_onus();
+    commit_and_expect(base + 5, 8'd0);
+    wait_commit_done();
+    if (cfg_onu_moving != '0) fail("a switch while not running left moves set");
+
+    // Back-to-back moves: the build of C + 1 switches a second commit
+    set_running(1'b1);
+    build(base + 10);
+    move_some_onus();
+    commit_and_expect(base + 11, 8'd0);
+    build(base + 11);
+    move_some_onus();
+    commit_and_expect(base + 12, 8'd0);
+    build(base + 12);
+    build(base + 13);
+    set_running(1'b0);
   endtask
 
   // SEQUENCE
@@ -1889,6 +2263,10 @@ module tb_dsc_regs;
     test_commit_at_decision();
     $display("reads during the copy");
     test_reads_during_copy();
+    $display("wavelength and tuning checks");
+    test_wavelength_checks();
+    $display("moves at switch_grant");
+    test_moves();
     $display("random");
     test_random();
     $display("reset in mid-access");
@@ -1900,7 +2278,8 @@ module tb_dsc_regs;
            "%0d COMMIT_REFUSED events, expected %0d", refused_events_seen, refused_events_expected
            ));
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("%0d accesses, %0d switches, %0d readouts", access_count, switches_seen, readouts);
+    $display("%0d accesses, %0d switches, %0d readouts, %0d cycles with moves", access_count,
+             switches_seen, readouts, moving_cycles);
     $display("longest switch handshake %0d cycles, initialization walk %0d cycles",
              switch_latency_max, init_cycles_max);
     $display("most wait states: Alloc-ID %0d, COMMIT %0d, readout %0d", wait_max_alloc,

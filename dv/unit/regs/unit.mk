@@ -2,7 +2,7 @@
 REGS_FILES := rtl/dsc.f dv/models/models.f dv/checkers/common.f \
   dv/checkers/dsc_regs_checker.sv dv/checkers/dsc_regs_bind.sv dv/unit/regs/tb_dsc_regs.sv
 
-UNIT_TESTS += regs regs_small regs_header
+UNIT_TESTS += regs regs_small regs_small4 regs_two regs_header
 
 regs_TOP := tb_dsc_regs
 regs_FILES := $(REGS_FILES)
@@ -11,7 +11,18 @@ regs_SEEDS := 1 2 3
 regs_small_TOP := tb_dsc_regs
 regs_small_FILES := $(REGS_FILES)
 regs_small_SEEDS := 4 5
-regs_small_PARAMS := ONUS=8 FH_ALLOCS=1 MAX_SPLITS=1 LOOKAHEAD=2
+regs_small_PARAMS := ONUS=8 FH_ALLOCS=1 MAX_SPLITS=1 LOOKAHEAD=2 WAVELENGTHS=1
+
+regs_small4_TOP := tb_dsc_regs
+regs_small4_FILES := $(REGS_FILES)
+regs_small4_SEEDS := 6
+regs_small4_PARAMS := ONUS=8 FH_ALLOCS=1 MAX_SPLITS=1 LOOKAHEAD=2 WAVELENGTHS=4
+
+# Two wavelengths, so that field values 2 and 3 are out of range
+regs_two_TOP := tb_dsc_regs
+regs_two_FILES := $(REGS_FILES)
+regs_two_SEEDS := 7
+regs_two_PARAMS := WAVELENGTHS=2
 
 # The C register header compiles cleanly and holds a few known addresses. This
 # test runs the C compiler instead of the simulator, in both flavours.
