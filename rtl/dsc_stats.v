@@ -33,8 +33,8 @@ module dsc_stats #(
     input wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
 
     // Load of each wavelength
-    input wire                                build_done,
-    input wire [             `DSC_FRAME_W-1:0] build_frame,
+    input wire                               build_done,
+    input wire [           `DSC_FRAME_W-1:0] build_frame,
     input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_pinned,
     input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_be,
     input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_idle,
@@ -63,6 +63,9 @@ module dsc_stats #(
   localparam [7:0] COUNTER_PAGE = 8'h01;  // 0x0100 to 0x01FF
   localparam [9:0] HISTOGRAM_PAGE = 10'h038;  // 0x0E00 to 0x0E3F
   localparam [1:0] STATISTICS_PAGE = 2'b10;  // 0x8000 to 0xBFFF
+  localparam [9:0] LOAD_PAGE = 10'h048;  // 0x1200 to 0x123F
+  localparam [13:0] LOAD_FRAME_WORD = 14'h0490;  // 0x1240
+  localparam integer UNSERVED_DELAY = 4;
 
   // STATISTICS WORDS
   localparam [1:0] KIND_GRANTED = 2'd0;
@@ -87,6 +90,14 @@ module dsc_stats #(
   reg [COUNTER_W-1:0] histogram_reg[0:HIST_BINS-1];
   (* keep *) reg [HIST_BINS-1:0] histogram_clear_reg;
   reg [COUNTER_W:0] histogram_sum[0:HIST_BINS-1];
+
+  // LOAD REPORT
+  reg [WAVELENGTHS*LOAD_W-1:0] load_pinned_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] load_be_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] load_idle_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] load_unserved_reg;
+  reg [FRAME_W-1:0] load_frame_reg;
+  reg [UNSERVED_DELAY-1:0] unserved_delay_reg;  // build_done, one bit per cycle since
 
   // READOUT
   reg request_reg;
@@ -138,6 +149,10 @@ module dsc_stats #(
   wire in_counters = (address_reg[15:8] == COUNTER_PAGE);
   wire in_histogram = (address_reg[15:6] == HISTOGRAM_PAGE);
   wire in_statistics = (address_reg[15:14] == STATISTICS_PAGE);
+  wire in_load = (address_reg[15:6] == LOAD_PAGE);
+  wire in_load_frame = (address_reg[15:2] == LOAD_FRAME_WORD);
+  wire [1:0] load_wavelength = address_reg[5:4];
+  wire [1:0] load_word = address_reg[3:2];
   wire [1:0] statistics_kind = (statistics_word[2:1] == KIND_NONE ||
                                 {1'b0, statistics_index} >= ALLOCS_LIMIT) ?
       KIND_NONE : statistics_word[2:1];
@@ -145,7 +160,7 @@ module dsc_stats #(
   wire latch_hit = latch_valid_reg && (latch_kind_reg == statistics_kind) &&
       (latch_index_reg == statistics_index);
 
-  wire request_flop = request_reg & (in_counters | in_histogram |
+  wire request_flop = request_reg & (in_counters | in_histogram | in_load | in_load_frame |
                                      (in_statistics & (statistics_kind == KIND_NONE)));
   wire request_latch = request_reg & in_statistics & (statistics_kind != KIND_NONE) &
       statistics_high & latch_hit;
@@ -165,6 +180,19 @@ module dsc_stats #(
       end
     end else if (in_histogram) begin
       flop_data = histogram_reg[histogram_number];
+    end else if (in_load_frame) begin
+      flop_data = load_frame_reg;
+    end else if (in_load) begin
+      for (index = 0; index < WAVELENGTHS; index = index + 1) begin
+        if (load_wavelength == index[1:0]) begin
+          case (load_word)
+            2'd0: flop_data = load_pinned_reg[index*LOAD_W+:LOAD_W];
+            2'd1: flop_data = load_be_reg[index*LOAD_W+:LOAD_W];
+            2'd2: flop_data = load_idle_reg[index*LOAD_W+:LOAD_W];
+            default: flop_data = load_unserved_reg[index*LOAD_W+:LOAD_W];
+          endcase
+        end
+      end
     end
   end
 
@@ -310,10 +338,33 @@ module dsc_stats #(
     end
   end
 
+  // LOAD LATCHES
+  // The packer's sums are final in the build_done cycle, the DBA's unserved
+  // demand four cycles later. CTRL.CLEAR_COUNTERS leaves them alone.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_pinned_reg <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+      load_be_reg <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+      load_idle_reg <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+      load_unserved_reg <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+      load_frame_reg <= {FRAME_W{1'b0}};
+      unserved_delay_reg <= {UNSERVED_DELAY{1'b0}};
+    end else begin
+      unserved_delay_reg <= {unserved_delay_reg[UNSERVED_DELAY-2:0], build_done};
+      if (build_done) begin
+        load_pinned_reg <= load_pinned;
+        load_be_reg <= load_be;
+        load_idle_reg <= load_idle;
+        load_frame_reg <= build_frame;
+      end
+      if (unserved_delay_reg[UNSERVED_DELAY-1]) begin
+        load_unserved_reg <= load_unserved;
+      end
+    end
+  end
+
   assign init_done_stats = granted_init_done & used_init_done;
   assign readout_ack     = ack_reg;
   assign readout_data    = data_reg;
-
-  wire unused_load = ^{build_done, build_frame, load_pinned, load_be, load_idle, load_unserved};
 
 endmodule

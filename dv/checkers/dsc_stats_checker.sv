@@ -2,7 +2,9 @@
 `include "dsc_widths.vh"
 
 module dsc_stats_checker #(
-    parameter int EVENT_COUNT = 23
+    parameter int EVENT_COUNT = 24,
+    parameter int LOAD_W      = 32,
+    parameter int UNSERVED_W  = 32
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -12,7 +14,11 @@ module dsc_stats_checker #(
     input logic                       readout_request,
     input logic [`DSC_APB_ADDR_W-1:0] readout_address,
     input logic                       readout_ack,
-    input logic [`DSC_APB_DATA_W-1:0] readout_data
+    input logic [`DSC_APB_DATA_W-1:0] readout_data,
+    input logic                       build_done,
+    input logic                       unserved_latch,
+    input logic [         LOAD_W-1:0] load_report,
+    input logic [     UNSERVED_W-1:0] unserved_report
 );
 
   localparam int READOUT_BOUND = 64;
@@ -22,7 +28,8 @@ module dsc_stats_checker #(
   default disable iff (!rst_n || reset_edge);
 
   function automatic bit owned(logic [15:0] address);
-    return address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10;
+    return address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10 ||
+        address[15:6] == 10'h048 || address[15:2] == 14'h0490;
   endfunction
 
   logic outstanding;
@@ -66,6 +73,16 @@ module dsc_stats_checker #(
   assert_init_stays :
   assert property (init_done_stats |=> init_done_stats)
   else $error("init_done_stats fell without a reset");
+
+  // LOAD REPORT
+  // Held from one build end to the next, whatever the counter clears do
+  assert_load_held :
+  assert property (!build_done |=> $stable(load_report))
+  else $error("statistics load report changed outside a build end");
+
+  assert_unserved_held :
+  assert property (!unserved_latch |=> $stable(unserved_report))
+  else $error("statistics unserved demand changed outside its latch cycle");
 
   // ERROR COUNTERS
   // The previous values are kept here rather than taken with $past, which

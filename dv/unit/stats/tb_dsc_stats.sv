@@ -2,8 +2,9 @@
 module tb_dsc_stats;
 
   parameter int ALLOCS = 512;
+  parameter int WAVELENGTHS = 4;
 
-  localparam int EVENT_COUNT = 23;
+  localparam int EVENT_COUNT = 24;
   localparam int HIST_BINS = 16;
   localparam int CYCLE_LIMIT = 2_000_000;
   localparam int READOUT_LIMIT = 64;
@@ -19,6 +20,9 @@ module tb_dsc_stats;
   localparam int KIND_HISTOGRAM = 4;
   localparam int KIND_ZERO = 5;
   localparam int KIND_FOREIGN = 6;
+  localparam int KIND_LOAD = 7;
+  localparam int LOAD_FRAME_INDEX = 4 * WAVELENGTHS;
+  localparam int UNSERVED_DELAY = 4;
 
   localparam int LOAD_OFF = 0;
   localparam int LOAD_HALF = 1;
@@ -26,33 +30,40 @@ module tb_dsc_stats;
   localparam int LOAD_SOLID = 3;
 
   // DUT
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
-  logic                   ctrl_clear_counters = 1'b0;
-  logic [EVENT_COUNT-1:0] event_random = '0;
-  logic [EVENT_COUNT-1:0] event_direct = '0;
-  wire  [EVENT_COUNT-1:0] event_pulse = event_random | event_direct;
-  logic                   sent_valid = 1'b0;
-  logic [           15:0] sent_tag = '0;
-  logic [           15:0] sent_words = '0;
-  logic [            7:0] sent_flags = '0;
-  logic                   outcome_valid = 1'b0;
-  logic [            8:0] outcome_index = '0;
-  logic [           15:0] outcome_granted = '0;
-  logic [           15:0] outcome_used = '0;
-  logic                   wait_valid = 1'b0;
-  logic [            3:0] wait_bin = '0;
-  logic [           15:0] wait_bytes = '0;
-  logic                   readout_request = 1'b0;
-  logic [           15:0] readout_address = '0;
-  wire                    init_done_stats;
-  wire                    readout_ack;
-  wire  [           31:0] readout_data;
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic                      ctrl_clear_counters = 1'b0;
+  logic [   EVENT_COUNT-1:0] event_random = '0;
+  logic [   EVENT_COUNT-1:0] event_direct = '0;
+  wire  [   EVENT_COUNT-1:0] event_pulse = event_random | event_direct;
+  logic                      sent_valid = 1'b0;
+  logic [              15:0] sent_tag = '0;
+  logic [              15:0] sent_words = '0;
+  logic [               7:0] sent_flags = '0;
+  logic                      outcome_valid = 1'b0;
+  logic [               8:0] outcome_index = '0;
+  logic [              15:0] outcome_granted = '0;
+  logic [              15:0] outcome_used = '0;
+  logic                      wait_valid = 1'b0;
+  logic [               3:0] wait_bin = '0;
+  logic [              15:0] wait_bytes = '0;
+  logic                      build_done = 1'b0;
+  logic [              31:0] build_frame = '0;
+  logic [WAVELENGTHS*32-1:0] load_pinned = '0;
+  logic [WAVELENGTHS*32-1:0] load_be = '0;
+  logic [WAVELENGTHS*32-1:0] load_idle = '0;
+  logic [WAVELENGTHS*32-1:0] load_unserved = '0;
+  logic                      readout_request = 1'b0;
+  logic [              15:0] readout_address = '0;
+  wire                       init_done_stats;
+  wire                       readout_ack;
+  wire  [              31:0] readout_data;
 
   always #5 clk = ~clk;
 
   dsc_stats #(
-      .ALLOCS(ALLOCS)
+      .ALLOCS(ALLOCS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -70,6 +81,12 @@ module tb_dsc_stats;
       .wait_valid         (wait_valid),
       .wait_bin           (wait_bin),
       .wait_bytes         (wait_bytes),
+      .build_done         (build_done),
+      .build_frame        (build_frame),
+      .load_pinned        (load_pinned),
+      .load_be            (load_be),
+      .load_idle          (load_idle),
+      .load_unserved      (load_unserved),
       .readout_request    (readout_request),
       .readout_address    (readout_address),
       .readout_ack        (readout_ack),
@@ -77,13 +94,16 @@ module tb_dsc_stats;
   );
 
   // MODEL
-  int          cycle = 0;
-  int          errors = 0;
-  longint      granted    [     ALLOCS];
-  longint      used       [     ALLOCS];
-  longint      unused     [     ALLOCS];
-  int unsigned counters   [EVENT_COUNT];
-  int unsigned histogram  [  HIST_BINS];
+  int                               cycle = 0;
+  int                               errors = 0;
+  longint                           granted      [         ALLOCS];
+  longint                           used         [         ALLOCS];
+  longint                           unused       [         ALLOCS];
+  int unsigned                      counters     [    EVENT_COUNT];
+  int unsigned                      histogram    [      HIST_BINS];
+  // words 0 to 3 of each wavelength, then LOAD_FRAME
+  logic        [              31:0] load_model   [4*WAVELENGTHS+1];
+  logic        [UNSERVED_DELAY-1:0] done_history;
 
   function automatic void fail(string message);
     errors++;
@@ -98,9 +118,28 @@ module tb_dsc_stats;
     end
     foreach (counters[i]) counters[i] = 0;
     foreach (histogram[i]) histogram[i] = 0;
+    foreach (load_model[i]) load_model[i] = '0;
+    done_history = '0;
+  endfunction
+
+  // The packer's sums are taken in the build_done cycle, the DBA's four cycles later
+  function automatic void model_load();
+    if (done_history[UNSERVED_DELAY-1]) begin
+      for (int w = 0; w < WAVELENGTHS; w++) load_model[4*w+3] = load_unserved[32*w+:32];
+    end
+    if (build_done) begin
+      for (int w = 0; w < WAVELENGTHS; w++) begin
+        load_model[4*w]   = load_pinned[32*w+:32];
+        load_model[4*w+1] = load_be[32*w+:32];
+        load_model[4*w+2] = load_idle[32*w+:32];
+      end
+      load_model[LOAD_FRAME_INDEX] = build_frame;
+    end
+    done_history = {done_history[UNSERVED_DELAY-2:0], build_done};
   endfunction
 
   function automatic void model_update();
+    model_load();
     if (sent_valid && !sent_flags[F_QUIET] && !sent_flags[F_EMPTY] && sent_tag[15:7] < ALLOCS) begin
       granted[sent_tag[15:7]] = (granted[sent_tag[15:7]] + sent_words) & WIDE_MASK;
     end
@@ -136,6 +175,12 @@ module tb_dsc_stats;
     end else if (address[15:6] == 10'h038) begin
       readout_kind  = KIND_HISTOGRAM;
       readout_index = address[5:2];
+    end else if (address[15:6] == 10'h048) begin
+      readout_index = 4 * address[5:4] + address[3:2];
+      readout_kind  = address[5:4] < WAVELENGTHS ? KIND_LOAD : KIND_ZERO;
+    end else if (address[15:2] == 14'h0490) begin
+      readout_index = LOAD_FRAME_INDEX;
+      readout_kind  = KIND_LOAD;
     end else if (address[15:14] == 2'b10) begin
       readout_index = address[13:5];
       readout_high  = address[2];
@@ -152,7 +197,8 @@ module tb_dsc_stats;
   endfunction
 
   function automatic bit foreign(logic [15:0] address);
-    return !(address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10);
+    return !(address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10 ||
+             address[15:6] == 10'h048 || address[15:2] == 14'h0490);
   endfunction
 
   function automatic longint target_value();
@@ -162,6 +208,7 @@ module tb_dsc_stats;
       KIND_UNUSED: return unused[readout_index];
       KIND_COUNTER: return counters[readout_index];
       KIND_HISTOGRAM: return histogram[readout_index];
+      KIND_LOAD: return load_model[readout_index];
       default: return 0;
     endcase
   endfunction
@@ -204,7 +251,7 @@ module tb_dsc_stats;
 
     if (readout_kind == KIND_ZERO) begin
       found = readout_data == 32'd0;
-    end else if (readout_kind == KIND_COUNTER || readout_kind == KIND_HISTOGRAM) begin
+    end else if (readout_kind inside {KIND_COUNTER, KIND_HISTOGRAM, KIND_LOAD}) begin
       foreach (readout_values[i]) found |= readout_data == readout_values[i][31:0];
     end else if (!readout_high) begin
       foreach (readout_values[i]) begin
@@ -290,6 +337,23 @@ module tb_dsc_stats;
     endcase
   endfunction
 
+  // Build ends at random, with the sums changing every other cycle, so that
+  // only a latch in the right cycle matches the model
+  bit builds_on = 1'b0;
+  bit load_direct = 1'b0;
+  always @(posedge clk) begin
+    if (!load_direct) begin
+      build_done  <= rst_n && builds_on && $urandom_range(0, 9) == 0;
+      build_frame <= $urandom;
+      for (int w = 0; w < WAVELENGTHS; w++) begin
+        load_pinned[32*w+:32] <= $urandom;
+        load_be[32*w+:32] <= $urandom;
+        load_idle[32*w+:32] <= $urandom;
+        load_unserved[32*w+:32] <= $urandom;
+      end
+    end
+  end
+
   bit half_phase = 1'b0;
   bit direct_drive = 1'b0;
   always @(posedge clk) begin
@@ -342,13 +406,19 @@ module tb_dsc_stats;
     return 16'h8000 | 16'(index << 5) | 16'(word << 2);
   endfunction
 
+  // Word n of the load report, LOAD_FRAME after the last wavelength
+  function automatic logic [15:0] load_address(int n);
+    return (n == 4 * WAVELENGTHS) ? 16'h1240 : 16'h1200 + 16'(4 * n);
+  endfunction
+
   function automatic logic [15:0] random_address();
     int choice = $urandom_range(99);
     if (choice < 50) return statistics_address(random_index(), $urandom_range(5));
     if (choice < 70) return 16'h0100 + 16'($urandom_range(EVENT_COUNT - 1) << 2);
     if (choice < 85) return 16'h0E00 + 16'($urandom_range(HIST_BINS - 1) << 2);
     if (choice < 90) return statistics_address($urandom_range(ALLOCS - 1), $urandom_range(7, 6));
-    if (choice < 95) return 16'h0100 + 16'($urandom_range(63, EVENT_COUNT) << 2);
+    if (choice < 93) return 16'h0100 + 16'($urandom_range(63, EVENT_COUNT) << 2);
+    if (choice < 97) return load_address($urandom_range(0, 4 * WAVELENGTHS));
     return 16'h0C00 + 16'($urandom_range(127) << 2);
   endfunction
 
@@ -580,6 +650,80 @@ module tb_dsc_stats;
     report("reads behind a full update queue");
   endtask
 
+  // One build end with known sums
+  task automatic drive_build(logic [31:0] frame, logic [31:0] seed);
+    load_direct = 1'b1;
+    build_done  <= 1'b1;
+    build_frame <= frame;
+    for (int w = 0; w < WAVELENGTHS; w++) begin
+      load_pinned[32*w+:32] <= seed + 32'(16 * w);
+      load_be[32*w+:32] <= seed + 32'(16 * w + 1);
+      load_idle[32*w+:32] <= seed + 32'(16 * w + 2);
+      load_unserved[32*w+:32] <= 32'hDEAD_0000;
+    end
+    tick();
+    build_done <= 1'b0;
+    // The unserved sums settle four cycles after the build end, and change after
+    tick(3);
+    for (int w = 0; w < WAVELENGTHS; w++) load_unserved[32*w+:32] <= seed + 32'(16 * w + 3);
+    tick();
+    for (int w = 0; w < WAVELENGTHS; w++) load_unserved[32*w+:32] <= 32'hBEEF_0000;
+    tick();
+    load_direct = 1'b0;
+  endtask
+
+  task automatic expect_load(logic [31:0] frame, logic [31:0] seed, string when);
+    for (int n = 0; n <= 4 * WAVELENGTHS; n++) begin
+      logic [31:0] expected = (n == 4 * WAVELENGTHS) ? frame : seed + 32'(16 * (n / 4) + n % 4);
+      readout(load_address(n));
+      if (readout_data !== expected)
+        fail($sformatf("%s: load word %0d is %h, expected %h", when, n, readout_data, expected));
+    end
+  endtask
+
+  task automatic test_load_report();
+    do_reset(2);
+    wait_init();
+    for (int n = 0; n <= 4 * WAVELENGTHS; n++) begin
+      readout(load_address(n));
+      if (readout_data !== 32'd0) fail($sformatf("load word %0d not 0 after reset", n));
+    end
+    drive_build(32'h1234_5678, 32'hA000_0000);
+    tick(2);
+    expect_load(32'h1234_5678, 32'hA000_0000, "after one build");
+    ctrl_clear_counters <= 1'b1;
+    tick();
+    ctrl_clear_counters <= 1'b0;
+    tick(2);
+    expect_load(32'h1234_5678, 32'hA000_0000, "after CLEAR_COUNTERS");
+    drive_build(32'hFFFF_FFFF, 32'hFFFF_FFF0);
+    tick(2);
+    expect_load(32'hFFFF_FFFF, 32'hFFFF_FFF0, "after a second build");
+
+    // Random build ends under readout traffic, checked by the model
+    builds_on = 1'b1;
+    load_mode = LOAD_FULL;
+    events_on = 1'b1;
+    for (int n = 0; n < 300; n++) begin
+      readout(load_address($urandom_range(0, 4 * WAVELENGTHS)));
+      tick($urandom_range(0, 6));
+    end
+    builds_on = 1'b0;
+    load_mode = LOAD_OFF;
+    events_on = 1'b0;
+    tick(10);
+    for (int n = 0; n <= 4 * WAVELENGTHS; n++) readout(load_address(n));
+
+    // A reset clears the report
+    do_reset(1);
+    wait_init();
+    for (int n = 0; n <= 4 * WAVELENGTHS; n++) begin
+      readout(load_address(n));
+      if (readout_data !== 32'd0) fail($sformatf("load word %0d not 0 after a reset", n));
+    end
+    report("load report");
+  endtask
+
   task automatic test_reset_in_traffic();
     load_mode = LOAD_FULL;
     events_on = 1'b1;
@@ -614,6 +758,10 @@ module tb_dsc_stats;
     test_queued_updates();
     test_reset_in_traffic();
     test_load(LOAD_FULL, 200, "updates after reset");
+    test_load_report();
+    builds_on = 1'b1;
+    test_load(LOAD_FULL, 200, "updates with build ends");
+    builds_on = 1'b0;
     if (foreign_waits == 0) fail("no foreign readout tried");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -14,4 +14,4 @@ stats_SEEDS := 1 2 3
 stats_small_TOP := tb_dsc_stats
 stats_small_FILES := $(STATS_FILES)
 stats_small_SEEDS := 4
-stats_small_PARAMS := ALLOCS=64
+stats_small_PARAMS := ALLOCS=64 WAVELENGTHS=1
