@@ -64,6 +64,8 @@
 #define DSC_COMMIT_STATUS_QUIET_MASK        0x00002000u
 #define DSC_COMMIT_STATUS_SCALAR_SHIFT      14
 #define DSC_COMMIT_STATUS_SCALAR_MASK       0x00004000u
+#define DSC_COMMIT_STATUS_TUNING_SHIFT      15
+#define DSC_COMMIT_STATUS_TUNING_MASK       0x00008000u
 #define DSC_COMMIT_STATUS_EPOCH_SHIFT       16
 #define DSC_COMMIT_STATUS_EPOCH_MASK        0xFFFF0000u
 
@@ -76,6 +78,10 @@
 #define DSC_BUILD_CYCLES_LAST_MASK          0x0000FFFFu
 #define DSC_BUILD_CYCLES_MAX_SHIFT          16
 #define DSC_BUILD_CYCLES_MAX_MASK           0xFFFF0000u
+
+#define DSC_PARAM3                          0x0038u
+#define DSC_PARAM3_WAVELENGTHS_SHIFT        0
+#define DSC_PARAM3_WAVELENGTHS_MASK         0x000000FFu
 
 /* IRQ_STATUS and IRQ_ENABLE share the bit layout */
 #define DSC_IRQ_STATUS                      0x0030u
@@ -104,6 +110,8 @@
 #define DSC_IRQ_STROBE_EARLY_MASK           0x00000400u
 #define DSC_IRQ_IDLE_DROP_SHIFT             11
 #define DSC_IRQ_IDLE_DROP_MASK              0x00000800u
+#define DSC_IRQ_BLACKOUT_DROP_SHIFT         12
+#define DSC_IRQ_BLACKOUT_DROP_MASK          0x00001000u
 
 /* SCALARS */
 #define DSC_FRAME_LENGTH                    0x0040u
@@ -164,7 +172,8 @@
 #define DSC_CNT_IDLE_DROP                   20
 #define DSC_CNT_STROBE_EARLY                21
 #define DSC_CNT_FLUSHED_REPORTS             22
-#define DSC_CNT_COUNT                       23
+#define DSC_CNT_BLACKOUT_DROP               23
+#define DSC_CNT_COUNT                       24
 
 /* FRONTHAUL TABLE, entries 0 to FH_ALLOCS - 1 */
 #define DSC_FH_BASE                         0x0400u
@@ -203,6 +212,8 @@
 #define DSC_ONU_ENTRY(o)                    (DSC_ONU_BASE + DSC_ONU_STRIDE * (o))
 #define DSC_ONU_EQD_SHIFT                   0
 #define DSC_ONU_EQD_MASK                    0x0000FFFFu
+#define DSC_ONU_WAVELENGTH_SHIFT            16
+#define DSC_ONU_WAVELENGTH_MASK             0x00030000u
 #define DSC_ONU_ACTIVE_SHIFT                31
 #define DSC_ONU_ACTIVE_MASK                 0x80000000u
 
@@ -233,6 +244,8 @@
 #define DSC_QUIET_ALLOC_OFFSET              0x4u
 #define DSC_QUIET_ALLOC_ID_SHIFT            0
 #define DSC_QUIET_ALLOC_ID_MASK             0x00003FFFu
+#define DSC_QUIET_WAVELENGTH_SHIFT          16
+#define DSC_QUIET_WAVELENGTH_MASK           0x00030000u
 #define DSC_QUIET_ENABLE_SHIFT              31
 #define DSC_QUIET_ENABLE_MASK               0x80000000u
 
@@ -250,6 +263,23 @@
 #define DSC_HISTOGRAM_BASE                  0x0E00u
 #define DSC_HISTOGRAM_STRIDE                4u
 #define DSC_HISTOGRAM_BIN(b)                (DSC_HISTOGRAM_BASE + DSC_HISTOGRAM_STRIDE * (b))
+
+/* ONU TUNING TABLE, entries 0 to ONUS - 1 */
+#define DSC_TUNE_BASE                       0x1000u
+#define DSC_TUNE_STRIDE                     4u
+#define DSC_TUNE_ENTRY(o)                   (DSC_TUNE_BASE + DSC_TUNE_STRIDE * (o))
+#define DSC_TUNE_WORDS_SHIFT                0
+#define DSC_TUNE_WORDS_MASK                 0x0000FFFFu
+
+/* LOAD REPORT, read only, wavelengths 0 to WAVELENGTHS - 1 */
+#define DSC_LOAD_BASE                       0x1200u
+#define DSC_LOAD_STRIDE                     16u
+#define DSC_LOAD_ENTRY(w)                   (DSC_LOAD_BASE + DSC_LOAD_STRIDE * (w))
+#define DSC_LOAD_PINNED_WORDS_OFFSET        0x0u
+#define DSC_LOAD_BE_WORDS_OFFSET            0x4u
+#define DSC_LOAD_IDLE_WORDS_OFFSET          0x8u
+#define DSC_LOAD_UNSERVED_WORDS_OFFSET      0xCu
+#define DSC_LOAD_FRAME                      0x1240u
 
 /* ALLOC-ID TABLE, entries 0 to ALLOCS - 1 */
 #define DSC_ALLOC_BASE                      0x2000u
