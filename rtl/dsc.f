@@ -10,6 +10,7 @@ rtl/dsc_reg_slice.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
 rtl/dsc_regs_config.v
+rtl/dsc_regs_tuning.v
 rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
 rtl/dsc_regs.v

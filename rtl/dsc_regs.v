@@ -282,6 +282,10 @@ module dsc_regs #(
   // SUBMODULE SIGNALS
   wire config_hit;
   wire [DATA_W-1:0] config_read_data;
+  wire tune_hit;
+  wire [DATA_W-1:0] tune_read_data;
+  wire shadow_hit;
+  wire [DATA_W-1:0] shadow_read_data;
   wire config_write;
   wire alloc_done;
   wire [DATA_W-1:0] alloc_read_data;
@@ -383,7 +387,9 @@ module dsc_regs #(
   // except after a reset in mid-access. Register and flop-table accesses then finish
   // in the next cycle with no wait state, and their writes take effect at that edge.
   wire access_start = (apb_state_reg == AP_IDLE) & s_apb_psel & init_done;
-  wire [DATA_W-1:0] merge_base = control_mapped ? control_data : config_read_data;
+  assign shadow_hit = config_hit | tune_hit;
+  assign shadow_read_data = config_hit ? config_read_data : tune_read_data;
+  wire [DATA_W-1:0] merge_base = control_mapped ? control_data : shadow_read_data;
   wire [DATA_W-1:0] merged = (merge_base & ~byte_mask) | (s_apb_pwdata & byte_mask);
   wire commit_write = control_mapped & (control_offset == REG_COMMIT) & s_apb_pwrite;
 
@@ -413,9 +419,9 @@ module dsc_regs #(
       end else begin
         dispatch_control_write = 1'b1;
       end
-    end else if (config_hit) begin
+    end else if (shadow_hit) begin
       if (!s_apb_pwrite) begin
-        dispatch_data = config_read_data;
+        dispatch_data = shadow_read_data;
       end else if (pending_reg) begin
         dispatch_error = 1'b1;
       end else begin
@@ -692,8 +698,6 @@ module dsc_regs #(
       .write_data(write_data_reg),
       .prepare(switch_state_reg == SW_PREPARE),
       .apply(switch_apply),
-      .apply_moves(serving_request_reg),
-      .clear_moves(grant_without_switch),
       .shadow_frame_length(shadow_frame_length),
       .shadow_ratio_num(shadow_ratio_num),
       .shadow_ratio_den(shadow_ratio_den),
@@ -709,7 +713,6 @@ module dsc_regs #(
       .shadow_onu_active(shadow_onu_active),
       .shadow_onu_eqd(shadow_onu_eqd),
       .shadow_onu_wavelength(shadow_onu_wavelength),
-      .shadow_onu_tune_words(shadow_onu_tune_words),
       .shadow_profile_overhead(shadow_profile_overhead),
       .shadow_quiet_enable(shadow_quiet_enable),
       .shadow_quiet_start(shadow_quiet_start),
@@ -745,9 +748,31 @@ module dsc_regs #(
       .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
       .cfg_quiet_wavelength(cfg_quiet_wavelength),
       .cfg_onu_wavelength(cfg_onu_wavelength),
-      .cfg_onu_moving(cfg_onu_moving),
-      .cfg_onu_tune_need(cfg_onu_tune_need),
       .cfg_fh_wavelength(cfg_fh_wavelength)
+  );
+
+  // TUNING TABLE AND MOVES
+  dsc_regs_tuning #(
+      .ONUS(ONUS)
+  ) u_tuning (
+      .clk(clk),
+      .rst_n(rst_n),
+      .address(address[ADDR_W-1:2]),
+      .write_address(write_address_reg),
+      .hit(tune_hit),
+      .read_data(tune_read_data),
+      .write_enable(config_write),
+      .write_words(write_data_reg[WORD_W-1:0]),
+      .apply(switch_apply),
+      .apply_moves(serving_request_reg),
+      .clear_moves(grant_without_switch),
+      .shadow_onu_eqd(shadow_onu_eqd),
+      .shadow_onu_wavelength(shadow_onu_wavelength),
+      .active_onu_eqd(cfg_onu_eqd),
+      .active_onu_wavelength(cfg_onu_wavelength),
+      .shadow_onu_tune_words(shadow_onu_tune_words),
+      .cfg_onu_moving(cfg_onu_moving),
+      .cfg_onu_tune_need(cfg_onu_tune_need)
   );
 
   // COMMIT CHECKS

@@ -16,8 +16,6 @@ module dsc_regs_config #(
     write_data,
     prepare,
     apply,
-    apply_moves,
-    clear_moves,
     shadow_frame_length,
     shadow_ratio_num,
     shadow_ratio_den,
@@ -33,7 +31,6 @@ module dsc_regs_config #(
     shadow_onu_active,
     shadow_onu_eqd,
     shadow_onu_wavelength,
-    shadow_onu_tune_words,
     shadow_profile_overhead,
     shadow_quiet_enable,
     shadow_quiet_start,
@@ -69,8 +66,6 @@ module dsc_regs_config #(
     cfg_quiet_alloc_id,
     cfg_quiet_wavelength,
     cfg_onu_wavelength,
-    cfg_onu_moving,
-    cfg_onu_tune_need,
     cfg_fh_wavelength
 );
 
@@ -94,7 +89,6 @@ module dsc_regs_config #(
   localparam [6:0] ONU_REGION = 7'h04;  // 0x0800
   localparam [11:0] PROFILE_REGION = 12'h0A0;  // 0x0A00
   localparam [10:0] QUIET_REGION = 11'h052;  // 0x0A40
-  localparam [6:0] TUNE_REGION = 7'h08;  // 0x1000
   localparam integer GUARD_W = 8;
   localparam integer ONU_IDS = 1 << ONU_W;
 
@@ -112,8 +106,6 @@ module dsc_regs_config #(
   // Switch steps
   input wire prepare;
   input wire apply;
-  input wire apply_moves;  // the switch serves a build, so changed wavelengths are moves
-  input wire clear_moves;  // a grant with no switch
 
   // Shadow copy for the commit checks
   output wire [WORD_W-1:0] shadow_frame_length;
@@ -131,7 +123,6 @@ module dsc_regs_config #(
   output wire [ONUS-1:0] shadow_onu_active;
   output wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
   output wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
-  output wire [ONUS*WORD_W-1:0] shadow_onu_tune_words;
   output wire [PROFILES*OVERHEAD_W-1:0] shadow_profile_overhead;
   output wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
   output wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start;
@@ -169,8 +160,6 @@ module dsc_regs_config #(
   output wire [QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
   output wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] cfg_quiet_wavelength;
   output wire [ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
-  output wire [ONUS-1:0] cfg_onu_moving;
-  output wire [ONUS*WORD_W-1:0] cfg_onu_tune_need;
   output wire [FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
 
   // SHADOW COPY
@@ -195,7 +184,6 @@ module dsc_regs_config #(
   reg [ONUS-1:0] shadow_onu_active_reg;
   reg [ONUS*WORD_W-1:0] shadow_onu_eqd_reg;
   reg [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength_reg;
-  reg [ONUS*WORD_W-1:0] shadow_onu_tune_words_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_guard_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_preamble_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_delimiter_reg;
@@ -232,8 +220,6 @@ module dsc_regs_config #(
   reg [ONUS-1:0] active_onu_active_reg;
   reg [ONUS*WORD_W-1:0] active_onu_eqd_reg;
   reg [ONUS*WAVELENGTH_W-1:0] active_onu_wavelength_reg;
-  reg [ONUS-1:0] active_onu_moving_reg;
-  reg [ONUS*WORD_W-1:0] active_onu_tune_need_reg;
   reg [FH_ALLOCS*WAVELENGTH_W-1:0] shadow_fh_wavelength_reg;  // wavelength of the entry's ONU
   reg [FH_ALLOCS*WAVELENGTH_W-1:0] active_fh_wavelength_reg;
   reg [PROFILES*OVERHEAD_W-1:0] active_profile_overhead_reg;
@@ -262,7 +248,6 @@ module dsc_regs_config #(
   wire onu_hit = (address[15:9] == ONU_REGION) && ({25'd0, onu_index} < ONUS);
   wire profile_hit = address[15:4] == PROFILE_REGION;
   wire quiet_hit = address[15:5] == QUIET_REGION;
-  wire tune_hit = (address[15:9] == TUNE_REGION) && ({25'd0, onu_index} < ONUS);
 
   integer i;
 
@@ -272,7 +257,6 @@ module dsc_regs_config #(
   reg [DATA_W-1:0] onu_data;
   reg [DATA_W-1:0] profile_data;
   reg [DATA_W-1:0] quiet_data;
-  reg [DATA_W-1:0] tune_data;
 
   // READ VIEW
   always @* begin
@@ -329,8 +313,7 @@ module dsc_regs_config #(
   end
 
   always @* begin
-    onu_data  = 32'd0;
-    tune_data = 32'd0;
+    onu_data = 32'd0;
     for (i = 0; i < ONUS; i = i + 1) begin
       onu_selected = {25'd0, onu_index} == i;
       onu_data = onu_data | ({DATA_W{onu_selected}} & {
@@ -338,9 +321,6 @@ module dsc_regs_config #(
         13'd0,
         shadow_onu_wavelength_reg[i*WAVELENGTH_W+:WAVELENGTH_W],
         shadow_onu_eqd_reg[i*WORD_W+:WORD_W]
-      });
-      tune_data = tune_data | ({DATA_W{onu_selected}} & {
-        16'd0, shadow_onu_tune_words_reg[i*WORD_W+:WORD_W]
       });
     end
     profile_data = {
@@ -378,8 +358,6 @@ module dsc_regs_config #(
       read_data = profile_data;
     end else if (quiet_hit) begin
       read_data = quiet_data;
-    end else if (tune_hit) begin
-      read_data = tune_data;
     end else begin
       hit = 1'b0;
     end
@@ -398,14 +376,11 @@ module dsc_regs_config #(
   wire write_onu_hit = (write_address[15:9] == ONU_REGION) && ({25'd0, write_onu_index} < ONUS);
   wire write_profile_hit = write_address[15:4] == PROFILE_REGION;
   wire write_quiet_hit = write_address[15:5] == QUIET_REGION;
-  wire write_tune_hit = (write_address[15:9] == TUNE_REGION) && ({25'd0, write_onu_index} < ONUS);
 
   wire scalar_write = write_enable;
   wire [FH_ALLOCS-1:0] fh_select = {{(FH_ALLOCS - 1) {1'b0}}, write_enable & write_fh_hit} <<
       write_fh_index;
   wire [ONUS-1:0] onu_select = {{(ONUS - 1) {1'b0}}, write_enable & write_onu_hit} <<
-      write_onu_index;
-  wire [ONUS-1:0] tune_select = {{(ONUS - 1) {1'b0}}, write_enable & write_tune_hit} <<
       write_onu_index;
   wire [PROFILES-1:0] profile_select = {{(PROFILES - 1) {1'b0}}, write_enable & write_profile_hit} <<
       write_profile_index;
@@ -487,16 +462,10 @@ module dsc_regs_config #(
           shadow_onu_active_reg[g] <= 1'b0;
           shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
           shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-          shadow_onu_tune_words_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        end else begin
-          if (onu_select[g]) begin
-            shadow_onu_active_reg[g] <= write_data[31];
-            shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= write_data[17:16];
-            shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= write_data[WORD_W-1:0];
-          end
-          if (tune_select[g]) begin
-            shadow_onu_tune_words_reg[g*WORD_W+:WORD_W] <= write_data[WORD_W-1:0];
-          end
+        end else if (onu_select[g]) begin
+          shadow_onu_active_reg[g] <= write_data[31];
+          shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= write_data[17:16];
+          shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= write_data[WORD_W-1:0];
         end
       end
     end
@@ -672,40 +641,6 @@ module dsc_regs_config #(
     end
   end
 
-  // MOVES AND TUNING NEED
-  // Taken at the switch edge from the shadow copy and the active copy it replaces.
-  // The need is the only active form of TUNE_WORDS, so the table has no active copy
-  // of its own. The sum is taken modulo 2**17, which is exact for every ONU that
-  // moves because the commit check keeps TUNE_WORDS plus any rise of EQD within FL.
-  wire [ONUS-1:0] onu_wavelength_changed;
-  wire [ONUS*WORD_W-1:0] onu_tune_need_next;
-
-  generate
-    for (g = 0; g < ONUS; g = g + 1) begin : onu_move
-      wire [WORD_W:0] need = {1'b0, shadow_onu_tune_words_reg[g*WORD_W+:WORD_W]} +
-          {1'b0, shadow_onu_eqd_reg[g*WORD_W+:WORD_W]} -
-          {1'b0, active_onu_eqd_reg[g*WORD_W+:WORD_W]};
-      assign onu_wavelength_changed[g] =
-          shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] !=
-          active_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W];
-      assign onu_tune_need_next[g*WORD_W+:WORD_W] =
-          (need[WORD_W] || !onu_wavelength_changed[g]) ? {WORD_W{1'b0}} : need[WORD_W-1:0];
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_onu_moving_reg <= {ONUS{1'b0}};
-      active_onu_tune_need_reg <= {(ONUS * WORD_W) {1'b0}};
-    end else if (apply) begin
-      active_onu_moving_reg <= apply_moves ? onu_wavelength_changed : {ONUS{1'b0}};
-      active_onu_tune_need_reg <= apply_moves ? onu_tune_need_next : {(ONUS * WORD_W) {1'b0}};
-    end else if (clear_moves) begin
-      active_onu_moving_reg <= {ONUS{1'b0}};
-      active_onu_tune_need_reg <= {(ONUS * WORD_W) {1'b0}};
-    end
-  end
-
   // GENERATIONS AND FLUSH PULSE
   generate
     for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_generation
@@ -740,7 +675,6 @@ module dsc_regs_config #(
   assign shadow_onu_active = shadow_onu_active_reg;
   assign shadow_onu_eqd = shadow_onu_eqd_reg;
   assign shadow_onu_wavelength = shadow_onu_wavelength_reg;
-  assign shadow_onu_tune_words = shadow_onu_tune_words_reg;
   assign shadow_profile_overhead = shadow_profile_overhead_reg;
   assign shadow_quiet_enable = shadow_quiet_enable_reg;
   assign shadow_quiet_start = shadow_quiet_start_reg;
@@ -777,8 +711,6 @@ module dsc_regs_config #(
   assign cfg_quiet_alloc_id = active_quiet_alloc_id_reg;
   assign cfg_quiet_wavelength = active_quiet_wavelength_reg;
   assign cfg_onu_wavelength = active_onu_wavelength_reg;
-  assign cfg_onu_moving = active_onu_moving_reg;
-  assign cfg_onu_tune_need = active_onu_tune_need_reg;
   assign cfg_fh_wavelength = active_fh_wavelength_reg;
 
 endmodule

@@ -1,0 +1,143 @@
+// ONU tuning table and the moves that each commit switch hands to the build.
+
+`include "dsc_widths.vh"
+
+module dsc_regs_tuning #(
+    parameter integer ONUS = 128
+) (
+    clk,
+    rst_n,
+    address,
+    write_address,
+    hit,
+    read_data,
+    write_enable,
+    write_words,
+    apply,
+    apply_moves,
+    clear_moves,
+    shadow_onu_eqd,
+    shadow_onu_wavelength,
+    active_onu_eqd,
+    active_onu_wavelength,
+    shadow_onu_tune_words,
+    cfg_onu_moving,
+    cfg_onu_tune_need
+);
+
+  `include "dsc_defs.vh"
+
+  // APB BUS
+  localparam integer ADDR_W = `DSC_APB_ADDR_W;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
+
+  // ADDRESS MAP
+  localparam [6:0] TUNE_REGION = 7'h08;  // 0x1000
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB side
+  input wire [ADDR_W-1:2] address;  // word address
+  input wire [ADDR_W-1:2] write_address;  // registered word address of a write
+  output wire hit;
+  output reg [DATA_W-1:0] read_data;
+  input wire write_enable;
+  input wire [WORD_W-1:0] write_words;  // low half of the merged write word
+
+  // Switch steps
+  input wire apply;
+  input wire apply_moves;  // the switch serves a build, so changed wavelengths are moves
+  input wire clear_moves;  // a grant with no switch
+
+  // ONU table, both copies
+  input wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
+  input wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
+  input wire [ONUS*WORD_W-1:0] active_onu_eqd;
+  input wire [ONUS*WAVELENGTH_W-1:0] active_onu_wavelength;
+
+  // Shadow copy for the commit checks
+  output wire [ONUS*WORD_W-1:0] shadow_onu_tune_words;
+
+  // Moves of the build that the switch starts
+  output wire [ONUS-1:0] cfg_onu_moving;
+  output wire [ONUS*WORD_W-1:0] cfg_onu_tune_need;
+
+  reg [ONUS*WORD_W-1:0] shadow_tune_words_reg;
+  reg [ONUS-1:0] moving_reg;
+  reg [ONUS*WORD_W-1:0] tune_need_reg;
+
+  integer i;
+  genvar g;
+
+  // READ VIEW
+  wire [6:0] onu_index = address[8:2];
+  reg onu_selected;
+
+  assign hit = (address[15:9] == TUNE_REGION) && ({25'd0, onu_index} < ONUS);
+
+  always @* begin
+    read_data = 32'd0;
+    for (i = 0; i < ONUS; i = i + 1) begin
+      onu_selected = {25'd0, onu_index} == i;
+      read_data = read_data | ({DATA_W{onu_selected}} & {
+        16'd0, shadow_tune_words_reg[i*WORD_W+:WORD_W]
+      });
+    end
+  end
+
+  // SHADOW TABLE
+  wire [6:0] write_onu_index = write_address[8:2];
+  wire write_hit = (write_address[15:9] == TUNE_REGION) && ({25'd0, write_onu_index} < ONUS);
+  wire [ONUS-1:0] select = {{(ONUS - 1) {1'b0}}, write_enable & write_hit} << write_onu_index;
+
+  generate
+    for (g = 0; g < ONUS; g = g + 1) begin : tune_entry
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_tune_words_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+        end else if (select[g]) begin
+          shadow_tune_words_reg[g*WORD_W+:WORD_W] <= write_words;
+        end
+      end
+    end
+  endgenerate
+
+  // MOVES AND TUNING NEED
+  // Taken at the switch edge from the shadow copy and the active copy it replaces.
+  // The need is the only active form of TUNE_WORDS, so the table has no active copy
+  // of its own. The sum is taken modulo 2**17, which is exact for every ONU that
+  // moves because the commit check keeps TUNE_WORDS plus any rise of EQD within FL.
+  wire [ONUS-1:0] wavelength_changed;
+  wire [ONUS*WORD_W-1:0] tune_need_next;
+
+  generate
+    for (g = 0; g < ONUS; g = g + 1) begin : onu_move
+      wire [WORD_W:0] need = {1'b0, shadow_tune_words_reg[g*WORD_W+:WORD_W]} +
+          {1'b0, shadow_onu_eqd[g*WORD_W+:WORD_W]} - {1'b0, active_onu_eqd[g*WORD_W+:WORD_W]};
+      assign wavelength_changed[g] = shadow_onu_wavelength[g*WAVELENGTH_W+:WAVELENGTH_W] !=
+          active_onu_wavelength[g*WAVELENGTH_W+:WAVELENGTH_W];
+      assign tune_need_next[g*WORD_W+:WORD_W] =
+          (need[WORD_W] || !wavelength_changed[g]) ? {WORD_W{1'b0}} : need[WORD_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      moving_reg <= {ONUS{1'b0}};
+      tune_need_reg <= {(ONUS * WORD_W) {1'b0}};
+    end else if (apply) begin
+      moving_reg <= apply_moves ? wavelength_changed : {ONUS{1'b0}};
+      tune_need_reg <= apply_moves ? tune_need_next : {(ONUS * WORD_W) {1'b0}};
+    end else if (clear_moves) begin
+      moving_reg <= {ONUS{1'b0}};
+      tune_need_reg <= {(ONUS * WORD_W) {1'b0}};
+    end
+  end
+
+  // OUTPUTS
+  assign shadow_onu_tune_words = shadow_tune_words_reg;
+  assign cfg_onu_moving = moving_reg;
+  assign cfg_onu_tune_need = tune_need_reg;
+
+endmodule
