@@ -15,6 +15,11 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
+* ``input_errors`` (default build, seed 1). The test and its scoreboard still
+  expect the release 1.0 register map, in which 0x0038 and 0x1000 are not
+  mapped. The register unit now maps ``PARAM3`` and the ONU tuning table
+  there, as the specification says, so both reads complete without PSLVERR.
+  The test's register model must follow the new map.
 
 Surviving mutants
 =================
@@ -76,6 +81,16 @@ Missed budgets
 
 Weaknesses
 ==========
+
+* The ``TUNING`` commit check compares the shadow copy with the active copy
+  also while the block is not running, and the active ``FL`` and ``EQD`` are 0
+  after reset. The first commit after reset is therefore refused for any ONU
+  placed on a wavelength other than 0 with a nonzero ``TUNE_WORDS`` or
+  ``EQD``, although a switch made while not running moves no ONU. This follows
+  the specification's table. Software can commit the wavelengths with
+  ``TUNE_WORDS`` and ``EQD`` of 0 first, then the delays.
+* ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
+  port lists, declarations and the reset values of the flop tables.
 
 * Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
   about 2 ps to spare, as it trades spare time for area. With ideal clocks the

@@ -27,8 +27,10 @@ General rules
   beat carries no data. A build with no items sends only the end beat.
 * Every array of 64 or more entries sits behind a RAM wrapper, except the
   tables that must be read in parallel, switched or cleared in one cycle. These
-  stay flops: the ONU table's shadow and active copies (equalization delay and
-  active bit, 128 entries each, switched at once at a commit), the register
+  stay flops: the ONU table's shadow and active copies (equalization delay,
+  wavelength and active bit, 128 entries each, switched at once at a commit),
+  the shadow tuning table (``TUNE_WORDS``, 2,048 bits) with the active tuning
+  need derived from it at each switch, the register
   unit's changed-ONU and dirty-entry bits, which are scanned many at a time,
   and the fill's fragment-number valid bits, which are cleared at the start of
   every build.
@@ -60,6 +62,38 @@ predictor walks only those. ``cfg_epoch`` moves on at every switch, with or
 without ``switch_grant``, and the predictor rebuilds its slot-start table and
 the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
 ``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
+
+The moves of a build are taken in the same edge as the switch, from the shadow
+copy and the active copy that it replaces (``dsc_regs_tuning``):
+
+* ``cfg_onu_moving`` is the set of ONUs whose ``WAVELENGTH`` differs between
+  the two copies, but only when the switch answers a build's
+  ``switch_request`` after comparing its frame with C. A switch made while not
+  running clears it, also when a request that arrived during it is granted
+  with it, and so does a ``switch_grant`` with nothing switched.
+* ``cfg_onu_tune_need`` is ``TUNE_WORDS + EQD_shadow - EQD_active`` in one
+  18-bit three-input add, with negative sums and ONUs that do not move at 0.
+  It is the only active form of ``TUNE_WORDS``, so the tuning table has no
+  active copy.
+* ``cfg_fh_wavelength``, like ``cfg_fh_eligible``, is registered every cycle
+  from the shadow copy through one ONU select per fronthaul entry and copied at
+  the switch. The shadow copy is frozen for many cycles before any switch, so
+  the copied value has settled and no ONU select sits on the splitter's path.
+
+Commit checks
+-------------
+
+``dsc_regs_check`` walks the shadow copy one fronthaul entry and one group of
+``ceil(ONUS / 32)`` ONUs per step, in as many steps as the larger of
+``FH_ALLOCS`` and the number of groups (32 steps in the default build). Each fronthaul entry's
+last slot start is formed by five shifted adds, one per stage. Each ONU is
+checked for ``EQD`` and ``WAVELENGTH`` in the stage after its select, and a
+moving ONU's tuning time in three stages of one add or compare each: the rise
+of ``EQD`` (negative rises count as 0), ``TUNE_WORDS`` plus the rise, and the
+compare with the smaller of the active and shadow ``FL``, which is taken at
+the start. The quiet-window pairs (order and overlap within one wavelength) and
+the scalars are decided in the first two cycles. A ``COMMIT`` write completes
+after 41 wait states in the default build, against the specification's 64.
 
 Alloc-ID table port
 -------------------

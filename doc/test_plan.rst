@@ -204,10 +204,11 @@ Unit tests
      - byte places, outcome matching by frame and tag, regrant, timeouts
    * - ``emitter``, ``emitter_small``
      - lists, deadline, repeat, discards, backpressure
-   * - ``regs``, ``regs_small``, ``regs_header``
-     - register map, commit checks and switch, Alloc-ID copy, C header
+   * - ``regs``, ``regs_small``, ``regs_small4``, ``regs_two``, ``regs_header``
+     - register map, commit checks and switch, moves and tuning need at
+       ``switch_grant``, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
    * - ``stats``, ``stats_small``
-     - per-Alloc-ID words, histogram, readout under load
+     - per-Alloc-ID words, histogram, load report latches, readout under load
    * - ``model_directed``, ``model_random``
      - the reference model against hand-worked cases in ``dv/model/tests/cases``
        and its own invariants
