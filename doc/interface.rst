@@ -556,7 +556,7 @@ nothing. Otherwise the write holds PREADY low while the shadow copy is checked
    * - ``SCALAR``
      - ``MIN_GRANT`` or ``WAIT_BIN`` is 0
    * - ``TUNING``
-     - an ONU whose shadow ``WAVELENGTH`` differs from its active one has ``TUNE_WORDS + max(0, EQD_shadow - EQD_active)`` above the smaller of the active and the shadow ``FL``
+     - the block is running, and an ONU whose shadow ``WAVELENGTH`` differs from its active one has ``TUNE_WORDS + max(0, EQD_shadow - EQD_active)`` above the smaller of the active and the shadow ``FL``
 
 A write to ``COMMIT`` merges its enabled bytes into the last C written and always
 starts a commit; a refused commit still updates the value read back. A refused

@@ -82,13 +82,6 @@ Missed budgets
 Weaknesses
 ==========
 
-* The ``TUNING`` commit check compares the shadow copy with the active copy
-  also while the block is not running, and the active ``FL`` and ``EQD`` are 0
-  after reset. The first commit after reset is therefore refused for any ONU
-  placed on a wavelength other than 0 with a nonzero ``TUNE_WORDS`` or
-  ``EQD``, although a switch made while not running moves no ONU. This follows
-  the specification's table. Software can commit the wavelengths with
-  ``TUNE_WORDS`` and ``EQD`` of 0 first, then the delays.
 * ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
   port lists, declarations and the reset values of the flop tables.
 

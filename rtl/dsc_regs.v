@@ -575,8 +575,12 @@ module dsc_regs #(
 
   // COMMIT STATUS
   // PASSED applies only while running and once a build of this run has started.
+  // TUNING applies only while running, because a switch made while stopped
+  // moves no ONU.
   wire [REASONS-1:0] commit_reasons = {
-    check_reasons[REASONS-1:1], check_reasons[0] & running & latest_build_valid_reg
+    check_reasons[REASONS-1] & running,
+    check_reasons[REASONS-2:1],
+    check_reasons[0] & running & latest_build_valid_reg
   };
 
   always @(posedge clk) begin

@@ -510,7 +510,7 @@ module tb_dsc_regs;
       int rise = int'(w[15:0]) - int'(v[15:0]);
       if (w[31] && int'(w[15:0]) > fl) r[R_ONU] = 1'b1;
       if (int'(w[17:16]) >= WAVELENGTHS) r[R_ONU] = 1'b1;
-      if (w[17:16] != v[17:16] && int'(t[15:0]) + (rise > 0 ? rise : 0) > tune_limit)
+      if (running && w[17:16] != v[17:16] && int'(t[15:0]) + (rise > 0 ? rise : 0) > tune_limit)
         r[R_TUNING] = 1'b1;
     end
     for (int q = 0; q < QUIET_WINDOWS; q++) begin
@@ -2009,6 +2009,7 @@ module tb_dsc_regs;
       fail($sformatf("test setup, %s: model predicts %b, test expects %b", what, predicted, reasons
            ));
     commit_and_expect(commit_frame_model + 1, reasons);
+    if (pending_model && running) build(commit_frame_model);
     if (pending_model) wait_commit_done();
   endtask
 
@@ -2102,8 +2103,11 @@ module tb_dsc_regs;
     clear_quiet_windows();
     expect_after("no quiet window", 8'd0);
 
-    // Tuning time of a moving ONU, at the limit and one above
+    // Tuning time of a moving ONU, at the limit and one above, checked only
+    // while running
     if (WAVELENGTHS > 1) begin
+      set_running(1'b1);
+      build(commit_frame_model);
       for (int variant = 0; variant < 8; variant++) begin
         int o = $urandom_range(0, ONUS - 1);
         logic [31:0] old = active_word(onu_address(o));
@@ -2155,6 +2159,18 @@ module tb_dsc_regs;
         write_word(onu_address(o), word);
         write_word(tune_address(o), 32'h0000_FFFF);
         expect_after("large tuning time without a move", 8'd0);
+      end
+      set_running(1'b0);
+
+      // While stopped a switch moves no ONU, so any tuning time is taken
+      begin
+        int o = $urandom_range(0, ONUS - 1);
+        logic [31:0] word = shadow_word(onu_address(o));
+        word[31] = 1'b0;
+        word[17:16] = 2'((int'(word[17:16]) + 1) % WAVELENGTHS);
+        write_word(onu_address(o), word);
+        write_word(tune_address(o), 32'h0000_FFFF);
+        expect_after("tuning time above FL while stopped", 8'd0);
       end
     end
   endtask
