@@ -299,8 +299,9 @@ The chain then streams:
 #. predictor to splitter, ``slot``: for each enabled fronthaul entry in index
    order, its slots in order, with the slot's demand in bytes (slot 0 includes
    the carry and ``regrant_bytes`` of the entry), then the end beat;
-#. splitter to packer, ``pin``: every slot as a pinned item in start-word order,
-   ties by index, with words, bytes, cap, ONU and profile, then the end beat.
+#. splitter to packer, ``pin``: every slot as a pinned item in order of
+   wavelength and start word, ties by index, with words, bytes, cap, ONU,
+   profile and wavelength, then the end beat.
    The splitter pulses ``carry_*`` with the excess of each entry's last slot;
 #. packer: pinned placement, then a ``dba_start`` pulse with the free words in
    ``dba_capacity``. The gaps lie inside one frame, so the capacity is below
@@ -328,7 +329,11 @@ RAM indexed by entry and slot. The entry index is registered one-hot in the
 first stage, so that the configuration tables and the leaves of the merge tree
 are selected without a wide decode. Each entry has a leaf that generates its
 slot starts from the configuration, and a tree of two-input merge nodes with
-two-entry FIFOs orders the keys by start word. The root reads an item's
+two-entry FIFOs orders the keys. A key holds the entry's wavelength above the
+start word, so a node compares 18 bits, and the index breaks ties because the
+left input of a node holds the lower indices. A leaf takes its wavelength from
+``cfg_fh_wavelength`` while it is idle, with the bits above ``WAVELENGTHS - 1``
+masked, so a one-wavelength build has constant key bits. The root reads an item's
 payload only once its slot has been written, so the first item waits for the
 slot of the earliest start. The payload RAM, the fetch at the root and the
 output FIFO form the output stage (``dsc_splitter_output``).

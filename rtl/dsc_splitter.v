@@ -3,8 +3,8 @@
 `include "dsc_widths.vh"
 
 module dsc_splitter #(
-    parameter integer FH_ALLOCS  = 32,
-    parameter integer MAX_SPLITS = 16,
+    parameter integer FH_ALLOCS   = 32,
+    parameter integer MAX_SPLITS  = 16,
     parameter integer WAVELENGTHS = 4
 ) (
     input wire clk,
@@ -35,17 +35,17 @@ module dsc_splitter #(
     output wire [   `DSC_BYTES_W-1:0] carry_bytes,
 
     // Pinned items in start-word order
-    output wire                       m_pin_valid,
-    input  wire                       m_pin_ready,
-    output wire                       m_pin_end,
-    output wire [`DSC_FH_INDEX_W-1:0] m_pin_index,
-    output wire [    `DSC_SLOT_W-1:0] m_pin_slot,
-    output wire [    `DSC_WORD_W-1:0] m_pin_start,
-    output wire [    `DSC_WORD_W-1:0] m_pin_words,
-    output wire [    `DSC_WORD_W-1:0] m_pin_cap,
-    output wire [   `DSC_BYTES_W-1:0] m_pin_bytes,
-    output wire [     `DSC_ONU_W-1:0] m_pin_onu,
-    output wire [ `DSC_PROFILE_W-1:0] m_pin_profile,
+    output wire                         m_pin_valid,
+    input  wire                         m_pin_ready,
+    output wire                         m_pin_end,
+    output wire [  `DSC_FH_INDEX_W-1:0] m_pin_index,
+    output wire [      `DSC_SLOT_W-1:0] m_pin_slot,
+    output wire [      `DSC_WORD_W-1:0] m_pin_start,
+    output wire [      `DSC_WORD_W-1:0] m_pin_words,
+    output wire [      `DSC_WORD_W-1:0] m_pin_cap,
+    output wire [     `DSC_BYTES_W-1:0] m_pin_bytes,
+    output wire [       `DSC_ONU_W-1:0] m_pin_onu,
+    output wire [   `DSC_PROFILE_W-1:0] m_pin_profile,
     output wire [`DSC_WAVELENGTH_W-1:0] m_pin_wavelength
 );
 
@@ -56,9 +56,15 @@ module dsc_splitter #(
   localparam integer LEAVES = 1 << LEAF_BITS;
   localparam integer ITEM_BYTES_W = WORD_W + 2;  // a slot carries at most 4 * cap bytes
 
-  // Merge keys: end flag, start word, entry index, slot
+  // Merge keys: end flag, wavelength, start word, entry index, slot
   localparam integer KEY_START_LSB = SLOT_W + FH_INDEX_W;
-  localparam integer KEY_W = WORD_W + FH_INDEX_W + SLOT_W + 1;
+  localparam integer KEY_ORDER_W = WAVELENGTH_W + WORD_W;
+  localparam integer KEY_W = KEY_ORDER_W + FH_INDEX_W + SLOT_W + 1;
+
+  // Wavelength fields above the last wavelength are ignored, so the key
+  // bits of a one-wavelength build are constant.
+  localparam integer WAVELENGTH_LAST = WAVELENGTHS - 1;
+  localparam [WAVELENGTH_W-1:0] WAVELENGTH_MASK = WAVELENGTH_LAST[WAVELENGTH_W-1:0];
 
   localparam [1:0] LEAF_IDLE = 2'd0;
   localparam [1:0] LEAF_ACTIVE = 2'd1;
@@ -501,14 +507,15 @@ module dsc_splitter #(
       localparam [FH_INDEX_W-1:0] LEAF_INDEX = leaf;
 
       if (leaf < FH_ALLOCS) begin : entry
-        reg  [         1:0] state_reg;
-        reg  [  WORD_W-1:0] start_reg;
-        reg  [  SLOT_W-1:0] slot_reg;
-        reg  [SPLITS_W-1:0] remaining_reg;
+        reg  [             1:0] state_reg;
+        reg  [WAVELENGTH_W-1:0] wavelength_reg;
+        reg  [      WORD_W-1:0] start_reg;
+        reg  [      SLOT_W-1:0] slot_reg;
+        reg  [    SPLITS_W-1:0] remaining_reg;
 
-        wire                pop = tree_valid[POSITION] & tree_ready[POSITION];
-        wire                arrive = s0_valid_reg & ~s0_end_reg & s0_select_reg[leaf];
-        wire                passed = s0_valid_reg & (s0_end_reg | s0_later_reg[leaf]);
+        wire                    pop = tree_valid[POSITION] & tree_ready[POSITION];
+        wire                    arrive = s0_valid_reg & ~s0_end_reg & s0_select_reg[leaf];
+        wire                    passed = s0_valid_reg & (s0_end_reg | s0_later_reg[leaf]);
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -543,6 +550,12 @@ module dsc_splitter #(
 
         always @(posedge clk) begin
           if (state_reg == LEAF_IDLE) begin
+            wavelength_reg <= cfg_fh_wavelength[leaf*WAVELENGTH_W+:WAVELENGTH_W] & WAVELENGTH_MASK;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (state_reg == LEAF_IDLE) begin
             start_reg     <= cfg_fh_phase[leaf*WORD_W+:WORD_W];
             slot_reg      <= {SLOT_W{1'b0}};
             remaining_reg <= cfg_fh_splits[leaf*SPLITS_W+:SPLITS_W];
@@ -555,7 +568,7 @@ module dsc_splitter #(
 
         assign tree_valid[POSITION] = (state_reg == LEAF_ACTIVE) | (state_reg == LEAF_ENDED);
         assign tree_data[POSITION*KEY_W+:KEY_W] = {
-          state_reg == LEAF_ENDED, start_reg, LEAF_INDEX, slot_reg
+          state_reg == LEAF_ENDED, wavelength_reg, start_reg, LEAF_INDEX, slot_reg
         };
 
       end else begin : padding
@@ -572,7 +585,7 @@ module dsc_splitter #(
       dsc_merge_node #(
           .DATA_W (KEY_W),
           .KEY_LSB(KEY_START_LSB),
-          .KEY_W  (WORD_W)
+          .KEY_W  (KEY_ORDER_W)
       ) merge (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -594,40 +607,36 @@ module dsc_splitter #(
       .FH_ALLOCS (FH_ALLOCS),
       .MAX_SPLITS(MAX_SPLITS)
   ) output_stage (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_fh_onu    (cfg_fh_onu),
-      .cfg_fh_profile(cfg_fh_profile),
-      .item_valid    (s9_valid_reg),
-      .item_end      (s9_end_reg),
-      .item_index    (s9_index_reg),
-      .item_slot     (s9_slot_reg),
-      .item_words    (s9_words_reg),
-      .item_cap      (s9_cap_reg),
-      .item_bytes    (s9_bytes_reg),
-      .root_valid    (tree_valid[1]),
-      .root_ready    (tree_ready[1]),
-      .root_data     (tree_data[KEY_W+:KEY_W]),
-      .m_pin_valid   (m_pin_valid),
-      .m_pin_ready   (m_pin_ready),
-      .m_pin_end     (m_pin_end),
-      .m_pin_index   (m_pin_index),
-      .m_pin_slot    (m_pin_slot),
-      .m_pin_start   (m_pin_start),
-      .m_pin_words   (m_pin_words),
-      .m_pin_cap     (m_pin_cap),
-      .m_pin_bytes   (m_pin_bytes),
-      .m_pin_onu     (m_pin_onu),
-      .m_pin_profile (m_pin_profile),
-      .out_end_taken (out_end_taken)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_fh_onu      (cfg_fh_onu),
+      .cfg_fh_profile  (cfg_fh_profile),
+      .item_valid      (s9_valid_reg),
+      .item_end        (s9_end_reg),
+      .item_index      (s9_index_reg),
+      .item_slot       (s9_slot_reg),
+      .item_words      (s9_words_reg),
+      .item_cap        (s9_cap_reg),
+      .item_bytes      (s9_bytes_reg),
+      .root_valid      (tree_valid[1]),
+      .root_ready      (tree_ready[1]),
+      .root_data       (tree_data[KEY_W+:KEY_W]),
+      .m_pin_valid     (m_pin_valid),
+      .m_pin_ready     (m_pin_ready),
+      .m_pin_end       (m_pin_end),
+      .m_pin_index     (m_pin_index),
+      .m_pin_slot      (m_pin_slot),
+      .m_pin_start     (m_pin_start),
+      .m_pin_words     (m_pin_words),
+      .m_pin_cap       (m_pin_cap),
+      .m_pin_bytes     (m_pin_bytes),
+      .m_pin_onu       (m_pin_onu),
+      .m_pin_profile   (m_pin_profile),
+      .m_pin_wavelength(m_pin_wavelength),
+      .out_end_taken   (out_end_taken)
   );
 
-  assign m_pin_wavelength = {WAVELENGTH_W{1'b0}};
-  localparam integer WAVELENGTHS_VALUE = WAVELENGTHS;
-  wire unused_wavelengths = WAVELENGTHS_VALUE[0];
-
   wire unused_splitter = ^{
-    cfg_fh_wavelength,
     s6_placed[BYTES_W:ITEM_BYTES_W],
     s3_room[WORD_W],
     s5_excess_sum[DELTA_W-2:BYTES_W]

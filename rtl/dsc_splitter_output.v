@@ -23,23 +23,24 @@ module dsc_splitter_output #(
     input wire [    `DSC_WORD_W+1:0] item_bytes,  // at most 4 * cap
 
     // Root of the merge tree
-    input  wire                                             root_valid,
-    output wire                                             root_ready,
-    input  wire [`DSC_WORD_W+`DSC_FH_INDEX_W+`DSC_SLOT_W:0] root_data,   // end, start, index, slot
+    input wire root_valid,
+    output wire root_ready,
+    input  wire [`DSC_WAVELENGTH_W+`DSC_WORD_W+`DSC_FH_INDEX_W+`DSC_SLOT_W:0] root_data,   // end, wavelength, start, index, slot
 
     // Pinned items in start-word order
-    output wire                       m_pin_valid,
-    input  wire                       m_pin_ready,
-    output wire                       m_pin_end,
-    output wire [`DSC_FH_INDEX_W-1:0] m_pin_index,
-    output wire [    `DSC_SLOT_W-1:0] m_pin_slot,
-    output wire [    `DSC_WORD_W-1:0] m_pin_start,
-    output wire [    `DSC_WORD_W-1:0] m_pin_words,
-    output wire [    `DSC_WORD_W-1:0] m_pin_cap,
-    output wire [   `DSC_BYTES_W-1:0] m_pin_bytes,
-    output wire [     `DSC_ONU_W-1:0] m_pin_onu,
-    output wire [ `DSC_PROFILE_W-1:0] m_pin_profile,
-    output wire                       out_end_taken
+    output wire                         m_pin_valid,
+    input  wire                         m_pin_ready,
+    output wire                         m_pin_end,
+    output wire [  `DSC_FH_INDEX_W-1:0] m_pin_index,
+    output wire [      `DSC_SLOT_W-1:0] m_pin_slot,
+    output wire [      `DSC_WORD_W-1:0] m_pin_start,
+    output wire [      `DSC_WORD_W-1:0] m_pin_words,
+    output wire [      `DSC_WORD_W-1:0] m_pin_cap,
+    output wire [     `DSC_BYTES_W-1:0] m_pin_bytes,
+    output wire [       `DSC_ONU_W-1:0] m_pin_onu,
+    output wire [   `DSC_PROFILE_W-1:0] m_pin_profile,
+    output wire [`DSC_WAVELENGTH_W-1:0] m_pin_wavelength,
+    output wire                         out_end_taken
 );
 
   `include "dsc_defs.vh"
@@ -53,15 +54,17 @@ module dsc_splitter_output #(
   localparam integer PAYLOAD_W = 2 * WORD_W + ITEM_BYTES_W;
   localparam integer WIDE_ADDRESS_W = FH_INDEX_W + SLOT_W;
 
-  // Merge keys: end flag, start word, entry index, slot
+  // Merge keys: end flag, wavelength, start word, entry index, slot
   localparam integer KEY_SLOT_LSB = 0;
   localparam integer KEY_INDEX_LSB = SLOT_W;
   localparam integer KEY_START_LSB = SLOT_W + FH_INDEX_W;
-  localparam integer KEY_W = WORD_W + FH_INDEX_W + SLOT_W + 1;
+  localparam integer KEY_WAVELENGTH_LSB = KEY_START_LSB + WORD_W;
+  localparam integer KEY_W = WAVELENGTH_W + WORD_W + FH_INDEX_W + SLOT_W + 1;
   localparam integer KEY_END_BIT = KEY_W - 1;
 
   // Output FIFO words
-  localparam integer OUT_PROFILE_LSB = 0;
+  localparam integer OUT_WAVELENGTH_LSB = 0;
+  localparam integer OUT_PROFILE_LSB = OUT_WAVELENGTH_LSB + WAVELENGTH_W;
   localparam integer OUT_ONU_LSB = OUT_PROFILE_LSB + PROFILE_W;
   localparam integer OUT_BYTES_LSB = OUT_ONU_LSB + ONU_W;
   localparam integer OUT_CAP_LSB = OUT_BYTES_LSB + ITEM_BYTES_W;
@@ -152,8 +155,9 @@ module dsc_splitter_output #(
   // flight, so the FIFO never refuses a word. The end beat also waits for the
   // input end beat to pass the last stage, so the pipeline is empty when the
   // build closes and the write marks are cleared.
-  wire              root_end = root_data[KEY_END_BIT];
-  wire [WORD_W-1:0] root_start = root_data[KEY_START_LSB+:WORD_W];
+  wire                    root_end = root_data[KEY_END_BIT];
+  wire [      WORD_W-1:0] root_start = root_data[KEY_START_LSB+:WORD_W];
+  wire [WAVELENGTH_W-1:0] root_wavelength = root_data[KEY_WAVELENGTH_LSB+:WAVELENGTH_W];
 
   assign root_index = root_data[KEY_INDEX_LSB+:FH_INDEX_W];
   assign root_slot  = root_data[KEY_SLOT_LSB+:SLOT_W];
@@ -163,6 +167,7 @@ module dsc_splitter_output #(
   reg [FH_INDEX_W-1:0] fetch1_index_reg;
   reg [SLOT_W-1:0] fetch1_slot_reg;
   reg [WORD_W-1:0] fetch1_start_reg;
+  reg [WAVELENGTH_W-1:0] fetch1_wavelength_reg;
   reg fetch2_valid_reg;
   reg fetch2_end_reg;
   reg [FH_INDEX_W-1:0] fetch2_index_reg;
@@ -170,6 +175,7 @@ module dsc_splitter_output #(
   reg [WORD_W-1:0] fetch2_start_reg;
   reg [ONU_W-1:0] fetch2_onu_reg;
   reg [PROFILE_W-1:0] fetch2_profile_reg;
+  reg [WAVELENGTH_W-1:0] fetch2_wavelength_reg;
 
   wire [OUT_COUNT_W-1:0] out_count;
   wire out_ready;
@@ -196,18 +202,20 @@ module dsc_splitter_output #(
 
   always @(posedge clk) begin
     if (fetch) begin
-      fetch1_end_reg   <= root_end;
+      fetch1_end_reg <= root_end;
       fetch1_index_reg <= root_index;
-      fetch1_slot_reg  <= root_slot;
+      fetch1_slot_reg <= root_slot;
       fetch1_start_reg <= root_start;
+      fetch1_wavelength_reg <= root_wavelength;
     end
     if (fetch1_valid_reg) begin
-      fetch2_end_reg     <= fetch1_end_reg;
-      fetch2_index_reg   <= fetch1_index_reg;
-      fetch2_slot_reg    <= fetch1_slot_reg;
-      fetch2_start_reg   <= fetch1_start_reg;
-      fetch2_onu_reg     <= onu_table[fetch1_index_reg*ONU_W+:ONU_W];
-      fetch2_profile_reg <= profile_table[fetch1_index_reg*PROFILE_W+:PROFILE_W];
+      fetch2_end_reg        <= fetch1_end_reg;
+      fetch2_index_reg      <= fetch1_index_reg;
+      fetch2_slot_reg       <= fetch1_slot_reg;
+      fetch2_start_reg      <= fetch1_start_reg;
+      fetch2_onu_reg        <= onu_table[fetch1_index_reg*ONU_W+:ONU_W];
+      fetch2_profile_reg    <= profile_table[fetch1_index_reg*PROFILE_W+:PROFILE_W];
+      fetch2_wavelength_reg <= fetch1_wavelength_reg;
     end
   end
 
@@ -219,7 +227,8 @@ module dsc_splitter_output #(
     fetch2_start_reg,
     payload_read_data,
     fetch2_onu_reg,
-    fetch2_profile_reg
+    fetch2_profile_reg,
+    fetch2_wavelength_reg
   };
   wire [OUT_W-1:0] out_data;
 
@@ -249,6 +258,7 @@ module dsc_splitter_output #(
   assign m_pin_bytes = {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, out_data[OUT_BYTES_LSB+:ITEM_BYTES_W]};
   assign m_pin_onu = out_data[OUT_ONU_LSB+:ONU_W];
   assign m_pin_profile = out_data[OUT_PROFILE_LSB+:PROFILE_W];
+  assign m_pin_wavelength = out_data[OUT_WAVELENGTH_LSB+:WAVELENGTH_W];
 
   wire unused_output = ^{out_ready, write_wide_address, read_wide_address};
 

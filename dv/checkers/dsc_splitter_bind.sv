@@ -1,5 +1,6 @@
 bind dsc_splitter dsc_splitter_checker #(
-    .FH_ALLOCS(FH_ALLOCS)
+    .FH_ALLOCS  (FH_ALLOCS),
+    .WAVELENGTHS(WAVELENGTHS)
 ) splitter_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -21,6 +22,7 @@ bind dsc_splitter dsc_splitter_checker #(
     .m_pin_words     (m_pin_words),
     .m_pin_cap       (m_pin_cap),
     .m_pin_bytes     (m_pin_bytes),
+    .m_pin_wavelength(m_pin_wavelength),
     .fetch_item      (output_stage.fetch_item),
     .root_written    (output_stage.root_written),
     .output_push     (output_stage.fetch2_valid_reg),

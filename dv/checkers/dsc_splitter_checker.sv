@@ -2,7 +2,8 @@
 `include "dsc_widths.vh"
 
 module dsc_splitter_checker #(
-    parameter int FH_ALLOCS = 32
+    parameter int FH_ALLOCS   = 32,
+    parameter int WAVELENGTHS = 4
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -24,6 +25,7 @@ module dsc_splitter_checker #(
     input logic [            `DSC_WORD_W-1:0] m_pin_words,
     input logic [            `DSC_WORD_W-1:0] m_pin_cap,
     input logic [           `DSC_BYTES_W-1:0] m_pin_bytes,
+    input logic [      `DSC_WAVELENGTH_W-1:0] m_pin_wavelength,
     input logic                               fetch_item,
     input logic                               root_written,
     input logic                               output_push,
@@ -47,7 +49,16 @@ module dsc_splitter_checker #(
 
   assert_pin_held :
   assert property (m_pin_valid && !m_pin_ready |=> m_pin_valid && $stable(
-      {m_pin_end, m_pin_index, m_pin_slot, m_pin_start, m_pin_words, m_pin_cap, m_pin_bytes}
+      {
+        m_pin_end,
+        m_pin_index,
+        m_pin_slot,
+        m_pin_start,
+        m_pin_words,
+        m_pin_cap,
+        m_pin_bytes,
+        m_pin_wavelength
+      }
   ))
   else $error("pinned item changed before it was taken");
 
@@ -93,7 +104,9 @@ module dsc_splitter_checker #(
   else $error("entry %0d ended after slot %0d", entry_index_reg, entry_slot_reg);
 
   // OUTPUT ORDER
+  // Items leave in (wavelength, start word, entry index) order.
   logic        out_open_reg;
+  logic [ 1:0] out_wavelength_reg;
   logic [15:0] out_start_reg;
   logic [ 4:0] out_index_reg;
 
@@ -101,16 +114,30 @@ module dsc_splitter_checker #(
     if (!rst_n) begin
       out_open_reg <= 1'b0;
     end else if (pin_take) begin
-      out_open_reg  <= ~m_pin_end;
-      out_start_reg <= m_pin_start;
-      out_index_reg <= m_pin_index;
+      out_open_reg       <= ~m_pin_end;
+      out_wavelength_reg <= m_pin_wavelength;
+      out_start_reg      <= m_pin_start;
+      out_index_reg      <= m_pin_index;
     end
   end
 
+  wire [22:0] pin_key = {m_pin_wavelength, m_pin_start, m_pin_index};
+  wire [22:0] out_key = {out_wavelength_reg, out_start_reg, out_index_reg};
+
   assert_start_order :
-  assert property (pin_take && !m_pin_end && out_open_reg |->
-      m_pin_start > out_start_reg || (m_pin_start == out_start_reg && m_pin_index > out_index_reg))
-  else $error("item (%0d,%0d) at %0d out of order", m_pin_index, m_pin_slot, m_pin_start);
+  assert property (pin_take && !m_pin_end && out_open_reg |-> pin_key > out_key)
+  else
+    $error(
+        "item (%0d,%0d) at wavelength %0d word %0d out of order",
+        m_pin_index,
+        m_pin_slot,
+        m_pin_wavelength,
+        m_pin_start
+    );
+
+  assert_wavelength_range :
+  assert property (m_pin_valid && !m_pin_end |-> 32'(m_pin_wavelength) < WAVELENGTHS)
+  else $error("item wavelength %0d past the last wavelength", m_pin_wavelength);
 
   assert_words_in_cap :
   assert property (m_pin_valid && !m_pin_end |-> m_pin_words <= m_pin_cap)

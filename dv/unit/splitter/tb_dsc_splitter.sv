@@ -3,6 +3,7 @@ module tb_dsc_splitter;
 
   parameter int FH_ALLOCS = 32;
   parameter int MAX_SPLITS = 16;
+  parameter int WAVELENGTHS = 4;
 
   localparam int CYCLE_LIMIT = 400000;
   localparam int PROFILES = 4;
@@ -23,6 +24,7 @@ module tb_dsc_splitter;
   int unsigned entry_splits[FH_ALLOCS];
   int unsigned entry_profile[FH_ALLOCS];
   int unsigned entry_fixed[FH_ALLOCS];
+  int unsigned entry_wavelength[FH_ALLOCS];
 
   logic [15:0] cfg_frame_length;
   logic [FH_ALLOCS*8-1:0] cfg_fh_onu;
@@ -32,6 +34,7 @@ module tb_dsc_splitter;
   logic [FH_ALLOCS*2-1:0] cfg_fh_profile;
   logic [FH_ALLOCS*16-1:0] cfg_fh_fixed_words;
   logic [39:0] cfg_profile_overhead;
+  logic [FH_ALLOCS*2-1:0] cfg_fh_wavelength;
 
   always_comb begin
     cfg_frame_length = frame_length[15:0];
@@ -43,6 +46,7 @@ module tb_dsc_splitter;
       cfg_fh_splits[i*5+:5] = entry_splits[i][4:0];
       cfg_fh_profile[i*2+:2] = entry_profile[i][1:0];
       cfg_fh_fixed_words[i*16+:16] = entry_fixed[i][15:0];
+      cfg_fh_wavelength[i*2+:2] = entry_wavelength[i][1:0];
     end
   end
 
@@ -67,10 +71,12 @@ module tb_dsc_splitter;
   logic [31:0] m_pin_bytes;
   logic [ 7:0] m_pin_onu;
   logic [ 1:0] m_pin_profile;
+  logic [ 1:0] m_pin_wavelength;
 
   dsc_splitter #(
-      .FH_ALLOCS (FH_ALLOCS),
-      .MAX_SPLITS(MAX_SPLITS)
+      .FH_ALLOCS  (FH_ALLOCS),
+      .MAX_SPLITS (MAX_SPLITS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -82,6 +88,7 @@ module tb_dsc_splitter;
       .cfg_fh_profile(cfg_fh_profile),
       .cfg_fh_fixed_words(cfg_fh_fixed_words),
       .cfg_profile_overhead(cfg_profile_overhead),
+      .cfg_fh_wavelength(cfg_fh_wavelength),
       .s_slot_valid(s_slot_valid),
       .s_slot_ready(s_slot_ready),
       .s_slot_end(s_slot_end),
@@ -101,7 +108,8 @@ module tb_dsc_splitter;
       .m_pin_cap(m_pin_cap),
       .m_pin_bytes(m_pin_bytes),
       .m_pin_onu(m_pin_onu),
-      .m_pin_profile(m_pin_profile)
+      .m_pin_profile(m_pin_profile),
+      .m_pin_wavelength(m_pin_wavelength)
   );
 
   // MODEL
@@ -135,6 +143,19 @@ module tb_dsc_splitter;
   int source_gap_percent = 0;
   bit abort_source = 1'b0;
 
+  // Order of the merge: wavelength of the entry's ONU, then start word, then
+  // entry index. The slot only keeps the key unique.
+  function automatic bit [47:0] merge_key(item_t item);
+    return {item.end_beat, 8'(entry_wavelength[item.index]), 16'(item.start), 16'(item.index),
+            7'(item.slot)};
+  endfunction
+
+  function automatic void insert_by_key(ref item_t list[$], input item_t item);
+    int position = list.size();
+    while (position > 0 && merge_key(list[position-1]) > merge_key(item)) position--;
+    list.insert(position, item);
+  endfunction
+
   // Split and cap as the specification states it, slot by slot.
   task automatic model_frame();
     item_t items[$];
@@ -149,7 +170,7 @@ module tb_dsc_splitter;
                            frame_length, row, items);
       if (excess != 0) expected_carries.push_back('{index: i, bytes: excess});
     end
-    foreach (items[k]) insert_by_start(expected_items, items[k]);
+    foreach (items[k]) insert_by_key(expected_items, items[k]);
     expected_items.push_back('{end_beat: 1'b1, default: 0});
   endtask
 
@@ -215,13 +236,14 @@ module tb_dsc_splitter;
                      m_pin_start !== e.start[15:0] ||
                      m_pin_words !== e.words[15:0] || m_pin_cap !== e.cap[15:0] ||
                      m_pin_bytes !== e.bytes[31:0] || m_pin_onu !== e.onu[7:0] ||
-                     m_pin_profile !== e.profile[1:0]) begin
+                     m_pin_profile !== e.profile[1:0] ||
+                     m_pin_wavelength !== entry_wavelength[e.index][1:0]) begin
           errors++;
           $error(
-              "item (%0d,%0d) start %0d words %0d cap %0d bytes %0d onu %0d profile %0d, expected (%0d,%0d) start %0d words %0d cap %0d bytes %0d onu %0d profile %0d",
-              m_pin_index, m_pin_slot, m_pin_start, m_pin_words, m_pin_cap, m_pin_bytes,
-              m_pin_onu, m_pin_profile, e.index, e.slot, e.start, e.words, e.cap, e.bytes,
-              e.onu, e.profile);
+              "item (%0d,%0d) wavelength %0d start %0d words %0d cap %0d bytes %0d onu %0d profile %0d, expected (%0d,%0d) wavelength %0d start %0d words %0d cap %0d bytes %0d onu %0d profile %0d",
+              m_pin_index, m_pin_slot, m_pin_wavelength, m_pin_start, m_pin_words, m_pin_cap,
+              m_pin_bytes, m_pin_onu, m_pin_profile, e.index, e.slot,
+              entry_wavelength[e.index], e.start, e.words, e.cap, e.bytes, e.onu, e.profile);
         end else begin
           items_checked++;
         end
@@ -255,6 +277,7 @@ module tb_dsc_splitter;
       entry_splits[i] = 0;
       entry_profile[i] = 0;
       entry_fixed[i] = 0;
+      entry_wavelength[i] = 0;
       for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 0;
     end
   endfunction
@@ -269,6 +292,10 @@ module tb_dsc_splitter;
     entry_profile[i] = profile;
     entry_fixed[i] = fixed;
     entry_onu[i] = onu;
+  endfunction
+
+  function automatic void set_wavelength(int i, int unsigned wavelength);
+    entry_wavelength[i] = wavelength % WAVELENGTHS;
   endfunction
 
   function automatic longint random_demand(int unsigned cap);
@@ -316,6 +343,7 @@ module tb_dsc_splitter;
         default: fixed = 0;
       endcase
       set_entry(i, phase, spacing, splits, profile, fixed, $urandom_range(255));
+      set_wavelength(i, $urandom_range(WAVELENGTHS - 1));
     end
     for (int i = 0; i < FH_ALLOCS; i++) begin
       if (!entry_enable[i]) continue;
@@ -410,6 +438,26 @@ module tb_dsc_splitter;
     run_frame("equal starts");
   endtask
 
+  // Entries on several wavelengths: equal start words on different
+  // wavelengths, and a later wavelength holding the earliest starts, so that
+  // the wavelength alone decides between them.
+  task automatic case_wavelength_order();
+    frame_length = 30000;
+    overhead = '{2, 3, 4, 5};
+    clear_entries();
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      int unsigned wavelength = (WAVELENGTHS - 1 - i % WAVELENGTHS);
+      int unsigned phase = (i % 3 == 0) ? 700 : 100 + 10 * wavelength + 7 * (i % 5);
+      set_entry(i, phase, 1500, MAX_SPLITS, i % PROFILES, i % 3, 40 + i);
+      set_wavelength(i, wavelength);
+      for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 4 * (3 * i + j) + 1;
+    end
+    run_frame("wavelength order");
+    // The same entries with every wavelength reversed
+    for (int i = 0; i < FH_ALLOCS; i++) set_wavelength(i, i % WAVELENGTHS);
+    run_frame("wavelength order reversed");
+  endtask
+
   task automatic case_no_entries();
     clear_entries();
     run_frame("no entries");
@@ -425,6 +473,7 @@ module tb_dsc_splitter;
     clear_entries();
     for (int i = 0; i < FH_ALLOCS; i++) begin
       set_entry(i, 40 + 3 * i, 4000 / MAX_SPLITS + 100, MAX_SPLITS, i % PROFILES, 1, i);
+      set_wavelength(i, i / 3);
       for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 4 * j + i;
     end
     ready_percent = 100;
@@ -484,6 +533,7 @@ module tb_dsc_splitter;
     case_last_slot_at_frame_end();
     case_fixed_covers_cap();
     case_equal_starts();
+    case_wavelength_order();
     case_no_entries();
     case_throughput();
 
