@@ -41,18 +41,18 @@ module dsc_dba #(
     input wire [`DSC_OCCUPANCY_W-1:0] status_occupancy,
 
     // Best-effort list
-    input  wire                         dba_start,
+    input  wire                                     dba_start,
     input  wire [WAVELENGTHS*`DSC_FREE_WORDS_W-1:0] dba_capacity,
-    output wire                         m_be_valid,
-    input  wire                         m_be_ready,
-    output wire                         m_be_end,
-    output wire [     `DSC_INDEX_W-1:0] m_be_index,
-    output wire [  `DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
-    output wire [       `DSC_ONU_W-1:0] m_be_onu,
-    output wire [   `DSC_PROFILE_W-1:0] m_be_profile,
-    output wire [      `DSC_WORD_W-1:0] m_be_words,
-    output wire                         m_be_status_request,
-    output wire [ `DSC_WAVELENGTH_W-1:0] m_be_wavelength,
+    output wire                                     m_be_valid,
+    input  wire                                     m_be_ready,
+    output wire                                     m_be_end,
+    output wire [                 `DSC_INDEX_W-1:0] m_be_index,
+    output wire [              `DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
+    output wire [                   `DSC_ONU_W-1:0] m_be_onu,
+    output wire [               `DSC_PROFILE_W-1:0] m_be_profile,
+    output wire [                  `DSC_WORD_W-1:0] m_be_words,
+    output wire                                     m_be_status_request,
+    output wire [            `DSC_WAVELENGTH_W-1:0] m_be_wavelength,
 
     // Placement results
     input wire                    unplaced_valid,
@@ -82,6 +82,9 @@ module dsc_dba #(
   localparam integer SLOT_INDEX_W = `DSC_DBA_SLOT_W;
   localparam integer CLASS_COUNT_W = 3;
   localparam integer CAPACITY_IN_W = `DSC_FREE_WORDS_W;
+  localparam integer COUNT_W = $clog2(ALLOCS + 1);
+  localparam integer WAVELENGTH_SPACE = 1 << WAVELENGTH_W;
+  localparam integer TAKEN_W = TAKEN_WORD_W;
 
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LAST_VALUE = ALLOCS - 1;
@@ -103,11 +106,15 @@ module dsc_dba #(
   localparam [3:0] ST_SHARE = 4'd10;
   localparam [3:0] ST_REST = 4'd11;
   localparam [3:0] ST_END = 4'd12;
+  localparam [3:0] ST_GROUPS = 4'd13;
 
   localparam [CLASS_COUNT_W-1:0] CLASSES_DONE = 3'd4;
 
   // SUBMODULE WIRES
   wire prep_busy;
+  wire prep_alloc_enable;
+  wire [WAVELENGTHS*COUNT_W-1:0] entry_counts;
+  wire [WAVELENGTHS*LOAD_W-1:0] demand_sums;
   wire prep_read_enable;
   wire [INDEX_W-1:0] prep_read_index;
   wire prep_write_enable;
@@ -119,9 +126,24 @@ module dsc_dba #(
 
   wire walk_issuing;
   wire walk_empty;
-  wire [CAPACITY_W-1:0] capacity_left;
-  wire [4*WEIGHT_SUM_W-1:0] weight_sums;
+  wire [WAVELENGTHS*CAPACITY_W-1:0] capacity_left;
+  wire [4*WAVELENGTHS*WEIGHT_SUM_W-1:0] weight_sums;
   wire end_room;
+  wire item_push;
+  wire [ITEM_W-2:0] item_fields;
+  wire list_ready;
+  wire [$clog2(LIST_DEPTH+1)-1:0] list_count;
+  wire readout_busy;
+  wire taken_write_enable;
+  wire [INDEX_W-1:0] taken_write_index;
+  wire [TAKEN_W-1:0] taken_write_data;
+  wire [TAKEN_W-1:0] taken_read_data;
+  wire taken_valid;
+  wire [WAVELENGTH_W-1:0] taken_wavelength;
+  wire [WORD_W-1:0] taken_words;
+  wire returned_valid;
+  wire [WAVELENGTH_W-1:0] returned_wavelength;
+  wire [WORD_W-1:0] returned_words;
   wire walk_alloc_enable;
   wire [INDEX_W-1:0] walk_alloc_index;
   wire walk_demand_read_enable;
@@ -172,10 +194,13 @@ module dsc_dba #(
   reg build_pending_reg;
   reg list_pending_reg;
   reg [FRAME_W-1:0] frame_reg;
-  reg [CAPACITY_W-1:0] capacity_reg;
+  reg [WAVELENGTHS*CAPACITY_W-1:0] capacity_reg;
   reg [INDEX_W-1:0] start_index_reg;
   reg [CLASS_COUNT_W-1:0] class_reg;
-  reg [SHARE_W-1:0] share_reg;
+  reg [WAVELENGTHS*SHARE_W-1:0] share_reg;
+  reg [WAVELENGTHS-1:0] share_valid_reg;  // the wavelength has an r in this class
+  reg [WAVELENGTHS-1:0] divide_pending_reg;  // wavelengths still to divide
+  reg [WAVELENGTH_W-1:0] divide_wavelength_reg;
 
   // Pulses to the submodules, one cycle after the state change
   reg clear_start_reg;
@@ -184,6 +209,7 @@ module dsc_dba #(
   reg walk_start_reg;
   reg [1:0] walk_kind_reg;
   reg divide_start_reg;
+  reg readout_start_reg;
   reg end_push_reg;
 
   reg clear_go;
@@ -193,6 +219,7 @@ module dsc_dba #(
   reg [1:0] walk_go_kind;
   reg divide_go;
   reg class_step;
+  reg readout_go;
   reg end_go;
 
   wire running_fall = running_reg & ~running;
@@ -202,9 +229,59 @@ module dsc_dba #(
   wire [WEIGHT_SUM_W-1:0] remainder;
   wire divide_busy;
 
-  wire [WEIGHT_SUM_W-1:0] class_sum = weight_sums[class_reg[CLASS_W-1:0]*WEIGHT_SUM_W+:WEIGHT_SUM_W];
+  // CLASS SUMS AND CAPACITY PER WAVELENGTH
+  // Padded to every wavelength value, so that the divider selects never pass
+  // the end. A class divides for each wavelength whose sum and capacity are
+  // not 0, lowest wavelength first.
+  reg [WEIGHT_SUM_W-1:0] class_sums[0:WAVELENGTH_SPACE-1];
+  reg [CAPACITY_W-1:0] capacities[0:WAVELENGTH_SPACE-1];
+  reg [WAVELENGTHS-1:0] class_dividing;
+  reg [WAVELENGTHS-1:0] capacity_present;
+  integer wavelength;
+
+  always @* begin
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      class_sums[wavelength] = {WEIGHT_SUM_W{1'b0}};
+      capacities[wavelength] = {CAPACITY_W{1'b0}};
+    end
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      class_sums[wavelength] = weight_sums[(class_reg[CLASS_W-1:0]*WAVELENGTHS+wavelength)*
+          WEIGHT_SUM_W+:WEIGHT_SUM_W];
+      capacities[wavelength] = capacity_left[wavelength*CAPACITY_W+:CAPACITY_W];
+      capacity_present[wavelength] = capacities[wavelength] != {CAPACITY_W{1'b0}};
+      class_dividing[wavelength] = capacity_present[wavelength] &
+          (class_sums[wavelength] != {WEIGHT_SUM_W{1'b0}});
+    end
+  end
+
+  // Lowest wavelength of a set
+  function [WAVELENGTH_W-1:0] lowest;
+    input [WAVELENGTHS-1:0] set;
+    integer bit_index;
+    begin
+      lowest = {WAVELENGTH_W{1'b0}};
+      for (bit_index = WAVELENGTHS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (set[bit_index]) begin
+          lowest = bit_index[WAVELENGTH_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  wire [WAVELENGTHS-1:0] divide_left = divide_pending_reg &
+      ~({{(WAVELENGTHS - 1) {1'b0}}, 1'b1} << divide_wavelength_reg);
+  wire [WEIGHT_SUM_W-1:0] class_sum = class_sums[divide_wavelength_reg];
+  // Wavelengths with an entry in the walks, from the preparation
+  reg [WAVELENGTHS-1:0] wavelength_used;
+  always @* begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      wavelength_used[wavelength] = entry_counts[wavelength*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
+    end
+  end
+
   wire polls_on = cfg_poll_interval != {WORD_W{1'b0}};
-  wire capacity_spent = capacity_left == {CAPACITY_W{1'b0}};
+  wire capacity_spent = (capacity_present & wavelength_used) == {WAVELENGTHS{1'b0}};
+  wire class_empty = class_dividing == {WAVELENGTHS{1'b0}};
 
   always @* begin
     state_next   = state_reg;
@@ -215,6 +292,7 @@ module dsc_dba #(
     walk_go_kind = WALK_ASSURED;
     divide_go    = 1'b0;
     class_step   = 1'b0;
+    readout_go   = 1'b0;
     end_go       = 1'b0;
 
     case (state_reg)
@@ -276,7 +354,7 @@ module dsc_dba #(
       ST_CLASS: begin
         if (class_reg == CLASSES_DONE || capacity_spent) begin
           state_next = ST_END;
-        end else if (class_sum == {WEIGHT_SUM_W{1'b0}}) begin
+        end else if (class_empty) begin
           class_step = 1'b1;
         end else begin
           divide_go  = 1'b1;
@@ -284,8 +362,11 @@ module dsc_dba #(
         end
       end
 
+      // One divider run per wavelength of the class
       ST_DIVIDE: begin
-        if (divide_done) begin
+        if (divide_done && divide_left != {WAVELENGTHS{1'b0}}) begin
+          divide_go = 1'b1;
+        end else if (divide_done) begin
           walk_go      = 1'b1;
           walk_go_kind = WALK_SHARE;
           state_next   = ST_SHARE;
@@ -307,8 +388,19 @@ module dsc_dba #(
         end
       end
 
+      // The stored groups follow the streamed one, then the end beat.
       ST_END: begin
-        if (walk_empty && end_room) begin
+        if (walk_empty && WAVELENGTHS > 1) begin
+          readout_go = 1'b1;
+          state_next = ST_GROUPS;
+        end else if (walk_empty && end_room) begin
+          end_go     = 1'b1;
+          state_next = ST_IDLE;
+        end
+      end
+
+      ST_GROUPS: begin
+        if (!readout_busy && end_room) begin
           end_go     = 1'b1;
           state_next = ST_IDLE;
         end
@@ -333,16 +425,18 @@ module dsc_dba #(
       list_begin_reg    <= 1'b0;
       walk_start_reg    <= 1'b0;
       divide_start_reg  <= 1'b0;
+      readout_start_reg <= 1'b0;
       end_push_reg      <= 1'b0;
     end else begin
-      state_reg        <= state_next;
-      running_reg      <= running;
-      clear_start_reg  <= clear_go;
-      prep_start_reg   <= prep_go;
-      list_begin_reg   <= list_go;
-      walk_start_reg   <= walk_go;
-      divide_start_reg <= divide_go;
-      end_push_reg     <= end_go;
+      state_reg         <= state_next;
+      running_reg       <= running;
+      clear_start_reg   <= clear_go;
+      prep_start_reg    <= prep_go;
+      list_begin_reg    <= list_go;
+      walk_start_reg    <= walk_go;
+      divide_start_reg  <= divide_go;
+      readout_start_reg <= readout_go;
+      end_push_reg      <= end_go;
 
       if (state_reg == ST_INIT && state_next == ST_IDLE) begin
         init_done_reg <= 1'b1;
@@ -382,10 +476,23 @@ module dsc_dba #(
     if (build_start) begin
       frame_reg <= build_frame;
     end
-    if (dba_start) begin
-      capacity_reg <= dba_capacity[CAPACITY_W-1:0];
-    end
   end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : capacity_lanes
+      always @(posedge clk) begin
+        if (dba_start) begin
+          capacity_reg[lane*CAPACITY_W+:CAPACITY_W] <= dba_capacity[lane*CAPACITY_IN_W+:CAPACITY_W];
+        end
+      end
+      // The gaps lie inside one frame, so the capacity offered is below
+      // 2**16 and its high bits are zero.
+      wire unused_capacity = &{
+        1'b0, dba_capacity[lane*CAPACITY_IN_W+CAPACITY_W+:CAPACITY_IN_W-CAPACITY_W]
+      };
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -405,7 +512,7 @@ module dsc_dba #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (divide_start_reg),
-      .numerator  (capacity_left),
+      .numerator  (capacities[divide_wavelength_reg]),
       .denominator(class_sum),
       .busy       (divide_busy),
       .done       (divide_done),
@@ -417,9 +524,26 @@ module dsc_dba #(
   wire [SHARE_W-1:0] share_value = quotient_large ? SHARE_LIMIT :
       quotient[SHARE_W-1:0] + {{(SHARE_W - 1) {1'b0}}, remainder != {WEIGHT_SUM_W{1'b0}}};
 
+  // The first divide of a class takes the lowest wavelength of the set, each
+  // later one the lowest still pending.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      divide_pending_reg    <= {WAVELENGTHS{1'b0}};
+      divide_wavelength_reg <= {WAVELENGTH_W{1'b0}};
+      share_valid_reg       <= {WAVELENGTHS{1'b0}};
+    end else if (divide_go && state_reg == ST_CLASS) begin
+      divide_pending_reg    <= class_dividing;
+      divide_wavelength_reg <= lowest(class_dividing);
+      share_valid_reg       <= class_dividing;
+    end else if (divide_go) begin
+      divide_pending_reg    <= divide_left;
+      divide_wavelength_reg <= lowest(divide_left);
+    end
+  end
+
   always @(posedge clk) begin
     if (divide_done) begin
-      share_reg <= share_value;
+      share_reg[divide_wavelength_reg*SHARE_W+:SHARE_W] <= share_value;
     end
   end
 
@@ -440,12 +564,17 @@ module dsc_dba #(
   end
 
   dsc_dba_prep #(
+      .ONUS          (ONUS),
       .ALLOCS        (ALLOCS),
       .FH_ALLOCS     (FH_ALLOCS),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS   (WAVELENGTHS)
   ) prep (
       .clk                (clk),
       .rst_n              (rst_n),
+      .cfg_onu_active     (cfg_onu_active),
+      .cfg_onu_wavelength (cfg_onu_wavelength),
+      .cfg_onu_moving     (cfg_onu_moving),
       .clear_start        (clear_start_reg),
       .prep_start         (prep_start_reg),
       .prep_slot          (history_slot),
@@ -463,7 +592,11 @@ module dsc_dba #(
       .demand_write_data  (prep_demand_data),
       .state_write_data   (prep_state_data),
       .history_write_data (prep_history_data),
-      .unplaced_write_data(prep_unplaced_data)
+      .unplaced_write_data(prep_unplaced_data),
+      .alloc_rd_enable    (prep_alloc_enable),
+      .alloc_rd_data      (alloc_rd_data),
+      .entry_counts       (entry_counts),
+      .demand_sums        (demand_sums)
   );
 
   // WALKS
@@ -472,7 +605,8 @@ module dsc_dba #(
       .ALLOCS      (ALLOCS),
       .FH_ALLOCS   (FH_ALLOCS),
       .WEIGHT_SUM_W(WEIGHT_SUM_W),
-      .LIST_DEPTH  (LIST_DEPTH)
+      .LIST_DEPTH  (LIST_DEPTH),
+      .WAVELENGTHS (WAVELENGTHS)
   ) walk (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -482,12 +616,13 @@ module dsc_dba #(
       .walk_kind           (walk_kind_reg),
       .walk_class          (class_reg[CLASS_W-1:0]),
       .walk_share          (share_reg),
+      .walk_share_valid    (share_valid_reg),
+      .list_used           (wavelength_used),
       .walk_first          (start_index_reg),
       .walk_issuing        (walk_issuing),
       .walk_empty          (walk_empty),
       .capacity_left       (capacity_left),
       .weight_sums         (weight_sums),
-      .end_push            (end_push_reg),
       .end_room            (end_room),
       .cfg_onu_active      (cfg_onu_active),
       .cfg_poll_words      (cfg_poll_words),
@@ -508,15 +643,48 @@ module dsc_dba #(
       .state_write_enable  (walk_state_write_enable),
       .state_write_index   (walk_state_write_index),
       .state_write_data    (walk_state_write_data),
-      .m_be_valid          (m_be_valid),
-      .m_be_ready          (m_be_ready),
-      .m_be_end            (m_be_end),
-      .m_be_index          (m_be_index),
-      .m_be_alloc_id       (m_be_alloc_id),
-      .m_be_onu            (m_be_onu),
-      .m_be_profile        (m_be_profile),
-      .m_be_words          (m_be_words),
-      .m_be_status_request (m_be_status_request)
+      .taken_write_enable  (taken_write_enable),
+      .taken_write_index   (taken_write_index),
+      .taken_write_data    (taken_write_data),
+      .taken_valid         (taken_valid),
+      .taken_wavelength    (taken_wavelength),
+      .taken_words         (taken_words),
+      .item_push           (item_push),
+      .item_fields         (item_fields),
+      .list_ready          (list_ready),
+      .list_count          (list_count)
+  );
+
+  // LIST OUTPUT
+  // Groups follow from wavelength build_frame mod WAVELENGTHS.
+  dsc_dba_list #(
+      .ALLOCS     (ALLOCS),
+      .FH_ALLOCS  (FH_ALLOCS),
+      .LIST_DEPTH (LIST_DEPTH),
+      .WAVELENGTHS(WAVELENGTHS)
+  ) list (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .list_begin         (list_begin_reg),
+      .group_first        (frame_reg[WAVELENGTH_W-1:0]),
+      .entry_counts       (entry_counts),
+      .item_push          (item_push),
+      .item_fields        (item_fields),
+      .list_ready         (list_ready),
+      .list_count         (list_count),
+      .readout_start      (readout_start_reg),
+      .readout_busy       (readout_busy),
+      .end_push           (end_push_reg),
+      .m_be_valid         (m_be_valid),
+      .m_be_ready         (m_be_ready),
+      .m_be_end           (m_be_end),
+      .m_be_index         (m_be_index),
+      .m_be_alloc_id      (m_be_alloc_id),
+      .m_be_onu           (m_be_onu),
+      .m_be_profile       (m_be_profile),
+      .m_be_words         (m_be_words),
+      .m_be_status_request(m_be_status_request),
+      .m_be_wavelength    (m_be_wavelength)
   );
 
   // STATUS REPORTS
@@ -577,7 +745,28 @@ module dsc_dba #(
       .unplaced_read_data   (unplaced_read_data),
       .unplaced_write_enable(placed_unplaced_write_enable),
       .unplaced_write_index (placed_unplaced_write_index),
-      .unplaced_write_data  (placed_unplaced_write_data)
+      .unplaced_write_data  (placed_unplaced_write_data),
+      .taken_read_data      (taken_read_data),
+      .returned_valid       (returned_valid),
+      .returned_wavelength  (returned_wavelength),
+      .returned_words       (returned_words)
+  );
+
+  // LOAD REPORT
+  dsc_dba_load #(
+      .WAVELENGTHS(WAVELENGTHS)
+  ) load (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .list_begin         (list_begin_reg),
+      .demand_sums        (demand_sums),
+      .taken_valid        (taken_valid),
+      .taken_wavelength   (taken_wavelength),
+      .taken_words        (taken_words),
+      .returned_valid     (returned_valid),
+      .returned_wavelength(returned_wavelength),
+      .returned_words     (returned_words),
+      .load_unserved      (load_unserved)
   );
 
   // RAM PORTS
@@ -660,6 +849,21 @@ module dsc_dba #(
       .write_data   (history_write_data)
   );
 
+  // Written by the walks only; read by the unplaced results, which come only
+  // for entries granted in the same build.
+  dsc_ram_1r1w #(
+      .WIDTH(TAKEN_W),
+      .DEPTH(ALLOCS)
+  ) taken_ram (
+      .clk          (clk),
+      .read_enable  (rst_n & placed_unplaced_read_enable),
+      .read_address (placed_unplaced_read_index[ADDRESS_W-1:0]),
+      .read_data    (taken_read_data),
+      .write_enable (rst_n & taken_write_enable),
+      .write_address(taken_write_index[ADDRESS_W-1:0]),
+      .write_data   (taken_write_data)
+  );
+
   dsc_ram_1r1w #(
       .WIDTH(WORD_W),
       .DEPTH(ALLOCS)
@@ -674,20 +878,13 @@ module dsc_dba #(
   );
 
   // ALLOC-ID TABLE PORT
-  assign alloc_rd_enable = rst_n & (walk_alloc_enable | status_alloc_enable);
-  assign alloc_rd_index  = walk_alloc_enable ? walk_alloc_index : status_alloc_index;
+  assign alloc_rd_enable = rst_n & (prep_alloc_enable | walk_alloc_enable | status_alloc_enable);
+  assign alloc_rd_index = prep_alloc_enable ? prep_read_index :
+      walk_alloc_enable ? walk_alloc_index : status_alloc_index;
 
-  assign init_done_dba   = init_done_reg;
+  assign init_done_dba = init_done_reg;
 
-  // The gaps lie inside one frame, so the capacity offered is below 2**16
-  // and its high bits are zero.
-  wire unused = &{1'b0, divide_busy, dba_capacity[WAVELENGTHS*CAPACITY_IN_W-1:CAPACITY_W]};
-
-  // WAVELENGTHS
-  assign m_be_wavelength = {WAVELENGTH_W{1'b0}};
-  assign load_unserved = {(WAVELENGTHS * LOAD_W) {1'b0}};
-
-  wire unused_wavelength = ^{cfg_onu_wavelength, cfg_onu_moving};
+  wire unused = &{1'b0, divide_busy, frame_reg[FRAME_W-1:WAVELENGTH_W]};
 
   generate
     if (ADDRESS_W < INDEX_W) begin : narrow
@@ -700,7 +897,9 @@ module dsc_dba #(
         history_read_index[INDEX_W-1:ADDRESS_W],
         history_write_index[INDEX_W-1:ADDRESS_W],
         unplaced_read_index[INDEX_W-1:ADDRESS_W],
-        unplaced_write_index[INDEX_W-1:ADDRESS_W]
+        unplaced_write_index[INDEX_W-1:ADDRESS_W],
+        taken_write_index[INDEX_W-1:ADDRESS_W],
+        placed_unplaced_read_index[INDEX_W-1:ADDRESS_W]
       };
     end
   endgenerate

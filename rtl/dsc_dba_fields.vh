@@ -25,14 +25,23 @@ localparam integer DEMAND_WORD_W = `DSC_DBA_DEMAND_WORD_W;
 // STATE WORD
 // LISTED, TAKEN, SHARED and REST hold words of the current build: all words
 // listed, words taken from demand, words of the first and of the second class
-// walk. They are cleared by the preparation walk.
+// walk. They are cleared by the preparation walk, which also writes the
+// wavelength and the moving mark of the entry's ONU for the build.
 localparam integer STATE_DEFICIT_LSB = 0;
 localparam integer STATE_LISTED_LSB = 16;
 localparam integer STATE_TAKEN_LSB = 32;
 localparam integer STATE_SHARED_LSB = 48;
 localparam integer STATE_REST_LSB = 64;
 localparam integer STATE_SINCE_LSB = 80;
+localparam integer STATE_WAVELENGTH_LSB = 96;
+localparam integer STATE_MOVING_BIT = 98;
 localparam integer STATE_WORD_W = `DSC_DBA_STATE_W;
+
+// TAKEN WORD
+// A copy of TAKEN with the entry's wavelength, written by the walks and read
+// with each unplaced result.
+localparam integer TAKEN_WAVELENGTH_LSB = 16;
+localparam integer TAKEN_WORD_W = 18;
 
 // WALK KINDS
 localparam [1:0] WALK_ASSURED = 2'd0;
@@ -47,6 +56,7 @@ localparam integer ITEM_PROFILE_LSB = 17;
 localparam integer ITEM_ONU_LSB = 19;
 localparam integer ITEM_ALLOC_ID_LSB = 27;
 localparam integer ITEM_INDEX_LSB = 41;
-localparam integer ITEM_END_BIT = 50;
-localparam integer ITEM_W = 51;
+localparam integer ITEM_WAVELENGTH_LSB = 50;
+localparam integer ITEM_END_BIT = 52;
+localparam integer ITEM_W = `DSC_DBA_ITEM_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// Placed words into the granted history slot of the build, unplaced words into their count.
+// Placed words into the granted history slot of the build, unplaced words into their count and the demand returned.
 
 `include "dsc_widths.vh"
 `include "dsc_dba_widths.vh"
@@ -35,10 +35,19 @@ module dsc_dba_placed #(
     input  wire [ `DSC_WORD_W-1:0] unplaced_read_data,
     output wire                    unplaced_write_enable,
     output wire [`DSC_INDEX_W-1:0] unplaced_write_index,
-    output wire [ `DSC_WORD_W-1:0] unplaced_write_data
+    output wire [ `DSC_WORD_W-1:0] unplaced_write_data,
+
+    // Words taken from demand, read beside the unplaced count
+    input wire [`DSC_WORD_W+`DSC_WAVELENGTH_W-1:0] taken_read_data,
+
+    // Words returned to demand by each unplaced result
+    output wire                         returned_valid,
+    output wire [`DSC_WAVELENGTH_W-1:0] returned_wavelength,
+    output wire [      `DSC_WORD_W-1:0] returned_words
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_dba_fields.vh"
 
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer HISTORY_W = WORD_W * SLOTS;
@@ -142,6 +151,7 @@ module dsc_dba_placed #(
   reg [WORD_W-1:0] unplaced_write_data_reg;
   reg [WORD_W-1:0] unplaced_older1_data_reg;
   reg [WORD_W-1:0] unplaced_older2_data_reg;
+  reg [WORD_W-1:0] unplaced_words_in_reg;  // words of the result in the write stage
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -174,10 +184,50 @@ module dsc_dba_placed #(
     unplaced2_words_reg       <= unplaced1_words_reg;
     unplaced_write_index_reg  <= unplaced2_index_reg;
     unplaced_write_data_reg   <= unplaced_current + unplaced2_words_reg;
+    unplaced_words_in_reg     <= unplaced2_words_reg;
     unplaced_older1_index_reg <= unplaced_write_index_reg;
     unplaced_older1_data_reg  <= unplaced_write_data_reg;
     unplaced_older2_index_reg <= unplaced_older1_index_reg;
     unplaced_older2_data_reg  <= unplaced_older1_data_reg;
+  end
+
+  // RETURNED DEMAND
+  // An entry gets back min(U, T) of its demand, U its unplaced count and T
+  // its words taken from demand, so a result adds min(U + n, T) - min(U, T)
+  // for its n words. The first stage compares T with U and the second with
+  // U + n. T read while the walks still grant the entry can be short, but
+  // then every item of the entry took all its words from demand and U stays
+  // below T either way.
+  wire [WORD_W-1:0] taken_now = taken_read_data[WORD_W-1:0];
+  wire [WAVELENGTH_W-1:0] taken_wavelength = taken_read_data[TAKEN_WAVELENGTH_LSB+:WAVELENGTH_W];
+
+  reg return1_valid_reg;
+  reg return1_none_reg;  // T <= U: nothing more returns
+  reg [WORD_W-1:0] return1_part_reg;  // T - U
+  reg [WORD_W-1:0] return1_taken_reg;
+  reg [WAVELENGTH_W-1:0] return1_wavelength_reg;
+  reg returned_valid_reg;
+  reg [WAVELENGTH_W-1:0] returned_wavelength_reg;
+  reg [WORD_W-1:0] returned_words_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      return1_valid_reg  <= 1'b0;
+      returned_valid_reg <= 1'b0;
+    end else begin
+      return1_valid_reg  <= unplaced2_valid_reg;
+      returned_valid_reg <= return1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    return1_none_reg <= taken_now <= unplaced_current;
+    return1_part_reg <= taken_now - unplaced_current;
+    return1_taken_reg <= taken_now;
+    return1_wavelength_reg <= taken_wavelength;
+    returned_wavelength_reg <= return1_wavelength_reg;
+    returned_words_reg      <= return1_none_reg ? {WORD_W{1'b0}} :
+        (return1_taken_reg >= unplaced_write_data_reg) ? unplaced_words_in_reg : return1_part_reg;
   end
 
   // OUTPUTS
@@ -195,5 +245,9 @@ module dsc_dba_placed #(
   assign unplaced_write_enable = unplaced_write_reg;
   assign unplaced_write_index = unplaced_write_index_reg;
   assign unplaced_write_data = unplaced_write_data_reg;
+
+  assign returned_valid = returned_valid_reg;
+  assign returned_wavelength = returned_wavelength_reg;
+  assign returned_words = returned_words_reg;
 
 endmodule

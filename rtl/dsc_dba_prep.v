@@ -4,12 +4,19 @@
 `include "dsc_dba_widths.vh"
 
 module dsc_dba_prep #(
+    parameter integer ONUS           = 128,
     parameter integer ALLOCS         = 512,
     parameter integer FH_ALLOCS      = 32,
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer WAVELENGTHS    = 4
 ) (
     input wire clk,
     input wire rst_n,
+
+    // Configuration
+    input wire [ONUS-1:0] cfg_onu_active,
+    input wire [ONUS*`DSC_WAVELENGTH_W-1:0] cfg_onu_wavelength,
+    input wire [ONUS-1:0] cfg_onu_moving,
 
     // Control
     input  wire                       clear_start,
@@ -33,7 +40,16 @@ module dsc_dba_prep #(
     output wire [        `DSC_DBA_DEMAND_WORD_W-1:0] demand_write_data,
     output wire [              `DSC_DBA_STATE_W-1:0] state_write_data,
     output wire [`DSC_WORD_W*(OUTCOME_FRAMES+1)-1:0] history_write_data,
-    output wire [                   `DSC_WORD_W-1:0] unplaced_write_data
+    output wire [                   `DSC_WORD_W-1:0] unplaced_write_data,
+
+    // Alloc-ID table, read beside the state
+    output wire                          alloc_rd_enable,
+    input  wire [`DSC_ALLOC_ENTRY_W-1:0] alloc_rd_data,
+
+    // Per wavelength: entries that take part in the walks, and the demand of
+    // every best-effort entry at the start of the list
+    output wire [WAVELENGTHS*($clog2(ALLOCS+1))-1:0] entry_counts,
+    output wire [       WAVELENGTHS*`DSC_LOAD_W-1:0] demand_sums
 );
 
   `include "dsc_defs.vh"
@@ -47,19 +63,45 @@ module dsc_dba_prep #(
   localparam [INDEX_W-1:0] FIRST_INDEX = FIRST_VALUE[INDEX_W-1:0];
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_VALUE[INDEX_W-1:0];
   localparam [WORD_W-1:0] SINCE_LIMIT = {WORD_W{1'b1}};
+  localparam integer COUNT_W = $clog2(ALLOCS + 1);
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam integer ONU_SPACE = 1 << ONU_W;
+  localparam integer WAVELENGTH_LAST = WAVELENGTHS - 1;
+  localparam [WAVELENGTH_W-1:0] WAVELENGTH_MASK = WAVELENGTH_LAST[WAVELENGTH_W-1:0];
 
-  integer                    slot;
+  integer                              slot;
+  integer                              wavelength;
+
+  // ONU TABLES
+  // Padded to every ONU value; an ONU past the table is inactive.
+  wire    [             ONU_SPACE-1:0] onu_active_all;
+  wire    [ONU_SPACE*WAVELENGTH_W-1:0] onu_wavelength_all;
+  wire    [             ONU_SPACE-1:0] onu_moving_all;
+
+  generate
+    if (ONUS < ONU_SPACE) begin : onu_pad
+      assign onu_active_all = {{(ONU_SPACE - ONUS) {1'b0}}, cfg_onu_active};
+      assign onu_wavelength_all = {
+        {((ONU_SPACE - ONUS) * WAVELENGTH_W) {1'b0}}, cfg_onu_wavelength
+      };
+      assign onu_moving_all = {{(ONU_SPACE - ONUS) {1'b0}}, cfg_onu_moving};
+    end else begin : onu_full
+      assign onu_active_all = cfg_onu_active[ONU_SPACE-1:0];
+      assign onu_wavelength_all = cfg_onu_wavelength[ONU_SPACE*WAVELENGTH_W-1:0];
+      assign onu_moving_all = cfg_onu_moving[ONU_SPACE-1:0];
+    end
+  endgenerate
 
   // WALK
-  reg                        active_reg;
-  reg                        clearing_reg;
-  reg     [     INDEX_W-1:0] index_reg;
-  reg     [SLOT_INDEX_W-1:0] slot_reg;
-  reg     [SLOT_INDEX_W-1:0] previous_slot_reg;
-  reg                        previous_valid_reg;
+  reg                     active_reg;
+  reg                     clearing_reg;
+  reg  [     INDEX_W-1:0] index_reg;
+  reg  [SLOT_INDEX_W-1:0] slot_reg;
+  reg  [SLOT_INDEX_W-1:0] previous_slot_reg;
+  reg                     previous_valid_reg;
 
-  wire                       step = active_reg;
-  wire                       step_last = index_reg == LAST_INDEX;
+  wire                    step = active_reg;
+  wire                    step_last = index_reg == LAST_INDEX;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -163,6 +205,20 @@ module dsc_dba_prep #(
   reg [WORD_W-1:0] p3_since_reg;
   reg [HISTORY_W-1:0] p3_history_reg;
 
+  // The ONU lookups are 256-way multiplexers, so they end in a register.
+  wire [ONU_W-1:0] entry_onu = alloc_rd_data[ENTRY_ONU_LSB+:ONU_W];
+  wire entry_enable = alloc_rd_data[ENTRY_ENABLE_BIT];
+
+  reg p3_best_effort_reg;
+  reg p3_moving_reg;
+  reg [WAVELENGTH_W-1:0] p3_wavelength_reg;
+
+  always @(posedge clk) begin
+    p3_best_effort_reg <= entry_enable & onu_active_all[entry_onu];
+    p3_moving_reg <= onu_moving_all[entry_onu];
+    p3_wavelength_reg <= onu_wavelength_all[entry_onu*WAVELENGTH_W+:WAVELENGTH_W] & WAVELENGTH_MASK;
+  end
+
   always @(posedge clk) begin
     p3_demand_reg        <= read_demand;
     p3_fresh_reg         <= read_fresh;
@@ -187,6 +243,15 @@ module dsc_dba_prep #(
   reg [WORD_W-1:0] p4_deficit_return_reg;
   reg [WORD_W-1:0] p4_since_reg;
   reg [HISTORY_W-1:0] p4_history_reg;
+  reg p4_best_effort_reg;
+  reg p4_moving_reg;
+  reg [WAVELENGTH_W-1:0] p4_wavelength_reg;
+
+  always @(posedge clk) begin
+    p4_best_effort_reg <= p3_best_effort_reg;
+    p4_moving_reg      <= p3_moving_reg;
+    p4_wavelength_reg  <= p3_wavelength_reg;
+  end
 
   always @(posedge clk) begin
     p4_demand_reg         <= demand_next;
@@ -209,7 +274,41 @@ module dsc_dba_prep #(
     end
   end
 
-  wire unused = &{1'b0, state_read_data[STATE_LISTED_LSB+:WORD_W]};
+  // Stage 4: entries and demand per wavelength. An entry of a moving ONU
+  // counts in the demand only, because it takes part in no walk.
+  reg [COUNT_W-1:0] count_reg[0:WAVELENGTHS-1];
+  reg [ LOAD_W-1:0] sum_reg  [0:WAVELENGTHS-1];
+
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      if (!rst_n || prep_start) begin
+        count_reg[wavelength] <= {COUNT_W{1'b0}};
+        sum_reg[wavelength]   <= {LOAD_W{1'b0}};
+      end else if (p4_valid_reg && p4_best_effort_reg &&
+                   p4_wavelength_reg == wavelength[WAVELENGTH_W-1:0]) begin
+        if (!p4_moving_reg) begin
+          count_reg[wavelength] <= count_reg[wavelength] + COUNT_ONE;
+        end
+        sum_reg[wavelength] <= sum_reg[wavelength] + {{(LOAD_W - DEMAND_W) {1'b0}}, p4_demand_reg};
+      end
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
+      assign entry_counts[lane*COUNT_W+:COUNT_W] = count_reg[lane];
+      assign demand_sums[lane*LOAD_W+:LOAD_W] = sum_reg[lane];
+    end
+  endgenerate
+
+  wire unused = &{
+    1'b0,
+    state_read_data[STATE_LISTED_LSB+:WORD_W],
+    state_read_data[STATE_WAVELENGTH_LSB+:WAVELENGTH_W],
+    state_read_data[STATE_MOVING_BIT],
+    alloc_rd_data
+  };
 
   // OUTPUTS
   assign busy = active_reg | clear_start | prep_start | p1_valid_reg | p2_valid_reg |
@@ -217,12 +316,18 @@ module dsc_dba_prep #(
 
   assign read_enable = prep_issue;
   assign read_index = index_reg;
+  assign alloc_rd_enable = prep_issue;
 
   assign write_enable = clear_write | p4_valid_reg;
   assign write_index = clearing_reg ? index_reg : p4_index_reg;
   assign demand_write_data = clearing_reg ? {DEMAND_WORD_W{1'b0}} : {1'b0, p4_demand_reg};
-  assign state_write_data = clearing_reg ? {STATE_WORD_W{1'b0}} :
-      {p4_since_reg, {(STATE_WORD_W - 2 * WORD_W) {1'b0}}, deficit_next};
+  assign state_write_data = clearing_reg ? {STATE_WORD_W{1'b0}} : {
+    p4_moving_reg,
+    p4_wavelength_reg,
+    p4_since_reg,
+    {(STATE_WAVELENGTH_LSB - 2 * WORD_W) {1'b0}},
+    deficit_next
+  };
   assign history_write_data = clearing_reg ? {HISTORY_W{1'b0}} : history_next;
   assign unplaced_write_data = {WORD_W{1'b0}};
 

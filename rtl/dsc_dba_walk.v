@@ -8,25 +8,27 @@ module dsc_dba_walk #(
     parameter integer ALLOCS       = 512,
     parameter integer FH_ALLOCS    = 32,
     parameter integer WEIGHT_SUM_W = 17,
-    parameter integer LIST_DEPTH   = 16
+    parameter integer LIST_DEPTH   = 16,
+    parameter integer WAVELENGTHS  = 4
 ) (
     input wire clk,
     input wire rst_n,
 
     // Control
-    input  wire                            list_begin,
-    input  wire [ `DSC_DBA_CAPACITY_W-1:0] list_capacity,
-    input  wire                            walk_start,
-    input  wire [`DSC_DBA_WALK_KIND_W-1:0] walk_kind,
-    input  wire [        `DSC_CLASS_W-1:0] walk_class,
-    input  wire [    `DSC_DBA_SHARE_W-1:0] walk_share,
-    input  wire [        `DSC_INDEX_W-1:0] walk_first,
-    output wire                            walk_issuing,
-    output wire                            walk_empty,
-    output wire [ `DSC_DBA_CAPACITY_W-1:0] capacity_left,
-    output wire [      4*WEIGHT_SUM_W-1:0] weight_sums,
-    input  wire                            end_push,
-    output wire                            end_room,
+    input  wire                                       list_begin,
+    input  wire [WAVELENGTHS*`DSC_DBA_CAPACITY_W-1:0] list_capacity,
+    input  wire                                       walk_start,
+    input  wire [           `DSC_DBA_WALK_KIND_W-1:0] walk_kind,
+    input  wire [                   `DSC_CLASS_W-1:0] walk_class,
+    input  wire [   WAVELENGTHS*`DSC_DBA_SHARE_W-1:0] walk_share,
+    input  wire [                    WAVELENGTHS-1:0] walk_share_valid,
+    input  wire [                    WAVELENGTHS-1:0] list_used,
+    input  wire [                   `DSC_INDEX_W-1:0] walk_first,
+    output wire                                       walk_issuing,
+    output wire                                       walk_empty,
+    output wire [WAVELENGTHS*`DSC_DBA_CAPACITY_W-1:0] capacity_left,
+    output wire [     4*WAVELENGTHS*WEIGHT_SUM_W-1:0] weight_sums,
+    output wire                                       end_room,
 
     // Configuration
     input wire [ONUS-1:0] cfg_onu_active,
@@ -53,16 +55,21 @@ module dsc_dba_walk #(
     output wire [          `DSC_INDEX_W-1:0] state_write_index,
     output wire [      `DSC_DBA_STATE_W-1:0] state_write_data,
 
-    // Best-effort list
-    output wire                       m_be_valid,
-    input  wire                       m_be_ready,
-    output wire                       m_be_end,
-    output wire [   `DSC_INDEX_W-1:0] m_be_index,
-    output wire [`DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
-    output wire [     `DSC_ONU_W-1:0] m_be_onu,
-    output wire [ `DSC_PROFILE_W-1:0] m_be_profile,
-    output wire [    `DSC_WORD_W-1:0] m_be_words,
-    output wire                       m_be_status_request
+    // Copy of TAKEN for the unplaced results
+    output wire                                     taken_write_enable,
+    output wire [                 `DSC_INDEX_W-1:0] taken_write_index,
+    output wire [`DSC_WORD_W+`DSC_WAVELENGTH_W-1:0] taken_write_data,
+
+    // Words taken from demand, per grant
+    output wire                         taken_valid,
+    output wire [`DSC_WAVELENGTH_W-1:0] taken_wavelength,
+    output wire [      `DSC_WORD_W-1:0] taken_words,
+
+    // List items in the order made
+    output wire                            item_push,
+    output wire [     `DSC_DBA_ITEM_W-2:0] item_fields,
+    input  wire                            list_ready,
+    input  wire [$clog2(LIST_DEPTH+1)-1:0] list_count
 );
 
   `include "dsc_defs.vh"
@@ -88,8 +95,11 @@ module dsc_dba_walk #(
   localparam [INDEX_W-1:0] LEFT_ALL = LEFT_VALUE[INDEX_W-1:0];
   localparam [ROOM_W-1:0] LIST_LIMIT = LIST_DEPTH[ROOM_W-1:0];
   localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
+  localparam integer WAVELENGTH_SPACE = 1 << WAVELENGTH_W;
+  localparam integer SUMS = 4 * WAVELENGTHS;
 
   integer stage;
+  integer wavelength;
 
   wire [ONU_SPACE-1:0] onu_active_all;
   generate
@@ -101,12 +111,19 @@ module dsc_dba_walk #(
   endgenerate
 
   // CAPACITY AND LIST STATE
-  reg [CAPACITY_W-1:0] capacity_reg;
-  reg [ONU_W-1:0] last_onu_reg;
-  reg last_valid_reg;  // a grant is listed already
+  // One capacity and one last listed ONU per wavelength, padded to every
+  // wavelength value so that a select never passes the end.
+  reg [CAPACITY_W-1:0] capacity_reg[0:WAVELENGTH_SPACE-1];
+  reg [ONU_W-1:0] last_onu_reg[0:WAVELENGTH_SPACE-1];
+  reg [WAVELENGTH_SPACE-1:0] last_valid_reg;  // a grant is listed already
+  reg [WAVELENGTH_SPACE-1:0] used_reg;  // some entry walks on the wavelength
 
-  wire list_ready;
-  wire [LIST_COUNT_W-1:0] list_count;
+  reg [WAVELENGTH_SPACE-1:0] capacity_zero;
+  always @* begin
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      capacity_zero[wavelength] = capacity_reg[wavelength] == {CAPACITY_W{1'b0}};
+    end
+  end
 
   // ISSUE
   reg issue_active_reg;
@@ -114,7 +131,8 @@ module dsc_dba_walk #(
   reg [INDEX_W-1:0] issue_left_reg;  // entries after this one
   reg [1:0] issue_kind_reg;
   reg [CLASS_W-1:0] issue_class_reg;
-  reg [SHARE_W-1:0] share_reg;
+  reg [SHARE_W-1:0] share_reg[0:WAVELENGTH_SPACE-1];
+  reg [WAVELENGTH_SPACE-1:0] share_valid_reg;  // the wavelength has an r
   reg [FLIGHT_W-1:0] flight_reg;  // entries issued and not yet past the write stage
 
   // Flow through the stages; entry k of each array is stage k
@@ -133,7 +151,10 @@ module dsc_dba_walk #(
     end
   end
 
-  wire capacity_spent = capacity_reg == {CAPACITY_W{1'b0}};
+  // A walk that can grant nothing more stops early. Capacity on a wavelength
+  // with no entry does not count, so a frame with every ONU on one wavelength
+  // walks as long as with one wavelength.
+  wire capacity_spent = &(capacity_zero | ~used_reg);
   wire stop_early = (issue_kind_reg != WALK_SHARE) & capacity_spent;
   wire [ROOM_W-1:0] reserved = {{(ROOM_W - FLIGHT_W) {1'b0}}, flight_reg} +
       {{(ROOM_W - LIST_COUNT_W) {1'b0}}, list_count};
@@ -164,12 +185,25 @@ module dsc_dba_walk #(
     if (walk_start) begin
       issue_kind_reg <= walk_kind;
       issue_class_reg <= walk_class;
-      share_reg <= walk_share;
       issue_left_reg <= LEFT_ALL;
       issue_index_reg <= (walk_kind == WALK_SHARE || walk_kind == WALK_REST) ? walk_first : FIRST_INDEX;
     end else if (issue) begin
       issue_left_reg  <= issue_left_reg - 1'b1;
       issue_index_reg <= (issue_index_reg == LAST_INDEX) ? FIRST_INDEX : issue_index_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_start) begin
+      for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+        if (wavelength < WAVELENGTHS) begin
+          share_reg[wavelength] <= walk_share[wavelength*SHARE_W+:SHARE_W];
+          share_valid_reg[wavelength] <= walk_share_valid[wavelength];
+        end else begin
+          share_reg[wavelength] <= {SHARE_W{1'b0}};
+          share_valid_reg[wavelength] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -206,9 +240,14 @@ module dsc_dba_walk #(
   wire [DEMAND_W-1:0] read_demand = demand_read_data[DEMAND_W-1:0];
   wire [WORD_W-1:0] read_listed = state_read_data[STATE_LISTED_LSB+:WORD_W];
   wire [WORD_W-1:0] read_since = state_read_data[STATE_SINCE_LSB+:WORD_W];
+  wire [WAVELENGTH_W-1:0] read_wavelength = state_read_data[STATE_WAVELENGTH_LSB+:WAVELENGTH_W];
+  wire read_moving = state_read_data[STATE_MOVING_BIT];
 
   wire [1:0] decode_kind = flow_kind_reg[2];
+  // An entry of a moving ONU takes part in no walk.
   wire best_effort = entry_enable & onu_active_all[entry_onu];
+  wire walking = best_effort & ~read_moving;
+  wire has_share = share_valid_reg[read_wavelength];
   wire has_demand = read_demand != {DEMAND_W{1'b0}};
   wire in_class = entry_class == flow_class_reg[2];
   wire poll_due = (cfg_poll_interval != {WORD_W{1'b0}}) & (read_since >= cfg_poll_interval) &
@@ -219,16 +258,16 @@ module dsc_dba_walk #(
   always @* begin
     case (decode_kind)
       WALK_ASSURED: begin
-        decode_eligible = best_effort & has_demand;
+        decode_eligible = walking & has_demand;
         decode_base = (read_demand > {{(DEMAND_W - WORD_W) {1'b0}}, entry_assured}) ?
             {{(DEMAND_W - WORD_W) {1'b0}}, entry_assured} : read_demand;
       end
       WALK_POLL: begin
-        decode_eligible = best_effort & poll_due;
+        decode_eligible = walking & poll_due;
         decode_base = {{(DEMAND_W - WORD_W) {1'b0}}, cfg_poll_words};
       end
       default: begin
-        decode_eligible = best_effort & in_class & has_demand;
+        decode_eligible = walking & in_class & has_demand & has_share;
         decode_base = read_demand;
       end
     endcase
@@ -253,7 +292,7 @@ module dsc_dba_walk #(
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (flow_valid_reg[2] & (decode_kind == WALK_SHARE)),
-      .in_a       (share_reg),
+      .in_a       (share_reg[read_wavelength]),
       .in_b       (entry_weight),
       .in_tag     (1'b0),
       .out_valid  (product_valid),
@@ -377,16 +416,22 @@ module dsc_dba_walk #(
   // entry ahead if that one is granted, else the one listed last now.
   wire [ONU_W-1:0] s7_onu = ride_reg[7][RIDE_ONU_LSB+:ONU_W];
   wire [ONU_W-1:0] s8_onu = ride_reg[8][RIDE_ONU_LSB+:ONU_W];
+  wire [WAVELENGTH_W-1:0] s7_wavelength =
+      ride_reg[7][RIDE_STATE_LSB+STATE_WAVELENGTH_LSB+:WAVELENGTH_W];
+  wire [WAVELENGTH_W-1:0] s8_wavelength =
+      ride_reg[8][RIDE_STATE_LSB+STATE_WAVELENGTH_LSB+:WAVELENGTH_W];
   wire [WORD_W:0] first_cost = {1'b0, s7_want_reg} +
       {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, overhead_reg[7]};
   wire [OVERHEAD_W:0] overhead_plus_one = {1'b0, overhead_reg[7]} + 1'b1;
   wire onu_as_ahead = s7_onu == s8_onu;
-  wire onu_as_last = last_valid_reg & (s7_onu == last_onu_reg);
+  wire wavelength_as_ahead = s7_wavelength == s8_wavelength;
+  wire onu_as_last = last_valid_reg[s7_wavelength] & (s7_onu == last_onu_reg[s7_wavelength]);
   wire candidate = flow_valid_reg[7] & ride_reg[7][RIDE_ELIGIBLE_BIT] &
       (s7_want_reg != {WORD_W{1'b0}});
 
   reg s8_candidate_reg;
   reg s8_as_ahead_reg;
+  reg s8_ahead_same_wavelength_reg;
   reg s8_as_last_reg;
   reg [WORD_W-1:0] s8_want_reg;
   reg [WORD_W:0] s8_first_cost_reg;
@@ -394,52 +439,63 @@ module dsc_dba_walk #(
   reg [OVERHEAD_W:0] s8_overhead1_reg;
 
   always @(posedge clk) begin
-    s8_candidate_reg  <= candidate;
-    s8_as_ahead_reg   <= onu_as_ahead;
-    s8_as_last_reg    <= onu_as_last;
-    s8_want_reg       <= s7_want_reg;
-    s8_first_cost_reg <= first_cost;
-    s8_overhead_reg   <= overhead_reg[7];
-    s8_overhead1_reg  <= overhead_plus_one;
+    s8_candidate_reg             <= candidate;
+    s8_as_ahead_reg              <= onu_as_ahead;
+    s8_ahead_same_wavelength_reg <= wavelength_as_ahead;
+    s8_as_last_reg               <= onu_as_last;
+    s8_want_reg                  <= s7_want_reg;
+    s8_first_cost_reg            <= first_cost;
+    s8_overhead_reg              <= overhead_reg[7];
+    s8_overhead1_reg             <= overhead_plus_one;
   end
 
   // STAGE 8: GRANT AGAINST THE CAPACITY
-  // The capacity is the only state carried from one entry to the next. Every
-  // difference is formed in parallel, so the loop holds one 18-bit
-  // subtraction and the selects around it.
+  // The capacity of the entry's wavelength is the only state carried from one
+  // entry to the next. Every difference is formed in parallel, so the loop
+  // holds the wavelength select, one 18-bit subtraction and the selects
+  // around it. The entry ahead decides the ONU listed last only when it was
+  // granted on the same wavelength.
   localparam integer DIFF_W = CAPACITY_W + 1;
 
   reg s9_granted_reg;
   reg [WORD_W-1:0] s9_grant_reg;
-  wire same_onu = s9_granted_reg ? s8_as_ahead_reg : s8_as_last_reg;
-  wire [DIFF_W-1:0] capacity_wide = {1'b0, capacity_reg};
+  wire same_onu = (s9_granted_reg & s8_ahead_same_wavelength_reg) ? s8_as_ahead_reg :
+      s8_as_last_reg;
+  wire [CAPACITY_W-1:0] capacity_now = capacity_reg[s8_wavelength];
+  wire capacity_now_spent = capacity_zero[s8_wavelength];
+  wire [DIFF_W-1:0] capacity_wide = {1'b0, capacity_now};
   wire [DIFF_W-1:0] after_join = capacity_wide - {{(DIFF_W - WORD_W) {1'b0}}, s8_want_reg};
   wire [DIFF_W-1:0] after_open = capacity_wide - {{(DIFF_W - WORD_W - 1) {1'b0}}, s8_first_cost_reg};
-  wire [WORD_W-1:0] open_left = capacity_reg[WORD_W-1:0] -
+  wire [WORD_W-1:0] open_left = capacity_now[WORD_W-1:0] -
       {{(WORD_W - OVERHEAD_W) {1'b0}}, s8_overhead_reg};
   wire [DIFF_W-1:0] open_check = capacity_wide - {{(DIFF_W - OVERHEAD_W - 1) {1'b0}}, s8_overhead1_reg};
 
   wire fits = same_onu ? ~after_join[CAPACITY_W] : ~after_open[CAPACITY_W];
-  wire above_overhead = same_onu ? ~capacity_spent : ~open_check[CAPACITY_W];
+  wire above_overhead = same_onu ? ~capacity_now_spent : ~open_check[CAPACITY_W];
   // A partial grant is below the want, so 16 bits hold it.
-  wire [WORD_W-1:0] partial_grant = same_onu ? capacity_reg[WORD_W-1:0] : open_left;
+  wire [WORD_W-1:0] partial_grant = same_onu ? capacity_now[WORD_W-1:0] : open_left;
   wire [CAPACITY_W-1:0] fit_left = same_onu ? after_join[CAPACITY_W-1:0] :
       after_open[CAPACITY_W-1:0];
   wire granted = s8_candidate_reg & (fits | above_overhead);
   wire [WORD_W-1:0] grant = fits ? s8_want_reg : partial_grant;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      capacity_reg   <= {CAPACITY_W{1'b0}};
-      last_onu_reg   <= {ONU_W{1'b0}};
-      last_valid_reg <= 1'b0;
-    end else if (list_begin) begin
-      capacity_reg   <= list_capacity;
-      last_valid_reg <= 1'b0;
-    end else if (granted) begin
-      capacity_reg   <= fits ? fit_left : {CAPACITY_W{1'b0}};
-      last_onu_reg   <= s8_onu;
-      last_valid_reg <= 1'b1;
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      if (!rst_n) begin
+        used_reg[wavelength]       <= 1'b0;
+        capacity_reg[wavelength]   <= {CAPACITY_W{1'b0}};
+        last_onu_reg[wavelength]   <= {ONU_W{1'b0}};
+        last_valid_reg[wavelength] <= 1'b0;
+      end else if (list_begin) begin
+        capacity_reg[wavelength] <= (wavelength < WAVELENGTHS) ?
+            list_capacity[wavelength*CAPACITY_W+:CAPACITY_W] : {CAPACITY_W{1'b0}};
+        last_valid_reg[wavelength] <= 1'b0;
+        used_reg[wavelength] <= (wavelength < WAVELENGTHS) ? list_used[wavelength] : 1'b0;
+      end else if (granted && s8_wavelength == wavelength[WAVELENGTH_W-1:0]) begin
+        capacity_reg[wavelength]   <= fits ? fit_left : {CAPACITY_W{1'b0}};
+        last_onu_reg[wavelength]   <= s8_onu;
+        last_valid_reg[wavelength] <= 1'b1;
+      end
     end
   end
 
@@ -484,16 +540,25 @@ module dsc_dba_walk #(
   wire [WORD_W-1:0] rest_after = (write_kind == WALK_REST) ? s9_grant_reg : s9_rest;
 
   assign demand_write_enable = write_valid;
-  assign demand_write_index = flow_index_reg[WRITE_STAGE];
-  assign demand_write_data = {s9_demand_word[DEMAND_FRESH_BIT], demand_after};
-  assign state_write_enable = write_valid;
-  assign state_write_index = flow_index_reg[WRITE_STAGE];
+  assign demand_write_index  = flow_index_reg[WRITE_STAGE];
+  assign demand_write_data   = {s9_demand_word[DEMAND_FRESH_BIT], demand_after};
+  assign state_write_enable  = write_valid;
+  assign state_write_index   = flow_index_reg[WRITE_STAGE];
+  wire [STATE_WORD_W-STATE_WAVELENGTH_LSB-1:0] s9_placement =
+      s9_state[STATE_WORD_W-1:STATE_WAVELENGTH_LSB];
+  wire [WAVELENGTH_W-1:0] s9_wavelength = s9_state[STATE_WAVELENGTH_LSB+:WAVELENGTH_W];
+
   assign state_write_data = {
-    s9_since, rest_after, shared_after, taken_after, listed_after, deficit_after
+    s9_placement, s9_since, rest_after, shared_after, taken_after, listed_after, deficit_after
   };
 
-  wire item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
-  wire [ITEM_W-2:0] item_fields = {
+  assign taken_write_enable = write_valid;
+  assign taken_write_index = flow_index_reg[WRITE_STAGE];
+  assign taken_write_data = {s9_wavelength, taken_after};
+
+  assign item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
+  assign item_fields = {
+    s9_wavelength,
     flow_index_reg[WRITE_STAGE],
     s9_ride[RIDE_ALLOC_ID_LSB+:ALLOC_ID_W],
     s9_ride[RIDE_ONU_LSB+:ONU_W],
@@ -501,14 +566,16 @@ module dsc_dba_walk #(
     s9_grant_reg,
     write_kind == WALK_POLL
   };
-  wire [ITEM_W-1:0] end_item = {1'b1, {(ITEM_W - 1) {1'b0}}};
 
-  // STAGE 10: CLASS WEIGHT SUMS
-  // The assured walk sums the weight of every entry left with demand.
+  // STAGE 10: CLASS WEIGHT SUMS AND WORDS TAKEN
+  // The assured walk sums the weight of every entry left with demand, per
+  // class and wavelength. Sum k is class k / WAVELENGTHS.
   reg s10_add_reg;
   reg [CLASS_W-1:0] s10_class_reg;
+  reg [WAVELENGTH_W-1:0] s10_wavelength_reg;
   reg [WEIGHT_W-1:0] s10_weight_reg;
-  reg [WEIGHT_SUM_W-1:0] sum_reg[0:3];
+  reg s10_taken_reg;
+  reg [WORD_W-1:0] s10_taken_words_reg;
 
   wire demand_left = s9_demand != {{(DEMAND_W - WORD_W) {1'b0}}, s9_grant_reg};
 
@@ -521,53 +588,61 @@ module dsc_dba_walk #(
   end
 
   always @(posedge clk) begin
-    s10_class_reg  <= s9_ride[RIDE_CLASS_LSB+:CLASS_W];
-    s10_weight_reg <= s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W];
-  end
-
-  always @(posedge clk) begin
     if (!rst_n) begin
-      for (stage = 0; stage < 4; stage = stage + 1) begin
-        sum_reg[stage] <= {WEIGHT_SUM_W{1'b0}};
-      end
-    end else if (list_begin) begin
-      for (stage = 0; stage < 4; stage = stage + 1) begin
-        sum_reg[stage] <= {WEIGHT_SUM_W{1'b0}};
-      end
-    end else if (s10_add_reg) begin
-      sum_reg[s10_class_reg] <= sum_reg[s10_class_reg] +
-          {{(WEIGHT_SUM_W - WEIGHT_W) {1'b0}}, s10_weight_reg};
+      s10_taken_reg <= 1'b0;
+    end else begin
+      s10_taken_reg <= write_valid & s9_granted_reg;
     end
   end
 
-  // LIST FIFO
-  // Every entry in flight holds a place, so a push never meets a full FIFO.
-  // The end beat is zeroed at the output, where its bit selects, because
-  // end_push would otherwise drive the data of every FIFO entry.
-  wire list_valid;
-  wire [ITEM_W-1:0] list_data;
+  always @(posedge clk) begin
+    s10_class_reg       <= s9_ride[RIDE_CLASS_LSB+:CLASS_W];
+    s10_wavelength_reg  <= s9_wavelength;
+    s10_weight_reg      <= s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W];
+    s10_taken_words_reg <= demand_short ? s9_demand[WORD_W-1:0] : s9_grant_reg;
+  end
 
-  dsc_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(LIST_DEPTH)
-  ) list_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(item_push | end_push),
-      .s_ready(list_ready),
-      .s_data ({end_push, item_fields}),
-      .m_valid(list_valid),
-      .m_ready(m_be_ready),
-      .m_data (list_data),
-      .count  (list_count)
-  );
+  genvar sum_index;
+  generate
+    for (sum_index = 0; sum_index < SUMS; sum_index = sum_index + 1) begin : class_sums
+      localparam integer SUM_CLASS = sum_index / WAVELENGTHS;
+      localparam integer SUM_WAVELENGTH = sum_index % WAVELENGTHS;
+      localparam [CLASS_W-1:0] CLASS_VALUE = SUM_CLASS[CLASS_W-1:0];
+      localparam [WAVELENGTH_W-1:0] WAVELENGTH_VALUE = SUM_WAVELENGTH[WAVELENGTH_W-1:0];
+
+      reg [WEIGHT_SUM_W-1:0] sum_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sum_reg <= {WEIGHT_SUM_W{1'b0}};
+        end else if (list_begin) begin
+          sum_reg <= {WEIGHT_SUM_W{1'b0}};
+        end else if (s10_add_reg && s10_class_reg == CLASS_VALUE &&
+                     s10_wavelength_reg == WAVELENGTH_VALUE) begin
+          sum_reg <= sum_reg + {{(WEIGHT_SUM_W - WEIGHT_W) {1'b0}}, s10_weight_reg};
+        end
+      end
+
+      assign weight_sums[sum_index*WEIGHT_SUM_W+:WEIGHT_SUM_W] = sum_reg;
+    end
+  endgenerate
 
   // OUTPUTS
   assign walk_issuing = issue_active_reg | walk_start;
-  assign walk_empty = ~issue_active_reg & (flight_reg == {FLIGHT_W{1'b0}}) & ~s10_add_reg;
-  assign capacity_left = capacity_reg;
-  assign weight_sums = {sum_reg[3], sum_reg[2], sum_reg[1], sum_reg[0]};
+  assign walk_empty = ~issue_active_reg & (flight_reg == {FLIGHT_W{1'b0}}) & ~s10_add_reg &
+      ~s10_taken_reg;
   assign end_room = list_ready & (flight_reg == {FLIGHT_W{1'b0}});
+
+  assign taken_valid = s10_taken_reg;
+  assign taken_wavelength = s10_wavelength_reg;
+  assign taken_words = s10_taken_words_reg;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
+      assign capacity_left[lane*CAPACITY_W+:CAPACITY_W] = capacity_reg[lane];
+    end
+  endgenerate
 
   assign alloc_rd_enable = issue;
   assign alloc_rd_index = issue_index_reg;
@@ -575,17 +650,6 @@ module dsc_dba_walk #(
   assign demand_read_index = issue_index_reg;
   assign state_read_enable = issue;
   assign state_read_index = issue_index_reg;
-
-  wire [ITEM_W-1:0] list_item = list_data[ITEM_END_BIT] ? end_item : list_data;
-
-  assign m_be_valid = list_valid;
-  assign m_be_end = list_item[ITEM_END_BIT];
-  assign m_be_index = list_item[ITEM_INDEX_LSB+:INDEX_W];
-  assign m_be_alloc_id = list_item[ITEM_ALLOC_ID_LSB+:ALLOC_ID_W];
-  assign m_be_onu = list_item[ITEM_ONU_LSB+:ONU_W];
-  assign m_be_profile = list_item[ITEM_PROFILE_LSB+:PROFILE_W];
-  assign m_be_words = list_item[ITEM_WORDS_LSB+:WORD_W];
-  assign m_be_status_request = list_item[ITEM_REQUEST_BIT];
 
   wire unused = &{1'b0, product_valid, product_tag};
 

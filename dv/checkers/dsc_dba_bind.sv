@@ -1,8 +1,11 @@
 bind dsc_dba dsc_dba_checker #(
-    .ALLOCS    (ALLOCS),
-    .FH_ALLOCS (FH_ALLOCS),
-    .SLOTS     (OUTCOME_FRAMES + 1),
-    .LIST_DEPTH(LIST_DEPTH)
+    .ONUS       (ONUS),
+    .ALLOCS     (ALLOCS),
+    .FH_ALLOCS  (FH_ALLOCS),
+    .SLOTS      (OUTCOME_FRAMES + 1),
+    .LIST_DEPTH (LIST_DEPTH),
+    .WAVELENGTHS(WAVELENGTHS),
+    .COUNT_W    ($clog2(ALLOCS + 1))
 ) dba_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -17,7 +20,12 @@ bind dsc_dba dsc_dba_checker #(
     .m_be_end(m_be_end),
     .m_be_index(m_be_index),
     .m_be_words(m_be_words),
-    .m_be_data(walk.list_data),
+    .m_be_data(list.list_data),
+    .m_be_wavelength(m_be_wavelength),
+    .m_be_onu(m_be_onu),
+    .cfg_onu_wavelength(cfg_onu_wavelength),
+    .cfg_onu_moving(cfg_onu_moving),
+    .build_frame_held(frame_reg),
     .state(state_reg),
     .prep_busy(prep_busy),
     .prep_running         (prep.active_reg | prep.p1_valid_reg | prep.p2_valid_reg |
@@ -43,15 +51,23 @@ bind dsc_dba dsc_dba_checker #(
     .issue_index(walk.issue_index_reg),
     .state_write(state_write_enable),
     .state_write_index(state_write_index),
-    .item_push(walk.item_push),
-    .list_ready(walk.list_ready),
-    .list_count(5'(walk.list_count)),
-    .capacity(walk.capacity_reg),
+    .item_push(item_push),
+    .list_ready(list_ready),
+    .list_count(5'(list_count)),
+    .capacity(capacity_left),
     .list_begin(list_begin_reg),
     .product_valid(walk.product_valid),
     .share_at_product(walk.flow_valid_reg[5] && walk.flow_kind_reg[5] == 2'd2),
     .prep_deficit_write(prep.p4_valid_reg),
     .prep_deficit(prep.p4_deficit_reg),
     .prep_deficit_return(prep.p4_deficit_return_reg),
-    .newest_slot(status.newest_reg)
+    .newest_slot(status.newest_reg),
+    .entry_counts(entry_counts),
+    .region_write(list.region_write),
+    .region_wavelength(list.region_wavelength),
+    .region_offset(16'(list.region_offset)),
+    .readout_busy(readout_busy),
+    .taken_valid(taken_valid),
+    .returned_valid(returned_valid),
+    .load_unserved(load_unserved)
 );

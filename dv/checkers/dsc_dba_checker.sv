@@ -2,70 +2,88 @@
 `include "dsc_widths.vh"
 
 module dsc_dba_checker #(
+    parameter int ONUS           = 128,
     parameter int ALLOCS         = 512,
     parameter int FH_ALLOCS      = 32,
     parameter int SLOTS          = 5,
     parameter int LIST_DEPTH     = 16,
-    parameter int LIST_DATA_W    = 51,
+    parameter int LIST_DATA_W    = 53,
     parameter int STATE_W        = 4,
     parameter int LIST_COUNT_W   = 5,
     parameter int CAPACITY_W     = 17,
-    parameter int HISTORY_SLOT_W = 3
+    parameter int HISTORY_SLOT_W = 3,
+    parameter int WAVELENGTHS    = 4,
+    parameter int COUNT_W        = 10
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      init_done,
-    input logic                      build_start,
-    input logic                      dba_start,
-    input logic                      status_valid,
-    input logic                      placed_valid,
-    input logic                      unplaced_valid,
-    input logic                      m_be_valid,
-    input logic                      m_be_ready,
-    input logic                      m_be_end,
-    input logic [  `DSC_INDEX_W-1:0] m_be_index,
-    input logic [   `DSC_WORD_W-1:0] m_be_words,
-    input logic [   LIST_DATA_W-1:0] m_be_data,
-    input logic [       STATE_W-1:0] state,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              init_done,
+    input logic                              build_start,
+    input logic                              dba_start,
+    input logic                              status_valid,
+    input logic                              placed_valid,
+    input logic                              unplaced_valid,
+    input logic                              m_be_valid,
+    input logic                              m_be_ready,
+    input logic                              m_be_end,
+    input logic [          `DSC_INDEX_W-1:0] m_be_index,
+    input logic [           `DSC_WORD_W-1:0] m_be_words,
+    input logic [           LIST_DATA_W-1:0] m_be_data,
+    input logic [                       1:0] m_be_wavelength,
+    input logic [            `DSC_ONU_W-1:0] m_be_onu,
+    input logic [                ONUS*2-1:0] cfg_onu_wavelength,
+    input logic [                  ONUS-1:0] cfg_onu_moving,
+    input logic [          `DSC_FRAME_W-1:0] build_frame_held,
+    input logic [               STATE_W-1:0] state,
     // Submodule handshakes
-    input logic                      prep_busy,
-    input logic                      prep_running,
-    input logic                      clear_start,
-    input logic                      prep_start,
-    input logic                      walk_start,
-    input logic                      walk_issuing,
-    input logic                      divide_start,
-    input logic                      divide_busy,
-    input logic                      end_push,
+    input logic                              prep_busy,
+    input logic                              prep_running,
+    input logic                              clear_start,
+    input logic                              prep_start,
+    input logic                              walk_start,
+    input logic                              walk_issuing,
+    input logic                              divide_start,
+    input logic                              divide_busy,
+    input logic                              end_push,
     // Port users
-    input logic                      prep_read,
-    input logic                      prep_write,
-    input logic                      walk_read,
-    input logic                      walk_write,
-    input logic                      status_alloc_read,
-    input logic                      status_demand_write,
-    input logic                      placed_history_read,
-    input logic                      placed_history_write,
-    input logic                      placed_unplaced_read,
-    input logic                      placed_unplaced_write,
+    input logic                              prep_read,
+    input logic                              prep_write,
+    input logic                              walk_read,
+    input logic                              walk_write,
+    input logic                              status_alloc_read,
+    input logic                              status_demand_write,
+    input logic                              placed_history_read,
+    input logic                              placed_history_write,
+    input logic                              placed_unplaced_read,
+    input logic                              placed_unplaced_write,
     // Walk pipeline
-    input logic                      issue,
-    input logic [  `DSC_INDEX_W-1:0] issue_index,
-    input logic                      state_write,
-    input logic [  `DSC_INDEX_W-1:0] state_write_index,
-    input logic                      item_push,
-    input logic                      list_ready,
-    input logic [  LIST_COUNT_W-1:0] list_count,
-    input logic [    CAPACITY_W-1:0] capacity,
-    input logic                      list_begin,
-    input logic                      product_valid,
-    input logic                      share_at_product,
+    input logic                              issue,
+    input logic [          `DSC_INDEX_W-1:0] issue_index,
+    input logic                              state_write,
+    input logic [          `DSC_INDEX_W-1:0] state_write_index,
+    input logic                              item_push,
+    input logic                              list_ready,
+    input logic [          LIST_COUNT_W-1:0] list_count,
+    input logic [WAVELENGTHS*CAPACITY_W-1:0] capacity,
+    input logic                              list_begin,
+    input logic                              product_valid,
+    input logic                              share_at_product,
     // Preparation
-    input logic                      prep_deficit_write,
-    input logic [   `DSC_WORD_W-1:0] prep_deficit,
-    input logic [   `DSC_WORD_W-1:0] prep_deficit_return,
+    input logic                              prep_deficit_write,
+    input logic [           `DSC_WORD_W-1:0] prep_deficit,
+    input logic [           `DSC_WORD_W-1:0] prep_deficit_return,
     // Status history ring
-    input logic [HISTORY_SLOT_W-1:0] newest_slot
+    input logic [        HISTORY_SLOT_W-1:0] newest_slot,
+    // List regions
+    input logic [   WAVELENGTHS*COUNT_W-1:0] entry_counts,
+    input logic                              region_write,
+    input logic [                       1:0] region_wavelength,
+    input logic [                      15:0] region_offset,
+    input logic                              readout_busy,
+    // Load report
+    input logic                              taken_valid,
+    input logic                              returned_valid,
+    input logic [        WAVELENGTHS*32-1:0] load_unserved
 );
 
   localparam logic [3:0] ST_IDLE = 4'd1;
@@ -148,8 +166,9 @@ module dsc_dba_checker #(
   assert property ($onehot0({prep_read, placed_unplaced_read}))
   else $error("dba unplaced RAM read by two users");
 
+  // The preparation walk reads the table beside the DBA state.
   assert_table_read :
-  assert property ($onehot0({walk_read, status_alloc_read}))
+  assert property ($onehot0({prep_read, walk_read, status_alloc_read}))
   else $error("Alloc-ID table read by two dba users");
 
   assert_demand_write :
@@ -205,9 +224,66 @@ module dsc_dba_checker #(
   assert property (list_count <= LIST_DEPTH)
   else $error("dba list FIFO count %0d", list_count);
 
-  assert_capacity_falls :
-  assert property (!list_begin |=> capacity <= $past(capacity))
-  else $error("dba capacity rose within a list");
+  for (genvar lane = 0; lane < WAVELENGTHS; lane++) begin : capacity_lanes
+    assert_capacity_falls :
+    assert property (!list_begin |=> capacity[lane*CAPACITY_W+:CAPACITY_W] <= $past(
+        capacity[lane*CAPACITY_W+:CAPACITY_W]
+    ))
+    else $error("dba capacity of wavelength %0d rose within a list", lane);
+  end
+
+  // WAVELENGTHS
+  // Groups follow from wavelength build_frame mod WAVELENGTHS, each item on
+  // the wavelength of its ONU, and no item for a moving ONU.
+  logic [1:0] group_rank_reg;
+  logic [1:0] item_rank;
+  assign item_rank = 2'((32'(m_be_wavelength) + WAVELENGTHS - build_frame_held % WAVELENGTHS) %
+                        WAVELENGTHS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dba_start) begin
+      group_rank_reg <= 2'd0;
+    end else if (m_be_valid && m_be_ready && !m_be_end) begin
+      group_rank_reg <= item_rank;
+    end
+  end
+
+  assert_group_order :
+  assert property (m_be_valid && !m_be_end |-> item_rank >= group_rank_reg)
+  else $error("dba list item of wavelength %0d after a later group", m_be_wavelength);
+
+  assert_item_wavelength :
+  assert property (m_be_valid && !m_be_end |->
+      32'(m_be_wavelength) < WAVELENGTHS && m_be_onu < ONUS &&
+      cfg_onu_wavelength[m_be_onu*2+:2] == m_be_wavelength)
+  else $error("dba list item of ONU %0d on wavelength %0d", m_be_onu, m_be_wavelength);
+
+  assert_no_moving_grant :
+  assert property (m_be_valid && !m_be_end |-> !cfg_onu_moving[m_be_onu])
+  else $error("dba list item for moving ONU %0d", m_be_onu);
+
+  // Every region holds three items per entry of its wavelength.
+  assert_region_room :
+  assert property (region_write |->
+      32'(region_offset) < 3 * 32'(entry_counts[region_wavelength*COUNT_W+:COUNT_W]))
+  else $error("dba list region of wavelength %0d full at %0d", region_wavelength, region_offset);
+
+  assert_readout_after_walks :
+  assert property (readout_busy |-> !issue && !item_push)
+  else $error("dba stored groups read while the walks still list");
+
+  // The demand left moves only with a grant, a return or the start of a list.
+  assert_load_held :
+  assert property (!$past(
+      taken_valid
+  ) && !$past(
+      returned_valid
+  ) && !$past(
+      list_begin
+  ) |-> $stable(
+      load_unserved
+  ))
+  else $error("dba demand left changed with no grant, return or list start");
 
   assert_product_aligned :
   assert property (product_valid == share_at_product)
@@ -234,5 +310,9 @@ module dsc_dba_checker #(
   cover property (placed_valid && state >= ST_ASSURED && state <= ST_END);
   cover_idle_status :
   cover property (status_valid && state == ST_IDLE);
+  cover_region_write :
+  cover property (region_write);
+  cover_group_change :
+  cover property (m_be_valid && m_be_ready && !m_be_end && item_rank > group_rank_reg);
 
 endmodule

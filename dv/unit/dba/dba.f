@@ -9,4 +9,6 @@ rtl/dsc_dba_walk.v
 rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
+rtl/dsc_dba_list.v
+rtl/dsc_dba_load.v
 rtl/dsc_dba.v

@@ -5,6 +5,7 @@ module tb_dsc_dba #(
     parameter int ALLOCS         = 512,
     parameter int FH_ALLOCS      = 32,
     parameter int OUTCOME_FRAMES = 4,
+    parameter int WAVELENGTHS    = 4,
     parameter int RANDOM_BUILDS  = 80
 );
 
@@ -37,6 +38,8 @@ module tb_dsc_dba #(
   logic build_start;
   logic [31:0] build_frame;
   logic [ONUS-1:0] cfg_onu_active;
+  logic [ONUS*2-1:0] cfg_onu_wavelength;
+  logic [ONUS-1:0] cfg_onu_moving;
   logic [15:0] cfg_poll_words;
   logic [15:0] cfg_poll_interval;
   logic [39:0] cfg_profile_overhead;
@@ -48,7 +51,7 @@ module tb_dsc_dba #(
   logic [31:0] status_frame;
   logic [23:0] status_occupancy;
   logic dba_start;
-  logic [31:0] dba_capacity;
+  logic [WAVELENGTHS*32-1:0] dba_capacity;
   logic m_be_valid;
   logic m_be_ready;
   logic m_be_end;
@@ -58,6 +61,8 @@ module tb_dsc_dba #(
   logic [1:0] m_be_profile;
   logic [15:0] m_be_words;
   logic m_be_status_request;
+  logic [1:0] m_be_wavelength;
+  logic [WAVELENGTHS*32-1:0] load_unserved;
   logic unplaced_valid;
   logic [8:0] unplaced_index;
   logic [15:0] unplaced_words;
@@ -70,7 +75,8 @@ module tb_dsc_dba #(
       .ONUS          (ONUS),
       .ALLOCS        (ALLOCS),
       .FH_ALLOCS     (FH_ALLOCS),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS   (WAVELENGTHS)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -79,6 +85,8 @@ module tb_dsc_dba #(
       .build_start         (build_start),
       .build_frame         (build_frame),
       .cfg_onu_active      (cfg_onu_active),
+      .cfg_onu_wavelength  (cfg_onu_wavelength),
+      .cfg_onu_moving      (cfg_onu_moving),
       .cfg_poll_words      (cfg_poll_words),
       .cfg_poll_interval   (cfg_poll_interval),
       .cfg_profile_overhead(cfg_profile_overhead),
@@ -100,12 +108,14 @@ module tb_dsc_dba #(
       .m_be_profile        (m_be_profile),
       .m_be_words          (m_be_words),
       .m_be_status_request (m_be_status_request),
+      .m_be_wavelength     (m_be_wavelength),
       .unplaced_valid      (unplaced_valid),
       .unplaced_index      (unplaced_index),
       .unplaced_words      (unplaced_words),
       .placed_valid        (placed_valid),
       .placed_index        (placed_index),
       .placed_words        (placed_words),
+      .load_unserved       (load_unserved),
       .event_dba           (event_dba)
   );
 
@@ -135,6 +145,8 @@ module tb_dsc_dba #(
   int al_maximum[ALLOCS];
   int al_weight[ALLOCS];
   bit onu_active[ONUS];
+  int onu_wavelength[ONUS];
+  bit onu_moving[ONUS];
   int overhead[4];
   int poll_words;
   int poll_interval;
@@ -169,7 +181,11 @@ module tb_dsc_dba #(
 
   // Drives the configuration buses from the model's copy.
   task automatic apply_config();
-    for (int o = 0; o < ONUS; o++) cfg_onu_active[o] = onu_active[o];
+    for (int o = 0; o < ONUS; o++) begin
+      cfg_onu_active[o] = onu_active[o];
+      cfg_onu_wavelength[o*2+:2] = onu_wavelength[o][1:0];
+      cfg_onu_moving[o] = onu_moving[o];
+    end
     cfg_poll_words = poll_words;
     cfg_poll_interval = poll_interval;
     for (int p = 0; p < 4; p++) cfg_profile_overhead[p*10+:10] = overhead[p];
@@ -177,9 +193,11 @@ module tb_dsc_dba #(
 
   // MODEL
   // Written from the Best-effort DBA section of the interface specification:
-  // the list is built in passes, each grant charged its overhead when its ONU
-  // differs from the grant before it, and unplaced words go back where the
-  // item took them.
+  // the list is built in passes, each grant charged to the capacity of its
+  // wavelength, with its overhead when its ONU differs from the grant before
+  // it on that wavelength; the list is sent grouped by wavelength from
+  // wavelength frame mod WAVELENGTHS; unplaced words go back where the item
+  // took them.
   typedef struct {
     int index;
     int alloc_id;
@@ -187,6 +205,7 @@ module tb_dsc_dba #(
     int profile;
     int words;
     bit poll;
+    int wavelength;
     int kind;
     int from_demand;
     int from_deficit;
@@ -211,9 +230,10 @@ module tb_dsc_dba #(
   int history_words[SLOTS][ALLOCS];
   int history_count;
 
-  longint list_capacity;
-  int list_last_onu;
+  longint list_capacity[WAVELENGTHS];
+  int list_last_onu[WAVELENGTHS];
   int list_listed[ALLOCS];
+  item_t made[$];  // grants in the order made
 
   function automatic bit frame_after(bit [31:0] a, bit [31:0] b);
     bit [31:0] difference;
@@ -223,6 +243,15 @@ module tb_dsc_dba #(
 
   function automatic bit best_effort(int a);
     return a >= FH_ALLOCS && a < ALLOCS && al_enable[a] && al_onu[a] < ONUS && onu_active[al_onu[a]];
+  endfunction
+
+  // A best-effort entry of a moving ONU takes part in no walk.
+  function automatic bit walks(int a);
+    return best_effort(a) && !onu_moving[al_onu[a]];
+  endfunction
+
+  function automatic int wavelength_of(int a);
+    return onu_wavelength[al_onu[a]];
   endfunction
 
   function automatic void model_clear(bit restart);
@@ -239,15 +268,17 @@ module tb_dsc_dba #(
     longint charge;
     longint words;
     item_t  item;
+    int     w;
     if (wanted <= 0) return 0;
-    charge = (list_last_onu == al_onu[a]) ? 0 : overhead[al_profile[a]];
-    words  = wanted;
-    if (words > list_capacity - charge) words = list_capacity - charge;
+    w = wavelength_of(a);
+    charge = (list_last_onu[w] == al_onu[a]) ? 0 : overhead[al_profile[a]];
+    words = wanted;
+    if (words > list_capacity[w] - charge) words = list_capacity[w] - charge;
     if (words > al_maximum[a] - list_listed[a]) words = al_maximum[a] - list_listed[a];
     if (words <= 0) return 0;
-    list_capacity -= words + charge;
+    list_capacity[w] -= words + charge;
     list_listed[a] += int'(words);
-    list_last_onu = al_onu[a];
+    list_last_onu[w] = al_onu[a];
     item = '{default: 0};
     item.index = a;
     item.alloc_id = al_alloc_id[a];
@@ -255,11 +286,12 @@ module tb_dsc_dba #(
     item.profile = al_profile[a];
     item.words = int'(words);
     item.poll = (kind == KIND_POLL);
+    item.wavelength = w;
     item.kind = kind;
     item.from_demand = int'((words < model_demand[a]) ? words : model_demand[a]);
     item.from_deficit = (kind == KIND_SHARE) ? int'(words) : 0;
     model_demand[a] -= item.from_demand;
-    expected.push_back(item);
+    made.push_back(item);
     return int'(words);
   endfunction
 
@@ -267,40 +299,54 @@ module tb_dsc_dba #(
     return FH_ALLOCS + (model_start - FH_ALLOCS + k) % ENTRIES;
   endfunction
 
-  function automatic void model_list(longint capacity);
-    longint class_weight[4];
-    longint share;
+  function automatic void model_list(longint capacity[WAVELENGTHS], bit [31:0] frame);
+    longint class_weight[4][WAVELENGTHS];
+    longint share[WAVELENGTHS];
+    bit has_share[WAVELENGTHS];
+    bit any_share;
     longint grant;
     int a;
+    int w;
     expected.delete();
-    list_capacity = capacity;
-    list_last_onu = -1;
+    made.delete();
+    foreach (list_capacity[v]) begin
+      list_capacity[v] = capacity[v];
+      list_last_onu[v] = -1;
+    end
     foreach (list_listed[i]) list_listed[i] = 0;
-    foreach (class_weight[c]) class_weight[c] = 0;
+    foreach (class_weight[c, v]) class_weight[c][v] = 0;
 
     for (a = FH_ALLOCS; a < ALLOCS; a++) begin
-      if (!best_effort(a) || model_demand[a] == 0) continue;
+      if (!walks(a) || model_demand[a] == 0) continue;
       void'(model_grant(
           a, (model_demand[a] < al_assured[a]) ? model_demand[a] : al_assured[a], KIND_ASSURED
       ));
-      if (model_demand[a] > 0) class_weight[al_class[a]] += al_weight[a];
+      if (model_demand[a] > 0) class_weight[al_class[a]][wavelength_of(a)] += al_weight[a];
     end
 
     if (poll_interval != 0) begin
       for (a = FH_ALLOCS; a < ALLOCS; a++) begin
-        if (best_effort(a) && list_listed[a] == 0 && model_since[a] >= poll_interval) begin
+        if (walks(a) && list_listed[a] == 0 && model_since[a] >= poll_interval) begin
           void'(model_grant(a, poll_words, KIND_POLL));
         end
       end
     end
 
     for (int c = 0; c < 4; c++) begin
-      if (class_weight[c] == 0 || list_capacity == 0) continue;
-      share = (list_capacity + class_weight[c] - 1) / class_weight[c];
+      any_share = 1'b0;
+      for (w = 0; w < WAVELENGTHS; w++) begin
+        has_share[w] = class_weight[c][w] != 0 && list_capacity[w] != 0;
+        if (has_share[w]) begin
+          share[w]  = (list_capacity[w] + class_weight[c][w] - 1) / class_weight[c][w];
+          any_share = 1'b1;
+        end
+      end
+      if (!any_share) continue;
       for (int k = 0; k < ENTRIES; k++) begin
         a = rotated(k);
-        if (!best_effort(a) || al_class[a] != c || model_demand[a] == 0) continue;
-        model_deficit[a] += share * al_weight[a];
+        if (!walks(a) || al_class[a] != c || model_demand[a] == 0) continue;
+        if (!has_share[wavelength_of(a)]) continue;
+        model_deficit[a] += share[wavelength_of(a)] * al_weight[a];
         if (model_deficit[a] > al_maximum[a]) model_deficit[a] = al_maximum[a];
         grant = model_grant(a, (model_deficit[a] < model_demand[a]) ? model_deficit[a] :
                             model_demand[a], KIND_SHARE);
@@ -308,15 +354,25 @@ module tb_dsc_dba #(
       end
       for (int k = 0; k < ENTRIES; k++) begin
         a = rotated(k);
-        if (!best_effort(a) || al_class[a] != c || model_demand[a] == 0) continue;
+        if (!walks(a) || al_class[a] != c || model_demand[a] == 0) continue;
+        if (!has_share[wavelength_of(a)]) continue;
         void'(model_grant(a, model_demand[a], KIND_REST));
       end
+    end
+
+    // Groups from wavelength frame mod WAVELENGTHS on, each in the order made
+    for (int g = 0; g < WAVELENGTHS; g++) begin
+      w = int'((frame + g) % WAVELENGTHS);
+      foreach (made[k]) if (made[k].wavelength == w) expected.push_back(made[k]);
     end
 
     model_start = rotated(1);
   endfunction
 
-  // After the fill: returns, the granted history and the poll counts
+  bit [31:0] unserved_model[WAVELENGTHS];
+
+  // After the fill: returns, the granted history, the poll counts and the
+  // demand left on each wavelength
   function automatic void model_finish(bit [31:0] frame);
     int placed[ALLOCS];
     int back;
@@ -346,6 +402,10 @@ module tb_dsc_dba #(
     for (int a = FH_ALLOCS; a < ALLOCS; a++) begin
       model_since[a] = (placed[a] > 0) ? 0 : model_since[a] + 1;
     end
+    foreach (unserved_model[w]) unserved_model[w] = 0;
+    for (int a = FH_ALLOCS; a < ALLOCS; a++) begin
+      if (best_effort(a)) unserved_model[wavelength_of(a)] += model_demand[a];
+    end
   endfunction
 
   function automatic int model_status(int a, bit [31:0] frame, int occupancy);
@@ -368,9 +428,9 @@ module tb_dsc_dba #(
 
   // PACKER STAND-IN
   // Takes the list with random backpressure and places words in list order
-  // until a word budget runs out, as a fill that runs out of gaps does. Each
-  // item's placed and unplaced words come back in two pulse queues with
-  // their own random delays.
+  // until the word budget of the item's wavelength runs out, as a fill that
+  // runs out of gaps does. Each item's placed and unplaced words come back in
+  // two pulse queues with their own random delays.
   typedef struct {
     int index;
     int words;
@@ -381,7 +441,8 @@ module tb_dsc_dba #(
   pulse_t unplaced_queue[$];
   bit list_open = 1'b0;
   int list_taken;
-  longint budget_left;
+  longint budget_left[WAVELENGTHS];
+  longint last_result_cycle;
   int ready_percent = 100;
   int pulse_percent = 70;
   int pulse_delay = 3;  // most cycles a result waits after its item
@@ -396,15 +457,16 @@ module tb_dsc_dba #(
   end
 
   function automatic string item_text(int index, int alloc_id, int onu, int profile, int words,
-                                      bit poll);
+                                      bit poll, int wavelength);
     return $sformatf(
-        "index %0d alloc %0d onu %0d profile %0d words %0d poll %0b",
+        "index %0d alloc %0d onu %0d profile %0d words %0d poll %0b wavelength %0d",
         index,
         alloc_id,
         onu,
         profile,
         words,
-        poll
+        poll,
+        wavelength
     );
   endfunction
 
@@ -431,7 +493,13 @@ module tb_dsc_dba #(
              list_taken,
              expected.size(),
              item_text(
-                 m_be_index, m_be_alloc_id, m_be_onu, m_be_profile, m_be_words, m_be_status_request
+                 m_be_index,
+                 m_be_alloc_id,
+                 m_be_onu,
+                 m_be_profile,
+                 m_be_words,
+                 m_be_status_request,
+                 m_be_wavelength
              )
              ));
         list_taken++;
@@ -439,7 +507,8 @@ module tb_dsc_dba #(
         item = expected[list_taken];
         if (m_be_index != item.index || m_be_alloc_id != item.alloc_id[13:0] ||
             m_be_onu != item.onu[7:0] || m_be_profile != item.profile[1:0] ||
-            m_be_words != item.words[15:0] || m_be_status_request != item.poll) begin
+            m_be_words != item.words[15:0] || m_be_status_request != item.poll ||
+            m_be_wavelength != item.wavelength[1:0]) begin
           fail($sformatf(
                "list item %0d: got %s, model %s",
                list_taken,
@@ -449,19 +518,27 @@ module tb_dsc_dba #(
                    m_be_onu,
                    m_be_profile,
                    m_be_words,
-                   m_be_status_request
+                   m_be_status_request,
+                   m_be_wavelength
                ),
                item_text(
-                   item.index, item.alloc_id, item.onu, item.profile, item.words, item.poll
+                   item.index,
+                   item.alloc_id,
+                   item.onu,
+                   item.profile,
+                   item.words,
+                   item.poll,
+                   item.wavelength
                )
                ));
         end
-        item.placed   = int'((budget_left < item.words) ? budget_left : item.words);
+        item.placed = int'((budget_left[item.wavelength] < item.words) ?
+                           budget_left[item.wavelength] : item.words);
         item.unplaced = item.words - item.placed;
         items_by_kind[item.kind]++;
         if (item.placed > 0 && item.unplaced > 0) items_split++;
         if (item.unplaced > 0) items_unplaced++;
-        budget_left -= item.placed;
+        budget_left[item.wavelength] -= item.placed;
         expected[list_taken].placed   = item.placed;
         expected[list_taken].unplaced = item.unplaced;
         received.push_back(item);
@@ -489,6 +566,7 @@ module tb_dsc_dba #(
             99
         ) < pulse_percent) begin
       pulse = placed_queue.pop_front();
+      last_result_cycle = cycle;
       placed_valid = 1'b1;
       placed_index = pulse.index[8:0];
       placed_words = pulse.words[15:0];
@@ -499,6 +577,7 @@ module tb_dsc_dba #(
             99
         ) < pulse_percent) begin
       pulse = unplaced_queue.pop_front();
+      last_result_cycle = cycle;
       unplaced_valid = 1'b1;
       unplaced_index = pulse.index[8:0];
       unplaced_words = pulse.words[15:0];
@@ -563,25 +642,71 @@ module tb_dsc_dba #(
     build_start = 1'b0;
   endtask
 
-  // Runs the list of the build begun last and waits for every result pulse.
-  task automatic run_list(longint capacity, longint budget, int ready, int delay,
-                          output int cycles);
+  // Capacity and fill budget of each wavelength for the next list
+  longint next_capacity[WAVELENGTHS];
+  longint next_budget  [WAVELENGTHS];
+
+  function automatic void uniform_list(longint capacity, longint budget);
+    foreach (next_capacity[w]) begin
+      next_capacity[w] = capacity;
+      next_budget[w]   = budget;
+    end
+  endfunction
+
+  // LOAD REPORT
+  // The demand left is final five cycles after the last result (build_done
+  // follows the last result by at least one cycle) and holds until the next
+  // list starts.
+  bit load_held = 1'b0;
+  bit [WAVELENGTHS*32-1:0] load_seen;
+  int loads_checked = 0;
+
+  task automatic check_load();
+    bit [WAVELENGTHS*32-1:0] expected_load;
+    while (cycle < last_result_cycle + 5) @(negedge clk);
+    foreach (unserved_model[w]) expected_load[w*32+:32] = unserved_model[w];
+    if (load_unserved !== expected_load) begin
+      fail($sformatf(
+           "frame %0d: demand left per wavelength %h, model %h",
+           current_frame,
+           load_unserved,
+           expected_load
+           ));
+    end
+    loads_checked++;
+    load_seen = load_unserved;
+    load_held = 1'b1;
+  endtask
+
+  always @(negedge clk) begin
+    if (load_held && rst_n && load_unserved !== load_seen) begin
+      fail($sformatf(
+           "demand left changed before the next list: %h, was %h", load_unserved, load_seen));
+      load_held = 1'b0;
+    end
+  end
+
+  // Runs the list of the build begun last with next_capacity and next_budget
+  // and waits for every result pulse.
+  task automatic run_list_now(int ready, int delay, output int cycles);
     longint limit;
     repeat (delay) @(negedge clk);
-    model_list(capacity);
+    model_list(next_capacity, current_frame);
     received.delete();
     list_taken = 0;
-    budget_left = budget;
+    budget_left = next_budget;
     ready_percent = ready;
     list_open = 1'b1;
     list_reads = 0;
     list_counting = 1'b1;
+    load_held = 1'b0;
     dba_start = 1'b1;
-    dba_capacity = capacity[31:0];
-    list_start_cycle = cycle;
+    foreach (next_capacity[w]) dba_capacity[w*32+:32] = next_capacity[w][31:0];
+    list_start_cycle  = cycle;
+    last_result_cycle = cycle;
     @(negedge clk);
     dba_start = 1'b0;
-    limit = cycle + LIST_BOUND + ENTRIES + 1000;
+    limit = cycle + LIST_BOUND + 4 * ENTRIES + 1000;
     while (list_open) begin
       @(negedge clk);
       if (cycle > limit)
@@ -592,12 +717,25 @@ module tb_dsc_dba #(
     while (placed_queue.size() > 0 || unplaced_queue.size() > 0) @(negedge clk);
     repeat (4) @(negedge clk);
     model_finish(current_frame);
+    check_load();
+  endtask
+
+  task automatic run_list(longint capacity, longint budget, int ready, int delay,
+                          output int cycles);
+    uniform_list(capacity, budget);
+    run_list_now(ready, delay, cycles);
   endtask
 
   task automatic build(bit [31:0] frame, longint capacity, longint budget, int ready, int delay);
     int cycles;
     begin_build(frame);
     run_list(capacity, budget, ready, delay, cycles);
+  endtask
+
+  task automatic build_each(bit [31:0] frame, int ready, int delay);
+    int cycles;
+    begin_build(frame);
+    run_list_now(ready, delay, cycles);
   endtask
 
   // Clearing ENABLE: running falls, the DBA clears its state. Status reports
@@ -619,6 +757,7 @@ module tb_dsc_dba #(
     list_counting = 1'b0;
     placed_queue.delete();
     unplaced_queue.delete();
+    load_held = 1'b0;
     dba_start = 1'b0;
     build_start = 1'b0;
     status_valid = 1'b0;
@@ -641,7 +780,11 @@ module tb_dsc_dba #(
       al_maximum[a] = 1000;
       al_weight[a] = 1;
     end
-    for (int o = 0; o < ONUS; o++) onu_active[o] = 1'b1;
+    for (int o = 0; o < ONUS; o++) begin
+      onu_active[o] = 1'b1;
+      onu_wavelength[o] = 0;
+      onu_moving[o] = 1'b0;
+    end
     overhead = '{4, 6, 9, 13};
     poll_words = 8;
     poll_interval = 0;
@@ -671,7 +814,11 @@ module tb_dsc_dba #(
       endcase
       al_weight[a] = ($urandom_range(9) == 0) ? 0 : $urandom_range(255);
     end
-    for (int o = 0; o < ONUS; o++) onu_active[o] = ($urandom_range(99) < 92);
+    for (int o = 0; o < ONUS; o++) begin
+      onu_active[o] = ($urandom_range(99) < 92);
+      onu_wavelength[o] = $urandom_range(WAVELENGTHS - 1);
+      onu_moving[o] = (WAVELENGTHS > 1) && ($urandom_range(99) < 8);
+    end
     for (int p = 0; p < 4; p++) begin
       overhead[p] = ($urandom_range(19) == 0) ? $urandom_range(1023) : $urandom_range(40);
     end
@@ -1004,8 +1151,201 @@ module tb_dsc_dba #(
       $display(
           "DBA list cycles for %0d backlogged entries, ready %0d%%, frame %0d: %0d (%0d items)",
           ENTRIES, ready, f, cycles, received.size());
+      // Every ONU is on wavelength 0, whatever the group order: the capacity
+      // runs out in the first class walk, so the list takes three walks.
+      if (ENTRIES >= 64 && cycles > 3 * (ENTRIES + 16) + 64) begin
+        fail($sformatf("backlogged case frame %0d: list took %0d cycles", f, cycles));
+      end
     end
     check_events("backlogged case");
+  endtask
+
+  // Words and overhead listed on one wavelength, the overhead paid when the
+  // ONU differs from the grant before it on that wavelength
+  function automatic longint used_on(int w);
+    longint used;
+    int last_onu;
+    used = 0;
+    last_onu = -1;
+    foreach (received[k]) begin
+      if (received[k].wavelength != w) continue;
+      used += received[k].words + ((received[k].onu == last_onu) ? 0 :
+                                   overhead[received[k].profile]);
+      last_onu = received[k].onu;
+    end
+    return used;
+  endfunction
+
+  // ONUs spread over the wavelengths, every entry backlogged, and a capacity
+  // per wavelength from none to more than the demand. Each wavelength leads
+  // the group order once.
+  task automatic case_wavelength_capacity();
+    int count;
+    int first_group;
+    $display("case: capacity per wavelength and group order");
+    disable_enable($urandom_range(1));
+    table_off();
+    for (int o = 0; o < ONUS; o++) onu_wavelength[o] = o % WAVELENGTHS;
+    poll_interval = 3;
+    apply_config();
+    count = (ENTRIES < 200) ? ENTRIES : 200;
+    for (int k = 0; k < count; k++) begin
+      al_enable[entry(k)]  = 1'b1;
+      al_onu[entry(k)]     = (k / 3) % ONUS;
+      al_class[entry(k)]   = k % 4;
+      al_profile[entry(k)] = k % 4;
+      al_assured[entry(k)] = (k % 2 == 0) ? 6 : 0;
+      al_maximum[entry(k)] = 200 + (k * 37) % 300;
+      al_weight[entry(k)]  = 1 + (k * 13) % 200;
+    end
+    build(32'd1200, 100, 64'h7fffffff, 100, 5);
+    for (int f = 1201; f <= 1200 + WAVELENGTHS + 1; f++) begin
+      for (int k = 0; k < count; k++) send_status(entry(k), current_frame, 50_000);
+      for (int w = 0; w < WAVELENGTHS; w++) begin
+        case ((w + f) % 4)
+          0: next_capacity[w] = 0;
+          1: next_capacity[w] = 90;
+          2: next_capacity[w] = 4000 + 100 * w;
+          default: next_capacity[w] = 65535;
+        endcase
+        next_budget[w] = (f % 2 == 0) ? 64'h7fffffff : next_capacity[w] / 2;
+      end
+      build_each(f, 60, 5);
+      for (int w = 0; w < WAVELENGTHS; w++) begin
+        // Where the entries have more room than the capacity, less than one
+        // overhead and the smallest grant stay idle.
+        longint room = 0;
+        for (int k = 0; k < count; k++) begin
+          if (wavelength_of(entry(k)) == w) room += al_maximum[entry(k)];
+        end
+        if (used_on(
+                w
+            ) > next_capacity[w] || (room >= next_capacity[w] && used_on(
+                w
+            ) + 13 < next_capacity[w])) begin
+          fail($sformatf(
+               "wavelength case frame %0d: %0d of %0d words used on wavelength %0d",
+               f,
+               used_on(
+                   w
+               ),
+               next_capacity[w],
+               w
+               ));
+        end
+      end
+      first_group = -1;
+      for (int g = WAVELENGTHS - 1; g >= 0; g--) begin
+        if (next_capacity[(f+g)%WAVELENGTHS] != 0) first_group = (f + g) % WAVELENGTHS;
+      end
+      if (received.size() != 0 && received[0].wavelength != first_group) begin
+        fail($sformatf(
+             "wavelength case frame %0d: list starts on wavelength %0d, not %0d",
+             f,
+             received[0].wavelength,
+             first_group
+             ));
+      end
+    end
+    check_events("wavelength case");
+  endtask
+
+  // Two ONUs on two wavelengths, their entries alternating in the table.
+  // Each wavelength pays one overhead, so capacities of the words plus one
+  // overhead take every grant whole.
+  task automatic case_overhead_per_wavelength();
+    int count;
+    $display("case: overhead per wavelength");
+    if (WAVELENGTHS < 2 || ONUS < 2 || ENTRIES < 4) return;
+    disable_enable($urandom_range(1));
+    table_off();
+    onu_wavelength[0] = 0;
+    onu_wavelength[1] = 1;
+    apply_config();
+    count = (ENTRIES < 40) ? ENTRIES - ENTRIES % 2 : 40;
+    for (int k = 0; k < count; k++) begin
+      al_enable[entry(k)]  = 1'b1;
+      al_onu[entry(k)]     = k % 2;
+      al_profile[entry(k)] = 1;
+      al_assured[entry(k)] = 10;
+      al_weight[entry(k)]  = 0;
+    end
+    build(32'd1300, 100, 64'h7fffffff, 100, 5);
+    for (int k = 0; k < count; k++) send_status(entry(k), current_frame, 10);
+    uniform_list(0, 64'h7fffffff);
+    next_capacity[0] = 10 * count / 2 + overhead[1];
+    next_capacity[1] = 10 * count / 2 + overhead[1];
+    build_each(32'd1301, 100, 5);
+    if (received.size() != count || used_on(
+            0
+        ) != next_capacity[0] || used_on(
+            1
+        ) != next_capacity[1]) begin
+      fail($sformatf(
+           "overhead per wavelength: %0d items, %0d and %0d words used",
+           received.size(),
+           used_on(
+               0
+           ),
+           used_on(
+               1
+           )
+           ));
+    end
+    check_events("overhead per wavelength case");
+  endtask
+
+  // ONUs that move take part in no walk: no assured, poll or class grant,
+  // and their weight stays out of the sums. Their demand and deficit wait
+  // for the build after the move.
+  task automatic case_moving();
+    int a, b, c, d;
+    $display("case: moving ONUs");
+    if (WAVELENGTHS < 2 || ONUS < 4 || ENTRIES < 4) return;
+    disable_enable($urandom_range(1));
+    table_off();
+    a = entry(0);  // moving, backlogged, heavy weight
+    b = entry(1);  // same class and wavelength, light weight
+    c = entry(2);  // moving, due for a poll
+    d = entry(3);  // same ONU as c
+    for (int o = 0; o < ONUS; o++) onu_wavelength[o] = 1;
+    foreach (al_enable[i]) al_enable[i] = (i == a || i == b || i == c || i == d);
+    al_onu[a] = 1;
+    al_onu[b] = 2;
+    al_onu[c] = 3;
+    al_onu[d] = 3;
+    al_weight[a] = 255;
+    al_weight[b] = 1;
+    al_maximum[a] = 3000;
+    al_maximum[b] = 3000;
+    al_assured[a] = 20;
+    al_assured[d] = 20;
+    poll_words = 12;
+    poll_interval = 2;
+    apply_config();
+    build(32'd1400, 100, 64'h7fffffff, 100, 5);
+    for (int f = 1401; f <= 1406; f++) begin
+      send_status(a, current_frame, 5000);
+      send_status(b, current_frame, 5000);
+      send_status(d, current_frame, 30);
+      onu_moving[1] = (f % 3 != 0);
+      onu_moving[3] = (f % 2 == 0);
+      apply_config();
+      build(f, 1000, (f % 2 == 0) ? 300 : 64'h7fffffff, 100, 5);
+      if ((onu_moving[1] && words_of(
+              a
+          ) != 0) || (onu_moving[3] && words_of(
+              c
+          ) + words_of(
+              d
+          ) != 0)) begin
+        fail($sformatf("moving case frame %0d: moving ONU granted", f));
+      end
+    end
+    foreach (onu_moving[o]) onu_moving[o] = 1'b0;
+    apply_config();
+    build(32'd1407, 1000, 64'h7fffffff, 100, 5);
+    check_events("moving case");
   endtask
 
   // RANDOM BUILDS
@@ -1054,28 +1394,35 @@ module tb_dsc_dba #(
         1: frame = frame;
         default: frame = frame + 1;
       endcase
-      case ($urandom_range(
-          7
-      ))
-        0: capacity = 0;
-        1: capacity = $urandom_range(100);
-        2: capacity = 60000 + $urandom_range(5535);
-        default: capacity = $urandom_range(40000);
-      endcase
-      case ($urandom_range(
-          4
-      ))
-        0: budget = 0;
-        1, 2: budget = 64'h7fffffff;
-        default: budget = $urandom_range(capacity);
-      endcase
+      // Each wavelength its own capacity and fill budget, sometimes one for all
+      for (int w = 0; w < WAVELENGTHS; w++) begin
+        if (w == 0 || $urandom_range(3) != 0) begin
+          case ($urandom_range(
+              7
+          ))
+            0: capacity = 0;
+            1: capacity = $urandom_range(100);
+            2: capacity = 60000 + $urandom_range(5535);
+            default: capacity = $urandom_range(40000);
+          endcase
+          case ($urandom_range(
+              4
+          ))
+            0: budget = 0;
+            1, 2: budget = 64'h7fffffff;
+            default: budget = $urandom_range(capacity);
+          endcase
+        end
+        next_capacity[w] = capacity;
+        next_budget[w]   = budget;
+      end
       delay = ($urandom_range(3) == 0) ? 0 : $urandom_range(700);
 
       if (n == reset_at) begin
         // Reset in the middle of the list, then a build in the first cycle after it
         begin_build(frame);
         fork
-          run_list(capacity, budget, 50, delay, cycles);
+          run_list_now(50, delay, cycles);
           begin
             repeat (delay + 20 + $urandom_range(400)) @(negedge clk);
           end
@@ -1089,10 +1436,10 @@ module tb_dsc_dba #(
         current_frame = frame + 1;
         @(negedge clk);
         build_start = 1'b0;
-        run_list(capacity, budget, 70, $urandom_range(3), cycles);
+        run_list_now(70, $urandom_range(3), cycles);
         frame = frame + 1;
       end else begin
-        build(frame, capacity, budget, 20 + $urandom_range(80), delay);
+        build_each(frame, 20 + $urandom_range(80), delay);
       end
     end
     check_events("random builds");
@@ -1121,8 +1468,9 @@ module tb_dsc_dba #(
     unplaced_words = '0;
     table_off();
     model_clear(1'b1);
-    $display("dba unit test: ONUS %0d, ALLOCS %0d, FH_ALLOCS %0d, OUTCOME_FRAMES %0d", ONUS,
-             ALLOCS, FH_ALLOCS, OUTCOME_FRAMES);
+    $display(
+        "dba unit test: ONUS %0d, ALLOCS %0d, FH_ALLOCS %0d, OUTCOME_FRAMES %0d, WAVELENGTHS %0d",
+        ONUS, ALLOCS, FH_ALLOCS, OUTCOME_FRAMES, WAVELENGTHS);
 
     repeat (6) begin
       @(negedge clk);
@@ -1157,6 +1505,9 @@ module tb_dsc_dba #(
     case_result_forwarding();
     case_backlogged(100);
     case_backlogged(50);
+    case_wavelength_capacity();
+    case_overhead_per_wavelength();
+    case_moving();
     random_builds(RANDOM_BUILDS, 1'b1);
 
     repeat (20) @(negedge clk);
@@ -1166,6 +1517,7 @@ module tb_dsc_dba #(
     $display(
         "items unplaced: %0d, of them %0d split; status reports: %0d applied, %0d unknown, %0d stale",
         items_unplaced, items_split, statuses_applied, unknown_expected, stale_expected);
+    $display("load reports checked: %0d", loads_checked);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
