@@ -268,16 +268,20 @@ module dsc_dba #(
     end
   endfunction
 
-  wire [WAVELENGTHS-1:0] divide_left = divide_pending_reg &
-      ~({{(WAVELENGTHS - 1) {1'b0}}, 1'b1} << divide_wavelength_reg);
-  wire [WEIGHT_SUM_W-1:0] class_sum = class_sums[divide_wavelength_reg];
-  // Wavelengths with an entry in the walks, from the preparation
+  // Wavelengths still to divide after the current one, and wavelengths with
+  // an entry in the walks from the preparation
+  reg [WAVELENGTHS-1:0] divide_left;
   reg [WAVELENGTHS-1:0] wavelength_used;
+
   always @* begin
     for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      divide_left[wavelength] = divide_pending_reg[wavelength] &
+          (divide_wavelength_reg != wavelength[WAVELENGTH_W-1:0]);
       wavelength_used[wavelength] = entry_counts[wavelength*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
     end
   end
+
+  wire [WEIGHT_SUM_W-1:0] class_sum = class_sums[divide_wavelength_reg];
 
   wire polls_on = cfg_poll_interval != {WORD_W{1'b0}};
   wire capacity_spent = (capacity_present & wavelength_used) == {WAVELENGTHS{1'b0}};

@@ -1324,23 +1324,19 @@ module tb_dsc_dba #(
     poll_interval = 2;
     apply_config();
     build(32'd1400, 100, 64'h7fffffff, 100, 5);
+    // Demand is reported once, so what a moving entry keeps shows after it.
+    send_status(a, current_frame, 5000);
+    send_status(d, current_frame, 30);
     for (int f = 1401; f <= 1406; f++) begin
-      send_status(a, current_frame, 5000);
+      bit granted;
       send_status(b, current_frame, 5000);
-      send_status(d, current_frame, 30);
       onu_moving[1] = (f % 3 != 0);
       onu_moving[3] = (f % 2 == 0);
       apply_config();
       build(f, 1000, (f % 2 == 0) ? 300 : 64'h7fffffff, 100, 5);
-      if ((onu_moving[1] && words_of(
-              a
-          ) != 0) || (onu_moving[3] && words_of(
-              c
-          ) + words_of(
-              d
-          ) != 0)) begin
-        fail($sformatf("moving case frame %0d: moving ONU granted", f));
-      end
+      granted = (onu_moving[1] && words_of(a) != 0) ||
+          (onu_moving[3] && words_of(c) + words_of(d) != 0);
+      if (granted) fail($sformatf("moving case frame %0d: moving ONU granted", f));
     end
     foreach (onu_moving[o]) onu_moving[o] = 1'b0;
     apply_config();
