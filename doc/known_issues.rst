@@ -60,6 +60,11 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The DBA's grouped list, its skipping of moving ONUs and its per-wavelength
+  load report are checked against the model of the DBA unit testbench only.
+  No top-level test has yet put ONUs on more than one wavelength through the
+  DBA, so the build time with stored groups, whose fill no longer overlaps
+  the walks, has not been measured at the top level.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -90,6 +95,12 @@ Weaknesses
   DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
   which leaves high slew before layout. Layout buffers them; registering the
   addresses would cost a cycle of latency.
+* The DBA sizes its list regions from the entry counts of the preparation
+  walk. They hold only while the Alloc-ID table and the ONU table stay as that
+  walk read them until the list ends, which the commit switch guarantees. The
+  checker asserts that no region write passes its region.
+* ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
+  so the path into the statistics' latch holds one add.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.

@@ -482,6 +482,138 @@ membership only selects one, so a fragment needs one add.
 The unit testbench fills 1,024 records in 1,036 cycles from ``dba_start`` to
 ``build_done``, against 2,058 before.
 
+Best-effort DBA
+===============
+
+The DBA is a set of walks over the best-effort entries at one entry per cycle.
+The preparation walk (``dsc_dba_prep``) runs from ``build_start`` while the
+splitter and the packer place the pinned items, and the list walks
+(``dsc_dba_walk``) run from ``dba_start``. The list leaves through
+``dsc_dba_list``, and the load report is kept in ``dsc_dba_load``.
+
+Preparation walk
+----------------
+
+Besides the returns and the poll counts of the last build, the preparation
+walk reads the Alloc-ID table beside the DBA state and looks up the entry's
+ONU in ``cfg_onu_active``, ``cfg_onu_wavelength`` and ``cfg_onu_moving``.
+Each lookup is a 256-way multiplexer (ONU values past ``ONUS`` read as
+inactive), so it ends in a register. The walk writes the wavelength and the
+moving bit into the entry's state word, and the list walks read them with the
+rest of the state, two cycles after the issue. No list walk stage holds an
+ONU lookup, and the walk pipeline keeps its nine stages.
+
+The preparation walk also keeps two figures per wavelength for the list:
+
+* the count of entries that take part in the walks (best-effort, ONU not
+  moving), which sizes the list regions;
+* the demand of every best-effort entry, moving ones included, which starts
+  the load report.
+
+Walks
+-----
+
+The walks keep one capacity and one last listed ONU per wavelength. The grant
+stage selects the entry's wavelength ahead of the one 18-bit subtraction of
+its loop. The ONU granted one stage ahead decides the burst membership only
+when it was granted on the same wavelength, and otherwise the last listed ONU
+of the entry's own wavelength does. An entry of a moving ONU is not eligible in
+any walk, so it writes nothing back, adds nothing to the weight sums and
+lists nothing.
+
+A walk other than the first class walk stops early once no wavelength that
+has a walking entry has capacity left. Capacity offered on a wavelength with
+no entry does not keep the walks running, so a frame with every ONU on one
+wavelength takes as long as with one wavelength.
+
+The assured walk sums the weights per class and wavelength (16 sums). At each
+class the divider runs once for every wavelength whose sum and capacity are
+not 0, lowest wavelength first, and ``r`` of the entry's wavelength enters the
+deficit multiplier in stage 2. The class walks skip the entries of a
+wavelength without ``r``. A class is skipped when no wavelength divides, and
+the walks end when no used wavelength has capacity, as with one wavelength.
+
+List storage
+------------
+
+The list leaves through a 16-entry FIFO, and the groups follow the order of
+the frame from wavelength ``build_frame mod WAVELENGTHS``.
+
+* The first group in that order whose wavelength has a walking entry streams:
+  its items enter the FIFO as they are made, and the walks hold their reads
+  while the FIFO has no room for every entry in flight, as with one
+  wavelength. The groups before it have no entry and stay empty.
+* Items of the other wavelengths go to the list RAM (``dsc_ram_1r1w``, three
+  words per best-effort entry, 1,440 x 52 in the default build), one region
+  per wavelength. Region w starts at three words per walking entry of the
+  wavelengths below w, so the regions need no worst case of their own. An
+  entry gives at most three items per build (assured or poll, and one in each
+  of its class's two walks), so no region overflows, which the checker
+  asserts. The bases follow the counts with one add per stage and settle four
+  cycles after the preparation walk, well before the first item is written.
+* After the walks the stored groups are read in order, one word per cycle
+  while the FIFO has room for every read in flight, and then the end beat is
+  pushed. Each group costs one cycle more to pass.
+
+With ``WAVELENGTHS = 1`` the list RAM and the readout are not built, every item
+streams and the list and its timing are those of one wavelength.
+
+Load report
+-----------
+
+``load_unserved`` of a wavelength is the sum of two registers, joined by one
+32-bit adder at the output:
+
+* the demand at the start of the list, loaded when the assured walk begins and
+  lowered by the words each grant takes from demand;
+* the words returned to demand by the unplaced results of the build.
+
+An entry gets back ``min(U, T)`` of its demand, with ``U`` its unplaced words
+and ``T`` its words taken from demand. A result of ``n`` words therefore adds
+``min(U + n, T) - min(U, T)``, where ``U`` comes from the unplaced count with
+its forwarding. ``T`` and the entry's wavelength come from a copy of ``TAKEN``
+(a 1R1W RAM of ``ALLOCS`` x 18) that the walks write and each unplaced result
+reads. The copy needs no forwarding: a result can meet a later grant of its
+entry only when every item of the entry took all its words from demand, and
+``U`` then stays below ``T`` whichever value is read.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - ``build_start`` to the end of the preparation walk, with no wait
+     - ``ALLOCS - FH_ALLOCS`` plus 7
+   * - divider run, one class and wavelength
+     - 18 from start to ``done``, plus 1 to the next run or walk
+   * - stored item, push to list RAM write
+     - 1
+   * - stored item, read decision to FIFO
+     - 3
+   * - end of the walks to the end beat, over one wavelength
+     - one per stored item while the FIFO has room, plus about
+       ``WAVELENGTHS + 2``
+   * - unplaced result in cycle t to ``load_unserved``
+     - final in t + 5
+
+The unit testbench measures the list from ``dba_start`` to the end beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - one wavelength
+     - four wavelengths
+   * - every walk in full over 480 entries
+     - 4,950
+     - 4,956
+   * - 480 backlogged entries on one wavelength, 38,000 words
+     - 1,489
+     - 1,495
+
 Emitter and ledger
 ==================
 
@@ -603,7 +735,7 @@ clock cycles from the input event.
      - read of an Alloc-ID entry to its demand and state write and list push
      - 9 cycles, one entry per cycle
    * - DBA walk
-     - list push to the beat on ``m_be_*``
+     - list push of the streamed group to the beat on ``m_be_*``
      - 1 cycle
    * - emitter
      - second beat of a record moves to ``sent_valid``
