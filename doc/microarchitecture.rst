@@ -551,6 +551,9 @@ the frame from wavelength ``build_frame mod WAVELENGTHS``.
   of its class's two walks), so no region overflows, which the checker
   asserts. The bases follow the counts with one add per stage and settle four
   cycles after the preparation walk, well before the first item is written.
+  A stored item is registered before its region is chosen, because the
+  wavelength bits of the walk's last stage fan out widely, and the walk
+  decides one stage ahead whether an item streams.
 * After the walks the stored groups are read in order, one word per cycle
   while the FIFO has room for every read in flight, and then the end beat is
   pushed. Each group costs one cycle more to pass.
@@ -590,7 +593,7 @@ Latencies
    * - divider run, one class and wavelength
      - 18 from start to ``done``, plus 1 to the next run or walk
    * - stored item, push to list RAM write
-     - 1
+     - 2
    * - stored item, read decision to FIFO
      - 3
    * - end of the walks to the end beat, over one wavelength

@@ -130,6 +130,8 @@ module dsc_dba #(
   wire [4*WAVELENGTHS*WEIGHT_SUM_W-1:0] weight_sums;
   wire end_room;
   wire item_push;
+  wire item_stream;
+  wire [WAVELENGTH_W-1:0] stream_wavelength;
   wire [ITEM_W-2:0] item_fields;
   wire list_ready;
   wire [$clog2(LIST_DEPTH+1)-1:0] list_count;
@@ -653,7 +655,9 @@ module dsc_dba #(
       .taken_valid         (taken_valid),
       .taken_wavelength    (taken_wavelength),
       .taken_words         (taken_words),
+      .stream_wavelength   (stream_wavelength),
       .item_push           (item_push),
+      .item_stream         (item_stream),
       .item_fields         (item_fields),
       .list_ready          (list_ready),
       .list_count          (list_count)
@@ -673,7 +677,9 @@ module dsc_dba #(
       .group_first        (frame_reg[WAVELENGTH_W-1:0]),
       .entry_counts       (entry_counts),
       .item_push          (item_push),
+      .item_stream        (item_stream),
       .item_fields        (item_fields),
+      .stream_wavelength  (stream_wavelength),
       .list_ready         (list_ready),
       .list_count         (list_count),
       .readout_start      (readout_start_reg),

@@ -19,7 +19,9 @@ module dsc_dba_list #(
 
     // Items from the walks, in the order made
     input  wire                            item_push,
+    input  wire                            item_stream,
     input  wire [     `DSC_DBA_ITEM_W-2:0] item_fields,
+    output wire [   `DSC_WAVELENGTH_W-1:0] stream_wavelength,
     output wire                            list_ready,
     output wire [$clog2(LIST_DEPTH+1)-1:0] list_count,
 
@@ -105,6 +107,7 @@ module dsc_dba_list #(
       // ONE WAVELENGTH
       // Every item streams, as the list of a one-wavelength build.
       assign stream_push = item_push;
+      assign stream_wavelength = {WAVELENGTH_W{1'b0}};
       assign stored_push = 1'b0;
       assign stored_fields = {(ITEM_W - 1) {1'b0}};
       assign readout_busy = 1'b0;
@@ -112,7 +115,9 @@ module dsc_dba_list #(
       assign region_wavelength = {WAVELENGTH_W{1'b0}};
       assign region_offset = {OFFSET_W{1'b0}};
 
-      wire unused_single = &{1'b0, list_begin, group_first, entry_counts, readout_start};
+      wire unused_single = &{
+        1'b0, list_begin, group_first, entry_counts, readout_start, item_stream
+      };
 
     end else begin : grouped
 
@@ -183,38 +188,58 @@ module dsc_dba_list #(
       end
 
       // REGION WRITES
+      // A stored item is registered first, because the wavelength bits of the
+      // walk's last stage fan out widely. The walk ends two cycles after its
+      // last push at the earliest, so the readout sees every offset.
       wire [WAVELENGTH_W-1:0] item_wavelength = item_fields[ITEM_WAVELENGTH_LSB+:WAVELENGTH_W];
-      wire stored_item = item_push & (item_wavelength != stream_wavelength_reg);
+      wire stored_item = item_push & ~item_stream;
 
+      reg store_reg;
+      reg [WAVELENGTH_W-1:0] store_wavelength_reg;
+      reg [SPACE-1:0] store_select_reg;  // one-hot wavelength
+      reg [ITEM_W-2:0] store_fields_reg;
       reg [OFFSET_W-1:0] offset_reg[0:SPACE-1];  // items written to each region
       reg write_reg;
       reg [RAM_ADDRESS_W-1:0] write_address_reg;
       reg [ITEM_W-2:0] write_data_reg;
 
-      wire [OFFSET_W-1:0] write_address = base_reg[item_wavelength] + offset_reg[item_wavelength];
+      wire [OFFSET_W-1:0] write_address = base_reg[store_wavelength_reg] +
+          offset_reg[store_wavelength_reg];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          store_reg <= 1'b0;
+          write_reg <= 1'b0;
+        end else begin
+          store_reg <= stored_item;
+          write_reg <= store_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (stored_item) begin
+          store_wavelength_reg <= item_wavelength;
+          store_fields_reg     <= item_fields;
+          for (wavelength = 0; wavelength < SPACE; wavelength = wavelength + 1) begin
+            store_select_reg[wavelength] <= item_wavelength == wavelength[WAVELENGTH_W-1:0];
+          end
+        end
+      end
 
       always @(posedge clk) begin
         for (wavelength = 0; wavelength < SPACE; wavelength = wavelength + 1) begin
           if (!rst_n || list_begin) begin
             offset_reg[wavelength] <= {OFFSET_W{1'b0}};
-          end else if (stored_item && item_wavelength == wavelength[WAVELENGTH_W-1:0]) begin
+          end else if (store_reg && store_select_reg[wavelength]) begin
             offset_reg[wavelength] <= offset_reg[wavelength] + OFFSET_ONE;
           end
         end
       end
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          write_reg <= 1'b0;
-        end else begin
-          write_reg <= stored_item;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (stored_item) begin
+        if (store_reg) begin
           write_address_reg <= write_address[RAM_ADDRESS_W-1:0];
-          write_data_reg    <= item_fields;
+          write_data_reg    <= store_fields_reg;
         end
       end
 
@@ -291,13 +316,14 @@ module dsc_dba_list #(
           .write_data   (write_data_reg)
       );
 
-      assign stream_push = item_push & ~stored_item;
+      assign stream_push = item_push & item_stream;
+      assign stream_wavelength = stream_wavelength_reg;
       assign stored_push = read2_reg;
       assign stored_fields = read_data;
       assign readout_busy = readout_start | readout_active_reg | read_reg | read1_reg | read2_reg;
-      assign region_write = stored_item;
-      assign region_wavelength = item_wavelength;
-      assign region_offset = offset_reg[item_wavelength];
+      assign region_write = store_reg;
+      assign region_wavelength = store_wavelength_reg;
+      assign region_offset = offset_reg[store_wavelength_reg];
 
       wire unused_grouped = &{
         1'b0, write_address[OFFSET_W-1:RAM_ADDRESS_W], read_address[OFFSET_W-1:RAM_ADDRESS_W]

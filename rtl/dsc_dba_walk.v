@@ -66,7 +66,9 @@ module dsc_dba_walk #(
     output wire [      `DSC_WORD_W-1:0] taken_words,
 
     // List items in the order made
+    input  wire [   `DSC_WAVELENGTH_W-1:0] stream_wavelength,
     output wire                            item_push,
+    output wire                            item_stream,
     output wire [     `DSC_DBA_ITEM_W-2:0] item_fields,
     input  wire                            list_ready,
     input  wire [$clog2(LIST_DEPTH+1)-1:0] list_count
@@ -432,6 +434,7 @@ module dsc_dba_walk #(
   reg s8_candidate_reg;
   reg s8_as_ahead_reg;
   reg s8_ahead_same_wavelength_reg;
+  reg [WAVELENGTH_SPACE-1:0] s8_select_reg;  // one-hot wavelength
   reg s8_as_last_reg;
   reg [WORD_W-1:0] s8_want_reg;
   reg [WORD_W:0] s8_first_cost_reg;
@@ -442,11 +445,14 @@ module dsc_dba_walk #(
     s8_candidate_reg             <= candidate;
     s8_as_ahead_reg              <= onu_as_ahead;
     s8_ahead_same_wavelength_reg <= wavelength_as_ahead;
-    s8_as_last_reg               <= onu_as_last;
-    s8_want_reg                  <= s7_want_reg;
-    s8_first_cost_reg            <= first_cost;
-    s8_overhead_reg              <= overhead_reg[7];
-    s8_overhead1_reg             <= overhead_plus_one;
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      s8_select_reg[wavelength] <= s7_wavelength == wavelength[WAVELENGTH_W-1:0];
+    end
+    s8_as_last_reg    <= onu_as_last;
+    s8_want_reg       <= s7_want_reg;
+    s8_first_cost_reg <= first_cost;
+    s8_overhead_reg   <= overhead_reg[7];
+    s8_overhead1_reg  <= overhead_plus_one;
   end
 
   // STAGE 8: GRANT AGAINST THE CAPACITY
@@ -461,8 +467,17 @@ module dsc_dba_walk #(
   reg [WORD_W-1:0] s9_grant_reg;
   wire same_onu = (s9_granted_reg & s8_ahead_same_wavelength_reg) ? s8_as_ahead_reg :
       s8_as_last_reg;
-  wire [CAPACITY_W-1:0] capacity_now = capacity_reg[s8_wavelength];
-  wire capacity_now_spent = capacity_zero[s8_wavelength];
+  reg [CAPACITY_W-1:0] capacity_now;
+  always @* begin
+    capacity_now = {CAPACITY_W{1'b0}};
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      if (s8_select_reg[wavelength]) begin
+        capacity_now = capacity_now | capacity_reg[wavelength];
+      end
+    end
+  end
+
+  wire capacity_now_spent = |(capacity_zero & s8_select_reg);
   wire [DIFF_W-1:0] capacity_wide = {1'b0, capacity_now};
   wire [DIFF_W-1:0] after_join = capacity_wide - {{(DIFF_W - WORD_W) {1'b0}}, s8_want_reg};
   wire [DIFF_W-1:0] after_open = capacity_wide - {{(DIFF_W - WORD_W - 1) {1'b0}}, s8_first_cost_reg};
@@ -491,7 +506,7 @@ module dsc_dba_walk #(
             list_capacity[wavelength*CAPACITY_W+:CAPACITY_W] : {CAPACITY_W{1'b0}};
         last_valid_reg[wavelength] <= 1'b0;
         used_reg[wavelength] <= (wavelength < WAVELENGTHS) ? list_used[wavelength] : 1'b0;
-      end else if (granted && s8_wavelength == wavelength[WAVELENGTH_W-1:0]) begin
+      end else if (granted && s8_select_reg[wavelength]) begin
         capacity_reg[wavelength]   <= fits ? fit_left : {CAPACITY_W{1'b0}};
         last_onu_reg[wavelength]   <= s8_onu;
         last_valid_reg[wavelength] <= 1'b1;
@@ -502,6 +517,11 @@ module dsc_dba_walk #(
   always @(posedge clk) begin
     s9_granted_reg <= granted;
     s9_grant_reg   <= granted ? grant : {WORD_W{1'b0}};
+  end
+
+  reg s9_stream_reg;  // the item goes to the streamed group
+  always @(posedge clk) begin
+    s9_stream_reg <= s8_wavelength == stream_wavelength;
   end
 
   // STAGE 9: WRITE BACK AND LIST PUSH
@@ -557,6 +577,7 @@ module dsc_dba_walk #(
   assign taken_write_data = {s9_wavelength, taken_after};
 
   assign item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
+  assign item_stream = s9_stream_reg;
   assign item_fields = {
     s9_wavelength,
     flow_index_reg[WRITE_STAGE],

@@ -269,7 +269,7 @@ module dsc_dba_checker #(
   else $error("dba list region of wavelength %0d full at %0d", region_wavelength, region_offset);
 
   assert_readout_after_walks :
-  assert property (readout_busy |-> !issue && !item_push)
+  assert property (readout_busy |-> !issue && !item_push && !region_write)
   else $error("dba stored groups read while the walks still list");
 
   // The demand left moves only with a grant, a return or the start of a list.
