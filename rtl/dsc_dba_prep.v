@@ -243,14 +243,17 @@ module dsc_dba_prep #(
   reg [WORD_W-1:0] p4_deficit_return_reg;
   reg [WORD_W-1:0] p4_since_reg;
   reg [HISTORY_W-1:0] p4_history_reg;
-  reg p4_best_effort_reg;
   reg p4_moving_reg;
   reg [WAVELENGTH_W-1:0] p4_wavelength_reg;
+  reg [WAVELENGTHS-1:0] p4_select_reg;  // one-hot wavelength of a best-effort entry
 
   always @(posedge clk) begin
-    p4_best_effort_reg <= p3_best_effort_reg;
-    p4_moving_reg      <= p3_moving_reg;
-    p4_wavelength_reg  <= p3_wavelength_reg;
+    p4_moving_reg     <= p3_moving_reg;
+    p4_wavelength_reg <= p3_wavelength_reg;
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      p4_select_reg[wavelength] <= p3_best_effort_reg &
+          (p3_wavelength_reg == wavelength[WAVELENGTH_W-1:0]);
+    end
   end
 
   always @(posedge clk) begin
@@ -284,8 +287,7 @@ module dsc_dba_prep #(
       if (!rst_n || prep_start) begin
         count_reg[wavelength] <= {COUNT_W{1'b0}};
         sum_reg[wavelength]   <= {LOAD_W{1'b0}};
-      end else if (p4_valid_reg && p4_best_effort_reg &&
-                   p4_wavelength_reg == wavelength[WAVELENGTH_W-1:0]) begin
+      end else if (p4_valid_reg && p4_select_reg[wavelength]) begin
         if (!p4_moving_reg) begin
           count_reg[wavelength] <= count_reg[wavelength] + COUNT_ONE;
         end

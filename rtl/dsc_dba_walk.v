@@ -1,4 +1,4 @@
-// DBA walk pipeline: one Alloc-ID entry per cycle, each grant charged against the capacity in list order.
+// DBA walk pipeline: one Alloc-ID entry per cycle, each grant charged against the capacity of its wavelength.
 
 `include "dsc_widths.vh"
 `include "dsc_dba_widths.vh"
