@@ -195,11 +195,15 @@ Unit tests
    * - ``predictor_*``
      - banks, binning, forwarding at every distance, generation flushes
    * - ``splitter_*``
-     - split and cap, merge into start-word order at one grant per cycle
+     - split and cap, merge into (wavelength, start word) order at one grant per
+       cycle, with equal start words on several wavelengths
    * - ``packer_*``
      - pinned placement, collisions, burst membership, gaps and fill
    * - ``dba_*``
-     - status demand, assured walk, polls, class walks, deficits
+     - status demand, assured walk, polls, class walks, deficits, capacity and
+       overhead per wavelength, moving ONUs, group order and the demand left
+       per wavelength, with one wavelength (``dba_one``, ``dba_small``), two
+       and four
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
    * - ``emitter``, ``emitter_small``
