@@ -101,6 +101,11 @@ Weaknesses
   checker asserts that no region write passes its region.
 * ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
   so the path into the statistics' latch holds one add.
+* The DBA synthesized alone meets the clock by the layout estimate with 0 ps
+  to spare. With ideal clocks it shows -145 ps on the deficit multiplier's
+  16x16 partial product, whose weight inputs fan out to 23 loads (-138 ps
+  before the wavelength change), and -36 ps on the preparation walk's demand
+  sums, which synthesis built as ripple adders.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.
