@@ -43,6 +43,12 @@ module dsc_emitter #(
     output wire [      `DSC_FRAME_W-1:0] list_frame,
     output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     output wire                          build_discard,
+    input  wire                          sent_ready,
+
+    // List chosen for each strobe
+    output wire                          list_choice_valid,
+    output wire [      `DSC_FRAME_W-1:0] list_choice_frame,
+    output wire [`DSC_LIST_SOURCE_W-1:0] list_choice_source,
 
     output wire [`DSC_EVENT_COUNT-1:0] event_emitter
 );
@@ -81,10 +87,11 @@ module dsc_emitter #(
   localparam [1:0] READ_COPY = 2'd1;
   localparam [1:0] READ_NONE = 2'd2;
 
-  // The pinned mark of a record rides in the low bit of the reserved field
-  // while the record sits in a build buffer. The field is cleared on the way out.
-  localparam integer RESERVED_LSB = 16;
-  localparam integer RESERVED_W = 16;
+  // The pinned mark of a record rides in the low bit of the reserved field,
+  // above WAVELENGTH, while the record sits in a build buffer. The field is
+  // cleared on the way out.
+  localparam integer RESERVED_LSB = REC_WAVELENGTH_LSB + WAVELENGTH_W;
+  localparam integer RESERVED_W = 32 - RESERVED_LSB;
   localparam integer MARK_BIT = RESERVED_LSB;
 
   // DISCARD SLOTS
@@ -164,6 +171,10 @@ module dsc_emitter #(
 
   reg list_done_reg;
   reg [FRAME_W-1:0] list_frame_out_reg;
+  reg [FRAME_W-1:0] discard_frame_out_reg;
+  reg choice_valid_reg;
+  reg [FRAME_W-1:0] choice_frame_reg;
+  reg [1:0] choice_source_reg;
   reg [1:0] list_source_out_reg;
   reg build_discard_reg;
   reg deadline_miss_reg;
@@ -190,6 +201,19 @@ module dsc_emitter #(
   wire queue_push;
   wire [QUEUE_COUNT_W-1:0] queue_count;
   wire list_end;
+  wire record_report;
+
+  // REPORTS TO THE LEDGER
+  // A record's report and a discard each wait in a register for sent_ready.
+  // A second beat is loaded only when the record's register will be free, so
+  // the report always finds it empty when the beat moves. A list end and a
+  // discard share list_frame, so the list end waits while a discard is shown,
+  // and no discard is granted while a list end is shown and not taken.
+  wire report_blocked = list_done_reg & build_discard_reg;
+  wire record_taken = record_report & sent_ready & ~report_blocked;
+  wire second_allowed = ~record_report | record_taken;
+  wire list_end_held = list_done_reg & ~build_discard_reg & ~sent_ready;
+  wire discard_open = (~build_discard_reg | sent_ready) & ~list_end_held;
 
   integer index;
 
@@ -213,6 +237,7 @@ module dsc_emitter #(
   wire strobe_accept = strobe_event & running;
   wire strobe_normal = (strobe_kind == STROBE_NORMAL);
   wire request_drop = strobe_accept & request_valid_reg & ~begin_list;
+  wire choice_drop = request_valid_reg & ~begin_list & (strobe_accept | ~running);
 
   // BUILD END
   // A build is dropped at its end when it has no buffer, was doomed by an
@@ -439,6 +464,7 @@ module dsc_emitter #(
         discard_grant[DISCARD_BUFFER1] = 1'b1;
       end
     end
+    discard_grant = discard_grant & {DISCARD_SLOTS{discard_open}};
 
     discard_pending_next = discard_pending_reg & ~discard_grant;
     for (index = 0; index < 3; index = index + 1) begin
@@ -585,11 +611,13 @@ module dsc_emitter #(
       .record_data      (pipe2_record),
       .queue_count      (queue_count),
       .list_end         (list_end),
+      .second_allowed   (second_allowed),
       .m_axis_rec_tvalid(m_axis_rec_tvalid),
       .m_axis_rec_tready(m_axis_rec_tready),
       .m_axis_rec_tdata (m_axis_rec_tdata),
       .m_axis_rec_tlast (m_axis_rec_tlast),
-      .sent_valid       (sent_valid),
+      .sent_valid       (record_report),
+      .sent_taken       (record_taken),
       .sent_frame       (sent_frame),
       .sent_tag         (sent_tag),
       .sent_words       (sent_words),
@@ -606,38 +634,42 @@ module dsc_emitter #(
         buffer_count_reg[index] <= {COUNT_W{1'b0}};
         buffer_epoch_reg[index] <= {EPOCH_W{1'b0}};
       end
-      building_reg         <= 1'b0;
-      build_slot_valid_reg <= 1'b0;
-      build_slot_reg       <= 1'b0;
-      build_doomed_reg     <= 1'b0;
-      build_frame_reg      <= {FRAME_W{1'b0}};
-      write_count_reg      <= {COUNT_W{1'b0}};
-      request_valid_reg    <= 1'b0;
-      request_kind_reg     <= STROBE_START;
-      request_frame_reg    <= {FRAME_W{1'b0}};
-      deadline_count_reg   <= {DEADLINE_W{1'b0}};
-      deadline_expired_reg <= 1'b0;
-      list_active_reg      <= 1'b0;
-      list_source_reg      <= SOURCE_BUILD;
-      list_read_reg        <= READ_NONE;
-      list_buffer_reg      <= 1'b0;
-      list_frame_reg       <= {FRAME_W{1'b0}};
-      list_flags_reg       <= 8'd0;
-      reads_left_reg       <= {COUNT_W{1'b0}};
-      read_address_reg     <= {ADDRESS_W{1'b0}};
-      copy_count_reg       <= {COPY_COUNT_W{1'b0}};
-      copy_epoch_reg       <= {EPOCH_W{1'b0}};
-      copy_written_reg     <= {COPY_COUNT_W{1'b0}};
-      pipe1_valid_reg      <= 1'b0;
-      pipe1_last_reg       <= 1'b0;
-      pipe2_valid_reg      <= 1'b0;
-      pipe2_last_reg       <= 1'b0;
-      list_done_reg        <= 1'b0;
-      list_frame_out_reg   <= {FRAME_W{1'b0}};
-      list_source_out_reg  <= SOURCE_BUILD;
-      build_discard_reg    <= 1'b0;
-      deadline_miss_reg    <= 1'b0;
-      discard_pending_reg  <= 3'b000;
+      building_reg          <= 1'b0;
+      build_slot_valid_reg  <= 1'b0;
+      build_slot_reg        <= 1'b0;
+      build_doomed_reg      <= 1'b0;
+      build_frame_reg       <= {FRAME_W{1'b0}};
+      write_count_reg       <= {COUNT_W{1'b0}};
+      request_valid_reg     <= 1'b0;
+      request_kind_reg      <= STROBE_START;
+      request_frame_reg     <= {FRAME_W{1'b0}};
+      deadline_count_reg    <= {DEADLINE_W{1'b0}};
+      deadline_expired_reg  <= 1'b0;
+      list_active_reg       <= 1'b0;
+      list_source_reg       <= SOURCE_BUILD;
+      list_read_reg         <= READ_NONE;
+      list_buffer_reg       <= 1'b0;
+      list_frame_reg        <= {FRAME_W{1'b0}};
+      list_flags_reg        <= 8'd0;
+      reads_left_reg        <= {COUNT_W{1'b0}};
+      read_address_reg      <= {ADDRESS_W{1'b0}};
+      copy_count_reg        <= {COPY_COUNT_W{1'b0}};
+      copy_epoch_reg        <= {EPOCH_W{1'b0}};
+      copy_written_reg      <= {COPY_COUNT_W{1'b0}};
+      pipe1_valid_reg       <= 1'b0;
+      pipe1_last_reg        <= 1'b0;
+      pipe2_valid_reg       <= 1'b0;
+      pipe2_last_reg        <= 1'b0;
+      list_done_reg         <= 1'b0;
+      list_frame_out_reg    <= {FRAME_W{1'b0}};
+      discard_frame_out_reg <= {FRAME_W{1'b0}};
+      choice_valid_reg      <= 1'b0;
+      choice_frame_reg      <= {FRAME_W{1'b0}};
+      choice_source_reg     <= SOURCE_BUILD;
+      list_source_out_reg   <= SOURCE_BUILD;
+      build_discard_reg     <= 1'b0;
+      deadline_miss_reg     <= 1'b0;
+      discard_pending_reg   <= 3'b000;
       for (index = 0; index < 3; index = index + 1) begin
         discard_frame_reg[index] <= {FRAME_W{1'b0}};
       end
@@ -678,18 +710,34 @@ module dsc_emitter #(
       pipe2_valid_reg      <= pipe1_valid_reg;
       pipe2_last_reg       <= pipe1_last_reg;
 
-      // list ends and discards
-      list_done_reg        <= list_end;
-      build_discard_reg    <= |discard_grant;
+      // list ends and discards, held for sent_ready
+      if (list_end) begin
+        list_done_reg <= 1'b1;
+      end else if (record_taken) begin
+        list_done_reg <= 1'b0;
+      end
+      if (|discard_grant) begin
+        build_discard_reg <= 1'b1;
+      end else if (sent_ready) begin
+        build_discard_reg <= 1'b0;
+      end
       if (list_end) begin
         list_frame_out_reg  <= list_frame_reg;
         list_source_out_reg <= list_source_reg;
-      end else if (discard_grant[DISCARD_END]) begin
-        list_frame_out_reg <= discard_frame_reg[DISCARD_END];
+      end
+      if (discard_grant[DISCARD_END]) begin
+        discard_frame_out_reg <= discard_frame_reg[DISCARD_END];
       end else if (discard_grant[DISCARD_BUFFER0]) begin
-        list_frame_out_reg <= discard_frame_reg[DISCARD_BUFFER0];
+        discard_frame_out_reg <= discard_frame_reg[DISCARD_BUFFER0];
       end else if (discard_grant[DISCARD_BUFFER1]) begin
-        list_frame_out_reg <= discard_frame_reg[DISCARD_BUFFER1];
+        discard_frame_out_reg <= discard_frame_reg[DISCARD_BUFFER1];
+      end
+
+      // list choices
+      choice_valid_reg <= begin_list | choice_drop;
+      if (begin_list | choice_drop) begin
+        choice_frame_reg  <= request_frame_reg;
+        choice_source_reg <= begin_list ? list_source_next : SOURCE_EMPTY;
       end
 
       deadline_miss_reg   <= begin_miss | request_drop;
@@ -701,12 +749,17 @@ module dsc_emitter #(
   end
 
   // OUTPUTS
-  assign init_done_emitter = init_done_reg;
-  assign list_done         = list_done_reg;
-  assign list_frame        = list_frame_out_reg;
-  assign list_source       = list_source_out_reg;
-  assign build_discard     = build_discard_reg;
+  assign init_done_emitter  = init_done_reg;
+  assign sent_valid         = record_report & ~report_blocked;
+  assign list_done          = list_done_reg & ~build_discard_reg;
+  assign list_frame         = build_discard_reg ? discard_frame_out_reg : list_frame_out_reg;
+  assign list_source        = list_source_out_reg;
+  assign build_discard      = build_discard_reg;
 
-  assign event_emitter     = {{(EVENT_COUNT - 1) {1'b0}}, deadline_miss_reg} << EV_DEADLINE_MISS;
+  assign list_choice_valid  = choice_valid_reg;
+  assign list_choice_frame  = choice_frame_reg;
+  assign list_choice_source = choice_source_reg;
+
+  assign event_emitter      = {{(EVENT_COUNT - 1) {1'b0}}, deadline_miss_reg} << EV_DEADLINE_MISS;
 
 endmodule

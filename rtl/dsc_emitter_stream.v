@@ -14,6 +14,7 @@ module dsc_emitter_stream #(
     input  wire [        `DSC_RECORD_W-1:0] record_data,
     output wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     output wire                             list_end,
+    input  wire                             second_allowed, // a second beat may be loaded
 
     // Record stream
     output wire                   m_axis_rec_tvalid,
@@ -23,6 +24,7 @@ module dsc_emitter_stream #(
 
     // Records sent
     output wire                    sent_valid,
+    input  wire                    sent_taken,
     output wire [`DSC_FRAME_W-1:0] sent_frame,
     output wire [  `DSC_TAG_W-1:0] sent_tag,
     output wire [ `DSC_WORD_W-1:0] sent_words,
@@ -57,7 +59,7 @@ module dsc_emitter_stream #(
   wire beat_move = tvalid_reg & m_axis_rec_tready;
   wire record_sent = beat_move & beat1_reg;
   wire output_free = ~tvalid_reg | m_axis_rec_tready;
-  wire output_load = output_free & queue_valid;
+  wire output_load = output_free & queue_valid & (~half_reg | second_allowed);
   wire queue_pop = output_load & half_reg;
 
   // PREFETCH QUEUE
@@ -109,6 +111,8 @@ module dsc_emitter_stream #(
   end
 
   // SENT RECORDS
+  // A report waits here until it is taken. The next second beat is loaded
+  // only as it leaves, so a record sent always finds the register empty.
   always @(posedge clk) begin
     if (!rst_n) begin
       sent_valid_reg <= 1'b0;
@@ -117,7 +121,11 @@ module dsc_emitter_stream #(
       sent_words_reg <= {WORD_W{1'b0}};
       sent_flags_reg <= {FLAGS_W{1'b0}};
     end else begin
-      sent_valid_reg <= record_sent;
+      if (record_sent) begin
+        sent_valid_reg <= 1'b1;
+      end else if (sent_taken) begin
+        sent_valid_reg <= 1'b0;
+      end
       if (record_sent) begin
         sent_frame_reg <= meta_frame_reg;
         sent_tag_reg   <= meta_tag_reg;

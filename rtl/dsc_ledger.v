@@ -47,14 +47,15 @@ module dsc_ledger #(
     input wire [       `DSC_BYTES_W-1:0] scheduled_bytes,
 
     // Lists sent
-    input wire                          sent_valid,
-    input wire [      `DSC_FRAME_W-1:0] sent_frame,
-    input wire [        `DSC_TAG_W-1:0] sent_tag,
-    input wire [      `DSC_FLAGS_W-1:0] sent_flags,
-    input wire                          list_done,
-    input wire [      `DSC_FRAME_W-1:0] list_frame,
-    input wire [`DSC_LIST_SOURCE_W-1:0] list_source,
-    input wire                          build_discard,
+    input  wire                          sent_valid,
+    input  wire [      `DSC_FRAME_W-1:0] sent_frame,
+    input  wire [        `DSC_TAG_W-1:0] sent_tag,
+    input  wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    input  wire                          list_done,
+    input  wire [      `DSC_FRAME_W-1:0] list_frame,
+    input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    input  wire                          build_discard,
+    output wire                          sent_ready,
 
     // Outcomes
     input wire                      outcome_valid,
@@ -408,6 +409,7 @@ module dsc_ledger #(
       .list_frame       (list_frame),
       .list_source      (list_source),
       .build_discard    (build_discard),
+      .sent_ready       (sent_ready),
       .strobe_event     (strobe_event),
       .strobe_frame     (strobe_frame),
       .running          (running),

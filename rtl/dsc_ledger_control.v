@@ -14,17 +14,18 @@ module dsc_ledger_control #(
     input wire rst_n,
 
     // Lists sent, discards and strobes
-    input wire                          sent_valid,
-    input wire [      `DSC_FRAME_W-1:0] sent_frame,
-    input wire [        `DSC_TAG_W-1:0] sent_tag,
-    input wire [      `DSC_FLAGS_W-1:0] sent_flags,
-    input wire                          list_done,
-    input wire [      `DSC_FRAME_W-1:0] list_frame,
-    input wire [`DSC_LIST_SOURCE_W-1:0] list_source,
-    input wire                          build_discard,
-    input wire                          strobe_event,
-    input wire [      `DSC_FRAME_W-1:0] strobe_frame,
-    input wire                          running,
+    input  wire                          sent_valid,
+    input  wire [      `DSC_FRAME_W-1:0] sent_frame,
+    input  wire [        `DSC_TAG_W-1:0] sent_tag,
+    input  wire [      `DSC_FLAGS_W-1:0] sent_flags,
+    input  wire                          list_done,
+    input  wire [      `DSC_FRAME_W-1:0] list_frame,
+    input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
+    input  wire                          build_discard,
+    output wire                          sent_ready,
+    input  wire                          strobe_event,
+    input  wire [      `DSC_FRAME_W-1:0] strobe_frame,
+    input  wire                          running,
 
     // High in a cycle where the accounts take a generation flush or a regrant
     input wire accounts_busy,
@@ -125,6 +126,7 @@ module dsc_ledger_control #(
   localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
   localparam [TAG_SUB_W-1:0] TAG_LIMIT = MAX_SPLITS[TAG_SUB_W-1:0];
   localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
+  localparam integer QUEUE_RESERVE = 2;  // a strobe and a stop
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
   localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
@@ -171,13 +173,19 @@ module dsc_ledger_control #(
   integer i;
 
   // EVENT QUEUE
-  // A list still ending after a stop has had its bytes flushed, so its
-  // records are left out.
+  // The emitter's reports wait for room, while strobes and stops cannot wait
+  // and take the entries kept back for them. Strobes are at least
+  // MIN_STROBE_SPACING cycles apart and a stop comes once per run, so two
+  // entries cover them. A list still ending after a stop has had its bytes
+  // flushed, so its records are left out.
   reg running_reg;
   wire stop = running_reg & ~running;
-  wire sent_relevant = sent_valid && running && sent_flags[FLAG_PINNED] &&
+  wire queue_room;
+  wire list_taken = list_done & queue_room;
+  wire discard_taken = build_discard & queue_room;
+  wire sent_relevant = sent_valid && queue_room && running && sent_flags[FLAG_PINNED] &&
       (sent_tag[TAG_W-1:TAG_SUB_W] < ENTRY_LIMIT) && (sent_tag[TAG_SUB_W-1:0] < TAG_LIMIT);
-  wire queue_push = sent_relevant | list_done | build_discard | strobe_event | stop;
+  wire queue_push = sent_relevant | list_taken | discard_taken | strobe_event | stop;
 
   // The entry index is decoded here and rides along, so that no decode of
   // the head follows the head register.
@@ -191,8 +199,8 @@ module dsc_ledger_control #(
     strobe_event,
     list_frame,
     list_source,
-    build_discard,
-    list_done,
+    discard_taken,
+    list_taken,
     sent_frame,
     sent_tag[SLOT_W-1:0],
     sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W],
@@ -206,18 +214,22 @@ module dsc_ledger_control #(
   wire queue_lost;
 
   dsc_ledger_queue #(
-      .WIDTH(ENTRY_BITS),
-      .DEPTH(QUEUE_DEPTH)
+      .WIDTH  (ENTRY_BITS),
+      .DEPTH  (QUEUE_DEPTH),
+      .RESERVE(QUEUE_RESERVE)
   ) u_queue (
       .clk     (clk),
       .rst_n   (rst_n),
       .s_valid (queue_push),
       .s_data  (queue_in),
+      .s_room  (queue_room),
       .m_valid (head_valid),
       .m_ready (head_pop),
       .m_data  (head_reg),
       .overflow(queue_lost)
   );
+
+  assign sent_ready = queue_room;
 
   wire                     e_sent = head_valid & head_reg[E_SENT];
   wire                     e_repeat = head_reg[E_REPEAT];

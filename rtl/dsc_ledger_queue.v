@@ -3,14 +3,16 @@
 `include "dsc_widths.vh"
 
 module dsc_ledger_queue #(
-    parameter integer WIDTH = 113,
-    parameter integer DEPTH = 16    // a power of two
+    parameter integer WIDTH   = 113,
+    parameter integer DEPTH   = 16,   // a power of two
+    parameter integer RESERVE = 2
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire             s_valid,
-    input wire [WIDTH-1:0] s_data,
+    input  wire             s_valid,
+    input  wire [WIDTH-1:0] s_data,
+    output wire             s_room,   // more than RESERVE entries free
 
     output wire             m_valid,
     input  wire             m_ready,
@@ -21,13 +23,16 @@ module dsc_ledger_queue #(
 
   localparam integer POINTER_W = $clog2(DEPTH);
   localparam integer COUNT_W = $clog2(DEPTH + 1);
+  localparam integer ROOM_LIMIT = (DEPTH > RESERVE) ? DEPTH - RESERVE - 1 : 0;
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] ROOM_COUNT = ROOM_LIMIT[COUNT_W-1:0];
 
-  // The sources of these events cannot wait, so the queue is ready from the
-  // first cycle after reset and only reports an overflow. The head sits in
-  // its own register to keep the storage read off the paths that follow.
-  // Every event is written to the storage, also one that goes straight to
-  // the head, so the storage write does not wait for m_ready.
+  // Sources that can wait look at s_room, which comes from the count register
+  // alone, and the last RESERVE entries are left to those that cannot. The
+  // head sits in its own register to keep the storage read off the paths
+  // that follow. Every event is written to the storage, also one that goes
+  // straight to the head. A full storage still takes an event in a cycle
+  // where its oldest entry moves to the head.
   reg  [    WIDTH-1:0] storage                                        [0:DEPTH-1];
   reg  [POINTER_W-1:0] write_pointer_reg;
   reg  [POINTER_W-1:0] read_pointer_reg;
@@ -37,8 +42,9 @@ module dsc_ledger_queue #(
 
   wire                 head_load = ~head_valid_reg | m_ready;
   wire                 storage_empty = (count_reg == {COUNT_W{1'b0}});
-  wire                 write = s_valid & (count_reg != FULL_COUNT);
+  wire                 storage_full = (count_reg == FULL_COUNT);
   wire                 take = head_load & ~storage_empty;
+  wire                 write = s_valid & (~storage_full | take);
   wire                 bypass = head_load & storage_empty & s_valid;
   wire                 consume = take | bypass;
 
@@ -77,6 +83,7 @@ module dsc_ledger_queue #(
     end
   end
 
+  assign s_room   = (count_reg <= ROOM_COUNT);
   assign m_valid  = head_valid_reg;
   assign m_data   = head_reg;
   assign overflow = s_valid & ~write;

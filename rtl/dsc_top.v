@@ -276,6 +276,8 @@ module dsc_top #(
   wire [                 FRAME_W-1:0] list_frame;
   wire [                         1:0] list_source;
   wire                                build_discard;
+  wire                                sent_ready;
+  wire                                sent_taken;
 
   // List chosen for each strobe, to the packer
   wire                                list_choice_valid;
@@ -294,10 +296,8 @@ module dsc_top #(
   assign event_pulse = event_regs | event_timebase | event_ingest | event_predictor |
       event_packer | event_emitter | event_ledger | event_dba;
 
-  // Tied until the emitter reports its choice
-  assign list_choice_valid  = 1'b0;
-  assign list_choice_frame  = {FRAME_W{1'b0}};
-  assign list_choice_source = {LIST_SOURCE_W{1'b0}};
+  // The statistics count each report once, when the ledger takes it
+  assign sent_taken = sent_valid & sent_ready;
 
   // REGISTERS
   dsc_regs #(
@@ -751,6 +751,10 @@ module dsc_top #(
       .list_frame(list_frame),
       .list_source(list_source),
       .build_discard(build_discard),
+      .sent_ready(sent_ready),
+      .list_choice_valid(list_choice_valid),
+      .list_choice_frame(list_choice_frame),
+      .list_choice_source(list_choice_source),
       .event_emitter(event_emitter)
   );
 
@@ -796,6 +800,7 @@ module dsc_top #(
       .list_frame(list_frame),
       .list_source(list_source),
       .build_discard(build_discard),
+      .sent_ready(sent_ready),
       .outcome_valid(outcome_valid),
       .outcome_index(outcome_index),
       .outcome_slot(outcome_slot),
@@ -820,7 +825,7 @@ module dsc_top #(
       .init_done_stats(init_done_stats),
       .ctrl_clear_counters(ctrl_clear_counters),
       .event_pulse(event_pulse),
-      .sent_valid(sent_valid),
+      .sent_valid(sent_taken),
       .sent_tag(sent_tag),
       .sent_words(sent_words),
       .sent_flags(sent_flags),

@@ -15,8 +15,20 @@ module dsc_emitter_checker (
     input logic [     `DSC_AXIS_W-1:0] m_axis_rec_tdata,
     input logic                        m_axis_rec_tlast,
     input logic                        sent_valid,
+    input logic [    `DSC_FRAME_W-1:0] sent_frame,
+    input logic [      `DSC_TAG_W-1:0] sent_tag,
+    input logic [     `DSC_WORD_W-1:0] sent_words,
+    input logic [    `DSC_FLAGS_W-1:0] sent_flags,
     input logic                        list_done,
+    input logic [    `DSC_FRAME_W-1:0] list_frame,
+    input logic [                 1:0] list_source,
     input logic                        build_discard,
+    input logic                        sent_ready,
+    input logic                        strobe_event,
+    input logic [    `DSC_FRAME_W-1:0] strobe_frame,
+    input logic                        list_choice_valid,
+    input logic [    `DSC_FRAME_W-1:0] list_choice_frame,
+    input logic [                 1:0] list_choice_source,
     input logic [`DSC_EVENT_COUNT-1:0] event_emitter,
     input logic                        list_active,
     input logic                        queue_push,
@@ -75,58 +87,154 @@ module dsc_emitter_checker (
   else $error("emitter control output unknown");
 
   // LIST ORDER AND PROGRESS
-  // A list runs from its first valid beat to its last beat. Its records leave
-  // in increasing start word, and once begun it never leaves TVALID low for
-  // more than STALL_LIMIT cycles in a row.
+  // A list runs from its first valid beat to its last beat. Its records come
+  // in wavelength groups, each wavelength in one group and each group in
+  // increasing start word, and once begun a list never leaves TVALID low for
+  // more than STALL_LIMIT cycles in a row while the ledger takes its reports.
   localparam int STALL_LIMIT = 8;
 
   logic                   list_open;
   logic                   list_record;
+  logic [            3:0] list_groups;
+  logic [            1:0] list_wavelength;
   logic [`DSC_WORD_W-1:0] list_start;
+  logic [`DSC_WORD_W-1:0] beat_start_reg;
   int                     stall_cycles;
 
-  wire [`DSC_WORD_W-1:0] beat_start = m_axis_rec_tdata[16+:`DSC_WORD_W];
+  wire  [`DSC_WORD_W-1:0] beat_start = m_axis_rec_tdata[16+:`DSC_WORD_W];
+  wire  [            1:0] beat_wavelength = m_axis_rec_tdata[17:16];
+  wire                    same_group = list_record && beat_wavelength == list_wavelength;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_open    <= 1'b0;
       list_record  <= 1'b0;
+      list_groups  <= '0;
       stall_cycles <= 0;
     end else begin
-      if (beat_move && m_axis_rec_tlast) begin
-        list_open   <= 1'b0;
-        list_record <= 1'b0;
-      end else if (m_axis_rec_tvalid) begin
+      if (m_axis_rec_tvalid) begin
         list_open <= 1'b1;
       end
       if (beat_move && !second_beat) begin
-        list_record <= !m_axis_rec_tlast;
-        list_start  <= beat_start;
+        beat_start_reg <= beat_start;
       end
-      stall_cycles <= (list_open && !m_axis_rec_tvalid) ? stall_cycles + 1 : 0;
+      if (beat_move && second_beat) begin
+        list_record     <= !m_axis_rec_tlast;
+        list_wavelength <= beat_wavelength;
+        list_start      <= beat_start_reg;
+        list_groups     <= m_axis_rec_tlast ? 4'b0000 : list_groups | (4'b0001 << beat_wavelength);
+        if (m_axis_rec_tlast) list_open <= 1'b0;
+      end
+      // a list may also wait for the ledger to take its reports
+      stall_cycles <= (list_open && !m_axis_rec_tvalid && sent_ready) ? stall_cycles + 1 : 0;
     end
   end
 
   assert_start_order :
-  assert property (m_axis_rec_tvalid && !second_beat && list_record |-> beat_start > list_start)
-  else $error("record at word %0d after one at %0d in the same list", beat_start, list_start);
+  assert property (m_axis_rec_tvalid && second_beat && same_group |-> beat_start_reg > list_start)
+  else $error("record at word %0d after one at %0d in the same wavelength group", beat_start_reg,
+              list_start);
+
+  assert_group_once :
+  assert property (m_axis_rec_tvalid && second_beat && list_record && !same_group |->
+                   !list_groups[beat_wavelength])
+  else $error("wavelength %0d in two groups of one list", beat_wavelength);
 
   assert_list_progress :
   assert property (stall_cycles < STALL_LIMIT)
   else $error("begun list without a beat for %0d cycles", stall_cycles);
 
   // LIST EVENTS
+  // Every record sent owes one report and every list end one list_done, each
+  // taken with sent_ready. At most one of each waits, and it waits in view
+  // unless a discard is shown ahead of a list end.
+  int reports_owed;
+  int ends_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reports_owed <= 0;
+      ends_owed    <= 0;
+    end else begin
+      reports_owed <= reports_owed + int'(beat_move && second_beat) -
+          int'(sent_valid && sent_ready);
+      ends_owed <= ends_owed + int'(beat_move && m_axis_rec_tlast) - int'(list_done && sent_ready);
+    end
+  end
+
   assert_sent_after_record :
-  assert property (sent_valid |-> $past(beat_move && second_beat))
+  assert property (sent_valid |-> reports_owed == 1)
   else $error("sent_valid without a record");
 
+  assert_one_report_owed :
+  assert property (reports_owed <= 1 && ends_owed <= 1)
+  else $error("a record sent while the report of the one before still waits");
+
   assert_sent_for_record :
-  assert property (beat_move && second_beat |=> sent_valid)
+  assert property (beat_move && second_beat |=> sent_valid || build_discard)
   else $error("record sent without sent_valid");
 
+  assert_report_shown :
+  assert property (reports_owed == 1 |-> sent_valid || build_discard)
+  else $error("a record's report is owed but not shown");
+
   assert_list_done_after_last :
-  assert property (list_done == $past(beat_move && m_axis_rec_tlast))
-  else $error("list_done not one cycle after the last beat");
+  assert property (list_done |-> ends_owed == 1 && sent_valid)
+  else $error("list_done without a last record");
+
+  assert_list_done_shown :
+  assert property (ends_owed == 1 |-> list_done || build_discard)
+  else $error("a list end is owed but not shown");
+
+  // HANDSHAKE WITH THE LEDGER
+  assert_sent_held :
+  assert property (sent_valid && !sent_ready |=> sent_valid && $stable(
+      {sent_frame, sent_tag, sent_words, sent_flags}
+  ))
+  else $error("sent record withdrawn or changed while sent_ready was low");
+
+  assert_list_done_held :
+  assert property (list_done && !sent_ready |=> list_done && $stable(
+      {list_frame, list_source}
+  ))
+  else $error("list end withdrawn or changed while sent_ready was low");
+
+  assert_discard_held :
+  assert property (build_discard && !sent_ready |=> build_discard && $stable(list_frame))
+  else $error("discard withdrawn or changed while sent_ready was low");
+
+  // LIST CHOICES
+  // One choice per accepted strobe, in strobe order, with the strobe's frame.
+  logic [`DSC_FRAME_W-1:0] strobes_unchosen[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobes_unchosen.delete();
+    end else begin
+      if (list_choice_valid && strobes_unchosen.size() != 0) void'(strobes_unchosen.pop_front());
+      if (strobe_event && running) strobes_unchosen.push_back(strobe_frame);
+    end
+  end
+
+  assert_choice_for_strobe :
+  assert property (list_choice_valid |-> strobes_unchosen.size() != 0 &&
+                   list_choice_frame == strobes_unchosen[0] && list_choice_source <= 2'd2)
+  else $error("list choice for frame %0d source %0d not for the oldest unchosen strobe",
+              list_choice_frame, list_choice_source);
+
+  assert_choices_keep_up :
+  assert property (strobes_unchosen.size() <= 2)
+  else $error("%0d strobes without a list choice", strobes_unchosen.size());
+
+  // RECORD FIELDS
+  assert_reserved_zero :
+  assert property (m_axis_rec_tvalid && second_beat |-> m_axis_rec_tdata[31:18] == '0)
+  else $error("reserved record bits set");
+
+  assert_empty_wavelength :
+  assert property (m_axis_rec_tvalid && second_beat && m_axis_rec_tdata[56+6] |->
+                   m_axis_rec_tdata[17:16] == '0)
+  else $error("empty record with a wavelength");
 
   assert_discard_alone :
   assert property (!(list_done && build_discard))
@@ -163,5 +271,14 @@ module dsc_emitter_checker (
 
   cover_miss :
   cover property (event_emitter[DEADLINE_MISS_BIT]);
+
+  cover_report_waits :
+  cover property (sent_valid && !sent_ready);
+
+  cover_discard_ahead_of_end :
+  cover property (build_discard && ends_owed == 1);
+
+  cover_choice_drop :
+  cover property (list_choice_valid && list_choice_source == 2'd2 && !list_active);
 
 endmodule

@@ -33,6 +33,14 @@ module dsc_ledger_checker #(
     input logic                                sent_valid,
     input logic [            `DSC_FRAME_W-1:0] sent_frame,
     input logic [              `DSC_TAG_W-1:0] sent_tag,
+    input logic [            `DSC_FLAGS_W-1:0] sent_flags,
+    input logic                                list_done,
+    input logic [            `DSC_FRAME_W-1:0] list_frame,
+    input logic [      `DSC_LIST_SOURCE_W-1:0] list_source,
+    input logic                                build_discard,
+    input logic                                sent_ready,
+    input logic                                strobe_event,
+    input logic                                running,
     input logic                                readout_request,
     input logic [         `DSC_APB_ADDR_W-1:0] readout_address,
     input logic                                readout_ack,
@@ -206,7 +214,8 @@ module dsc_ledger_checker #(
       outcome_pipe <= '0;
       repeat_reg   <= 1'b0;
     end else begin
-      if (sent_valid) sendings[sent_key] = sendings.exists(sent_key) ? sendings[sent_key] + 1 : 1;
+      if (sent_valid && sent_ready)
+        sendings[sent_key] = sendings.exists(sent_key) ? sendings[sent_key] + 1 : 1;
       outcome_pipe <= {outcome_pipe[MATCH_LATENCY-2:0], outcome_valid && outcome_index < FH_ALLOCS};
       outcome_keys[0] <= outcome_key;
       outcome_sendings[0] <= sendings.exists(outcome_key) ? sendings[outcome_key] : 0;
@@ -299,9 +308,36 @@ module dsc_ledger_checker #(
   assert property (read_enable && read_last |-> keep_recent == '0)
   else $error("repeated tag read while the caps of the last list are still on their way");
 
-  assert_queue_never_full :
+  // LIST EVENTS
+  // The emitter's reports wait for sent_ready, and strobes and stops, which
+  // cannot wait, always find room.
+  wire report_shown = sent_valid || list_done || build_discard;
+
+  assert_sent_held :
+  assert property (sent_valid && !sent_ready |=> sent_valid && $stable(
+      {sent_frame, sent_tag, sent_flags}
+  ))
+  else $error("sent record withdrawn or changed while sent_ready was low");
+
+  assert_list_done_held :
+  assert property (list_done && !sent_ready |=> list_done && $stable(
+      {list_frame, list_source}
+  ))
+  else $error("list end withdrawn or changed while sent_ready was low");
+
+  assert_discard_held :
+  assert property (build_discard && !sent_ready |=> build_discard && $stable(list_frame))
+  else $error("discard withdrawn or changed while sent_ready was low");
+
+  assert_no_event_lost :
   assert property (!queue_overflow)
-  else $error("list event queue overflowed");
+  else $error("a strobe or stop found the list event queue full");
+
+  cover_report_waits :
+  cover property (report_shown && !sent_ready);
+
+  cover_event_in_reserve :
+  cover property (!sent_ready && (strobe_event || $fell(running)));
 
   // READOUT
   logic waiting;

@@ -55,6 +55,7 @@ module tb_dsc_emitter;
   logic [127:0] record_write_data = '0;
   logic         record_write_pinned = 1'b0;
   logic         tready = 1'b0;
+  logic         sent_ready = 1'b1;
 
   wire          init_done_emitter;
   wire          tvalid;
@@ -69,6 +70,9 @@ module tb_dsc_emitter;
   wire  [ 31:0] list_frame;
   wire  [  1:0] list_source;
   wire          build_discard;
+  wire          list_choice_valid;
+  wire  [ 31:0] list_choice_frame;
+  wire  [  1:0] list_choice_source;
   wire  [ 22:0] event_emitter;
 
   always #5 clk = ~clk;
@@ -105,6 +109,10 @@ module tb_dsc_emitter;
       .list_frame         (list_frame),
       .list_source        (list_source),
       .build_discard      (build_discard),
+      .sent_ready         (sent_ready),
+      .list_choice_valid  (list_choice_valid),
+      .list_choice_frame  (list_choice_frame),
+      .list_choice_source (list_choice_source),
       .event_emitter      (event_emitter)
   );
 
@@ -143,6 +151,10 @@ module tb_dsc_emitter;
   int                   expected_reference        [$];
 
   int                   expected_discards         [logic [31:0]];
+  logic          [31:0] choice_frame_expected     [$];
+  int                   choice_source_expected    [$];
+  logic          [31:0] choice_frame_seen         [$];
+  int                   choice_source_seen        [$];
   int                   expected_misses = 0;
   int                   observed_misses = 0;
   int                   observed_discards = 0;
@@ -166,6 +178,9 @@ module tb_dsc_emitter;
 
   int                   ready_mode = READY_ALWAYS;
   int                   ready_percent = 50;
+  int                   sent_ready_percent = 100;
+  int                   reports_waited = 0;
+  int                   wavelength_seen = 0;
 
   function automatic bit model_busy();
     return expected_count.size() != 0;
@@ -198,6 +213,15 @@ module tb_dsc_emitter;
     sent_records.delete();
     done_frame.delete();
     done_source.delete();
+    choice_frame_expected.delete();
+    choice_source_expected.delete();
+    choice_frame_seen.delete();
+    choice_source_seen.delete();
+  endfunction
+
+  function automatic void expect_choice(logic [31:0] frame, int source);
+    choice_frame_expected.push_back(frame);
+    choice_source_expected.push_back(source);
   endfunction
 
   function automatic void leave_ready(int id);
@@ -236,6 +260,7 @@ module tb_dsc_emitter;
     if (p_kind != K_NORMAL) begin
       records.push_back(empty_record(p_frame, 8'd1 << F_EMPTY));
       expect_list(p_frame, SRC_EMPTY, records, -1);
+      expect_choice(p_frame, SRC_EMPTY);
       p_valid = 1'b0;
       return;
     end
@@ -258,6 +283,7 @@ module tb_dsc_emitter;
       end
       copy_epoch = b_epoch[chosen];
       expect_list(p_frame, SRC_BUILD, records, p_latency_reference);
+      expect_choice(p_frame, SRC_BUILD);
       p_valid = 1'b0;
     end else if (cycle >= p_strobe_cycle + p_deadline) begin
       expected_misses++;
@@ -270,9 +296,11 @@ module tb_dsc_emitter;
           records.push_back(record);
         end
         expect_list(p_frame, SRC_REPEAT, records, -1);
+        expect_choice(p_frame, SRC_REPEAT);
       end else begin
         records.push_back(empty_record(p_frame, (8'd1 << F_EMPTY) | (8'd1 << F_MISS)));
         expect_list(p_frame, SRC_EMPTY, records, -1);
+        expect_choice(p_frame, SRC_EMPTY);
       end
       if (current_build >= 0 && b_frame[current_build] == p_frame) b_doomed[current_build] = 1'b1;
       p_valid = 1'b0;
@@ -335,7 +363,10 @@ module tb_dsc_emitter;
 
     // strobe
     if (strobe_now) begin
-      if (p_valid) expected_misses++;
+      if (p_valid) begin
+        expected_misses++;
+        expect_choice(p_frame, SRC_EMPTY);
+      end
       p_valid = 1'b1;
       p_kind = strobe_kind;
       p_frame = strobe_frame;
@@ -357,6 +388,7 @@ module tb_dsc_emitter;
     end
 
     if (!running) begin
+      if (p_valid) expect_choice(p_frame, SRC_EMPTY);
       p_valid = 1'b0;
       copy_records.delete();
       while (ready_ids.size() != 0) discard_build(ready_ids[0]);
@@ -416,6 +448,7 @@ module tb_dsc_emitter;
         end
         list_records_seen++;
         sent_records.push_back(record);
+        if (record[17:16] != 2'd0) wavelength_seen++;
         if (last) begin
           done_frame.push_back(expected_frame[0]);
           done_source.push_back(expected_source[0]);
@@ -435,7 +468,9 @@ module tb_dsc_emitter;
       second_beat = !second_beat;
     end
 
-    if (sent_valid) begin
+    if ((sent_valid || list_done || build_discard) && !sent_ready) reports_waited++;
+
+    if (sent_valid && sent_ready) begin
       if (sent_records.size() == 0) begin
         fail("sent_valid with no record sent");
       end else begin
@@ -450,7 +485,7 @@ module tb_dsc_emitter;
       end
     end
 
-    if (list_done) begin
+    if (list_done && sent_ready) begin
       if (done_frame.size() == 0) begin
         fail("list_done with no list ended");
       end else begin
@@ -468,7 +503,7 @@ module tb_dsc_emitter;
       end
     end
 
-    if (build_discard) begin
+    if (build_discard && sent_ready) begin
       observed_discards++;
       if (expected_discards.exists(list_frame) && expected_discards[list_frame] > 0) begin
         expected_discards[list_frame]--;
@@ -476,6 +511,23 @@ module tb_dsc_emitter;
         fail($sformatf("unexpected discard of frame %0d", list_frame));
       end
     end
+
+    if (list_choice_valid) begin
+      choice_frame_seen.push_back(list_choice_frame);
+      choice_source_seen.push_back(int'(list_choice_source));
+    end
+    while (choice_frame_seen.size() != 0 && choice_frame_expected.size() != 0) begin
+      if (choice_frame_seen[0] !== choice_frame_expected[0] ||
+          choice_source_seen[0] != choice_source_expected[0]) begin
+        fail($sformatf("list choice frame %0d source %0d, expected %0d %0d", choice_frame_seen[0],
+                       choice_source_seen[0], choice_frame_expected[0], choice_source_expected[0]));
+      end
+      void'(choice_frame_seen.pop_front());
+      void'(choice_source_seen.pop_front());
+      void'(choice_frame_expected.pop_front());
+      void'(choice_source_expected.pop_front());
+    end
+    if (choice_frame_seen.size() > 1) fail("list choice with no strobe waiting for one");
 
     if (event_emitter[15]) observed_misses++;
     if ((event_emitter & ~(23'd1 << 15)) != 0) fail("event outside DEADLINE_MISS");
@@ -502,7 +554,9 @@ module tb_dsc_emitter;
     end
   end
 
-  // READY DRIVER
+  // READY DRIVERS
+  always @(posedge clk) sent_ready <= ($urandom_range(99) < sent_ready_percent);
+
   int burst_left = 0;
   always @(posedge clk) begin
     case (ready_mode)
@@ -521,13 +575,34 @@ module tb_dsc_emitter;
   end
 
   // STIMULUS
+  // Records come in wavelength groups, each in start-word order, and the
+  // groups rotate from the frame's own wavelength.
   int start_word;
+  int group_wavelength;
+  bit [3:0] groups_used;
+
+  function automatic void groups_begin(logic [31:0] frame);
+    start_word = 0;
+    group_wavelength = int'(frame % 4);
+    groups_used = 4'b0001 << group_wavelength;
+  endfunction
+
+  function automatic void group_step();
+    int next;
+    if (&groups_used || $urandom_range(99) >= 4) return;
+    next = group_wavelength;
+    do next = (next + $urandom_range(3, 1)) % 4; while (groups_used[next]);
+    group_wavelength = next;
+    groups_used[next] = 1'b1;
+    start_word = 0;
+  endfunction
 
   function automatic logic [127:0] random_record(logic [31:0] frame, bit pinned, bit quiet);
     logic [127:0] record;
     logic [  7:0] flags;
     record = '0;
     flags  = 8'd0;
+    group_step();
     start_word += $urandom_range(60, 1);
     record[127:96] = frame;
     record[95:80]  = start_word[15:0];
@@ -546,6 +621,7 @@ module tb_dsc_emitter;
       record[45:32] = $urandom;
       record[15:0] = $urandom;
     end
+    record[17:16] = 2'(group_wavelength);
     record[63:56] = flags;
     return record;
   endfunction
@@ -566,7 +642,7 @@ module tb_dsc_emitter;
   endtask
 
   task automatic build_begin(logic [31:0] frame);
-    start_word = 0;
+    groups_begin(frame);
     build_start <= 1'b1;
     build_frame <= frame;
     tick();
@@ -637,6 +713,10 @@ module tb_dsc_emitter;
     end
     if (expected_count.size() != 0)
       fail($sformatf("%s: %0d lists not sent", phase, expected_count.size()));
+    if (choice_frame_expected.size() != 0 || choice_frame_seen.size() != 0) begin
+      fail($sformatf("%s: %0d list choices expected and %0d seen unmatched", phase,
+                     choice_frame_expected.size(), choice_frame_seen.size()));
+    end
     if (p_valid) fail($sformatf("%s: a strobe still waits", phase));
     $display("%s: done, lists %0d, discards %0d, misses %0d, errors %0d", phase, lists_finished,
              observed_discards, observed_misses, errors);
@@ -966,6 +1046,47 @@ module tb_dsc_emitter;
     check_bookkeeping("reset in a list and in a build");
   endtask
 
+  // The wavelength field passes unchanged in a list from a build and in a
+  // repeat, whose records keep their saved order, and is 0 in the empty record.
+  task automatic test_wavelength();
+    int first;
+    int shown;
+    first = lists_finished;
+    shown = wavelength_seen;
+    ready_mode = READY_RANDOM;
+    ready_percent = 60;
+    build(901, 80, 60, 0, 1);
+    strobe(K_NORMAL, 901, 1000);
+    wait_lists(first + 1);
+    expect_source(SRC_BUILD, "list with wavelengths");
+    if (wavelength_seen == shown) fail("no record of the list had a wavelength");
+    shown = wavelength_seen;
+    build_begin(902);
+    strobe(K_NORMAL, 902, 5);
+    build_records(902, 3, 50, 0);
+    tick(50);
+    build_end();
+    wait_lists(first + 2);
+    expect_source(SRC_REPEAT, "repeat with wavelengths");
+    if (wavelength_seen == shown) fail("no record of the repeat had a wavelength");
+    strobe(K_RESYNC, 903, 100);
+    wait_lists(first + 3);
+    expect_source(SRC_EMPTY, "empty record after wavelengths");
+    settle();
+    check_bookkeeping("wavelength field");
+  endtask
+
+  // The ledger takes reports slowly, around list ends and discards
+  task automatic test_ledger_wait();
+    int waited;
+    waited = reports_waited;
+    sent_ready_percent = 25;
+    test_resync();
+    test_strobe_during_list();
+    sent_ready_percent = 100;
+    if (reports_waited == waited) fail("no report waited for sent_ready");
+  endtask
+
   // RANDOM TEST
   // A small time base: a strobe comes once the previous list has begun, each
   // strobe asks for a build of the next frame, and builds run one at a time,
@@ -996,6 +1117,7 @@ module tb_dsc_emitter;
       if ($urandom_range(9) == 0) begin
         ready_mode = $urandom_range(READY_BURSTY);
         ready_percent = $urandom_range(90, 10);
+        sent_ready_percent = $urandom_range(1) ? 100 : $urandom_range(90, 20);
       end
     end
     while (lists_started < strobes_sent) tick();
@@ -1054,6 +1176,8 @@ module tb_dsc_emitter;
     test_throughput(READY_RANDOM, "throughput at random 50% ready");
     test_throughput(READY_ALTERNATE, "throughput at alternate-cycle ready");
     test_reset_mid_list();
+    test_wavelength();
+    test_ledger_wait();
     test_random();
     $display("first beat after a strobe with its build ended: at most %0d cycles", max_latency);
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -93,6 +93,7 @@ module tb_dsc_ledger;
   logic [            31:0] list_frame = '0;
   logic [             1:0] list_source = '0;
   logic                    build_discard = 1'b0;
+  wire                     sent_ready;
   logic                    outcome_valid = 1'b0;
   logic [             8:0] outcome_index = '0;
   logic [             6:0] outcome_slot = '0;
@@ -152,6 +153,7 @@ module tb_dsc_ledger;
       .list_frame          (list_frame),
       .list_source         (list_source),
       .build_discard       (build_discard),
+      .sent_ready          (sent_ready),
       .outcome_valid       (outcome_valid),
       .outcome_index       (outcome_index),
       .outcome_slot        (outcome_slot),
@@ -200,6 +202,7 @@ module tb_dsc_ledger;
   int last_end_cycle = -100;
   int last_outcome_cycle = -100;
   int emit_gap_percent = 30;
+  int reports_held = 0;  // cycles an emitter event waited for sent_ready
   int lists_waiting = 0;  // queued lists whose first record is not out
   bit list_open_in_queue = 1'b0;
   int lists_of_frame[logic [31:0]];  // queued or streaming lists per frame
@@ -365,6 +368,10 @@ module tb_dsc_ledger;
         default: emit_now = !freeze_ends;
       endcase
       if (emit_now && $urandom_range(99) < emit_gap_percent) emit_now = 1'b0;
+      if (!sent_ready) begin
+        emit_now = 1'b0;
+        reports_held++;
+      end
       if (emit_now) begin
         void'(emit_queue.pop_front());
         if (emit.first) lists_waiting--;

@@ -6,7 +6,7 @@ LEDGER_FILES := $(COMMON_FILES) $(LEDGER_RTL) \
   dv/checkers/dsc_ledger_checker.sv dv/checkers/dsc_ledger_bind.sv \
   +incdir+dv/unit/ledger dv/unit/ledger/tb_dsc_ledger.sv
 
-UNIT_TESTS += ledger ledger_small ledger_evicted_repeat ledger_no_context
+UNIT_TESTS += ledger ledger_small ledger_evicted_repeat ledger_no_context ledger_queue
 
 ledger_TOP := tb_dsc_ledger
 ledger_FILES := $(LEDGER_FILES)
@@ -29,6 +29,11 @@ ledger_no_context_TOP := tb_dsc_ledger
 ledger_no_context_FILES := $(LEDGER_FILES)
 ledger_no_context_SEEDS := 1
 ledger_no_context_DEFINES := LEDGER_NO_CONTEXT
+
+# The event queue alone: pushes into the full queue while its head pops
+ledger_queue_TOP := tb_dsc_ledger_queue
+ledger_queue_FILES := $(COMMON_FILES) $(LEDGER_RTL) dv/unit/ledger/tb_dsc_ledger_queue.sv
+ledger_queue_SEEDS := 1 2
 
 # A build that finds every context taken keeps none of its bytes, so the
 # seventh build here loses its scheduled bytes and its list credits nothing.
