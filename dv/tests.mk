@@ -79,7 +79,8 @@ TOP_TESTS += \
   random_traffic_small_random_state \
   worst_case_build \
   outcome_drops \
-  outcome_drops_small
+  outcome_drops_small \
+  ledger_queue_peak
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
 $(eval $(call top_test,fronthaul_path_small,small,fronthaul_path,1,))
@@ -158,6 +159,11 @@ $(eval $(call top_test,worst_case_build,default,worst_case_build,1,))
 # words give it a grant in every frame
 $(eval $(call top_test,outcome_drops,default,outcome_drops,1,))
 $(eval $(call top_test,outcome_drops_small,small,outcome_drops,1,))
+
+# Every slot of all 32 entries granted in every frame with the framer always
+# ready, the fastest stream of sent records; prints the peak occupancy of the
+# ledger's event queue
+$(eval $(call top_test,ledger_queue_peak,default,ledger_queue_peak,1,))
 
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
