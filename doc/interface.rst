@@ -995,6 +995,12 @@ two.
 Outcomes of best-effort entries are not matched; they update the statistics
 only.
 
+The ledger follows every record sent, every list end, every discarded build,
+every strobe and every stop of the block in the order they happen, and loses
+none of them under any backpressure on the record stream or any outcome
+traffic. Where it falls behind, the record stream waits before the second
+beat of a record, and the wait is part of the list's time.
+
 Corner cases of the ledger:
 
 * An outcome with no exposure is ``OUT_STALE`` if ``n - f > OUTCOME_FRAMES``

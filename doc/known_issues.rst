@@ -60,6 +60,12 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The formal harnesses of the ledger and the emitter do not drive
+  ``sent_ready`` yet, and those proofs have not been run since the report
+  handshake was added.
+* Synthesis has not been run since the report handshake was added. The
+  ledger queue's storage write now depends on the head's pop when the
+  storage is full, which lengthens the path from the head register.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -107,8 +113,10 @@ Weaknesses
   and are assumed away there: scheduled bytes pulsed in the ``build_done``
   cycle are not counted, and a list sent twice without a strobe between lets
   a second outcome for one tag be credited against the newer exposure.
-* An event reaching the ledger's queue while it is full and its head is
-  popping is lost. The checker asserts that the queue never overflows.
+* The two queue entries that the ledger keeps for strobes and stops rest on
+  an argument (strobe spacing, and the head's service time with the status
+  stream held from each strobe), not on a proof. The bound checker asserts in
+  every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog and the released exposure (160 adders of 18 bits).
 * The quiet-window copy in the packer lags the configuration by one cycle.

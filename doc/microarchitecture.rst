@@ -161,7 +161,9 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
      - a pulse when the emitter decides what strobe n gets, with n and the
        source (0 the build's list, 1 a repeat, 2 the empty record, also for a
        strobe that gets no list); one pulse per accepted strobe while running,
-       in strobe order
+       in strobe order, one cycle after the decision. A strobe that gets no
+       list is decided in the cycle of the strobe that passes it, or of the
+       fall of ``running``
    * - ``load_pinned``, ``load_be``, ``load_idle``
      - packer, statistics
      - ``WAVELENGTHS x LOAD_W``, the build's load sums, final in the
@@ -172,8 +174,10 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
        held until the DBA's next assured walk begins
    * - ``sent_ready``
      - ledger, emitter
-     - the ledger's queue can take the report of the next record; the emitter
-       holds the record's second beat while it is low
+     - the ledger's event queue has room for a report; ``sent_valid``,
+       ``list_done`` and ``build_discard`` are taken in a cycle with
+       ``sent_ready`` high and held until then. It comes from the queue's
+       count register alone
 
 The statistics unit latches the packer's sums and ``build_frame`` in the
 ``build_done`` cycle and ``load_unserved`` four cycles later. It owns the load
@@ -483,15 +487,37 @@ Emitter and ledger
 The emitter keeps its build buffers, the last pinned schedule and the list
 engine, and its record stream (``dsc_emitter_stream``) holds the prefetch
 queue, the two beats of each record and the sent-record report. The emitter
-pulses ``sent_valid`` for each record sent, one cycle after its
-second beat moves, with its frame, tag, size and flags, and ``list_done`` with
-the last ``sent_valid`` of each list, with its frame and ``list_source`` (0
-build, 1 repeat, 2 empty record). It pulses ``build_discard`` when a build is
-discarded, only after that build has ended, with the discarded frame on
-``list_frame`` and never in the same cycle as ``list_done``. ``build_frame`` may
-already belong to a newer build then, so the ledger takes the frame from
-``list_frame``. The ledger turns these into exposure, backlog and flushes as
-the specification says.
+raises ``sent_valid`` for each record sent, from the cycle after its second
+beat moves, with its frame, tag, size and flags, and ``list_done`` with the
+``sent_valid`` of the last record of each list, with its frame and
+``list_source`` (0 build, 1 repeat, 2 empty record). It raises
+``build_discard`` when a build is discarded, only after that build has ended,
+with the discarded frame on ``list_frame``. ``build_frame`` may already belong
+to a newer build then, so the ledger takes the frame from ``list_frame``. The
+ledger turns these into exposure, backlog and flushes as the specification
+says.
+
+The three reports form one stream toward the ledger. Each is held until a
+cycle with ``sent_ready`` high, and the statistics count a record in that
+cycle. The emitter keeps a record's report and a discard in registers of
+their own:
+
+* A record's second beat is loaded onto the output only when its report
+  register is empty or is being taken, so the report of a record never meets
+  the report of the one before. While the ledger keeps ``sent_ready`` low the
+  stream stops before a second beat, and the list's time grows by the wait.
+* A discard is shown ahead of a list end that waits with it, because both use
+  ``list_frame``, and it is not granted while a list end is shown and not
+  taken. ``list_done`` and ``build_discard`` are therefore never high in one
+  cycle, while a discard may go with the report of a record that does not end
+  its list.
+* At full speed the report is taken in the cycle after the beat moves, which
+  is the cycle in which the next second beat loads, so the stream keeps one
+  beat per cycle.
+
+The emitter pulses ``list_choice_valid`` once for each accepted strobe when
+it begins that strobe's list, when a later strobe passes it, or when
+``running`` falls before its list begins.
 
 The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB
@@ -517,13 +543,26 @@ decoded to a one-hot select ahead of that register. Each build context has one
 adder, which reads the selected entry's total through an AND-OR tree and
 writes the sum back in the same cycle, so pulses of one entry can come back to
 back. ``REPORTED``, ``DELIVERED`` and the bank part of ``FLUSHED`` have one
-adder each in the same way. List events wait in a queue of 16
-events behind a head register. A queued record carries its fronthaul index
-also as a one-hot select, so no decoder follows the head, and the outcome
-pipeline selects its exposure row by a one-hot of slot and entry as well. A
-build context is released from copies of its totals and marks registered a
+adder each in the same way. List events wait in a queue of 16 events behind
+a head register, one entry for all events of a cycle. A queued record carries
+its fronthaul index also as a one-hot select, so no decoder follows the head,
+and the outcome pipeline selects its exposure row by a one-hot of slot and
+entry as well. A build context is released from copies of its totals and marks registered a
 cycle ahead, and the release waits a cycle when the context changed in
 between.
+
+The emitter's reports wait for ``sent_ready``, which is high while at least
+three entries are free. Strobes and stops cannot wait, and the last two
+entries are kept for them. Strobes are at least ``MIN_STROBE_SPACING``
+cycles apart and a stop comes once per run, while the head spends a few
+cycles on most events. A strobe's closures wait only for outcomes already in
+the pipeline, because the status stream is held from the strobe. So the
+queue drains long before a third event that cannot wait arrives. A full
+queue still takes an event in a cycle where its oldest entry moves to the
+head, and the bound checker asserts that no event is lost. With every slot
+of the default build granted and the framer always ready, the queue holds at
+most one event (``make test-ledger_queue_peak``), because a record takes
+the head one cycle and records come at most every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -540,7 +579,8 @@ between.
      - ``regrant_bytes`` from t + 1
    * - ``readout_request``
      - ``readout_ack`` in t + 5
-   * - ``sent_valid``, ``list_done``, ``build_discard``, ``strobe_event``
+   * - ``sent_valid``, ``list_done`` or ``build_discard`` with ``sent_ready``,
+       ``strobe_event``
      - at the queue head from t + 1 when the queue is empty
 
 A build context holds the build in progress, an ended build until its list
@@ -602,6 +642,9 @@ clock cycles from the input event.
      - 1 cycle
    * - emitter
      - second beat of a record moves to ``sent_valid``
+     - 1 cycle, then held until ``sent_ready``
+   * - emitter
+     - list begun, or strobe passed, to ``list_choice_valid``
      - 1 cycle
    * - statistics
      - ``event_pulse`` or ``ctrl_clear_counters`` to the counter

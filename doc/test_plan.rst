@@ -154,6 +154,10 @@ A test named ``NAME_small`` runs the same test file on the small build;
    * - ``ledger_slot_credit``
      - default
      - each outcome's credit capped at the bytes of its own slot
+   * - ``ledger_queue_peak``
+     - default
+     - every slot of 32 entries granted with the framer always ready, printing
+       the peak occupancy of the ledger's event queue
    * - ``outcome_drops``
      - default, small
      - duplicate, stale, unknown and timed-out outcomes on an entry that has a
@@ -202,8 +206,13 @@ Unit tests
      - status demand, assured walk, polls, class walks, deficits
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
+   * - ``ledger_queue``
+     - the ledger's event queue: the room signal, the reserve, pushes into the
+       full queue while its head pops, and the one loss it flags
    * - ``emitter``, ``emitter_small``
-     - lists, deadline, repeat, discards, backpressure
+     - lists, deadline, repeat, discards, backpressure, reports held for the
+       ledger, list choices, and the wavelength field of build lists, repeats
+       and the empty record
    * - ``regs``, ``regs_small``, ``regs_header``
      - register map, commit checks and switch, Alloc-ID copy, C header
    * - ``stats``, ``stats_small``
