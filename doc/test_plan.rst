@@ -206,6 +206,9 @@ Unit tests
      - status demand, assured walk, polls, class walks, deficits
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
+   * - ``ledger_short_queue``
+     - the ledger test with a queue of four events, so that the emitter's
+       reports often wait for ``sent_ready``
    * - ``ledger_queue``
      - the ledger's event queue: the room signal, the reserve, pushes into the
        full queue while its head pops, and the one loss it flags

@@ -7,6 +7,7 @@ module tb_dsc_ledger;
   parameter int RANDOM_FRAMES = 240;
   parameter int CHECK_EVERY = 12;
   parameter int CONTEXTS = 6;
+  parameter int QUEUE_DEPTH = 16;
 
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int READOUT_LIMIT = 64;
@@ -115,7 +116,8 @@ module tb_dsc_ledger;
       .FH_ALLOCS     (FH_ALLOCS),
       .MAX_SPLITS    (MAX_SPLITS),
       .OUTCOME_FRAMES(OUTCOME_FRAMES),
-      .CONTEXTS      (CONTEXTS)
+      .CONTEXTS      (CONTEXTS),
+      .QUEUE_DEPTH   (QUEUE_DEPTH)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -767,6 +769,8 @@ module tb_dsc_ledger;
     if (errors == 0) begin
       $display("ledger test: %0d cycles, %0d list-end closures, %0d times every context in use",
                cycle_count, seen_close_at_end, seen_contexts_full);
+      $display("ledger test: %0d cycles in which an emitter event waited for sent_ready",
+               reports_held);
       $display("TEST PASSED");
     end else begin
       $fatal(1, "ledger test: %0d errors", errors);

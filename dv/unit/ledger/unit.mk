@@ -7,6 +7,7 @@ LEDGER_FILES := $(COMMON_FILES) $(LEDGER_RTL) \
   +incdir+dv/unit/ledger dv/unit/ledger/tb_dsc_ledger.sv
 
 UNIT_TESTS += ledger ledger_small ledger_evicted_repeat ledger_no_context ledger_queue
+UNIT_TESTS += ledger_short_queue
 
 ledger_TOP := tb_dsc_ledger
 ledger_FILES := $(LEDGER_FILES)
@@ -29,6 +30,12 @@ ledger_no_context_TOP := tb_dsc_ledger
 ledger_no_context_FILES := $(LEDGER_FILES)
 ledger_no_context_SEEDS := 1
 ledger_no_context_DEFINES := LEDGER_NO_CONTEXT
+
+# A queue of four events, so that the emitter's reports often wait for room
+ledger_short_queue_TOP := tb_dsc_ledger
+ledger_short_queue_FILES := $(LEDGER_FILES)
+ledger_short_queue_SEEDS := 1 2
+ledger_short_queue_PARAMS := QUEUE_DEPTH=4 RANDOM_FRAMES=120
 
 # The event queue alone: pushes into the full queue while its head pops
 ledger_queue_TOP := tb_dsc_ledger_queue
