@@ -63,9 +63,11 @@ Not built or not run
 * The formal harnesses of the ledger and the emitter do not drive
   ``sent_ready`` yet, and those proofs have not been run since the report
   handshake was added.
-* Synthesis has not been run since the report handshake was added. The
-  ledger queue's storage write now depends on the head's pop when the
-  storage is full, which lengthens the path from the head register.
+* Since the report handshake was added, only the ledger and the emitter
+  have been synthesized, each alone with the speed goal; the whole block has
+  not. The ledger queue's storage write now depends on the head's pop when
+  the storage is full, but no queue path is among the ledger's 50 worst
+  endpoints.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -90,6 +92,11 @@ Weaknesses
   products, whose multiplier inputs fan out to about 40 loads. Every unit
   keeps at least 188 ps with the speed goal, and the routed small build meets
   the clock at both corners.
+* The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
+  clocks (259 ps before the report handshake) and 968 ps by the layout
+  estimate (942 ps before). Its worst path is the exposure's tag match,
+  which the handshake did not change, where one inverter drives 23 loads
+  with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the
