@@ -70,6 +70,14 @@ Not built or not run
   No top-level test has yet put ONUs on more than one wavelength through the
   DBA, so the build time with stored groups, whose fill no longer overlaps
   the walks, has not been measured at the top level.
+* The formal harnesses of the ledger and the emitter do not drive
+  ``sent_ready`` yet, and those proofs have not been run since the report
+  handshake was added.
+* Since the report handshake was added, only the ledger and the emitter
+  have been synthesized, each alone with the speed goal; the whole block has
+  not. The ledger queue's storage write now depends on the head's pop when
+  the storage is full, but no queue path is among the ledger's 50 worst
+  endpoints.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -97,6 +105,11 @@ Weaknesses
   products, whose multiplier inputs fan out to about 40 loads. Every unit
   keeps at least 188 ps with the speed goal, and the routed small build meets
   the clock at both corners.
+* The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
+  clocks (259 ps before the report handshake) and 968 ps by the layout
+  estimate (942 ps before). Its worst path is the exposure's tag match,
+  which the handshake did not change, where one inverter drives 23 loads
+  with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the
@@ -131,8 +144,10 @@ Weaknesses
   and are assumed away there: scheduled bytes pulsed in the ``build_done``
   cycle are not counted, and a list sent twice without a strobe between lets
   a second outcome for one tag be credited against the newer exposure.
-* An event reaching the ledger's queue while it is full and its head is
-  popping is lost. The checker asserts that the queue never overflows.
+* The two queue entries that the ledger keeps for strobes and stops rest on
+  an argument (strobe spacing, and the head's service time with the status
+  stream held from each strobe), not on a proof. The bound checker asserts in
+  every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog and the released exposure (160 adders of 18 bits).
 * The quiet-window copy in the packer lags the configuration by one cycle.

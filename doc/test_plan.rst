@@ -154,6 +154,10 @@ A test named ``NAME_small`` runs the same test file on the small build;
    * - ``ledger_slot_credit``
      - default
      - each outcome's credit capped at the bytes of its own slot
+   * - ``ledger_queue_peak``
+     - default
+     - every slot of 32 entries granted with the framer always ready, printing
+       the peak occupancy of the ledger's event queue
    * - ``outcome_drops``
      - default, small
      - duplicate, stale, unknown and timed-out outcomes on an entry that has a
@@ -206,8 +210,16 @@ Unit tests
        and four
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
+   * - ``ledger_short_queue``
+     - the ledger test with a queue of four events, so that the emitter's
+       reports often wait for ``sent_ready``
+   * - ``ledger_queue``
+     - the ledger's event queue: the room signal, the reserve, pushes into the
+       full queue while its head pops, and the one loss it flags
    * - ``emitter``, ``emitter_small``
-     - lists, deadline, repeat, discards, backpressure
+     - lists, deadline, repeat, discards, backpressure, reports held for the
+       ledger, list choices, and the wavelength field of build lists, repeats
+       and the empty record
    * - ``regs``, ``regs_small``, ``regs_small4``, ``regs_two``, ``regs_header``
      - register map, commit checks and switch, moves and tuning need at
        ``switch_grant``, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
