@@ -333,6 +333,18 @@ module dsc_packer_pinned #(
   );
 
   // ENGINE CONTROL
+  // The state logic picks one action for the head each cycle, and the action
+  // decode below turns it into the stack, spill and occupancy controls, which
+  // are the same in the run and loop states.
+  localparam [2:0] ACT_NONE = 3'd0;
+  localparam [2:0] ACT_SKIP = 3'd1;
+  localparam [2:0] ACT_DROP = 3'd2;
+  localparam [2:0] ACT_PUSH = 3'd3;
+  localparam [2:0] ACT_CUT_PUSH = 3'd4;
+  localparam [2:0] ACT_POP = 3'd5;
+
+  reg [2:0] action;
+  reg action_join;  // the push joins the top's burst
   reg push;
   reg push_first;
   reg pop;
@@ -356,6 +368,9 @@ module dsc_packer_pinned #(
 
   always @* begin
     state_next         = state_reg;
+    action             = ACT_NONE;
+    action_join        = 1'b0;
+    resplit            = 1'b0;
     push               = 1'b0;
     push_first         = 1'b0;
     pop                = 1'b0;
@@ -371,7 +386,6 @@ module dsc_packer_pinned #(
     loop_load          = 1'b0;
     loop_from_second   = 1'b0;
     head_collision_set = 1'b0;
-    resplit            = 1'b0;
     flush              = 1'b0;
     finish_placement   = 1'b0;
 
@@ -390,47 +404,26 @@ module dsc_packer_pinned #(
         if (head_valid_reg && head_end_reg) begin
           state_next = ST_DRAIN;
         end else if (head_item && head_skip) begin
-          take_head = 1'b1;
+          action = ACT_SKIP;
         end else if (head_item && !top_missing) begin
           if (run_collide && run_higher) begin
             // Dropped at once. The bytes go to the spill, which is what the
             // re-split and the drop together would leave there.
-            flag_top      = 1'b1;
-            take_head     = 1'b1;
-            collide_event = 1'b1;
-            spill_add     = ~head_quiet_reg;
+            action = ACT_DROP;
           end else if (head_spill_hit && !split_ready) begin
             // Wait for the sums to take in the spill add in flight.
           end else if (run_collide && top_keep) begin
             // The top is cut short and nothing below it can reach a.
-            resplit         = head_spill_hit;
-            cut             = 1'b1;
-            push            = 1'b1;
-            push_first      = ~head_quiet_reg;
-            take_head       = 1'b1;
-            collide_event   = 1'b1;
-            spill_add       = 1'b1;
-            spill_add_index = top_index;
-            spill_add_bytes = cut_removed;
-            occupancy_event = 1'b1;
-            occupancy_kind  = OCC_CUT_PUSH;
+            action  = ACT_CUT_PUSH;
+            resplit = head_spill_hit;
           end else if (run_collide) begin
-            resplit            = head_spill_hit;
-            pop                = 1'b1;
-            collide_event      = 1'b1;
-            head_collision_set = 1'b1;
-            spill_add          = 1'b1;
-            spill_add_index    = top_index;
-            spill_add_bytes    = top_bytes;
-            occupancy_event    = 1'b1;
-            occupancy_kind     = OCC_POP;
-            state_next         = ST_LOOP;
+            action     = ACT_POP;
+            resplit    = head_spill_hit;
+            state_next = ST_LOOP;
           end else begin
-            resplit         = head_spill_hit;
-            push            = 1'b1;
-            push_first      = ~run_join & ~head_quiet_reg;
-            take_head       = 1'b1;
-            occupancy_event = 1'b1;
+            action      = ACT_PUSH;
+            action_join = run_join;
+            resplit     = head_spill_hit;
           end
         end
       end
@@ -440,48 +433,21 @@ module dsc_packer_pinned #(
           if (top_valid) begin
             loop_load = 1'b1;
           end else if (stack_empty) begin
-            push            = 1'b1;
-            push_first      = ~head_quiet_reg;
-            take_head       = 1'b1;
-            occupancy_event = 1'b1;
-            state_next      = ST_RUN;
+            action     = ACT_PUSH;
+            state_next = ST_RUN;
           end
         end else if (!loop_collide) begin
-          push            = 1'b1;
-          push_first      = ~head_quiet_reg;
-          take_head       = 1'b1;
-          occupancy_event = 1'b1;
-          state_next      = ST_RUN;
+          action     = ACT_PUSH;
+          state_next = ST_RUN;
         end else if (loop_higher) begin
           // The head is dropped and its bytes wait for the entry's next slot.
-          flag_top      = 1'b1;
-          take_head     = 1'b1;
-          collide_event = 1'b1;
-          spill_add     = ~head_quiet_reg;
-          state_next    = ST_RUN;
+          action     = ACT_DROP;
+          state_next = ST_RUN;
         end else if (!loop_keep) begin
-          pop                = 1'b1;
-          collide_event      = 1'b1;
-          head_collision_set = 1'b1;
-          spill_add          = 1'b1;
-          spill_add_index    = top_index;
-          spill_add_bytes    = top_bytes;
-          occupancy_event    = 1'b1;
-          occupancy_kind     = OCC_POP;
-          loop_load          = 1'b1;
-          loop_from_second   = 1'b1;
+          action = ACT_POP;
         end else begin
-          cut             = 1'b1;
-          push            = 1'b1;
-          push_first      = ~head_quiet_reg;
-          take_head       = 1'b1;
-          collide_event   = 1'b1;
-          spill_add       = 1'b1;
-          spill_add_index = top_index;
-          spill_add_bytes = cut_removed;
-          occupancy_event = 1'b1;
-          occupancy_kind  = OCC_CUT_PUSH;
-          state_next      = ST_RUN;
+          action     = ACT_CUT_PUSH;
+          state_next = ST_RUN;
         end
       end
 
@@ -507,6 +473,56 @@ module dsc_packer_pinned #(
         if (start) begin
           state_next = ST_RUN;
         end
+      end
+    endcase
+
+    // ACTION DECODE
+    case (action)
+      ACT_SKIP: begin
+        take_head = 1'b1;
+      end
+
+      ACT_DROP: begin
+        flag_top      = 1'b1;
+        take_head     = 1'b1;
+        collide_event = 1'b1;
+        spill_add     = ~head_quiet_reg;
+      end
+
+      ACT_PUSH: begin
+        push            = 1'b1;
+        push_first      = ~action_join & ~head_quiet_reg;
+        take_head       = 1'b1;
+        occupancy_event = 1'b1;
+      end
+
+      ACT_CUT_PUSH: begin
+        cut             = 1'b1;
+        push            = 1'b1;
+        push_first      = ~head_quiet_reg;
+        take_head       = 1'b1;
+        collide_event   = 1'b1;
+        spill_add       = 1'b1;
+        spill_add_index = top_index;
+        spill_add_bytes = cut_removed;
+        occupancy_event = 1'b1;
+        occupancy_kind  = OCC_CUT_PUSH;
+      end
+
+      ACT_POP: begin
+        pop                = 1'b1;
+        collide_event      = 1'b1;
+        head_collision_set = 1'b1;
+        spill_add          = 1'b1;
+        spill_add_index    = top_index;
+        spill_add_bytes    = top_bytes;
+        occupancy_event    = 1'b1;
+        occupancy_kind     = OCC_POP;
+        loop_load          = 1'b1;
+        loop_from_second   = 1'b1;
+      end
+
+      default: begin
       end
     endcase
   end
