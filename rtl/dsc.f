@@ -37,6 +37,7 @@ rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v
 rtl/dsc_packer_fill.v
+rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v
 rtl/dsc_dba_walk.v
 rtl/dsc_dba_prep.v

@@ -35,17 +35,17 @@ module dsc_packer #(
     input wire [ONUS*`DSC_WORD_W-1:0] cfg_onu_tune_need,
 
     // Pinned items in start-word order
-    input  wire                       s_pin_valid,
-    output wire                       s_pin_ready,
-    input  wire                       s_pin_end,
-    input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
-    input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
-    input  wire [    `DSC_WORD_W-1:0] s_pin_start,
-    input  wire [    `DSC_WORD_W-1:0] s_pin_words,
-    input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
-    input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
-    input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
-    input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
+    input  wire                         s_pin_valid,
+    output wire                         s_pin_ready,
+    input  wire                         s_pin_end,
+    input  wire [  `DSC_FH_INDEX_W-1:0] s_pin_index,
+    input  wire [      `DSC_SLOT_W-1:0] s_pin_slot,
+    input  wire [      `DSC_WORD_W-1:0] s_pin_start,
+    input  wire [      `DSC_WORD_W-1:0] s_pin_words,
+    input  wire [      `DSC_WORD_W-1:0] s_pin_cap,
+    input  wire [     `DSC_BYTES_W-1:0] s_pin_bytes,
+    input  wire [       `DSC_ONU_W-1:0] s_pin_onu,
+    input  wire [   `DSC_PROFILE_W-1:0] s_pin_profile,
     input  wire [`DSC_WAVELENGTH_W-1:0] s_pin_wavelength,
 
     // Spill of each entry for the next build
@@ -54,24 +54,24 @@ module dsc_packer #(
     output wire [   `DSC_BYTES_W-1:0] carry_bytes,
 
     // Best-effort list
-    output wire                         dba_start,
+    output wire                                     dba_start,
     output wire [WAVELENGTHS*`DSC_FREE_WORDS_W-1:0] dba_capacity,
-    input  wire                         s_be_valid,
-    output wire                         s_be_ready,
-    input  wire                         s_be_end,
-    input  wire [     `DSC_INDEX_W-1:0] s_be_index,
-    input  wire [  `DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
-    input  wire [       `DSC_ONU_W-1:0] s_be_onu,
-    input  wire [   `DSC_PROFILE_W-1:0] s_be_profile,
-    input  wire [      `DSC_WORD_W-1:0] s_be_words,
-    input  wire                         s_be_status_request,
-    input  wire [`DSC_WAVELENGTH_W-1:0] s_be_wavelength,
-    output wire                         unplaced_valid,
-    output wire [     `DSC_INDEX_W-1:0] unplaced_index,
-    output wire [      `DSC_WORD_W-1:0] unplaced_words,
-    output wire                         placed_valid,
-    output wire [     `DSC_INDEX_W-1:0] placed_index,
-    output wire [      `DSC_WORD_W-1:0] placed_words,
+    input  wire                                     s_be_valid,
+    output wire                                     s_be_ready,
+    input  wire                                     s_be_end,
+    input  wire [                 `DSC_INDEX_W-1:0] s_be_index,
+    input  wire [              `DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
+    input  wire [                   `DSC_ONU_W-1:0] s_be_onu,
+    input  wire [               `DSC_PROFILE_W-1:0] s_be_profile,
+    input  wire [                  `DSC_WORD_W-1:0] s_be_words,
+    input  wire                                     s_be_status_request,
+    input  wire [            `DSC_WAVELENGTH_W-1:0] s_be_wavelength,
+    output wire                                     unplaced_valid,
+    output wire [                 `DSC_INDEX_W-1:0] unplaced_index,
+    output wire [                  `DSC_WORD_W-1:0] unplaced_words,
+    output wire                                     placed_valid,
+    output wire [                 `DSC_INDEX_W-1:0] placed_index,
+    output wire [                  `DSC_WORD_W-1:0] placed_words,
 
     // Placed pinned bytes per slot tag
     output wire                       scheduled_valid,
@@ -117,6 +117,8 @@ module dsc_packer #(
   wire       fill_done;
   wire       collision;
   wire       record_cap;
+  wire       blackout_drop;
+  wire       load_idle_now;
 
   // The stack list RAM needs no clearing: every entry is written before it is
   // read, so the packer is ready one cycle after reset.
@@ -135,7 +137,7 @@ module dsc_packer #(
   // BUILD SEQUENCE
   reg  build_done_reg;
   wire place_start = (state_reg == ST_IDLE) & build_start;
-  wire fill_finished = (state_reg == ST_FILL) & fill_done & carry_done;
+  wire fill_finished = (state_reg == ST_FILL) & fill_done & carry_done & load_idle_now;
 
   always @* begin
     state_next = state_reg;
@@ -177,10 +179,12 @@ module dsc_packer #(
   assign build_done = build_done_reg;
 
   // CAPACITY
-  wire [    SIZE_W-1:0] stack_size;
-  wire [    WORD_W-1:0] occupied_words;
-  reg                   dba_start_reg;
-  reg  [CAPACITY_W-1:0] dba_capacity_reg;
+  wire    [                SIZE_W-1:0] stack_size;
+  wire    [    WAVELENGTHS*SIZE_W-1:0] section_base;
+  wire    [    WAVELENGTHS*WORD_W-1:0] occupied_words;
+  reg                                  dba_start_reg;
+  reg     [WAVELENGTHS*CAPACITY_W-1:0] dba_capacity_reg;
+  integer                              wavelength;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -192,34 +196,120 @@ module dsc_packer #(
 
   always @(posedge clk) begin
     if (placed) begin
-      dba_capacity_reg <= {{(CAPACITY_W - WORD_W) {1'b0}}, cfg_frame_length - occupied_words};
+      for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+        dba_capacity_reg[wavelength*CAPACITY_W+:CAPACITY_W] <= {
+          {(CAPACITY_W - WORD_W) {1'b0}},
+          cfg_frame_length - occupied_words[wavelength*WORD_W+:WORD_W]
+        };
+      end
     end
   end
 
   assign dba_start    = dba_start_reg;
-  assign dba_capacity[CAPACITY_W-1:0] = dba_capacity_reg;
+  assign dba_capacity = dba_capacity_reg;
 
-  generate
-    if (WAVELENGTHS > 1) begin : more_wavelengths
-      assign dba_capacity[WAVELENGTHS*CAPACITY_W-1:CAPACITY_W] = {((WAVELENGTHS - 1) * CAPACITY_W) {1'b0}};
-    end
-  endgenerate
+  // BLACKOUT
+  wire                   pin_hold;
+  wire [ONUS*WORD_W-1:0] blackout_end;
+
+  dsc_packer_blackout #(
+      .ONUS(ONUS)
+  ) blackout (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (place_start),
+      .build_frame       (build_frame),
+      .cfg_frame_length  (cfg_frame_length),
+      .cfg_onu_moving    (cfg_onu_moving),
+      .cfg_onu_tune_need (cfg_onu_tune_need),
+      .list_choice_valid (list_choice_valid),
+      .list_choice_frame (list_choice_frame),
+      .list_choice_source(list_choice_source),
+      .record_valid      (record_write_valid),
+      .record_data       (record_write_data),
+      .pin_hold          (pin_hold),
+      .blackout_end      (blackout_end)
+  );
 
   // LOAD REPORT
-  assign load_pinned = {(WAVELENGTHS * LOAD_W) {1'b0}};
-  assign load_be = {(WAVELENGTHS * LOAD_W) {1'b0}};
-  assign load_idle = {(WAVELENGTHS * LOAD_W) {1'b0}};
+  // Sums per wavelength over the records as written: a first stage takes
+  // each record's cost with its overhead, a second adds it to its wavelength.
+  localparam integer FLAGS_W = 8;
 
-  wire unused_wavelength = ^{
-    s_pin_wavelength,
-    cfg_quiet_wavelength,
-    cfg_onu_moving,
-    cfg_onu_tune_need,
-    s_be_wavelength,
-    list_choice_valid,
-    list_choice_frame,
-    list_choice_source
-  };
+  reg load1_valid_reg;
+  reg load1_pinned_reg;
+  reg load1_fill_reg;
+  reg [WAVELENGTH_W-1:0] load1_wavelength_reg;
+  reg [WORD_W-1:0] load1_size_reg;
+  reg [WORD_W:0] load1_cost_reg;  // size + OH of a first record
+  reg [WAVELENGTHS*LOAD_W-1:0] sum_pinned_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] sum_be_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] sum_idle_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] load_pinned_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] load_be_reg;
+  reg [WAVELENGTHS*LOAD_W-1:0] load_idle_reg;
+
+  wire [FLAGS_W-1:0] record_flags = record_write_data[REC_FLAGS_LSB+:FLAGS_W];
+  wire [PROFILE_W-1:0] record_profile = record_write_data[REC_PROFILE_LSB+:PROFILE_W];
+  wire [WORD_W-1:0] record_size = record_write_data[REC_SIZE_LSB+:WORD_W];
+  wire [OVERHEAD_W-1:0] record_overhead = record_flags[FLAG_FIRST] ?
+      cfg_profile_overhead[record_profile*OVERHEAD_W+:OVERHEAD_W] : {OVERHEAD_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load1_valid_reg <= 1'b0;
+    end else begin
+      load1_valid_reg <= record_write_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    load1_pinned_reg <= record_flags[FLAG_PINNED];
+    load1_fill_reg <= ~record_flags[FLAG_PINNED] & ~record_flags[FLAG_QUIET];
+    load1_wavelength_reg <= record_write_data[REC_WAVELENGTH_LSB+:WAVELENGTH_W];
+    load1_size_reg <= record_size;
+    load1_cost_reg <= {1'b0, record_size} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, record_overhead};
+  end
+
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      if (place_start) begin
+        sum_pinned_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
+        sum_be_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
+        sum_idle_reg[wavelength*LOAD_W+:LOAD_W] <= {{(LOAD_W - WORD_W) {1'b0}}, cfg_frame_length};
+      end else if (load1_valid_reg && load1_wavelength_reg == wavelength[WAVELENGTH_W-1:0]) begin
+        if (load1_pinned_reg) begin
+          sum_pinned_reg[wavelength*LOAD_W+:LOAD_W] <= sum_pinned_reg[wavelength*LOAD_W+:LOAD_W] +
+              {{(LOAD_W - WORD_W) {1'b0}}, load1_size_reg};
+        end
+        if (load1_fill_reg) begin
+          sum_be_reg[wavelength*LOAD_W+:LOAD_W] <= sum_be_reg[wavelength*LOAD_W+:LOAD_W] +
+              {{(LOAD_W - WORD_W) {1'b0}}, load1_size_reg};
+        end
+        sum_idle_reg[wavelength*LOAD_W+:LOAD_W] <= sum_idle_reg[wavelength*LOAD_W+:LOAD_W] -
+            {{(LOAD_W - WORD_W - 1) {1'b0}}, load1_cost_reg};
+      end
+    end
+  end
+
+  // The outputs change only with build_done, so the sums are held for the
+  // statistics through the next build.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_pinned_reg <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+      load_be_reg     <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+      load_idle_reg   <= {(WAVELENGTHS * LOAD_W) {1'b0}};
+    end else if (fill_finished) begin
+      load_pinned_reg <= sum_pinned_reg;
+      load_be_reg     <= sum_be_reg;
+      load_idle_reg   <= sum_idle_reg;
+    end
+  end
+
+  assign load_idle_now = ~record_write_valid & ~load1_valid_reg;
+  assign load_pinned   = load_pinned_reg;
+  assign load_be       = load_be_reg;
+  assign load_idle     = load_idle_reg;
 
   // STACK LIST RAM
   wire                 pinned_read_enable;
@@ -249,7 +339,9 @@ module dsc_packer #(
   dsc_packer_pinned #(
       .FH_ALLOCS  (FH_ALLOCS),
       .STACK_DEPTH(STACK_DEPTH),
-      .CACHE_DEPTH(CACHE_DEPTH)
+      .CACHE_DEPTH(CACHE_DEPTH),
+      .ONUS       (ONUS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) pinned (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -259,6 +351,10 @@ module dsc_packer #(
       .cfg_quiet_enable    (cfg_quiet_enable),
       .cfg_quiet_start     (cfg_quiet_start),
       .cfg_quiet_length    (cfg_quiet_length),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_moving      (cfg_onu_moving),
+      .pin_hold            (pin_hold),
+      .blackout_end        (blackout_end),
       .s_pin_valid         (s_pin_valid),
       .s_pin_ready         (s_pin_ready),
       .s_pin_end           (s_pin_end),
@@ -270,6 +366,7 @@ module dsc_packer #(
       .s_pin_bytes         (s_pin_bytes),
       .s_pin_onu           (s_pin_onu),
       .s_pin_profile       (s_pin_profile),
+      .s_pin_wavelength    (s_pin_wavelength),
       .stack_read_enable   (pinned_read_enable),
       .stack_read_address  (pinned_read_address),
       .stack_read_data     (stack_read_data),
@@ -278,9 +375,11 @@ module dsc_packer #(
       .stack_write_data    (stack_write_data),
       .placed              (placed),
       .stack_size          (stack_size),
+      .section_base        (section_base),
       .occupied_words      (occupied_words),
       .carry_done          (carry_done),
       .collision           (collision),
+      .blackout_drop       (blackout_drop),
       .carry_valid         (carry_valid),
       .carry_index         (carry_index),
       .carry_bytes         (carry_bytes)
@@ -290,12 +389,14 @@ module dsc_packer #(
   dsc_packer_fill #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_RECORDS(MAX_RECORDS),
-      .STACK_DEPTH(STACK_DEPTH)
+      .STACK_DEPTH(STACK_DEPTH),
+      .WAVELENGTHS(WAVELENGTHS)
   ) fill (
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (placed),
       .stack_size          (stack_size),
+      .section_base        (section_base),
       .build_frame         (build_frame),
       .done                (fill_done),
       .cfg_frame_length    (cfg_frame_length),
@@ -315,6 +416,7 @@ module dsc_packer #(
       .s_be_profile        (s_be_profile),
       .s_be_words          (s_be_words),
       .s_be_status_request (s_be_status_request),
+      .s_be_wavelength     (s_be_wavelength),
       .unplaced_valid      (unplaced_valid),
       .unplaced_index      (unplaced_index),
       .unplaced_words      (unplaced_words),
@@ -335,9 +437,10 @@ module dsc_packer #(
   reg [EVENT_COUNT-1:0] events;
 
   always @* begin
-    events                = {EVENT_COUNT{1'b0}};
-    events[EV_COLLISION]  = collision;
-    events[EV_RECORD_CAP] = record_cap;
+    events                   = {EVENT_COUNT{1'b0}};
+    events[EV_COLLISION]     = collision;
+    events[EV_RECORD_CAP]    = record_cap;
+    events[EV_BLACKOUT_DROP] = blackout_drop;
   end
 
   assign event_packer = events;

@@ -21,7 +21,8 @@ localparam integer ITEM_PROFILE_LSB = ITEM_ONU_LSB + `DSC_ONU_W;
 localparam integer ITEM_START_LSB = ITEM_PROFILE_LSB + `DSC_PROFILE_W;
 localparam integer ITEM_WORDS_LSB = ITEM_START_LSB + `DSC_WORD_W;
 localparam integer ITEM_BYTES_LSB = ITEM_WORDS_LSB + `DSC_WORD_W;
-localparam integer ITEM_BYTES_FIXED_LSB = ITEM_BYTES_LSB + ITEM_BYTES_W;
+localparam integer ITEM_WAVELENGTH_LSB = ITEM_BYTES_LSB + ITEM_BYTES_W;
+localparam integer ITEM_BYTES_FIXED_LSB = ITEM_WAVELENGTH_LSB + `DSC_WAVELENGTH_W;
 localparam integer STACK_W = `DSC_PACKER_STACK_W;
 
 // The fill reads no field above the bytes.

@@ -1,4 +1,4 @@
-// Gap fill with the best-effort list, and the record list in start-word order.
+// Gap fill with the best-effort list, and the record list grouped by wavelength in start-word order.
 
 `include "dsc_widths.vh"
 `include "dsc_packer_widths.vh"
@@ -6,14 +6,16 @@
 module dsc_packer_fill #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer MAX_RECORDS = 1024,
-    parameter integer STACK_DEPTH = 516
+    parameter integer STACK_DEPTH = 516,
+    parameter integer WAVELENGTHS = 4
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             start,
-    input  wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
-    input  wire [         `DSC_FRAME_W-1:0] build_frame,
-    output wire                             done,
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire                                         start,
+    input  wire [            $clog2(STACK_DEPTH+1)-1:0] stack_size,
+    input  wire [WAVELENGTHS*$clog2(STACK_DEPTH+1)-1:0] section_base,
+    input  wire [                     `DSC_FRAME_W-1:0] build_frame,
+    output wire                                         done,
 
     // Active configuration
     input wire [                       `DSC_WORD_W-1:0] cfg_frame_length,
@@ -28,15 +30,16 @@ module dsc_packer_fill #(
     input  wire [`DSC_PACKER_STACK_W-1:0] stack_read_data,
 
     // Best-effort list
-    input  wire                       s_be_valid,
-    output wire                       s_be_ready,
-    input  wire                       s_be_end,
-    input  wire [   `DSC_INDEX_W-1:0] s_be_index,
-    input  wire [`DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
-    input  wire [     `DSC_ONU_W-1:0] s_be_onu,
-    input  wire [ `DSC_PROFILE_W-1:0] s_be_profile,
-    input  wire [    `DSC_WORD_W-1:0] s_be_words,
-    input  wire                       s_be_status_request,
+    input  wire                         s_be_valid,
+    output wire                         s_be_ready,
+    input  wire                         s_be_end,
+    input  wire [     `DSC_INDEX_W-1:0] s_be_index,
+    input  wire [  `DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
+    input  wire [       `DSC_ONU_W-1:0] s_be_onu,
+    input  wire [   `DSC_PROFILE_W-1:0] s_be_profile,
+    input  wire [      `DSC_WORD_W-1:0] s_be_words,
+    input  wire                         s_be_status_request,
+    input  wire [`DSC_WAVELENGTH_W-1:0] s_be_wavelength,
 
     output wire                    unplaced_valid,
     output wire [`DSC_INDEX_W-1:0] unplaced_index,
@@ -75,8 +78,10 @@ module dsc_packer_fill #(
   localparam [2:0] ST_FINISH = 3'd3;
   localparam [2:0] ST_DRAIN = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_GROUP_END = 3'd6;
 
   localparam integer RECORD_LIMIT = MAX_RECORDS;
+  localparam integer WAVELENGTH_MASK = WAVELENGTHS - 1;
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
@@ -111,18 +116,23 @@ module dsc_packer_fill #(
   wire entry_valid;
   wire entry_take;
   wire entry_last;
+  wire entry_final;
+  wire [WAVELENGTH_W-1:0] entry_wavelength;
   wire [WORD_W-1:0] entry_position;
   wire [WORD_W-1:0] entry_gap_end;
   wire [WORD_W-1:0] entry_room;
   wire [ITEM_W-1:0] entry_item;
 
   dsc_packer_readout #(
-      .STACK_DEPTH(STACK_DEPTH)
+      .STACK_DEPTH(STACK_DEPTH),
+      .WAVELENGTHS(WAVELENGTHS)
   ) readout (
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (start),
       .stack_size          (stack_size),
+      .section_base        (section_base),
+      .first_wavelength    (build_frame[WAVELENGTH_W-1:0]),
       .frame_length        (frame_length_reg),
       .cfg_profile_overhead(cfg_profile_overhead),
       .stack_read_enable   (stack_read_enable),
@@ -131,6 +141,8 @@ module dsc_packer_fill #(
       .m_entry_valid       (entry_valid),
       .m_entry_ready       (entry_take),
       .m_entry_last        (entry_last),
+      .m_entry_final       (entry_final),
+      .m_entry_wavelength  (entry_wavelength),
       .m_entry_position    (entry_position),
       .m_entry_gap_end     (entry_gap_end),
       .m_entry_room        (entry_room),
@@ -149,6 +161,7 @@ module dsc_packer_fill #(
   wire [WORD_W-1:0] be_fifo_words;
   wire be_fifo_status;
   wire [TAG_SUB_W-1:0] be_fifo_number;
+  wire [WAVELENGTH_W-1:0] be_fifo_wavelength;
 
   reg [INDEX_W-1:0] grant_index_reg;
   reg number_write_reg;
@@ -172,6 +185,7 @@ module dsc_packer_fill #(
       .s_be_profile       (s_be_profile),
       .s_be_words         (s_be_words),
       .s_be_status_request(s_be_status_request),
+      .s_be_wavelength    (s_be_wavelength & WAVELENGTH_MASK[WAVELENGTH_W-1:0]),
       .number_write       (number_write_reg),
       .number_index       (number_index_reg),
       .number_value       (number_value_reg),
@@ -184,22 +198,24 @@ module dsc_packer_fill #(
       .m_be_profile       (be_fifo_profile),
       .m_be_words         (be_fifo_words),
       .m_be_status_request(be_fifo_status),
+      .m_be_wavelength    (be_fifo_wavelength),
       .m_be_number        (be_fifo_number)
   );
 
   // Next grant, with its overhead and the room it needs with that overhead
-  reg                  be_valid_reg;
-  reg                  be_end_reg;
-  reg [   INDEX_W-1:0] be_index_reg;
-  reg [ALLOC_ID_W-1:0] be_alloc_id_reg;
-  reg [     ONU_W-1:0] be_onu_reg;
-  reg [ PROFILE_W-1:0] be_profile_reg;
-  reg [    WORD_W-1:0] be_words_reg;
-  reg                  be_status_reg;
-  reg [ TAG_SUB_W-1:0] be_number_reg;
-  reg [OVERHEAD_W-1:0] be_overhead_reg;
-  reg [      WORD_W:0] be_need_reg;  // OH + MIN_GRANT
-  reg [      WORD_W:0] be_cost_reg;  // words + OH
+  reg                    be_valid_reg;
+  reg                    be_end_reg;
+  reg [     INDEX_W-1:0] be_index_reg;
+  reg [  ALLOC_ID_W-1:0] be_alloc_id_reg;
+  reg [       ONU_W-1:0] be_onu_reg;
+  reg [   PROFILE_W-1:0] be_profile_reg;
+  reg [      WORD_W-1:0] be_words_reg;
+  reg                    be_status_reg;
+  reg [   TAG_SUB_W-1:0] be_number_reg;
+  reg [  OVERHEAD_W-1:0] be_overhead_reg;
+  reg [        WORD_W:0] be_need_reg;  // OH + MIN_GRANT
+  reg [        WORD_W:0] be_cost_reg;  // words + OH
+  reg [WAVELENGTH_W-1:0] be_wavelength_reg;
 
   assign be_stage_load = ~be_valid_reg | be_take;
   wire [OVERHEAD_W-1:0] be_fifo_overhead = cfg_profile_overhead[be_fifo_profile*OVERHEAD_W+:OVERHEAD_W];
@@ -223,6 +239,7 @@ module dsc_packer_fill #(
       be_status_reg <= be_fifo_status;
       be_number_reg <= be_fifo_number;
       be_overhead_reg <= be_fifo_overhead;
+      be_wavelength_reg <= be_fifo_wavelength;
       be_need_reg <= {1'b0, min_grant_reg} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
       be_cost_reg <= {1'b0, be_fifo_words} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, be_fifo_overhead};
     end
@@ -234,6 +251,12 @@ module dsc_packer_fill #(
 
   // CURRENT ENTRY
   reg current_last_reg;
+  reg current_final_reg;
+  reg [WAVELENGTH_W-1:0] current_wavelength_reg;
+
+  // A list item of another wavelength ends the list of the current group.
+  wire be_later = be_valid_reg & ~be_end_reg & (be_wavelength_reg != current_wavelength_reg);
+  wire be_here = be_grant & ~be_later;
   reg [WORD_W-1:0] current_position_reg;  // p
   reg [WORD_W-1:0] current_gap_end_reg;  // e
   reg [WORD_W-1:0] current_room_reg;  // e - p
@@ -408,7 +431,9 @@ module dsc_packer_fill #(
         if (stop_reg || (list_done_reg && !grant_valid_reg)) begin
           finish_entry = 1'b1;
         end else if (!grant_valid_reg) begin
-          if (be_valid_reg) begin
+          if (be_later) begin
+            finish_entry = 1'b1;
+          end else if (be_valid_reg) begin
             be_consume = 1'b1;
             load_grant = be_grant;
           end
@@ -423,7 +448,7 @@ module dsc_packer_fill #(
           place_fragment = 1'b1;
           if (take_all) begin
             release_grant = 1'b1;
-            if (be_grant) begin
+            if (be_here) begin
               be_consume = 1'b1;
               load_grant = 1'b1;
             end
@@ -443,13 +468,29 @@ module dsc_packer_fill #(
         end
       end
 
+      // The rest of the group's list is returned one grant a cycle, and the
+      // next group begins at an item of another wavelength or the end beat.
+      ST_GROUP_END: begin
+        if (!stop_reg && be_valid_reg && !be_end_reg && !be_later) begin
+          drain_grant = be_grant;
+          be_consume  = 1'b1;
+        end else if (stop_reg || be_valid_reg || list_done_reg) begin
+          if (entry_valid) begin
+            take_entry = 1'b1;
+            state_next = ST_GAP;
+          end else begin
+            state_next = ST_WAIT_ENTRY;
+          end
+        end
+      end
+
       default: state_next = ST_IDLE;
     endcase
 
     // Finishing an entry writes its item and moves to the next gap. Past the
     // last gap a grant still open has nowhere to go.
     if (finish_entry) begin
-      if (current_last_reg) begin
+      if (current_final_reg) begin
         state_next = ST_DRAIN;
         if (grant_valid_reg && !stop_reg) begin
           set_stop      = 1'b1;
@@ -457,6 +498,9 @@ module dsc_packer_fill #(
         end else if (!stop_reg && !list_done_reg) begin
           set_stop = 1'b1;
         end
+      end else if (current_last_reg) begin
+        state_next    = ST_GROUP_END;
+        release_grant = grant_valid_reg & ~stop_reg;
       end else if (entry_valid) begin
         take_entry = 1'b1;
         state_next = ST_GAP;
@@ -546,11 +590,13 @@ module dsc_packer_fill #(
 
   always @(posedge clk) begin
     if (take_entry) begin
-      current_last_reg     <= entry_last;
-      current_position_reg <= entry_position;
-      current_gap_end_reg  <= entry_gap_end;
-      current_room_reg     <= entry_room;
-      current_item_reg     <= entry_item;
+      current_last_reg       <= entry_last;
+      current_final_reg      <= entry_final;
+      current_wavelength_reg <= entry_wavelength;
+      current_position_reg   <= entry_position;
+      current_gap_end_reg    <= entry_gap_end;
+      current_room_reg       <= entry_room;
+      current_item_reg       <= entry_item;
     end else if (place_fragment) begin
       if (take_all) begin
         current_position_reg <= position_after;
@@ -573,6 +619,8 @@ module dsc_packer_fill #(
     end else if (finish_entry && !current_last_reg) begin
       before_grant_reg <= ~current_quiet;
       before_onu_reg   <= current_onu;
+    end else if (finish_entry) begin
+      before_grant_reg <= 1'b0;
     end
   end
 
@@ -606,6 +654,7 @@ module dsc_packer_fill #(
     item_record[REC_FLAGS_LSB+:FLAGS_W] = item_flags;
     item_record[REC_ONU_LSB+:ONU_W] = current_quiet ? {ONU_W{1'b1}} : current_onu;
     item_record[REC_PROFILE_LSB+:PROFILE_W] = current_quiet ? {PROFILE_W{1'b0}} : current_profile;
+    item_record[REC_WAVELENGTH_LSB+:WAVELENGTH_W] = current_item_reg[ITEM_WAVELENGTH_LSB+:WAVELENGTH_W];
     item_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = current_quiet ? current_quiet_alloc_id : current_fh_alloc_id;
     item_record[REC_TAG_LSB+:TAG_W] = current_quiet ? {TAG_W{1'b0}} :
         {{(INDEX_W - FH_INDEX_W) {1'b0}}, current_index, {(TAG_SUB_W - SLOT_W) {1'b0}}, current_slot};
@@ -617,6 +666,7 @@ module dsc_packer_fill #(
     fragment_record[REC_FLAGS_LSB+:FLAGS_W] = fragment_flags;
     fragment_record[REC_ONU_LSB+:ONU_W] = grant_onu_reg;
     fragment_record[REC_PROFILE_LSB+:PROFILE_W] = grant_profile_reg;
+    fragment_record[REC_WAVELENGTH_LSB+:WAVELENGTH_W] = current_wavelength_reg;
     fragment_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = grant_alloc_id_reg;
     fragment_record[REC_TAG_LSB+:TAG_W] = {grant_index_reg, grant_fragment_reg};
   end

@@ -10,15 +10,16 @@ module dsc_packer_lookup #(
     input wire start,
 
     // Best-effort list
-    input  wire                       s_be_valid,
-    output wire                       s_be_ready,
-    input  wire                       s_be_end,
-    input  wire [   `DSC_INDEX_W-1:0] s_be_index,
-    input  wire [`DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
-    input  wire [     `DSC_ONU_W-1:0] s_be_onu,
-    input  wire [ `DSC_PROFILE_W-1:0] s_be_profile,
-    input  wire [    `DSC_WORD_W-1:0] s_be_words,
-    input  wire                       s_be_status_request,
+    input  wire                         s_be_valid,
+    output wire                         s_be_ready,
+    input  wire                         s_be_end,
+    input  wire [     `DSC_INDEX_W-1:0] s_be_index,
+    input  wire [  `DSC_ALLOC_ID_W-1:0] s_be_alloc_id,
+    input  wire [       `DSC_ONU_W-1:0] s_be_onu,
+    input  wire [   `DSC_PROFILE_W-1:0] s_be_profile,
+    input  wire [      `DSC_WORD_W-1:0] s_be_words,
+    input  wire                         s_be_status_request,
+    input  wire [`DSC_WAVELENGTH_W-1:0] s_be_wavelength,
 
     // Numbers written back by released grants
     input wire                      number_write,
@@ -26,16 +27,17 @@ module dsc_packer_lookup #(
     input wire [`DSC_TAG_SUB_W-1:0] number_value,
 
     // List items with their numbers
-    output wire                       m_be_valid,
-    input  wire                       m_be_ready,
-    output wire                       m_be_end,
-    output wire [   `DSC_INDEX_W-1:0] m_be_index,
-    output wire [`DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
-    output wire [     `DSC_ONU_W-1:0] m_be_onu,
-    output wire [ `DSC_PROFILE_W-1:0] m_be_profile,
-    output wire [    `DSC_WORD_W-1:0] m_be_words,
-    output wire                       m_be_status_request,
-    output wire [ `DSC_TAG_SUB_W-1:0] m_be_number
+    output wire                         m_be_valid,
+    input  wire                         m_be_ready,
+    output wire                         m_be_end,
+    output wire [     `DSC_INDEX_W-1:0] m_be_index,
+    output wire [  `DSC_ALLOC_ID_W-1:0] m_be_alloc_id,
+    output wire [       `DSC_ONU_W-1:0] m_be_onu,
+    output wire [   `DSC_PROFILE_W-1:0] m_be_profile,
+    output wire [      `DSC_WORD_W-1:0] m_be_words,
+    output wire                         m_be_status_request,
+    output wire [`DSC_WAVELENGTH_W-1:0] m_be_wavelength,
+    output wire [   `DSC_TAG_SUB_W-1:0] m_be_number
 );
 
   `include "dsc_defs.vh"
@@ -47,7 +49,8 @@ module dsc_packer_lookup #(
   // Each list item reads its entry's fragment number on the way in, from its
   // input register. The FIFO behind keeps room for every item in flight, so
   // an accepted item is never refused.
-  localparam integer BE_ITEM_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1;
+  localparam integer BE_ITEM_W = 1 + INDEX_W + ALLOC_ID_W + ONU_W + PROFILE_W + WORD_W + 1 +
+      WAVELENGTH_W;
   localparam integer BE_W = BE_ITEM_W + TAG_SUB_W;
   localparam [BE_COUNT_W-1:0] BE_CREDITS = BE_DEPTH[BE_COUNT_W-1:0];
 
@@ -104,7 +107,14 @@ module dsc_packer_lookup #(
 
   always @(posedge clk) begin
     lookup1_item_reg <= {
-      s_be_end, s_be_index, s_be_alloc_id, s_be_onu, s_be_profile, s_be_words, s_be_status_request
+      s_be_end,
+      s_be_index,
+      s_be_alloc_id,
+      s_be_onu,
+      s_be_profile,
+      s_be_words,
+      s_be_status_request,
+      s_be_wavelength
     };
     lookup2_item_reg <= lookup1_item_reg;
     lookup2_mark_reg <= fragment_mark_reg[lookup1_index];
@@ -154,7 +164,7 @@ module dsc_packer_lookup #(
   end
 
   assign {m_be_end, m_be_index, m_be_alloc_id, m_be_onu, m_be_profile, m_be_words,
-          m_be_status_request, m_be_number} = be_fifo_data;
+          m_be_status_request, m_be_wavelength, m_be_number} = be_fifo_data;
 
   wire unused_lookup = be_fifo_ready;
 

@@ -6,7 +6,9 @@
 module dsc_packer_pinned #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer STACK_DEPTH = 516,
-    parameter integer CACHE_DEPTH = 4
+    parameter integer CACHE_DEPTH = 4,
+    parameter integer ONUS        = 128,
+    parameter integer WAVELENGTHS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,19 +20,26 @@ module dsc_packer_pinned #(
     input wire [`DSC_QUIET_WINDOWS-1:0] cfg_quiet_enable,
     input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_start,
     input wire [`DSC_QUIET_WINDOWS*`DSC_WORD_W-1:0] cfg_quiet_length,
+    input wire [`DSC_QUIET_WINDOWS*`DSC_WAVELENGTH_W-1:0] cfg_quiet_wavelength,
+    input wire [ONUS-1:0] cfg_onu_moving,
+
+    // Blackout end of each ONU
+    input wire                        pin_hold,
+    input wire [ONUS*`DSC_WORD_W-1:0] blackout_end,
 
     // Pinned items in start-word order
-    input  wire                       s_pin_valid,
-    output wire                       s_pin_ready,
-    input  wire                       s_pin_end,
-    input  wire [`DSC_FH_INDEX_W-1:0] s_pin_index,
-    input  wire [    `DSC_SLOT_W-1:0] s_pin_slot,
-    input  wire [    `DSC_WORD_W-1:0] s_pin_start,
-    input  wire [    `DSC_WORD_W-1:0] s_pin_words,
-    input  wire [    `DSC_WORD_W-1:0] s_pin_cap,
-    input  wire [   `DSC_BYTES_W-1:0] s_pin_bytes,
-    input  wire [     `DSC_ONU_W-1:0] s_pin_onu,
-    input  wire [ `DSC_PROFILE_W-1:0] s_pin_profile,
+    input  wire                         s_pin_valid,
+    output wire                         s_pin_ready,
+    input  wire                         s_pin_end,
+    input  wire [  `DSC_FH_INDEX_W-1:0] s_pin_index,
+    input  wire [      `DSC_SLOT_W-1:0] s_pin_slot,
+    input  wire [      `DSC_WORD_W-1:0] s_pin_start,
+    input  wire [      `DSC_WORD_W-1:0] s_pin_words,
+    input  wire [      `DSC_WORD_W-1:0] s_pin_cap,
+    input  wire [     `DSC_BYTES_W-1:0] s_pin_bytes,
+    input  wire [       `DSC_ONU_W-1:0] s_pin_onu,
+    input  wire [   `DSC_PROFILE_W-1:0] s_pin_profile,
+    input  wire [`DSC_WAVELENGTH_W-1:0] s_pin_wavelength,
 
     // Stack list RAM
     output wire                           stack_read_enable,
@@ -41,11 +50,15 @@ module dsc_packer_pinned #(
     output wire [`DSC_PACKER_STACK_W-1:0] stack_write_data,
 
     // Result
-    output wire                             placed,          // pulse, stack complete in RAM
+    output wire placed,  // pulse, stack complete in RAM
     output wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
-    output wire [          `DSC_WORD_W-1:0] occupied_words,
-    output wire                             carry_done,
-    output wire                             collision,
+    output wire [WAVELENGTHS*$clog2(
+STACK_DEPTH+1
+)-1:0] section_base,  // first item of each wavelength
+    output wire [WAVELENGTHS*`DSC_WORD_W-1:0] occupied_words,
+    output wire carry_done,
+    output wire collision,
+    output wire blackout_drop,
 
     // Spill of each entry to its carry
     output wire                       carry_valid,
@@ -99,9 +112,13 @@ module dsc_packer_pinned #(
   wire [ ITEM_BYTES_W-1:0] incoming_bytes;
   wire [   ITEM_BYTES_W:0] incoming_over;
   wire [ ITEM_BYTES_W+1:0] incoming_round;
+  wire [ WAVELENGTH_W-1:0] next_wavelength;
+  wire                     next_blackout;
 
   dsc_packer_head #(
-      .FH_ALLOCS(FH_ALLOCS)
+      .FH_ALLOCS  (FH_ALLOCS),
+      .ONUS       (ONUS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) head (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -111,6 +128,10 @@ module dsc_packer_pinned #(
       .cfg_quiet_enable    (cfg_quiet_enable),
       .cfg_quiet_start     (cfg_quiet_start),
       .cfg_quiet_length    (cfg_quiet_length),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_moving      (cfg_onu_moving),
+      .pin_hold            (pin_hold),
+      .blackout_end        (blackout_end),
       .s_pin_valid         (s_pin_valid),
       .s_pin_ready         (s_pin_ready),
       .s_pin_end           (s_pin_end),
@@ -122,6 +143,7 @@ module dsc_packer_pinned #(
       .s_pin_bytes         (s_pin_bytes),
       .s_pin_onu           (s_pin_onu),
       .s_pin_profile       (s_pin_profile),
+      .s_pin_wavelength    (s_pin_wavelength),
       .m_head_valid        (next_valid),
       .m_head_ready        (head_load),
       .m_head_end          (next_end),
@@ -130,6 +152,8 @@ module dsc_packer_pinned #(
       .m_head_slot         (next_slot),
       .m_head_onu          (next_onu),
       .m_head_profile      (next_profile),
+      .m_head_wavelength   (next_wavelength),
+      .m_head_blackout     (next_blackout),
       .m_head_start        (next_start),
       .m_head_span_start   (next_span_start),
       .m_head_words        (next_words),
@@ -174,6 +198,8 @@ module dsc_packer_pinned #(
   reg [ITEM_BYTES_W+1:0] head_round_reg;
   reg head_collision_reg;
   reg head_resplit_reg;
+  reg [WAVELENGTH_W-1:0] head_wavelength_reg;
+  reg head_blackout_reg;
 
   wire head_take;
 
@@ -217,6 +243,8 @@ module dsc_packer_pinned #(
       head_slot_reg        <= next_slot;
       head_onu_reg         <= next_onu;
       head_profile_reg     <= next_profile;
+      head_wavelength_reg  <= next_wavelength;
+      head_blackout_reg    <= next_blackout;
       head_start_reg       <= next_start;
       head_span_start_reg  <= next_span_start;
       head_words_reg       <= next_words;
@@ -268,6 +296,11 @@ module dsc_packer_pinned #(
   wire [PROFILE_W-1:0] top_profile = top_item[ITEM_PROFILE_LSB+:PROFILE_W];
   wire [WORD_W-1:0] top_words = top_item[ITEM_WORDS_LSB+:WORD_W];
   wire [ITEM_BYTES_W-1:0] top_bytes = top_item[ITEM_BYTES_LSB+:ITEM_BYTES_W];
+  wire [WAVELENGTH_W-1:0] top_wavelength = top_item[ITEM_WAVELENGTH_LSB+:WAVELENGTH_W];
+
+  // An item of an earlier wavelength is no top for the head, which starts a
+  // timeline of its own.
+  wire top_same = top_valid & (top_wavelength == head_wavelength_reg);
 
   // ENGINE DECISIONS
   // a is the first word of the head's span with its overhead. Inside the
@@ -282,9 +315,10 @@ module dsc_packer_pinned #(
   // With a spill the re-split gives words unless the cap is 0, so the skip is
   // known before the re-split.
   wire head_skip = ~head_quiet_reg & (head_spill_hit ? head_no_cap : head_no_words);
-  wire run_join = ~head_quiet_reg & top_valid & ~top_quiet & (top_onu == head_onu_reg) &
+  wire run_join = ~head_quiet_reg & top_same & ~top_quiet & (top_onu == head_onu_reg) &
       (top_end == head_start_reg);
-  wire run_collide = top_valid & ~run_join & (top_end > head_span_start_reg);
+  wire run_collide = top_same & ~run_join & (top_end > head_span_start_reg);
+  wire head_blacked_out = ~head_quiet_reg & head_blackout_reg;
   wire run_higher = top_quiet | (~head_quiet_reg & (top_index <= head_index_reg));
 
   // Loop terms against a chosen stack item: the top, or the one below it when
@@ -308,6 +342,7 @@ module dsc_packer_pinned #(
       .rst_n             (rst_n),
       .head_quiet        (head_quiet_reg),
       .head_index        (head_index_reg),
+      .head_wavelength   (head_wavelength_reg),
       .head_span_start   (head_span_start_reg),
       .top_valid         (top_valid),
       .top_item          (top_item),
@@ -342,6 +377,7 @@ module dsc_packer_pinned #(
   localparam [2:0] ACT_PUSH = 3'd3;
   localparam [2:0] ACT_CUT_PUSH = 3'd4;
   localparam [2:0] ACT_POP = 3'd5;
+  localparam [2:0] ACT_BLACKOUT = 3'd6;
 
   reg [2:0] action;
   reg action_join;  // the push joins the top's burst
@@ -352,6 +388,7 @@ module dsc_packer_pinned #(
   reg flag_top;
   reg take_head;
   reg collide_event;
+  reg blackout_event;
   reg spill_add;
   reg [FH_INDEX_W-1:0] spill_add_index;
   reg [ITEM_BYTES_W-1:0] spill_add_bytes;
@@ -378,6 +415,7 @@ module dsc_packer_pinned #(
     flag_top           = 1'b0;
     take_head          = 1'b0;
     collide_event      = 1'b0;
+    blackout_event     = 1'b0;
     spill_add          = 1'b0;
     spill_add_index    = head_index_reg;
     spill_add_bytes    = head_bytes_reg;
@@ -405,6 +443,8 @@ module dsc_packer_pinned #(
           state_next = ST_DRAIN;
         end else if (head_item && head_skip) begin
           action = ACT_SKIP;
+        end else if (head_item && head_blacked_out) begin
+          action = ACT_BLACKOUT;
         end else if (head_item && !top_missing) begin
           if (run_collide && run_higher) begin
             // Dropped at once. The bytes go to the spill, which is what the
@@ -489,6 +529,13 @@ module dsc_packer_pinned #(
         spill_add     = ~head_quiet_reg;
       end
 
+      // Not placed: every byte waits in the spill, and nothing is cut or flagged.
+      ACT_BLACKOUT: begin
+        take_head      = 1'b1;
+        blackout_event = 1'b1;
+        spill_add      = 1'b1;
+      end
+
       ACT_PUSH: begin
         push            = 1'b1;
         push_first      = ~action_join & ~head_quiet_reg;
@@ -554,6 +601,7 @@ module dsc_packer_pinned #(
     push_item[ITEM_START_LSB+:WORD_W]              = head_start_reg;
     push_item[ITEM_WORDS_LSB+:WORD_W]              = push_words;
     push_item[ITEM_BYTES_LSB+:ITEM_BYTES_W]        = push_bytes;
+    push_item[ITEM_WAVELENGTH_LSB+:WAVELENGTH_W]   = head_wavelength_reg;
     push_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W] = push_bytes_fixed;
 
     // Top after a cut or a flag. The cut keeps
@@ -652,33 +700,39 @@ module dsc_packer_pinned #(
       (top_first ? top_overhead : {OVERHEAD_W{1'b0}}) :
       (push_first ? head_overhead_reg : {OVERHEAD_W{1'b0}});
 
-  dsc_packer_occupancy occupancy (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start),
-      .event_valid   (occupancy_event),
-      .event_pop     (occupancy_kind == OCC_POP),
-      .event_cut     (occupancy_kind == OCC_CUT_PUSH),
-      .event_words   ((occupancy_kind == OCC_POP) ? top_words : push_words),
-      .event_overhead(event_overhead),
-      .new_end       (push_end_word),
-      .old_end       (top_end),
-      .occupied_words(occupied_words),
-      .idle          (occupancy_idle)
+  dsc_packer_occupancy #(
+      .WAVELENGTHS(WAVELENGTHS)
+  ) occupancy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .event_valid     (occupancy_event),
+      .event_pop       (occupancy_kind == OCC_POP),
+      .event_cut       (occupancy_kind == OCC_CUT_PUSH),
+      .event_wavelength(head_wavelength_reg),
+      .event_words     ((occupancy_kind == OCC_POP) ? top_words : push_words),
+      .event_overhead  (event_overhead),
+      .new_end         (push_end_word),
+      .old_end         (top_end),
+      .occupied_words  (occupied_words),
+      .idle            (occupancy_idle)
   );
 
   // RESULTS
   reg              placed_reg;
   reg              collision_reg;
+  reg              blackout_reg;
   reg [SIZE_W-1:0] stack_size_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       placed_reg    <= 1'b0;
       collision_reg <= 1'b0;
+      blackout_reg  <= 1'b0;
     end else begin
       placed_reg    <= finish_placement;
       collision_reg <= collide_event;
+      blackout_reg  <= blackout_event;
     end
   end
 
@@ -688,10 +742,52 @@ module dsc_packer_pinned #(
     end
   end
 
-  assign placed     = placed_reg;
-  assign stack_size = stack_size_reg;
-  assign carry_done = state_reg == ST_DONE;
-  assign collision  = collision_reg;
+  assign placed        = placed_reg;
+  assign stack_size    = stack_size_reg;
+  assign carry_done    = state_reg == ST_DONE;
+  assign collision     = collision_reg;
+  assign blackout_drop = blackout_reg;
+
+  // SECTIONS
+  // Items of one wavelength are contiguous on the stack, and a pop only
+  // takes an item of the head's wavelength, so a count per wavelength gives
+  // where each section begins.
+  reg [SIZE_W-1:0] section_count_reg[0:WAVELENGTHS-1];
+  reg [WAVELENGTHS*SIZE_W-1:0] section_start;
+  reg [SIZE_W-1:0] section_sum;
+  integer wavelength;
+
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      if (!rst_n || start) begin
+        section_count_reg[wavelength] <= {SIZE_W{1'b0}};
+      end else if (head_wavelength_reg == wavelength[WAVELENGTH_W-1:0]) begin
+        if (push) begin
+          section_count_reg[wavelength] <= section_count_reg[wavelength] + 1'b1;
+        end else if (pop) begin
+          section_count_reg[wavelength] <= section_count_reg[wavelength] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @* begin
+    section_sum = {SIZE_W{1'b0}};
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      section_start[wavelength*SIZE_W+:SIZE_W] = section_sum;
+      section_sum = section_sum + section_count_reg[wavelength];
+    end
+  end
+
+  reg [WAVELENGTHS*SIZE_W-1:0] section_base_reg;
+
+  always @(posedge clk) begin
+    if (finish_placement) begin
+      section_base_reg <= section_start;
+    end
+  end
+
+  assign section_base = section_base_reg;
 
   wire unused_pinned = ^{
     split_total[BYTES_W:ITEM_BYTES_W],

@@ -8,9 +8,10 @@ module dsc_packer_terms (
     input wire rst_n,
 
     // Head
-    input wire                       head_quiet,
-    input wire [`DSC_FH_INDEX_W-1:0] head_index,
-    input wire [    `DSC_WORD_W-1:0] head_span_start, // a
+    input wire                         head_quiet,
+    input wire [  `DSC_FH_INDEX_W-1:0] head_index,
+    input wire [`DSC_WAVELENGTH_W-1:0] head_wavelength,
+    input wire [      `DSC_WORD_W-1:0] head_span_start,  // a
 
     // Top two stack items
     input wire                                 top_valid,
@@ -61,6 +62,7 @@ module dsc_packer_terms (
       top_fixed_start;
   wire probe_valid = loop_from_second ? second_valid : top_valid;
   wire [FH_INDEX_W-1:0] probe_index = probe_item[ITEM_INDEX_LSB+:FH_INDEX_W];
+  wire probe_same = probe_item[ITEM_WAVELENGTH_LSB+:WAVELENGTH_W] == head_wavelength;
   wire [WORD_W-1:0] probe_start = probe_item[ITEM_START_LSB+:WORD_W];
   wire [BYTES_FIXED_W-1:0] probe_bytes_fixed = probe_item[ITEM_BYTES_FIXED_LSB+:BYTES_FIXED_W];
   wire [WORD_W:0] probe_diff = {1'b0, head_span_start} - {1'b0, probe_start};
@@ -88,7 +90,7 @@ module dsc_packer_terms (
 
   always @(posedge clk) begin
     if (loop_load) begin
-      loop_collide_reg <= probe_valid & (probe_end > head_span_start);
+      loop_collide_reg <= probe_valid & probe_same & (probe_end > head_span_start);
       loop_higher_reg <= probe_item[ITEM_QUIET] | (~head_quiet & (probe_index <= head_index));
       loop_keep_reg <= ~probe_diff[WORD_W] & (probe_diff[WORD_W-1:0] != {WORD_W{1'b0}});
       loop_words_reg <= probe_diff[WORD_W-1:0];

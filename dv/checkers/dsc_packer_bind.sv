@@ -1,13 +1,21 @@
 bind dsc_packer dsc_packer_checker #(
     .MAX_RECORDS(MAX_RECORDS),
     .STACK_DEPTH(STACK_DEPTH),
-    .CACHE_DEPTH(CACHE_DEPTH)
+    .CACHE_DEPTH(CACHE_DEPTH),
+    .WAVELENGTHS(WAVELENGTHS),
+    .ONUS       (ONUS)
 ) packer_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .build_start        (build_start),
     .build_done         (build_done),
     .dba_start          (dba_start),
+    .build_frame        (build_frame),
+    .cfg_onu_moving     (cfg_onu_moving),
+    .blackout_end       (blackout.blackout_end),
+    .pin_hold           (blackout.pin_hold),
+    .blackout_drop      (pinned.blackout_event),
+    .head_onu           (pinned.head_onu_reg),
     .cfg_frame_length   (cfg_frame_length),
     .cfg_profile_overhead(cfg_profile_overhead),
     .s_pin_valid        (s_pin_valid),
@@ -20,6 +28,7 @@ bind dsc_packer dsc_packer_checker #(
     .s_pin_cap          (s_pin_cap),
     .s_pin_bytes        (s_pin_bytes),
     .s_pin_profile      (s_pin_profile),
+    .s_pin_wavelength   (s_pin_wavelength),
     .s_be_valid         (s_be_valid),
     .s_be_ready         (s_be_ready),
     .s_be_end           (s_be_end),
@@ -46,6 +55,7 @@ bind dsc_packer dsc_packer_checker #(
     .stack_write_enable (stack_write_enable),
     .stack_write_address(10'(stack_write_address)),
     .top_item           (pinned.cache.cache_item_reg[0]),
+    .second_item        (pinned.cache.cache_item_reg[1]),
     .top_end            (pinned.cache.cache_end_reg[0]),
     .second_end         (pinned.cache.cache_end_reg[1]),
     .fill_abandon       (fill.finish_entry && fill.state_reg == 3'd2 && fill.grant_valid_reg &&

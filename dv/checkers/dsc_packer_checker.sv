@@ -1,5 +1,6 @@
 // Handshake, stack and record-list checks for dsc_packer.
 `include "dsc_widths.vh"
+`include "dsc_packer_widths.vh"
 
 module dsc_packer_checker #(
     parameter int MAX_RECORDS = 1024,
@@ -8,13 +9,21 @@ module dsc_packer_checker #(
     parameter int PINNED_STATE_W = 4,
     parameter int CACHE_COUNT_W = 3,
     parameter int STACK_ADDRESS_W = 10,
-    parameter int STACK_W = 92
+    parameter int STACK_W = `DSC_PACKER_STACK_W,
+    parameter int WAVELENGTHS = 4,
+    parameter int ONUS = 128
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     build_start,
     input logic                                     build_done,
     input logic                                     dba_start,
+    input logic [                 `DSC_FRAME_W-1:0] build_frame,
+    input logic [                        ONUS-1:0] cfg_onu_moving,
+    input logic [              ONUS*`DSC_WORD_W-1:0] blackout_end,
+    input logic                                     pin_hold,
+    input logic                                     blackout_drop,
+    input logic [                   `DSC_ONU_W-1:0] head_onu,
     input logic [                  `DSC_WORD_W-1:0] cfg_frame_length,
     input logic [`DSC_PROFILES*`DSC_OVERHEAD_W-1:0] cfg_profile_overhead,
     input logic                                     s_pin_valid,
@@ -27,6 +36,7 @@ module dsc_packer_checker #(
     input logic [                  `DSC_WORD_W-1:0] s_pin_cap,
     input logic [                 `DSC_BYTES_W-1:0] s_pin_bytes,
     input logic [               `DSC_PROFILE_W-1:0] s_pin_profile,
+    input logic [            `DSC_WAVELENGTH_W-1:0] s_pin_wavelength,
     input logic                                     s_be_valid,
     input logic                                     s_be_ready,
     input logic                                     s_be_end,
@@ -53,6 +63,7 @@ module dsc_packer_checker #(
     input logic                                     stack_write_enable,
     input logic [              STACK_ADDRESS_W-1:0] stack_write_address,
     input logic [                      STACK_W-1:0] top_item,
+    input logic [                      STACK_W-1:0] second_item,
     input logic [                  `DSC_WORD_W-1:0] top_end,
     input logic [                  `DSC_WORD_W-1:0] second_end,
     // Fill internals
@@ -92,23 +103,34 @@ module dsc_packer_checker #(
   // PINNED ITEM CONTRACT
   // The splitter's cap and the commit checks keep every span in the frame.
   logic        pin_open_reg;
-  logic [15:0] pin_start_reg;
+  logic [17:0] pin_key_reg;
   logic [ 4:0] pin_index_reg;
+
+  wire  [17:0] pin_key = {s_pin_wavelength, s_pin_start};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pin_open_reg <= 1'b0;
     end else if (pin_take) begin
       pin_open_reg  <= ~s_pin_end;
-      pin_start_reg <= s_pin_start;
+      pin_key_reg   <= pin_key;
       pin_index_reg <= s_pin_index;
     end
   end
 
   assert_pin_order :
-  assert property (pin_take && !s_pin_end && pin_open_reg |-> s_pin_start > pin_start_reg ||
-      (s_pin_start == pin_start_reg && s_pin_index > pin_index_reg))
-  else $error("pinned item at %0d out of start order", s_pin_start);
+  assert property (pin_take && !s_pin_end && pin_open_reg |-> pin_key > pin_key_reg ||
+      (pin_key == pin_key_reg && s_pin_index > pin_index_reg))
+  else $error("pinned item at %0d on wavelength %0d out of order", s_pin_start, s_pin_wavelength);
+
+  assert_pin_in_range :
+  assert property (pin_take && !s_pin_end |-> s_pin_wavelength < WAVELENGTHS)
+  else $error("pinned item on wavelength %0d", s_pin_wavelength);
+
+  // Items are held while the blackout ends are worked out.
+  assert_pin_hold :
+  assert property (pin_hold |-> !s_pin_ready)
+  else $error("pinned item taken before the blackout ends are final");
 
   assert_pin_in_frame :
   assert property (pin_take && !s_pin_end |-> s_pin_start >= {6'd0, pin_overhead} &&
@@ -149,9 +171,11 @@ module dsc_packer_checker #(
   else $error("second dba_start in one build");
 
   // RECORD LIST
-  // Spans apart, overhead included, inside the frame, and a grant without
-  // FIRST continues the burst of the record before it.
+  // Within a wavelength: spans apart, overhead included, inside the frame,
+  // and a grant without FIRST continues the burst of the record before it.
+  // The wavelengths follow one another from build_frame mod WAVELENGTHS.
   logic        list_open_reg;
+  logic [ 1:0] list_rank_reg;
   logic [15:0] list_end_reg;
   logic        list_grant_reg;
   logic [ 7:0] list_onu_reg;
@@ -164,6 +188,10 @@ module dsc_packer_checker #(
   wire  [ 1:0] record_profile = record_write_data[47:46];
   wire  [ 9:0] record_overhead = record_flags[1] ? cfg_profile_overhead[record_profile*10+:10] : 10'd0;
   wire         record_grant = ~record_flags[3];
+  wire  [ 1:0] record_wavelength = record_write_data[17:16];
+  wire  [ 1:0] first_wavelength = build_frame[1:0] & 2'(WAVELENGTHS - 1);
+  wire  [ 1:0] record_rank = (record_wavelength - first_wavelength) & 2'(WAVELENGTHS - 1);
+  wire         record_same = list_open_reg && record_rank == list_rank_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n || build_start) begin
@@ -171,6 +199,7 @@ module dsc_packer_checker #(
       list_count_reg <= '0;
     end else if (record_write_valid) begin
       list_open_reg  <= 1'b1;
+      list_rank_reg  <= record_rank;
       list_end_reg   <= record_start + record_size;
       list_grant_reg <= record_grant;
       list_onu_reg   <= record_onu;
@@ -180,8 +209,15 @@ module dsc_packer_checker #(
 
   assert_record_apart :
   assert property (record_write_valid |-> {6'd0, record_overhead} <= record_start &&
-      (!list_open_reg || record_start - {6'd0, record_overhead} >= list_end_reg))
-  else $error("record at %0d overlaps the span before it", record_start);
+      (!record_same || record_start - {6'd0, record_overhead} >= list_end_reg))
+  else $error("record at %0d overlaps the span before it on wavelength %0d", record_start,
+              record_wavelength);
+
+  assert_group_order :
+  assert property (record_write_valid |-> record_wavelength < WAVELENGTHS &&
+      (!list_open_reg || record_rank >= list_rank_reg))
+  else $error("record on wavelength %0d after the group of wavelength rank %0d", record_wavelength,
+              list_rank_reg);
 
   assert_record_in_frame :
   assert property (record_write_valid |-> record_size != 0 &&
@@ -190,7 +226,7 @@ module dsc_packer_checker #(
 
   assert_burst_continues :
   assert property (record_write_valid && record_grant && !record_flags[1] |->
-      list_open_reg && list_grant_reg && list_onu_reg == record_onu && list_end_reg == record_start)
+      record_same && list_grant_reg && list_onu_reg == record_onu && list_end_reg == record_start)
   else $error("record at %0d joins no burst", record_start);
 
   // PINNED START
@@ -226,6 +262,22 @@ module dsc_packer_checker #(
   assert property (record_write_valid |-> record_write_pinned == (record_flags[0] | record_flags[3]))
   else $error("pinned mark disagrees with the flags");
 
+  // BLACKOUT
+  // A pinned record of a moving ONU keeps its overhead out of the blackout,
+  // and only a moving ONU's item is dropped for one.
+  wire [15:0] record_blackout = (record_onu < ONUS) ? blackout_end[record_onu*16+:16] : 16'd0;
+  wire [9:0] record_profile_overhead = cfg_profile_overhead[record_profile*10+:10];
+
+  assert_blackout_kept :
+  assert property (record_write_valid && record_flags[0] && record_onu < ONUS &&
+      cfg_onu_moving[record_onu] |-> record_start - {6'd0, record_profile_overhead} >= record_blackout)
+  else $error("pinned record of moving ONU %0d at %0d inside its blackout to %0d", record_onu,
+              record_start, record_blackout);
+
+  assert_blackout_drop_moving :
+  assert property (blackout_drop |-> head_onu < ONUS && cfg_onu_moving[head_onu])
+  else $error("blackout drop of ONU %0d, which does not move", head_onu);
+
   assert_record_count :
   assert property (record_write_valid |-> list_count_reg < MAX_RECORDS)
   else $error("more than %0d records", MAX_RECORDS);
@@ -235,8 +287,11 @@ module dsc_packer_checker #(
   assert property ({7'd0, cache_count} + base <= STACK_DEPTH && cache_count <= CACHE_DEPTH)
   else $error("stack past its depth");
 
+  wire top_wavelength_same = top_item[73:72] == second_item[73:72];
+
   assert_stack_ordered :
-  assert property (cache_count >= 2 |-> second_end <= top_span_start && top_span_start <= top_end)
+  assert property (cache_count >= 2 |-> (!top_wavelength_same || second_end <= top_span_start) &&
+      top_span_start <= top_end && second_item[73:72] <= top_item[73:72])
   else $error("top of stack overlaps the item below");
 
   assert_ram_ports_apart :

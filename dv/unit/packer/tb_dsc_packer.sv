@@ -6,6 +6,8 @@ module tb_dsc_packer;
   parameter int MAX_RECORDS = 1024;
   parameter int RANDOM_FRAMES = 60;
   parameter int CACHE_DEPTH = 4;
+  parameter int WAVELENGTHS = 4;
+  parameter int ONUS = 128;
 
   localparam int PROFILES = 4;
   localparam int QUIET = 4;
@@ -17,6 +19,12 @@ module tb_dsc_packer;
   localparam int F_STATUS = 2;
   localparam int F_QUIET = 3;
   localparam int F_COLLISION = 5;
+  localparam int EV_COLLISION = 14;
+  localparam int EV_RECORD_CAP = 16;
+  localparam int EV_BLACKOUT_DROP = 23;
+  localparam int SOURCE_BUILD = 0;
+  localparam int SOURCE_REPEAT = 1;
+  localparam int SOURCE_EMPTY = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,6 +41,10 @@ module tb_dsc_packer;
   int unsigned quiet_start[QUIET];
   int unsigned quiet_length[QUIET];
   int unsigned quiet_alloc_id[QUIET];
+  int unsigned quiet_wavelength[QUIET];
+  int unsigned onu_wavelength[256];
+  bit onu_moving[ONUS];
+  int unsigned tune_need[ONUS];
 
   // Entries that the pinned items are split from
   bit entry_enable[FH_ALLOCS];
@@ -52,6 +64,9 @@ module tb_dsc_packer;
   logic [63:0] cfg_quiet_start;
   logic [63:0] cfg_quiet_length;
   logic [55:0] cfg_quiet_alloc_id;
+  logic [7:0] cfg_quiet_wavelength;
+  logic [ONUS-1:0] cfg_onu_moving;
+  logic [ONUS*16-1:0] cfg_onu_tune_need;
 
   always_comb begin
     cfg_frame_length = frame_length[15:0];
@@ -66,6 +81,11 @@ module tb_dsc_packer;
       cfg_quiet_start[q*16+:16] = quiet_start[q][15:0];
       cfg_quiet_length[q*16+:16] = quiet_length[q][15:0];
       cfg_quiet_alloc_id[q*14+:14] = quiet_alloc_id[q][13:0];
+      cfg_quiet_wavelength[q*2+:2] = quiet_wavelength[q][1:0];
+    end
+    for (int o = 0; o < ONUS; o++) begin
+      cfg_onu_moving[o] = onu_moving[o];
+      cfg_onu_tune_need[o*16+:16] = tune_need[o][15:0];
     end
   end
 
@@ -85,11 +105,12 @@ module tb_dsc_packer;
   logic [31:0] s_pin_bytes = '0;
   logic [7:0] s_pin_onu = '0;
   logic [1:0] s_pin_profile = '0;
+  logic [1:0] s_pin_wavelength = '0;
   logic carry_valid;
   logic [4:0] carry_index;
   logic [31:0] carry_bytes;
   logic dba_start;
-  logic [31:0] dba_capacity;
+  logic [WAVELENGTHS*32-1:0] dba_capacity;
   logic s_be_valid = 1'b0;
   logic s_be_ready;
   logic s_be_end = 1'b0;
@@ -99,6 +120,7 @@ module tb_dsc_packer;
   logic [1:0] s_be_profile = '0;
   logic [15:0] s_be_words = '0;
   logic s_be_status_request = 1'b0;
+  logic [1:0] s_be_wavelength = '0;
   logic unplaced_valid;
   logic [8:0] unplaced_index;
   logic [15:0] unplaced_words;
@@ -112,13 +134,21 @@ module tb_dsc_packer;
   logic record_write_valid;
   logic [127:0] record_write_data;
   logic record_write_pinned;
-  logic [22:0] event_packer;
+  logic list_choice_valid = 1'b0;
+  logic [31:0] list_choice_frame = '0;
+  logic [1:0] list_choice_source = '0;
+  logic [WAVELENGTHS*32-1:0] load_pinned;
+  logic [WAVELENGTHS*32-1:0] load_be;
+  logic [WAVELENGTHS*32-1:0] load_idle;
+  logic [23:0] event_packer;
 
   dsc_packer #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_RECORDS(MAX_RECORDS),
       .MAX_SPLITS (MAX_SPLITS),
-      .CACHE_DEPTH(CACHE_DEPTH)
+      .CACHE_DEPTH(CACHE_DEPTH),
+      .ONUS       (ONUS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -135,6 +165,9 @@ module tb_dsc_packer;
       .cfg_quiet_start(cfg_quiet_start),
       .cfg_quiet_length(cfg_quiet_length),
       .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_moving(cfg_onu_moving),
+      .cfg_onu_tune_need(cfg_onu_tune_need),
       .s_pin_valid(s_pin_valid),
       .s_pin_ready(s_pin_ready),
       .s_pin_end(s_pin_end),
@@ -146,6 +179,7 @@ module tb_dsc_packer;
       .s_pin_bytes(s_pin_bytes),
       .s_pin_onu(s_pin_onu),
       .s_pin_profile(s_pin_profile),
+      .s_pin_wavelength(s_pin_wavelength),
       .carry_valid(carry_valid),
       .carry_index(carry_index),
       .carry_bytes(carry_bytes),
@@ -160,6 +194,7 @@ module tb_dsc_packer;
       .s_be_profile(s_be_profile),
       .s_be_words(s_be_words),
       .s_be_status_request(s_be_status_request),
+      .s_be_wavelength(s_be_wavelength),
       .unplaced_valid(unplaced_valid),
       .unplaced_index(unplaced_index),
       .unplaced_words(unplaced_words),
@@ -173,6 +208,12 @@ module tb_dsc_packer;
       .record_write_valid(record_write_valid),
       .record_write_data(record_write_data),
       .record_write_pinned(record_write_pinned),
+      .list_choice_valid(list_choice_valid),
+      .list_choice_frame(list_choice_frame),
+      .list_choice_source(list_choice_source),
+      .load_pinned(load_pinned),
+      .load_be(load_be),
+      .load_idle(load_idle),
       .event_packer(event_packer)
   );
 
@@ -211,7 +252,11 @@ module tb_dsc_packer;
   tagged_t expected_unplaced[$];
   int expected_collisions;
   int expected_caps;
-  int expected_capacity;
+  int expected_blackouts;
+  longint expected_capacity[4];
+  longint expected_load_pinned[4];
+  longint expected_load_be[4];
+  longint expected_load_idle[4];
 
   record_t got_records[$];
   tagged_t got_scheduled[$];
@@ -220,9 +265,11 @@ module tb_dsc_packer;
   tagged_t got_unplaced[$];
   int got_collisions;
   int got_caps;
-  int got_capacity;
+  int got_blackouts;
+  longint got_capacity[4];
   int got_dba_starts;
   int got_build_dones;
+  int got_pins_taken;
 
   int errors = 0;
   int cycle = 0;
@@ -230,6 +277,8 @@ module tb_dsc_packer;
   int records_checked = 0;
   int total_collisions = 0;
   int total_caps = 0;
+  int total_blackouts = 0;
+  int total_moving_frames = 0;
   int pin_gap_percent = 0;
   int be_gap_percent = 0;
   bit abort_sources = 1'b0;
@@ -237,9 +286,51 @@ module tb_dsc_packer;
   int dba_start_cycle;
   int build_done_cycle;
 
-  // Pinned items come from entries the way the splitter makes them.
+  // BLACKOUT
+  // The list chosen for the frame before, as the testbench plays the
+  // emitter: its source, and whether the choice is sent before the build
+  // starts or that many cycles after it.
+  int choice_source = SOURCE_BUILD;
+  int choice_delay = 0;
+  bit previous_valid = 1'b0;
+  int unsigned previous_length;
+  record_t previous_records[$];
+  int unsigned previous_blackout[ONUS];
+  int unsigned blackout[ONUS];
+
+  function automatic int unsigned wavelength_of(int unsigned onu);
+    return onu_wavelength[onu[7:0]] % WAVELENGTHS;
+  endfunction
+
+  // B = max(0, need - D), with D = FL(X) - END(o) of the list chosen for X.
+  function automatic void blackout_ends();
+    for (int o = 0; o < ONUS; o++) begin
+      longint end_word = 0;
+      longint distance;
+      blackout[o] = 0;
+      if (!onu_moving[o]) continue;
+      case (choice_source)
+        SOURCE_BUILD: begin
+          end_word = previous_blackout[o];
+          foreach (previous_records[k]) begin
+            logic [127:0] r = previous_records[k].data;
+            if (!r[56+F_QUIET] && r[55:48] == o && r[95:80] + r[79:64] > end_word)
+              end_word = r[95:80] + r[79:64];
+          end
+        end
+        SOURCE_REPEAT: end_word = previous_length;
+        default: end_word = (choice_delay == 0) ? previous_blackout[o] : 0;
+      endcase
+      distance = longint'(previous_length) - end_word;
+      if (longint'(tune_need[o]) > distance) blackout[o] = tune_need[o] - distance;
+    end
+  endfunction
+
+  // Pinned items come from entries the way the splitter makes them, ordered
+  // by wavelength, start word and index.
   function automatic void split_entries();
     pin_t items[$];
+    pin_t by_start[$];
     pins.delete();
     for (int i = 0; i < FH_ALLOCS; i++) begin
       longint row[$];
@@ -249,7 +340,21 @@ module tb_dsc_packer;
                         overhead[entry_profile[i]], entry_onu[i], entry_profile[i], frame_length,
                         row, items));
     end
-    foreach (items[k]) insert_by_start(pins, items[k]);
+    foreach (items[k]) insert_by_start(by_start, items[k]);
+    for (int w = 0; w < WAVELENGTHS; w++) begin
+      foreach (by_start[k]) if (wavelength_of(by_start[k].onu) == w) pins.push_back(by_start[k]);
+    end
+  endfunction
+
+  // The list comes grouped by wavelength in the frame's group order, each
+  // group in the order its grants were made.
+  function automatic void group_grants(int unsigned frame);
+    grant_t grouped[$];
+    for (int k = 0; k < WAVELENGTHS; k++) begin
+      int unsigned w = (frame + k) % WAVELENGTHS;
+      foreach (grants[m]) if (wavelength_of(grants[m].onu) == w) grouped.push_back(grants[m]);
+    end
+    grants = grouped;
   endfunction
 
   // MODEL: PINNED PLACEMENT AND FILL
@@ -270,7 +375,8 @@ module tb_dsc_packer;
   function automatic logic [127:0] make_record(int unsigned frame, int unsigned start,
                                                int unsigned size, logic [7:0] flags,
                                                int unsigned onu, int unsigned profile,
-                                               int unsigned alloc, int unsigned tag);
+                                               int unsigned alloc, int unsigned tag,
+                                               int unsigned wavelength);
     logic [127:0] r = '0;
     r[127:96] = frame;
     r[95:80] = start[15:0];
@@ -279,6 +385,7 @@ module tb_dsc_packer;
     r[55:48] = onu[7:0];
     r[47:46] = profile[1:0];
     r[45:32] = alloc[13:0];
+    r[17:16] = wavelength[1:0];
     r[15:0] = tag[15:0];
     return r;
   endfunction
@@ -305,70 +412,70 @@ module tb_dsc_packer;
     end
   endfunction
 
-  function automatic void model_frame(int unsigned frame);
-    placed_t stack[$];
-    longint spill[FH_ALLOCS];
+  // Each wavelength keeps a stack of its own, so an item meets only the
+  // items of its wavelength.
+  function automatic void place_pinned(ref placed_t stacks[4][$], ref longint spill[FH_ALLOCS]);
+    int windows[$];
     int quiet_next = 0;
     int pin_next = 0;
-    int gap_start[$];
-    int gap_end[$];
-    record_t fragment_list[$];
-    int fragment_gap[$];
-    int gap;
-    int position;
-    int gap_limit;
-    bit before_grant;
-    int unsigned before_onu;
-    bit stop;
-    int budget;
-    int fragment_total;
-    int fragment_number[512];
-    int occupied;
 
-    expected_records.delete();
-    expected_scheduled.delete();
-    expected_carries.delete();
-    expected_placed.delete();
-    expected_unplaced.delete();
-    expected_collisions = 0;
-    expected_caps = 0;
-    foreach (spill[i]) spill[i] = 0;
+    // Enabled windows by wavelength, start and index
+    for (int w = 0; w < WAVELENGTHS; w++) begin
+      for (int q = 0; q < QUIET; q++) begin
+        int position;
+        if (!quiet_enable[q] || quiet_wavelength[q] % WAVELENGTHS != w) continue;
+        position = windows.size();
+        while (position > 0 && quiet_wavelength[windows[position-1]] % WAVELENGTHS == w &&
+               quiet_start[windows[position-1]] > quiet_start[q])
+          position--;
+        windows.insert(position, q);
+      end
+    end
 
-    while (1) begin
+    while (quiet_next < windows.size() || pin_next < pins.size()) begin
       bit take_quiet;
-      while (quiet_next < QUIET && !quiet_enable[quiet_next]) quiet_next++;
-      if (quiet_next >= QUIET && pin_next >= pins.size()) break;
-      take_quiet = (quiet_next < QUIET) &&
-          (pin_next >= pins.size() || quiet_start[quiet_next] <= pins[pin_next].start);
+      if (quiet_next >= windows.size()) begin
+        take_quiet = 1'b0;
+      end else if (pin_next >= pins.size()) begin
+        take_quiet = 1'b1;
+      end else begin
+        int q = windows[quiet_next];
+        longint quiet_key = (quiet_wavelength[q] % WAVELENGTHS) * 65536 + quiet_start[q];
+        longint pin_key = wavelength_of(pins[pin_next].onu) * 65536 + pins[pin_next].start;
+        take_quiet = quiet_key <= pin_key;
+      end
       if (take_quiet) begin
+        int q_index = windows[quiet_next];
+        int w = quiet_wavelength[q_index] % WAVELENGTHS;
         placed_t q;
-        int a = quiet_start[quiet_next];
+        int a = quiet_start[q_index];
         q.quiet = 1'b1;
-        q.index = quiet_next;
+        q.index = q_index;
         q.slot = 0;
         q.onu = 255;
         q.profile = 0;
         q.start = a;
-        q.words = quiet_length[quiet_next];
+        q.words = quiet_length[q_index];
         q.bytes = 0;
         q.first = 1'b0;
         q.collision = 1'b0;
         q.span_start = a;
-        while (stack.size() != 0 && end_of(stack[$]) > a) begin
+        while (stacks[w].size() != 0 && end_of(stacks[w][$]) > a) begin
           expected_collisions++;
           q.collision = 1'b1;
-          if (stack[$].quiet) begin
+          if (stacks[w][$].quiet) begin
             // Overlapping windows are refused at commit; the older one stays.
             q.words = 0;
             break;
           end else begin
-            cut_top(stack, spill, a);
+            cut_top(stacks[w], spill, a);
           end
         end
-        if (q.words != 0) stack.push_back(q);
+        if (q.words != 0) stacks[w].push_back(q);
         quiet_next++;
       end else begin
         pin_t p = pins[pin_next];
+        int w = wavelength_of(p.onu);
         placed_t g;
         int a;
         bit dropped = 1'b0;
@@ -391,8 +498,13 @@ module tb_dsc_packer;
           spill[p.index] = b - g.bytes;
         end
         if (g.words == 0) continue;
-        if (stack.size() != 0 && !stack[$].quiet && stack[$].onu == g.onu &&
-            end_of(stack[$]) == g.start) begin
+        if (p.onu < ONUS && onu_moving[p.onu] && g.start - oh < int'(blackout[p.onu])) begin
+          spill[g.index] += g.bytes;
+          expected_blackouts++;
+          continue;
+        end
+        if (stacks[w].size() != 0 && !stacks[w][$].quiet && stacks[w][$].onu == g.onu &&
+            end_of(stacks[w][$]) == g.start) begin
           a = g.start;
           g.first = 1'b0;
         end else begin
@@ -400,141 +512,191 @@ module tb_dsc_packer;
           g.first = 1'b1;
         end
         g.span_start = a;
-        while (stack.size() != 0 && end_of(stack[$]) > a) begin
+        while (stacks[w].size() != 0 && end_of(stacks[w][$]) > a) begin
           expected_collisions++;
-          if (stack[$].quiet || stack[$].index <= g.index) begin
+          if (stacks[w][$].quiet || stacks[w][$].index <= g.index) begin
             spill[g.index] += g.bytes;
-            stack[$].collision = 1'b1;
+            stacks[w][$].collision = 1'b1;
             dropped = 1'b1;
             break;
           end else begin
             g.collision = 1'b1;
-            cut_top(stack, spill, a);
+            cut_top(stacks[w], spill, a);
           end
         end
-        if (!dropped) stack.push_back(g);
+        if (!dropped) stacks[w].push_back(g);
       end
     end
+  endfunction
+
+  function automatic void model_frame(int unsigned frame);
+    placed_t stacks[4][$];
+    longint spill[FH_ALLOCS];
+    int fragment_number[512];
+    int budget;
+    int fragment_total;
+    bit stop;
+
+    expected_records.delete();
+    expected_scheduled.delete();
+    expected_carries.delete();
+    expected_placed.delete();
+    expected_unplaced.delete();
+    expected_collisions = 0;
+    expected_caps = 0;
+    expected_blackouts = 0;
+    foreach (spill[i]) spill[i] = 0;
+
+    place_pinned(stacks, spill);
 
     for (int i = 0; i < FH_ALLOCS; i++) begin
       if (spill[i] != 0) expected_carries.push_back('{index: i, slot: 0, bytes: spill[i]});
     end
 
-    // Gaps, one before each stack item and one up to the frame end
-    occupied = 0;
-    for (int k = 0; k <= stack.size(); k++) begin
-      gap_start.push_back((k == 0) ? 0 : end_of(stack[k-1]));
-      gap_end.push_back((k < stack.size()) ? stack[k].span_start : int'(frame_length));
-      if (k < stack.size()) occupied += end_of(stack[k]) - stack[k].span_start;
-    end
-    expected_capacity = frame_length - occupied;
-
-    gap = 0;
-    gap_limit = stack.size();
-    position = gap_start[0];
-    before_grant = 1'b0;
-    before_onu = 0;
-    stop = 1'b0;
-    budget = MAX_RECORDS - stack.size();
+    // Every wavelength's stack records count against the cap before any fill.
+    budget = MAX_RECORDS;
+    for (int w = 0; w < WAVELENGTHS; w++) budget -= stacks[w].size();
     fragment_total = 0;
+    stop = 1'b0;
     foreach (fragment_number[n]) fragment_number[n] = 0;
 
-    foreach (grants[k]) begin
-      grant_t gr = grants[k];
-      int remaining = gr.words;
-      int placed_words = 0;
-      if (remaining == 0) continue;
-      while (remaining > 0 && !stop) begin
-        bit joins;
-        int oh;
-        int n;
-        if (gap > gap_limit) begin
-          stop = 1'b1;
-          break;
-        end
-        joins = before_grant && before_onu == gr.onu;
-        oh = joins ? 0 : overhead[gr.profile];
-        if (gap_end[gap] - position < oh + int'(min_grant)) begin
-          gap++;
-          if (gap <= gap_limit) begin
-            position = gap_start[gap];
-            before_grant = !stack[gap-1].quiet;
-            before_onu = stack[gap-1].onu;
-          end
-          continue;
-        end
-        if (fragment_total == budget) begin
-          stop = 1'b1;
-          expected_caps++;
-          break;
-        end
-        n = gap_end[gap] - position - oh;
-        if (n > remaining) n = remaining;
-        fragment_gap.push_back(gap);
-        fragment_list.push_back('{
-            pinned: 1'b0,
-            data: make_record(
-            frame,
-            position + oh,
-            n,
-            {5'd0, gr.status, !joins, 1'b0},
-            gr.onu,
-            gr.profile,
-            gr.alloc_id,
-            gr.index * 128 + fragment_number[gr.index]
-        )
-        });
-        if (fragment_number[gr.index] < 127) fragment_number[gr.index]++;
-        fragment_total++;
-        position += oh + n;
-        remaining -= n;
-        placed_words += n;
-        before_grant = 1'b1;
-        before_onu = gr.onu;
-        if (position == gap_end[gap]) begin
-          gap++;
-          if (gap <= gap_limit) begin
-            position = gap_start[gap];
-            before_grant = !stack[gap-1].quiet;
-            before_onu = stack[gap-1].onu;
-          end
-        end
-      end
-      if (placed_words > 0) expected_placed.push_back('{index: gr.index, slot: 0, bytes: placed_words});
-      if (remaining > 0) expected_unplaced.push_back('{index: gr.index, slot: 0, bytes: remaining});
-    end
+    for (int k = 0; k < WAVELENGTHS; k++) begin
+      int unsigned w = (frame + k) % WAVELENGTHS;
+      int gap_start[$];
+      int gap_end[$];
+      record_t fragment_list[$];
+      int fragment_gap[$];
+      int gap = 0;
+      int gap_limit = stacks[w].size();
+      int position;
+      bit before_grant = 1'b0;
+      int unsigned before_onu = 0;
+      bit gaps_done = 1'b0;
+      longint occupied = 0;
 
-    for (int k = 0, m = 0; k <= stack.size(); k++) begin
-      while (m < fragment_list.size() && fragment_gap[m] == k) expected_records.push_back(fragment_list[m++]);
-      if (k < stack.size()) begin
-        placed_t it = stack[k];
-        logic [7:0] flags = '0;
-        flags[F_PINNED] = !it.quiet;
-        flags[F_FIRST] = it.first;
-        flags[F_QUIET] = it.quiet;
-        flags[F_COLLISION] = it.collision;
-        if (it.quiet) begin
-          expected_records.push_back('{
-              pinned: 1'b1,
-              data: make_record(frame, it.start, it.words, flags, 255, 0, quiet_alloc_id[it.index], 0)
-          });
-        end else begin
-          expected_records.push_back('{
-              pinned: 1'b1,
+      // Gaps, one before each stack item and one up to the frame end
+      for (int m = 0; m <= stacks[w].size(); m++) begin
+        gap_start.push_back((m == 0) ? 0 : end_of(stacks[w][m-1]));
+        gap_end.push_back((m < stacks[w].size()) ? stacks[w][m].span_start : int'(frame_length));
+        if (m < stacks[w].size()) occupied += end_of(stacks[w][m]) - stacks[w][m].span_start;
+      end
+      expected_capacity[w] = frame_length - occupied;
+      position = gap_start[0];
+
+      foreach (grants[m]) begin
+        grant_t gr = grants[m];
+        int remaining = gr.words;
+        int placed_words = 0;
+        if (wavelength_of(gr.onu) != w || remaining == 0) continue;
+        while (remaining > 0 && !stop && !gaps_done) begin
+          bit joins;
+          int oh;
+          int n;
+          if (gap > gap_limit) begin
+            gaps_done = 1'b1;
+            break;
+          end
+          joins = before_grant && before_onu == gr.onu;
+          oh = joins ? 0 : overhead[gr.profile];
+          if (gap_end[gap] - position < oh + int'(min_grant)) begin
+            gap++;
+            if (gap <= gap_limit) begin
+              position = gap_start[gap];
+              before_grant = !stacks[w][gap-1].quiet;
+              before_onu = stacks[w][gap-1].onu;
+            end
+            continue;
+          end
+          if (fragment_total == budget) begin
+            stop = 1'b1;
+            expected_caps++;
+            break;
+          end
+          n = gap_end[gap] - position - oh;
+          if (n > remaining) n = remaining;
+          fragment_gap.push_back(gap);
+          fragment_list.push_back('{
+              pinned: 1'b0,
               data: make_record(
               frame,
-              it.start,
-              it.words,
-              flags,
-              it.onu,
-              it.profile,
-              fh_alloc_id[it.index],
-              it.index * 128 + it.slot
+              position + oh,
+              n,
+              {5'd0, gr.status, !joins, 1'b0},
+              gr.onu,
+              gr.profile,
+              gr.alloc_id,
+              gr.index * 128 + fragment_number[gr.index],
+              w
           )
           });
-          expected_scheduled.push_back('{index: it.index, slot: it.slot, bytes: it.bytes});
+          if (fragment_number[gr.index] < 127) fragment_number[gr.index]++;
+          fragment_total++;
+          position += oh + n;
+          remaining -= n;
+          placed_words += n;
+          before_grant = 1'b1;
+          before_onu = gr.onu;
+          if (position == gap_end[gap]) begin
+            gap++;
+            if (gap <= gap_limit) begin
+              position = gap_start[gap];
+              before_grant = !stacks[w][gap-1].quiet;
+              before_onu = stacks[w][gap-1].onu;
+            end
+          end
+        end
+        if (placed_words > 0) expected_placed.push_back('{index: gr.index, slot: 0, bytes: placed_words});
+        if (remaining > 0) expected_unplaced.push_back('{index: gr.index, slot: 0, bytes: remaining});
+      end
+
+      for (int m = 0, f = 0; m <= stacks[w].size(); m++) begin
+        while (f < fragment_list.size() && fragment_gap[f] == m) expected_records.push_back(fragment_list[f++]);
+        if (m < stacks[w].size()) begin
+          placed_t it = stacks[w][m];
+          logic [7:0] flags = '0;
+          flags[F_PINNED] = !it.quiet;
+          flags[F_FIRST] = it.first;
+          flags[F_QUIET] = it.quiet;
+          flags[F_COLLISION] = it.collision;
+          if (it.quiet) begin
+            expected_records.push_back('{
+                pinned: 1'b1,
+                data: make_record(frame, it.start, it.words, flags, 255, 0, quiet_alloc_id[it.index], 0, w)
+            });
+          end else begin
+            expected_records.push_back('{
+                pinned: 1'b1,
+                data: make_record(
+                frame,
+                it.start,
+                it.words,
+                flags,
+                it.onu,
+                it.profile,
+                fh_alloc_id[it.index],
+                it.index * 128 + it.slot,
+                w
+            )
+            });
+            expected_scheduled.push_back('{index: it.index, slot: it.slot, bytes: it.bytes});
+          end
         end
       end
+    end
+
+    // Load of each wavelength from the expected list
+    for (int w = 0; w < 4; w++) begin
+      expected_load_pinned[w] = 0;
+      expected_load_be[w] = 0;
+      expected_load_idle[w] = frame_length;
+    end
+    foreach (expected_records[k]) begin
+      logic [127:0] r = expected_records[k].data;
+      int unsigned w = r[17:16];
+      expected_load_idle[w] -= r[79:64];
+      if (r[56+F_FIRST]) expected_load_idle[w] -= overhead[r[47:46]];
+      if (r[56+F_PINNED]) expected_load_pinned[w] += r[79:64];
+      else if (!r[56+F_QUIET]) expected_load_be[w] += r[79:64];
     end
   endfunction
 
@@ -549,15 +711,16 @@ module tb_dsc_packer;
       if (carry_valid) got_carries.push_back('{index: carry_index, slot: 0, bytes: carry_bytes});
       if (placed_valid) got_placed.push_back('{index: placed_index, slot: 0, bytes: placed_words});
       if (unplaced_valid) got_unplaced.push_back('{index: unplaced_index, slot: 0, bytes: unplaced_words});
-      if (event_packer[14]) got_collisions++;
-      if (event_packer[16]) got_caps++;
-      if (event_packer & ~23'h014000) begin
+      if (event_packer[EV_COLLISION]) got_collisions++;
+      if (event_packer[EV_RECORD_CAP]) got_caps++;
+      if (event_packer[EV_BLACKOUT_DROP]) got_blackouts++;
+      if (event_packer & ~24'h814000) begin
         errors++;
         $error("packer raised event bits %h", event_packer);
       end
       if (dba_start) begin
         got_dba_starts++;
-        got_capacity = dba_capacity;
+        for (int w = 0; w < WAVELENGTHS; w++) got_capacity[w] = dba_capacity[w*32+:32];
         dba_start_cycle = cycle;
       end
       if (build_done) begin
@@ -565,6 +728,7 @@ module tb_dsc_packer;
         build_done_cycle = cycle;
       end
       if (s_pin_valid && s_pin_ready && first_pin_cycle < 0) first_pin_cycle = cycle;
+      if (s_pin_valid && s_pin_ready) got_pins_taken++;
     end
   end
 
@@ -589,6 +753,7 @@ module tb_dsc_packer;
         s_pin_bytes <= '0;
         s_pin_onu <= '0;
         s_pin_profile <= '0;
+        s_pin_wavelength <= '0;
       end else begin
         s_pin_end <= 1'b0;
         s_pin_index <= pins[next].index[4:0];
@@ -599,6 +764,7 @@ module tb_dsc_packer;
         s_pin_bytes <= pins[next].bytes[31:0];
         s_pin_onu <= pins[next].onu[7:0];
         s_pin_profile <= pins[next].profile[1:0];
+        s_pin_wavelength <= wavelength_of(pins[next].onu);
       end
       do begin
         @(posedge clk);
@@ -635,6 +801,7 @@ module tb_dsc_packer;
         s_be_profile <= grants[next].profile[1:0];
         s_be_words <= grants[next].words[15:0];
         s_be_status_request <= grants[next].status;
+        s_be_wavelength <= wavelength_of(grants[next].onu);
       end
       do begin
         @(posedge clk);
@@ -673,6 +840,7 @@ module tb_dsc_packer;
     longint pinned_out = 0;
     int granted = 0;
     int offered = 0;
+    int group = -1;
     foreach (got_records[k]) begin
       logic [127:0] r = got_records[k].data;
       int start = r[95:80];
@@ -680,8 +848,31 @@ module tb_dsc_packer;
       logic [7:0] flags = r[63:56];
       int unsigned onu = r[55:48];
       int unsigned profile = r[47:46];
+      int unsigned wavelength = r[17:16];
       int span = flags[F_FIRST] ? start - int'(overhead[profile]) : start;
       bit grant = !flags[F_QUIET];
+      // Each wavelength is a timeline of its own, and the groups follow in
+      // rotating order from frame mod WAVELENGTHS.
+      int rank = (wavelength + WAVELENGTHS - build_frame % WAVELENGTHS) % WAVELENGTHS;
+      if (rank != group) begin
+        if (rank < group || wavelength >= WAVELENGTHS) begin
+          errors++;
+          $error("%s record %0d on wavelength %0d out of group order", name, k, wavelength);
+        end
+        group = rank;
+        previous_end = 0;
+        previous_grant = 1'b0;
+      end
+      if (grant && wavelength != wavelength_of(onu)) begin
+        errors++;
+        $error("%s record %0d of ONU %0d on wavelength %0d", name, k, onu, wavelength);
+      end
+      if (flags[F_PINNED] && onu < ONUS && onu_moving[onu] &&
+          start - int'(overhead[profile]) < int'(blackout[onu])) begin
+        errors++;
+        $error("%s pinned record %0d of moving ONU %0d at %0d inside its blackout to %0d", name, k,
+               onu, start, blackout[onu]);
+      end
       if (span < previous_end || span < 0 || start + size > int'(frame_length) || size == 0) begin
         errors++;
         $error("%s record %0d span [%0d, %0d) overlaps the previous end %0d or leaves the frame",
@@ -740,7 +931,9 @@ module tb_dsc_packer;
     got_unplaced.delete();
     got_collisions = 0;
     got_caps = 0;
-    got_capacity = -1;
+    got_blackouts = 0;
+    got_pins_taken = 0;
+    foreach (got_capacity[w]) got_capacity[w] = -1;
     got_dba_starts = 0;
     got_build_dones = 0;
     first_pin_cycle = -1;
@@ -748,11 +941,42 @@ module tb_dsc_packer;
 
   int unsigned frame_number = 32'h1000;
 
-  task automatic run_frame(string name);
-    int timeout = 0;
+  // The frame's expected results, with the blackout ends of its moving ONUs
+  function automatic void prepare_frame();
     frame_number++;
+    if (!previous_valid) foreach (onu_moving[o]) onu_moving[o] = 1'b0;
+    blackout_ends();
+    group_grants(frame_number);
     model_frame(frame_number);
     clear_got();
+  endfunction
+
+  task automatic send_choice();
+    list_choice_valid <= 1'b1;
+    list_choice_frame <= frame_number - 1;
+    list_choice_source <= choice_source[1:0];
+    @(posedge clk);
+    list_choice_valid <= 1'b0;
+  endtask
+
+  // A choice that comes after the build start holds the pinned items back
+  // while an ONU moves.
+  task automatic late_choice(bit moving);
+    repeat (choice_delay) @(posedge clk);
+    if (moving && got_pins_taken != 0) begin
+      errors++;
+      $error("%0d pinned items taken before the list choice", got_pins_taken);
+    end
+    send_choice();
+  endtask
+
+  task automatic run_frame(string name);
+    int timeout = 0;
+    bit moving = 1'b0;
+    prepare_frame();
+    foreach (onu_moving[o]) moving |= onu_moving[o];
+    if (moving) total_moving_frames++;
+    if (choice_delay == 0) send_choice();
     build_frame <= frame_number;
     build_start <= 1'b1;
     @(posedge clk);
@@ -760,6 +984,7 @@ module tb_dsc_packer;
     fork
       drive_pins();
       drive_grants();
+      if (choice_delay != 0) late_choice(moving);
     join
     while (got_build_dones == 0) begin
       @(posedge clk);
@@ -770,9 +995,24 @@ module tb_dsc_packer;
       errors++;
       $error("%s: %0d build_done and %0d dba_start pulses", name, got_build_dones, got_dba_starts);
     end
-    if (got_capacity != expected_capacity) begin
+    for (int w = 0; w < WAVELENGTHS; w++) begin
+      if (got_capacity[w] != expected_capacity[w]) begin
+        errors++;
+        $error("%s: capacity %0d on wavelength %0d, expected %0d", name, got_capacity[w], w,
+               expected_capacity[w]);
+      end
+      if (load_pinned[w*32+:32] != expected_load_pinned[w][31:0] ||
+          load_be[w*32+:32] != expected_load_be[w][31:0] ||
+          load_idle[w*32+:32] != expected_load_idle[w][31:0]) begin
+        errors++;
+        $error("%s: load on wavelength %0d pinned %0d fill %0d idle %0d, expected %0d %0d %0d", name,
+               w, load_pinned[w*32+:32], load_be[w*32+:32], load_idle[w*32+:32],
+               expected_load_pinned[w], expected_load_be[w], expected_load_idle[w]);
+      end
+    end
+    if (got_blackouts != expected_blackouts) begin
       errors++;
-      $error("%s: capacity %0d, expected %0d", name, got_capacity, expected_capacity);
+      $error("%s: %0d blackout drops, expected %0d", name, got_blackouts, expected_blackouts);
     end
     if (got_records.size() != expected_records.size()) begin
       errors++;
@@ -800,7 +1040,12 @@ module tb_dsc_packer;
     records_checked += got_records.size();
     total_collisions += got_collisions;
     total_caps += got_caps;
+    total_blackouts += got_blackouts;
     frames_checked++;
+    previous_valid = 1'b1;
+    previous_length = frame_length;
+    previous_records = expected_records;
+    previous_blackout = blackout;
   endtask
 
   // CONFIGURATION HELPERS
@@ -821,7 +1066,13 @@ module tb_dsc_packer;
       quiet_start[q] = 0;
       quiet_length[q] = 0;
       quiet_alloc_id[q] = 16000 + q;
+      quiet_wavelength[q] = 0;
     end
+    foreach (onu_wavelength[o]) onu_wavelength[o] = 0;
+    foreach (onu_moving[o]) onu_moving[o] = 1'b0;
+    foreach (tune_need[o]) tune_need[o] = 0;
+    choice_source = SOURCE_BUILD;
+    choice_delay = 0;
     grants.delete();
   endfunction
 
@@ -895,18 +1146,35 @@ module tb_dsc_packer;
             $urandom_range(40 * spacing);
       end
     end
-    // Quiet windows in start order, apart and inside the frame
+    // ONUs spread over the wavelengths. Quiet windows in start order, apart
+    // and inside the frame within each wavelength.
+    if (WAVELENGTHS > 1) begin
+      for (int o = 0; o < 32; o++) onu_wavelength[o] = $urandom_range(WAVELENGTHS - 1);
+    end
     begin
-      int unsigned cursor = 0;
+      int unsigned cursor[4] = '{0, 0, 0, 0};
       for (int q = 0; q < QUIET; q++) begin
+        int unsigned w = $urandom_range(WAVELENGTHS - 1);
         int unsigned gap = $urandom_range(frame_length / 4);
         int unsigned length = $urandom_range(400, 1);
-        if (cursor + gap + length > frame_length) break;
-        quiet_start[q] = cursor + gap;
+        if (cursor[w] + gap + length > frame_length) break;
+        quiet_wavelength[q] = w;
+        quiet_start[q] = cursor[w] + gap;
         quiet_length[q] = length;
         quiet_enable[q] = ($urandom_range(2) != 0);
-        cursor = quiet_start[q] + length;
+        cursor[w] = quiet_start[q] + length;
       end
+    end
+    // Moving ONUs with a tuning need up to the shorter FL, and any list choice
+    if (previous_valid && $urandom_range(2) == 0) begin
+      int unsigned most = (previous_length < frame_length) ? previous_length : frame_length;
+      for (int o = 0; o < 32 && o < ONUS; o++) begin
+        if ($urandom_range(3) != 0) continue;
+        onu_moving[o] = 1'b1;
+        tune_need[o]  = ($urandom_range(3) == 0) ? most : $urandom_range(most);
+      end
+      choice_source = $urandom_range(2);
+      choice_delay  = ($urandom_range(2) == 0) ? $urandom_range(60, 1) : 0;
     end
     split_entries();
   endfunction
@@ -917,6 +1185,7 @@ module tb_dsc_packer;
     s_be_valid <= 1'b0;
     build_start <= 1'b0;
     repeat (cycles) @(posedge clk);
+    previous_valid = 1'b0;
     if (s_pin_ready !== 1'b0 || s_be_ready !== 1'b0 || record_write_valid !== 1'b0 ||
         build_done !== 1'b0 || init_done_packer !== 1'b0) begin
       errors++;
@@ -1231,9 +1500,9 @@ module tb_dsc_packer;
   task automatic case_reset_mid_traffic();
     random_config(100, 1);
     random_grants(200, 300);
-    frame_number++;
-    model_frame(frame_number);
-    clear_got();
+    choice_delay = 0;
+    prepare_frame();
+    send_choice();
     build_frame <= frame_number;
     build_start <= 1'b1;
     @(posedge clk);
@@ -1257,9 +1526,9 @@ module tb_dsc_packer;
     random_config(100, 0);
     random_grants(300, 100);
     be_gap_percent = 50;
-    frame_number++;
-    model_frame(frame_number);
-    clear_got();
+    choice_delay = 0;
+    prepare_frame();
+    send_choice();
     build_frame <= frame_number;
     build_start <= 1'b1;
     @(posedge clk);
@@ -1297,6 +1566,190 @@ module tb_dsc_packer;
     split_entries();
     add_grant(310, 1, 0, 10, 1'b1);
     run_frame("quiet window over the whole frame");
+  endtask
+
+
+  // WAVELENGTH CASES
+  // Grants of four entries at the same words, one per wavelength where there
+  // are four: none collides, and each wavelength gets its own gaps.
+  task automatic case_same_words();
+    if (FH_ALLOCS < 4) return;
+    base_config();
+    for (int i = 0; i < 4; i++) begin
+      set_entry(i, 1000, (MAX_SPLITS > 1) ? 3000 : 1, (MAX_SPLITS > 1) ? 2 : 1, 1, 20 + i);
+      onu_wavelength[20+i] = i;
+      demand[i][0] = 400;
+      demand[i][1] = 200;
+    end
+    split_entries();
+    for (int i = 0; i < 4; i++) add_grant(320 + i, 20 + i, 0, 3000, 1'b0);
+    add_grant(330, 30, 2, 100, 1'b1);
+    run_frame("four wavelengths at the same words");
+    if (WAVELENGTHS == 4 && got_collisions != 0) begin
+      errors++;
+      $error("grants on four wavelengths collided %0d times", got_collisions);
+    end
+  endtask
+
+  // A quiet window on one wavelength beside a grant at the same words on
+  // another, and a grant of the window's own wavelength that it cuts.
+  task automatic case_quiet_beside();
+    if (FH_ALLOCS < 2) return;
+    base_config();
+    quiet_enable[1] = 1'b1;
+    quiet_start[1] = 1000;
+    quiet_length[1] = 50;
+    quiet_wavelength[1] = WAVELENGTHS - 1;
+    quiet_enable[0] = 1'b1;
+    quiet_start[0] = 3000;
+    quiet_length[0] = 20;
+    set_entry(0, 1000, 1, 1, 2, 4);
+    onu_wavelength[4] = 0;
+    demand[0][0] = 400;
+    set_entry(1, 980, 1, 1, 2, 5);
+    onu_wavelength[5] = WAVELENGTHS - 1;
+    demand[1][0] = 400;
+    split_entries();
+    add_grant(340, 4, 0, 2000, 1'b0);
+    add_grant(341, 5, 0, 2000, 1'b0);
+    run_frame("quiet window beside a grant on another wavelength");
+  endtask
+
+  // The same list in four frames in a row: the groups rotate with the frame.
+  task automatic case_group_rotation();
+    for (int k = 0; k < 4; k++) begin
+      base_config();
+      for (int o = 0; o < 8; o++) onu_wavelength[o] = o % 4;
+      for (int i = 0; i < FH_ALLOCS && i < 8; i++) begin
+        set_entry(i, 500 + 300 * i, 1, 1, 0, i);
+        demand[i][0] = 80;
+      end
+      split_entries();
+      for (int o = 0; o < 8; o++) add_grant(350 + o, o, 1, 700, o == 3);
+      run_frame($sformatf("group rotation %0d", k));
+      if (got_records.size() != 0 && got_records[0].data[17:16] != frame_number % WAVELENGTHS) begin
+        errors++;
+        $error("frame %0h begins with wavelength %0d", frame_number, got_records[0].data[17:16]);
+      end
+    end
+  endtask
+
+  // More list grants than records on every wavelength: the cap stops the
+  // fill in one group, and the later groups keep their pinned records.
+  task automatic case_cap_across_groups();
+    int last_fill;
+    int last_pinned;
+    base_config();
+    frame_length = 65535;
+    min_grant = 1;
+    for (int o = 0; o < 32; o++) onu_wavelength[o] = o % 4;
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      set_entry(i, 100 + 37 * i, 4000, (MAX_SPLITS > 8) ? 8 : MAX_SPLITS, i % PROFILES, i % 16);
+      for (int j = 0; j < MAX_SPLITS; j++) demand[i][j] = 8 * (j + 1);
+    end
+    split_entries();
+    for (int k = 0; k < MAX_RECORDS + 400; k++)
+      add_grant(FH_ALLOCS + (k % 300), 16 + k % 16, k % 4, 7 + k % 5, k % 9 == 0);
+    run_frame("record cap across groups");
+    if (got_caps != 1) begin
+      errors++;
+      $error("record cap counted %0d times", got_caps);
+    end
+    // No fill record after the first pinned record of a later group
+    last_fill = -1;
+    last_pinned = -1;
+    foreach (got_records[k]) begin
+      if (!got_records[k].pinned) last_fill = k;
+      else last_pinned = k;
+    end
+    if (WAVELENGTHS > 1 && FH_ALLOCS >= 4 &&
+        got_records[$].data[17:16] == got_records[last_fill].data[17:16]) begin
+      errors++;
+      $error("the cap left no later group with pinned records only");
+    end
+  endtask
+
+  // An ONU with records in one frame moves in the next, with each list
+  // choice, and moves back in the frame after with its blackout left.
+  task automatic case_blackout();
+    if (MAX_SPLITS < 4) return;
+    for (int source = SOURCE_BUILD; source <= SOURCE_EMPTY; source++) begin
+      for (int late = 0; late < 2; late++) begin
+        base_config();
+        frame_length = 20000;
+        onu_wavelength[6] = 0;
+        set_entry(0, 400, 4000, 4, 1, 6);
+        for (int j = 0; j < 4; j++) demand[0][j] = 300;
+        split_entries();
+        add_grant(360, 6, 1, 900, 1'b0);
+        add_grant(361, 7, 0, 20000, 1'b0);
+        run_frame($sformatf("before the move, choice %0d late %0d", source, late));
+
+        base_config();
+        frame_length = 20000;
+        onu_wavelength[6] = WAVELENGTHS - 1;
+        set_entry(0, 400, 4000, 4, 1, 6);
+        for (int j = 0; j < 4; j++) demand[0][j] = 300;
+        onu_moving[6] = 1'b1;
+        tune_need[6] = 9000;
+        choice_source = source;
+        choice_delay = late ? 40 : 0;
+        split_entries();
+        add_grant(362, 8, 0, 500, 1'b0);
+        run_frame($sformatf("move with choice %0d late %0d", source, late));
+
+        base_config();
+        frame_length = 20000;
+        onu_wavelength[6] = 0;
+        set_entry(0, 400, 4000, 4, 1, 6);
+        for (int j = 0; j < 4; j++) demand[0][j] = 300;
+        onu_moving[6] = 1'b1;
+        tune_need[6] = 6000;
+        split_entries();
+        run_frame($sformatf("move back, choice %0d late %0d", source, late));
+      end
+    end
+    if (total_blackouts == 0) begin
+      errors++;
+      $error("no pinned item was blacked out");
+    end
+  endtask
+
+  // The choice for the frame before comes long after the build starts: the
+  // pinned items wait for it, and the records are as if it came first.
+  task automatic case_choice_wait();
+    int began;
+    base_config();
+    set_entry(0, 200, 1, 1, 0, 9);
+    demand[0][0] = 100;
+    split_entries();
+    run_frame("frame before the wait");
+    base_config();
+    set_entry(0, 200, 1, 1, 0, 9);
+    demand[0][0] = 100;
+    onu_moving[9] = 1'b1;
+    tune_need[9] = 29000;
+    choice_source = SOURCE_REPEAT;
+    choice_delay = 500;
+    split_entries();
+    began = cycle;
+    run_frame("build waiting for the list choice");
+    if (build_done_cycle - began < 500 + ONUS) begin
+      errors++;
+      $error("build ended %0d cycles after its start, before the list choice", build_done_cycle - began);
+    end
+    // Nothing moves: the same late choice costs no cycle.
+    base_config();
+    set_entry(0, 200, 1, 1, 0, 9);
+    demand[0][0] = 100;
+    choice_delay = 500;
+    split_entries();
+    began = cycle;
+    run_frame("build with a late choice and no move");
+    if (build_done_cycle - began > 200) begin
+      errors++;
+      $error("build with no move took %0d cycles", build_done_cycle - began);
+    end
   endtask
 
   // The random frames must reach every path of the placement and the fill;
@@ -1346,6 +1799,12 @@ module tb_dsc_packer;
     case_throughput();
     case_record_cap();
     case_worst_placement();
+    case_same_words();
+    case_quiet_beside();
+    case_group_rotation();
+    case_cap_across_groups();
+    case_blackout();
+    case_choice_wait();
 
     for (int f = 0; f < RANDOM_FRAMES; f++) begin
       random_config((f % 3 == 0) ? 100 : $urandom_range(100, 20), f % 2);
@@ -1360,6 +1819,8 @@ module tb_dsc_packer;
     repeat (5) @(posedge clk);
     $display("packer: %0d frames, %0d records, %0d collisions, %0d record caps checked",
              frames_checked, records_checked, total_collisions, total_caps);
+    $display("packer: %0d frames with a move, %0d blackout drops", total_moving_frames,
+             total_blackouts);
     check_coverage();
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
