@@ -60,6 +60,16 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The emitter does not yet drive ``list_choice_valid``, which is tied low in
+  ``dsc_top``. A build in which an ONU moves waits for the choice of the
+  frame before it, so at the top level such a build would never leave its
+  pinned placement. No top-level test moves an ONU yet, and the packer unit
+  testbench plays the emitter's choices.
+* The packer's proof runs two wavelengths with free moving bits, tuning needs
+  and list choices, but asserts only the spans, their order and the burst
+  continuity within each wavelength. That no pinned span of a moving ONU
+  starts before its blackout end is asserted by the bound checker in
+  simulation only.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -111,9 +121,16 @@ Weaknesses
   popping is lost. The checker asserts that the queue never overflows.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog and the released exposure (160 adders of 18 bits).
-* The quiet-window copy in the packer lags the configuration by one cycle.
-  Pinned items reach the packer many cycles after a switch, so this is safe,
-  but nothing checks it.
+* The quiet-window copy in the packer, and the order of every pair of windows
+  by wavelength and start, lag the configuration by one cycle. Pinned items
+  reach the packer many cycles after a switch, so this is safe, but nothing
+  checks it.
+* The packer counts a build as started at ``build_start``, while the
+  specification counts it from its switch request. An empty-record choice for
+  frame X that the emitter made between the switch request of the build of
+  X + 1 and its ``build_start`` would take ``END`` as X's blackout end instead
+  of 0. The emitter chooses at the strobe or at the deadline, and no test
+  puts a choice in that window.
 * The testbench places each strobe from the specification's build and hold
   bounds, but does not foresee a build that the emitter discards because one
   list still streams under slow record backpressure while another waits. With

@@ -302,15 +302,16 @@ The chain then streams:
 #. splitter to packer, ``pin``: every slot as a pinned item in start-word order,
    ties by index, with words, bytes, cap, ONU and profile, then the end beat.
    The splitter pulses ``carry_*`` with the excess of each entry's last slot;
-#. packer: pinned placement, then a ``dba_start`` pulse with the free words in
-   ``dba_capacity``. The gaps lie inside one frame, so the capacity is below
-   ``2**16`` and only its low bits are used; the DBA streams its list on ``be`` and ends it with the end
+#. packer: pinned placement, then a ``dba_start`` pulse with the free words of
+   each wavelength in ``dba_capacity``. The gaps lie inside one frame, so each
+   capacity is below ``2**16`` and only its low bits are used; the DBA streams its list on ``be`` and ends it with the end
    beat; the packer fills, pulses ``placed_*`` once per list grant that
    placed at least one word and ``unplaced_*`` once per list grant with words
    left (both may come in one cycle), ``scheduled_*`` per placed pinned record with its bytes,
    and ``carry_*`` with each entry's nonzero spill;
 #. packer to emitter: ``record_write_valid`` with a record (``FRAME`` is
-   ``build_frame``) for each record of the list in start-word order, with
+   ``build_frame``) for each record of the list, grouped by wavelength in the
+   frame's group order and in start-word order within a group, with
    ``record_write_pinned`` for pinned and quiet records; then ``build_done``.
 
 The predictor uses ``regrant_bytes`` (one 32-bit field per fronthaul entry) from
@@ -357,7 +358,11 @@ Pinned placement
 ----------------
 
 Pinned items pass an input FIFO and three preparation stages, each one add
-deep, which merge the quiet windows in by start word. The head item is then
+deep, which merge the quiet windows in by wavelength and start word. The
+windows are in start order only within a wavelength, so the head keeps the
+order of every pair of windows in flops, taken from the configuration a cycle
+earlier, and offers the pending window that comes before all other pending
+ones. The head item is then
 placed on a stack whose top four items are flops and whose rest is the list
 RAM, refilled two reads ahead. In the cycle the head arrives, the engine
 compares it with the top of the stack and either skips it, drops it, cuts the
@@ -365,6 +370,16 @@ top and pushes it, or pushes it. An item that covers the whole of a
 lower-priority top pops it in the same cycle and enters the collision loop,
 which pops one more item per cycle and ends with a push, a cut and push, or a
 drop.
+
+Every stack item carries its wavelength. The engine compares the head only
+with a top of its own wavelength, so at the first item of a new wavelength the
+top counts as absent, and the collision loop stops at an item of an earlier
+wavelength as it would at an empty stack. Pops take only items of the head's
+wavelength, so the items of one wavelength stay contiguous. A count per
+wavelength follows the pushes and pops, and its running sum at the end of the
+placement gives the base of each wavelength's section of the stack for the
+fill. The occupancy sum is kept per wavelength in the same way, and
+``dba_capacity`` holds ``FL`` less each one.
 
 A head whose entry has a spill is split again in the cycle it is placed. The
 re-split sums are taken every cycle both for the head and for the item behind
@@ -391,7 +406,9 @@ around it are modules of their own:
    * - ``dsc_packer_spill``
      - spill table, re-split sums and the carry walk
    * - ``dsc_packer_occupancy``
-     - running sum of the words covered by spans
+     - running sum of the words covered by spans, per wavelength
+   * - ``dsc_packer_blackout``
+     - blackout and busy-end tables, list choice, the blackout walk
 
 The stack item layout is derived from the shared widths in one header, which
 every packer module includes.
@@ -445,11 +462,61 @@ cycles, which holds for frames without pops. With a two-item cache
 (``CACHE_DEPTH`` = 2) the refill falls behind and the cascade of pops takes
 1,496 cycles.
 
+Blackout
+--------
+
+``dsc_packer_blackout`` keeps two flop tables of ``ONUS`` x 16 bits, the
+blackout end B of each ONU in the latest build and its busy end, the end of
+the last record written for it. Records of one ONU are on one wavelength and
+in start order there, so the last record written ends last and no compare is
+needed. A build with no moving ONU clears both tables in its start cycle and
+costs no cycle.
+
+The unit also keeps the frame and ``FL`` of the latest build and of the one
+before it, and latches each list choice with its frame, its source, whether
+the latest build started before it is of that frame, and ``FL(X)`` from the
+build history (or ``cfg_frame_length`` when no build of X is known). A build
+started in the cycle of the choice counts as later.
+
+When some ONU moves, ``pin_hold`` rises in the cycle after ``build_start`` and
+keeps ``s_pin_ready`` low. The unit waits for a choice of frame
+``build_frame - 1``, then walks the ONUs one per cycle through four stages,
+one add each: the tables and configuration are read, END is selected by the
+source, END plus ``cfg_onu_tune_need`` is formed, and ``FL(X)`` is subtracted
+and clamped at 0 for the new B, which is written back in place. B is 0 for an
+ONU that does not move. The busy ends are cleared as the walk ends and
+``pin_hold`` falls, so a build with a move starts its placement ``ONUS + 5``
+cycles after the choice is known at the earliest. The pinned items reach the
+packer only after the predictor's drain, so the walk is mostly hidden.
+
+The head reads B and the moving bit of the item's ONU in its first stage and
+compares ``s - OH`` with B in its third. The engine drops a blacked-out item
+right after the zero-word skip, before any compare with the top, and adds
+its bytes to the spill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - ``build_start`` to ``pin_hold`` high, when an ONU moves
+     - 1
+   * - choice known to ``pin_hold`` low
+     - ``ONUS`` + 5
+   * - blacked-out item
+     - 1
+
 Fill
 ----
 
 The gap readout (``dsc_packer_readout``) streams each gap with the stack item
-behind it into an eight-entry FIFO. In the list input (``dsc_packer_lookup``)
+behind it into an eight-entry FIFO. It reads the sections of the stack in the
+group order, from wavelength ``build_frame mod WAVELENGTHS`` on, and ends each
+section with the gap up to the frame end. The fill finishes a group's last gap
+when the list item waiting is of another wavelength or the end beat. An open
+grant is then released with its words left unplaced, and any further items of
+the group are returned one a cycle. The record cap is global, so after it the
+later groups write their stack records only. In the list input (``dsc_packer_lookup``)
 a best-effort list item reads its Alloc-ID's fragment number
 from a 512 x 7 RAM in the cycle after it is accepted and waits in a five-entry
 FIFO with room kept for every item in flight. The number written back when a
@@ -474,8 +541,16 @@ membership only selects one, so a fragment needs one add.
    * - stack item record, or an abandoned gap
      - 1
 
+Each record's cost, its size plus the overhead of a ``FIRST`` record, is
+taken in one stage and subtracted from its wavelength's idle sum in the next,
+while the pinned and fill sums add the size. ``build_done`` waits for these
+two stages, and the load outputs are copied from the sums in the cycle before
+it and held until the next build ends.
+
 The unit testbench fills 1,024 records in 1,036 cycles from ``dba_start`` to
-``build_done``, against 2,058 before.
+``build_done`` with one wavelength, against 2,058 before. With four
+wavelengths the three further group ends and the load stages bring it to
+1,042 cycles.
 
 Emitter and ledger
 ==================

@@ -190,11 +190,9 @@ module dsc_packer_head #(
 
   always @(posedge clk) begin
     if (pipe_advance && pin_fifo_valid) begin
-      p1_item_reg         <= pin_fifo_data;
-      p1_overhead_reg     <= cfg_profile_overhead[fifo_profile*OVERHEAD_W+:OVERHEAD_W];
-      p1_fixed_reg        <= fixed_table[fifo_index*WORD_W+:WORD_W];
-      p1_moving_reg       <= moving_table[fifo_onu];
-      p1_blackout_end_reg <= blackout_table[fifo_onu*WORD_W+:WORD_W];
+      p1_item_reg     <= pin_fifo_data;
+      p1_overhead_reg <= cfg_profile_overhead[fifo_profile*OVERHEAD_W+:OVERHEAD_W];
+      p1_fixed_reg    <= fixed_table[fifo_index*WORD_W+:WORD_W];
     end
   end
 
@@ -230,26 +228,23 @@ module dsc_packer_head #(
 
   always @(posedge clk) begin
     if (pipe_advance && p1_valid_reg) begin
-      p2_end_reg          <= p1_end;
-      p2_index_reg        <= p1_index;
-      p2_slot_reg         <= p1_slot;
-      p2_start_reg        <= p1_start;
-      p2_words_reg        <= p1_words;
-      p2_cap_reg          <= p1_cap;
-      p2_bytes_reg        <= p1_bytes;
-      p2_onu_reg          <= p1_onu;
-      p2_profile_reg      <= p1_profile;
-      p2_overhead_reg     <= p1_overhead_reg;
-      p2_fixed_reg        <= p1_fixed_reg;
-      p2_span_start_reg   <= p1_start - {{(WORD_W - OVERHEAD_W) {1'b0}}, p1_overhead_reg};
-      p2_fixed_start_reg  <= {1'b0, p1_start} + {1'b0, p1_fixed_reg};
-      p2_end_word_reg     <= p1_start + p1_words;
-      p2_room_reg         <= {1'b0, p1_cap} - {1'b0, p1_fixed_reg};
-      p2_covers_reg       <= p1_fixed_reg >= p1_cap;
-      p2_round_reg        <= {2'b00, p1_bytes} + {2'b00, p1_fixed_reg, 2'b11};
-      p2_wavelength_reg   <= p1_wavelength;
-      p2_moving_reg       <= p1_moving_reg;
-      p2_blackout_end_reg <= p1_blackout_end_reg;
+      p2_end_reg         <= p1_end;
+      p2_index_reg       <= p1_index;
+      p2_slot_reg        <= p1_slot;
+      p2_start_reg       <= p1_start;
+      p2_words_reg       <= p1_words;
+      p2_cap_reg         <= p1_cap;
+      p2_bytes_reg       <= p1_bytes;
+      p2_onu_reg         <= p1_onu;
+      p2_profile_reg     <= p1_profile;
+      p2_overhead_reg    <= p1_overhead_reg;
+      p2_fixed_reg       <= p1_fixed_reg;
+      p2_span_start_reg  <= p1_start - {{(WORD_W - OVERHEAD_W) {1'b0}}, p1_overhead_reg};
+      p2_fixed_start_reg <= {1'b0, p1_start} + {1'b0, p1_fixed_reg};
+      p2_end_word_reg    <= p1_start + p1_words;
+      p2_room_reg        <= {1'b0, p1_cap} - {1'b0, p1_fixed_reg};
+      p2_covers_reg      <= p1_fixed_reg >= p1_cap;
+      p2_round_reg       <= {2'b00, p1_bytes} + {2'b00, p1_fixed_reg, 2'b11};
     end
   end
 
@@ -305,8 +300,25 @@ module dsc_packer_head #(
       p3_limit_reg       <= p2_limit;
       p3_over_reg        <= {1'b0, p2_bytes_reg} - {1'b0, p2_limit};
       p3_bytes_fixed_reg <= {2'b00, p2_bytes_reg} + {1'b0, p2_fixed_start_reg, 2'b00};
-      p3_wavelength_reg  <= p2_wavelength_reg;
-      p3_blackout_reg    <= p2_moving_reg & (p2_span_start_reg < p2_blackout_end_reg);
+    end
+  end
+
+  // WAVELENGTH AND BLACKOUT
+  // The ONU's blackout end is read in the first stage and compared with
+  // start - OH in the third.
+  always @(posedge clk) begin
+    if (pipe_advance && pin_fifo_valid) begin
+      p1_moving_reg       <= moving_table[fifo_onu];
+      p1_blackout_end_reg <= blackout_table[fifo_onu*WORD_W+:WORD_W];
+    end
+    if (pipe_advance && p1_valid_reg) begin
+      p2_wavelength_reg   <= p1_wavelength;
+      p2_moving_reg       <= p1_moving_reg;
+      p2_blackout_end_reg <= p1_blackout_end_reg;
+    end
+    if (pipe_advance && p2_valid_reg) begin
+      p3_wavelength_reg <= p2_wavelength_reg;
+      p3_blackout_reg   <= p2_moving_reg & (p2_span_start_reg < p2_blackout_end_reg);
     end
   end
 

@@ -92,7 +92,12 @@ module dsc_packer_readout #(
   wire [WAVELENGTH_W-1:0] next_wavelength = (issue_wavelength_reg + 1'b1) & WAVELENGTH_MASK[WAVELENGTH_W-1:0];
   wire [WAVELENGTH_W:0] start_after = {1'b0, start_wavelength} + 1'b1;
   wire [WAVELENGTH_W:0] next_after = {1'b0, next_wavelength} + 1'b1;
-  wire [(WAVELENGTHS+1)*SIZE_W-1:0] section_bounds = {stack_size, section_base};
+  // Padded to every index value, so that no read passes the end
+  localparam integer BOUND_SLOTS = 2 << WAVELENGTH_W;
+
+  wire [BOUND_SLOTS*SIZE_W-1:0] section_bounds = {
+    {(BOUND_SLOTS - WAVELENGTHS) {stack_size}}, section_base
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
