@@ -125,12 +125,13 @@ Weaknesses
   by wavelength and start, lag the configuration by one cycle. Pinned items
   reach the packer many cycles after a switch, so this is safe, but nothing
   checks it.
-* The packer counts a build as started at ``build_start``, while the
-  specification counts it from its switch request. An empty-record choice for
-  frame X that the emitter made between the switch request of the build of
-  X + 1 and its ``build_start`` would take ``END`` as X's blackout end instead
-  of 0. The emitter chooses at the strobe or at the deadline, and no test
-  puts a choice in that window.
+* The packer counts a build as started once its ``build_start`` is at least
+  in the cycle of a list choice, while the specification counts it from its
+  switch request, a cycle or more earlier. An empty-record choice for frame X
+  that the emitter made between the switch request of the build of X + 1 and
+  the cycle before its ``build_start`` would take ``END`` as X's blackout end
+  instead of 0. The emitter chooses at the strobe or at the deadline, and no
+  test puts a choice in that window.
 * The testbench places each strobe from the specification's build and hold
   bounds, but does not foresee a build that the emitter discards because one
   list still streams under slow record backpressure while another waits. With

@@ -475,8 +475,11 @@ costs no cycle.
 The unit also keeps the frame and ``FL`` of the latest build and of the one
 before it, and latches each list choice with its frame, its source, whether
 the latest build started before it is of that frame, and ``FL(X)`` from the
-build history (or ``cfg_frame_length`` when no build of X is known). A build
-started in the cycle of the choice counts as later.
+build history (or ``cfg_frame_length`` when no build of X is known). The
+choice is registered as it comes and compared in the next cycle, so a build
+whose ``build_start`` is in the cycle of the choice counts as started before
+it. The frame number X + 1 that a waiting build looks for is formed in the
+same cycle.
 
 When some ONU moves, ``pin_hold`` rises in the cycle after ``build_start`` and
 keeps ``s_pin_ready`` low. The unit waits for a choice of frame
@@ -485,8 +488,8 @@ one add each: the tables and configuration are read, END is selected by the
 source, END plus ``cfg_onu_tune_need`` is formed, and ``FL(X)`` is subtracted
 and clamped at 0 for the new B, which is written back in place. B is 0 for an
 ONU that does not move. The busy ends are cleared as the walk ends and
-``pin_hold`` falls, so a build with a move starts its placement ``ONUS + 5``
-cycles after the choice is known at the earliest. The pinned items reach the
+``pin_hold`` falls, so a build with a move starts its placement ``ONUS + 7``
+cycles after ``list_choice_valid`` at the earliest. The pinned items reach the
 packer only after the predictor's drain, so the walk is mostly hidden.
 
 The head reads B and the moving bit of the item's ONU in its first stage and
@@ -501,8 +504,8 @@ its bytes to the spill.
      - cycles
    * - ``build_start`` to ``pin_hold`` high, when an ONU moves
      - 1
-   * - choice known to ``pin_hold`` low
-     - ``ONUS`` + 5
+   * - ``list_choice_valid`` to ``pin_hold`` low, when the build waits
+     - ``ONUS`` + 7
    * - blacked-out item
      - 1
 

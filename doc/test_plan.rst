@@ -197,7 +197,10 @@ Unit tests
    * - ``splitter_*``
      - split and cap, merge into start-word order at one grant per cycle
    * - ``packer_*``
-     - pinned placement, collisions, burst membership, gaps and fill
+     - pinned placement, collisions, burst membership, gaps and fill, per
+       wavelength and in group order (``packer_one`` with one wavelength);
+       blackout ends from each list choice, blackout drops, the wait for a
+       late choice, the record cap across groups and the load sums
    * - ``dba_*``
      - status demand, assured walk, polls, class walks, deficits
    * - ``ledger``, ``ledger_small``

@@ -54,7 +54,6 @@ module dsc_packer_blackout #(
   reg earlier_valid_reg;
   reg [FRAME_W-1:0] earlier_frame_reg;
   reg [WORD_W-1:0] earlier_length_reg;
-  reg [FRAME_W-1:0] wanted_frame_reg;  // build frame - 1
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -72,41 +71,53 @@ module dsc_packer_blackout #(
       latest_length_reg  <= cfg_frame_length;
       earlier_frame_reg  <= latest_frame_reg;
       earlier_length_reg <= latest_length_reg;
-      wanted_frame_reg   <= build_frame - 1'b1;
     end
   end
 
   // LIST CHOICE
-  // A choice is compared with the builds started before it, so a build that
-  // starts in the choice's own cycle counts as later.
+  // A choice is registered as it comes and compared with the build history
+  // in the next cycle, so a build that starts in the choice's own cycle
+  // counts as started before it. The specification counts a build from its
+  // switch request, which comes earlier still.
+  reg choice_arrive_reg;
+  reg [FRAME_W-1:0] choice_arrive_frame_reg;
+  reg [LIST_SOURCE_W-1:0] choice_arrive_source_reg;
   reg choice_valid_reg;
-  reg [FRAME_W-1:0] choice_frame_reg;
+  reg [FRAME_W-1:0] choice_next_frame_reg;  // X + 1, the build that uses it
   reg [LIST_SOURCE_W-1:0] choice_source_reg;
   reg choice_match_reg;  // the latest build is of the chosen frame
   reg [WORD_W-1:0] choice_length_reg;  // FL(X)
 
-  wire latest_match = latest_valid_reg & (latest_frame_reg == list_choice_frame);
-  wire earlier_match = earlier_valid_reg & (earlier_frame_reg == list_choice_frame);
+  wire latest_match = latest_valid_reg & (latest_frame_reg == choice_arrive_frame_reg);
+  wire earlier_match = earlier_valid_reg & (earlier_frame_reg == choice_arrive_frame_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      choice_valid_reg <= 1'b0;
-    end else if (list_choice_valid) begin
-      choice_valid_reg <= 1'b1;
+      choice_arrive_reg <= 1'b0;
+      choice_valid_reg  <= 1'b0;
+    end else begin
+      choice_arrive_reg <= list_choice_valid;
+      if (choice_arrive_reg) begin
+        choice_valid_reg <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (list_choice_valid) begin
-      choice_frame_reg <= list_choice_frame;
-      choice_source_reg <= list_choice_source;
+      choice_arrive_frame_reg  <= list_choice_frame;
+      choice_arrive_source_reg <= list_choice_source;
+    end
+    if (choice_arrive_reg) begin
+      choice_next_frame_reg <= choice_arrive_frame_reg + 1'b1;
+      choice_source_reg <= choice_arrive_source_reg;
       choice_match_reg <= latest_match;
-      choice_length_reg <= latest_match ? latest_length_reg :
+      choice_length_reg     <= latest_match ? latest_length_reg :
           (earlier_match ? earlier_length_reg : cfg_frame_length);
     end
   end
 
-  wire choice_known = choice_valid_reg & (choice_frame_reg == wanted_frame_reg);
+  wire choice_known = choice_valid_reg & (choice_next_frame_reg == latest_frame_reg);
 
   // CONTROL
   reg [ONU_INDEX_W-1:0] walk_onu_reg;
