@@ -3,7 +3,10 @@ module dsc_formal_packer #(
     parameter int MAX_SPLITS  = 2,
     parameter int MAX_RECORDS = 8,
     parameter int CACHE_DEPTH = 2,
-    parameter int FRAME_LIMIT = 32
+    parameter int FRAME_LIMIT = 32,
+    parameter int WAVELENGTHS = 2,
+    parameter int ONUS        = 2,
+    parameter bit MOVES       = 1'b1
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -18,6 +21,12 @@ module dsc_formal_packer #(
     input logic [            63:0] cfg_quiet_start,
     input logic [            63:0] cfg_quiet_length,
     input logic [            55:0] cfg_quiet_alloc_id,
+    input logic [             7:0] cfg_quiet_wavelength,
+    input logic [        ONUS-1:0] cfg_onu_moving,
+    input logic [     ONUS*16-1:0] cfg_onu_tune_need,
+    input logic                    list_choice_valid,
+    input logic [            31:0] list_choice_frame,
+    input logic [             1:0] list_choice_source,
     input logic                    s_pin_valid,
     input logic                    s_pin_end,
     input logic [             4:0] s_pin_index,
@@ -28,6 +37,7 @@ module dsc_formal_packer #(
     input logic [            31:0] s_pin_bytes,
     input logic [             7:0] s_pin_onu,
     input logic [             1:0] s_pin_profile,
+    input logic [             1:0] s_pin_wavelength,
     input logic                    s_be_valid,
     input logic                    s_be_end,
     input logic [             8:0] s_be_index,
@@ -35,7 +45,8 @@ module dsc_formal_packer #(
     input logic [             7:0] s_be_onu,
     input logic [             1:0] s_be_profile,
     input logic [            15:0] s_be_words,
-    input logic                    s_be_status_request
+    input logic                    s_be_status_request,
+    input logic [             1:0] s_be_wavelength
 );
 
   logic         init_done_packer;
@@ -45,7 +56,10 @@ module dsc_formal_packer #(
   logic [  4:0] carry_index;
   logic [ 31:0] carry_bytes;
   logic         dba_start;
-  logic [ 31:0] dba_capacity;
+  logic [WAVELENGTHS*32-1:0] dba_capacity;
+  logic [WAVELENGTHS*32-1:0] load_pinned;
+  logic [WAVELENGTHS*32-1:0] load_be;
+  logic [WAVELENGTHS*32-1:0] load_idle;
   logic         s_be_ready;
   logic         unplaced_valid;
   logic [  8:0] unplaced_index;
@@ -60,13 +74,15 @@ module dsc_formal_packer #(
   logic         record_write_valid;
   logic [127:0] record_write_data;
   logic         record_write_pinned;
-  logic [ 22:0] event_packer;
+  logic [ 23:0] event_packer;
 
   dsc_packer #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_RECORDS(MAX_RECORDS),
       .MAX_SPLITS (MAX_SPLITS),
-      .CACHE_DEPTH(CACHE_DEPTH)
+      .CACHE_DEPTH(CACHE_DEPTH),
+      .ONUS       (ONUS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) packer (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -83,6 +99,9 @@ module dsc_formal_packer #(
       .cfg_quiet_start     (cfg_quiet_start),
       .cfg_quiet_length    (cfg_quiet_length),
       .cfg_quiet_alloc_id  (cfg_quiet_alloc_id),
+      .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_moving      (MOVES ? cfg_onu_moving : '0),
+      .cfg_onu_tune_need   (cfg_onu_tune_need),
       .s_pin_valid         (s_pin_valid),
       .s_pin_ready         (s_pin_ready),
       .s_pin_end           (s_pin_end),
@@ -94,6 +113,7 @@ module dsc_formal_packer #(
       .s_pin_bytes         (s_pin_bytes),
       .s_pin_onu           (s_pin_onu),
       .s_pin_profile       (s_pin_profile),
+      .s_pin_wavelength    (s_pin_wavelength),
       .carry_valid         (carry_valid),
       .carry_index         (carry_index),
       .carry_bytes         (carry_bytes),
@@ -108,6 +128,7 @@ module dsc_formal_packer #(
       .s_be_profile        (s_be_profile),
       .s_be_words          (s_be_words),
       .s_be_status_request (s_be_status_request),
+      .s_be_wavelength     (s_be_wavelength),
       .unplaced_valid      (unplaced_valid),
       .unplaced_index      (unplaced_index),
       .unplaced_words      (unplaced_words),
@@ -121,6 +142,12 @@ module dsc_formal_packer #(
       .record_write_valid  (record_write_valid),
       .record_write_data   (record_write_data),
       .record_write_pinned (record_write_pinned),
+      .list_choice_valid   (list_choice_valid),
+      .list_choice_frame   (list_choice_frame),
+      .list_choice_source  (list_choice_source),
+      .load_pinned         (load_pinned),
+      .load_be             (load_be),
+      .load_idle           (load_idle),
       .event_packer        (event_packer)
   );
 
@@ -148,21 +175,24 @@ module dsc_formal_packer #(
   logic                   dba_seen_reg;
   logic                   be_ended_reg;
   logic                   pin_any_reg;
-  logic [           15:0] pin_start_reg;
+  logic [           17:0] pin_key_reg;
+  logic [        ONUS-1:0] onu_seen_reg;
+  logic [      ONUS*2-1:0] onu_wavelength_reg;
   logic [            4:0] pin_index_reg;
   logic [  FH_ALLOCS-1:0] entry_seen_reg;
   logic [FH_ALLOCS*16-1:0] entry_next_reg;  // earliest span start of the next slot
   logic [ FH_ALLOCS*4-1:0] entry_slots_reg;
   logic [ FH_ALLOCS*8-1:0] entry_onu_reg;
   logic [ FH_ALLOCS*2-1:0] entry_profile_reg;
-  logic [          215:0] cfg_reg;
+  logic [215+8+ONUS*17:0] cfg_reg;
 
   wire pin_take = s_pin_valid && s_pin_ready;
   wire be_take = s_be_valid && s_be_ready;
-  wire [215:0] cfg_now = {
+  wire [215+8+ONUS*17:0] cfg_now = {
     cfg_frame_length, cfg_min_grant, cfg_profile_overhead, cfg_quiet_enable, cfg_quiet_start,
-    cfg_quiet_length
+    cfg_quiet_length, cfg_quiet_wavelength, cfg_onu_moving, cfg_onu_tune_need
   };
+  wire [17:0] pin_key = {s_pin_wavelength, s_pin_start};
 
   always @(posedge clk) begin
     cfg_reg <= cfg_now;
@@ -176,6 +206,7 @@ module dsc_formal_packer #(
       pin_any_reg    <= 1'b0;
       entry_seen_reg <= '0;
       entry_slots_reg <= '0;
+      onu_seen_reg   <= '0;
     end else begin
       if (build_done) building_reg <= 1'b0;
       if (dba_start) dba_seen_reg <= 1'b1;
@@ -185,7 +216,9 @@ module dsc_formal_packer #(
           pin_ended_reg <= 1'b1;
         end else begin
           pin_any_reg   <= 1'b1;
-          pin_start_reg <= s_pin_start;
+          pin_key_reg   <= pin_key;
+          onu_seen_reg[s_pin_onu[0]] <= 1'b1;
+          onu_wavelength_reg[s_pin_onu[0]*2+:2] <= s_pin_wavelength;
           pin_index_reg <= s_pin_index;
           entry_seen_reg[s_pin_index[0]] <= 1'b1;
           entry_next_reg[s_pin_index[0]*16+:16] <= s_pin_start + s_pin_cap + pin_overhead;
@@ -198,17 +231,17 @@ module dsc_formal_packer #(
   end
 
   logic       pin_hold_reg;
-  logic [83:0] pin_data_reg;
+  logic [85:0] pin_data_reg;
   logic       be_hold_reg;
-  logic [44:0] be_data_reg;
+  logic [46:0] be_data_reg;
 
-  wire [83:0] pin_data = {
+  wire [85:0] pin_data = {
     s_pin_end, s_pin_index, s_pin_slot, s_pin_start, s_pin_words, s_pin_cap, s_pin_bytes[15:0],
-    s_pin_onu, s_pin_profile
+    s_pin_onu, s_pin_profile, s_pin_wavelength
   };
-  wire [44:0] be_data = {
+  wire [46:0] be_data = {
     s_be_end, s_be_index, s_be_alloc_id[0], s_be_onu, s_be_profile, s_be_words, s_be_status_request,
-    7'd0
+    s_be_wavelength, 7'd0
   };
 
   always @(posedge clk) begin
@@ -231,17 +264,21 @@ module dsc_formal_packer #(
       assume (cfg_frame_length != 0 && cfg_frame_length <= FRAME_LIMIT);
       assume (cfg_min_grant != 0);
       for (int p = 0; p < 4; p++) assume (cfg_profile_overhead[p*10+:10] <= 3);
+      // windows in start order and apart within each wavelength only
       for (int q = 0; q < 4; q++) begin
         if (cfg_quiet_enable[q]) begin
           assume (cfg_quiet_length[q*16+:16] != 0);
+          assume (cfg_quiet_wavelength[q*2+:2] < WAVELENGTHS);
           assume ({1'b0, cfg_quiet_start[q*16+:16]} + {1'b0, cfg_quiet_length[q*16+:16]} <=
                   {1'b0, cfg_frame_length});
           for (int r = q + 1; r < 4; r++) begin
-            if (cfg_quiet_enable[r])
+            if (cfg_quiet_enable[r] && cfg_quiet_wavelength[r*2+:2] == cfg_quiet_wavelength[q*2+:2])
               assume (cfg_quiet_start[r*16+:16] >= cfg_quiet_start[q*16+:16] + cfg_quiet_length[q*16+:16]);
           end
         end
       end
+      for (int o = 0; o < ONUS; o++) assume (cfg_onu_tune_need[o*16+:16] <= cfg_frame_length);
+      if (!MOVES) assume (cfg_onu_moving == '0);
 
       // one build at a time
       assume (!(build_start && building_reg));
@@ -255,8 +292,11 @@ module dsc_formal_packer #(
       if (s_pin_valid && !s_pin_end) begin
         assume (s_pin_index < FH_ALLOCS);
         assume (s_pin_slot == entry_slots_reg[s_pin_index[0]*4+:4] && s_pin_slot < MAX_SPLITS);
-        assume (!pin_any_reg || s_pin_start > pin_start_reg ||
-                (s_pin_start == pin_start_reg && s_pin_index > pin_index_reg));
+        assume (!pin_any_reg || pin_key > pin_key_reg ||
+                (pin_key == pin_key_reg && s_pin_index > pin_index_reg));
+        assume (s_pin_wavelength < WAVELENGTHS && s_pin_onu < ONUS);
+        if (onu_seen_reg[s_pin_onu[0]])
+          assume (s_pin_wavelength == onu_wavelength_reg[s_pin_onu[0]*2+:2]);
         assume (s_pin_start >= pin_overhead);
         assume ({1'b0, s_pin_start} + {1'b0, s_pin_cap} <= {1'b0, cfg_frame_length});
         assume (s_pin_cap != 0 && s_pin_bytes < 32'h100);
@@ -273,7 +313,7 @@ module dsc_formal_packer #(
 
       // the best-effort list follows dba_start
       if (s_be_valid) assume (building_reg && dba_seen_reg && !be_ended_reg);
-      if (s_be_valid && !s_be_end) assume (s_be_words < 16'd64);
+      if (s_be_valid && !s_be_end) assume (s_be_words < 16'd64 && s_be_wavelength < WAVELENGTHS);
     end
   end
 
@@ -287,20 +327,28 @@ module dsc_formal_packer #(
   wire        record_first = record_flags[1];
   wire        record_grant = !record_flags[3];
   wire [15:0] record_overhead = record_first ? overhead(record_profile) : 16'd0;
+  wire [ 1:0] record_wavelength = record_write_data[17:16];
+  wire        record_lane = record_wavelength[0];
 
-  logic        list_open_reg;
-  logic [15:0] list_end_reg;
-  logic        list_grant_reg;
-  logic [ 7:0] list_onu_reg;
+  // One list state per wavelength, since each wavelength is its own timeline
+  logic [ 1:0] list_open_reg;
+  logic [31:0] list_end_reg;
+  logic [ 1:0] list_grant_reg;
+  logic [15:0] list_onu_reg;
+
+  wire         list_open = list_open_reg[record_lane];
+  wire  [15:0] list_end = list_end_reg[record_lane*16+:16];
+  wire         list_grant = list_grant_reg[record_lane];
+  wire  [ 7:0] list_onu = list_onu_reg[record_lane*8+:8];
 
   always @(posedge clk) begin
     if (!rst_n || build_start) begin
-      list_open_reg <= 1'b0;
+      list_open_reg <= '0;
     end else if (record_write_valid) begin
-      list_open_reg  <= 1'b1;
-      list_end_reg   <= record_start + record_size;
-      list_grant_reg <= record_grant;
-      list_onu_reg   <= record_onu;
+      list_open_reg[record_lane] <= 1'b1;
+      list_end_reg[record_lane*16+:16] <= record_start + record_size;
+      list_grant_reg[record_lane] <= record_grant;
+      list_onu_reg[record_lane*8+:8] <= record_onu;
     end
   end
 
@@ -334,13 +382,14 @@ module dsc_formal_packer #(
       assert (record_overhead <= record_start);
       assert ({1'b0, record_start} + {1'b0, record_size} <= {1'b0, cfg_frame_length});
 
-      // no two spans overlap, overhead included, and records come in start order
-      assert (!list_open_reg || record_start - record_overhead >= list_end_reg);
+      // no two spans of one wavelength overlap, overhead included, and
+      // records of a wavelength come in start order
+      assert (record_wavelength < WAVELENGTHS);
+      assert (!list_open || record_start - record_overhead >= list_end);
 
       // a grant without overhead continues the burst before it
       if (record_grant && !record_first)
-        assert (list_open_reg && list_grant_reg && list_onu_reg == record_onu &&
-                list_end_reg == record_start);
+        assert (list_open && list_grant && list_onu == record_onu && list_end == record_start);
 
       // a pinned grant starts on its exact word
       if (record_flags[0] && record_tag == {4'd0, watch_index_reg, 3'd0, watch_slot_reg})
@@ -355,6 +404,8 @@ module dsc_formal_packer #(
       cover (record_write_valid && list_open_reg);
       cover (record_write_valid && record_flags[0]);
       cover (build_done);
+      cover (record_write_valid && record_wavelength == 1 && list_open_reg[0]);
+      cover (event_packer[23]);
     end
   end
 

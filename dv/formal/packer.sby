@@ -1,10 +1,13 @@
 [tasks]
 bmc
+wavelengths
 reach
 
 [options]
 bmc: mode bmc
 bmc: depth 23
+wavelengths: mode bmc
+wavelengths: depth 23
 reach: mode cover
 reach: depth 30
 
@@ -12,7 +15,8 @@ reach: depth 30
 smtbmc yices
 
 [script]
-read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer.v dsc_formal_packer.sv
+bmc: read_slang -G WAVELENGTHS=1 -G MOVES=0 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
+~bmc: read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
 prep -top dsc_formal_packer
 memory_map
 
@@ -35,5 +39,6 @@ rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v
 rtl/dsc_packer_fill.v
+rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v
 dv/formal/dsc_formal_packer.sv

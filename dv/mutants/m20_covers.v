@@ -7,6 +7,10 @@ module harness (
     input wire [3:0] cfg_quiet_enable,
     input wire [63:0] cfg_quiet_start,
     input wire [63:0] cfg_quiet_length,
+    input wire [7:0] cfg_quiet_wavelength,
+    input wire [127:0] cfg_onu_moving,
+    input wire pin_hold,
+    input wire [2047:0] blackout_end,
     input wire s_pin_valid,
     input wire s_pin_end,
     input wire [4:0] s_pin_index,
@@ -17,7 +21,8 @@ module harness (
     input wire [31:0] s_pin_bytes,
     input wire [7:0] s_pin_onu,
     input wire [1:0] s_pin_profile,
-    input wire [91:0] stack_read_data
+    input wire [1:0] s_pin_wavelength,
+    input wire [93:0] stack_read_data
 );
   wire p2_covers_gold, p2_covers_gate, p3_covers_gold, p3_covers_gate, head_covers_gold, head_covers_gate;
   wire [15:0] p2_cap, p3_cap, head_cap;
@@ -33,10 +38,13 @@ module harness (
       .clk(clk), .rst_n(rst_n), .start(start),
       .cfg_fh_fixed_words(cfg_fh_fixed_words), .cfg_profile_overhead(cfg_profile_overhead),
       .cfg_quiet_enable(cfg_quiet_enable), .cfg_quiet_start(cfg_quiet_start),
-      .cfg_quiet_length(cfg_quiet_length), .s_pin_valid(s_pin_valid), .s_pin_end(s_pin_end),
+      .cfg_quiet_length(cfg_quiet_length), .cfg_quiet_wavelength(cfg_quiet_wavelength),
+      .cfg_onu_moving(cfg_onu_moving), .pin_hold(pin_hold), .blackout_end(blackout_end),
+      .s_pin_valid(s_pin_valid), .s_pin_end(s_pin_end),
       .s_pin_index(s_pin_index), .s_pin_slot(s_pin_slot), .s_pin_start(s_pin_start),
       .s_pin_words(s_pin_words), .s_pin_cap(s_pin_cap), .s_pin_bytes(s_pin_bytes),
-      .s_pin_onu(s_pin_onu), .s_pin_profile(s_pin_profile), .stack_read_data(stack_read_data),
+      .s_pin_onu(s_pin_onu), .s_pin_profile(s_pin_profile), .s_pin_wavelength(s_pin_wavelength),
+      .stack_read_data(stack_read_data),
       .\head.p2_covers_reg_gold (p2_covers_gold), .\head.p2_covers_reg_gate (p2_covers_gate),
       .\head.p3_covers_reg_gold (p3_covers_gold), .\head.p3_covers_reg_gate (p3_covers_gate),
       .\head_covers_reg_gold (head_covers_gold), .\head_covers_reg_gate (head_covers_gate),
