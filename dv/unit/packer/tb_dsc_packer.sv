@@ -1715,6 +1715,31 @@ module tb_dsc_packer;
     end
   endtask
 
+  // A repeated list leaves no distance, so the blackout ends at the tuning
+  // need: a slot whose overhead starts exactly there is placed, one word
+  // later it is not.
+  task automatic case_blackout_edge();
+    for (int extra = 0; extra < 2; extra++) begin
+      base_config();
+      set_entry(0, 400, 1, 1, 1, 11);
+      demand[0][0] = 200;
+      split_entries();
+      run_frame("frame before the edge");
+      base_config();
+      set_entry(0, 400, 1, 1, 1, 11);
+      demand[0][0] = 200;
+      onu_moving[11] = 1'b1;
+      tune_need[11] = 400 - overhead[1] + extra;
+      choice_source = SOURCE_REPEAT;
+      split_entries();
+      run_frame($sformatf("slot overhead at the blackout end plus %0d", extra));
+      if (got_blackouts != extra) begin
+        errors++;
+        $error("slot at the blackout end plus %0d: %0d drops", extra, got_blackouts);
+      end
+    end
+  endtask
+
   // The choice for the frame before comes long after the build starts: the
   // pinned items wait for it, and the records are as if it came first.
   task automatic case_choice_wait();
@@ -1804,6 +1829,7 @@ module tb_dsc_packer;
     case_group_rotation();
     case_cap_across_groups();
     case_blackout();
+    case_blackout_edge();
     case_choice_wait();
 
     for (int f = 0; f < RANDOM_FRAMES; f++) begin
