@@ -26,8 +26,10 @@ Results
 The times were measured with two proofs running at a time, on the 8-core
 machine shared with other jobs at a load average of about 30. With the packer
 bounded to depth 21 the whole target took 2 minutes 37 seconds. At depth 23 the
-packer proof alone took about 570 seconds, so the target takes about 10
-minutes on such a machine.
+packer proof alone took 682 seconds at a load average of about 50, and the
+whole target was not timed again. ``packer.wavelengths`` runs outside the
+target with ``make formal-packer.wavelengths`` and took 348 seconds at a load
+average of about 43.
 
 .. list-table::
    :header-rows: 1
@@ -83,15 +85,22 @@ minutes on such a machine.
      - 74 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
-       ``[0, FL)``; each record's span starts at or after the end of the one
-       before, so no two spans overlap and the list is in start order; a
-       grant without ``FIRST`` continues the burst before it; a pinned record
-       starts on the word of the item with its tag
+       ``[0, FL)``; on each wavelength, each record's span starts at or after
+       the end of the one before, so no two spans overlap and the records are
+       in start order; a grant without ``FIRST`` continues the burst before
+       it; a pinned record starts on the word of the item with its tag
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
-       2, ``FL`` at most 32
+       2, ``FL`` at most 32, one wavelength, no moving ONU
      - smtbmc yices
      - bounded to depth 23
-     - 570 s
+     - 682 s
+   * - ``packer.wavelengths``
+     - as ``packer.bmc``, outside ``make formal``
+     - as ``packer.bmc``, with two wavelengths, ``ONUS`` 2 and free moving
+       bits, tuning needs and list choices
+     - smtbmc yices
+     - bounded to depth 23
+     - 348 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -111,7 +120,7 @@ that instantiates the unit:
    * - ``emitter.bmc``
      - ``assert_start_order``, ``assert_list_progress``; the list bound
        rests on the fairness assumption and is checked in the proof only
-   * - ``packer.bmc``
+   * - ``packer.bmc``, ``packer.wavelengths``
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
 
@@ -120,9 +129,11 @@ The depths are short against the units' latencies, so the bounded results are
 weak:
 
 * In the packer harness the first record can be written 19 cycles after reset
-  at the earliest and the first pinned record 22 cycles after reset (covers of
-  the same harness, ``packer.reach``), so depth 23 checks only the
-  first records of the first build.
+  at the earliest, the first pinned record 21 cycles after reset and a record
+  of the second wavelength after one of the first 23 cycles after reset
+  (covers of the same harness with two wavelengths, ``packer.reach``), so
+  depth 23 checks only the first records of the first build. A blackout drop
+  is reachable at cycle 16.
 * In the ledger harness a matched outcome is reachable at cycle 14 and the
   credit of a second outcome for the same tag is checked from cycle 17 on
   (``ledger.reach``), so depth 22 covers the earliest such traces.
@@ -193,17 +204,23 @@ Packer
 The assumptions are:
 
 * the configuration holds while a build runs and passes the commit checks: a
-  frame length that is not 0, ``MIN_GRANT`` not 0, enabled quiet windows in
-  increasing start order, apart, not empty and inside the frame;
+  frame length that is not 0, ``MIN_GRANT`` not 0, enabled quiet windows on
+  a wavelength below ``WAVELENGTHS``, in increasing start order and apart
+  within each wavelength, not empty and inside the frame, and tuning needs of
+  at most ``FL``;
 * builds run one at a time; both input streams hold a beat until it is taken;
-* pinned items come only inside a build and before their end beat, in start
-  order with ties by index, each with a fronthaul index and the next slot
+* pinned items come only inside a build and before their end beat, in
+  (wavelength, start word) order with ties by index, with an ONU below
+  ``ONUS`` that keeps one wavelength through the build, each with a
+  fronthaul index and the next slot
   number of its entry, starting at least one overhead into the frame and
   ending its cap inside it, with words and bytes as the split rule gives them
   for its cap and fixed words;
 * an entry's next item starts at least its cap plus its overhead after the
   previous one, with the same ONU and profile;
-* the best-effort list comes only after ``dba_start`` and before its end beat;
+* the best-effort list comes only after ``dba_start`` and before its end beat,
+  with wavelengths below ``WAVELENGTHS`` in any order;
+* list choices are free; in ``packer.bmc`` no ONU moves;
 * size reduction: ``FL`` at most 32, overheads at most 3 words, pinned items
   of fewer than 256 bytes and list grants of fewer than 64 words.
 

@@ -362,9 +362,8 @@ deep, which merge the quiet windows in by wavelength and start word. The
 windows are in start order only within a wavelength, so the head keeps the
 order of every pair of windows in flops, taken from the configuration a cycle
 earlier, and offers the pending window that comes before all other pending
-ones. The head item is then
-placed on a stack whose top four items are flops and whose rest is the list
-RAM, refilled two reads ahead. In the cycle the head arrives, the engine
+ones. The head item is then placed on a stack whose top four items are flops
+and whose rest is the list RAM, refilled two reads ahead. In the cycle the head arrives, the engine
 compares it with the top of the stack and either skips it, drops it, cuts the
 top and pushes it, or pushes it. An item that covers the whole of a
 lower-priority top pops it in the same cycle and enters the collision loop,
