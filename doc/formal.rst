@@ -133,7 +133,7 @@ weak:
   of the second wavelength after one of the first 23 cycles after reset
   (covers of the same harness with two wavelengths, ``packer.reach``), so
   depth 23 checks only the first records of the first build. A blackout drop
-  is reachable at cycle 16.
+  is reachable at cycle 17.
 * In the ledger harness a matched outcome is reachable at cycle 14 and the
   credit of a second outcome for the same tag is checked from cycle 17 on
   (``ledger.reach``), so depth 22 covers the earliest such traces.
