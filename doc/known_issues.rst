@@ -15,6 +15,11 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
+* ``input_errors`` (default build, seed 1). The test and its scoreboard still
+  expect the release 1.0 register map, in which 0x0038 and 0x1000 are not
+  mapped. The register unit now maps ``PARAM3`` and the ONU tuning table
+  there, as the specification says, so both reads complete without PSLVERR.
+  The test's register model must follow the new map.
 
 Surviving mutants
 =================
@@ -61,6 +66,24 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The DBA's grouped list, its skipping of moving ONUs and its per-wavelength
+  load report are checked against the model of the DBA unit testbench only.
+  No top-level test has yet put ONUs on more than one wavelength through the
+  DBA, so the build time with stored groups, whose fill no longer overlaps
+  the walks, has not been measured at the top level.
+* The formal harnesses of the ledger and the emitter do not drive
+  ``sent_ready`` yet, and those proofs have not been run since the report
+  handshake was added.
+* Since the report handshake was added, only the ledger and the emitter
+  have been synthesized, each alone with the speed goal; the whole block has
+  not. The ledger queue's storage write now depends on the head's pop when
+  the storage is full, but no queue path is among the ledger's 50 worst
+  endpoints.
+* The packer's proof runs two wavelengths with free moving bits, tuning needs
+  and list choices, but asserts only the spans, their order and the burst
+  continuity within each wavelength. That no pinned span of a moving ONU
+  starts before its blackout end is asserted by the bound checker in
+  simulation only.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -78,6 +101,9 @@ Missed budgets
 Weaknesses
 ==========
 
+* ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
+  port lists, declarations and the reset values of the flop tables.
+
 * Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
   about 2 ps to spare, as it trades spare time for area. With ideal clocks the
   same netlist shows -347 ps, on ripple adders that it chose to keep small
@@ -85,12 +111,28 @@ Weaknesses
   products, whose multiplier inputs fan out to about 40 loads. Every unit
   keeps at least 188 ps with the speed goal, and the routed small build meets
   the clock at both corners.
+* The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
+  clocks (259 ps before the report handshake) and 968 ps by the layout
+  estimate (942 ps before). Its worst path is the exposure's tag match,
+  which the handshake did not change, where one inverter drives 23 loads
+  with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the
   DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
   which leaves high slew before layout. Layout buffers them; registering the
   addresses would cost a cycle of latency.
+* The DBA sizes its list regions from the entry counts of the preparation
+  walk. They hold only while the Alloc-ID table and the ONU table stay as that
+  walk read them until the list ends, which the commit switch guarantees. The
+  checker asserts that no region write passes its region.
+* ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
+  so the path into the statistics' latch holds one add.
+* The DBA synthesized alone meets the clock by the layout estimate with 0 ps
+  to spare. With ideal clocks it shows -145 ps on the deficit multiplier's
+  16x16 partial product, whose weight inputs fan out to 23 loads (-138 ps
+  before the wavelength change), and -36 ps on the preparation walk's demand
+  sums, which synthesis built as ripple adders.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.
@@ -108,13 +150,23 @@ Weaknesses
   and are assumed away there: scheduled bytes pulsed in the ``build_done``
   cycle are not counted, and a list sent twice without a strobe between lets
   a second outcome for one tag be credited against the newer exposure.
-* An event reaching the ledger's queue while it is full and its head is
-  popping is lost. The checker asserts that the queue never overflows.
+* The two queue entries that the ledger keeps for strobes and stops rest on
+  an argument (strobe spacing, and the head's service time with the status
+  stream held from each strobe), not on a proof. The bound checker asserts in
+  every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog and the released exposure (160 adders of 18 bits).
-* The quiet-window copy in the packer lags the configuration by one cycle.
-  Pinned items reach the packer many cycles after a switch, so this is safe,
-  but nothing checks it.
+* The quiet-window copy in the packer, and the order of every pair of windows
+  by wavelength and start, lag the configuration by one cycle. Pinned items
+  reach the packer many cycles after a switch, so this is safe, but nothing
+  checks it.
+* The packer counts a build as started once its ``build_start`` is at least
+  in the cycle of a list choice, while the specification counts it from its
+  switch request, a cycle or more earlier. An empty-record choice for frame X
+  that the emitter made between the switch request of the build of X + 1 and
+  the cycle before its ``build_start`` would take ``END`` as X's blackout end
+  instead of 0. The emitter chooses at the strobe or at the deadline, and no
+  test puts a choice in that window.
 * The testbench places each strobe from the specification's build and hold
   bounds, but does not foresee a build that the emitter discards because one
   list still streams under slow record backpressure while another waits. With

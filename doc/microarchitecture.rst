@@ -27,8 +27,10 @@ General rules
   beat carries no data. A build with no items sends only the end beat.
 * Every array of 64 or more entries sits behind a RAM wrapper, except the
   tables that must be read in parallel, switched or cleared in one cycle. These
-  stay flops: the ONU table's shadow and active copies (equalization delay and
-  active bit, 128 entries each, switched at once at a commit), the register
+  stay flops: the ONU table's shadow and active copies (equalization delay,
+  wavelength and active bit, 128 entries each, switched at once at a commit),
+  the shadow tuning table (``TUNE_WORDS``, 2,048 bits) with the active tuning
+  need derived from it at each switch, the register
   unit's changed-ONU and dirty-entry bits, which are scanned many at a time,
   and the fill's fragment-number valid bits, which are cleared at the start of
   every build.
@@ -60,6 +62,38 @@ predictor walks only those. ``cfg_epoch`` moves on at every switch, with or
 without ``switch_grant``, and the predictor rebuilds its slot-start table and
 the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
 ``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
+
+The moves of a build are taken in the same edge as the switch, from the shadow
+copy and the active copy that it replaces (``dsc_regs_tuning``):
+
+* ``cfg_onu_moving`` is the set of ONUs whose ``WAVELENGTH`` differs between
+  the two copies, but only when the switch answers a build's
+  ``switch_request`` after comparing its frame with C. A switch made while not
+  running clears it, also when a request that arrived during it is granted
+  with it, and so does a ``switch_grant`` with nothing switched.
+* ``cfg_onu_tune_need`` is ``TUNE_WORDS + EQD_shadow - EQD_active`` in one
+  18-bit three-input add, with negative sums and ONUs that do not move at 0.
+  It is the only active form of ``TUNE_WORDS``, so the tuning table has no
+  active copy.
+* ``cfg_fh_wavelength``, like ``cfg_fh_eligible``, is registered every cycle
+  from the shadow copy through one ONU select per fronthaul entry and copied at
+  the switch. The shadow copy is frozen for many cycles before any switch, so
+  the copied value has settled and no ONU select sits on the splitter's path.
+
+Commit checks
+-------------
+
+``dsc_regs_check`` walks the shadow copy one fronthaul entry and one group of
+``ceil(ONUS / 32)`` ONUs per step, in as many steps as the larger of
+``FH_ALLOCS`` and the number of groups (32 steps in the default build). Each fronthaul entry's
+last slot start is formed by five shifted adds, one per stage. Each ONU is
+checked for ``EQD`` and ``WAVELENGTH`` in the stage after its select, and a
+moving ONU's tuning time in three stages of one add or compare each: the rise
+of ``EQD`` (negative rises count as 0), ``TUNE_WORDS`` plus the rise, and the
+compare with the smaller of the active and shadow ``FL``, which is taken at
+the start. The quiet-window pairs (order and overlap within one wavelength) and
+the scalars are decided in the first two cycles. A ``COMMIT`` write completes
+after 41 wait states in the default build, against the specification's 64.
 
 Alloc-ID table port
 -------------------
@@ -161,7 +195,9 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
      - a pulse when the emitter decides what strobe n gets, with n and the
        source (0 the build's list, 1 a repeat, 2 the empty record, also for a
        strobe that gets no list); one pulse per accepted strobe while running,
-       in strobe order
+       in strobe order, one cycle after the decision. A strobe that gets no
+       list is decided in the cycle of the strobe that passes it, or of the
+       fall of ``running``
    * - ``load_pinned``, ``load_be``, ``load_idle``
      - packer, statistics
      - ``WAVELENGTHS x LOAD_W``, the build's load sums, final in the
@@ -172,8 +208,10 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
        held until the DBA's next assured walk begins
    * - ``sent_ready``
      - ledger, emitter
-     - the ledger's queue can take the report of the next record; the emitter
-       holds the record's second beat while it is low
+     - the ledger's event queue has room for a report; ``sent_valid``,
+       ``list_done`` and ``build_discard`` are taken in a cycle with
+       ``sent_ready`` high and held until then. It comes from the queue's
+       count register alone
 
 The statistics unit latches the packer's sums and ``build_frame`` in the
 ``build_done`` cycle and ``load_unserved`` four cycles later. It owns the load
@@ -299,18 +337,20 @@ The chain then streams:
 #. predictor to splitter, ``slot``: for each enabled fronthaul entry in index
    order, its slots in order, with the slot's demand in bytes (slot 0 includes
    the carry and ``regrant_bytes`` of the entry), then the end beat;
-#. splitter to packer, ``pin``: every slot as a pinned item in start-word order,
-   ties by index, with words, bytes, cap, ONU and profile, then the end beat.
+#. splitter to packer, ``pin``: every slot as a pinned item in order of
+   wavelength and start word, ties by index, with words, bytes, cap, ONU,
+   profile and wavelength, then the end beat.
    The splitter pulses ``carry_*`` with the excess of each entry's last slot;
-#. packer: pinned placement, then a ``dba_start`` pulse with the free words in
-   ``dba_capacity``. The gaps lie inside one frame, so the capacity is below
-   ``2**16`` and only its low bits are used; the DBA streams its list on ``be`` and ends it with the end
+#. packer: pinned placement, then a ``dba_start`` pulse with the free words of
+   each wavelength in ``dba_capacity``. The gaps lie inside one frame, so each
+   capacity is below ``2**16`` and only its low bits are used; the DBA streams its list on ``be`` and ends it with the end
    beat; the packer fills, pulses ``placed_*`` once per list grant that
    placed at least one word and ``unplaced_*`` once per list grant with words
    left (both may come in one cycle), ``scheduled_*`` per placed pinned record with its bytes,
    and ``carry_*`` with each entry's nonzero spill;
 #. packer to emitter: ``record_write_valid`` with a record (``FRAME`` is
-   ``build_frame``) for each record of the list in start-word order, with
+   ``build_frame``) for each record of the list, grouped by wavelength in the
+   frame's group order and in start-word order within a group, with
    ``record_write_pinned`` for pinned and quiet records; then ``build_done``.
 
 The predictor uses ``regrant_bytes`` (one 32-bit field per fronthaul entry) from
@@ -328,7 +368,11 @@ RAM indexed by entry and slot. The entry index is registered one-hot in the
 first stage, so that the configuration tables and the leaves of the merge tree
 are selected without a wide decode. Each entry has a leaf that generates its
 slot starts from the configuration, and a tree of two-input merge nodes with
-two-entry FIFOs orders the keys by start word. The root reads an item's
+two-entry FIFOs orders the keys. A key holds the entry's wavelength above the
+start word, so a node compares 18 bits, and the index breaks ties because the
+left input of a node holds the lower indices. A leaf takes its wavelength from
+``cfg_fh_wavelength`` while it is idle, with the bits above ``WAVELENGTHS - 1``
+masked, so a one-wavelength build has constant key bits. The root reads an item's
 payload only once its slot has been written, so the first item waits for the
 slot of the earliest start. The payload RAM, the fetch at the root and the
 output FIFO form the output stage (``dsc_splitter_output``).
@@ -357,14 +401,27 @@ Pinned placement
 ----------------
 
 Pinned items pass an input FIFO and three preparation stages, each one add
-deep, which merge the quiet windows in by start word. The head item is then
-placed on a stack whose top four items are flops and whose rest is the list
-RAM, refilled two reads ahead. In the cycle the head arrives, the engine
+deep, which merge the quiet windows in by wavelength and start word. The
+windows are in start order only within a wavelength, so the head keeps the
+order of every pair of windows in flops, taken from the configuration a cycle
+earlier, and offers the pending window that comes before all other pending
+ones. The head item is then placed on a stack whose top four items are flops
+and whose rest is the list RAM, refilled two reads ahead. In the cycle the head arrives, the engine
 compares it with the top of the stack and either skips it, drops it, cuts the
 top and pushes it, or pushes it. An item that covers the whole of a
 lower-priority top pops it in the same cycle and enters the collision loop,
 which pops one more item per cycle and ends with a push, a cut and push, or a
 drop.
+
+Every stack item carries its wavelength. The engine compares the head only
+with a top of its own wavelength, so at the first item of a new wavelength the
+top counts as absent, and the collision loop stops at an item of an earlier
+wavelength as it would at an empty stack. Pops take only items of the head's
+wavelength, so the items of one wavelength stay contiguous. A count per
+wavelength follows the pushes and pops, and its running sum at the end of the
+placement gives the base of each wavelength's section of the stack for the
+fill. The occupancy sum is kept per wavelength in the same way, and
+``dba_capacity`` holds ``FL`` less each one.
 
 A head whose entry has a spill is split again in the cycle it is placed. The
 re-split sums are taken every cycle both for the head and for the item behind
@@ -391,7 +448,9 @@ around it are modules of their own:
    * - ``dsc_packer_spill``
      - spill table, re-split sums and the carry walk
    * - ``dsc_packer_occupancy``
-     - running sum of the words covered by spans
+     - running sum of the words covered by spans, per wavelength
+   * - ``dsc_packer_blackout``
+     - blackout and busy-end tables, list choice, the blackout walk
 
 The stack item layout is derived from the shared widths in one header, which
 every packer module includes.
@@ -445,11 +504,64 @@ cycles, which holds for frames without pops. With a two-item cache
 (``CACHE_DEPTH`` = 2) the refill falls behind and the cascade of pops takes
 1,496 cycles.
 
+Blackout
+--------
+
+``dsc_packer_blackout`` keeps two flop tables of ``ONUS`` x 16 bits, the
+blackout end B of each ONU in the latest build and its busy end, the end of
+the last record written for it. Records of one ONU are on one wavelength and
+in start order there, so the last record written ends last and no compare is
+needed. A build with no moving ONU clears both tables in its start cycle and
+costs no cycle.
+
+The unit also keeps the frame and ``FL`` of the latest build and of the one
+before it, and latches each list choice with its frame, its source, whether
+the latest build started before it is of that frame, and ``FL(X)`` from the
+build history (or ``cfg_frame_length`` when no build of X is known). The
+choice is registered as it comes and compared in the next cycle, so a build
+whose ``build_start`` is in the cycle of the choice counts as started before
+it. The frame number X + 1 that a waiting build looks for is formed in the
+same cycle.
+
+When some ONU moves, ``pin_hold`` rises in the cycle after ``build_start`` and
+keeps ``s_pin_ready`` low. The unit waits for a choice of frame
+``build_frame - 1``, then walks the ONUs one per cycle through four stages,
+one add each: the tables and configuration are read, END is selected by the
+source, END plus ``cfg_onu_tune_need`` is formed, and ``FL(X)`` is subtracted
+and clamped at 0 for the new B, which is written back in place. B is 0 for an
+ONU that does not move. The busy ends are cleared as the walk ends and
+``pin_hold`` falls, so a build with a move starts its placement ``ONUS + 7``
+cycles after ``list_choice_valid`` at the earliest. The pinned items reach the
+packer only after the predictor's drain, so the walk is mostly hidden.
+
+The head reads B and the moving bit of the item's ONU in its first stage and
+compares ``s - OH`` with B in its third. The engine drops a blacked-out item
+right after the zero-word skip, before any compare with the top, and adds
+its bytes to the spill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - ``build_start`` to ``pin_hold`` high, when an ONU moves
+     - 1
+   * - ``list_choice_valid`` to ``pin_hold`` low, when the build waits
+     - ``ONUS`` + 7
+   * - blacked-out item
+     - 1
+
 Fill
 ----
 
 The gap readout (``dsc_packer_readout``) streams each gap with the stack item
-behind it into an eight-entry FIFO. In the list input (``dsc_packer_lookup``)
+behind it into an eight-entry FIFO. It reads the sections of the stack in the
+group order, from wavelength ``build_frame mod WAVELENGTHS`` on, and ends each
+section with the gap up to the frame end. The fill finishes a group's last gap
+when the list item waiting is of another wavelength or the end beat. An open
+grant is then released with its words left unplaced, and any further items of
+the group are returned one a cycle. The record cap is global, so after it the
+later groups write their stack records only. In the list input (``dsc_packer_lookup``)
 a best-effort list item reads its Alloc-ID's fragment number
 from a 512 x 7 RAM in the cycle after it is accepted and waits in a five-entry
 FIFO with room kept for every item in flight. The number written back when a
@@ -474,8 +586,151 @@ membership only selects one, so a fragment needs one add.
    * - stack item record, or an abandoned gap
      - 1
 
+Each record's cost, its size plus the overhead of a ``FIRST`` record, is
+taken in one stage and subtracted from its wavelength's idle sum in the next,
+while the pinned and fill sums add the size. ``build_done`` waits for these
+two stages, and the load outputs are copied from the sums in the cycle before
+it and held until the next build ends.
+
 The unit testbench fills 1,024 records in 1,036 cycles from ``dba_start`` to
-``build_done``, against 2,058 before.
+``build_done`` with one wavelength, against 2,058 before. With four
+wavelengths the three further group ends and the load stages bring it to
+1,042 cycles.
+
+Best-effort DBA
+===============
+
+The DBA is a set of walks over the best-effort entries at one entry per cycle.
+The preparation walk (``dsc_dba_prep``) runs from ``build_start`` while the
+splitter and the packer place the pinned items, and the list walks
+(``dsc_dba_walk``) run from ``dba_start``. The list leaves through
+``dsc_dba_list``, and the load report is kept in ``dsc_dba_load``.
+
+Preparation walk
+----------------
+
+Besides the returns and the poll counts of the last build, the preparation
+walk reads the Alloc-ID table beside the DBA state and looks up the entry's
+ONU in ``cfg_onu_active``, ``cfg_onu_wavelength`` and ``cfg_onu_moving``.
+Each lookup is a 256-way multiplexer (ONU values past ``ONUS`` read as
+inactive), so it ends in a register. The walk writes the wavelength and the
+moving bit into the entry's state word, and the list walks read them with the
+rest of the state, two cycles after the issue. No list walk stage holds an
+ONU lookup, and the walk pipeline keeps its nine stages.
+
+The preparation walk also keeps two figures per wavelength for the list:
+
+* the count of entries that take part in the walks (best-effort, ONU not
+  moving), which sizes the list regions;
+* the demand of every best-effort entry, moving ones included, which starts
+  the load report.
+
+Walks
+-----
+
+The walks keep one capacity and one last listed ONU per wavelength. The grant
+stage selects the entry's wavelength ahead of the one 18-bit subtraction of
+its loop. The ONU granted one stage ahead decides the burst membership only
+when it was granted on the same wavelength, and otherwise the last listed ONU
+of the entry's own wavelength does. An entry of a moving ONU is not eligible in
+any walk, so it writes nothing back, adds nothing to the weight sums and
+lists nothing.
+
+A walk other than the first class walk stops early once no wavelength that
+has a walking entry has capacity left. Capacity offered on a wavelength with
+no entry does not keep the walks running, so a frame with every ONU on one
+wavelength takes as long as with one wavelength.
+
+The assured walk sums the weights per class and wavelength (16 sums). At each
+class the divider runs once for every wavelength whose sum and capacity are
+not 0, lowest wavelength first, and ``r`` of the entry's wavelength enters the
+deficit multiplier in stage 2. The class walks skip the entries of a
+wavelength without ``r``. A class is skipped when no wavelength divides, and
+the walks end when no used wavelength has capacity, as with one wavelength.
+
+List storage
+------------
+
+The list leaves through a 16-entry FIFO, and the groups follow the order of
+the frame from wavelength ``build_frame mod WAVELENGTHS``.
+
+* The first group in that order whose wavelength has a walking entry streams:
+  its items enter the FIFO as they are made, and the walks hold their reads
+  while the FIFO has no room for every entry in flight, as with one
+  wavelength. The groups before it have no entry and stay empty.
+* Items of the other wavelengths go to the list RAM (``dsc_ram_1r1w``, three
+  words per best-effort entry, 1,440 x 52 in the default build), one region
+  per wavelength. Region w starts at three words per walking entry of the
+  wavelengths below w, so the regions need no worst case of their own. An
+  entry gives at most three items per build (assured or poll, and one in each
+  of its class's two walks), so no region overflows, which the checker
+  asserts. The bases follow the counts with one add per stage and settle four
+  cycles after the preparation walk, well before the first item is written.
+  A stored item is registered before its region is chosen, because the
+  wavelength bits of the walk's last stage fan out widely, and the walk
+  decides one stage ahead whether an item streams.
+* After the walks the stored groups are read in order, one word per cycle
+  while the FIFO has room for every read in flight, and then the end beat is
+  pushed. Each group costs one cycle more to pass.
+
+With ``WAVELENGTHS = 1`` the list RAM and the readout are not built, every item
+streams and the list and its timing are those of one wavelength.
+
+Load report
+-----------
+
+``load_unserved`` of a wavelength is the sum of two registers, joined by one
+32-bit adder at the output:
+
+* the demand at the start of the list, loaded when the assured walk begins and
+  lowered by the words each grant takes from demand;
+* the words returned to demand by the unplaced results of the build.
+
+An entry gets back ``min(U, T)`` of its demand, with ``U`` its unplaced words
+and ``T`` its words taken from demand. A result of ``n`` words therefore adds
+``min(U + n, T) - min(U, T)``, where ``U`` comes from the unplaced count with
+its forwarding. ``T`` and the entry's wavelength come from a copy of ``TAKEN``
+(a 1R1W RAM of ``ALLOCS`` x 18) that the walks write and each unplaced result
+reads. The copy needs no forwarding: a result can meet a later grant of its
+entry only when every item of the entry took all its words from demand, and
+``U`` then stays below ``T`` whichever value is read.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - ``build_start`` to the end of the preparation walk, with no wait
+     - ``ALLOCS - FH_ALLOCS`` plus 7
+   * - divider run, one class and wavelength
+     - 18 from start to ``done``, plus 1 to the next run or walk
+   * - stored item, push to list RAM write
+     - 2
+   * - stored item, read decision to FIFO
+     - 3
+   * - end of the walks to the end beat, over one wavelength
+     - one per stored item while the FIFO has room, plus about
+       ``WAVELENGTHS + 2``
+   * - unplaced result in cycle t to ``load_unserved``
+     - final in t + 5
+
+The unit testbench measures the list from ``dba_start`` to the end beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - one wavelength
+     - four wavelengths
+   * - every walk in full over 480 entries
+     - 4,950
+     - 4,956
+   * - 480 backlogged entries on one wavelength, 38,000 words
+     - 1,489
+     - 1,495
 
 Emitter and ledger
 ==================
@@ -483,15 +738,37 @@ Emitter and ledger
 The emitter keeps its build buffers, the last pinned schedule and the list
 engine, and its record stream (``dsc_emitter_stream``) holds the prefetch
 queue, the two beats of each record and the sent-record report. The emitter
-pulses ``sent_valid`` for each record sent, one cycle after its
-second beat moves, with its frame, tag, size and flags, and ``list_done`` with
-the last ``sent_valid`` of each list, with its frame and ``list_source`` (0
-build, 1 repeat, 2 empty record). It pulses ``build_discard`` when a build is
-discarded, only after that build has ended, with the discarded frame on
-``list_frame`` and never in the same cycle as ``list_done``. ``build_frame`` may
-already belong to a newer build then, so the ledger takes the frame from
-``list_frame``. The ledger turns these into exposure, backlog and flushes as
-the specification says.
+raises ``sent_valid`` for each record sent, from the cycle after its second
+beat moves, with its frame, tag, size and flags, and ``list_done`` with the
+``sent_valid`` of the last record of each list, with its frame and
+``list_source`` (0 build, 1 repeat, 2 empty record). It raises
+``build_discard`` when a build is discarded, only after that build has ended,
+with the discarded frame on ``list_frame``. ``build_frame`` may already belong
+to a newer build then, so the ledger takes the frame from ``list_frame``. The
+ledger turns these into exposure, backlog and flushes as the specification
+says.
+
+The three reports form one stream toward the ledger. Each is held until a
+cycle with ``sent_ready`` high, and the statistics count a record in that
+cycle. The emitter keeps a record's report and a discard in registers of
+their own:
+
+* A record's second beat is loaded onto the output only when its report
+  register is empty or is being taken, so the report of a record never meets
+  the report of the one before. While the ledger keeps ``sent_ready`` low the
+  stream stops before a second beat, and the list's time grows by the wait.
+* A discard is shown ahead of a list end that waits with it, because both use
+  ``list_frame``, and it is not granted while a list end is shown and not
+  taken. ``list_done`` and ``build_discard`` are therefore never high in one
+  cycle, while a discard may go with the report of a record that does not end
+  its list.
+* At full speed the report is taken in the cycle after the beat moves, which
+  is the cycle in which the next second beat loads, so the stream keeps one
+  beat per cycle.
+
+The emitter pulses ``list_choice_valid`` once for each accepted strobe when
+it begins that strobe's list, when a later strobe passes it, or when
+``running`` falls before its list begins.
 
 The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB
@@ -517,13 +794,26 @@ decoded to a one-hot select ahead of that register. Each build context has one
 adder, which reads the selected entry's total through an AND-OR tree and
 writes the sum back in the same cycle, so pulses of one entry can come back to
 back. ``REPORTED``, ``DELIVERED`` and the bank part of ``FLUSHED`` have one
-adder each in the same way. List events wait in a queue of 16
-events behind a head register. A queued record carries its fronthaul index
-also as a one-hot select, so no decoder follows the head, and the outcome
-pipeline selects its exposure row by a one-hot of slot and entry as well. A
-build context is released from copies of its totals and marks registered a
+adder each in the same way. List events wait in a queue of 16 events behind
+a head register, one entry for all events of a cycle. A queued record carries
+its fronthaul index also as a one-hot select, so no decoder follows the head,
+and the outcome pipeline selects its exposure row by a one-hot of slot and
+entry as well. A build context is released from copies of its totals and marks registered a
 cycle ahead, and the release waits a cycle when the context changed in
 between.
+
+The emitter's reports wait for ``sent_ready``, which is high while at least
+three entries are free. Strobes and stops cannot wait, and the last two
+entries are kept for them. Strobes are at least ``MIN_STROBE_SPACING``
+cycles apart and a stop comes once per run, while the head spends a few
+cycles on most events. A strobe's closures wait only for outcomes already in
+the pipeline, because the status stream is held from the strobe. So the
+queue drains long before a third event that cannot wait arrives. A full
+queue still takes an event in a cycle where its oldest entry moves to the
+head, and the bound checker asserts that no event is lost. With every slot
+of the default build granted and the framer always ready, the queue holds at
+most one event (``make test-ledger_queue_peak``), because a record takes
+the head one cycle and records come at most every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -540,7 +830,8 @@ between.
      - ``regrant_bytes`` from t + 1
    * - ``readout_request``
      - ``readout_ack`` in t + 5
-   * - ``sent_valid``, ``list_done``, ``build_discard``, ``strobe_event``
+   * - ``sent_valid``, ``list_done`` or ``build_discard`` with ``sent_ready``,
+       ``strobe_event``
      - at the queue head from t + 1 when the queue is empty
 
 A build context holds the build in progress, an ended build until its list
@@ -598,10 +889,13 @@ clock cycles from the input event.
      - read of an Alloc-ID entry to its demand and state write and list push
      - 9 cycles, one entry per cycle
    * - DBA walk
-     - list push to the beat on ``m_be_*``
+     - list push of the streamed group to the beat on ``m_be_*``
      - 1 cycle
    * - emitter
      - second beat of a record moves to ``sent_valid``
+     - 1 cycle, then held until ``sent_ready``
+   * - emitter
+     - list begun, or strobe passed, to ``list_choice_valid``
      - 1 cycle
    * - statistics
      - ``event_pulse`` or ``ctrl_clear_counters`` to the counter

@@ -154,6 +154,10 @@ A test named ``NAME_small`` runs the same test file on the small build;
    * - ``ledger_slot_credit``
      - default
      - each outcome's credit capped at the bytes of its own slot
+   * - ``ledger_queue_peak``
+     - default
+     - every slot of 32 entries granted with the framer always ready, printing
+       the peak occupancy of the ledger's event queue
    * - ``outcome_drops``
      - default, small
      - duplicate, stale, unknown and timed-out outcomes on an entry that has a
@@ -195,19 +199,35 @@ Unit tests
    * - ``predictor_*``
      - banks, binning, forwarding at every distance, generation flushes
    * - ``splitter_*``
-     - split and cap, merge into start-word order at one grant per cycle
+     - split and cap, merge into (wavelength, start word) order at one grant per
+       cycle, with equal start words on several wavelengths
    * - ``packer_*``
-     - pinned placement, collisions, burst membership, gaps and fill
+     - pinned placement, collisions, burst membership, gaps and fill, per
+       wavelength and in group order (``packer_one`` with one wavelength);
+       blackout ends from each list choice, blackout drops, the wait for a
+       late choice, the record cap across groups and the load sums
    * - ``dba_*``
-     - status demand, assured walk, polls, class walks, deficits
+     - status demand, assured walk, polls, class walks, deficits, capacity and
+       overhead per wavelength, moving ONUs, group order and the demand left
+       per wavelength, with one wavelength (``dba_one``, ``dba_small``), two
+       and four
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
+   * - ``ledger_short_queue``
+     - the ledger test with a queue of four events, so that the emitter's
+       reports often wait for ``sent_ready``
+   * - ``ledger_queue``
+     - the ledger's event queue: the room signal, the reserve, pushes into the
+       full queue while its head pops, and the one loss it flags
    * - ``emitter``, ``emitter_small``
-     - lists, deadline, repeat, discards, backpressure
-   * - ``regs``, ``regs_small``, ``regs_header``
-     - register map, commit checks and switch, Alloc-ID copy, C header
+     - lists, deadline, repeat, discards, backpressure, reports held for the
+       ledger, list choices, and the wavelength field of build lists, repeats
+       and the empty record
+   * - ``regs``, ``regs_small``, ``regs_small4``, ``regs_two``, ``regs_header``
+     - register map, commit checks and switch, moves and tuning need at
+       ``switch_grant``, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
    * - ``stats``, ``stats_small``
-     - per-Alloc-ID words, histogram, readout under load
+     - per-Alloc-ID words, histogram, load report latches, readout under load
    * - ``model_directed``, ``model_random``
      - the reference model against hand-worked cases in ``dv/model/tests/cases``
        and its own invariants

@@ -10,6 +10,7 @@ rtl/dsc_reg_slice.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
 rtl/dsc_regs_config.v
+rtl/dsc_regs_tuning.v
 rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
 rtl/dsc_regs.v
@@ -37,11 +38,14 @@ rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v
 rtl/dsc_packer_fill.v
+rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v
 rtl/dsc_dba_walk.v
 rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
+rtl/dsc_dba_list.v
+rtl/dsc_dba_load.v
 rtl/dsc_dba.v
 rtl/dsc_emitter_stream.v
 rtl/dsc_emitter.v

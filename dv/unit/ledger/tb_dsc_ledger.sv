@@ -7,6 +7,7 @@ module tb_dsc_ledger;
   parameter int RANDOM_FRAMES = 240;
   parameter int CHECK_EVERY = 12;
   parameter int CONTEXTS = 6;
+  parameter int QUEUE_DEPTH = 16;
 
   localparam int CYCLE_LIMIT = 4_000_000;
   localparam int READOUT_LIMIT = 64;
@@ -93,6 +94,7 @@ module tb_dsc_ledger;
   logic [            31:0] list_frame = '0;
   logic [             1:0] list_source = '0;
   logic                    build_discard = 1'b0;
+  wire                     sent_ready;
   logic                    outcome_valid = 1'b0;
   logic [             8:0] outcome_index = '0;
   logic [             6:0] outcome_slot = '0;
@@ -114,7 +116,8 @@ module tb_dsc_ledger;
       .FH_ALLOCS     (FH_ALLOCS),
       .MAX_SPLITS    (MAX_SPLITS),
       .OUTCOME_FRAMES(OUTCOME_FRAMES),
-      .CONTEXTS      (CONTEXTS)
+      .CONTEXTS      (CONTEXTS),
+      .QUEUE_DEPTH   (QUEUE_DEPTH)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -152,6 +155,7 @@ module tb_dsc_ledger;
       .list_frame          (list_frame),
       .list_source         (list_source),
       .build_discard       (build_discard),
+      .sent_ready          (sent_ready),
       .outcome_valid       (outcome_valid),
       .outcome_index       (outcome_index),
       .outcome_slot        (outcome_slot),
@@ -200,6 +204,7 @@ module tb_dsc_ledger;
   int last_end_cycle = -100;
   int last_outcome_cycle = -100;
   int emit_gap_percent = 30;
+  int reports_held = 0;  // cycles an emitter event waited for sent_ready
   int lists_waiting = 0;  // queued lists whose first record is not out
   bit list_open_in_queue = 1'b0;
   int lists_of_frame[logic [31:0]];  // queued or streaming lists per frame
@@ -365,6 +370,10 @@ module tb_dsc_ledger;
         default: emit_now = !freeze_ends;
       endcase
       if (emit_now && $urandom_range(99) < emit_gap_percent) emit_now = 1'b0;
+      if (!sent_ready) begin
+        emit_now = 1'b0;
+        reports_held++;
+      end
       if (emit_now) begin
         void'(emit_queue.pop_front());
         if (emit.first) lists_waiting--;
@@ -760,6 +769,8 @@ module tb_dsc_ledger;
     if (errors == 0) begin
       $display("ledger test: %0d cycles, %0d list-end closures, %0d times every context in use",
                cycle_count, seen_close_at_end, seen_contexts_full);
+      $display("ledger test: %0d cycles in which an emitter event waited for sent_ready",
+               reports_held);
       $display("TEST PASSED");
     end else begin
       $fatal(1, "ledger test: %0d errors", errors);
