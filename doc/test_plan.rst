@@ -50,6 +50,44 @@ specification's build and hold bounds put the build before its deadline,
 unless a test asks for a miss or an open strobe, whose outcome the scoreboard
 reads from the list's ``MISS`` flag.
 
+Wavelength helpers
+------------------
+
+The wavelength tests use these testbench functions and tasks of
+``tb_dsc_top``. The setters change the test's configuration only, which the
+test then writes and commits as any other change, so an ONU moves at the build
+that switches that commit in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - use
+   * - ``set_onu_wavelength(onu, wavelength, tune_words)``
+     - the ONU's ``WAVELENGTH``, and ``TUNE_WORDS`` when given
+   * - ``set_tune_words(onu, words)``
+     - the ONU's ``TUNE_WORDS``
+   * - ``set_quiet_wavelength(window, wavelength)``
+     - a quiet window's ``WAVELENGTH``
+   * - ``spread_onus(offset)``
+     - ONU o on wavelength ``(o + offset) mod WAVELENGTHS``
+   * - ``random_moves(changes, tune_max)``
+     - random moves with ``TUNE_WORDS`` that pass the tuning check
+   * - ``tuning_fits(previous, next, onu)``
+     - the tuning commit check for one ONU
+   * - ``read_load_report(wavelength, words)``, ``read_load_frame(frame)``
+     - the load report over APB, after the builds have settled
+   * - ``expected_load_report(wavelength, words)``, ``expected_load_frame()``
+     - the model's load report after the latest started build
+   * - ``expected_blackout_drops()``, ``expected_blackout_end(onu)``, ``expected_moving(onu)``
+     - the model's ``BLACKOUT_DROP`` count, and the blackout end and move of
+       an ONU in the latest started build
+   * - ``sent_records_on(frame, wavelength, records)``
+     - the records of one wavelength that the block sent for a frame
+
+The tuning table is written only where it changes, so a test that moves no ONU
+never accesses it.
+
 Invariants checked on every frame
 =================================
 

@@ -1,6 +1,8 @@
 // RECORD LIST INVARIANTS
-// No two bursts overlap, overhead included, every span lies in [0, FL), and
-// every pinned record starts on its slot word PHASE + j * SPACING.
+// Each wavelength's records form one group. Within a group no two bursts
+// overlap, overhead included, every span lies in [0, FL), and every pinned
+// record starts on its slot word PHASE + j * SPACING. A built list starts at
+// group FRAME mod WAVELENGTHS, and every list follows the rotating order.
 function bit dsc_model::check_records(record_t records[$], dsc_config config_used,
                                       output string problem);
   record_t record;
@@ -8,6 +10,7 @@ function bit dsc_model::check_records(record_t records[$], dsc_config config_use
   int start;
   int size;
   int onu;
+  int wavelength;
   int span_start;
   int last_end;
   int last_start;
@@ -15,11 +18,14 @@ function bit dsc_model::check_records(record_t records[$], dsc_config config_use
   bit last_grant;
   int index;
   int slot;
+  int group;
+  int first_group;
+  int offset;
+  int last_offset;
   problem = "";
-  last_end = 0;
-  last_start = -1;
-  last_onu = -1;
-  last_grant = 1'b0;
+  group = -1;
+  first_group = 0;
+  last_offset = -1;
 
   foreach (records[k]) begin
     record = records[k];
@@ -27,6 +33,7 @@ function bit dsc_model::check_records(record_t records[$], dsc_config config_use
     start = record[95:80];
     size = record[79:64];
     onu = record[55:48];
+    wavelength = record[17:16];
 
     if (flags[FLAG_EMPTY]) begin
       if (records.size() != 1) begin
@@ -35,6 +42,29 @@ function bit dsc_model::check_records(record_t records[$], dsc_config config_use
       end
       continue;
     end
+
+    // Groups
+    if (wavelength >= wavelengths) begin
+      problem = $sformatf("record %0d: wavelength %0d", k, wavelength);
+      return 1'b0;
+    end
+    if (wavelength != group) begin
+      if (group < 0)
+        first_group = flags[FLAG_REPEAT] ? wavelength : int'(record[127:96] % 32'(wavelengths));
+      offset = (wavelength - first_group + wavelengths) % wavelengths;
+      if (offset <= last_offset) begin
+        problem = $sformatf("record %0d: group %0d out of the order that starts at %0d", k,
+                            wavelength, first_group);
+        return 1'b0;
+      end
+      last_offset = offset;
+      group = wavelength;
+      last_end = 0;
+      last_start = -1;
+      last_onu = -1;
+      last_grant = 1'b0;
+    end
+
     if (size == 0) begin
       problem = $sformatf("record %0d: size 0", k);
       return 1'b0;
@@ -46,6 +76,11 @@ function bit dsc_model::check_records(record_t records[$], dsc_config config_use
     if (start + size > config_used.fl) begin
       problem =
           $sformatf("record %0d: [%0d, %0d) passes FL %0d", k, start, start + size, config_used.fl);
+      return 1'b0;
+    end
+    if (!flags[FLAG_QUIET] && onu < onus && config_used.wavelength(onu) != wavelength) begin
+      problem = $sformatf("record %0d: ONU %0d on wavelength %0d, not %0d", k, onu, wavelength,
+                          config_used.wavelength(onu));
       return 1'b0;
     end
 

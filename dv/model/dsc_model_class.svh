@@ -15,6 +15,7 @@ class dsc_model;
   int max_records;
   int report_depth;
   int outcome_frames;
+  int wavelengths;
 
   // CONFIGURATION
   dsc_config shadow;
@@ -71,16 +72,29 @@ class dsc_model;
   dsc_history history[$];
   int start_index;
 
+  // WAVELENGTHS AND TUNING
+  int end_distance[];        // D of the list chosen for the latest strobe
+  dsc_build latest_build;    // the latest started build
+  bit moving[];              // ONUs that move at the latest build
+  bit [31:0] load_pinned[MAX_WAVELENGTHS];
+  bit [31:0] load_best_effort[MAX_WAVELENGTHS];
+  bit [31:0] load_idle[MAX_WAVELENGTHS];
+  bit [31:0] load_unserved[MAX_WAVELENGTHS];
+  bit [31:0] load_frame;
+
   // OBSERVATIONS FOR COVERAGE
   // Counted only, never read back by the model.
   int unsigned collision_cuts;
   int unsigned collision_drops;
   int unsigned frame_end_caps;   // last slots whose demand ran past FL
   int unsigned regrant_limits;   // regrants held to REGRANT_BOUND
+  int unsigned moves;
+  int unsigned blackout_drops;
 
   // API
   extern function new(int onus, int allocs, int fh_allocs, int max_splits, int lookahead,
-                      int max_records, int report_depth, int outcome_frames);
+                      int max_records, int report_depth, int outcome_frames,
+                      int wavelengths = 1);
   extern function void reset();
   extern function bit apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
   extern function bit apb_read(bit [15:0] addr, output bit [31:0] data,
@@ -104,6 +118,8 @@ class dsc_model;
                                     output string problem);
   extern function bit check_ledger(output string problem);
   extern function longint outstanding_bytes(int index);
+  extern function int blackout_end(int onu);
+  extern function bit [31:0] load_word(int wavelength, int offset);
 
   // REGISTERS
   extern function void count(int k);
@@ -124,6 +140,7 @@ class dsc_model;
   extern function void flush_banks_outside(bit [31:0] frame);
   extern function void stop_running();
   extern function record_t empty_record(bit [31:0] frame, bit miss);
+  extern function void take_end_distance(bit [31:0] frame, dsc_build build, bit repeated);
 
   // BUILD
   extern function dsc_build run_build(bit [31:0] frame);
@@ -132,16 +149,21 @@ class dsc_model;
   extern function void split_slots(dsc_config config_used, ref longint slot_bytes[],
                                    ref longint carry_out[], ref span_t items[$]);
   extern function void place_pinned(dsc_config config_used, ref span_t items[$],
-                                    ref span_t placed[$], ref longint carry_out[]);
+                                    ref span_t placed[$], ref longint carry_out[],
+                                    input int blackout[]);
   extern function void find_gaps(dsc_config config_used, ref span_t placed[$], ref gap_t gaps[$]);
   extern function longint list_grant(dsc_config config_used, int index, longint wanted,
-                                     bit status_request, bit from_deficit, ref longint capacity,
-                                     ref int listed[], ref int last_onu, ref list_item_t items[$]);
-  extern function void build_list(dsc_config config_used, longint capacity,
+                                     bit status_request, bit from_deficit,
+                                     ref longint capacity[MAX_WAVELENGTHS], ref int listed[],
+                                     ref int last_onu[MAX_WAVELENGTHS], ref list_item_t items[$]);
+  extern function void build_list(dsc_config config_used, longint capacity[MAX_WAVELENGTHS],
                                   ref list_item_t items[$]);
-  extern function void fill_gaps(dsc_config config_used, bit [31:0] frame, int pinned_records,
-                                 ref gap_t gaps[$], ref list_item_t items[$],
-                                 ref span_t fragments[$]);
+  extern function void fill_gaps(dsc_config config_used, int wavelength, ref int records,
+                                 ref bit halted, ref gap_t gaps[$], ref list_item_t items[$],
+                                 ref span_t fragments[$], ref int placed_words[],
+                                 ref int fragment_count[]);
+  extern function void keep_history(bit [31:0] frame, ref int placed_words[]);
+  extern function void latch_load(dsc_build build);
 
   // LEDGER
   extern function void flush_bytes(int index, longint bytes);

@@ -6,11 +6,13 @@ class dsc_config;
   int allocs;
   int fh_allocs;
   int max_splits;
+  int wavelengths;
 
   // APB WORDS
   bit [31:0] scalar_word[9];
   bit [31:0] fronthaul_word[];
   bit [31:0] onu_word[];
+  bit [31:0] tuning_word[];
   bit [31:0] profile_word[PROFILES];
   bit [31:0] quiet_word[2*QUIET_WINDOWS];
   bit [31:0] alloc_word[];
@@ -40,10 +42,13 @@ class dsc_config;
   // ONU, PROFILE AND QUIET TABLES
   int onu_eqd[];
   bit onu_active[];
+  int onu_wavelength[];
+  int onu_tune[];
   int profile_overhead[PROFILES];
   int quiet_start[QUIET_WINDOWS];
   int quiet_length[QUIET_WINDOWS];
   int quiet_alloc_id[QUIET_WINDOWS];
+  int quiet_wavelength[QUIET_WINDOWS];
   bit quiet_enable[QUIET_WINDOWS];
 
   // ALLOC-ID TABLE
@@ -56,13 +61,15 @@ class dsc_config;
   int al_maximum[];
   int al_weight[];
 
-  function new(int onus, int allocs, int fh_allocs, int max_splits);
+  function new(int onus, int allocs, int fh_allocs, int max_splits, int wavelengths);
     this.onus = onus;
     this.allocs = allocs;
     this.fh_allocs = fh_allocs;
     this.max_splits = max_splits;
+    this.wavelengths = wavelengths;
     fronthaul_word = new[4 * fh_allocs];
     onu_word = new[onus];
+    tuning_word = new[onus];
     alloc_word = new[3 * allocs];
     fh_alloc_id = new[fh_allocs];
     fh_onu = new[fh_allocs];
@@ -75,6 +82,8 @@ class dsc_config;
     fh_regrant_bound = new[fh_allocs];
     onu_eqd = new[onus];
     onu_active = new[onus];
+    onu_wavelength = new[onus];
+    onu_tune = new[onus];
     al_alloc_id = new[allocs];
     al_onu = new[allocs];
     al_class = new[allocs];
@@ -90,6 +99,7 @@ class dsc_config;
     foreach (scalar_word[k]) scalar_word[k] = '0;
     foreach (fronthaul_word[k]) fronthaul_word[k] = '0;
     foreach (onu_word[k]) onu_word[k] = '0;
+    foreach (tuning_word[k]) tuning_word[k] = '0;
     foreach (profile_word[k]) profile_word[k] = '0;
     foreach (quiet_word[k]) quiet_word[k] = '0;
     foreach (alloc_word[k]) alloc_word[k] = '0;
@@ -98,10 +108,11 @@ class dsc_config;
 
   function dsc_config copy();
     dsc_config other;
-    other = new(onus, allocs, fh_allocs, max_splits);
+    other = new(onus, allocs, fh_allocs, max_splits, wavelengths);
     other.scalar_word = scalar_word;
     other.fronthaul_word = fronthaul_word;
     other.onu_word = onu_word;
+    other.tuning_word = tuning_word;
     other.profile_word = profile_word;
     other.quiet_word = quiet_word;
     other.alloc_word = alloc_word;
@@ -139,6 +150,8 @@ class dsc_config;
     for (int o = 0; o < onus; o++) begin
       onu_eqd[o] = onu_word[o][15:0];
       onu_active[o] = onu_word[o][31];
+      onu_wavelength[o] = onu_word[o][17:16];
+      onu_tune[o] = tuning_word[o][15:0];
     end
 
     for (int p = 0; p < PROFILES; p++) begin
@@ -150,6 +163,7 @@ class dsc_config;
       quiet_start[q] = quiet_word[2*q][15:0];
       quiet_length[q] = quiet_word[2*q][31:16];
       quiet_alloc_id[q] = quiet_word[2*q+1][13:0];
+      quiet_wavelength[q] = quiet_word[2*q+1][17:16];
       quiet_enable[q] = quiet_word[2*q+1][31];
     end
 
@@ -175,6 +189,10 @@ class dsc_config;
     return (onu >= 0 && onu < onus) ? onu_eqd[onu] : 0;
   endfunction
 
+  function int wavelength(int onu);
+    return (onu >= 0 && onu < onus) ? onu_wavelength[onu] : 0;
+  endfunction
+
   function bit fh_live(int i);
     return fh_enable[i] && active(fh_onu[i]);
   endfunction
@@ -192,12 +210,16 @@ class dsc_config;
   endfunction
 
   // COMMIT CHECKS
-  // Returns the reason bits of COMMIT_STATUS, all but PASSED.
-  function bit [31:0] check();
+  // Returns the reason bits of COMMIT_STATUS, all but PASSED. The copy is
+  // checked as the shadow against the active copy `current`.
+  function bit [31:0] check(dsc_config current);
     bit [31:0] reasons;
-    int last_start;
-    int last_end;
-    bit any_window;
+    int last_start[MAX_WAVELENGTHS];
+    int last_end[MAX_WAVELENGTHS];
+    bit any_window[MAX_WAVELENGTHS];
+    int rise;
+    int shorter;
+    int w;
     reasons = '0;
 
     if (num == 0 || den == 0) reasons[REASON_RATIO] = 1'b1;
@@ -216,18 +238,34 @@ class dsc_config;
         reasons[REASON_FRONTHAUL] = 1'b1;
     end
 
-    for (int o = 0; o < onus; o++) if (onu_active[o] && onu_eqd[o] > fl) reasons[REASON_ONU] = 1'b1;
+    for (int o = 0; o < onus; o++) begin
+      if (onu_active[o] && onu_eqd[o] > fl) reasons[REASON_ONU] = 1'b1;
+      if (onu_wavelength[o] >= wavelengths) reasons[REASON_ONU] = 1'b1;
+    end
 
-    any_window = 1'b0;
+    foreach (any_window[k]) any_window[k] = 1'b0;
     for (int q = 0; q < QUIET_WINDOWS; q++) begin
       if (!quiet_enable[q]) continue;
       if (quiet_length[q] == 0) reasons[REASON_QUIET] = 1'b1;
       if (quiet_start[q] + quiet_length[q] > fl) reasons[REASON_QUIET] = 1'b1;
-      if (any_window && quiet_start[q] <= last_start) reasons[REASON_QUIET] = 1'b1;
-      if (any_window && quiet_start[q] < last_end) reasons[REASON_QUIET] = 1'b1;
-      any_window = 1'b1;
-      last_start = quiet_start[q];
-      last_end   = quiet_start[q] + quiet_length[q];
+      if (quiet_wavelength[q] >= wavelengths) begin
+        reasons[REASON_QUIET] = 1'b1;
+        continue;
+      end
+      w = quiet_wavelength[q];
+      if (any_window[w] && quiet_start[q] <= last_start[w]) reasons[REASON_QUIET] = 1'b1;
+      if (any_window[w] && quiet_start[q] < last_end[w]) reasons[REASON_QUIET] = 1'b1;
+      any_window[w] = 1'b1;
+      last_start[w] = quiet_start[q];
+      last_end[w] = quiet_start[q] + quiet_length[q];
+    end
+
+    // Tuning of every ONU whose wavelength changes
+    shorter = (current.fl < fl) ? current.fl : fl;
+    for (int o = 0; o < onus; o++) begin
+      if (onu_wavelength[o] == current.onu_wavelength[o]) continue;
+      rise = (onu_eqd[o] > current.onu_eqd[o]) ? onu_eqd[o] - current.onu_eqd[o] : 0;
+      if (onu_tune[o] + rise > shorter) reasons[REASON_TUNING] = 1'b1;
     end
 
     if (min_grant == 0 || wait_bin == 0) reasons[REASON_SCALAR] = 1'b1;

@@ -1,25 +1,30 @@
 // ONE LIST GRANT
-// Limited by what the capacity can pay for, overhead included when the ONU
-// changes, and by the entry's maximum less what it already has in the list.
+// Limited by what the capacity of the entry's wavelength can pay for,
+// overhead included when the ONU changes on that wavelength, and by the
+// entry's maximum less what it already has in the list.
 function longint dsc_model::list_grant(
     dsc_config config_used, int index, longint wanted, bit status_request, bit from_deficit,
-    ref longint capacity, ref int listed[], ref int last_onu, ref list_item_t items[$]);
+    ref longint capacity[MAX_WAVELENGTHS], ref int listed[], ref int last_onu[MAX_WAVELENGTHS],
+    ref list_item_t items[$]);
   list_item_t item;
   longint overhead;
   longint words;
+  int w;
   if (wanted <= 0) return 0;
-  overhead = (last_onu == config_used.al_onu[index]) ? 0 :
+  w = config_used.wavelength(config_used.al_onu[index]);
+  overhead = (last_onu[w] == config_used.al_onu[index]) ? 0 :
       config_used.profile_overhead[config_used.al_profile[index]];
-  words = min2(wanted, capacity - overhead);
+  words = min2(wanted, capacity[w] - overhead);
   words = min2(words, longint'(config_used.al_maximum[index]) - listed[index]);
   if (words <= 0) return 0;
 
-  capacity -= words + overhead;
+  capacity[w] -= words + overhead;
   listed[index] += int'(words);
-  last_onu = config_used.al_onu[index];
+  last_onu[w] = config_used.al_onu[index];
   item.index = index;
   item.onu = config_used.al_onu[index];
   item.profile = config_used.al_profile[index];
+  item.wavelength = w;
   item.words = int'(words);
   item.status_request = status_request;
   item.from_demand = int'(min2(words, demand[index]));
@@ -30,25 +35,31 @@ function longint dsc_model::list_grant(
 endfunction
 
 // BEST-EFFORT LIST
-function void dsc_model::build_list(dsc_config config_used, longint capacity,
+// Entries of an ONU that moves at this build take part in no walk.
+function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX_WAVELENGTHS],
                                     ref list_item_t items[$]);
   int listed[];
-  int last_onu;
-  longint weight_sum[4];
-  longint share;
+  int last_onu[MAX_WAVELENGTHS];
+  longint weight_sum[4][MAX_WAVELENGTHS];
+  longint share[MAX_WAVELENGTHS];
   longint granted;
   int entries;
   int index;
+  int w;
+  bit walks[];
   items.delete();
-  listed   = new[allocs];
-  last_onu = -1;
-  foreach (weight_sum[c]) weight_sum[c] = 0;
+  listed = new[allocs];
+  walks = new[allocs];
+  foreach (last_onu[k]) last_onu[k] = -1;
+  foreach (weight_sum[c, k]) weight_sum[c][k] = 0;
   entries = allocs - fh_allocs;
   if (entries <= 0) return;
+  for (int a = fh_allocs; a < allocs; a++)
+    walks[a] = config_used.best_effort(a) && !moving[config_used.al_onu[a]];
 
   // Assured
   for (int a = fh_allocs; a < allocs; a++) begin
-    if (!config_used.best_effort(a) || demand[a] <= 0) continue;
+    if (!walks[a] || demand[a] <= 0) continue;
     void'(list_grant(
         config_used,
         a,
@@ -62,28 +73,29 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity,
         last_onu,
         items
     ));
-    if (demand[a] > 0) weight_sum[config_used.al_class[a]] += config_used.al_weight[a];
+    w = config_used.wavelength(config_used.al_onu[a]);
+    if (demand[a] > 0) weight_sum[config_used.al_class[a]][w] += config_used.al_weight[a];
   end
 
   // Polls
   if (config_used.poll_interval != 0)
     for (int a = fh_allocs; a < allocs; a++)
-    if (config_used.best_effort(
-            a
-        ) && since_placed[a] >= config_used.poll_interval && listed[a] == 0)
+    if (walks[a] && since_placed[a] >= config_used.poll_interval && listed[a] == 0)
       void'(list_grant(
           config_used, a, config_used.poll_words, 1'b1, 1'b0, capacity, listed, last_onu, items
       ));
 
-  // Classes
+  // Classes, with r taken per wavelength at the start of each class
   for (int c = 0; c < 4; c++) begin
-    if (weight_sum[c] == 0 || capacity <= 0) continue;
-    share = ceil_div(capacity, weight_sum[c]);
+    for (w = 0; w < MAX_WAVELENGTHS; w++)
+      share[w] = (weight_sum[c][w] == 0 || capacity[w] <= 0) ? 0 :
+          ceil_div(capacity[w], weight_sum[c][w]);
     for (int k = 0; k < entries; k++) begin
       index = fh_allocs + (start_index - fh_allocs + k) % entries;
-      if (!config_used.best_effort(index) || config_used.al_class[index] != c || demand[index] <= 0)
-        continue;
-      deficit[index] = min2(deficit[index] + share * config_used.al_weight[index],
+      if (!walks[index] || config_used.al_class[index] != c || demand[index] <= 0) continue;
+      w = config_used.wavelength(config_used.al_onu[index]);
+      if (share[w] == 0) continue;
+      deficit[index] = min2(deficit[index] + share[w] * config_used.al_weight[index],
                             config_used.al_maximum[index]);
       granted = list_grant(
           config_used,
@@ -102,8 +114,9 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity,
     end
     for (int k = 0; k < entries; k++) begin
       index = fh_allocs + (start_index - fh_allocs + k) % entries;
-      if (!config_used.best_effort(index) || config_used.al_class[index] != c || demand[index] <= 0)
-        continue;
+      if (!walks[index] || config_used.al_class[index] != c || demand[index] <= 0) continue;
+      w = config_used.wavelength(config_used.al_onu[index]);
+      if (share[w] == 0) continue;
       void'(list_grant(
           config_used, index, demand[index], 1'b0, 1'b0, capacity, listed, last_onu, items
       ));
@@ -113,30 +126,24 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity,
   start_index = fh_allocs + (start_index - fh_allocs + 1) % entries;
 endfunction
 
-// FILL
-function void dsc_model::fill_gaps(dsc_config config_used, bit [31:0] frame, int pinned_records,
-                                   ref gap_t gaps[$], ref list_item_t items[$],
-                                   ref span_t fragments[$]);
+// FILL OF ONE WAVELENGTH
+// The record count and the cap are shared by the groups, which are filled
+// in list order.
+function void dsc_model::fill_gaps(dsc_config config_used, int wavelength, ref int records,
+                                   ref bit halted, ref gap_t gaps[$], ref list_item_t items[$],
+                                   ref span_t fragments[$], ref int placed_words[],
+                                   ref int fragment_count[]);
   span_t fragment;
-  dsc_history granted_history;
-  int placed_words[];
-  int fragment_count[];
   int gap_index;
   int position;
   int left_onu;
-  int records;
   int remaining;
   int overhead;
   int words;
   int stop_word;
   int returned;
   bit joined;
-  bit halted;
   fragments.delete();
-  placed_words = new[allocs];
-  fragment_count = new[allocs];
-  records = pinned_records;
-  halted = 1'b0;
   gap_index = 0;
   if (gaps.size() > 0) begin
     position = gaps[0].start;
@@ -144,12 +151,9 @@ function void dsc_model::fill_gaps(dsc_config config_used, bit [31:0] frame, int
   end
 
   foreach (items[k]) begin
+    if (items[k].wavelength != wavelength) continue;
     remaining = items[k].words;
-    while (remaining > 0 && !halted) begin
-      if (gap_index >= gaps.size()) begin
-        halted = 1'b1;
-        break;
-      end
+    while (remaining > 0 && !halted && gap_index < gaps.size()) begin
       stop_word = gaps[gap_index].stop;
       joined = (left_onu == items[k].onu);
       overhead = joined ? 0 : config_used.profile_overhead[items[k].profile];
@@ -180,6 +184,7 @@ function void dsc_model::fill_gaps(dsc_config config_used, bit [31:0] frame, int
       fragment.words = words;
       fragment.onu = items[k].onu;
       fragment.profile = items[k].profile;
+      fragment.wavelength = wavelength;
       fragment.alloc_id = config_used.al_alloc_id[items[k].index];
       fragment.first = !joined;
       fragment.status_request = items[k].status_request;
@@ -207,8 +212,11 @@ function void dsc_model::fill_gaps(dsc_config config_used, bit [31:0] frame, int
     deficit[items[k].index] =
         min2(deficit[items[k].index] + returned, config_used.al_maximum[items[k].index]);
   end
+endfunction
 
-  // Granted history
+// GRANTED HISTORY
+function void dsc_model::keep_history(bit [31:0] frame, ref int placed_words[]);
+  dsc_history granted_history;
   granted_history = new;
   granted_history.frame = frame;
   granted_history.words = placed_words;

@@ -79,6 +79,7 @@ function void dsc_model::send_list(bit [31:0] frame, build_timing_e timing, bit 
     if (build != null) discard_build(build);
     last_list.push_back(empty_record(frame, 1'b0));
     last_list_config = active;
+    take_end_distance(frame, null, 1'b0);
     return;
   end
 
@@ -105,6 +106,7 @@ function void dsc_model::send_built(dsc_build build);
   schedule_copy.epoch = build.epoch;
   schedule_copy.config_used = build.config_used;
   last_list_config = build.config_used;
+  take_end_distance(build.frame, build, 1'b0);
 
   if (build.records.size() == 0) last_list.push_back(empty_record(build.frame, 1'b0));
 
@@ -142,11 +144,13 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
       begin
     last_list.push_back(empty_record(frame, 1'b1));
     last_list_config = active;
+    take_end_distance(frame, null, 1'b0);
     if (discarded != null) discard_build(discarded);
     return;
   end
 
   last_list_config = schedule_copy.config_used;
+  take_end_distance(frame, null, 1'b1);
   foreach (schedule_copy.records[k]) begin
     record = schedule_copy.records[k];
     record[127:96] = frame;
@@ -174,6 +178,43 @@ endfunction
 function void dsc_model::discard_build(dsc_build build);
   for (int i = 0; i < fh_allocs; i++)
   if (build.scheduled[i] != 0) to_backlog(i, build.scheduled[i], generation[i]);
+endfunction
+
+// END DISTANCE
+// D of every ONU for the list chosen for strobe `frame`: from the build's own
+// list, from a repeat (0), or from an empty record, which keeps the blackout
+// of the latest started build only if that build is of the same frame.
+function void dsc_model::take_end_distance(bit [31:0] frame, dsc_build build, bit repeated);
+  int frame_length;
+  int finish[];
+  int onu;
+  record_t record;
+  bit [7:0] flags;
+  finish = new[onus];
+  if (repeated) begin
+    foreach (end_distance[o]) end_distance[o] = 0;
+    return;
+  end
+
+  if (build != null) begin
+    frame_length = build.config_used.fl;
+    foreach (finish[o]) finish[o] = build.blackout[o];
+    foreach (build.records[k]) begin
+      record = build.records[k];
+      flags = record[63:56];
+      onu = record[55:48];
+      if (flags[FLAG_QUIET] || flags[FLAG_EMPTY] || onu >= onus) continue;
+      if (int'(record[95:80]) + int'(record[79:64]) > finish[onu])
+        finish[onu] = int'(record[95:80]) + int'(record[79:64]);
+    end
+  end else if (latest_build != null && latest_build.frame == frame) begin
+    frame_length = latest_build.config_used.fl;
+    foreach (finish[o]) finish[o] = latest_build.blackout[o];
+  end else begin
+    frame_length = active.fl;
+    foreach (finish[o]) finish[o] = 0;
+  end
+  foreach (end_distance[o]) end_distance[o] = frame_length - finish[o];
 endfunction
 
 function record_t dsc_model::empty_record(bit [31:0] frame, bit miss);

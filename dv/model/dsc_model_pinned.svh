@@ -1,6 +1,8 @@
 // SPAN ORDER
-// By start word, a quiet window ahead of a grant, then by table index.
+// By wavelength and start word, a quiet window ahead of a grant, then by
+// table index.
 function automatic bit span_before(span_t x, span_t y);
+  if (x.wavelength != y.wavelength) return x.wavelength < y.wavelength;
   if (x.start != y.start) return x.start < y.start;
   if (x.quiet != y.quiet) return x.quiet;
   return x.index < y.index;
@@ -62,6 +64,7 @@ function automatic record_t span_record(bit [31:0] frame, span_t span);
   end
   record[63:56] = flags;
   record[45:32] = 14'(span.alloc_id);
+  record[17:16] = 2'(span.wavelength);
   return record;
 endfunction
 
@@ -69,18 +72,33 @@ endfunction
 function dsc_build dsc_model::run_build(bit [31:0] frame);
   dsc_build build;
   dsc_config config_used;
+  dsc_config previous;
+  bit switched;
   longint slot_bytes[];
   longint carry_out[];
   longint regrant;
   span_t items[$];
   span_t placed[$];
-  span_t fragments[$];
-  gap_t gaps[$];
+  span_t placed_by[MAX_WAVELENGTHS][$];
+  span_t fragments_by[MAX_WAVELENGTHS][$];
+  gap_t gaps_by[MAX_WAVELENGTHS][$];
   list_item_t list[$];
-  longint capacity;
+  longint capacity[MAX_WAVELENGTHS];
+  int placed_words[];
+  int fragment_count[];
+  int records;
+  bit halted;
+  int first_group;
+  int w;
   int next;
+  longint rise;
 
-  if (commit_pending && frame_ge(frame, commit_frame)) switch_config();
+  previous = active;
+  switched = 1'b0;
+  if (commit_pending && frame_ge(frame, commit_frame)) begin
+    switch_config();
+    switched = 1'b1;
+  end
   started_frame = frame;
   config_used = active;
 
@@ -89,6 +107,18 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
   build.epoch = epoch;
   build.config_used = config_used;
   build.scheduled = new[fh_allocs];
+  build.blackout = new[onus];
+  latest_build = build;
+
+  // Moves and blackouts
+  for (int o = 0; o < onus; o++) begin
+    moving[o] = switched && (previous.onu_wavelength[o] != config_used.onu_wavelength[o]);
+    if (!moving[o]) continue;
+    moves++;
+    rise = longint'(config_used.onu_tune[o]) + config_used.onu_eqd[o] - previous.onu_eqd[o] -
+        end_distance[o];
+    build.blackout[o] = int'(max2(rise, 0));
+  end
 
   // Drain
   slot_bytes = new[fh_allocs * max_splits];
@@ -112,35 +142,93 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
 
   // Pinned grants
   split_slots(config_used, slot_bytes, carry_out, items);
-  place_pinned(config_used, items, placed, carry_out);
+  place_pinned(config_used, items, placed, carry_out, build.blackout);
   for (int i = 0; i < fh_allocs; i++) carry[i] = carry_out[i];
 
-  // Best-effort fill
-  find_gaps(config_used, placed, gaps);
-  capacity = 0;
-  foreach (gaps[g]) capacity += gaps[g].stop - gaps[g].start;
+  // Gaps and capacity per wavelength
+  foreach (placed[p]) placed_by[placed[p].wavelength].push_back(placed[p]);
+  for (w = 0; w < MAX_WAVELENGTHS; w++) begin
+    capacity[w] = 0;
+    if (w >= wavelengths) continue;
+    find_gaps(config_used, placed_by[w], gaps_by[w]);
+    for (int g = 0; g < gaps_by[w].size(); g++)
+      capacity[w] += gaps_by[w][g].stop - gaps_by[w][g].start;
+  end
   build_list(config_used, capacity, list);
-  fill_gaps(config_used, frame, placed.size(), gaps, list, fragments);
 
-  // Records in start order
-  next = 0;
-  foreach (placed[p]) begin
-    while (next < fragments.size() && fragments[next].start < placed[p].start) begin
-      build.records.push_back(span_record(frame, fragments[next]));
+  // Fill in group order
+  first_group = int'(frame % 32'(wavelengths));
+  placed_words = new[allocs];
+  fragment_count = new[allocs];
+  records = placed.size();
+  halted = 1'b0;
+  for (int k = 0; k < wavelengths; k++) begin
+    w = (first_group + k) % wavelengths;
+    fill_gaps(config_used, w, records, halted, gaps_by[w], list, fragments_by[w], placed_words,
+              fragment_count);
+  end
+  keep_history(frame, placed_words);
+
+  // Records by group, in start order within each
+  for (int k = 0; k < wavelengths; k++) begin
+    w = (first_group + k) % wavelengths;
+    next = 0;
+    for (int p = 0; p < placed_by[w].size(); p++) begin
+      while (next < fragments_by[w].size() && fragments_by[w][next].start < placed_by[w][p].start)
+      begin
+        build.records.push_back(span_record(frame, fragments_by[w][next]));
+        build.record_bytes.push_back(0);
+        next++;
+      end
+      build.records.push_back(span_record(frame, placed_by[w][p]));
+      build.record_bytes.push_back(placed_by[w][p].bytes);
+      if (placed_by[w][p].pinned) build.scheduled[placed_by[w][p].index] += placed_by[w][p].bytes;
+    end
+    while (next < fragments_by[w].size()) begin
+      build.records.push_back(span_record(frame, fragments_by[w][next]));
       build.record_bytes.push_back(0);
       next++;
     end
-    build.records.push_back(span_record(frame, placed[p]));
-    build.record_bytes.push_back(placed[p].bytes);
-    if (placed[p].pinned) build.scheduled[placed[p].index] += placed[p].bytes;
-  end
-  while (next < fragments.size()) begin
-    build.records.push_back(span_record(frame, fragments[next]));
-    build.record_bytes.push_back(0);
-    next++;
   end
 
+  latch_load(build);
   return build;
+endfunction
+
+// LOAD REPORT
+// Latched from the build's own list, also for a build that is discarded.
+function void dsc_model::latch_load(dsc_build build);
+  record_t record;
+  bit [7:0] flags;
+  int w;
+  for (w = 0; w < MAX_WAVELENGTHS; w++) begin
+    load_pinned[w] = '0;
+    load_best_effort[w] = '0;
+    load_idle[w] = (w < wavelengths) ? 32'(build.config_used.fl) : '0;
+    load_unserved[w] = '0;
+  end
+  foreach (build.records[k]) begin
+    record = build.records[k];
+    flags = record[63:56];
+    w = record[17:16];
+    if (flags[FLAG_PINNED]) load_pinned[w] += 32'(record[79:64]);
+    else if (!flags[FLAG_QUIET]) load_best_effort[w] += 32'(record[79:64]);
+    load_idle[w] -= 32'(record[79:64]);
+    if (flags[FLAG_FIRST] && !flags[FLAG_QUIET])
+      load_idle[w] -= 32'(build.config_used.profile_overhead[record[47:46]]);
+  end
+  for (int a = fh_allocs; a < allocs; a++) begin
+    if (!build.config_used.best_effort(a)) continue;
+    w = build.config_used.wavelength(build.config_used.al_onu[a]);
+    load_unserved[w] += 32'(demand[a]);
+  end
+  load_frame = build.frame;
+endfunction
+
+function int dsc_model::blackout_end(int onu);
+  run_waiting_build();
+  if (latest_build == null || onu < 0 || onu >= onus) return 0;
+  return latest_build.blackout[onu];
 endfunction
 
 // DRAIN AND BINNING
@@ -221,6 +309,7 @@ function void dsc_model::split_slots(dsc_config config_used, ref longint slot_by
       item.onu = config_used.fh_onu[i];
       item.profile = config_used.fh_profile[i];
       item.alloc_id = config_used.fh_alloc_id[i];
+      item.wavelength = config_used.wavelength(item.onu);
       demand_bytes = slot_bytes[i*max_splits+j] + excess;
       fit_slot(demand_bytes, item.fixed, item.cap, item.words, item.bytes);
       if (j == splits - 1 && longint'(item.fixed) + ceil_div(demand_bytes, 4) > item.cap)
@@ -252,7 +341,8 @@ endfunction
 
 // PINNED PLACEMENT
 function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$],
-                                      ref span_t placed[$], ref longint carry_out[]);
+                                      ref span_t placed[$], ref longint carry_out[],
+                                      input int blackout[]);
   span_t timeline[$];
   span_t placed_stack[$];
   span_t window;
@@ -262,9 +352,11 @@ function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$
   longint demand_bytes;
   int boundary;
   int top;
+  int wavelength;
   bit dropped;
 
   spill = new[fh_allocs];
+  placed.delete();
   for (int q = 0; q < QUIET_WINDOWS; q++) begin
     if (!config_used.quiet_enable[q]) continue;
     window = '{default: 0};
@@ -274,13 +366,22 @@ function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$
     window.span_start = window.start;
     window.words = config_used.quiet_length[q];
     window.alloc_id = config_used.quiet_alloc_id[q];
+    window.wavelength = config_used.quiet_wavelength[q];
     window.onu = -1;
     timeline.push_back(window);
   end
   foreach (items[k]) timeline.push_back(items[k]);
   sort_spans(timeline);
 
+  // One stack per wavelength, each closed when the next wavelength begins
+  wavelength = 0;
   foreach (timeline[k]) begin
+    if (timeline[k].wavelength != wavelength) begin
+      foreach (placed_stack[p]) placed.push_back(placed_stack[p]);
+      placed_stack.delete();
+      wavelength = timeline[k].wavelength;
+    end
+
     if (timeline[k].quiet) begin
       window = timeline[k];
       while (placed_stack.size() > 0 && span_end(
@@ -310,6 +411,14 @@ function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$
       spill[grant.index] = demand_bytes - grant.bytes;
     end
     if (grant.words == 0) continue;
+
+    // Blackout of a moving ONU, ahead of membership and collisions
+    if (grant.start - config_used.profile_overhead[grant.profile] < blackout[grant.onu]) begin
+      spill[grant.index] += grant.bytes;
+      count(BLACKOUT_DROP);
+      blackout_drops++;
+      continue;
+    end
 
     // Membership
     top = placed_stack.size() - 1;
@@ -352,7 +461,7 @@ function void dsc_model::place_pinned(dsc_config config_used, ref span_t items[$
   end
 
   for (int i = 0; i < fh_allocs; i++) carry_out[i] += spill[i];
-  placed = placed_stack;
+  foreach (placed_stack[p]) placed.push_back(placed_stack[p]);
 endfunction
 
 // GAPS

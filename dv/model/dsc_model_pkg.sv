@@ -31,7 +31,8 @@ package dsc_model_pkg;
   localparam int IDLE_DROP = 20;
   localparam int STROBE_EARLY = 21;
   localparam int FLUSHED_REPORTS = 22;
-  localparam int COUNTERS = 23;
+  localparam int BLACKOUT_DROP = 23;
+  localparam int COUNTERS = 24;
 
   // IRQ STATUS BITS
   localparam int IRQ_ADV_DROP = 0;
@@ -46,7 +47,8 @@ package dsc_model_pkg;
   localparam int IRQ_COMMIT_DONE = 9;
   localparam int IRQ_STROBE_EARLY = 10;
   localparam int IRQ_IDLE_DROP = 11;
-  localparam bit [31:0] IRQ_MASK = 32'h0000_0FFF;
+  localparam int IRQ_BLACKOUT_DROP = 12;
+  localparam bit [31:0] IRQ_MASK = 32'h0000_1FFF;
 
   // RECORD FLAGS
   localparam int FLAG_PINNED = 0;
@@ -68,6 +70,7 @@ package dsc_model_pkg;
   localparam int REASON_ONU = 12;
   localparam int REASON_QUIET = 13;
   localparam int REASON_SCALAR = 14;
+  localparam int REASON_TUNING = 15;
 
   // FIGURES
   localparam bit [31:0] ID_VALUE = 32'h4453_4331;
@@ -75,6 +78,7 @@ package dsc_model_pkg;
   localparam int QUIET_WINDOWS = 4;
   localparam int WAIT_BINS = 16;
   localparam int TAG_SLOT_MAX = 127;
+  localparam int MAX_WAVELENGTHS = 4;
 
   `include "dsc_model_time.svh"
   `include "dsc_model_config.svh"

@@ -1,6 +1,7 @@
 // CONSTRUCTION AND RESET
 function dsc_model::new(int onus, int allocs, int fh_allocs, int max_splits, int lookahead,
-                        int max_records, int report_depth, int outcome_frames);
+                        int max_records, int report_depth, int outcome_frames,
+                        int wavelengths = 1);
   this.onus = onus;
   this.allocs = allocs;
   this.fh_allocs = fh_allocs;
@@ -9,12 +10,13 @@ function dsc_model::new(int onus, int allocs, int fh_allocs, int max_splits, int
   this.max_records = max_records;
   this.report_depth = report_depth;
   this.outcome_frames = outcome_frames;
+  this.wavelengths = wavelengths;
   reset();
 endfunction
 
 function void dsc_model::reset();
-  shadow = new(onus, allocs, fh_allocs, max_splits);
-  active = new(onus, allocs, fh_allocs, max_splits);
+  shadow = new(onus, allocs, fh_allocs, max_splits, wavelengths);
+  active = new(onus, allocs, fh_allocs, max_splits, wavelengths);
   generation = new[fh_allocs];
   epoch = '0;
   commit_pending = 1'b0;
@@ -62,10 +64,23 @@ function void dsc_model::reset();
   history.delete();
   start_index = fh_allocs;
 
+  end_distance = new[onus];
+  latest_build = null;
+  moving = new[onus];
+  foreach (load_pinned[w]) begin
+    load_pinned[w] = '0;
+    load_best_effort[w] = '0;
+    load_idle[w] = '0;
+    load_unserved[w] = '0;
+  end
+  load_frame = '0;
+
   collision_cuts = 0;
   collision_drops = 0;
   frame_end_caps = 0;
   regrant_limits = 0;
+  moves = 0;
+  blackout_drops = 0;
 endfunction
 
 // COUNTERS AND STATUS BITS
@@ -86,6 +101,7 @@ function void dsc_model::count(int k);
     TOD_ALARM: raise(IRQ_TOD_ALARM);
     IDLE_DROP: raise(IRQ_IDLE_DROP);
     STROBE_EARLY: raise(IRQ_STROBE_EARLY);
+    BLACKOUT_DROP: raise(IRQ_BLACKOUT_DROP);
     default: ;
   endcase
 endfunction
@@ -109,7 +125,7 @@ endfunction
 function void dsc_model::start_commit();
   bit [31:0] reasons;
   shadow.decode();
-  reasons = shadow.check();
+  reasons = shadow.check(active);
   if (running) begin
     run_waiting_build();
     if (!frame_gt(commit_frame, started_frame)) reasons[REASON_PASSED] = 1'b1;
@@ -212,7 +228,8 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
       irq_enable = (irq_enable & ~field) | (data & field);
       return 1'b0;
     end
-    16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0014, 16'h001C, 16'h0020, 16'h0024, 16'h002C:
+    16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0014, 16'h001C, 16'h0020, 16'h0024, 16'h002C,
+        16'h0038:
     return 1'b1;
     default: ;
   endcase
@@ -251,8 +268,17 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
   if (addr >= 16'h0800 && addr < 16'h0800 + 4 * onus) begin
     if (commit_pending) return 1'b1;
     index = (addr - 16'h0800) / 4;
-    field = lanes & 32'h8000_FFFF;
+    field = lanes & 32'h8003_FFFF;
     shadow.onu_word[index] = (shadow.onu_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // ONU tuning table
+  if (addr >= 16'h1000 && addr < 16'h1000 + 4 * onus) begin
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h1000) / 4;
+    field = lanes & 32'h0000_FFFF;
+    shadow.tuning_word[index] = (shadow.tuning_word[index] & ~field) | (data & field);
     return 1'b0;
   end
 
@@ -269,7 +295,7 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
   if (addr >= 16'h0A40 && addr < 16'h0A40 + 8 * QUIET_WINDOWS) begin
     if (commit_pending) return 1'b1;
     index = (addr - 16'h0A40) / 4;
-    field = lanes & ((index % 2 == 0) ? 32'hFFFF_FFFF : 32'h8000_3FFF);
+    field = lanes & ((index % 2 == 0) ? 32'hFFFF_FFFF : 32'h8003_3FFF);
     shadow.quiet_word[index] = (shadow.quiet_word[index] & ~field) | (data & field);
     return 1'b0;
   end
@@ -332,6 +358,7 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
     end
     16'h0030: return irq_status;
     16'h0034: return irq_enable;
+    16'h0038: return {24'b0, 8'(wavelengths)};
     default:  ;
   endcase
 
@@ -362,6 +389,13 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
   end
 
   if (addr >= 16'h0E00 && addr < 16'h0E00 + 4 * WAIT_BINS) return wait_histogram[(addr-16'h0E00)/4];
+
+  if (addr >= 16'h1000 && addr < 16'h1000 + 4 * onus) return shadow.tuning_word[(addr-16'h1000)/4];
+
+  if (addr >= 16'h1200 && addr < 16'h1200 + 16 * wavelengths)
+    return load_word((addr - 16'h1200) / 16, (addr - 16'h1200) % 16);
+
+  if (addr == 16'h1240) return load_frame;
 
   if (addr >= 16'h2000 && 32'(addr) < 32'h2000 + 16 * allocs) begin
     offset = (addr - 16'h2000) % 16;
@@ -396,4 +430,16 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
 
   error = 1'b1;
   return '0;
+endfunction
+
+// LOAD REPORT
+function bit [31:0] dsc_model::load_word(int wavelength, int offset);
+  run_waiting_build();
+  if (wavelength < 0 || wavelength >= wavelengths) return '0;
+  case (offset)
+    0: return load_pinned[wavelength];
+    4: return load_best_effort[wavelength];
+    8: return load_idle[wavelength];
+    default: return load_unserved[wavelength];
+  endcase
 endfunction

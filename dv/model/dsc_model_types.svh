@@ -27,6 +27,7 @@ typedef struct {
   int     onu;
   int     profile;
   int     alloc_id;
+  int     wavelength;
   bit     first;
   bit     status_request;
   bit     collision;
@@ -37,6 +38,7 @@ typedef struct {
   int index;
   int onu;
   int profile;
+  int wavelength;
   int words;
   bit status_request;
   int from_demand;
@@ -69,6 +71,7 @@ class dsc_build;
   record_t records[$];
   longint record_bytes[$];
   longint scheduled[];
+  int blackout[];  // blackout end of each ONU, 0 unless it moved
 endclass
 
 // LAST PINNED SCHEDULE

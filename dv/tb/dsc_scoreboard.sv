@@ -8,7 +8,8 @@ module dsc_scoreboard #(
     parameter int LOOKAHEAD = 8,
     parameter int MAX_RECORDS = 1024,
     parameter int REPORT_DEPTH = 1024,
-    parameter int OUTCOME_FRAMES = 4
+    parameter int OUTCOME_FRAMES = 4,
+    parameter int WAVELENGTHS = 4
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -127,7 +128,7 @@ module dsc_scoreboard #(
 
   initial begin
     model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, MAX_RECORDS, REPORT_DEPTH,
-                OUTCOME_FRAMES);
+                OUTCOME_FRAMES, WAVELENGTHS);
     errors = 0;
     lists_checked = 0;
     records_checked = 0;
@@ -184,6 +185,7 @@ module dsc_scoreboard #(
     if (addr >= REG_FRAME_LENGTH && addr <= REG_WAIT_BIN) return 1;
     if (addr >= TABLE_FRONTHAUL && addr < TABLE_FRONTHAUL + 16 * FH_ALLOCS) return 1;
     if (addr >= TABLE_ONU && addr < TABLE_ONU + 4 * ONUS) return 1;
+    if (addr >= TABLE_TUNING && addr < TABLE_TUNING + 4 * ONUS) return 1;
     if (addr >= TABLE_PROFILE && addr < TABLE_PROFILE + 16) return 1;
     if (addr >= TABLE_QUIET && addr < TABLE_QUIET + 32) return 1;
     if (addr >= TABLE_ALLOC && addr < TABLE_ALLOC + 16 * ALLOCS) return 1;

@@ -27,6 +27,7 @@ package dsc_tb_pkg;
   localparam bit [15:0] REG_BUILD_CYCLES = 16'h002C;
   localparam bit [15:0] REG_IRQ_STATUS = 16'h0030;
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0034;
+  localparam bit [15:0] REG_PARAM3 = 16'h0038;
   localparam bit [15:0] REG_FRAME_LENGTH = 16'h0040;
   localparam bit [15:0] REG_RATIO_NUM = 16'h0044;
   localparam bit [15:0] REG_RATIO_DEN = 16'h0048;
@@ -43,6 +44,9 @@ package dsc_tb_pkg;
   localparam bit [15:0] TABLE_QUIET = 16'h0A40;
   localparam bit [15:0] TABLE_LEDGER = 16'h0C00;
   localparam bit [15:0] TABLE_HISTOGRAM = 16'h0E00;
+  localparam bit [15:0] TABLE_TUNING = 16'h1000;
+  localparam bit [15:0] TABLE_LOAD = 16'h1200;
+  localparam bit [15:0] REG_LOAD_FRAME = 16'h1240;
   localparam bit [15:0] TABLE_ALLOC = 16'h2000;
   localparam bit [15:0] TABLE_STATISTICS = 16'h8000;
 
@@ -53,6 +57,15 @@ package dsc_tb_pkg;
   localparam int STATUS_INIT_DONE = 0;
   localparam int COMMIT_PENDING = 0;
   localparam int COMMIT_REFUSED = 1;
+  localparam int COMMIT_REASON_ONU = 12;
+  localparam int COMMIT_REASON_QUIET = 13;
+  localparam int COMMIT_REASON_TUNING = 15;
+
+  // LOAD REPORT WORDS
+  localparam int LOAD_PINNED = 0;
+  localparam int LOAD_BEST_EFFORT = 1;
+  localparam int LOAD_IDLE = 2;
+  localparam int LOAD_UNSERVED = 3;
 
   // ERROR COUNTERS
   localparam int CNT_ADV_MALFORMED = 0;
@@ -78,7 +91,8 @@ package dsc_tb_pkg;
   localparam int CNT_IDLE_DROP = 20;
   localparam int CNT_STROBE_EARLY = 21;
   localparam int CNT_FLUSHED_REPORTS = 22;
-  localparam int COUNTERS = 23;
+  localparam int CNT_BLACKOUT_DROP = 23;
+  localparam int COUNTERS = 24;
 
   // Counters that only the regrant ledger moves
   localparam bit [COUNTERS-1:0] LEDGER_COUNTERS = (1 << CNT_OUT_DUPLICATE) |
@@ -90,6 +104,7 @@ package dsc_tb_pkg;
   localparam int IRQ_STS_DROP = 2;
   localparam int IRQ_DEADLINE_MISS = 4;
   localparam int IRQ_STROBE_EARLY = 10;
+  localparam int IRQ_BLACKOUT_DROP = 12;
 
   // RECORD FLAGS
   localparam int FLAG_PINNED = 0;
@@ -114,7 +129,7 @@ package dsc_tb_pkg;
         "STS_UNKNOWN", "STS_STALE", "OUT_DUPLICATE", "OUT_STALE", "OUT_UNKNOWN",
         "OUT_TIMEOUT", "COLLISION", "DEADLINE_MISS", "RECORD_CAP",
         "COMMIT_REFUSED", "RESYNC", "TOD_ALARM", "IDLE_DROP", "STROBE_EARLY",
-        "FLUSHED_REPORTS"};
+        "FLUSHED_REPORTS", "BLACKOUT_DROP"};
     if (k < 0 || k >= COUNTERS) return "?";
     return names[k];
   endfunction
@@ -141,6 +156,9 @@ package dsc_tb_pkg;
   function automatic bit [13:0] rec_alloc_id(tb_record_t r);
     return r[45:32];
   endfunction
+  function automatic int rec_wavelength(tb_record_t r);
+    return int'(r[17:16]);
+  endfunction
   function automatic bit [15:0] rec_tag(tb_record_t r);
     return r[15:0];
   endfunction
@@ -152,9 +170,10 @@ package dsc_tb_pkg;
   endfunction
 
   function automatic string record_text(tb_record_t r);
-    return $sformatf("frame %0d start %0d size %0d flags %08b onu %0d prof %0d alloc %0d tag %0d/%0d",
+    return $sformatf("frame %0d start %0d size %0d flags %08b onu %0d prof %0d alloc %0d tag %0d/%0d wl %0d",
                      rec_frame(r), rec_start(r), rec_size(r), rec_flags(r), rec_onu(r),
-                     rec_profile(r), rec_alloc_id(r), rec_entry(r), rec_slot(r));
+                     rec_profile(r), rec_alloc_id(r), rec_entry(r), rec_slot(r),
+                     rec_wavelength(r));
   endfunction
 
   // FRAME ARITHMETIC
@@ -261,6 +280,8 @@ package dsc_tb_pkg;
     bit [23:0]   fh_regrant[MAX_FH];
     bit [15:0]   onu_eqd[MAX_ONUS];
     bit          onu_active[MAX_ONUS];
+    bit [1:0]    onu_wavelength[MAX_ONUS];
+    bit [15:0]   onu_tune[MAX_ONUS];
     bit [7:0]    guard[4];
     bit [7:0]    preamble[4];
     bit [7:0]    delimiter[4];
@@ -268,6 +289,7 @@ package dsc_tb_pkg;
     bit [15:0]   quiet_start[4];
     bit [15:0]   quiet_length[4];
     bit [13:0]   quiet_alloc_id[4];
+    bit [1:0]    quiet_wavelength[4];
   } tb_config_t;
 
   function automatic int profile_overhead(tb_config_t c, int p);
@@ -309,7 +331,11 @@ package dsc_tb_pkg;
     end
     for (int o = 0; o < onus; o++) begin
       addrs.push_back(TABLE_ONU + 16'(4 * o));
-      words.push_back({c.onu_active[o], 15'd0, c.onu_eqd[o]});
+      words.push_back({c.onu_active[o], 13'd0, c.onu_wavelength[o], c.onu_eqd[o]});
+    end
+    for (int o = 0; o < onus; o++) begin
+      addrs.push_back(TABLE_TUNING + 16'(4 * o));
+      words.push_back({16'd0, c.onu_tune[o]});
     end
     for (int p = 0; p < 4; p++) begin
       addrs.push_back(TABLE_PROFILE + 16'(4 * p));
@@ -319,7 +345,7 @@ package dsc_tb_pkg;
       addrs.push_back(TABLE_QUIET + 16'(8 * q));
       words.push_back({c.quiet_length[q], c.quiet_start[q]});
       addrs.push_back(TABLE_QUIET + 16'(8 * q + 4));
-      words.push_back({c.quiet_enable[q], 17'd0, c.quiet_alloc_id[q]});
+      words.push_back({c.quiet_enable[q], 13'd0, c.quiet_wavelength[q], 2'd0, c.quiet_alloc_id[q]});
     end
   endfunction
 

@@ -215,13 +215,19 @@ function automatic void default_config(input int fh_entries, input int splits,
   end
 endfunction
 
-// Writes every word of the configuration that differs from the shadow copy
+// Writes every word of the configuration that differs from the shadow copy.
+// The tuning table is written only where it changes, so that a test that
+// moves no ONU never touches it.
 task automatic write_config(input bit all_words = 0);
   bit [15:0] addrs[$], old_addrs[$];
   bit [31:0] words[$], old_words[$];
+  bit tuning;
   config_words(cfg, ONUS, FH_ALLOCS, addrs, words);
   config_words(written, ONUS, FH_ALLOCS, old_addrs, old_words);
-  foreach (addrs[w]) if (all_words || words[w] != old_words[w]) write_checked(addrs[w], words[w], 0);
+  foreach (addrs[w]) begin
+    tuning = addrs[w] >= TABLE_TUNING && addrs[w] < TABLE_TUNING + 16'(4 * ONUS);
+    if ((all_words && !tuning) || words[w] != old_words[w]) write_checked(addrs[w], words[w], 0);
+  end
   written = cfg;
 endtask
 
@@ -599,7 +605,125 @@ endfunction
 
 // The make target of a test declared for both builds
 function automatic string make_target(input string base);
-  return (BUILD_NAME == "small") ? {"test-", base, "_small"} : {"test-", base};
+  return (BUILD_NAME == "default") ? {"test-", base} : {"test-", base, "_", BUILD_NAME};
+endfunction
+
+// WAVELENGTHS
+// The setters change `cfg` only. A test writes and commits it as any other
+// change, and an ONU moves at the build that switches the commit in.
+function automatic void set_onu_wavelength(input int onu, input int wavelength,
+                                           input int tune_words = -1);
+  cfg.onu_wavelength[onu] = 2'(wavelength);
+  if (tune_words >= 0) cfg.onu_tune[onu] = 16'(tune_words);
+endfunction
+
+function automatic void set_tune_words(input int onu, input int words);
+  cfg.onu_tune[onu] = 16'(words);
+endfunction
+
+function automatic void set_quiet_wavelength(input int window, input int wavelength);
+  cfg.quiet_wavelength[window] = 2'(wavelength);
+endfunction
+
+// ONU o on wavelength (o + offset) mod WAVELENGTHS
+function automatic void spread_onus(input int offset = 0);
+  for (int o = 0; o < ONUS; o++) cfg.onu_wavelength[o] = 2'((o + offset) % WAVELENGTHS);
+endfunction
+
+function automatic int wavelength_of(input int onu);
+  return int'(cfg.onu_wavelength[onu]);
+endfunction
+
+// The configuration that the next commit is checked against
+function automatic tb_config_t committed_config();
+  if (commit_waiting) return waiting_commit.cfg;
+  if (built_config_valid) return built_config;
+  return written;
+endfunction
+
+// The commit check on tuning: TUNE_WORDS plus any rise of EQD within the
+// shorter FL of the active and the new copy
+function automatic bit tuning_fits(input tb_config_t previous, input tb_config_t next,
+                                   input int onu);
+  int rise, shorter;
+  if (previous.onu_wavelength[onu] == next.onu_wavelength[onu]) return 1;
+  rise = int'(next.onu_eqd[onu]) - int'(previous.onu_eqd[onu]);
+  if (rise < 0) rise = 0;
+  shorter = (previous.timing.fl < next.timing.fl) ? int'(previous.timing.fl) : int'(next.timing.fl);
+  return int'(next.onu_tune[onu]) + rise <= shorter;
+endfunction
+
+// Random moves that pass the tuning check: a random ONU, another wavelength
+// and TUNE_WORDS up to what the check allows, at most `tune_max`
+function automatic void random_moves(input int changes, input int tune_max = 65535);
+  tb_config_t previous;
+  int onu, room, rise, shorter;
+  if (WAVELENGTHS < 2) return;
+  previous = committed_config();
+  repeat (changes) begin
+    onu = $urandom_range(ONUS - 1);
+    cfg.onu_wavelength[onu] = 2'((int'(cfg.onu_wavelength[onu]) + $urandom_range(WAVELENGTHS - 1, 1))
+                                 % WAVELENGTHS);
+    if (cfg.onu_wavelength[onu] == previous.onu_wavelength[onu]) continue;
+    rise = int'(cfg.onu_eqd[onu]) - int'(previous.onu_eqd[onu]);
+    if (rise < 0) rise = 0;
+    shorter = (previous.timing.fl < cfg.timing.fl) ? int'(previous.timing.fl) : int'(cfg.timing.fl);
+    room = shorter - rise;
+    if (room < 0) begin
+      cfg.onu_eqd[onu] = previous.onu_eqd[onu];
+      room = shorter;
+    end
+    if (room > tune_max) room = tune_max;
+    cfg.onu_tune[onu] = 16'($urandom_range(room));
+  end
+endfunction
+
+// Load report of one wavelength as read over APB, PINNED_WORDS first. The
+// report follows the end of a build, so the task settles first unless told
+// not to; the scoreboard compares every word with the model.
+task automatic read_load_report(input int wavelength, output bit [31:0] words[4],
+                                input bit settle_first = 1);
+  if (settle_first) settle();
+  for (int k = 0; k < 4; k++) read(TABLE_LOAD + 16'(16 * wavelength + 4 * k), words[k]);
+endtask
+
+task automatic read_load_frame(output bit [31:0] frame, input bit settle_first = 1);
+  if (settle_first) settle();
+  read(REG_LOAD_FRAME, frame);
+endtask
+
+// The model's side of the same values, after the latest started build
+function automatic void expected_load_report(input int wavelength, output bit [31:0] words[4]);
+  for (int k = 0; k < 4; k++) words[k] = scoreboard.model.load_word(wavelength, 4 * k);
+endfunction
+
+function automatic bit [31:0] expected_load_frame();
+  void'(scoreboard.model.load_word(0, 0));
+  return scoreboard.model.load_frame;
+endfunction
+
+function automatic bit [31:0] expected_blackout_drops();
+  return scoreboard.model.counter(CNT_BLACKOUT_DROP);
+endfunction
+
+// Blackout end B of an ONU in the latest started build, 0 if it did not move
+function automatic int expected_blackout_end(input int onu);
+  return scoreboard.model.blackout_end(onu);
+endfunction
+
+function automatic bit expected_moving(input int onu);
+  void'(scoreboard.model.blackout_end(onu));
+  return scoreboard.model.moving[onu];
+endfunction
+
+// The records of frame f on one wavelength, in list order
+function automatic bit sent_records_on(bit [31:0] frame, int wavelength,
+                                       output tb_record_t records[$]);
+  tb_record_t all[$];
+  records.delete();
+  if (!sent_records(frame, all)) return 0;
+  foreach (all[r]) if (rec_wavelength(all[r]) == wavelength) records.push_back(all[r]);
+  return 1;
 endfunction
 
 // CHECKS

@@ -14,7 +14,8 @@ module tb_dsc_top #(
 
   import dsc_tb_pkg::*;
 
-  localparam string BUILD_NAME = (FH_ALLOCS == 1 && ONUS == 8) ? "small" : "default";
+  localparam string BUILD_NAME = (FH_ALLOCS != 1 || ONUS != 8) ? "default" :
+      (WAVELENGTHS == 1) ? "small" : "small4";
 
   // CLOCK AND RESET
   logic clk;
@@ -175,7 +176,8 @@ module tb_dsc_top #(
       .LOOKAHEAD     (LOOKAHEAD),
       .MAX_RECORDS   (MAX_RECORDS),
       .REPORT_DEPTH  (REPORT_DEPTH),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS   (WAVELENGTHS)
   ) scoreboard (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -136,7 +136,8 @@ module tb_model;
         "TOD_ALARM",
         "IDLE_DROP",
         "STROBE_EARLY",
-        "FLUSHED_REPORTS"
+        "FLUSHED_REPORTS",
+        "BLACKOUT_DROP"
     };
     foreach (names[k]) if (names[k] == name) return k;
     fail($sformatf("unknown counter %s", name));
