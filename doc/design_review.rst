@@ -2,8 +2,9 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had only the
-requirements and the plan. Each finding below was shown with a concrete
+The plan was reviewed twice before design work, and its four-wavelength
+section once more before that work, by reviewers who had only the requirements
+and the plan. Each finding below was shown with a concrete
 failing case. The fixes are in the specification. The last column names the
 test or run that covers the case; where that test does not exist yet, or does
 not pass yet, it says so.
@@ -123,3 +124,48 @@ Second review
      - serious
      - Overhead is charged as each grant that opens a burst is listed.
      - ``dba`` unit test (120 backlogged entries of class 0); top test ``upstream_efficiency``
+
+Review of the four-wavelength section
+=====================================
+
+The scheduling of four wavelengths with ONU tuning time changed the
+architecture, so its section of the plan had the same review before design
+work. The budgets held on recomputation. One more fault was found while the
+tests were written and is listed last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - An ONU moved at frame Y with a blackout to word 20,000 has no record in Y, so its end distance for Y was FL, and a move back at Y + 1 got no blackout while the ONU was still tuning.
+     - serious
+     - The blackout end of a move counts as the ONU's last busy word when the end distance is taken, also under the empty record.
+     - top tests ``move_back``, ``move_back_small4``
+   * - A burst that reaches the OLT at word s leaves the ONU at s - E. A move that raised the delay by 300 words left the ONU 300 words short of its tuning time, while a check on the OLT's words passed.
+     - serious
+     - The blackout end adds the rise of the delay, ``B = max(0, TUNE_WORDS + E(Y) - E(Y-1) - D)``; the commit check bounds ``TUNE_WORDS`` plus the rise; the tuning gap is checked at the ONU.
+     - top tests ``move_delay_rise``, ``move_delay_rise_small4``
+   * - A move in the commit that lengthens FL was checked against the new FL alone, which let a burst two frames back come too close, and the end distance could be taken with either frame's FL.
+     - serious
+     - The end distance uses the FL of frame Y - 1, and the commit check uses the smaller of the active and the shadow FL.
+     - top tests ``move_frame_length``, ``move_frame_length_small4``
+   * - A move of an ONU that was inactive in frame Y - 1, and the first commit after reset, could be read from the active bits or from the wavelength field.
+     - minor
+     - A move is a change of ``WAVELENGTH`` between the active copies of Y - 1 and Y, whatever the active bits say; a commit switched in while the block is not running moves no ONU.
+     - top tests ``move_reactivate``, ``move_reactivate_small4``, ``move_deactivate``
+   * - The blackout test and the collision cuts give different records in either order.
+     - minor
+     - The blackout test comes first, and an item not placed for a blackout cuts nothing and is flagged nowhere.
+     - top test ``move_collision``
+   * - Repeats of quiet records might overflow the saved pinned schedule.
+     - minor
+     - None needed. The saved copy already holds ``FH_ALLOCS * MAX_SPLITS`` records plus the quiet window table, which the wavelengths share.
+     - by construction
+   * - The rule that the end distance is 0 when the list of Y - 1 is not yet chosen as the build of Y needs it makes the records depend on when the framer takes the previous list. Under slow backpressure the same inputs gave a blackout or none.
+     - serious
+     - When an ONU moves, the build waits before its pinned placement until the list of Y - 1 is chosen. The wait happens only while an earlier list is still being sent.
+     - top test ``move_slow_list``

@@ -120,8 +120,14 @@ and placement assertions of each unit and run in every test.
 Top-level tests
 ===============
 
-A test named ``NAME_small`` runs the same test file on the small build;
-``make test-NAME`` runs one test and ``make vtest-NAME`` runs it under Verilator.
+A test named ``NAME_small`` runs the same test file on the small build and
+``NAME_small4`` on the small four-wavelength build; ``make test-NAME`` runs one
+test and ``make vtest-NAME`` runs it under Verilator. The directed move cases
+move the ONU of fronthaul entry 0, which has fixed words in every slot and
+wins every collision, so the test knows from the blackout alone which slots
+are placed. Each case also checks every grant of the moving ONU against the
+blackout end and the tuning gap at the ONU, from its own arithmetic on the
+lists that the block sent.
 
 .. list-table::
    :header-rows: 1
@@ -214,6 +220,91 @@ A test named ``NAME_small`` runs the same test file on the small build;
    * - ``random_long``
      - default
      - the long random run, outside ``make test``
+   * - ``wavelength_random``
+     - default, small four-wavelength
+     - random traffic with the ONUs spread over the wavelengths, best-effort
+       entries and quiet windows on random wavelengths, commits in flight,
+       the wavelength groups in rotating order
+   * - ``wavelength_moves``
+     - default, small four-wavelength
+     - the same with random moves (random ONU, wavelength and ``TUNE_WORDS``
+       up to FL) in the commits; ``wavelength_moves_long`` runs 2,000 frames
+       outside ``make test``
+   * - ``wavelength_wait``, ``wavelength_efficiency``,
+       ``wavelength_deadline``
+     - default (``wavelength_wait`` also small four-wavelength)
+     - the requirements' targets with the ONUs spread over four wavelengths,
+       below
+   * - ``wavelength_build``
+     - default
+     - a full bank, every pinned item colliding on its own wavelength and a
+       fill to ``MAX_RECORDS``, timed against ``BUILD_BOUND``
+   * - ``move_old_burst_at_fl``
+     - default
+     - a move after a last burst ending at FL, so the end distance is 0
+   * - ``move_tune_full_frame``
+     - default
+     - ``TUNE_WORDS`` equal to FL after a burst ending at FL blacks out the
+       whole frame, and the next frame has every slot again
+   * - ``move_slot_across_blackout``
+     - default, small four-wavelength
+     - a blackout ending inside a slot's overhead (not placed), and on the
+       move back one ending exactly at a slot's overhead (placed)
+   * - ``move_after_repeat``
+     - default
+     - a move after a repeated list, whose end distance is 0
+   * - ``move_after_resync``
+     - default
+     - a move after a resync, whose empty record leaves no blackout although
+       the list before it ran to FL
+   * - ``move_back``
+     - default, small four-wavelength
+     - a move back in the next frame while the first move's blackout, with no
+       grant after it, still runs
+   * - ``move_delay_rise``
+     - default, small four-wavelength
+     - a move that raises the delay by 300 words, where the rise decides a
+       slot, and a move back with the delay falling
+   * - ``move_frame_length``
+     - default, small four-wavelength
+     - a move with FL lengthened in the same commit, refused one word above
+       the old FL, where the FL of the frame before decides a slot
+   * - ``move_reactivate``
+     - default, small four-wavelength
+     - reactivation on another wavelength after a frame inactive, and a move
+       while inactive followed by reactivation on the same wavelength
+   * - ``move_deactivate``
+     - default
+     - a move and a deactivation in one commit, then reactivation
+   * - ``move_collision``
+     - default
+     - a move onto another entry's wavelength: grants after the blackout cut
+       that entry's grants, a blacked-out grant over one of them cuts nothing
+   * - ``move_wait``
+     - default
+     - bytes of a moving ONU predicted before the blackout end are granted
+       within one spacing plus one overhead of the blackout end
+   * - ``move_slow_list``
+     - default
+     - the list before a resync still streams under slow backpressure when the
+       build of a move starts
+   * - ``wavelength_quiet``
+     - default, small four-wavelength
+     - a quiet window beside a grant on the same words of another wavelength,
+       and one on the grant's own wavelength that cuts it
+   * - ``wavelength_record_cap``
+     - default
+     - the record cap on two consecutive frames, falling after the first group
+       and on another wavelength each frame
+   * - ``wavelength_commit_checks``
+     - default, small, small four-wavelength
+     - wavelengths out of range on ``small``, quiet windows overlapping on one
+       wavelength (refused) and on two (accepted), ``TUNE_WORDS`` at its limit
+       and one above, with a rise and a fall of the delay
+   * - ``load_report``
+     - default, small four-wavelength
+     - the load report registers against the model and against the list of
+       ``LOAD_FRAME``
 
 Unit tests
 ==========
@@ -280,6 +371,21 @@ the target, and the test fails when the target is missed.
    * - 97% of the words outside overhead and quiet windows granted
      - granted share in the worst frame
      - ``make test-upstream_efficiency``
+   * - every record word for word with four wavelengths and moves in flight
+     - lists and records matched, commits, moves
+     - ``make test-wavelength_moves_long``
+   * - fronthaul wait, four wavelengths, no ONU moving
+     - share of bytes in time, each miss
+     - ``make test-wavelength_wait``
+   * - 1,024 records within 6,000 cycles, four wavelengths
+     - cycles from the strobe to the list's last beat
+     - ``make test-wavelength_deadline``, ``make test-wavelength_build``
+   * - build within ``BUILD_BOUND``, four wavelengths
+     - ``BUILD_CYCLES`` of the longest build
+     - ``make test-wavelength_build``
+   * - 97% efficiency, four wavelengths
+     - granted share over all wavelengths and on the worst one
+     - ``make test-wavelength_efficiency``
 
 The record deadline is measured with the framer's alternating ready, so the
 output is ready exactly every other cycle. ``worst_case_build`` gives every
@@ -414,6 +520,66 @@ hit count after the verdict.
      - an accepted status report's Alloc-ID has words placed in frames built
        after the report's frame
      - ``best_effort_fill``
+   * - ``cp_move``
+     - a build of the model moves an ONU
+     - ``wavelength_moves``
+   * - ``cp_move_old_burst_at_fl``
+     - a moving ONU's end distance is 0 after a list from a build
+     - ``move_old_burst_at_fl``
+   * - ``cp_move_tune_full_frame``
+     - a moving ONU has ``TUNE_WORDS`` equal to FL
+     - ``move_tune_full_frame``
+   * - ``cp_move_slot_across_blackout``
+     - a slot of a moving ONU has its overhead before the blackout end and its
+       start at or after it
+     - ``move_slot_across_blackout``
+   * - ``cp_move_after_repeat``, ``cp_move_after_resync``
+     - an ONU moves in the build after a repeated list, or after a resync
+     - ``move_after_repeat``, ``move_after_resync``
+   * - ``cp_move_back_in_blackout``
+     - an ONU moves one build after its last move, with the end distance taken
+       from that move's blackout end
+     - ``move_back``
+   * - ``cp_move_delay_rise``, ``cp_move_frame_length``
+     - a move whose commit raises the ONU's delay, or changes FL
+     - ``move_delay_rise``, ``move_frame_length``
+   * - ``cp_move_reactivate``, ``cp_move_deactivate``
+     - a move whose commit activates, or deactivates, the ONU
+     - ``move_reactivate``, ``move_deactivate``
+   * - ``cp_move_collision``
+     - a pinned record of a moving ONU carries ``COLLISION`` on its new
+       wavelength
+     - ``move_collision``
+   * - ``cp_blackout_beside_pinned``
+     - another ONU's pinned record without ``COLLISION`` starts before the
+       blackout end on the moving ONU's new wavelength
+     - ``move_collision``
+   * - ``cp_move_bytes_after_blackout``
+     - a slot of a moving ONU after a blacked-out slot of the same entry
+       carries bytes
+     - ``move_wait``
+   * - ``cp_move_list_streaming``
+     - the model builds a move while a list is still being sent at the port
+     - ``move_slow_list``
+   * - ``cp_quiet_beside_grant``
+     - a built list has a quiet window and a grant of another wavelength on
+       common words
+     - ``wavelength_quiet``
+   * - ``cp_cap_rotates``
+     - builds of two consecutive frames both reach ``MAX_RECORDS``, and their
+       fill stops on different wavelengths
+     - ``wavelength_record_cap``
+   * - ``cp_refused_onu_wavelength``, ``cp_refused_quiet_one_wavelength``,
+       ``cp_quiet_overlap_two_wavelengths``, ``cp_refused_tuning``,
+       ``cp_tuning_at_limit``
+     - a commit refused for an ONU wavelength out of range, for overlapping
+       windows of one wavelength or for tuning; a commit accepted with
+       overlapping windows of two wavelengths, or with a move whose
+       ``TUNE_WORDS`` plus rise equals the smaller FL
+     - ``wavelength_commit_checks``
+   * - ``cp_load_report_read``
+     - a load report register reads nonzero
+     - ``load_report``
 
 Limits
 ======

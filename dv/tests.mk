@@ -169,5 +169,94 @@ random_traffic_small_COVERAGE_SEEDS := 1
 random_traffic_small_COVERAGE_PLUSARGS := frames=50
 random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=50
 
+# FOUR WAVELENGTHS
+# The targets with the ONUs spread over the wavelengths and no ONU moving,
+# and random runs with moves committed in flight
+TOP_TESTS += \
+  wavelength_random \
+  wavelength_random_small4 \
+  wavelength_moves \
+  wavelength_moves_small4 \
+  wavelength_wait \
+  wavelength_wait_small4 \
+  wavelength_efficiency \
+  wavelength_deadline \
+  wavelength_build
+
+$(eval $(call top_test,wavelength_random,default,wavelength_random,1,))
+$(eval $(call top_test,wavelength_random_small4,small4,wavelength_random,1,))
+$(eval $(call top_test,wavelength_moves,default,wavelength_random,2,variant=1))
+$(eval $(call top_test,wavelength_moves_small4,small4,wavelength_random,2,variant=1))
+$(eval $(call top_test,wavelength_moves_long,default,wavelength_random,3,variant=1 frames=2000 watchdog=60000000))
+$(eval $(call top_test,wavelength_wait,default,wavelength_wait,1,))
+$(eval $(call top_test,wavelength_wait_small4,small4,wavelength_wait,1,))
+$(eval $(call top_test,wavelength_efficiency,default,wavelength_efficiency,1,))
+$(eval $(call top_test,wavelength_deadline,default,wavelength_deadline,1,))
+$(eval $(call top_test,wavelength_build,default,wavelength_build,1,))
+
+# Moves of ONU 0, one case each. The small four-wavelength build runs the
+# cases that one slot can show; a repeat needs a full bank past the minimum
+# strobe spacing, and the collision, wait and slow-list cases need more
+# entries or slots.
+TOP_TESTS += \
+  move_old_burst_at_fl \
+  move_tune_full_frame \
+  move_slot_across_blackout \
+  move_slot_across_blackout_small4 \
+  move_after_repeat \
+  move_after_resync \
+  move_back \
+  move_back_small4 \
+  move_delay_rise \
+  move_delay_rise_small4 \
+  move_frame_length \
+  move_frame_length_small4 \
+  move_reactivate \
+  move_reactivate_small4 \
+  move_deactivate \
+  move_collision \
+  move_wait \
+  move_slow_list
+
+$(eval $(call top_test,move_old_burst_at_fl,default,moves,1,variant=0))
+$(eval $(call top_test,move_tune_full_frame,default,moves,1,variant=1))
+$(eval $(call top_test,move_slot_across_blackout,default,moves,1,variant=2))
+$(eval $(call top_test,move_slot_across_blackout_small4,small4,moves,1,variant=2))
+$(eval $(call top_test,move_after_repeat,default,moves,1,variant=3))
+$(eval $(call top_test,move_after_resync,default,moves,1,variant=4))
+$(eval $(call top_test,move_back,default,moves,1,variant=5))
+$(eval $(call top_test,move_back_small4,small4,moves,1,variant=5))
+$(eval $(call top_test,move_delay_rise,default,moves,1,variant=6))
+$(eval $(call top_test,move_delay_rise_small4,small4,moves,1,variant=6))
+$(eval $(call top_test,move_frame_length,default,moves,1,variant=7))
+$(eval $(call top_test,move_frame_length_small4,small4,moves,1,variant=7))
+$(eval $(call top_test,move_reactivate,default,moves,1,variant=8))
+$(eval $(call top_test,move_reactivate_small4,small4,moves,1,variant=8))
+$(eval $(call top_test,move_deactivate,default,moves,1,variant=9))
+$(eval $(call top_test,move_collision,default,moves,1,variant=10))
+$(eval $(call top_test,move_wait,default,moves,1,variant=11))
+$(eval $(call top_test,move_slow_list,default,moves,1,variant=12))
+
+# Quiet windows beside grants of another wavelength, the record cap over
+# two frames, the commit checks of the wavelength fields and the load report
+TOP_TESTS += \
+  wavelength_quiet \
+  wavelength_quiet_small4 \
+  wavelength_record_cap \
+  wavelength_commit_checks \
+  wavelength_commit_checks_small \
+  wavelength_commit_checks_small4 \
+  load_report \
+  load_report_small4
+
+$(eval $(call top_test,wavelength_quiet,default,wavelengths,1,variant=0))
+$(eval $(call top_test,wavelength_quiet_small4,small4,wavelengths,1,variant=0))
+$(eval $(call top_test,wavelength_record_cap,default,wavelengths,1,variant=1))
+$(eval $(call top_test,wavelength_commit_checks,default,wavelengths,1,variant=2))
+$(eval $(call top_test,wavelength_commit_checks_small,small,wavelengths,1,variant=2))
+$(eval $(call top_test,wavelength_commit_checks_small4,small4,wavelengths,1,variant=2))
+$(eval $(call top_test,load_report,default,wavelengths,1,variant=3))
+$(eval $(call top_test,load_report_small4,small4,wavelengths,1,variant=3))
+
 # Long runs, outside make test
-LONG_TESTS += random_long
+LONG_TESTS += random_long wavelength_moves_long

@@ -101,6 +101,30 @@ module dsc_cover #(
     CP_COLLISION_QUIET,
     CP_REGRANT_BOUND,
     CP_STATUS_LATER_GRANTS,
+    // wavelengths and tuning
+    CP_MOVE,
+    CP_MOVE_OLD_BURST_AT_FL,
+    CP_MOVE_TUNE_FULL_FRAME,
+    CP_MOVE_SLOT_ACROSS_BLACKOUT,
+    CP_MOVE_AFTER_REPEAT,
+    CP_MOVE_AFTER_RESYNC,
+    CP_MOVE_BACK_IN_BLACKOUT,
+    CP_MOVE_DELAY_RISE,
+    CP_MOVE_FRAME_LENGTH,
+    CP_MOVE_REACTIVATE,
+    CP_MOVE_DEACTIVATE,
+    CP_MOVE_COLLISION,
+    CP_BLACKOUT_BESIDE_PINNED,
+    CP_MOVE_BYTES_AFTER_BLACKOUT,
+    CP_MOVE_LIST_STREAMING,
+    CP_QUIET_BESIDE_GRANT,
+    CP_CAP_ROTATES,
+    CP_REFUSED_ONU_WAVELENGTH,
+    CP_REFUSED_QUIET_ONE_WAVELENGTH,
+    CP_QUIET_OVERLAP_TWO_WAVELENGTHS,
+    CP_REFUSED_TUNING,
+    CP_TUNING_AT_LIMIT,
+    CP_LOAD_REPORT_READ,
     EVENTS
   } event_e;
 
@@ -124,6 +148,11 @@ module dsc_cover #(
   int in_flight_before;
   bit eqd_epoch_valid;
   bit [15:0] eqd_epoch;
+  dsc_model_pkg::dsc_build build_before;
+  dsc_model_pkg::dsc_build capped_build;  // latest build that hit the record cap
+  int capped_wavelength;
+  int blackout_before[];                  // blackout ends of the build before the latest
+  bit list_open;                          // a list has begun at the port and not ended
 
   // Messages moving at the next edge, which the model takes at that edge
   bit adv_message_moving;
@@ -133,6 +162,7 @@ module dsc_cover #(
   bit [63:0] adv_message[$];
   bit [63:0] sts_message[$];
   bit rec_second_beat;
+  bit commit_written;
   bit [31:0] counter_read[COUNTERS];
 
   initial begin
@@ -156,11 +186,17 @@ module dsc_cover #(
     in_flight_before = 0;
     eqd_epoch_valid = 0;
     eqd_epoch = 0;
+    build_before = null;
+    capped_build = null;
+    capped_wavelength = -1;
+    blackout_before = new[ONUS];
+    list_open = 0;
     adv_message_moving = 0;
     sts_message_moving = 0;
     adv_beats.delete();
     sts_beats.delete();
     rec_second_beat = 0;
+    commit_written = 0;
   endfunction
 
   function automatic void take_snapshot();
@@ -175,6 +211,7 @@ module dsc_cover #(
     caps_before = tb_dsc_top.scoreboard.model.frame_end_caps;
     limits_before = tb_dsc_top.scoreboard.model.regrant_limits;
     in_flight_before = frames_in_flight();
+    build_before = tb_dsc_top.scoreboard.model.latest_build;
   endfunction
 
   function automatic int grown(int k);
@@ -270,6 +307,142 @@ module dsc_cover #(
     return later > 0;
   endfunction
 
+  // BUILDS WITH MOVES
+  // Called once for each new build of the model, with the configuration
+  // active before it and the list chosen for the strobe that started it.
+  function automatic void build_seen(dsc_model_pkg::dsc_build build, dsc_config old_config,
+                                     ref logic [EVENTS-1:0] seen);
+    dsc_config c;
+    tb_record_t last[$];
+    bit repeated;
+    int fl_before;
+    c = build.config_used;
+    last = tb_dsc_top.scoreboard.model.last_list;
+    repeated = last.size() != 0 && last[0][56+FLAG_REPEAT];
+    fl_before = (old_config != null) ? old_config.fl : c.fl;
+    for (int o = 0; o < ONUS; o++) begin
+      int blackout_end;
+      if (!tb_dsc_top.scoreboard.model.moving[o]) continue;
+      blackout_end = build.blackout[o];
+      seen[CP_MOVE] = 1;
+      if (repeated) seen[CP_MOVE_AFTER_REPEAT] = 1;
+      else if (tb_dsc_top.scoreboard.model.end_distance[o] == 0) seen[CP_MOVE_OLD_BURST_AT_FL] = 1;
+      if (c.onu_tune[o] == c.fl) seen[CP_MOVE_TUNE_FULL_FRAME] = 1;
+      if (grown(CNT_RESYNC) > 0) seen[CP_MOVE_AFTER_RESYNC] = 1;
+      if (blackout_before[o] > 0 && tb_dsc_top.scoreboard.model.end_distance[o] == fl_before - blackout_before[o])
+        seen[CP_MOVE_BACK_IN_BLACKOUT] = 1;
+      if (old_config != null) begin
+        if (c.active(o) && c.eqd(o) > old_config.eqd(o)) seen[CP_MOVE_DELAY_RISE] = 1;
+        if (c.fl != old_config.fl) seen[CP_MOVE_FRAME_LENGTH] = 1;
+        if (c.active(o) && !old_config.active(o)) seen[CP_MOVE_REACTIVATE] = 1;
+        if (!c.active(o) && old_config.active(o)) seen[CP_MOVE_DEACTIVATE] = 1;
+      end
+      if (list_open) seen[CP_MOVE_LIST_STREAMING] = 1;
+
+      // Slots of the ONU's entries against its blackout
+      for (int i = 0; i < FH_ALLOCS; i++) begin
+        bit dropped_before;
+        if (!c.fh_live(i) || c.fh_onu[i] != o) continue;
+        dropped_before = 0;
+        for (int j = 0; j < c.fh_splits[i]; j++) begin
+          int start;
+          start = c.slot_start(i, j);
+          if (start - c.fh_overhead(i) < blackout_end && blackout_end <= start)
+            seen[CP_MOVE_SLOT_ACROSS_BLACKOUT] = 1;
+          if (start - c.fh_overhead(i) < blackout_end) dropped_before = 1;
+          else if (dropped_before && placed_bytes(build, i, j) > 0)
+            seen[CP_MOVE_BYTES_AFTER_BLACKOUT] = 1;
+        end
+      end
+
+      // Records of the build on the ONU's new wavelength
+      foreach (build.records[r]) begin
+        tb_record_t record;
+        record = build.records[r];
+        if (!record[56+FLAG_PINNED] || rec_wavelength(record) != c.wavelength(o)) continue;
+        if (int'(rec_onu(record)) == o && record[56+FLAG_COLLISION]) seen[CP_MOVE_COLLISION] = 1;
+        if (int'(rec_onu(record)) != o && blackout_end > 0 &&
+            int'(rec_start(record)) < blackout_end && !record[56+FLAG_COLLISION])
+          seen[CP_BLACKOUT_BESIDE_PINNED] = 1;
+      end
+    end
+
+    // The record cap on consecutive frames, each on another wavelength
+    if (build.records.size() == tb_dsc_top.MAX_RECORDS && tb_dsc_top.WAVELENGTHS > 1) begin
+      int wavelength;
+      wavelength = -1;
+      foreach (build.records[r])
+        if (!build.records[r][56+FLAG_PINNED] && !build.records[r][56+FLAG_QUIET])
+          wavelength = rec_wavelength(build.records[r]);
+      if (capped_build != null && build.frame == capped_build.frame + 1 &&
+          wavelength != capped_wavelength)
+        seen[CP_CAP_ROTATES] = 1;
+      capped_build = build;
+      capped_wavelength = wavelength;
+    end
+
+    // A quiet window beside a grant of another wavelength on the same words
+    foreach (build.records[q]) begin
+      if (!build.records[q][56+FLAG_QUIET]) continue;
+      foreach (build.records[r]) begin
+        int low, high;
+        if (build.records[r][56+FLAG_QUIET] || build.records[r][56+FLAG_EMPTY]) continue;
+        if (rec_wavelength(build.records[r]) == rec_wavelength(build.records[q])) continue;
+        low = rec_start(build.records[q]);
+        high = low + rec_size(build.records[q]);
+        if (int'(rec_start(build.records[r])) < high &&
+            int'(rec_start(build.records[r])) + int'(rec_size(build.records[r])) > low)
+          seen[CP_QUIET_BESIDE_GRANT] = 1;
+      end
+    end
+
+    foreach (blackout_before[o]) blackout_before[o] = build.blackout[o];
+  endfunction
+
+  function automatic longint placed_bytes(dsc_model_pkg::dsc_build build, int entry, int slot);
+    foreach (build.records[r])
+      if (build.records[r][56+FLAG_PINNED] && rec_entry(build.records[r]) == entry &&
+          rec_slot(build.records[r]) == slot && r < build.record_bytes.size())
+        return build.record_bytes[r];
+    return 0;
+  endfunction
+
+  // COMMITS OF THE WAVELENGTH FIELDS
+  function automatic void commit_seen(ref logic [EVENTS-1:0] seen);
+    bit [31:0] result;
+    dsc_config shadow, active;
+    bit refused;
+    result = tb_dsc_top.scoreboard.model.commit_result;
+    shadow = tb_dsc_top.scoreboard.model.shadow;
+    active = tb_dsc_top.scoreboard.model.active;
+    refused = result[dsc_model_pkg::COMMIT_REFUSED_BIT];
+    if (refused && result[COMMIT_REASON_ONU])
+      for (int o = 0; o < ONUS; o++)
+        if (shadow.onu_wavelength[o] >= tb_dsc_top.WAVELENGTHS) seen[CP_REFUSED_ONU_WAVELENGTH] = 1;
+    if (refused && result[COMMIT_REASON_TUNING]) seen[CP_REFUSED_TUNING] = 1;
+    for (int q = 0; q < 4; q++)
+      for (int p = q + 1; p < 4; p++) begin
+        if (!shadow.quiet_enable[q] || !shadow.quiet_enable[p]) continue;
+        if (shadow.quiet_start[q] >= shadow.quiet_start[p] + shadow.quiet_length[p] ||
+            shadow.quiet_start[p] >= shadow.quiet_start[q] + shadow.quiet_length[q])
+          continue;
+        if (shadow.quiet_wavelength[q] == shadow.quiet_wavelength[p] && refused &&
+            result[COMMIT_REASON_QUIET])
+          seen[CP_REFUSED_QUIET_ONE_WAVELENGTH] = 1;
+        if (shadow.quiet_wavelength[q] != shadow.quiet_wavelength[p] && !refused)
+          seen[CP_QUIET_OVERLAP_TWO_WAVELENGTHS] = 1;
+      end
+    if (!refused)
+      for (int o = 0; o < ONUS; o++) begin
+        int rise, shorter;
+        if (shadow.onu_wavelength[o] == active.onu_wavelength[o]) continue;
+        rise = shadow.eqd(o) - active.eqd(o);
+        if (rise < 0) rise = 0;
+        shorter = (shadow.fl < active.fl) ? shadow.fl : active.fl;
+        if (shadow.onu_tune[o] + rise == shorter) seen[CP_TUNING_AT_LIMIT] = 1;
+      end
+  endfunction
+
   // EVENTS
   always @(negedge clk) begin
     logic [EVENTS-1:0] seen;
@@ -342,6 +515,10 @@ module dsc_cover #(
       // Lists given to the scoreboard
       if (tb_dsc_top.scoreboard.model_strobes != strobes_before && collision_after_delay_change())
         seen[CP_EQD_CHANGE_COLLISION] = 1;
+      if (tb_dsc_top.scoreboard.model.latest_build != null &&
+          tb_dsc_top.scoreboard.model.latest_build != build_before)
+        build_seen(tb_dsc_top.scoreboard.model.latest_build, config_before, seen);
+      if (commit_written) commit_seen(seen);
 
       take_snapshot();
 
@@ -384,6 +561,17 @@ module dsc_cover #(
         end
         rec_second_beat = rec_tlast ? 1'b0 : !rec_second_beat;
       end
+
+      // Commit writes and load report reads at the next edge
+      commit_written = apb_psel && apb_penable && apb_pready && apb_pwrite &&
+          apb_paddr == REG_COMMIT && !apb_pslverr;
+      if (apb_psel && apb_penable && apb_pready && !apb_pwrite && !apb_pslverr &&
+          apb_paddr >= TABLE_LOAD && apb_paddr <= REG_LOAD_FRAME && apb_prdata != 0)
+        seen[CP_LOAD_REPORT_READ] = 1;
+
+      // Lists at the port
+      if (rec_tvalid) list_open = 1;
+      if (rec_tvalid && rec_tready && rec_tlast) list_open = 0;
 
       // Error counters read back, against the last read of each
       if (apb_psel && apb_penable && apb_pready && !apb_pslverr) begin
@@ -468,6 +656,30 @@ module dsc_cover #(
   cp_collision_quiet: cover property (@(posedge clk) hit[CP_COLLISION_QUIET]);
   cp_regrant_bound: cover property (@(posedge clk) hit[CP_REGRANT_BOUND]);
   cp_status_later_grants: cover property (@(posedge clk) hit[CP_STATUS_LATER_GRANTS]);
+
+  cp_move: cover property (@(posedge clk) hit[CP_MOVE]);
+  cp_move_old_burst_at_fl: cover property (@(posedge clk) hit[CP_MOVE_OLD_BURST_AT_FL]);
+  cp_move_tune_full_frame: cover property (@(posedge clk) hit[CP_MOVE_TUNE_FULL_FRAME]);
+  cp_move_slot_across_blackout: cover property (@(posedge clk) hit[CP_MOVE_SLOT_ACROSS_BLACKOUT]);
+  cp_move_after_repeat: cover property (@(posedge clk) hit[CP_MOVE_AFTER_REPEAT]);
+  cp_move_after_resync: cover property (@(posedge clk) hit[CP_MOVE_AFTER_RESYNC]);
+  cp_move_back_in_blackout: cover property (@(posedge clk) hit[CP_MOVE_BACK_IN_BLACKOUT]);
+  cp_move_delay_rise: cover property (@(posedge clk) hit[CP_MOVE_DELAY_RISE]);
+  cp_move_frame_length: cover property (@(posedge clk) hit[CP_MOVE_FRAME_LENGTH]);
+  cp_move_reactivate: cover property (@(posedge clk) hit[CP_MOVE_REACTIVATE]);
+  cp_move_deactivate: cover property (@(posedge clk) hit[CP_MOVE_DEACTIVATE]);
+  cp_move_collision: cover property (@(posedge clk) hit[CP_MOVE_COLLISION]);
+  cp_blackout_beside_pinned: cover property (@(posedge clk) hit[CP_BLACKOUT_BESIDE_PINNED]);
+  cp_move_bytes_after_blackout: cover property (@(posedge clk) hit[CP_MOVE_BYTES_AFTER_BLACKOUT]);
+  cp_move_list_streaming: cover property (@(posedge clk) hit[CP_MOVE_LIST_STREAMING]);
+  cp_quiet_beside_grant: cover property (@(posedge clk) hit[CP_QUIET_BESIDE_GRANT]);
+  cp_cap_rotates: cover property (@(posedge clk) hit[CP_CAP_ROTATES]);
+  cp_refused_onu_wavelength: cover property (@(posedge clk) hit[CP_REFUSED_ONU_WAVELENGTH]);
+  cp_refused_quiet_one_wavelength: cover property (@(posedge clk) hit[CP_REFUSED_QUIET_ONE_WAVELENGTH]);
+  cp_quiet_overlap_two_wavelengths: cover property (@(posedge clk) hit[CP_QUIET_OVERLAP_TWO_WAVELENGTHS]);
+  cp_refused_tuning: cover property (@(posedge clk) hit[CP_REFUSED_TUNING]);
+  cp_tuning_at_limit: cover property (@(posedge clk) hit[CP_TUNING_AT_LIMIT]);
+  cp_load_report_read: cover property (@(posedge clk) hit[CP_LOAD_REPORT_READ]);
 
   // HIT REPORT
   // Printed after the verdict, so only on request (+cover_report).

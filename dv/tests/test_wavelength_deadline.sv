@@ -1,0 +1,81 @@
+module test_wavelength_deadline;
+
+  import dsc_tb_pkg::*;
+
+  // The first commit after reset is checked against an active FL of 0, which
+  // refuses any ONU off wavelength 0, so the wavelengths follow in a second
+  // commit before the block runs
+  task automatic commit_at_start();
+    tb_config_t target;
+    target = tb_dsc_top.cfg;
+    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
+    tb_dsc_top.write_config(1);
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+    tb_dsc_top.cfg = target;
+    tb_dsc_top.write_config();
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+  endtask
+
+  initial if (tb_dsc_top.selected("wavelength_deadline")) begin
+    int entries, splits, fl, width, full_lists, lists;
+    longint worst;
+    bit [31:0] build_cycles;
+    entries = tb_dsc_top.FH_ALLOCS;
+    splits = tb_dsc_top.MAX_SPLITS;
+    tb_dsc_top.framer.ready_mode = tb_dsc_top.framer.READY_ALTERNATE;
+    tb_dsc_top.receiver.status_percent = 100;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+
+    // A pinned grant of fixed words in every slot, and best-effort grants in
+    // small pieces on every wavelength, so the list reaches MAX_RECORDS
+    tb_dsc_top.default_config(entries, splits, $urandom());
+    tb_dsc_top.spread_onus(0);
+    fl = int'(tb_dsc_top.cfg.timing.fl);
+    width = (fl / splits) / entries;
+    for (int i = 0; i < entries; i++) begin
+      tb_dsc_top.cfg.fh_profile[i] = 2'd0;
+      tb_dsc_top.cfg.fh_phase[i] = 16'(profile_overhead(tb_dsc_top.cfg, 0) + i * width);
+      tb_dsc_top.cfg.fh_fixed[i] = 16'(width / 4);
+    end
+    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
+      tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd2, 1,
+                             16'd4, 16'd2000, 8'($urandom_range(8, 1)));
+      tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
+    end
+    commit_at_start();
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.run_frames(2, 0);
+    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++)
+      tb_dsc_top.receiver.send_status_report(16'(a << 7), tb_dsc_top.current_frame,
+                                             24'(tb_dsc_top.receiver.onus.backlog[a]));
+    tb_dsc_top.run_frames(2, 0);
+
+    worst = 0;
+    full_lists = 0;
+    lists = 6;
+    for (int n = 0; n < lists; n++) begin
+      tb_dsc_top.next_frame();
+      tb_dsc_top.settle();
+      if (tb_dsc_top.scoreboard.list_latency_records == tb_dsc_top.MAX_RECORDS) begin
+        full_lists++;
+        if (tb_dsc_top.scoreboard.list_latency_last > worst)
+          worst = tb_dsc_top.scoreboard.list_latency_last;
+      end
+    end
+    $display("record deadline over %0d wavelengths (make %s): %0d of %0d frames of %0d records left within %0d cycles of the strobe with the output ready half the time; target %0d cycles",
+             tb_dsc_top.WAVELENGTHS, tb_dsc_top.make_target("wavelength_deadline"), full_lists,
+             lists, tb_dsc_top.MAX_RECORDS, worst, RECORD_DEADLINE_TARGET);
+    tb_dsc_top.read(REG_BUILD_CYCLES, build_cycles);
+    if (int'(build_cycles[31:16]) > BUILD_BOUND)
+      tb_dsc_top.tb_fail($sformatf("a build took %0d cycles, more than %0d", build_cycles[31:16],
+                                   BUILD_BOUND));
+    if (full_lists == 0) tb_dsc_top.tb_fail("no frame of MAX_RECORDS records was sent");
+    if (worst > RECORD_DEADLINE_TARGET)
+      tb_dsc_top.tb_fail($sformatf("a list took %0d cycles, more than %0d", worst,
+                                   RECORD_DEADLINE_TARGET));
+    tb_dsc_top.finish_test();
+  end
+
+endmodule

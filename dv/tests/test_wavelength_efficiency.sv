@@ -1,0 +1,94 @@
+module test_wavelength_efficiency;
+
+  import dsc_tb_pkg::*;
+
+  // The first commit after reset is checked against an active FL of 0, which
+  // refuses any ONU off wavelength 0, so the wavelengths follow in a second
+  // commit before the block runs
+  task automatic commit_at_start();
+    tb_config_t target;
+    target = tb_dsc_top.cfg;
+    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
+    tb_dsc_top.write_config(1);
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+    tb_dsc_top.cfg = target;
+    tb_dsc_top.write_config();
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+  endtask
+
+  initial if (tb_dsc_top.selected("wavelength_efficiency")) begin
+    int entries, splits, fl, worst_wavelength;
+    longint granted[4], offered[4], granted_all, offered_all;
+    real efficiency, worst, overall;
+    entries = tb_dsc_top.FH_ALLOCS;
+    splits = (tb_dsc_top.MAX_SPLITS < 8) ? tb_dsc_top.MAX_SPLITS : 8;
+    tb_dsc_top.framer.ready_percent = 70;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+    tb_dsc_top.default_config(entries, splits, $urandom());
+    tb_dsc_top.spread_onus(0);
+    fl = int'(tb_dsc_top.cfg.timing.fl);
+
+    // Every other Alloc-ID backlogged, on the wavelength of its ONU
+    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
+      tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd0, 1,
+                             16'd8, 16'd2000, 8'($urandom_range(8, 1)));
+      tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
+    end
+    commit_at_start();
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.receiver.status_percent = 100;
+    tb_dsc_top.run_frames(2, 2 * entries, 600);
+    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++)
+      tb_dsc_top.receiver.send_status_report(16'(a << 7), tb_dsc_top.current_frame,
+                                             24'(tb_dsc_top.receiver.onus.backlog[a]));
+    tb_dsc_top.run_frames(4, 2 * entries, 600);
+
+    // Granted words against the words outside burst overhead and quiet
+    // windows, per wavelength and over all of them
+    worst = 100.0;
+    worst_wavelength = 0;
+    granted_all = 0;
+    offered_all = 0;
+    for (int n = 0; n < 6; n++) begin
+      tb_record_t records[$];
+      tb_dsc_top.next_frame();
+      tb_dsc_top.random_reports(2 * entries, 600);
+      tb_dsc_top.settle();
+      void'(tb_dsc_top.sent_records(tb_dsc_top.current_frame, records));
+      for (int w = 0; w < 4; w++) begin
+        granted[w] = 0;
+        offered[w] = fl;
+      end
+      foreach (records[r]) begin
+        bit [7:0] flags;
+        int w;
+        flags = rec_flags(records[r]);
+        w = rec_wavelength(records[r]);
+        if (flags[FLAG_QUIET]) offered[w] -= rec_size(records[r]);
+        else begin
+          granted[w] += rec_size(records[r]);
+          if (flags[FLAG_FIRST])
+            offered[w] -= profile_overhead(tb_dsc_top.cfg, rec_profile(records[r]));
+        end
+      end
+      for (int w = 0; w < tb_dsc_top.WAVELENGTHS; w++) begin
+        efficiency = 100.0 * real'(granted[w]) / real'(offered[w]);
+        granted_all += granted[w];
+        offered_all += offered[w];
+        if (efficiency < worst) begin
+          worst = efficiency;
+          worst_wavelength = w;
+        end
+      end
+    end
+    overall = 100.0 * real'(granted_all) / real'(offered_all);
+    $display("upstream efficiency over %0d wavelengths (make %s): %0.2f%% of the words outside burst overhead and quiet windows granted over 6 frames, %0.2f%% on the worst wavelength of a frame (%0d); target 97%%",
+             tb_dsc_top.WAVELENGTHS, tb_dsc_top.make_target("wavelength_efficiency"), overall,
+             worst, worst_wavelength);
+    if (worst < 97.0) tb_dsc_top.tb_fail("upstream efficiency target missed");
+    tb_dsc_top.finish_test();
+  end
+
+endmodule
