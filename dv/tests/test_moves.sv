@@ -129,13 +129,14 @@ module test_moves;
   // STEPS
   // Entry 0 gets its own slots, the last one ending 340 words before the
   // frame end (or a single slot mid-frame on builds with one split).
-  task automatic set_up(int entries);
+  task automatic set_up(int entries, int other_splits = 4);
     entries = (entries < tb_dsc_top.FH_ALLOCS) ? entries : tb_dsc_top.FH_ALLOCS;
     splits = (tb_dsc_top.MAX_SPLITS < 4) ? tb_dsc_top.MAX_SPLITS : 4;
     tb_dsc_top.framer.ready_percent = 50;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
-    tb_dsc_top.default_config(entries, splits, $urandom());
+    tb_dsc_top.default_config(entries, other_splits, $urandom());
+    tb_dsc_top.cfg.fh_splits[MOVER] = 5'(splits);
     fl = int'(tb_dsc_top.cfg.timing.fl);
     phase = (splits > 1) ? 1000 : 20000;
     spacing = (splits > 1) ? 12500 : 0;
@@ -270,7 +271,7 @@ module test_moves;
     bit missed;
     frame = tb_dsc_top.current_frame;
     commit_move(frame + 3, other_wavelength(3), 5000, eqd);
-    fill_bank(frame + 2, splits > 1 ? 8 : 1);
+    fill_bank(frame + 2, tb_dsc_top.FH_ALLOCS);
     tb_dsc_top.wait_reports_sent();
     tb_dsc_top.next_frame();
     tb_dsc_top.open_strobe(missed);
@@ -584,7 +585,7 @@ module test_moves;
       3: begin
         tb_dsc_top.deadline_mode = 1;
         tb_dsc_top.fixed_deadline = 16'd0;
-        set_up(8);
+        set_up(tb_dsc_top.FH_ALLOCS, tb_dsc_top.MAX_SPLITS);
         after_repeat();
       end
       4: begin
