@@ -16,6 +16,19 @@ Failing tests
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
 
+* The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
+  ``wavelength_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
+  ``wavelength_deadline``, ``wavelength_build``, ``wavelength_quiet``,
+  ``wavelength_record_cap``, ``wavelength_commit_checks``, ``load_report``,
+  every ``move_*`` case, and their ``_small`` and ``_small4`` variants. The
+  RTL of this branch still schedules one wavelength. It sends every record with
+  ``WAVELENGTH`` 0 on one timeline, answers the ONU tuning table and the load
+  report with PSLVERR, refuses quiet windows that overlap on different
+  wavelengths, and accepts an ONU or a window on a wavelength not below
+  ``WAVELENGTHS`` and a move whose tuning does not fit. Each test was also run
+  with its own checks against the reference model's lists, where they all
+  held.
+
 Surviving mutants
 =================
 
@@ -74,6 +87,15 @@ Missed budgets
   worst-case build measured at the top level is 6,769 cycles, well inside
   ``BUILD_BOUND``, and the record deadline is met.
 
+* The upstream efficiency target is missed on the four-wavelength build by
+  the specification itself. With 32 fronthaul entries split eight ways and
+  every other Alloc-ID backlogged, the ONUs spread over four wavelengths, the
+  reference model's lists reach ``MAX_RECORDS`` in three of the six measured
+  frames, because four timelines have four times the gaps and the 1,024
+  records are shared. The fill then stops in the last group of the rotation.
+  In ``wavelength_efficiency`` (seed 1, measured on the model's lists) the
+  worst frame grants 95.67% against 97%, and its worst wavelength 82.93%.
+
 Weaknesses
 ==========
 
@@ -122,6 +144,18 @@ Weaknesses
   model is told the strobe was on time, so every later list is one frame off.
   No test in the suite runs that stimulus; the test runs with the framer ready
   70% of the time.
+* The specification's ``TUNING`` check compares the shadow with the active
+  copy also while the block is not running, when no commit moves an ONU. After
+  reset the active ``FL`` is 0, so a first commit that puts an ONU with a
+  delay or a tuning time on a wavelength other than 0 is refused. The
+  wavelength tests commit the wavelengths in a second commit before the block
+  runs.
+* ``move_after_repeat`` needs a deadline miss, which the specification cannot
+  force (see ``deadline_miss``). It runs an open strobe after a full bank over
+  every slot and fails if the block did not miss.
+* The move cases check the blackout and the tuning gap at the ONU with their
+  own arithmetic on the lists that were sent. The random runs with moves rely
+  on the reference model alone for the blackout.
 * ``record_deadline`` and ``record_deadline_full`` measure the first full
   frame after a strobe; with a large random deadline the strobe can come while
   the previous build still runs, and the measured time then includes that

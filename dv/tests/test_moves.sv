@@ -2,6 +2,17 @@ module test_moves;
 
   import dsc_tb_pkg::*;
 
+  localparam int MOVER = 0;  // entry 0 and its ONU 0 move; entry 0 wins every collision
+  localparam int FIXED = 40;
+
+  int fl;
+  int splits;
+  int phase;
+  int spacing;
+  int overhead;
+  int eqd;
+  int wavelength;
+
   // The first commit after reset is checked against an active FL of 0, which
   // refuses any ONU off wavelength 0, so the wavelengths follow in a second
   // commit before the block runs
@@ -15,17 +26,6 @@ module test_moves;
     tb_dsc_top.write_config();
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
   endtask
-
-  localparam int MOVER = 0;  // entry 0 and its ONU 0 move; entry 0 wins every collision
-  localparam int FIXED = 40;
-
-  int fl;
-  int splits;
-  int phase;
-  int spacing;
-  int overhead;
-  int eqd;
-  int wavelength;
 
   // RECORD HELPERS
   function automatic bit is_grant(tb_record_t record);

@@ -2,6 +2,10 @@ module test_wavelength_build;
 
   import dsc_tb_pkg::*;
 
+  localparam int STEP = 20;   // words between the slots of neighbouring entries
+  localparam int FIXED = 40;  // fixed words of every slot, more than STEP
+  localparam int BLOCK = 8;   // entries per wavelength
+
   // The first commit after reset is checked against an active FL of 0, which
   // refuses any ONU off wavelength 0, so the wavelengths follow in a second
   // commit before the block runs
@@ -15,10 +19,6 @@ module test_wavelength_build;
     tb_dsc_top.write_config();
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
   endtask
-
-  localparam int STEP = 20;   // words between the slots of neighbouring entries
-  localparam int FIXED = 40;  // fixed words of every slot, more than STEP
-  localparam int BLOCK = 8;   // entries per wavelength
 
   // A full bank for frame f, of every entry but the first of each block,
   // which is never cut and keeps its fixed size

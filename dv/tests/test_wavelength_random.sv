@@ -2,6 +2,8 @@ module test_wavelength_random;
 
   import dsc_tb_pkg::*;
 
+  localparam int BEST_EFFORT = 48;
+
   // The first commit after reset is checked against an active FL of 0, which
   // refuses any ONU off wavelength 0, so the wavelengths follow in a second
   // commit before the block runs
@@ -15,8 +17,6 @@ module test_wavelength_random;
     tb_dsc_top.write_config();
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
   endtask
-
-  localparam int BEST_EFFORT = 48;
 
   // Wavelength groups in rotating order, each in start-word order
   function automatic void check_groups(bit [31:0] frame);
