@@ -25,9 +25,13 @@ Failing tests
   ``WAVELENGTH`` 0 on one timeline, answers the ONU tuning table and the load
   report with PSLVERR, refuses quiet windows that overlap on different
   wavelengths, and accepts an ONU or a window on a wavelength not below
-  ``WAVELENGTHS`` and a move whose tuning does not fit. Each test was also run
-  with its own checks against the reference model's lists, where they all
-  held.
+  ``WAVELENGTHS`` and a move whose tuning does not fit. With the testbench
+  changed by hand (not committed) to give the tests the model's lists instead
+  of the block's, the tests' own checks held in every move case, the quiet,
+  record cap, commit check and load report cases and the random runs;
+  ``wavelength_efficiency`` missed its target on the model's lists (below).
+  ``wavelength_wait`` and ``wavelength_deadline`` measure the block's own
+  service and timing and could not be checked that way.
 
 Surviving mutants
 =================

@@ -576,7 +576,8 @@ hit count after the verdict.
        windows of one wavelength or for tuning; a commit accepted with
        overlapping windows of two wavelengths, or with a move whose
        ``TUNE_WORDS`` plus rise equals the smaller FL
-     - ``wavelength_commit_checks``
+     - ``wavelength_commit_checks``, ``wavelength_commit_checks_small`` (the
+       wavelength out of range)
    * - ``cp_load_report_read``
      - a load report register reads nonzero
      - ``load_report``

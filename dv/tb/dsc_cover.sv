@@ -153,6 +153,7 @@ module dsc_cover #(
   int capped_wavelength;
   int blackout_before[];                  // blackout ends of the build before the latest
   bit list_open;                          // a list has begun at the port and not ended
+  bit resync_since_build;
 
   // Messages moving at the next edge, which the model takes at that edge
   bit adv_message_moving;
@@ -191,6 +192,7 @@ module dsc_cover #(
     capped_wavelength = -1;
     blackout_before = new[ONUS];
     list_open = 0;
+    resync_since_build = 0;
     adv_message_moving = 0;
     sts_message_moving = 0;
     adv_beats.delete();
@@ -328,7 +330,7 @@ module dsc_cover #(
       if (repeated) seen[CP_MOVE_AFTER_REPEAT] = 1;
       else if (tb_dsc_top.scoreboard.model.end_distance[o] == 0) seen[CP_MOVE_OLD_BURST_AT_FL] = 1;
       if (c.onu_tune[o] == c.fl) seen[CP_MOVE_TUNE_FULL_FRAME] = 1;
-      if (grown(CNT_RESYNC) > 0) seen[CP_MOVE_AFTER_RESYNC] = 1;
+      if (resync_since_build) seen[CP_MOVE_AFTER_RESYNC] = 1;
       if (blackout_before[o] > 0 && tb_dsc_top.scoreboard.model.end_distance[o] == fl_before - blackout_before[o])
         seen[CP_MOVE_BACK_IN_BLACKOUT] = 1;
       if (old_config != null) begin
@@ -355,14 +357,16 @@ module dsc_cover #(
         end
       end
 
-      // Records of the build on the ONU's new wavelength
+      // Records of the build on the ONU's new wavelength. Another ONU's
+      // pinned grant over the words of a blacked-out item keeps its size and
+      // carries no COLLISION.
       foreach (build.records[r]) begin
         tb_record_t record;
         record = build.records[r];
         if (!record[56+FLAG_PINNED] || rec_wavelength(record) != c.wavelength(o)) continue;
         if (int'(rec_onu(record)) == o && record[56+FLAG_COLLISION]) seen[CP_MOVE_COLLISION] = 1;
-        if (int'(rec_onu(record)) != o && blackout_end > 0 &&
-            int'(rec_start(record)) < blackout_end && !record[56+FLAG_COLLISION])
+        if (int'(rec_onu(record)) != o && !record[56+FLAG_COLLISION] &&
+            over_blacked_out_item(c, o, blackout_end, rec_start(record), rec_size(record)))
           seen[CP_BLACKOUT_BESIDE_PINNED] = 1;
       end
     end
@@ -397,6 +401,22 @@ module dsc_cover #(
     end
 
     foreach (blackout_before[o]) blackout_before[o] = build.blackout[o];
+  endfunction
+
+  // Whether words [start, start + size) meet the span of an item of ONU o
+  // not placed for its blackout, taken with its fixed words
+  function automatic bit over_blacked_out_item(dsc_config c, int onu, int blackout_end, int start,
+                                               int size);
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      if (!c.fh_live(i) || c.fh_onu[i] != onu) continue;
+      for (int j = 0; j < c.fh_splits[i]; j++) begin
+        int low, high;
+        low = c.slot_start(i, j) - c.fh_overhead(i);
+        high = c.slot_start(i, j) + ((c.fh_fixed[i] > 0) ? c.fh_fixed[i] : 1);
+        if (low < blackout_end && start < high && start + size > low) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic longint placed_bytes(dsc_model_pkg::dsc_build build, int entry, int slot);
@@ -515,9 +535,12 @@ module dsc_cover #(
       // Lists given to the scoreboard
       if (tb_dsc_top.scoreboard.model_strobes != strobes_before && collision_after_delay_change())
         seen[CP_EQD_CHANGE_COLLISION] = 1;
+      if (grown(CNT_RESYNC) > 0) resync_since_build = 1;
       if (tb_dsc_top.scoreboard.model.latest_build != null &&
-          tb_dsc_top.scoreboard.model.latest_build != build_before)
+          tb_dsc_top.scoreboard.model.latest_build != build_before) begin
         build_seen(tb_dsc_top.scoreboard.model.latest_build, config_before, seen);
+        resync_since_build = 0;
+      end
       if (commit_written) commit_seen(seen);
 
       take_snapshot();
