@@ -17,7 +17,7 @@ Failing tests
   this case. A lossless rule for it would need a specification change.
 
 * The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
-  ``wavelength_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
+  ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
   ``wavelength_deadline``, ``wavelength_build``, ``wavelength_quiet``,
   ``wavelength_record_cap``, ``wavelength_commit_checks``, ``load_report``,
   every ``move_*`` case, and their ``_small`` and ``_small4`` variants. The

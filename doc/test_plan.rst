@@ -225,11 +225,11 @@ lists that the block sent.
      - random traffic with the ONUs spread over the wavelengths, best-effort
        entries and quiet windows on random wavelengths, commits in flight,
        the wavelength groups in rotating order
-   * - ``wavelength_moves``
+   * - ``wavelength_random_moves``
      - default, small four-wavelength
      - the same with random moves (random ONU, wavelength and ``TUNE_WORDS``
-       up to FL) in the commits; ``wavelength_moves_long`` runs 2,000 frames
-       outside ``make test``
+       up to FL) in the commits; ``wavelength_random_moves_long`` runs 2,000
+       frames outside ``make test``
    * - ``wavelength_wait``, ``wavelength_efficiency``,
        ``wavelength_deadline``
      - default (``wavelength_wait`` also small four-wavelength)
@@ -373,7 +373,7 @@ the target, and the test fails when the target is missed.
      - ``make test-upstream_efficiency``
    * - every record word for word with four wavelengths and moves in flight
      - lists and records matched, commits, moves
-     - ``make test-wavelength_moves_long``
+     - ``make test-wavelength_random_moves_long``
    * - fronthaul wait, four wavelengths, no ONU moving
      - share of bytes in time, each miss
      - ``make test-wavelength_wait``
@@ -522,7 +522,7 @@ hit count after the verdict.
      - ``best_effort_fill``
    * - ``cp_move``
      - a build of the model moves an ONU
-     - ``wavelength_moves``
+     - ``wavelength_random_moves``
    * - ``cp_move_old_burst_at_fl``
      - a moving ONU's end distance is 0 after a list from a build
      - ``move_old_burst_at_fl``

@@ -175,8 +175,8 @@ random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=50
 TOP_TESTS += \
   wavelength_random \
   wavelength_random_small4 \
-  wavelength_moves \
-  wavelength_moves_small4 \
+  wavelength_random_moves \
+  wavelength_random_moves_small4 \
   wavelength_wait \
   wavelength_wait_small4 \
   wavelength_efficiency \
@@ -185,19 +185,19 @@ TOP_TESTS += \
 
 $(eval $(call top_test,wavelength_random,default,wavelength_random,1,))
 $(eval $(call top_test,wavelength_random_small4,small4,wavelength_random,1,))
-$(eval $(call top_test,wavelength_moves,default,wavelength_random,2,variant=1))
-$(eval $(call top_test,wavelength_moves_small4,small4,wavelength_random,2,variant=1))
-$(eval $(call top_test,wavelength_moves_long,default,wavelength_random,3,variant=1 frames=2000 watchdog=60000000))
+$(eval $(call top_test,wavelength_random_moves,default,wavelength_random,2,variant=1))
+$(eval $(call top_test,wavelength_random_moves_small4,small4,wavelength_random,2,variant=1))
+$(eval $(call top_test,wavelength_random_moves_long,default,wavelength_random,3,variant=1 frames=2000 watchdog=60000000))
 $(eval $(call top_test,wavelength_wait,default,wavelength_wait,1,))
 $(eval $(call top_test,wavelength_wait_small4,small4,wavelength_wait,1,))
 $(eval $(call top_test,wavelength_efficiency,default,wavelength_efficiency,1,))
 $(eval $(call top_test,wavelength_deadline,default,wavelength_deadline,1,))
 $(eval $(call top_test,wavelength_build,default,wavelength_build,1,))
 
-# Moves of ONU 0, one case each. The small four-wavelength build runs the
-# cases that one slot can show; a repeat needs a full bank past the minimum
-# strobe spacing, and the collision, wait and slow-list cases need more
-# entries or slots.
+# Moves of ONU 0, one case each. The small four-wavelength build, with one
+# slot mid-frame, runs five of them to keep CI short. The repeat needs a full
+# bank over every slot of the default build to miss, and the collision, wait
+# and slow-list cases need more entries or slots.
 TOP_TESTS += \
   move_old_burst_at_fl \
   move_tune_full_frame \
@@ -263,9 +263,9 @@ $(eval $(call top_test,load_report_small4,small4,wavelengths,1,variant=3))
 KNOWN_FAILING += \
   wavelength_random \
   wavelength_random_small4 \
-  wavelength_moves \
-  wavelength_moves_small4 \
-  wavelength_moves_long \
+  wavelength_random_moves \
+  wavelength_random_moves_small4 \
+  wavelength_random_moves_long \
   wavelength_wait \
   wavelength_wait_small4 \
   wavelength_deadline \
@@ -302,4 +302,4 @@ KNOWN_FAILING += \
 KNOWN_FAILING += wavelength_efficiency
 
 # Long runs, outside make test
-LONG_TESTS += random_long wavelength_moves_long
+LONG_TESTS += random_long wavelength_random_moves_long

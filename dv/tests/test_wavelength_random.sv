@@ -119,7 +119,7 @@ module test_wavelength_random;
     end
     $display("wavelength random run (make %s): %0d frames, %0d commits in flight, %0d ONU moves",
              tb_dsc_top.make_target(!with_moves ? "wavelength_random" :
-                                    (frames > 100) ? "wavelength_moves_long" : "wavelength_moves"),
+                                    (frames > 100) ? "wavelength_random_moves_long" : "wavelength_random_moves"),
              frames, commits, moves);
     if (with_moves && tb_dsc_top.WAVELENGTHS > 1 && moves == 0)
       tb_dsc_top.tb_fail("no ONU moved");
