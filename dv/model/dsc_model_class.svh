@@ -137,6 +137,7 @@ class dsc_model;
   extern function void send_built(dsc_build build);
   extern function void send_repeat(bit [31:0] frame, dsc_build discarded);
   extern function void discard_build(dsc_build build);
+  extern function void drop_list(bit [31:0] frame, dsc_build discarded);
   extern function void flush_banks_outside(bit [31:0] frame);
   extern function void stop_running();
   extern function record_t empty_record(bit [31:0] frame, bit miss);

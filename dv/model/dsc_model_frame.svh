@@ -93,7 +93,19 @@ function void dsc_model::send_list(bit [31:0] frame, build_timing_e timing, bit 
     discard_build(build);
     build = null;
   end
+  if (timing == BUILD_DROPPED) begin
+    drop_list(frame, build);
+    return;
+  end
   send_repeat(frame, build);
+endfunction
+
+// No list for the strobe. Its choice is made at the later strobe, after the
+// next build has started, so no blackout of its own build is kept.
+function void dsc_model::drop_list(bit [31:0] frame, dsc_build discarded);
+  if (discarded != null) discard_build(discarded);
+  foreach (end_distance[o])
+    end_distance[o] = (discarded != null) ? discarded.config_used.fl : active.fl;
 endfunction
 
 function void dsc_model::send_built(dsc_build build);

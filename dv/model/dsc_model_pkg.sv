@@ -2,9 +2,12 @@ package dsc_model_pkg;
 
   typedef bit [127:0] record_t;
   typedef bit [63:0] beat_t;
+  // BUILD_DROPPED is a strobe that gets no list, because a later strobe came
+  // before its list began.
   typedef enum {
     BUILD_ON_TIME,
-    BUILD_MISSED
+    BUILD_MISSED,
+    BUILD_DROPPED
   } build_timing_e;
 
   // ERROR COUNTERS

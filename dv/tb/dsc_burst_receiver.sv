@@ -1,8 +1,10 @@
 `timescale 1ns / 1ps
 
 module dsc_burst_receiver #(
+    parameter int ONUS = 128,
     parameter int ALLOCS = 512,
-    parameter int FH_ALLOCS = 32
+    parameter int FH_ALLOCS = 32,
+    parameter int WAVELENGTHS = 4
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -19,12 +21,7 @@ module dsc_burst_receiver #(
 
   import dsc_tb_pkg::*;
 
-  typedef struct {
-    bit [63:0] beats[2];
-    int        strobes_left;
-  } message_t;
-
-  message_t    waiting[$];
+  dsc_channel_receiver channels[WAVELENGTHS];
   bit [63:0]   beat0;
   bit          have_beat0;
   tb_record_t  list[$];
@@ -38,9 +35,11 @@ module dsc_burst_receiver #(
   initial begin
     outcomes_sent = 0;
     have_beat0 = 0;
+    foreach (channels[w]) channels[w] = new(w);
   end
 
   dsc_onu_model #(
+      .ONUS     (ONUS),
       .ALLOCS   (ALLOCS),
       .FH_ALLOCS(FH_ALLOCS)
   ) onus ();
@@ -55,12 +54,7 @@ module dsc_burst_receiver #(
   );
 
   function automatic bit [63:0] header(bit [3:0] message_type, bit [15:0] tag, bit [31:0] frame);
-    bit [63:0] beat;
-    beat = '0;
-    beat[63:60] = message_type;
-    beat[47:32] = tag;
-    beat[31:0] = frame;
-    return beat;
+    return message_header(message_type, tag, frame);
   endfunction
 
   function automatic bit [63:0] outcome_beat(bit received, bit [15:0] granted, bit [15:0] used);
@@ -72,69 +66,64 @@ module dsc_burst_receiver #(
     return beat;
   endfunction
 
-  function automatic void hold_message(bit [63:0] first, bit [63:0] second, int delay);
-    message_t message;
-    message.beats[0] = first;
-    message.beats[1] = second;
-    message.strobes_left = delay;
-    waiting.push_back(message);
-  endfunction
-
   // BURSTS OF ONE LIST
+  // The ONUs send the bursts of each wavelength's map, and that wavelength's
+  // receiver reports them.
   function automatic void receive_list();
     int delay;
     delay = 1 + $urandom_range(outcome_delay_max > 0 ? outcome_delay_max - 1 : 0);
+    if (list.size() != 0) onus.start_frame(rec_frame(list[0]));
     foreach (list[r]) begin
       tb_record_t record;
       bit [7:0] flags;
       int entry;
-      bit received;
-      int used;
+      burst_t burst;
       record = list[r];
       flags = rec_flags(record);
       entry = rec_entry(record);
       if (rec_size(record) == 0 || flags[FLAG_QUIET] || flags[FLAG_EMPTY]) continue;
+      burst.record = record;
+      burst.status = 0;
+      burst.occupancy = 0;
+      onus.transmit(record);
       if (flags[FLAG_PINNED] && entry < FH_ALLOCS) begin
         onus.serve_pinned(entry, rec_frame(record), rec_start(record), rec_size(record),
-                          received, used);
+                          burst.received, burst.used);
       end else begin
-        received = 1;
-        used = (entry < ALLOCS) ? onus.serve_best_effort(entry, rec_size(record)) : 0;
+        burst.received = 1;
+        burst.used = (entry < ALLOCS) ? onus.serve_best_effort(entry, rec_size(record)) : 0;
         if (send_status && entry < ALLOCS &&
             (flags[FLAG_STATUS_REQUEST] || $urandom_range(99) < status_percent)) begin
-          bit [63:0] status;
-          status = '0;
-          status[23:0] = 24'(onus.backlog[entry]);
-          hold_message(header(TYPE_STATUS, rec_tag(record), rec_frame(record)), status, delay);
+          burst.status = 1;
+          burst.occupancy = 24'(onus.backlog[entry]);
         end
       end
-      if (send_outcomes)
-        hold_message(header(TYPE_OUTCOME, rec_tag(record), rec_frame(record)),
-                     outcome_beat(received, rec_size(record), 16'(used)), delay);
+      if (rec_wavelength(record) < WAVELENGTHS)
+        channels[rec_wavelength(record)].take(burst, delay, send_outcomes);
+      else $error("receiver: record on wavelength %0d: %s", rec_wavelength(record),
+                  record_text(record));
     end
     list.delete();
   endfunction
 
-  // Messages of one release go out in random order
+  // Messages of one release go out in random order, merged from every
+  // wavelength's receiver into the one status stream
   function automatic void release_due();
     message_t due[$];
-    message_t kept[$];
-    foreach (waiting[m]) begin
-      if (waiting[m].strobes_left <= 1) due.push_back(waiting[m]);
-      else begin
-        message_t message;
-        message = waiting[m];
-        message.strobes_left--;
-        kept.push_back(message);
-      end
-    end
-    waiting = kept;
+    foreach (channels[w]) channels[w].release_due(due);
     due.shuffle();
     foreach (due[m]) begin
       stream.push(due[m].beats[0], 0);
       stream.push(due[m].beats[1], 1);
       outcomes_sent++;
     end
+  endfunction
+
+  function automatic int unsigned errors();
+    int unsigned total;
+    total = onus.errors;
+    foreach (channels[w]) total += channels[w].errors;
+    return total;
   endfunction
 
   // Raw message, for malformed and out-of-place outcomes
@@ -158,13 +147,14 @@ module dsc_burst_receiver #(
   endtask
 
   function automatic bit idle();
-    return stream.idle() && waiting.size() == 0;
+    foreach (channels[w]) if (channels[w].waiting.size() != 0) return 0;
+    return stream.idle();
   endfunction
 
   // MONITOR
   always @(posedge clk) begin
     if (!rst_n) begin
-      waiting.delete();
+      foreach (channels[w]) channels[w].clear();
       list.delete();
       have_beat0 = 0;
     end else begin

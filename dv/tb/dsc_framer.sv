@@ -1,6 +1,8 @@
 `timescale 1ns / 1ps
 
-module dsc_framer (
+module dsc_framer #(
+    parameter int WAVELENGTHS = 4
+) (
     input  logic        clk,
     input  logic        rst_n,
     output logic        frame_start,
@@ -8,8 +10,11 @@ module dsc_framer (
     output logic [15:0] record_deadline,
     input  logic        rec_tvalid,
     output logic        rec_tready,
+    input  logic [63:0] rec_tdata,
     input  logic        rec_tlast
 );
+
+  import dsc_tb_pkg::*;
 
   typedef enum {
     READY_RANDOM,
@@ -29,6 +34,15 @@ module dsc_framer (
   int unsigned strobes;
   bit          toggle;
 
+  // Bandwidth maps of the latest list, one per wavelength
+  tb_record_t  maps[WAVELENGTHS][$];
+  bit [31:0]   map_frame;
+  tb_record_t  list[$];
+  bit [63:0]   beat0;
+  bit          have_beat0;
+  int unsigned maps_built;
+  int unsigned errors;
+
   initial begin
     cycle = 0;
     last_strobe_cycle = -1;
@@ -39,6 +53,9 @@ module dsc_framer (
     pending_deadline = 0;
     strobes = 0;
     toggle = 0;
+    have_beat0 = 0;
+    maps_built = 0;
+    errors = 0;
     frame_start <= 1'b0;
     frame_number <= '0;
     record_deadline <= '0;
@@ -69,6 +86,70 @@ module dsc_framer (
       frame_start <= 1'b0;
       frame_number <= $urandom();
       record_deadline <= 16'($urandom());
+    end
+  end
+
+  // MAPS
+  // Each list is split by WAVELENGTH. Every map must be in start-word order
+  // and the groups must follow the rotating order, from FRAME mod
+  // WAVELENGTHS for a built list and from its first group for a repeat.
+  function automatic void map_error(string text);
+    errors++;
+    $error("framer: %s", text);
+  endfunction
+
+  function automatic void split_list();
+    int first_group, group, offset, last_offset, w;
+    bit [7:0] flags;
+    foreach (maps[k]) maps[k].delete();
+    if (list.size() == 0) return;
+    map_frame = rec_frame(list[0]);
+    maps_built++;
+    if (rec_flags(list[0])[FLAG_EMPTY]) return;
+    group = -1;
+    last_offset = -1;
+    first_group = 0;
+    foreach (list[r]) begin
+      w = rec_wavelength(list[r]);
+      flags = rec_flags(list[r]);
+      if (w >= WAVELENGTHS) begin
+        map_error($sformatf("record %0d on wavelength %0d: %s", r, w, record_text(list[r])));
+        continue;
+      end
+      if (w != group) begin
+        if (group < 0)
+          first_group = flags[FLAG_REPEAT] ? w : int'(map_frame % 32'(WAVELENGTHS));
+        offset = (w - first_group + WAVELENGTHS) % WAVELENGTHS;
+        if (offset <= last_offset)
+          map_error($sformatf("frame %0d: group of wavelength %0d out of the order from %0d",
+                              map_frame, w, first_group));
+        last_offset = offset;
+        group = w;
+      end
+      if (maps[w].size() != 0 && rec_start(list[r]) <= rec_start(maps[w][maps[w].size()-1]))
+        map_error($sformatf("frame %0d wavelength %0d: start %0d not after %0d", map_frame, w,
+                            rec_start(list[r]), rec_start(maps[w][maps[w].size()-1])));
+      maps[w].push_back(list[r]);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list.delete();
+      have_beat0 = 0;
+    end else if (rec_tvalid && rec_tready) begin
+      if (!have_beat0) begin
+        beat0 = rec_tdata;
+        have_beat0 = 1;
+      end else begin
+        list.push_back({beat0, rec_tdata});
+        have_beat0 = 0;
+      end
+      if (rec_tlast) begin
+        have_beat0 = 0;
+        split_list();
+        list.delete();
+      end
     end
   end
 

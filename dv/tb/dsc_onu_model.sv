@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 
 module dsc_onu_model #(
+    parameter int ONUS = 128,
     parameter int ALLOCS = 512,
     parameter int FH_ALLOCS = 32
 );
@@ -32,7 +33,21 @@ module dsc_onu_model #(
   longint      wait_late_bytes;
   int unsigned wait_misses_printed;
 
-  initial clear();
+  // Wavelength of each ONU. Times are ONU times in words from the start of
+  // the first frame of the run of consecutive lists.
+  int          onu_wavelength[ONUS];
+  longint      last_end[ONUS];      // end of the ONU's latest burst
+  bit          known[ONUS];         // and it has one
+  longint      frame_origin;
+  bit [31:0]   origin_frame;
+  bit          have_origin;
+  int unsigned tuning_gaps;
+  int unsigned errors;
+
+  initial begin
+    errors = 0;
+    clear();
+  end
 
   function automatic void clear();
     foreach (chunks[i]) chunks[i].delete();
@@ -49,6 +64,61 @@ module dsc_onu_model #(
     wait_bytes = 0;
     wait_late_bytes = 0;
     wait_misses_printed = 0;
+    have_origin = 0;
+    foreach (known[o]) known[o] = 0;
+    tuning_gaps = 0;
+  endfunction
+
+  // TRANSMISSION
+  // Lists come in frame order. A frame up to eight after the last one moves
+  // the origin on by the frame lengths in between, anything else starts over.
+  function automatic void start_frame(bit [31:0] frame);
+    int distance, length;
+    distance = have_origin ? frame_diff(frame, origin_frame) : 0;
+    if (have_origin && distance == 0) return;
+    if (have_origin && distance > 0 && distance <= 8) begin
+      for (int k = 0; k < distance; k++) begin
+        if (!tb_dsc_top.scoreboard.frame_length(origin_frame + 32'(k), length)) begin
+          foreach (known[o]) known[o] = 0;
+          length = 0;
+        end
+        frame_origin += length;
+      end
+    end else begin
+      foreach (known[o]) known[o] = 0;
+      frame_origin = 0;
+    end
+    origin_frame = frame;
+    have_origin = 1;
+  endfunction
+
+  // The ONU sends one burst on the record's wavelength. It needs its
+  // TUNE_WORDS after its last burst on another wavelength, overhead included,
+  // and a burst at OLT word s leaves it at s - EQD.
+  function automatic void transmit(tb_record_t record);
+    int onu, eqd, tune, overhead, wavelength;
+    longint first_word, end_word;
+    onu = rec_onu(record);
+    if (onu >= ONUS || !have_origin) return;
+    if (!tb_dsc_top.scoreboard.onu_facts(rec_frame(record), onu, rec_profile(record), eqd, tune,
+                                         overhead))
+      return;
+    wavelength = rec_wavelength(record);
+    first_word = frame_origin + rec_start(record) - (rec_flags(record)[FLAG_FIRST] ? overhead : 0) -
+        eqd;
+    end_word = frame_origin + rec_start(record) + rec_size(record) - eqd;
+    if (known[onu] && onu_wavelength[onu] != wavelength) begin
+      tuning_gaps++;
+      if (first_word - last_end[onu] < tune) begin
+        errors++;
+        $error("ONU %0d: %0d words from its last burst on wavelength %0d to a burst on %0d, TUNE_WORDS %0d: %s",
+               onu, first_word - last_end[onu], onu_wavelength[onu], wavelength, tune,
+               record_text(record));
+      end
+    end
+    onu_wavelength[onu] = wavelength;
+    if (!known[onu] || end_word > last_end[onu]) last_end[onu] = end_word;
+    known[onu] = 1;
   endfunction
 
   // Data that an advance report announced, kept in arrival order

@@ -49,12 +49,33 @@ module dsc_scoreboard #(
   import dsc_model_pkg::record_t;
   import dsc_model_pkg::BUILD_ON_TIME;
   import dsc_model_pkg::BUILD_MISSED;
+  import dsc_model_pkg::BUILD_DROPPED;
 
   typedef struct {
     tb_record_t records[$];
     longint     strobe_cycle;
     bit [31:0]  frame;
   } expected_t;
+
+  // A message, access or early strobe that the model takes in port order
+  typedef enum {
+    EVENT_ADVANCE,
+    EVENT_STATUS,
+    EVENT_APB,
+    EVENT_EARLY
+  } event_kind_e;
+
+  typedef struct {
+    event_kind_e kind;
+    bit [63:0]   beats[$];
+    bit [15:0]   addr;
+    bit          write;
+    bit [31:0]   wdata;
+    bit [3:0]    strb;
+    bit [31:0]   rdata;
+    bit          slverr;
+    bit          irq;
+  } event_t;
 
   typedef struct {
     bit          immediate;  // switched while not running: applies to every later frame
@@ -102,15 +123,32 @@ module dsc_scoreboard #(
   bit          first_beat_due;
   longint      first_beat_deadline;
 
-  // A strobe whose build may or may not end in time. The model hears of it
-  // once the first record of its list shows which way the block went.
+  // A strobe whose build may or may not end in time, or may have been
+  // discarded. The model hears of it once the first record of its list shows
+  // which way the block went, or once the next strobe shows that it gets no
+  // list. Messages and accesses meanwhile wait in held_events.
   bit          undecided;
+  event_t      held_events[$];
+  bit          list_owed_at_strobe;  // a list was still owed at the latest strobe
   bit [31:0]   undecided_frame;
   bit [15:0]   undecided_deadline;
   bit [63:0]   undecided_tod;
   longint      undecided_cycle;
   int unsigned open_strobes;
   int unsigned open_misses;
+  int unsigned dropped_lists;
+
+  // Tuning gaps, in ONU time from the start of the first frame of the run of
+  // consecutive lists
+  longint      busy_until[ONUS];    // end of the ONU's latest burst or tuning
+  bit          busy_known[ONUS];
+  bit          tuning_due[ONUS];    // moved, first burst on the new wavelength not yet seen
+  longint      tuned_at[ONUS];      // ONU time at which that move's tuning ends
+  bit [31:0]   tuning_frame;
+  bit          have_tuning_frame;
+  longint      tuning_origin;
+  int unsigned tuning_checks;
+  int unsigned moves_seen;
 
   // Results
   int unsigned errors;
@@ -141,8 +179,11 @@ module dsc_scoreboard #(
     list_latency_records = 0;
     invariant_lists = 0;
     pinned_checked = 0;
+    tuning_checks = 0;
+    moves_seen = 0;
     open_strobes = 0;
     open_misses = 0;
+    dropped_lists = 0;
     cycle = 0;
     in_reset = 0;
     reset_edges = 0;
@@ -178,6 +219,13 @@ module dsc_scoreboard #(
     first_beat_due = 0;
     last_rec_stalled = 0;
     undecided = 0;
+    held_events.delete();
+    list_owed_at_strobe = 0;
+    have_tuning_frame = 0;
+    foreach (busy_known[o]) begin
+      busy_known[o] = 0;
+      tuning_due[o] = 0;
+    end
   endfunction
 
   // CONFIGURATION MIRROR
@@ -225,6 +273,33 @@ module dsc_scoreboard #(
     return int'(p[7:0]) + int'(p[15:8]) + int'(p[23:16]);
   endfunction
 
+  // Frame length, and an ONU's delay, tuning time and a profile's overhead, in
+  // the configuration that built a frame
+  function automatic bit frame_length(bit [31:0] frame, output int length);
+    config_t c;
+    bit ok;
+    config_for_frame(frame, c, ok);
+    length = ok ? int'(word_of(c, REG_FRAME_LENGTH) & 32'hFFFF) : 0;
+    return ok;
+  endfunction
+
+  function automatic bit onu_facts(bit [31:0] frame, int onu, int profile, output int eqd,
+                                   output int tune, output int oh);
+    config_t c;
+    bit ok;
+    config_for_frame(frame, c, ok);
+    eqd = int'(word_of(c, TABLE_ONU + 16'(4 * onu)) & 32'hFFFF);
+    tune = int'(word_of(c, TABLE_TUNING + 16'(4 * onu)) & 32'hFFFF);
+    oh = overhead(c, profile);
+    return ok;
+  endfunction
+
+  function automatic int onu_wavelength(config_t c, int onu);
+    bit [31:0] word;
+    word = word_of(c, TABLE_ONU + 16'(4 * onu));
+    return int'(word[17:16]);
+  endfunction
+
   function automatic void commit_seen(bit [31:0] first);
     bit [31:0] status, mask;
     config_t c;
@@ -244,22 +319,22 @@ module dsc_scoreboard #(
   endfunction
 
   // APB
-  function automatic void apb_done();
+  function automatic void apb_done(event_t access);
     bit expected_error;
     bit [31:0] data, mask;
     bit [15:0] addr;
-    addr = {apb_paddr[15:2], 2'b00};
+    addr = access.addr;
     apb_checked++;
-    if (apb_pwrite) begin
-      expected_error = model.apb_write(addr, apb_pwdata, apb_pstrb);
-      if (apb_pslverr !== expected_error)
+    if (access.write) begin
+      expected_error = model.apb_write(addr, access.wdata, access.strb);
+      if (access.slverr !== expected_error)
         fail($sformatf("APB write 0x%04h = 0x%08h strobes %b: PSLVERR %b, expected %b", addr,
-                       apb_pwdata, apb_pstrb, apb_pslverr, expected_error));
+                       access.wdata, access.strb, access.slverr, expected_error));
       if (!expected_error) begin
-        if (is_shadowed(addr)) shadow[addr] = apply_strobes(shadow_word(addr), apb_pwdata,
-                                                            apb_pstrb);
-        if (addr == REG_CTRL && apb_pstrb[0]) begin
-          enabled = apb_pwdata[CTRL_ENABLE];
+        if (is_shadowed(addr)) shadow[addr] = apply_strobes(shadow_word(addr), access.wdata,
+                                                            access.strb);
+        if (addr == REG_CTRL && access.strb[0]) begin
+          enabled = access.wdata[CTRL_ENABLE];
           if (!enabled) running = 0;
           // A commit still pending when the block stops is switched at once
           if (!enabled && commit_pending) begin
@@ -268,21 +343,43 @@ module dsc_scoreboard #(
             commit_pending = 0;
           end
         end
-        if (addr == REG_IRQ_ENABLE) irq_enable = apply_strobes(irq_enable, apb_pwdata, apb_pstrb);
+        if (addr == REG_IRQ_ENABLE)
+          irq_enable = apply_strobes(irq_enable, access.wdata, access.strb);
         if (addr == REG_COMMIT) commit_seen(model_commit_value());
       end
     end else begin
       expected_error = model.apb_read(addr, data, mask);
-      if (apb_pslverr !== expected_error)
-        fail($sformatf("APB read 0x%04h: PSLVERR %b, expected %b", addr, apb_pslverr,
+      if (access.slverr !== expected_error)
+        fail($sformatf("APB read 0x%04h: PSLVERR %b, expected %b", addr, access.slverr,
                        expected_error));
-      else if (!expected_error && ((apb_prdata ^ data) & mask) != 0)
+      else if (!expected_error && ((access.rdata ^ data) & mask) != 0)
         fail($sformatf("APB read 0x%04h: 0x%08h, expected 0x%08h under mask 0x%08h", addr,
-                       apb_prdata, data, mask));
-      if (!expected_error && addr == REG_IRQ_STATUS && irq !== |(apb_prdata & irq_enable))
-        fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", irq, apb_prdata,
-                       irq_enable));
+                       access.rdata, data, mask));
+      if (!expected_error && addr == REG_IRQ_STATUS && access.irq !== |(access.rdata & irq_enable))
+        fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", access.irq,
+                       access.rdata, irq_enable));
     end
+  endfunction
+
+  // EVENTS
+  function automatic void apply_event(event_t e);
+    case (e.kind)
+      EVENT_ADVANCE: begin
+        model.adv_message(e.beats);
+        adv_messages++;
+      end
+      EVENT_STATUS: begin
+        model.sts_message(e.beats);
+        sts_messages++;
+      end
+      EVENT_APB: apb_done(e);
+      default: model.early_strobe();
+    endcase
+  endfunction
+
+  function automatic void model_event(event_t e);
+    if (undecided) held_events.push_back(e);
+    else apply_event(e);
   endfunction
 
   function automatic bit [31:0] model_commit_value();
@@ -294,15 +391,24 @@ module dsc_scoreboard #(
   // STROBE
   function automatic void strobe_seen();
     bit normal;
-    if (undecided) fail("a strobe came before the list of an undecided strobe began");
+    bit build_unsure;
+    event_t early;
     // The model sees no cycle times, so the testbench tells it of early strobes
     if (running && last_accepted_strobe >= 0 &&
         cycle - last_accepted_strobe < MIN_STROBE_SPACING) begin
-      model.early_strobe();
+      early.kind = EVENT_EARLY;
+      model_event(early);
       early_strobes++;
       return;
     end
+    // An undecided strobe whose list has not begun gets none
+    if (undecided) decide(0, 1);
     normal = running && have_strobe && frame_number == previous_frame + 1;
+    // The build of this frame started after the previous strobe. If a list
+    // was still owed then, it may have started with an ended build waiting
+    // and no buffer left, and then it is discarded.
+    build_unsure = normal && list_owed_at_strobe;
+    list_owed_at_strobe = expected.size() != 0 || rec_list.size() != 0 || rec_have_beat0;
     if (enabled) begin
       last_accepted_strobe = cycle;
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
@@ -315,7 +421,7 @@ module dsc_scoreboard #(
       previous_frame = frame_number;
       if (history.size() != 0) build_config[frame_number + 1] = history.size() - 1;
     end
-    if (strobe_open && normal) begin
+    if ((strobe_open || build_unsure) && normal) begin
       undecided = 1;
       undecided_frame = frame_number;
       undecided_deadline = record_deadline;
@@ -347,18 +453,20 @@ module dsc_scoreboard #(
   endfunction
 
   // The first record of the undecided strobe's list carries MISS exactly when
-  // the block missed the deadline.
-  function automatic void decide(bit missed);
+  // the block missed the deadline. The held events follow the strobe.
+  function automatic void decide(bit missed, bit dropped);
+    record_t list[$];
     undecided = 0;
-    if (missed) open_misses++;
-    model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle);
-  endfunction
-
-  // Any other model call must wait for the decision
-  function automatic void before_model_call(string what);
-    if (!undecided) return;
-    fail($sformatf("%s while the timing of strobe %0d is undecided", what, undecided_frame));
-    decide(0);
+    if (missed || dropped) open_misses++;
+    if (dropped) begin
+      dropped_lists++;
+      model.strobe(undecided_frame, undecided_deadline, undecided_tod, BUILD_DROPPED);
+      model_strobes++;
+    end else begin
+      model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle);
+    end
+    foreach (held_events[k]) apply_event(held_events[k]);
+    held_events.delete();
   endfunction
 
   // RECORDS
@@ -376,6 +484,7 @@ module dsc_scoreboard #(
     lists_checked++;
     compare_list(entry.records, rec_list, entry.frame);
     check_invariants(rec_list);
+    check_tuning(rec_list);
     list_latency_last = cycle - entry.strobe_cycle;
     list_latency_records = rec_list.size();
     if (list_latency_last > list_latency_max) list_latency_max = list_latency_last;
@@ -418,13 +527,16 @@ module dsc_scoreboard #(
   endfunction
 
   // INVARIANTS
-  // Bursts never overlap with their overhead, every span lies inside the
-  // frame, and every pinned record starts on its slot word.
+  // Bursts of one wavelength never overlap with their overhead, every span
+  // lies inside the frame, and every pinned record starts on its slot word.
   function automatic void check_invariants(tb_record_t list[$]);
     config_t c;
     bit ok;
-    int fl, previous_end, previous_onu, burst_end;
-    bit previous_grant;
+    int fl, w;
+    int previous_end[WAVELENGTHS];
+    int previous_onu[WAVELENGTHS];
+    int burst_end[WAVELENGTHS];
+    bit previous_grant[WAVELENGTHS];
     if (list.size() == 0) return;
     if (list.size() == 1 && rec_flags(list[0])[FLAG_EMPTY]) return;
     config_for_frame(rec_frame(list[0]), c, ok);
@@ -434,10 +546,12 @@ module dsc_scoreboard #(
     end
     invariant_lists++;
     fl = int'(word_of(c, REG_FRAME_LENGTH) & 32'hFFFF);
-    previous_end = 0;
-    previous_onu = -1;
-    previous_grant = 0;
-    burst_end = -1;
+    foreach (previous_end[k]) begin
+      previous_end[k] = 0;
+      previous_onu[k] = -1;
+      previous_grant[k] = 0;
+      burst_end[k] = -1;
+    end
     foreach (list[r]) begin
       tb_record_t record;
       bit [7:0] flags;
@@ -453,29 +567,105 @@ module dsc_scoreboard #(
         fail($sformatf("empty record inside a list: %s", record_text(record)));
         continue;
       end
+      w = rec_wavelength(record);
+      if (w >= WAVELENGTHS) begin
+        fail($sformatf("record %0d on wavelength %0d: %s", r, w, record_text(record)));
+        continue;
+      end
+      if (!flags[FLAG_QUIET] && rec_onu(record) < ONUS && w != onu_wavelength(c, rec_onu(record)))
+        fail($sformatf("record %0d not on its ONU's wavelength %0d: %s", r,
+                       onu_wavelength(c, rec_onu(record)), record_text(record)));
       low = start;
       high = start + size;
       if (flags[FLAG_QUIET]) begin
-        previous_grant = 0;
+        previous_grant[w] = 0;
       end else if (flags[FLAG_FIRST]) begin
         low = start - overhead(c, rec_profile(record));
-        previous_grant = 1;
+        previous_grant[w] = 1;
       end else begin
-        if (!previous_grant || previous_onu != rec_onu(record) || burst_end != start)
+        if (!previous_grant[w] || previous_onu[w] != rec_onu(record) || burst_end[w] != start)
           fail($sformatf("record %0d continues no burst of its ONU: %s", r,
                          record_text(record)));
-        previous_grant = 1;
+        previous_grant[w] = 1;
       end
       if (low < 0 || high > fl)
         fail($sformatf("record %0d span [%0d, %0d) leaves the frame of %0d words: %s", r, low,
                        high, fl, record_text(record)));
-      if (low < previous_end)
-        fail($sformatf("record %0d span [%0d, %0d) overlaps the span ending at %0d: %s", r, low,
-                       high, previous_end, record_text(record)));
-      if (high > previous_end) previous_end = high;
-      previous_onu = rec_onu(record);
-      burst_end = high;
+      if (low < previous_end[w])
+        fail($sformatf("record %0d span [%0d, %0d) overlaps the span ending at %0d on wavelength %0d: %s",
+                       r, low, high, previous_end[w], w, record_text(record)));
+      if (high > previous_end[w]) previous_end[w] = high;
+      previous_onu[w] = rec_onu(record);
+      burst_end[w] = high;
       if (flags[FLAG_PINNED]) check_pinned(c, record, r);
+    end
+  endfunction
+
+  // Every move keeps the ONU's tuning gap. An ONU that moves at frame Y
+  // starts tuning when its latest burst or tuning ends and is ready TUNE_WORDS
+  // later; its first burst on the new wavelength, overhead included, must not
+  // leave the ONU before then. A burst at OLT word s leaves the ONU at s - EQD.
+  function automatic void check_tuning(tb_record_t list[$]);
+    config_t c, previous;
+    bit ok, previous_ok;
+    bit [31:0] frame;
+    int distance, length, onu, eqd, tune, oh;
+    longint first_word, end_word;
+    if (list.size() == 0) return;
+    frame = rec_frame(list[0]);
+    config_for_frame(frame, c, ok);
+    if (!ok) return;
+
+    // Origin of this frame in ONU time
+    distance = have_tuning_frame ? frame_diff(frame, tuning_frame) : 0;
+    if (have_tuning_frame && distance == 0) return;
+    if (have_tuning_frame && distance > 0 && distance <= 8) begin
+      for (int k = 0; k < distance; k++) begin
+        void'(frame_length(tuning_frame + 32'(k), length));
+        tuning_origin += length;
+      end
+    end else begin
+      tuning_origin = 0;
+      foreach (busy_known[o]) begin
+        busy_known[o] = 0;
+        tuning_due[o] = 0;
+      end
+    end
+    tuning_frame = frame;
+    have_tuning_frame = 1;
+
+    // Moves at this frame
+    config_for_frame(frame - 1, previous, previous_ok);
+    if (previous_ok && distance == 1)
+      for (int o = 0; o < ONUS; o++) begin
+        if (onu_wavelength(c, o) == onu_wavelength(previous, o)) continue;
+        moves_seen++;
+        if (!busy_known[o]) continue;
+        tune = int'(word_of(c, TABLE_TUNING + 16'(4 * o)) & 32'hFFFF);
+        tuned_at[o] = busy_until[o] + tune;
+        busy_until[o] = tuned_at[o];
+        tuning_due[o] = 1;
+      end
+
+    // Bursts
+    foreach (list[r]) begin
+      bit [7:0] flags;
+      flags = rec_flags(list[r]);
+      onu = rec_onu(list[r]);
+      if (flags[FLAG_QUIET] || flags[FLAG_EMPTY] || onu >= ONUS) continue;
+      void'(onu_facts(frame, onu, rec_profile(list[r]), eqd, tune, oh));
+      first_word = tuning_origin + rec_start(list[r]) - (flags[FLAG_FIRST] ? oh : 0) - eqd;
+      end_word = tuning_origin + rec_start(list[r]) + rec_size(list[r]) - eqd;
+      if (tuning_due[onu]) begin
+        tuning_checks++;
+        tuning_due[onu] = 0;
+        if (first_word < tuned_at[onu])
+          fail($sformatf("ONU %0d leaves for wavelength %0d %0d words before its tuning ends: %s",
+                         onu, rec_wavelength(list[r]), tuned_at[onu] - first_word,
+                         record_text(list[r])));
+      end
+      if (!busy_known[onu] || end_word > busy_until[onu]) busy_until[onu] = end_word;
+      busy_known[onu] = 1;
     end
   endfunction
 
@@ -542,24 +732,34 @@ module dsc_scoreboard #(
       if (adv_tvalid && adv_tready) begin
         adv_beats.push_back(adv_tdata);
         if (adv_tlast) begin
-          before_model_call("advance message");
-          model.adv_message(adv_beats);
-          adv_messages++;
+          event_t message;
+          message.kind = EVENT_ADVANCE;
+          message.beats = adv_beats;
+          model_event(message);
           adv_beats.delete();
         end
       end
       if (sts_tvalid && sts_tready) begin
         sts_beats.push_back(sts_tdata);
         if (sts_tlast) begin
-          before_model_call("status message");
-          model.sts_message(sts_beats);
-          sts_messages++;
+          event_t message;
+          message.kind = EVENT_STATUS;
+          message.beats = sts_beats;
+          model_event(message);
           sts_beats.delete();
         end
       end
       if (apb_psel && apb_penable && apb_pready) begin
-        before_model_call("APB access");
-        apb_done();
+        event_t access;
+        access.kind = EVENT_APB;
+        access.addr = {apb_paddr[15:2], 2'b00};
+        access.write = apb_pwrite;
+        access.wdata = apb_pwdata;
+        access.strb = apb_pstrb;
+        access.rdata = apb_prdata;
+        access.slverr = apb_pslverr;
+        access.irq = irq;
+        model_event(access);
       end
       if (frame_start) strobe_seen();
 
@@ -583,7 +783,7 @@ module dsc_scoreboard #(
           if (rec_tlast) fail("TLAST on the first beat of a record");
         end else begin
           if (undecided && expected.size() == 0 && rec_list.size() == 0)
-            decide(rec_tdata[56+FLAG_MISS]);
+            decide(rec_tdata[56+FLAG_MISS], 0);
           rec_list.push_back({rec_beat0, rec_tdata});
           rec_have_beat0 = 0;
           if (rec_list.size() > MAX_RECORDS)
@@ -612,6 +812,9 @@ module dsc_scoreboard #(
         if (model.counter(k) != 0) text = {text, $sformatf(" %s=%0d", counter_name(k), model.counter(k))};
       $display("expected counters:%s", text);
     end
+    $display("scoreboard: %0d open strobes, %0d of them missed and %0d without a list",
+             open_strobes, open_misses, dropped_lists);
+    $display("scoreboard: %0d moves seen, %0d tuning gaps checked", moves_seen, tuning_checks);
     $display("scoreboard: %0d lists (%0d records) matched, %0d lists checked for overlap, %0d pinned records on their words, %0d APB accesses, %0d advance and %0d status messages, %0d strobes to the model, %0d errors",
              lists_checked, records_checked, invariant_lists, pinned_checked, apb_checked,
              adv_messages, sts_messages, model_strobes, errors);

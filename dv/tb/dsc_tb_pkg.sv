@@ -349,6 +349,87 @@ package dsc_tb_pkg;
     end
   endfunction
 
+  // BURSTS AT THE RECEIVERS
+  typedef struct {
+    tb_record_t record;
+    bit         received;
+    int         used;
+    bit         status;      // the ONU sends a status report in the burst
+    bit [23:0]  occupancy;
+  } burst_t;
+
+  typedef struct {
+    bit [63:0] beats[2];
+    int        strobes_left;
+  } message_t;
+
+  function automatic bit [63:0] message_header(bit [3:0] message_type, bit [15:0] tag,
+                                               bit [31:0] frame);
+    bit [63:0] beat;
+    beat = '0;
+    beat[63:60] = message_type;
+    beat[47:32] = tag;
+    beat[31:0] = frame;
+    return beat;
+  endfunction
+
+  // The burst receiver of one wavelength. It turns the bursts of its own map
+  // into outcomes and status reports and holds them for a number of strobes.
+  class dsc_channel_receiver;
+    int          wavelength;
+    message_t    waiting[$];
+    int unsigned bursts;
+    int unsigned errors;
+
+    function new(int wavelength);
+      this.wavelength = wavelength;
+      bursts = 0;
+      errors = 0;
+    endfunction
+
+    function void take(burst_t burst, int delay, bit send_outcomes);
+      message_t message;
+      tb_record_t record;
+      record = burst.record;
+      bursts++;
+      if (rec_wavelength(record) != wavelength) begin
+        errors++;
+        $error("receiver %0d: burst of wavelength %0d: %s", wavelength, rec_wavelength(record),
+               record_text(record));
+      end
+      message.strobes_left = delay;
+      if (burst.status) begin
+        message.beats[0] = message_header(TYPE_STATUS, rec_tag(record), rec_frame(record));
+        message.beats[1] = {40'd0, burst.occupancy};
+        waiting.push_back(message);
+      end
+      if (send_outcomes) begin
+        message.beats[0] = message_header(TYPE_OUTCOME, rec_tag(record), rec_frame(record));
+        message.beats[1] = {31'd0, burst.received, rec_size(record), 16'(burst.used)};
+        waiting.push_back(message);
+      end
+    endfunction
+
+    // Messages due at this strobe move to `due`
+    function void release_due(ref message_t due[$]);
+      message_t kept[$];
+      foreach (waiting[m]) begin
+        if (waiting[m].strobes_left <= 1) due.push_back(waiting[m]);
+        else begin
+          message_t message;
+          message = waiting[m];
+          message.strobes_left--;
+          kept.push_back(message);
+        end
+      end
+      waiting = kept;
+    endfunction
+
+    function void clear();
+      waiting.delete();
+    endfunction
+  endclass
+
   // APB STROBES
   function automatic bit [31:0] apply_strobes(bit [31:0] old_value, bit [31:0] data,
                                               bit [3:0] strb);

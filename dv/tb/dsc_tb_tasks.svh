@@ -771,15 +771,18 @@ endtask
 task automatic finish_test();
   longint give_up;
   give_up = now() + 4 * BUILD_BOUND;
-  while ((scoreboard.expected.size() != 0 || rec_tvalid) && now() < give_up) @(posedge clk);
+  while ((scoreboard.expected.size() != 0 || scoreboard.undecided || rec_tvalid) &&
+         now() < give_up)
+    @(posedge clk);
   settle();
   check_counters();
   if (ledger_checks) check_ledger(0);
   wait_cycles(4);
   scoreboard.final_check();
   $display("frames strobed: %0d, cycles: %0d, build %s", frames_run, now(), BUILD_NAME);
-  if (scoreboard.errors != 0 || tb_errors != 0)
-    $fatal(1, "TEST FAILED: %0d scoreboard and %0d test errors", scoreboard.errors, tb_errors);
+  if (scoreboard.errors != 0 || tb_errors != 0 || framer.errors != 0 || receiver.errors() != 0)
+    $fatal(1, "TEST FAILED: %0d scoreboard, %0d framer, %0d receiver and ONU and %0d test errors",
+           scoreboard.errors, framer.errors, receiver.errors(), tb_errors);
   $display("TEST PASSED");
   $finish;
 endtask

@@ -136,8 +136,10 @@ module tb_dsc_top #(
   );
 
   dsc_burst_receiver #(
-      .ALLOCS   (ALLOCS),
-      .FH_ALLOCS(FH_ALLOCS)
+      .ONUS       (ONUS),
+      .ALLOCS     (ALLOCS),
+      .FH_ALLOCS  (FH_ALLOCS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) receiver (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -152,7 +154,9 @@ module tb_dsc_top #(
       .tlast      (sts_tlast)
   );
 
-  dsc_framer framer (
+  dsc_framer #(
+      .WAVELENGTHS(WAVELENGTHS)
+  ) framer (
       .clk            (clk),
       .rst_n          (rst_n),
       .frame_start    (frame_start),
@@ -160,6 +164,7 @@ module tb_dsc_top #(
       .record_deadline(record_deadline),
       .rec_tvalid     (rec_tvalid),
       .rec_tready     (rec_tready),
+      .rec_tdata      (rec_tdata),
       .rec_tlast      (rec_tlast)
   );
 

@@ -8,7 +8,9 @@ module test_upstream_efficiency;
     real efficiency, worst;
     entries = tb_dsc_top.FH_ALLOCS;
     splits = (tb_dsc_top.MAX_SPLITS < 8) ? tb_dsc_top.MAX_SPLITS : 8;
-    tb_dsc_top.framer.ready_percent = 70;
+    // Variant 1 has the framer ready half the time, so that lists stream long
+    // enough for builds to be discarded.
+    tb_dsc_top.framer.ready_percent = (tb_dsc_top.variant == 1) ? 50 : 70;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
     tb_dsc_top.default_config(entries, splits, $urandom());
