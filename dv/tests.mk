@@ -66,6 +66,8 @@ TOP_TESTS += \
   upstream_efficiency \
   upstream_efficiency_small \
   upstream_efficiency_small_half \
+  wavelength_moves \
+  wavelength_moves_small4 \
   entry_reassign \
   entry_reassign_small \
   resync_commit \
@@ -119,6 +121,8 @@ $(eval $(call top_test,best_effort_fill_small,small,best_effort_fill,1,))
 $(eval $(call top_test,upstream_efficiency,default,upstream_efficiency,1,))
 $(eval $(call top_test,upstream_efficiency_small,small,upstream_efficiency,1,))
 $(eval $(call top_test,upstream_efficiency_small_half,small,upstream_efficiency,1,variant=1))
+$(eval $(call top_test,wavelength_moves,default,wavelength_moves,1,))
+$(eval $(call top_test,wavelength_moves_small4,small4,wavelength_moves,1,))
 $(eval $(call top_test,entry_reassign,default,entry_reassign,1,))
 $(eval $(call top_test,entry_reassign_small,small,entry_reassign,1,))
 $(eval $(call top_test,resync_commit,default,resync_commit,1,))
