@@ -2,7 +2,7 @@ module tb_model;
   import dsc_model_pkg::*;
 
   localparam string CASE_DIR = "dv/model/tests/cases/";
-  localparam int CASE_COUNT = 7;
+  localparam int CASE_COUNT = 8;
   localparam string CASE_NAMES[CASE_COUNT] = '{
       "fronthaul_one",
       "fronthaul_many",
@@ -10,7 +10,8 @@ module tb_model;
       "miss_resync_commit",
       "best_effort_fill",
       "exact_time",
-      "registers"
+      "registers",
+      "wavelengths"
   };
 
   dsc_model model;
@@ -28,7 +29,7 @@ module tb_model;
 
   function automatic string record_text(record_t record);
     return $sformatf(
-        "frame %0d start %0d size %0d flags %08b onu %0d profile %0d alloc %0d tag %0d/%0d",
+        "frame %0d start %0d size %0d flags %08b onu %0d profile %0d alloc %0d tag %0d/%0d wl %0d",
         record[127:96],
         record[95:80],
         record[79:64],
@@ -37,7 +38,8 @@ module tb_model;
         record[47:46],
         record[45:32],
         record[15:7],
-        record[6:0]
+        record[6:0],
+        record[17:16]
     );
   endfunction
 
@@ -148,7 +150,7 @@ module tb_model;
   function automatic void run_line(string line, ref bit in_list);
     string words[$];
     int size;
-    bit [63:0] value[8];
+    bit [63:0] value[9];
     beat_t beats[$];
     record_t record;
     record_t seen[$];
@@ -166,9 +168,10 @@ module tb_model;
       "case": ;
 
       "model": begin
-        if (size != 9) fail("model takes eight sizes");
+        if (size != 9 && size != 10) fail("model takes eight sizes and the wavelengths");
         else begin
-          for (int k = 0; k < 8; k++) value[k] = decimal(words[1+k]);
+          for (int k = 0; k < size - 1; k++) value[k] = decimal(words[1+k]);
+          if (size == 9) value[8] = 1;
           model = new(
               int'(value[0]),
               int'(value[1]),
@@ -177,7 +180,8 @@ module tb_model;
               int'(value[4]),
               int'(value[5]),
               int'(value[6]),
-              int'(value[7])
+              int'(value[7]),
+              int'(value[8])
           );
         end
       end
@@ -268,7 +272,8 @@ module tb_model;
       end
 
       "record": begin
-        if (size != 10 || !in_list) fail("record takes nine fields inside a list");
+        if ((size != 10 && size != 11) || !in_list)
+          fail("record takes nine fields and the wavelength inside a list");
         else begin
           record = '0;
           record[127:96] = 32'(decimal(words[1]));
@@ -280,6 +285,7 @@ module tb_model;
           record[45:32] = 14'(decimal(words[7]));
           record[15:7] = 9'(decimal(words[8]));
           record[6:0] = 7'(decimal(words[9]));
+          if (size == 11) record[17:16] = 2'(decimal(words[10]));
           expected.push_back(record);
         end
       end
