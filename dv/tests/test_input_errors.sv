@@ -178,13 +178,13 @@ module test_input_errors;
     tb_dsc_top.write_checked(TABLE_STATISTICS, 32'h0, 1);
     tb_dsc_top.write_checked(16'h0038, 32'h0, 1);
     tb_dsc_top.write_checked(TABLE_ALLOC + 12, 32'h0, 1);
-    tb_dsc_top.read(16'h0038, value);
+    tb_dsc_top.read(16'h003C, value);
     tb_dsc_top.read(16'h0064, value);
     tb_dsc_top.read(TABLE_ALLOC + 12, value);
     tb_dsc_top.read(TABLE_STATISTICS + 24, value);
     tb_dsc_top.read(TABLE_FRONTHAUL + 16'(16 * tb_dsc_top.FH_ALLOCS), value);
     tb_dsc_top.read(TABLE_ONU + 16'(4 * tb_dsc_top.ONUS), value);
-    tb_dsc_top.read(16'h1000, value);
+    tb_dsc_top.read(16'h1400, value);
 
     // Byte strobes on a shadow register
     tb_dsc_top.write(REG_MIN_GRANT, 32'hFFFF_FFFF, 4'b0010);
