@@ -131,7 +131,9 @@ Review of the four-wavelength section
 The scheduling of four wavelengths with ONU tuning time changed the
 architecture, so its section of the plan had the same review before design
 work. The budgets held on recomputation. One more fault was found while the
-tests were written and is listed last.
+tests were written and is listed last. Every test named in this table is in
+the suite but does not pass yet, because the RTL still schedules one
+wavelength (see the known issues).
 
 .. list-table::
    :header-rows: 1
