@@ -79,6 +79,10 @@ Not built or not run
   lookahead of 8, so only the default build hits it.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
+* The four-wavelength tests add 35 runs to ``make test`` and a long run,
+  ``wavelength_random_moves_long``, which has not been run. Their time in CI
+  has not been measured, and neither ``make coverage`` nor ``make vtest`` has
+  been run over the whole suite with them.
 
 Missed budgets
 ==============
