@@ -15,6 +15,11 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
+* ``input_errors`` (default build, seed 1). The test and its scoreboard still
+  expect the release 1.0 register map, in which 0x0038 and 0x1000 are not
+  mapped. The register unit now maps ``PARAM3`` and the ONU tuning table
+  there, as the specification says, so both reads complete without PSLVERR.
+  The test's register model must follow the new map.
 
 * The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
   ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
@@ -77,6 +82,11 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The DBA's grouped list, its skipping of moving ONUs and its per-wavelength
+  load report are checked against the model of the DBA unit testbench only.
+  No top-level test has yet put ONUs on more than one wavelength through the
+  DBA, so the build time with stored groups, whose fill no longer overlaps
+  the walks, has not been measured at the top level.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 * The four-wavelength tests add 35 runs to ``make test`` and a long run,
@@ -107,6 +117,9 @@ Missed budgets
 Weaknesses
 ==========
 
+* ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
+  port lists, declarations and the reset values of the flop tables.
+
 * Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
   about 2 ps to spare, as it trades spare time for area. With ideal clocks the
   same netlist shows -347 ps, on ripple adders that it chose to keep small
@@ -120,6 +133,17 @@ Weaknesses
   DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
   which leaves high slew before layout. Layout buffers them; registering the
   addresses would cost a cycle of latency.
+* The DBA sizes its list regions from the entry counts of the preparation
+  walk. They hold only while the Alloc-ID table and the ONU table stay as that
+  walk read them until the list ends, which the commit switch guarantees. The
+  checker asserts that no region write passes its region.
+* ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
+  so the path into the statistics' latch holds one add.
+* The DBA synthesized alone meets the clock by the layout estimate with 0 ps
+  to spare. With ideal clocks it shows -145 ps on the deficit multiplier's
+  16x16 partial product, whose weight inputs fan out to 23 loads (-138 ps
+  before the wavelength change), and -36 ps on the preparation walk's demand
+  sums, which synthesis built as ripple adders.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.

@@ -27,8 +27,10 @@ General rules
   beat carries no data. A build with no items sends only the end beat.
 * Every array of 64 or more entries sits behind a RAM wrapper, except the
   tables that must be read in parallel, switched or cleared in one cycle. These
-  stay flops: the ONU table's shadow and active copies (equalization delay and
-  active bit, 128 entries each, switched at once at a commit), the register
+  stay flops: the ONU table's shadow and active copies (equalization delay,
+  wavelength and active bit, 128 entries each, switched at once at a commit),
+  the shadow tuning table (``TUNE_WORDS``, 2,048 bits) with the active tuning
+  need derived from it at each switch, the register
   unit's changed-ONU and dirty-entry bits, which are scanned many at a time,
   and the fill's fragment-number valid bits, which are cleared at the start of
   every build.
@@ -60,6 +62,38 @@ predictor walks only those. ``cfg_epoch`` moves on at every switch, with or
 without ``switch_grant``, and the predictor rebuilds its slot-start table and
 the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
 ``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
+
+The moves of a build are taken in the same edge as the switch, from the shadow
+copy and the active copy that it replaces (``dsc_regs_tuning``):
+
+* ``cfg_onu_moving`` is the set of ONUs whose ``WAVELENGTH`` differs between
+  the two copies, but only when the switch answers a build's
+  ``switch_request`` after comparing its frame with C. A switch made while not
+  running clears it, also when a request that arrived during it is granted
+  with it, and so does a ``switch_grant`` with nothing switched.
+* ``cfg_onu_tune_need`` is ``TUNE_WORDS + EQD_shadow - EQD_active`` in one
+  18-bit three-input add, with negative sums and ONUs that do not move at 0.
+  It is the only active form of ``TUNE_WORDS``, so the tuning table has no
+  active copy.
+* ``cfg_fh_wavelength``, like ``cfg_fh_eligible``, is registered every cycle
+  from the shadow copy through one ONU select per fronthaul entry and copied at
+  the switch. The shadow copy is frozen for many cycles before any switch, so
+  the copied value has settled and no ONU select sits on the splitter's path.
+
+Commit checks
+-------------
+
+``dsc_regs_check`` walks the shadow copy one fronthaul entry and one group of
+``ceil(ONUS / 32)`` ONUs per step, in as many steps as the larger of
+``FH_ALLOCS`` and the number of groups (32 steps in the default build). Each fronthaul entry's
+last slot start is formed by five shifted adds, one per stage. Each ONU is
+checked for ``EQD`` and ``WAVELENGTH`` in the stage after its select, and a
+moving ONU's tuning time in three stages of one add or compare each: the rise
+of ``EQD`` (negative rises count as 0), ``TUNE_WORDS`` plus the rise, and the
+compare with the smaller of the active and shadow ``FL``, which is taken at
+the start. The quiet-window pairs (order and overlap within one wavelength) and
+the scalars are decided in the first two cycles. A ``COMMIT`` write completes
+after 41 wait states in the default build, against the specification's 64.
 
 Alloc-ID table port
 -------------------
@@ -299,8 +333,9 @@ The chain then streams:
 #. predictor to splitter, ``slot``: for each enabled fronthaul entry in index
    order, its slots in order, with the slot's demand in bytes (slot 0 includes
    the carry and ``regrant_bytes`` of the entry), then the end beat;
-#. splitter to packer, ``pin``: every slot as a pinned item in start-word order,
-   ties by index, with words, bytes, cap, ONU and profile, then the end beat.
+#. splitter to packer, ``pin``: every slot as a pinned item in order of
+   wavelength and start word, ties by index, with words, bytes, cap, ONU,
+   profile and wavelength, then the end beat.
    The splitter pulses ``carry_*`` with the excess of each entry's last slot;
 #. packer: pinned placement, then a ``dba_start`` pulse with the free words in
    ``dba_capacity``. The gaps lie inside one frame, so the capacity is below
@@ -328,7 +363,11 @@ RAM indexed by entry and slot. The entry index is registered one-hot in the
 first stage, so that the configuration tables and the leaves of the merge tree
 are selected without a wide decode. Each entry has a leaf that generates its
 slot starts from the configuration, and a tree of two-input merge nodes with
-two-entry FIFOs orders the keys by start word. The root reads an item's
+two-entry FIFOs orders the keys. A key holds the entry's wavelength above the
+start word, so a node compares 18 bits, and the index breaks ties because the
+left input of a node holds the lower indices. A leaf takes its wavelength from
+``cfg_fh_wavelength`` while it is idle, with the bits above ``WAVELENGTHS - 1``
+masked, so a one-wavelength build has constant key bits. The root reads an item's
 payload only once its slot has been written, so the first item waits for the
 slot of the earliest start. The payload RAM, the fetch at the root and the
 output FIFO form the output stage (``dsc_splitter_output``).
@@ -477,6 +516,141 @@ membership only selects one, so a fragment needs one add.
 The unit testbench fills 1,024 records in 1,036 cycles from ``dba_start`` to
 ``build_done``, against 2,058 before.
 
+Best-effort DBA
+===============
+
+The DBA is a set of walks over the best-effort entries at one entry per cycle.
+The preparation walk (``dsc_dba_prep``) runs from ``build_start`` while the
+splitter and the packer place the pinned items, and the list walks
+(``dsc_dba_walk``) run from ``dba_start``. The list leaves through
+``dsc_dba_list``, and the load report is kept in ``dsc_dba_load``.
+
+Preparation walk
+----------------
+
+Besides the returns and the poll counts of the last build, the preparation
+walk reads the Alloc-ID table beside the DBA state and looks up the entry's
+ONU in ``cfg_onu_active``, ``cfg_onu_wavelength`` and ``cfg_onu_moving``.
+Each lookup is a 256-way multiplexer (ONU values past ``ONUS`` read as
+inactive), so it ends in a register. The walk writes the wavelength and the
+moving bit into the entry's state word, and the list walks read them with the
+rest of the state, two cycles after the issue. No list walk stage holds an
+ONU lookup, and the walk pipeline keeps its nine stages.
+
+The preparation walk also keeps two figures per wavelength for the list:
+
+* the count of entries that take part in the walks (best-effort, ONU not
+  moving), which sizes the list regions;
+* the demand of every best-effort entry, moving ones included, which starts
+  the load report.
+
+Walks
+-----
+
+The walks keep one capacity and one last listed ONU per wavelength. The grant
+stage selects the entry's wavelength ahead of the one 18-bit subtraction of
+its loop. The ONU granted one stage ahead decides the burst membership only
+when it was granted on the same wavelength, and otherwise the last listed ONU
+of the entry's own wavelength does. An entry of a moving ONU is not eligible in
+any walk, so it writes nothing back, adds nothing to the weight sums and
+lists nothing.
+
+A walk other than the first class walk stops early once no wavelength that
+has a walking entry has capacity left. Capacity offered on a wavelength with
+no entry does not keep the walks running, so a frame with every ONU on one
+wavelength takes as long as with one wavelength.
+
+The assured walk sums the weights per class and wavelength (16 sums). At each
+class the divider runs once for every wavelength whose sum and capacity are
+not 0, lowest wavelength first, and ``r`` of the entry's wavelength enters the
+deficit multiplier in stage 2. The class walks skip the entries of a
+wavelength without ``r``. A class is skipped when no wavelength divides, and
+the walks end when no used wavelength has capacity, as with one wavelength.
+
+List storage
+------------
+
+The list leaves through a 16-entry FIFO, and the groups follow the order of
+the frame from wavelength ``build_frame mod WAVELENGTHS``.
+
+* The first group in that order whose wavelength has a walking entry streams:
+  its items enter the FIFO as they are made, and the walks hold their reads
+  while the FIFO has no room for every entry in flight, as with one
+  wavelength. The groups before it have no entry and stay empty.
+* Items of the other wavelengths go to the list RAM (``dsc_ram_1r1w``, three
+  words per best-effort entry, 1,440 x 52 in the default build), one region
+  per wavelength. Region w starts at three words per walking entry of the
+  wavelengths below w, so the regions need no worst case of their own. An
+  entry gives at most three items per build (assured or poll, and one in each
+  of its class's two walks), so no region overflows, which the checker
+  asserts. The bases follow the counts with one add per stage and settle four
+  cycles after the preparation walk, well before the first item is written.
+  A stored item is registered before its region is chosen, because the
+  wavelength bits of the walk's last stage fan out widely, and the walk
+  decides one stage ahead whether an item streams.
+* After the walks the stored groups are read in order, one word per cycle
+  while the FIFO has room for every read in flight, and then the end beat is
+  pushed. Each group costs one cycle more to pass.
+
+With ``WAVELENGTHS = 1`` the list RAM and the readout are not built, every item
+streams and the list and its timing are those of one wavelength.
+
+Load report
+-----------
+
+``load_unserved`` of a wavelength is the sum of two registers, joined by one
+32-bit adder at the output:
+
+* the demand at the start of the list, loaded when the assured walk begins and
+  lowered by the words each grant takes from demand;
+* the words returned to demand by the unplaced results of the build.
+
+An entry gets back ``min(U, T)`` of its demand, with ``U`` its unplaced words
+and ``T`` its words taken from demand. A result of ``n`` words therefore adds
+``min(U + n, T) - min(U, T)``, where ``U`` comes from the unplaced count with
+its forwarding. ``T`` and the entry's wavelength come from a copy of ``TAKEN``
+(a 1R1W RAM of ``ALLOCS`` x 18) that the walks write and each unplaced result
+reads. The copy needs no forwarding: a result can meet a later grant of its
+entry only when every item of the entry took all its words from demand, and
+``U`` then stays below ``T`` whichever value is read.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - ``build_start`` to the end of the preparation walk, with no wait
+     - ``ALLOCS - FH_ALLOCS`` plus 7
+   * - divider run, one class and wavelength
+     - 18 from start to ``done``, plus 1 to the next run or walk
+   * - stored item, push to list RAM write
+     - 2
+   * - stored item, read decision to FIFO
+     - 3
+   * - end of the walks to the end beat, over one wavelength
+     - one per stored item while the FIFO has room, plus about
+       ``WAVELENGTHS + 2``
+   * - unplaced result in cycle t to ``load_unserved``
+     - final in t + 5
+
+The unit testbench measures the list from ``dba_start`` to the end beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - one wavelength
+     - four wavelengths
+   * - every walk in full over 480 entries
+     - 4,950
+     - 4,956
+   * - 480 backlogged entries on one wavelength, 38,000 words
+     - 1,489
+     - 1,495
+
 Emitter and ledger
 ==================
 
@@ -598,7 +772,7 @@ clock cycles from the input event.
      - read of an Alloc-ID entry to its demand and state write and list push
      - 9 cycles, one entry per cycle
    * - DBA walk
-     - list push to the beat on ``m_be_*``
+     - list push of the streamed group to the beat on ``m_be_*``
      - 1 cycle
    * - emitter
      - second beat of a record moves to ``sent_valid``

@@ -324,19 +324,24 @@ Unit tests
    * - ``predictor_*``
      - banks, binning, forwarding at every distance, generation flushes
    * - ``splitter_*``
-     - split and cap, merge into start-word order at one grant per cycle
+     - split and cap, merge into (wavelength, start word) order at one grant per
+       cycle, with equal start words on several wavelengths
    * - ``packer_*``
      - pinned placement, collisions, burst membership, gaps and fill
    * - ``dba_*``
-     - status demand, assured walk, polls, class walks, deficits
+     - status demand, assured walk, polls, class walks, deficits, capacity and
+       overhead per wavelength, moving ONUs, group order and the demand left
+       per wavelength, with one wavelength (``dba_one``, ``dba_small``), two
+       and four
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
    * - ``emitter``, ``emitter_small``
      - lists, deadline, repeat, discards, backpressure
-   * - ``regs``, ``regs_small``, ``regs_header``
-     - register map, commit checks and switch, Alloc-ID copy, C header
+   * - ``regs``, ``regs_small``, ``regs_small4``, ``regs_two``, ``regs_header``
+     - register map, commit checks and switch, moves and tuning need at
+       ``switch_grant``, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
    * - ``stats``, ``stats_small``
-     - per-Alloc-ID words, histogram, readout under load
+     - per-Alloc-ID words, histogram, load report latches, readout under load
    * - ``model_directed``, ``model_random``
      - the reference model against hand-worked cases in ``dv/model/tests/cases``
        and its own invariants

@@ -30,10 +30,12 @@ module dsc_regs_config #(
     shadow_fh_profile,
     shadow_onu_active,
     shadow_onu_eqd,
+    shadow_onu_wavelength,
     shadow_profile_overhead,
     shadow_quiet_enable,
     shadow_quiet_start,
     shadow_quiet_length,
+    shadow_quiet_wavelength,
     cfg_frame_length,
     cfg_ratio_num,
     cfg_ratio_den,
@@ -61,7 +63,10 @@ module dsc_regs_config #(
     cfg_quiet_enable,
     cfg_quiet_start,
     cfg_quiet_length,
-    cfg_quiet_alloc_id
+    cfg_quiet_alloc_id,
+    cfg_quiet_wavelength,
+    cfg_onu_wavelength,
+    cfg_fh_wavelength
 );
 
   `include "dsc_defs.vh"
@@ -117,10 +122,12 @@ module dsc_regs_config #(
   output wire [FH_ALLOCS*PROFILE_W-1:0] shadow_fh_profile;
   output wire [ONUS-1:0] shadow_onu_active;
   output wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
+  output wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
   output wire [PROFILES*OVERHEAD_W-1:0] shadow_profile_overhead;
   output wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
   output wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start;
   output wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_length;
+  output wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] shadow_quiet_wavelength;
 
   // Active copy
   output wire [WORD_W-1:0] cfg_frame_length;
@@ -151,6 +158,9 @@ module dsc_regs_config #(
   output wire [QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_start;
   output wire [QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_length;
   output wire [QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
+  output wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] cfg_quiet_wavelength;
+  output wire [ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
+  output wire [FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
 
   // SHADOW COPY
   reg [WORD_W-1:0] shadow_frame_length_reg;
@@ -173,6 +183,7 @@ module dsc_regs_config #(
   reg [FH_ALLOCS*REGRANT_W-1:0] shadow_fh_regrant_bound_reg;
   reg [ONUS-1:0] shadow_onu_active_reg;
   reg [ONUS*WORD_W-1:0] shadow_onu_eqd_reg;
+  reg [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_guard_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_preamble_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_delimiter_reg;
@@ -181,6 +192,7 @@ module dsc_regs_config #(
   reg [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start_reg;
   reg [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_length_reg;
   reg [QUIET_WINDOWS*ALLOC_ID_W-1:0] shadow_quiet_alloc_id_reg;
+  reg [QUIET_WINDOWS*WAVELENGTH_W-1:0] shadow_quiet_wavelength_reg;
 
   // ACTIVE COPY
   reg [WORD_W-1:0] active_frame_length_reg;
@@ -207,11 +219,15 @@ module dsc_regs_config #(
   reg [FH_ALLOCS-1:0] active_fh_flush_reg;
   reg [ONUS-1:0] active_onu_active_reg;
   reg [ONUS*WORD_W-1:0] active_onu_eqd_reg;
+  reg [ONUS*WAVELENGTH_W-1:0] active_onu_wavelength_reg;
+  reg [FH_ALLOCS*WAVELENGTH_W-1:0] shadow_fh_wavelength_reg;  // wavelength of the entry's ONU
+  reg [FH_ALLOCS*WAVELENGTH_W-1:0] active_fh_wavelength_reg;
   reg [PROFILES*OVERHEAD_W-1:0] active_profile_overhead_reg;
   reg [QUIET_WINDOWS-1:0] active_quiet_enable_reg;
   reg [QUIET_WINDOWS*WORD_W-1:0] active_quiet_start_reg;
   reg [QUIET_WINDOWS*WORD_W-1:0] active_quiet_length_reg;
   reg [QUIET_WINDOWS*ALLOC_ID_W-1:0] active_quiet_alloc_id_reg;
+  reg [QUIET_WINDOWS*WAVELENGTH_W-1:0] active_quiet_wavelength_reg;
 
   // GENERATION BUMP
   reg [ONUS-1:0] onu_changed_reg;
@@ -301,7 +317,10 @@ module dsc_regs_config #(
     for (i = 0; i < ONUS; i = i + 1) begin
       onu_selected = {25'd0, onu_index} == i;
       onu_data = onu_data | ({DATA_W{onu_selected}} & {
-        shadow_onu_active_reg[i], 15'd0, shadow_onu_eqd_reg[i*WORD_W+:WORD_W]
+        shadow_onu_active_reg[i],
+        13'd0,
+        shadow_onu_wavelength_reg[i*WAVELENGTH_W+:WAVELENGTH_W],
+        shadow_onu_eqd_reg[i*WORD_W+:WORD_W]
       });
     end
     profile_data = {
@@ -313,7 +332,9 @@ module dsc_regs_config #(
     if (quiet_word) begin
       quiet_data = {
         shadow_quiet_enable_reg[quiet_index],
-        17'd0,
+        13'd0,
+        shadow_quiet_wavelength_reg[quiet_index*WAVELENGTH_W+:WAVELENGTH_W],
+        2'd0,
         shadow_quiet_alloc_id_reg[quiet_index*ALLOC_ID_W+:ALLOC_ID_W]
       };
     end else begin
@@ -439,9 +460,11 @@ module dsc_regs_config #(
       always @(posedge clk) begin
         if (!rst_n) begin
           shadow_onu_active_reg[g] <= 1'b0;
+          shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
           shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
         end else if (onu_select[g]) begin
           shadow_onu_active_reg[g] <= write_data[31];
+          shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= write_data[17:16];
           shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= write_data[WORD_W-1:0];
         end
       end
@@ -476,9 +499,11 @@ module dsc_regs_config #(
           shadow_quiet_start_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
           shadow_quiet_length_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
           shadow_quiet_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= {ALLOC_ID_W{1'b0}};
+          shadow_quiet_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
         end else if (quiet_select[g]) begin
           if (write_quiet_word) begin
             shadow_quiet_enable_reg[g] <= write_data[31];
+            shadow_quiet_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= write_data[17:16];
             shadow_quiet_alloc_id_reg[g*ALLOC_ID_W+:ALLOC_ID_W] <= write_data[ALLOC_ID_W-1:0];
           end else begin
             shadow_quiet_length_reg[g*WORD_W+:WORD_W] <= write_data[DATA_W-1:WORD_W];
@@ -492,16 +517,24 @@ module dsc_regs_config #(
   // ELIGIBLE ENTRIES
   // Registered from the shadow copy, which is frozen for at least two cycles
   // before any switch, so the switch takes a settled value.
+  // The entry's wavelength is taken the same way, so no ONU select sits on the
+  // splitter's path. An ONU number past the table gives wavelength 0.
   wire [ONU_IDS-1:0] shadow_onu_active_wide = {{(ONU_IDS - ONUS) {1'b0}}, shadow_onu_active_reg};
+  wire [ONU_IDS*WAVELENGTH_W-1:0] shadow_onu_wavelength_wide = {
+    {((ONU_IDS - ONUS) * WAVELENGTH_W) {1'b0}}, shadow_onu_wavelength_reg
+  };
 
   generate
     for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_eligible
       always @(posedge clk) begin
         if (!rst_n) begin
           shadow_fh_eligible_reg[g] <= 1'b0;
+          shadow_fh_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
         end else begin
           shadow_fh_eligible_reg[g] <= shadow_fh_enable_reg[g] &
               shadow_onu_active_wide[shadow_fh_onu_reg[g*ONU_W+:ONU_W]];
+          shadow_fh_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <=
+              shadow_onu_wavelength_wide[shadow_fh_onu_reg[g*ONU_W+:ONU_W]*WAVELENGTH_W+:WAVELENGTH_W];
         end
       end
     end
@@ -567,11 +600,14 @@ module dsc_regs_config #(
       active_fh_regrant_bound_reg <= {(FH_ALLOCS * REGRANT_W) {1'b0}};
       active_onu_active_reg <= {ONUS{1'b0}};
       active_onu_eqd_reg <= {(ONUS * WORD_W) {1'b0}};
+      active_onu_wavelength_reg <= {(ONUS * WAVELENGTH_W) {1'b0}};
+      active_fh_wavelength_reg <= {(FH_ALLOCS * WAVELENGTH_W) {1'b0}};
       active_profile_overhead_reg <= {(PROFILES * OVERHEAD_W) {1'b0}};
       active_quiet_enable_reg <= {QUIET_WINDOWS{1'b0}};
       active_quiet_start_reg <= {(QUIET_WINDOWS * WORD_W) {1'b0}};
       active_quiet_length_reg <= {(QUIET_WINDOWS * WORD_W) {1'b0}};
       active_quiet_alloc_id_reg <= {(QUIET_WINDOWS * ALLOC_ID_W) {1'b0}};
+      active_quiet_wavelength_reg <= {(QUIET_WINDOWS * WAVELENGTH_W) {1'b0}};
     end else if (apply) begin
       active_frame_length_reg <= shadow_frame_length_reg;
       active_ratio_num_reg <= shadow_ratio_num_reg;
@@ -594,11 +630,14 @@ module dsc_regs_config #(
       active_fh_regrant_bound_reg <= shadow_fh_regrant_bound_reg;
       active_onu_active_reg <= shadow_onu_active_reg;
       active_onu_eqd_reg <= shadow_onu_eqd_reg;
+      active_onu_wavelength_reg <= shadow_onu_wavelength_reg;
+      active_fh_wavelength_reg <= shadow_fh_wavelength_reg;
       active_profile_overhead_reg <= shadow_profile_overhead_reg;
       active_quiet_enable_reg <= shadow_quiet_enable_reg;
       active_quiet_start_reg <= shadow_quiet_start_reg;
       active_quiet_length_reg <= shadow_quiet_length_reg;
       active_quiet_alloc_id_reg <= shadow_quiet_alloc_id_reg;
+      active_quiet_wavelength_reg <= shadow_quiet_wavelength_reg;
     end
   end
 
@@ -635,10 +674,12 @@ module dsc_regs_config #(
   assign shadow_fh_profile = shadow_fh_profile_reg;
   assign shadow_onu_active = shadow_onu_active_reg;
   assign shadow_onu_eqd = shadow_onu_eqd_reg;
+  assign shadow_onu_wavelength = shadow_onu_wavelength_reg;
   assign shadow_profile_overhead = shadow_profile_overhead_reg;
   assign shadow_quiet_enable = shadow_quiet_enable_reg;
   assign shadow_quiet_start = shadow_quiet_start_reg;
   assign shadow_quiet_length = shadow_quiet_length_reg;
+  assign shadow_quiet_wavelength = shadow_quiet_wavelength_reg;
 
   assign cfg_frame_length = active_frame_length_reg;
   assign cfg_ratio_num = active_ratio_num_reg;
@@ -668,5 +709,8 @@ module dsc_regs_config #(
   assign cfg_quiet_start = active_quiet_start_reg;
   assign cfg_quiet_length = active_quiet_length_reg;
   assign cfg_quiet_alloc_id = active_quiet_alloc_id_reg;
+  assign cfg_quiet_wavelength = active_quiet_wavelength_reg;
+  assign cfg_onu_wavelength = active_onu_wavelength_reg;
+  assign cfg_fh_wavelength = active_fh_wavelength_reg;
 
 endmodule
