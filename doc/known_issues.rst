@@ -176,12 +176,6 @@ Weaknesses
   model is told the strobe was on time, so every later list is one frame off.
   No test in the suite runs that stimulus; the test runs with the framer ready
   70% of the time.
-* The specification's ``TUNING`` check compares the shadow with the active
-  copy also while the block is not running, when no commit moves an ONU. After
-  reset the active ``FL`` is 0, so a first commit that puts an ONU with a
-  delay or a tuning time on a wavelength other than 0 is refused. The
-  wavelength tests commit the wavelengths in a second commit before the block
-  runs.
 * ``move_after_repeat`` needs a deadline miss, which the specification cannot
   force (see ``deadline_miss``). It runs an open strobe after a full bank over
   every slot and fails if the block did not miss.

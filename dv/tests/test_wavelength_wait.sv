@@ -2,9 +2,9 @@ module test_wavelength_wait;
 
   import dsc_tb_pkg::*;
 
-  // The first commit after reset is checked against an active FL of 0, which
-  // refuses any ONU off wavelength 0, so the wavelengths follow in a second
-  // commit before the block runs
+  // The wavelengths follow in a second commit, once the delays are active, so
+  // that the bring-up moves no ONU whichever way the tuning check treats a
+  // stopped block
   task automatic commit_at_start();
     tb_config_t target;
     target = tb_dsc_top.cfg;
@@ -28,9 +28,10 @@ module test_wavelength_wait;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
 
-    // Entries of neighbouring ONUs on different wavelengths, no ONU moving
+    // Entries of neighbouring ONUs on different wavelengths, ONU 0 off
+    // wavelength 0, no ONU moving
     tb_dsc_top.default_config(entries, splits, $urandom());
-    tb_dsc_top.spread_onus($urandom_range(tb_dsc_top.WAVELENGTHS - 1));
+    tb_dsc_top.spread_onus(1);
     commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;

@@ -2,9 +2,9 @@ module test_wavelengths;
 
   import dsc_tb_pkg::*;
 
-  // The first commit after reset is checked against an active FL of 0, which
-  // refuses any ONU off wavelength 0, so the wavelengths follow in a second
-  // commit before the block runs
+  // The wavelengths follow in a second commit, once the delays are active, so
+  // that the bring-up moves no ONU whichever way the tuning check treats a
+  // stopped block
   task automatic commit_at_start();
     tb_config_t target;
     target = tb_dsc_top.cfg;
