@@ -25,15 +25,14 @@ Failing tests
   ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
   ``wavelength_deadline``, ``wavelength_build``, ``wavelength_quiet``,
   ``wavelength_record_cap``, ``wavelength_commit_checks``, ``load_report``,
-  every ``move_*`` case, and their ``_small`` and ``_small4`` variants. The
-  RTL of this branch still schedules one wavelength. It sends every record with
-  ``WAVELENGTH`` 0 on one timeline, answers the ONU tuning table and the load
-  report with PSLVERR, refuses quiet windows that overlap on different
-  wavelengths, and accepts an ONU or a window on a wavelength not below
-  ``WAVELENGTHS`` and a move whose tuning does not fit. With the testbench
-  changed by hand (not committed) to give the tests the model's lists instead
-  of the block's, the tests' own checks held in every move case, the quiet,
-  record cap, commit check and load report cases and the random runs;
+  every ``move_*`` case, and their ``_small4`` variants. The RTL merged here
+  has the register unit, statistics, splitter and DBA for four wavelengths,
+  but the packer still places one timeline. Its checker fires on the
+  splitter's wavelength order, every record carries ``WAVELENGTH`` 0, no
+  blackout is applied and the load report reads 0. With the testbench changed
+  by hand (not committed) to give the tests the model's lists instead of the
+  block's, the tests' own checks held in every move case, the quiet, record
+  cap, commit check and load report cases and the random runs;
   ``wavelength_efficiency`` missed its target on the model's lists (below).
   ``wavelength_wait`` and ``wavelength_deadline`` measure the block's own
   service and timing and could not be checked that way.

@@ -264,8 +264,8 @@ $(eval $(call top_test,wavelength_commit_checks_small4,small4,wavelengths,1,vari
 $(eval $(call top_test,load_report,default,wavelengths,1,variant=3))
 $(eval $(call top_test,load_report_small4,small4,wavelengths,1,variant=3))
 
-# The RTL here still schedules one wavelength, with no tuning table, no load
-# report and the commit checks of one wavelength.
+# The packer here still places one timeline, so records stay on wavelength 0,
+# no blackout is applied and the load report reads 0.
 KNOWN_FAILING += \
   wavelength_random \
   wavelength_random_small4 \
@@ -298,7 +298,6 @@ KNOWN_FAILING += \
   wavelength_quiet_small4 \
   wavelength_record_cap \
   wavelength_commit_checks \
-  wavelength_commit_checks_small \
   wavelength_commit_checks_small4 \
   load_report \
   load_report_small4
