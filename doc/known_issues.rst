@@ -88,6 +88,13 @@ Not built or not run
   the walks, has not been measured at the top level.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
+* Verilator 5.052 stops with an internal error (``EnumItemRef can't deref back
+  to an Enum``) on the small build of this branch, at the first test that sets
+  ``tb_dsc_top.framer.ready_mode`` to ``READY_ALTERNATE``
+  (``test_worst_case_build.sv``; with that file left out, the same line of
+  ``test_wavelength_deadline.sv``). The default and small four-wavelength
+  builds, and the small build of the main and model branches alone, pass.
+  No small-build test runs under Verilator here until this is worked round.
 * The four-wavelength tests add 35 runs to ``make test`` and a long run,
   ``wavelength_random_moves_long``, which has not been run. Their time in CI
   has not been measured, and neither ``make coverage`` nor ``make vtest`` has
