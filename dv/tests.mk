@@ -270,44 +270,6 @@ $(eval $(call top_test,wavelength_commit_checks_small4,small4,wavelengths,1,vari
 $(eval $(call top_test,load_report,default,wavelengths,1,variant=3))
 $(eval $(call top_test,load_report_small4,small4,wavelengths,1,variant=3))
 
-# The packer here still places one timeline, so records stay on wavelength 0,
-# no blackout is applied and the load report reads 0.
-KNOWN_FAILING += \
-  wavelength_random \
-  wavelength_random_small4 \
-  wavelength_random_moves \
-  wavelength_random_moves_small4 \
-  wavelength_random_moves_long \
-  wavelength_wait \
-  wavelength_wait_small4 \
-  wavelength_deadline \
-  wavelength_build \
-  move_old_burst_at_fl \
-  move_tune_full_frame \
-  move_slot_across_blackout \
-  move_slot_across_blackout_small4 \
-  move_after_repeat \
-  move_after_resync \
-  move_back \
-  move_back_small4 \
-  move_delay_rise \
-  move_delay_rise_small4 \
-  move_frame_length \
-  move_frame_length_small4 \
-  move_reactivate \
-  move_reactivate_small4 \
-  move_deactivate \
-  move_collision \
-  move_wait \
-  move_slow_list \
-  wavelength_quiet \
-  wavelength_quiet_small4 \
-  wavelength_record_cap \
-  wavelength_commit_checks \
-  wavelength_commit_checks_small4 \
-  load_report \
-  load_report_small4
-
 # The model's own lists reach MAX_RECORDS, shared by the wavelengths, and miss
 # the efficiency target in those frames.
 KNOWN_FAILING += wavelength_efficiency
