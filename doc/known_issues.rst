@@ -21,6 +21,22 @@ Failing tests
   there, as the specification says, so both reads complete without PSLVERR.
   The test's register model must follow the new map.
 
+* The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
+  ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
+  ``wavelength_deadline``, ``wavelength_build``, ``wavelength_quiet``,
+  ``wavelength_record_cap``, ``wavelength_commit_checks``, ``load_report``,
+  every ``move_*`` case, and their ``_small4`` variants. The RTL merged here
+  has the register unit, statistics, splitter and DBA for four wavelengths,
+  but the packer still places one timeline. Its checker fires on the
+  splitter's wavelength order, every record carries ``WAVELENGTH`` 0, no
+  blackout is applied and the load report reads 0. With the testbench changed
+  by hand (not committed) to give the tests the model's lists instead of the
+  block's, the tests' own checks held in every move case, the quiet, record
+  cap, commit check and load report cases and the random runs;
+  ``wavelength_efficiency`` missed its target on the model's lists (below).
+  ``wavelength_wait`` and ``wavelength_deadline`` measure the block's own
+  service and timing and could not be checked that way.
+
 Surviving mutants
 =================
 
@@ -86,6 +102,17 @@ Not built or not run
   simulation only.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
+* Verilator 5.052 stops with an internal error (``EnumItemRef can't deref back
+  to an Enum``) on the small build of this branch, at the first test that sets
+  ``tb_dsc_top.framer.ready_mode`` to ``READY_ALTERNATE``
+  (``test_worst_case_build.sv``; with that file left out, the same line of
+  ``test_wavelength_deadline.sv``). The default and small four-wavelength
+  builds, and the small build of the main and model branches alone, pass.
+  No small-build test runs under Verilator here until this is worked round.
+* The four-wavelength tests add 35 runs to ``make test`` and a long run,
+  ``wavelength_random_moves_long``, which has not been run. Their time in CI
+  has not been measured, and neither ``make coverage`` nor ``make vtest`` has
+  been run over the whole suite with them.
 
 Missed budgets
 ==============
@@ -97,6 +124,15 @@ Missed budgets
   to its end beat for 512 slots, against a 530-cycle merge budget. The
   worst-case build measured at the top level is 6,769 cycles, well inside
   ``BUILD_BOUND``, and the record deadline is met.
+
+* The upstream efficiency target is missed on the four-wavelength build by
+  the specification itself. With 32 fronthaul entries split eight ways and
+  every other Alloc-ID backlogged, the ONUs spread over four wavelengths, the
+  reference model's lists reach ``MAX_RECORDS`` in three of the six measured
+  frames, because four timelines have four times the gaps and the 1,024
+  records are shared. The fill then stops in the last group of the rotation.
+  In ``wavelength_efficiency`` (seed 1, measured on the model's lists) the
+  worst frame grants 95.67% against 97%, and its worst wavelength 82.93%.
 
 Weaknesses
 ==========
@@ -175,6 +211,12 @@ Weaknesses
   model is told the strobe was on time, so every later list is one frame off.
   No test in the suite runs that stimulus; the test runs with the framer ready
   70% of the time.
+* ``move_after_repeat`` needs a deadline miss, which the specification cannot
+  force (see ``deadline_miss``). It runs an open strobe after a full bank over
+  every slot and fails if the block did not miss.
+* The move cases check the blackout and the tuning gap at the ONU with their
+  own arithmetic on the lists that were sent. The random runs with moves rely
+  on the reference model alone for the blackout.
 * ``record_deadline`` and ``record_deadline_full`` measure the first full
   frame after a strobe; with a large random deadline the strobe can come while
   the previous build still runs, and the measured time then includes that
