@@ -186,7 +186,7 @@ synth-%: FORCE
 	$(call synth_command,$(if $(filter $*,$(BUILDS)),$(TOP),$*),$(if $(filter $*,$(BUILDS)),-f rtl/build_$*.f,-f rtl/dsc.f),$(BUILD_DIR)/synth/$*,$(MACRO_MODELS))
 
 # PLACE AND ROUTE
-# The default build is about 330,000 cells, so the small four-wavelength
+# The default build is about 390,000 cells, so the small four-wavelength
 # build is laid out whole, and the units that the small builds shrink most
 # are laid out alone at their default parameters, those of the default build.
 # Both take the same config and constraints, and make synth still synthesizes
@@ -233,10 +233,8 @@ pnr-equiv-%: FORCE
 # GATE-LEVEL SIMULATION
 # The synthesized netlist of each laid-out build runs one top-level test from
 # unknown, with a checker that every control output is known after reset.
-# No test of the small4 build moves an ONU yet, so it runs the fronthaul path
-# test of the default build with its own parameters.
 GLS_TEST_small := fronthaul_path_small
-GLS_TEST_small4 := fronthaul_path
+GLS_TEST_small4 := wavelength_moves_small4
 GLS_TEST_default := fronthaul_path
 GLS_FILES := -f dv/models/models.f -f dv/tb/tb.f dv/gls/dsc_top_known_checker.sv
 
