@@ -58,16 +58,18 @@ One is reported as a known survivor:
 Not built or not run
 ====================
 
-* The default build, about 330,000 cells, is past what one layout here takes
+* The default build, about 390,000 cells, is past what one layout here takes
   in reasonable time, so it is synthesized and timed by ``make synth`` alone.
   ``make pnr`` lays out the small four-wavelength build whole and the
   predictor, ledger, splitter and packer alone at default parameters, from the
   same config and constraints. The other six units are laid out only inside
   the small four-wavelength build. A unit laid out alone is timed against the
   port delays of the constraints, not against its neighbours' real paths.
-* ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
-  synthesized netlist of the small build. The routed netlist is proved equal
-  to the RTL but not simulated.
+* ``make gls`` runs one top-level test (``wavelength_moves_small4``, 11
+  moves over 17 frames) on the synthesized netlist of the small
+  four-wavelength build. The routed netlists are proved equal to the RTL but
+  not simulated, and neither the small build nor the default build runs at
+  gate level.
 * The formal proofs of the ledger, the packer and the emitter are bounded and
   shallow (the note on formal proofs gives each depth). Ledger conservation
   reaches only 5 cycles, too few to see a list sent or an outcome, because the
@@ -125,6 +127,24 @@ Missed budgets
   worst-case build measured at the top level is 6,769 cycles, well inside
   ``BUILD_BOUND``, and the record deadline is met.
 
+* The ledger laid out alone at default parameters misses the slow corner by
+  22.3 ps (TNS -26.9 ps). Every net is routed with no DRC, and hold and the
+  fast corner are met. The failing paths run from the input port
+  ``cfg_fh_regrant_bound`` through the split subtraction against
+  ``backlog_reg`` and the ``under_bound`` select (24 loads) into
+  ``account[k].regrant_reg``. About 600 ps of each such path are hold
+  buffers, at the port and at the D pin, which ``build_start`` also reaches
+  from a port. The constraints' 5% minimum input delay counts from the ideal
+  clock edge, while the capturing registers sit about 290 ps down the clock
+  tree, so layout pads every short path from a port. In the whole block the
+  bound comes from the register unit's active copy on the same tree, and the
+  ledger's register-to-register paths keep +117.9 ps alone. A registered copy
+  of the bound inside the ledger would take the port off these paths. Four
+  layouts were made: before the last RTL merge with no repair margin (setup
+  +20.5 ps, fast-corner hold -1.2 ps at a register-file write pin), with a
+  20 ps hold margin (setup -13.1 ps), with 20 ps margins for setup and hold
+  (setup -31.2 ps), and after the merge with both margins (setup -22.3 ps).
+  The constraints were left as they are.
 * The upstream efficiency target is missed on the four-wavelength build by
   the specification itself. With 32 fronthaul entries split eight ways and
   every other Alloc-ID backlogged, the ONUs spread over four wavelengths, the
@@ -140,13 +160,38 @@ Weaknesses
 * ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
   port lists, declarations and the reset values of the flop tables.
 
-* Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
-  about 2 ps to spare, as it trades spare time for area. With ideal clocks the
-  same netlist shows -347 ps, on ripple adders that it chose to keep small
-  (the ledger's own-flush counts) and on the time base's 16x16 partial
-  products, whose multiplier inputs fan out to about 40 loads. Every unit
-  keeps at least 188 ps with the speed goal, and the routed small build meets
-  the clock at both corners.
+* ``make synth`` of the four-wavelength default build meets 1,876 ps by the
+  layout estimate with 3 ps to spare, as synthesis trades spare time for
+  area. A build for speed would keep about 531 ps by the tool's own guess.
+  The four latest register paths by the estimate, each within 11 ps of the
+  clock, are adders that it chose to keep small: the packer's spill sum
+  (``pinned.head_index_reg`` to ``pinned.spill.head_over_sum_reg``), the time
+  base's time-of-day low half (``u_frame.tod_reg`` to ``tod_low_reg``) and
+  the regrant subtraction (``active_fh_regrant_bound_reg`` of the register
+  unit to the ledger's ``account[k].backlog_reg``). With ideal clocks the
+  same netlist shows -365.6 ps. The worst path is in the statistics'
+  used-word bank, where ``p2_match_previous_reg`` selects the forwarded low
+  half of every lane through 117 loads ahead of the 32-bit add into
+  ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
+  -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
+* These nets of the synthesized default build have the most loads, counted
+  through the buffer trees of synthesis. Layout builds the trees again.
+
+  ====================================================  ==========  ===============
+  RTL signal                                            unit        loads
+  ====================================================  ==========  ===============
+  ``switch_apply_reg``, gated with the reset            registers   6,252 and 6,250
+  decode of ``apb_state_reg`` and ``commit_frame_reg``  registers   2,047
+  ``build_start_reg``, gated with the reset             time base   771 and 681
+  ``running_reg``                                       time base   612
+  decode of ``older_reg`` in ``u_builds``               ledger      666 to 864 (6)
+  ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger      528 and 317
+  ``u_builds.pick_exposure_reg[2]``                     ledger      402
+  ``fill.number_value_reg[0]`` to ``[6]``               packer      514 to 516 each
+  ``pinned.placed_reg``, gated with the reset           packer      517
+  ``build_done_reg``, gated with the reset              packer      432
+  ``u_adv.parse_valid_reg``                             ingest      324
+  ====================================================  ==========  ===============
 * The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
   clocks (259 ps before the report handshake) and 968 ps by the layout
   estimate (942 ps before). Its worst path is the exposure's tag match,
