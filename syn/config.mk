@@ -49,11 +49,11 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
-# Setup and hold are repaired to 20 ps over zero, because detailed routing
-# comes after the last repair and its wires cost the ledger 1 ps of hold at
-# the fast corner, and then 13 ps of setup at the slow one where hold buffers
-# had taken the setup slack.
-export SETUP_SLACK_MARGIN = 20
+# Detailed routing comes after the last repair, and its wires cost the ledger
+# up to 1 ps of hold at the fast corner and about 50 ps of setup at the slow
+# one, on paths where hold buffers had taken the setup slack. Repair keeps
+# 60 ps of setup and 20 ps of hold in hand for them.
+export SETUP_SLACK_MARGIN = 60
 export HOLD_SLACK_MARGIN = 20
 
 # ROUTING
