@@ -28,13 +28,18 @@ The top-level testbench (``tb_dsc_top``) holds these models around ``dsc_top``:
      - the distributed unit's advance reports, with random gaps
    * - ``dsc_onu_model``
      - ONU queues: fronthaul data at its announced word, best-effort backlog,
-       burst dropouts, the fronthaul wait measurement
+       burst dropouts, the fronthaul wait measurement. Each ONU sends on one
+       wavelength at a time and checks its own tuning gap
    * - ``dsc_burst_receiver``
-     - one outcome per granted record and the ONUs' status reports, released
-       a random number of strobes after the list, in random order
+     - one receiver per wavelength, each giving one outcome per granted
+       record of its map and the ONUs' status reports. The receivers' messages
+       are merged into the one status stream, released a random number of
+       strobes after the list, in random order
    * - ``dsc_framer``
      - strobes with frame number and deadline, record sink with random,
-       alternating or stalled ready
+       alternating or stalled ready. Each list is split into one map per
+       wavelength, and the framer checks every map's start-word order and
+       the order of the groups
    * - ``dsc_tod_source``
      - time of day near the exact start of each frame
    * - ``dsc_scoreboard``
@@ -49,6 +54,15 @@ runs on fixed seeds and passes only when its last line is ``TEST PASSED``. Strob
 specification's build and hold bounds put the build before its deadline,
 unless a test asks for a miss or an open strobe, whose outcome the scoreboard
 reads from the list's ``MISS`` flag.
+
+A strobe is also open when a list was still owed at the strobe before it.
+The build of its frame may then have started with one list streaming and
+another ended build waiting, and such a build is discarded. The emitter then
+waits for the deadline, so the list is a missed one, or the next strobe comes
+first and the strobe gets no list. The scoreboard holds every message and
+access after an open strobe until its list begins, or until the next strobe
+shows that it gets none, then tells the model which way the block went and
+hands it the held events in port order.
 
 Wavelength helpers
 ------------------
@@ -88,6 +102,37 @@ that switches that commit in.
 The tuning table is written only where it changes, so a test that moves no ONU
 never accesses it.
 
+Wavelengths in the reference model
+----------------------------------
+
+The model follows the specification's wavelength rules at the transaction
+level:
+
+* The ONU table's ``WAVELENGTH``, the tuning table and the quiet windows'
+  ``WAVELENGTH`` are part of the shadow and active copies. The commit checks
+  add the wavelength range to ``ONU`` and ``QUIET``, the per-wavelength order
+  of the windows, and ``TUNING`` against the active copy.
+* An ONU moves at the build whose commit switch changes its ``WAVELENGTH``.
+  The model keeps the end distance D of every ONU for the list chosen for the
+  last strobe: from the build's own records and blackouts, 0 for a repeat,
+  and for an empty record or a strobe without a list from the blackouts of
+  the latest started build when it built that frame. The build takes B from
+  it.
+* Placement runs one stack per wavelength in (wavelength, start word) order.
+  The blackout test follows the zero-word skip and sends the item's bytes to
+  the spill with ``BLACKOUT_DROP``.
+* The DBA keeps the capacity, the ONU of the last grant and the class weight
+  sums per wavelength and takes r per class and wavelength. Entries of a
+  moving ONU take part in no walk.
+* The fill runs group by group from ``g0 = FRAME mod WAVELENGTHS`` with one
+  record count, so a cap stops the fill in one group and the later groups.
+  The records are listed in the same group order.
+* The load report is latched at the end of every build, discarded ones
+  included.
+
+With one wavelength, or every ONU and window on wavelength 0, these rules give
+the records of the one-wavelength scheduler.
+
 Invariants checked on every frame
 =================================
 
@@ -95,13 +140,21 @@ The scoreboard checks these on every list, in every top-level test:
 
 * The list equals the model's list record for record, all 128 bits, and has no
   more than ``MAX_RECORDS`` records.
-* No two bursts overlap, overhead included. The overhead of a ``FIRST`` record
-  occupies the words just before its start, every span lies inside the frame,
-  and a record without ``FIRST`` continues a burst of its own ONU that ends
-  exactly at its start.
+* No two bursts of one wavelength overlap, overhead included. The overhead of
+  a ``FIRST`` record occupies the words just before its start, every span lies
+  inside the frame, and a record without ``FIRST`` continues a burst of its
+  own ONU that ends exactly at its start. Every record other than a quiet
+  window is on its ONU's wavelength.
 * Every pinned record starts on ``PHASE + j * SPACING`` of the configuration
   that built the frame, belongs to an enabled entry whose ONU is active, and
   carries that entry's Alloc-ID, ONU and profile.
+* Every move keeps the ONU's tuning gap, counted at the ONU. A burst at OLT
+  word s leaves the ONU at s - EQD, with the delay of its own frame. An ONU
+  that moves at frame Y is busy until the end of its latest burst or tuning,
+  tunes for its ``TUNE_WORDS`` of frame Y from then, and its first burst on
+  the new wavelength, overhead included, must not leave it earlier. Frames
+  are joined by their ``FL`` for up to eight frames without a list between
+  them, and the count starts over after a longer gap or a resync.
 * A record beat is never changed or withdrawn before it moves, and TLAST comes
   only on a record's second beat.
 * The first beat comes within the specification's bound after a strobe whose
@@ -204,6 +257,15 @@ A test named ``NAME_small`` runs the same test file on the small build;
    * - ``fronthaul_wait``, ``upstream_efficiency``
      - default, small
      - the requirements' targets, below
+   * - ``upstream_efficiency_small_half``
+     - small
+     - the efficiency run with the framer ready half the time, where lists
+       stream long enough for builds to be discarded and strobes to get no
+       list
+   * - ``wavelength_moves``
+     - default, small four-wavelength
+     - ONUs spread over the wavelengths, random moves with tuning times, a
+       move back in the next frame, the load report
    * - ``record_deadline``, ``record_deadline_full``
      - default
      - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready

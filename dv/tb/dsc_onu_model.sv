@@ -43,6 +43,10 @@ module dsc_onu_model #(
   bit          have_origin;
   int unsigned tuning_gaps;
   int unsigned errors;
+  int          frame_eqd[ONUS];     // delays and tuning times of the current frame
+  int          frame_tune[ONUS];
+  int          frame_overhead[4];
+  bit          frame_known;
 
   initial begin
     errors = 0;
@@ -90,6 +94,7 @@ module dsc_onu_model #(
     end
     origin_frame = frame;
     have_origin = 1;
+    frame_known = tb_dsc_top.scoreboard.frame_facts(frame, frame_eqd, frame_tune, frame_overhead);
   endfunction
 
   // The ONU sends one burst on the record's wavelength. It needs its
@@ -99,10 +104,10 @@ module dsc_onu_model #(
     int onu, eqd, tune, overhead, wavelength;
     longint first_word, end_word;
     onu = rec_onu(record);
-    if (onu >= ONUS || !have_origin) return;
-    if (!tb_dsc_top.scoreboard.onu_facts(rec_frame(record), onu, rec_profile(record), eqd, tune,
-                                         overhead))
-      return;
+    if (onu >= ONUS || !have_origin || !frame_known) return;
+    eqd = frame_eqd[onu];
+    tune = frame_tune[onu];
+    overhead = frame_overhead[rec_profile(record)];
     wavelength = rec_wavelength(record);
     first_word = frame_origin + rec_start(record) - (rec_flags(record)[FLAG_FIRST] ? overhead : 0) -
         eqd;

@@ -283,14 +283,16 @@ module dsc_scoreboard #(
     return ok;
   endfunction
 
-  function automatic bit onu_facts(bit [31:0] frame, int onu, int profile, output int eqd,
-                                   output int tune, output int oh);
+  function automatic bit frame_facts(bit [31:0] frame, output int eqd[ONUS],
+                                     output int tune[ONUS], output int oh[4]);
     config_t c;
     bit ok;
     config_for_frame(frame, c, ok);
-    eqd = int'(word_of(c, TABLE_ONU + 16'(4 * onu)) & 32'hFFFF);
-    tune = int'(word_of(c, TABLE_TUNING + 16'(4 * onu)) & 32'hFFFF);
-    oh = overhead(c, profile);
+    for (int o = 0; o < ONUS; o++) begin
+      eqd[o] = int'(word_of(c, TABLE_ONU + 16'(4 * o)) & 32'hFFFF);
+      tune[o] = int'(word_of(c, TABLE_TUNING + 16'(4 * o)) & 32'hFFFF);
+    end
+    for (int p = 0; p < 4; p++) oh[p] = overhead(c, p);
     return ok;
   endfunction
 
@@ -609,7 +611,10 @@ module dsc_scoreboard #(
     config_t c, previous;
     bit ok, previous_ok;
     bit [31:0] frame;
-    int distance, length, onu, eqd, tune, oh;
+    int distance, length, onu, tune;
+    int eqd[ONUS];
+    int tunes[ONUS];
+    int oh[4];
     longint first_word, end_word;
     if (list.size() == 0) return;
     frame = rec_frame(list[0]);
@@ -648,14 +653,15 @@ module dsc_scoreboard #(
       end
 
     // Bursts
+    void'(frame_facts(frame, eqd, tunes, oh));
     foreach (list[r]) begin
       bit [7:0] flags;
       flags = rec_flags(list[r]);
       onu = rec_onu(list[r]);
       if (flags[FLAG_QUIET] || flags[FLAG_EMPTY] || onu >= ONUS) continue;
-      void'(onu_facts(frame, onu, rec_profile(list[r]), eqd, tune, oh));
-      first_word = tuning_origin + rec_start(list[r]) - (flags[FLAG_FIRST] ? oh : 0) - eqd;
-      end_word = tuning_origin + rec_start(list[r]) + rec_size(list[r]) - eqd;
+      first_word = tuning_origin + rec_start(list[r]) - (flags[FLAG_FIRST] ? oh[rec_profile(list[r])] : 0) -
+          eqd[onu];
+      end_word = tuning_origin + rec_start(list[r]) + rec_size(list[r]) - eqd[onu];
       if (tuning_due[onu]) begin
         tuning_checks++;
         tuning_due[onu] = 0;

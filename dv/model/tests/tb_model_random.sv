@@ -1,6 +1,7 @@
 module tb_model_random #(
     parameter int FRAMES = 200,
-    parameter int REPORTS_PER_FRAME = 600
+    parameter int REPORTS_PER_FRAME = 600,
+    parameter int WAVELENGTHS = 1
 );
   import dsc_model_pkg::*;
 
@@ -27,6 +28,8 @@ module tb_model_random #(
   int onu_of[FH_ALLOCS];
   int eqd[ONUS];
   int overhead[4];
+  int wavelength[ONUS];
+  int moves;
 
   function automatic void write(bit [15:0] addr, bit [31:0] data);
     if (model.apb_write(addr, data, 4'hF)) begin
@@ -72,14 +75,15 @@ module tb_model_random #(
     end
     for (int o = 0; o < ONUS; o++) begin
       eqd[o] = pick(0, FL / 8);
-      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | eqd[o]);
+      wavelength[o] = o % WAVELENGTHS;
+      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | (wavelength[o] << 16));
     end
     for (int i = 0; i < FH_ALLOCS; i++) begin
       onu_of[i] = (i * 3) % ONUS;
       configure_fronthaul(i);
     end
     write(16'h0A40, (32'd200 << 16) | 32'd20000);
-    write(16'h0A44, 32'h8000_0000 | 32'd77);
+    write(16'h0A44, 32'h8000_0000 | (32'(WAVELENGTHS - 1) << 16) | 32'd77);
     for (int a = FH_ALLOCS; a < ALLOCS; a++) begin
       write(16'h2000 + 16'(16 * a),
             32'h8000_0000 | (32'(a % 4) << 26) | (32'(a % 4) << 24) | (32'(a % ONUS) << 16) | a);
@@ -172,8 +176,15 @@ module tb_model_random #(
     fill_seen = 0;
     repeats_seen = 0;
 
-    model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, 1024, 1024, 4);
+    moves = 0;
+    model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, 1024, 1024, 4, WAVELENGTHS);
     configure();
+    write(16'h0018, 32'd0);
+
+    // The delays follow in a second commit, because the tuning check of the
+    // first one compares with the reset copy, whose FL is 0
+    for (int o = 0; o < ONUS; o++)
+      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | (wavelength[o] << 16) | eqd[o]);
     write(16'h0018, 32'd0);
     if (model.counter(COMMIT_REFUSED) != 0) begin
       errors++;
@@ -184,25 +195,40 @@ module tb_model_random #(
     frame = (pick(0, 1) == 0) ? 32'hFFFF_FF80 : 32'd100;
     for (int f = 0; f < FRAMES; f++) begin
       timing = (pick(0, 49) == 0) ? BUILD_MISSED : BUILD_ON_TIME;
+      if (pick(0, 99) == 0) timing = BUILD_DROPPED;
       if (pick(0, 199) == 0) frame = frame + 32'(pick(2, 5));
       model.strobe(frame, 16'd0, 64'h1000 + longint'(frame) * FL * DEN / NUM, timing);
-      check_frame(frame);
+      if (timing != BUILD_DROPPED) check_frame(frame);
 
       if (history.size() >= 3) send_feedback(history[0]);
       send_reports(frame);
 
-      // Spacing and equalization commits in flight
+      // Spacing, equalization and wavelength commits in flight. Delays stay
+      // within FL / 8 and tuning times within FL / 2, so every move passes
+      // the tuning check.
       if (f % 37 == 36) begin
+        int onu;
         configure_fronthaul(pick(0, FH_ALLOCS - 1));
-        write(16'h0800 + 16'(4 * pick(0, ONUS - 1)), 32'h8000_0000 | pick(0, FL / 8));
+        onu = pick(0, ONUS - 1);
+        eqd[onu] = pick(0, FL / 8);
+        write(16'h0800 + 16'(4 * onu), 32'h8000_0000 | (wavelength[onu] << 16) | eqd[onu]);
+        if (WAVELENGTHS > 1)
+          for (int m = 0; m < 8; m++) begin
+            onu = pick(0, ONUS - 1);
+            wavelength[onu] = (wavelength[onu] + pick(1, WAVELENGTHS - 1)) % WAVELENGTHS;
+            write(16'h0800 + 16'(4 * onu), 32'h8000_0000 | (wavelength[onu] << 16) | eqd[onu]);
+            write(16'h1000 + 16'(4 * onu), pick(0, FL / 2));
+            moves++;
+          end
         write(16'h0018, frame + 32'(pick(2, 4)));
       end
       if (pick(0, 299) == 0) model.build_never_started();
       frame = frame + 32'd1;
     end
 
-    $display("%0d lists, %0d records (%0d pinned, %0d fill, %0d repeated), %0d errors", lists,
-             records_seen, pinned_seen, fill_seen, repeats_seen, errors);
+    $display("%0d lists, %0d records (%0d pinned, %0d fill, %0d repeated), %0d moves, %0d model moves, %0d blackout drops, %0d errors",
+             lists, records_seen, pinned_seen, fill_seen, repeats_seen, moves, model.moves,
+             model.blackout_drops, errors);
     for (int k = 0; k < COUNTERS; k++) $write("%0d ", model.counter(k));
     $display("");
     if (errors == 0 && pinned_seen > 0 && fill_seen > 0) $display("TEST PASSED");

@@ -9,3 +9,10 @@ UNIT_TESTS += model_random
 model_random_TOP := tb_model_random
 model_random_FILES := dv/model/model.f dv/model/tests/tb_model_random.sv
 model_random_SEEDS := 1 2
+
+UNIT_TESTS += model_random_wavelengths
+
+model_random_wavelengths_TOP := tb_model_random
+model_random_wavelengths_FILES := dv/model/model.f dv/model/tests/tb_model_random.sv
+model_random_wavelengths_SEEDS := 1 2
+model_random_wavelengths_PARAMS := WAVELENGTHS=4
