@@ -15,11 +15,10 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
-* ``input_errors`` (default build, seed 1). The test and its scoreboard still
-  expect the release 1.0 register map, in which 0x0038 and 0x1000 are not
-  mapped. The register unit now maps ``PARAM3`` and the ONU tuning table
-  there, as the specification says, so both reads complete without PSLVERR.
-  The test's register model must follow the new map.
+* ``wavelength_moves`` and ``wavelength_moves_small4`` (in ``KNOWN_FAILING``).
+  The block does not yet schedule more than one wavelength. Every record
+  carries wavelength 0 and the list is not grouped, so the first list with an
+  ONU on another wavelength differs from the model's.
 
 Surviving mutants
 =================
