@@ -37,7 +37,8 @@ module dsc_onu_model #(
   // the first frame of the run of consecutive lists.
   int          onu_wavelength[ONUS];
   longint      last_end[ONUS];      // end of the ONU's latest burst
-  bit          known[ONUS];         // and it has one
+  bit [31:0]   last_frame[ONUS];    // and its frame
+  bit          known[ONUS];
   longint      frame_origin;
   bit [31:0]   origin_frame;
   bit          have_origin;
@@ -99,7 +100,8 @@ module dsc_onu_model #(
 
   // The ONU sends one burst on the record's wavelength. It needs its
   // TUNE_WORDS after its last burst on another wavelength, overhead included,
-  // and a burst at OLT word s leaves it at s - EQD.
+  // and a burst at OLT word s leaves it at s - EQD. Only a last burst in the
+  // frame before is counted, as a delay change can move older ones closer.
   function automatic void transmit(tb_record_t record);
     int onu, eqd, tune, overhead, wavelength;
     longint first_word, end_word;
@@ -112,7 +114,8 @@ module dsc_onu_model #(
     first_word = frame_origin + rec_start(record) - (rec_flags(record)[FLAG_FIRST] ? overhead : 0) -
         eqd;
     end_word = frame_origin + rec_start(record) + rec_size(record) - eqd;
-    if (known[onu] && onu_wavelength[onu] != wavelength) begin
+    if (known[onu] && onu_wavelength[onu] != wavelength &&
+        frame_diff(rec_frame(record), last_frame[onu]) == 1) begin
       tuning_gaps++;
       if (first_word - last_end[onu] < tune) begin
         errors++;
@@ -121,8 +124,15 @@ module dsc_onu_model #(
                record_text(record));
       end
     end
-    onu_wavelength[onu] = wavelength;
+    if (known[onu] && onu_wavelength[onu] != wavelength && rec_frame(record) == last_frame[onu])
+    begin
+      errors++;
+      $error("ONU %0d sends on wavelengths %0d and %0d in one frame: %s", onu, onu_wavelength[onu],
+             wavelength, record_text(record));
+    end
     if (!known[onu] || end_word > last_end[onu]) last_end[onu] = end_word;
+    onu_wavelength[onu] = wavelength;
+    last_frame[onu] = rec_frame(record);
     known[onu] = 1;
   endfunction
 

@@ -139,16 +139,25 @@ module dsc_scoreboard #(
   int unsigned dropped_lists;
 
   // Tuning gaps, in ONU time from the start of the first frame of the run of
-  // consecutive lists
-  longint      busy_until[ONUS];    // end of the ONU's latest burst or tuning
-  bit          busy_known[ONUS];
-  bit          tuning_due[ONUS];    // moved, first burst on the new wavelength not yet seen
-  longint      tuned_at[ONUS];      // ONU time at which that move's tuning ends
-  bit [31:0]   tuning_frame;
-  bit          have_tuning_frame;
-  longint      tuning_origin;
-  int unsigned tuning_checks;
-  int unsigned moves_seen;
+  // consecutive lists. The lists sent are checked, and so are the model's
+  // own, as an independent check of its blackouts.
+  typedef struct {
+    longint      busy_until[ONUS];  // end of the ONU's latest burst or tuning
+    bit [31:0]   busy_frame[ONUS];  // and the frame it belongs to
+    bit          busy_known[ONUS];
+    bit          tuning_due[ONUS];  // moved, first burst on the new wavelength not yet seen
+    longint      tuned_at[ONUS];    // ONU time at which that move's tuning ends
+    bit [31:0]   tuning_frame;
+    bit          have_tuning_frame;
+    longint      tuning_origin;
+    int unsigned tuning_checks;
+    int unsigned moves;
+  } tuning_state_t;
+
+  tuning_state_t sent_tuning;
+  tuning_state_t model_tuning;
+  int unsigned   tuning_checks;
+  int unsigned   moves_seen;
 
   // Results
   int unsigned errors;
@@ -221,10 +230,17 @@ module dsc_scoreboard #(
     undecided = 0;
     held_events.delete();
     list_owed_at_strobe = 0;
-    have_tuning_frame = 0;
-    foreach (busy_known[o]) begin
-      busy_known[o] = 0;
-      tuning_due[o] = 0;
+    clear_tuning(sent_tuning);
+    clear_tuning(model_tuning);
+  endfunction
+
+  function automatic void clear_tuning(ref tuning_state_t state);
+    state.have_tuning_frame = 0;
+    state.tuning_checks = 0;
+    state.moves = 0;
+    foreach (state.busy_known[o]) begin
+      state.busy_known[o] = 0;
+      state.tuning_due[o] = 0;
     end
   endfunction
 
@@ -486,7 +502,10 @@ module dsc_scoreboard #(
     lists_checked++;
     compare_list(entry.records, rec_list, entry.frame);
     check_invariants(rec_list);
-    check_tuning(rec_list);
+    check_tuning(sent_tuning, rec_list, "list sent");
+    check_tuning(model_tuning, entry.records, "model's list");
+    moves_seen = sent_tuning.moves;
+    tuning_checks = sent_tuning.tuning_checks;
     list_latency_last = cycle - entry.strobe_cycle;
     list_latency_records = rec_list.size();
     if (list_latency_last > list_latency_max) list_latency_max = list_latency_last;
@@ -604,74 +623,91 @@ module dsc_scoreboard #(
   endfunction
 
   // Every move keeps the ONU's tuning gap. An ONU that moves at frame Y
-  // starts tuning when its latest burst or tuning ends and is ready TUNE_WORDS
-  // later; its first burst on the new wavelength, overhead included, must not
-  // leave the ONU before then. A burst at OLT word s leaves the ONU at s - EQD.
-  function automatic void check_tuning(tb_record_t list[$]);
+  // starts tuning when its latest burst or tuning in frame Y - 1 ends, or at
+  // the start of Y - 1 without one, and is ready TUNE_WORDS later. Its first
+  // burst on the new wavelength, overhead included, must not leave the ONU
+  // before then. A burst at OLT word s leaves the ONU at s - EQD. Bursts of
+  // earlier frames are not counted, because a delay change without a move
+  // can bring them closer than the specification's blackout does.
+  function automatic void check_tuning(ref tuning_state_t st, input tb_record_t list[$],
+                                      input string who);
     config_t c, previous;
     bit ok, previous_ok;
     bit [31:0] frame;
     int distance, length, onu, tune;
     int eqd[ONUS];
     int tunes[ONUS];
+    int previous_eqd[ONUS];
+    int previous_tunes[ONUS];
     int oh[4];
-    longint first_word, end_word;
+    longint first_word, end_word, previous_origin, last_busy;
     if (list.size() == 0) return;
     frame = rec_frame(list[0]);
     config_for_frame(frame, c, ok);
     if (!ok) return;
 
     // Origin of this frame in ONU time
-    distance = have_tuning_frame ? frame_diff(frame, tuning_frame) : 0;
-    if (have_tuning_frame && distance == 0) return;
-    if (have_tuning_frame && distance > 0 && distance <= 8) begin
+    distance = st.have_tuning_frame ? frame_diff(frame, st.tuning_frame) : 0;
+    if (st.have_tuning_frame && distance == 0) return;
+    previous_origin = st.tuning_origin;
+    if (st.have_tuning_frame && distance > 0 && distance <= 8) begin
       for (int k = 0; k < distance; k++) begin
-        void'(frame_length(tuning_frame + 32'(k), length));
-        tuning_origin += length;
+        void'(frame_length(st.tuning_frame + 32'(k), length));
+        previous_origin = st.tuning_origin;
+        st.tuning_origin += length;
       end
     end else begin
-      tuning_origin = 0;
-      foreach (busy_known[o]) begin
-        busy_known[o] = 0;
-        tuning_due[o] = 0;
+      st.tuning_origin = 0;
+      foreach (st.busy_known[o]) begin
+        st.busy_known[o] = 0;
+        st.tuning_due[o] = 0;
       end
     end
-    tuning_frame = frame;
-    have_tuning_frame = 1;
-
-    // Moves at this frame
+    // Moves at this frame. A move's tuning is checked against the ONU's bursts
+    // in that frame only, since a later delay change can move them.
+    foreach (st.tuning_due[o]) st.tuning_due[o] = 0;
+    void'(frame_facts(frame, eqd, tunes, oh));
     config_for_frame(frame - 1, previous, previous_ok);
-    if (previous_ok && distance == 1)
+    if (previous_ok && st.have_tuning_frame && distance == 1) begin
+      void'(frame_facts(frame - 1, previous_eqd, previous_tunes, oh));
       for (int o = 0; o < ONUS; o++) begin
         if (onu_wavelength(c, o) == onu_wavelength(previous, o)) continue;
-        moves_seen++;
-        if (!busy_known[o]) continue;
-        tune = int'(word_of(c, TABLE_TUNING + 16'(4 * o)) & 32'hFFFF);
-        tuned_at[o] = busy_until[o] + tune;
-        busy_until[o] = tuned_at[o];
-        tuning_due[o] = 1;
+        st.moves++;
+        last_busy = previous_origin - previous_eqd[o];
+        if (st.busy_known[o] && st.busy_frame[o] == frame - 1 && st.busy_until[o] > last_busy)
+          last_busy = st.busy_until[o];
+        st.tuned_at[o] = last_busy + tunes[o];
+        st.busy_until[o] = st.tuned_at[o];
+        st.busy_frame[o] = frame;
+        st.busy_known[o] = 1;
+        st.tuning_due[o] = 1;
       end
+    end
 
     // Bursts
+    st.tuning_frame = frame;
+    st.have_tuning_frame = 1;
     void'(frame_facts(frame, eqd, tunes, oh));
     foreach (list[r]) begin
       bit [7:0] flags;
       flags = rec_flags(list[r]);
       onu = rec_onu(list[r]);
       if (flags[FLAG_QUIET] || flags[FLAG_EMPTY] || onu >= ONUS) continue;
-      first_word = tuning_origin + rec_start(list[r]) - (flags[FLAG_FIRST] ? oh[rec_profile(list[r])] : 0) -
+      first_word = st.tuning_origin + rec_start(list[r]) - (flags[FLAG_FIRST] ? oh[rec_profile(list[r])] : 0) -
           eqd[onu];
-      end_word = tuning_origin + rec_start(list[r]) + rec_size(list[r]) - eqd[onu];
-      if (tuning_due[onu]) begin
-        tuning_checks++;
-        tuning_due[onu] = 0;
-        if (first_word < tuned_at[onu])
-          fail($sformatf("ONU %0d leaves for wavelength %0d %0d words before its tuning ends: %s",
-                         onu, rec_wavelength(list[r]), tuned_at[onu] - first_word,
+      end_word = st.tuning_origin + rec_start(list[r]) + rec_size(list[r]) - eqd[onu];
+      if (st.tuning_due[onu]) begin
+        st.tuning_checks++;
+        st.tuning_due[onu] = 0;
+        if (first_word < st.tuned_at[onu])
+          fail($sformatf("%s: ONU %0d leaves for wavelength %0d %0d words before its tuning ends: %s",
+                         who, onu, rec_wavelength(list[r]), st.tuned_at[onu] - first_word,
                          record_text(list[r])));
       end
-      if (!busy_known[onu] || end_word > busy_until[onu]) busy_until[onu] = end_word;
-      busy_known[onu] = 1;
+      if (!st.busy_known[onu] || st.busy_frame[onu] != frame || end_word > st.busy_until[onu])
+        st.busy_until[onu] = end_word;
+      st.busy_frame[onu] = frame;
+      st.busy_known[onu] = 1;
     end
   endfunction
 
@@ -820,7 +856,8 @@ module dsc_scoreboard #(
     end
     $display("scoreboard: %0d open strobes, %0d of them missed and %0d without a list",
              open_strobes, open_misses, dropped_lists);
-    $display("scoreboard: %0d moves seen, %0d tuning gaps checked", moves_seen, tuning_checks);
+    $display("scoreboard: %0d moves seen, %0d tuning gaps checked, %0d in the model's lists",
+             moves_seen, tuning_checks, model_tuning.tuning_checks);
     $display("scoreboard: %0d lists (%0d records) matched, %0d lists checked for overlap, %0d pinned records on their words, %0d APB accesses, %0d advance and %0d status messages, %0d strobes to the model, %0d errors",
              lists_checked, records_checked, invariant_lists, pinned_checked, apb_checked,
              adv_messages, sts_messages, model_strobes, errors);
