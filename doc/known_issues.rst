@@ -81,6 +81,21 @@ Missed budgets
 Weaknesses
 ==========
 
+* A strobe that follows a strobe at which a list was still owed is open: its
+  build may have been discarded for want of a buffer, which the ports do not
+  show. The scoreboard then takes an on-time list, a missed one or no list at
+  all from the block, and the first-beat bound is not checked for it. Tests
+  that stream long lists (ready half the time) have many such strobes.
+* The tuning invariant counts a move's gap from the ONU's bursts and tuning
+  in the frame before the move only, which is what the specification's
+  blackout guarantees. A move after a gap of more than eight frames without a
+  list, or after a resync, is not checked. The ONU model checks a wavelength
+  change only against a burst in the frame before.
+* The model latches the load report when it runs a build, which is at the
+  build's start, while the block latches it at the build's end. The
+  testbench reads the load report only after the builds have settled, and a
+  test that reads it during a build will see a mismatch.
+
 * The ``TUNING`` commit check compares the shadow copy with the active copy
   also while the block is not running, and the active ``FL`` and ``EQD`` are 0
   after reset. The first commit after reset is therefore refused for any ONU

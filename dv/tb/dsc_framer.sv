@@ -1,8 +1,7 @@
 `timescale 1ns / 1ps
 
-module dsc_framer #(
-    parameter int WAVELENGTHS = 4
-) (
+module dsc_framer (
+    input  int          wavelengths,  // a port, so that Verilator lets tests name ready_mode values
     input  logic        clk,
     input  logic        rst_n,
     output logic        frame_start,
@@ -35,7 +34,7 @@ module dsc_framer #(
   bit          toggle;
 
   // Bandwidth maps of the latest list, one per wavelength
-  tb_record_t  maps[WAVELENGTHS][$];
+  tb_record_t  maps[4][$];
   bit [31:0]   map_frame;
   tb_record_t  list[$];
   bit [63:0]   beat0;
@@ -112,14 +111,14 @@ module dsc_framer #(
     foreach (list[r]) begin
       w = rec_wavelength(list[r]);
       flags = rec_flags(list[r]);
-      if (w >= WAVELENGTHS) begin
+      if (w >= wavelengths) begin
         map_error($sformatf("record %0d on wavelength %0d: %s", r, w, record_text(list[r])));
         continue;
       end
       if (w != group) begin
         if (group < 0)
-          first_group = flags[FLAG_REPEAT] ? w : int'(map_frame % 32'(WAVELENGTHS));
-        offset = (w - first_group + WAVELENGTHS) % WAVELENGTHS;
+          first_group = flags[FLAG_REPEAT] ? w : int'(map_frame % 32'(wavelengths));
+        offset = (w - first_group + wavelengths) % wavelengths;
         if (offset <= last_offset)
           map_error($sformatf("frame %0d: group of wavelength %0d out of the order from %0d",
                               map_frame, w, first_group));

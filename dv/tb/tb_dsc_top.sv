@@ -154,9 +154,8 @@ module tb_dsc_top #(
       .tlast      (sts_tlast)
   );
 
-  dsc_framer #(
-      .WAVELENGTHS(WAVELENGTHS)
-  ) framer (
+  dsc_framer framer (
+      .wavelengths    (WAVELENGTHS),
       .clk            (clk),
       .rst_n          (rst_n),
       .frame_start    (frame_start),
