@@ -64,6 +64,19 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The DBA's grouped list, its skipping of moving ONUs and its per-wavelength
+  load report are checked against the model of the DBA unit testbench only.
+  No top-level test has yet put ONUs on more than one wavelength through the
+  DBA, so the build time with stored groups, whose fill no longer overlaps
+  the walks, has not been measured at the top level.
+* The formal harnesses of the ledger and the emitter do not drive
+  ``sent_ready`` yet, and those proofs have not been run since the report
+  handshake was added.
+* Since the report handshake was added, only the ledger and the emitter
+  have been synthesized, each alone with the speed goal; the whole block has
+  not. The ledger queue's storage write now depends on the head's pop when
+  the storage is full, but no queue path is among the ledger's 50 worst
+  endpoints.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -96,13 +109,6 @@ Weaknesses
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
 
-* The ``TUNING`` commit check compares the shadow copy with the active copy
-  also while the block is not running, and the active ``FL`` and ``EQD`` are 0
-  after reset. The first commit after reset is therefore refused for any ONU
-  placed on a wavelength other than 0 with a nonzero ``TUNE_WORDS`` or
-  ``EQD``, although a switch made while not running moves no ONU. This follows
-  the specification's table. Software can commit the wavelengths with
-  ``TUNE_WORDS`` and ``EQD`` of 0 first, then the delays.
 * ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
   port lists, declarations and the reset values of the flop tables.
 
@@ -113,12 +119,28 @@ Weaknesses
   products, whose multiplier inputs fan out to about 40 loads. Every unit
   keeps at least 188 ps with the speed goal, and the routed small build meets
   the clock at both corners.
+* The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
+  clocks (259 ps before the report handshake) and 968 ps by the layout
+  estimate (942 ps before). Its worst path is the exposure's tag match,
+  which the handshake did not change, where one inverter drives 23 loads
+  with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the
   DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
   which leaves high slew before layout. Layout buffers them; registering the
   addresses would cost a cycle of latency.
+* The DBA sizes its list regions from the entry counts of the preparation
+  walk. They hold only while the Alloc-ID table and the ONU table stay as that
+  walk read them until the list ends, which the commit switch guarantees. The
+  checker asserts that no region write passes its region.
+* ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
+  so the path into the statistics' latch holds one add.
+* The DBA synthesized alone meets the clock by the layout estimate with 0 ps
+  to spare. With ideal clocks it shows -145 ps on the deficit multiplier's
+  16x16 partial product, whose weight inputs fan out to 23 loads (-138 ps
+  before the wavelength change), and -36 ps on the preparation walk's demand
+  sums, which synthesis built as ripple adders.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.
@@ -136,8 +158,10 @@ Weaknesses
   and are assumed away there: scheduled bytes pulsed in the ``build_done``
   cycle are not counted, and a list sent twice without a strobe between lets
   a second outcome for one tag be credited against the newer exposure.
-* An event reaching the ledger's queue while it is full and its head is
-  popping is lost. The checker asserts that the queue never overflows.
+* The two queue entries that the ledger keeps for strobes and stops rest on
+  an argument (strobe spacing, and the head's service time with the status
+  stream held from each strobe), not on a proof. The bound checker asserts in
+  every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog and the released exposure (160 adders of 18 bits).
 * The quiet-window copy in the packer lags the configuration by one cycle.

@@ -125,7 +125,7 @@ endfunction
 function void dsc_model::start_commit();
   bit [31:0] reasons;
   shadow.decode();
-  reasons = shadow.check(active);
+  reasons = shadow.check(active, running);
   if (running) begin
     run_waiting_build();
     if (!frame_gt(commit_frame, started_frame)) reasons[REASON_PASSED] = 1'b1;

@@ -641,12 +641,12 @@ function automatic tb_config_t committed_config();
   return written;
 endfunction
 
-// The commit check on tuning: TUNE_WORDS plus any rise of EQD within the
-// shorter FL of the active and the new copy
+// The commit check on tuning while running: TUNE_WORDS plus any rise of EQD
+// within the shorter FL of the active and the new copy
 function automatic bit tuning_fits(input tb_config_t previous, input tb_config_t next,
                                    input int onu);
   int rise, shorter;
-  if (previous.onu_wavelength[onu] == next.onu_wavelength[onu]) return 1;
+  if (!running || previous.onu_wavelength[onu] == next.onu_wavelength[onu]) return 1;
   rise = int'(next.onu_eqd[onu]) - int'(previous.onu_eqd[onu]);
   if (rise < 0) rise = 0;
   shorter = (previous.timing.fl < next.timing.fl) ? int'(previous.timing.fl) : int'(next.timing.fl);

@@ -5,21 +5,12 @@ module test_wavelength_moves;
   initial if (tb_dsc_top.selected("wavelength_moves")) begin
     int entries, onu, wavelength;
     bit [31:0] load[4];
-    bit [15:0] delays[MAX_ONUS];
     entries = tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
     tb_dsc_top.default_config(entries, 4, $urandom());
-
-    // The tuning check of the first commit compares with the reset copy, whose
-    // FL is 0, so the ONUs are spread with no delay and the delays follow.
-    delays = tb_dsc_top.cfg.onu_eqd;
-    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_eqd[o] = 16'd0;
     tb_dsc_top.spread_onus();
     tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.cfg.onu_eqd = delays;
-    tb_dsc_top.write_config();
     for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.FH_ALLOCS + 4 * tb_dsc_top.ONUS; a++) begin
       tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'(a % 3), 1,
                              16'd16, 16'd800, 8'($urandom_range(8, 1)));

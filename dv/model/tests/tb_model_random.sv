@@ -76,7 +76,7 @@ module tb_model_random #(
     for (int o = 0; o < ONUS; o++) begin
       eqd[o] = pick(0, FL / 8);
       wavelength[o] = o % WAVELENGTHS;
-      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | (wavelength[o] << 16));
+      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | (wavelength[o] << 16) | eqd[o]);
     end
     for (int i = 0; i < FH_ALLOCS; i++) begin
       onu_of[i] = (i * 3) % ONUS;
@@ -179,12 +179,6 @@ module tb_model_random #(
     moves = 0;
     model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, 1024, 1024, 4, WAVELENGTHS);
     configure();
-    write(16'h0018, 32'd0);
-
-    // The delays follow in a second commit, because the tuning check of the
-    // first one compares with the reset copy, whose FL is 0
-    for (int o = 0; o < ONUS; o++)
-      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | (wavelength[o] << 16) | eqd[o]);
     write(16'h0018, 32'd0);
     if (model.counter(COMMIT_REFUSED) != 0) begin
       errors++;
