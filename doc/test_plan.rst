@@ -111,7 +111,7 @@ level:
 * The ONU table's ``WAVELENGTH``, the tuning table and the quiet windows'
   ``WAVELENGTH`` are part of the shadow and active copies. The commit checks
   add the wavelength range to ``ONU`` and ``QUIET``, the per-wavelength order
-  of the windows, and ``TUNING`` against the active copy.
+  of the windows, and ``TUNING`` against the active copy while the block runs.
 * An ONU moves at the build whose commit switch changes its ``WAVELENGTH``.
   The model keeps the end distance D of every ONU for the list chosen for the
   last strobe: from the build's own records and blackouts, 0 for a repeat,
@@ -325,9 +325,11 @@ Unit tests
        ``switch_grant``, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
    * - ``stats``, ``stats_small``
      - per-Alloc-ID words, histogram, load report latches, readout under load
-   * - ``model_directed``, ``model_random``
+   * - ``model_directed``, ``model_random``, ``model_random_wavelengths``
      - the reference model against hand-worked cases in ``dv/model/tests/cases``
-       and its own invariants
+       (one of them with four wavelengths, moves, blackouts and the load
+       report) and its own invariants, the last with four wavelengths and
+       moves committed in flight
 
 Targets of the requirements
 ===========================
