@@ -265,7 +265,7 @@ A test named ``NAME_small`` runs the same test file on the small build;
      - small
      - the efficiency run with the framer ready half the time, where lists
        stream long enough for builds to be discarded and strobes to get no
-       list
+       list. Only frames sent from their build are measured
    * - ``wavelength_moves``
      - default, small four-wavelength
      - ONUs spread over the wavelengths, random moves with tuning times, a
