@@ -15,10 +15,6 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
-* ``wavelength_moves`` and ``wavelength_moves_small4`` (in ``KNOWN_FAILING``).
-  The block does not yet schedule more than one wavelength. Every record
-  carries wavelength 0 and the list is not grouped, so the first list with an
-  ONU on another wavelength differs from the model's.
 
 * The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
   ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
