@@ -15,11 +15,6 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
-* ``input_errors`` (default build, seed 1). The test and its scoreboard still
-  expect the release 1.0 register map, in which 0x0038 and 0x1000 are not
-  mapped. The register unit now maps ``PARAM3`` and the ONU tuning table
-  there, as the specification says, so both reads complete without PSLVERR.
-  The test's register model must follow the new map.
 
 * The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
   ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
@@ -135,6 +130,21 @@ Missed budgets
 
 Weaknesses
 ==========
+
+* A strobe that follows a strobe at which a list was still owed is open: its
+  build may have been discarded for want of a buffer, which the ports do not
+  show. The scoreboard then takes an on-time list, a missed one or no list at
+  all from the block, and the first-beat bound is not checked for it. Tests
+  that stream long lists (ready half the time) have many such strobes.
+* The tuning invariant counts a move's gap from the ONU's bursts and tuning
+  in the frame before the move only, which is what the specification's
+  blackout guarantees. A move after a gap of more than eight frames without a
+  list, or after a resync, is not checked. The ONU model checks a wavelength
+  change only against a burst in the frame before.
+* The model latches the load report when it runs a build, which is at the
+  build's start, while the block latches it at the build's end. The
+  testbench reads the load report only after the builds have settled, and a
+  test that reads it during a build will see a mismatch.
 
 * ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
   port lists, declarations and the reset values of the flop tables.

@@ -212,7 +212,7 @@ class dsc_config;
   // COMMIT CHECKS
   // Returns the reason bits of COMMIT_STATUS, all but PASSED. The copy is
   // checked as the shadow against the active copy `current`.
-  function bit [31:0] check(dsc_config current);
+  function bit [31:0] check(dsc_config current, bit running);
     bit [31:0] reasons;
     int last_start[MAX_WAVELENGTHS];
     int last_end[MAX_WAVELENGTHS];
@@ -260,9 +260,9 @@ class dsc_config;
       last_end[w] = quiet_start[q] + quiet_length[q];
     end
 
-    // Tuning of every ONU whose wavelength changes
+    // Tuning of every ONU whose wavelength changes, while running only
     shorter = (current.fl < fl) ? current.fl : fl;
-    for (int o = 0; o < onus; o++) begin
+    for (int o = 0; o < onus && running; o++) begin
       if (onu_wavelength[o] == current.onu_wavelength[o]) continue;
       rise = (onu_eqd[o] > current.onu_eqd[o]) ? onu_eqd[o] - current.onu_eqd[o] : 0;
       if (onu_tune[o] + rise > shorter) reasons[REASON_TUNING] = 1'b1;

@@ -37,12 +37,17 @@ module dsc_onu_model #(
   // the first frame of the run of consecutive lists.
   int          onu_wavelength[ONUS];
   longint      last_end[ONUS];      // end of the ONU's latest burst
-  bit          known[ONUS];         // and it has one
+  bit [31:0]   last_frame[ONUS];    // and its frame
+  bit          known[ONUS];
   longint      frame_origin;
   bit [31:0]   origin_frame;
   bit          have_origin;
   int unsigned tuning_gaps;
   int unsigned errors;
+  int          frame_eqd[ONUS];     // delays and tuning times of the current frame
+  int          frame_tune[ONUS];
+  int          frame_overhead[4];
+  bit          frame_known;
 
   initial begin
     errors = 0;
@@ -90,24 +95,27 @@ module dsc_onu_model #(
     end
     origin_frame = frame;
     have_origin = 1;
+    frame_known = tb_dsc_top.scoreboard.frame_facts(frame, frame_eqd, frame_tune, frame_overhead);
   endfunction
 
   // The ONU sends one burst on the record's wavelength. It needs its
   // TUNE_WORDS after its last burst on another wavelength, overhead included,
-  // and a burst at OLT word s leaves it at s - EQD.
+  // and a burst at OLT word s leaves it at s - EQD. Only a last burst in the
+  // frame before is counted, as a delay change can move older ones closer.
   function automatic void transmit(tb_record_t record);
     int onu, eqd, tune, overhead, wavelength;
     longint first_word, end_word;
     onu = rec_onu(record);
-    if (onu >= ONUS || !have_origin) return;
-    if (!tb_dsc_top.scoreboard.onu_facts(rec_frame(record), onu, rec_profile(record), eqd, tune,
-                                         overhead))
-      return;
+    if (onu >= ONUS || !have_origin || !frame_known) return;
+    eqd = frame_eqd[onu];
+    tune = frame_tune[onu];
+    overhead = frame_overhead[rec_profile(record)];
     wavelength = rec_wavelength(record);
     first_word = frame_origin + rec_start(record) - (rec_flags(record)[FLAG_FIRST] ? overhead : 0) -
         eqd;
     end_word = frame_origin + rec_start(record) + rec_size(record) - eqd;
-    if (known[onu] && onu_wavelength[onu] != wavelength) begin
+    if (known[onu] && onu_wavelength[onu] != wavelength &&
+        frame_diff(rec_frame(record), last_frame[onu]) == 1) begin
       tuning_gaps++;
       if (first_word - last_end[onu] < tune) begin
         errors++;
@@ -116,8 +124,15 @@ module dsc_onu_model #(
                record_text(record));
       end
     end
-    onu_wavelength[onu] = wavelength;
+    if (known[onu] && onu_wavelength[onu] != wavelength && rec_frame(record) == last_frame[onu])
+    begin
+      errors++;
+      $error("ONU %0d sends on wavelengths %0d and %0d in one frame: %s", onu, onu_wavelength[onu],
+             wavelength, record_text(record));
+    end
     if (!known[onu] || end_word > last_end[onu]) last_end[onu] = end_word;
+    onu_wavelength[onu] = wavelength;
+    last_frame[onu] = rec_frame(record);
     known[onu] = 1;
   endfunction
 
