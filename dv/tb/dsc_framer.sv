@@ -15,12 +15,6 @@ module dsc_framer (
 
   import dsc_tb_pkg::*;
 
-  typedef enum {
-    READY_RANDOM,
-    READY_ALTERNATE,
-    READY_STALL
-  } ready_mode_e;
-
   ready_mode_e ready_mode = READY_RANDOM;
   int unsigned ready_percent = 50;
   longint      cycle;

@@ -120,6 +120,15 @@ package dsc_tb_pkg;
   localparam bit [3:0] TYPE_STATUS = 4'd2;
   localparam bit [3:0] TYPE_OUTCOME = 4'd3;
 
+  // Framer ready patterns. The type sits in the package because a test that
+  // names an item of an enum declared in the framer instance crashes the
+  // front end of the coverage simulator.
+  typedef enum {
+    READY_RANDOM,
+    READY_ALTERNATE,
+    READY_STALL
+  } ready_mode_e;
+
   typedef bit [127:0] tb_record_t;
 
   function automatic string counter_name(int k);

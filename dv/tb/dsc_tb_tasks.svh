@@ -106,7 +106,7 @@ always @(posedge clk) begin
     $fatal(1, "watchdog: %0d cycles passed, the test hangs", watchdog_limit);
   if (scoreboard.expected.size() == 0 || (rec_tvalid && rec_tready) || !rst_n)
     last_progress <= framer.cycle;
-  else if (framer.cycle - last_progress > STALL_LIMIT && framer.ready_mode != framer.READY_STALL)
+  else if (framer.cycle - last_progress > STALL_LIMIT && framer.ready_mode != READY_STALL)
     $fatal(1, "watchdog: no record beat for %0d cycles while a list is owed", STALL_LIMIT);
 end
 

@@ -8,7 +8,7 @@ module test_record_deadline_full;
     bit [31:0] build_cycles;
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
-    tb_dsc_top.framer.ready_mode = tb_dsc_top.framer.READY_ALTERNATE;
+    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_ALTERNATE;
     tb_dsc_top.receiver.status_percent = 100;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();

@@ -29,7 +29,7 @@ module test_reset;
     bit lasts[$];
     tb_dsc_top.rst_n <= 1'b0;
     tb_dsc_top.wait_cycles(5);
-    tb_dsc_top.framer.ready_mode = tb_dsc_top.framer.READY_RANDOM;
+    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_RANDOM;
     tb_dsc_top.framer.ready_percent = 100;
     tb_dsc_top.rst_n <= 1'b1;
     released = tb_dsc_top.now();

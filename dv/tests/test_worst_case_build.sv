@@ -25,7 +25,7 @@ module test_worst_case_build;
     bit [31:0] build_cycles;
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
-    tb_dsc_top.framer.ready_mode = tb_dsc_top.framer.READY_ALTERNATE;
+    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_ALTERNATE;
 
     // Deadline 0 puts every strobe after the bound by which its build has
     // ended. A later deadline lets a strobe come sooner, and its list would
