@@ -122,24 +122,6 @@ Missed budgets
   worst-case build measured at the top level is 6,769 cycles, well inside
   ``BUILD_BOUND``, and the record deadline is met.
 
-* The ledger laid out alone at default parameters misses the slow corner by
-  22.3 ps (TNS -26.9 ps). Every net is routed with no DRC, and hold and the
-  fast corner are met. The failing paths run from the input port
-  ``cfg_fh_regrant_bound`` through the split subtraction against
-  ``backlog_reg`` and the ``under_bound`` select (24 loads) into
-  ``account[k].regrant_reg``. About 600 ps of each such path are hold
-  buffers, at the port and at the D pin, which ``build_start`` also reaches
-  from a port. The constraints' 5% minimum input delay counts from the ideal
-  clock edge, while the capturing registers sit about 290 ps down the clock
-  tree, so layout pads every short path from a port. In the whole block the
-  bound comes from the register unit's active copy on the same tree, and the
-  ledger's register-to-register paths keep +117.9 ps alone. A registered copy
-  of the bound inside the ledger would take the port off these paths. Four
-  layouts were made: before the last RTL merge with no repair margin (setup
-  +20.5 ps, fast-corner hold -1.2 ps at a register-file write pin), with a
-  20 ps hold margin (setup -13.1 ps), with 20 ps margins for setup and hold
-  (setup -31.2 ps), and after the merge with both margins (setup -22.3 ps).
-  The constraints were left as they are.
 * The upstream efficiency target is missed on the four-wavelength build by
   the specification itself. With 32 fronthaul entries split eight ways and
   every other Alloc-ID backlogged, the ONUs spread over four wavelengths, the
@@ -184,6 +166,18 @@ Weaknesses
   half of every lane through 117 loads ahead of the 32-bit add into
   ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
   -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
+* The ledger laid out alone at default parameters meets the slow corner by
+  26.2 ps, on paths from the input port ``cfg_fh_regrant_bound`` through the
+  split subtraction against ``backlog_reg`` and the ``under_bound`` select
+  (24 loads) into ``account[k].regrant_reg``. Hold buffers make up about
+  780 ps of the worst one, at the port and at the D pin, which
+  ``build_start`` also reaches from a port. The constraints' 5% minimum input delay counts from
+  the ideal clock edge, while the capturing registers sit about 320 ps down
+  the clock tree, so layout pads every short path from a port. In the whole
+  block the bound comes from the register unit's active copy on the same
+  tree. A registered copy of the bound inside the ledger would take the port
+  off these paths. With 20 ps of setup kept in hand through repair, the same
+  RTL missed by 22.3 ps, and 60 ps are kept since.
 * These nets of the synthesized default build have the most loads, counted
   through the buffer trees of synthesis. Layout builds the trees again.
 
