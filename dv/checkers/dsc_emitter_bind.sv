@@ -17,5 +17,9 @@ bind dsc_emitter dsc_emitter_checker emitter_checker (
     .event_emitter     (event_emitter),
     .list_active       (list_active_reg),
     .queue_push        (queue_push),
-    .queue_ready       (stream.unused_queue_ready)
+    .queue_ready       (stream.unused_queue_ready),
+    .strobe_event      (strobe_event),
+    .strobe_frame      (strobe_frame),
+    .sent_frame        (sent_frame),
+    .list_frame        (list_frame)
 );

@@ -20,7 +20,12 @@ module dsc_emitter_checker (
     input logic [`DSC_EVENT_COUNT-1:0] event_emitter,
     input logic                        list_active,
     input logic                        queue_push,
-    input logic                        queue_ready
+    input logic                        queue_ready,
+    // Lists and strobes
+    input logic                        strobe_event,
+    input logic [    `DSC_FRAME_W-1:0] strobe_frame,
+    input logic [    `DSC_FRAME_W-1:0] sent_frame,
+    input logic [    `DSC_FRAME_W-1:0] list_frame
 );
 
   localparam int DEADLINE_MISS_BIT = 15;
@@ -163,5 +168,68 @@ module dsc_emitter_checker (
 
   cover_miss :
   cover property (event_emitter[DEADLINE_MISS_BIT]);
+
+  // LISTS AND STROBES
+  // Every list answers one accepted strobe, in strobe order, and carries that
+  // strobe's frame on each sent record and on list_done. A strobe replaced
+  // before its list begins gets none. The ledger opens one exposure per list,
+  // so a second list for one strobe would let an outcome be credited twice.
+  localparam int STROBES_HELD = 4;
+
+  logic [`DSC_FRAME_W-1:0] strobes_open[$];
+  logic                    list_strobe_found;
+  logic                    list_sent_any;
+  logic                    list_sent_mixed;
+  logic [`DSC_FRAME_W-1:0] list_sent_frame;
+
+  always_comb begin
+    list_strobe_found = 1'b0;
+    foreach (strobes_open[k]) if (strobes_open[k] == list_frame) list_strobe_found = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobes_open.delete();
+      list_sent_any   <= 1'b0;
+      list_sent_mixed <= 1'b0;
+    end else begin
+      if (list_done) begin
+        while (strobes_open.size() > 0 && strobes_open[0] != list_frame) begin
+          void'(strobes_open.pop_front());
+        end
+        if (strobes_open.size() > 0) void'(strobes_open.pop_front());
+      end
+      if (strobe_event && running) begin
+        strobes_open.push_back(strobe_frame);
+        if (strobes_open.size() > STROBES_HELD) void'(strobes_open.pop_front());
+      end
+
+      if (list_done) begin
+        list_sent_any   <= 1'b0;
+        list_sent_mixed <= 1'b0;
+      end else if (sent_valid) begin
+        list_sent_any   <= 1'b1;
+        list_sent_frame <= sent_frame;
+        list_sent_mixed <= list_sent_mixed || (list_sent_any && sent_frame != list_sent_frame);
+      end
+    end
+  end
+
+  assert_list_for_strobe :
+  assert property (list_done |-> list_strobe_found)
+  else $error("list of frame %0d answers no open strobe", list_frame);
+
+  assert_list_one_frame :
+  assert property (list_done |-> !list_sent_mixed && sent_frame == list_frame &&
+      (!list_sent_any || list_sent_frame == list_frame))
+  else $error("records of one list carry different frames (list frame %0d)", list_frame);
+
+  assert_list_done_with_record :
+  assert property (list_done |-> sent_valid)
+  else $error("list_done without its last record");
+
+  assert_sent_apart :
+  assert property (sent_valid |=> !sent_valid)
+  else $error("sent_valid in two cycles in a row");
 
 endmodule

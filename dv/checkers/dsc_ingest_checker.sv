@@ -77,4 +77,11 @@ module dsc_ingest_checker #(
   ))
   else $error("ingest control output unknown");
 
+  // LEDGER HAND-OFF
+  // An outcome is a two-beat message, so the ledger takes one every other
+  // cycle at most.
+  assert_outcome_apart :
+  assert property (outcome_valid |=> !outcome_valid)
+  else $error("outcome_valid in two cycles in a row");
+
 endmodule

@@ -1,7 +1,8 @@
 bind dsc_packer dsc_packer_checker #(
     .MAX_RECORDS(MAX_RECORDS),
     .STACK_DEPTH(STACK_DEPTH),
-    .CACHE_DEPTH(CACHE_DEPTH)
+    .CACHE_DEPTH(CACHE_DEPTH),
+    .FH_ALLOCS  (FH_ALLOCS)
 ) packer_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -53,5 +54,8 @@ bind dsc_packer dsc_packer_checker #(
     .fill_fragment      (fill.place_fragment),
     .fill_joins         (fill.joins_burst),
     .fill_gap_full      (fill.place_fragment && !fill.take_all),
-    .record_cap         (fill.record_cap)
+    .record_cap         (fill.record_cap),
+    .scheduled_valid    (scheduled_valid),
+    .scheduled_index    (scheduled_index),
+    .scheduled_bytes    (scheduled_bytes)
 );

@@ -8,7 +8,8 @@ module dsc_packer_checker #(
     parameter int PINNED_STATE_W = 4,
     parameter int CACHE_COUNT_W = 3,
     parameter int STACK_ADDRESS_W = 10,
-    parameter int STACK_W = 92
+    parameter int STACK_W = 92,
+    parameter int FH_ALLOCS = 32
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -60,7 +61,11 @@ module dsc_packer_checker #(
     input logic                                     fill_fragment,
     input logic                                     fill_joins,
     input logic                                     fill_gap_full,
-    input logic                                     record_cap
+    input logic                                     record_cap,
+    // Ledger hand-off
+    input logic                                     scheduled_valid,
+    input logic [              `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input logic [                 `DSC_BYTES_W-1:0] scheduled_bytes
 );
 
   `include "dsc_checker_reset.svh"
@@ -292,5 +297,38 @@ module dsc_packer_checker #(
       count_gap_full <= count_gap_full + int'(fill_gap_full);
     end
   end
+
+  // LEDGER HAND-OFF
+  // The ledger takes scheduled bytes only strictly inside a build, with at
+  // most 2**18 - 1 bytes per entry and build, because its build contexts hold
+  // 18 bits and the build_done cycle already closes the context.
+  localparam int FRAME_BYTES_LIMIT = 1 << 18;
+
+  logic [18:0] entry_build_bytes[FH_ALLOCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      for (int i = 0; i < FH_ALLOCS; i++) entry_build_bytes[i] <= '0;
+    end else if (scheduled_valid && scheduled_index < FH_ALLOCS &&
+                 scheduled_bytes < FRAME_BYTES_LIMIT) begin
+      entry_build_bytes[scheduled_index] <= entry_build_bytes[scheduled_index] +
+          19'(scheduled_bytes);
+    end
+  end
+
+  assert_scheduled_inside_build :
+  assert property (scheduled_valid |-> building_reg && !build_start && !build_done)
+  else $error("scheduled bytes outside a build or in its build_done cycle");
+
+  assert_scheduled_entry :
+  assert property (scheduled_valid |-> scheduled_index < FH_ALLOCS)
+  else $error("scheduled bytes for entry %0d, not a fronthaul entry", scheduled_index);
+
+  assert_scheduled_per_build :
+  assert property (scheduled_valid && scheduled_index < FH_ALLOCS |->
+      scheduled_bytes < FRAME_BYTES_LIMIT &&
+      32'(entry_build_bytes[scheduled_index]) + scheduled_bytes < FRAME_BYTES_LIMIT)
+  else $error("entry %0d: %0d bytes scheduled in one build", scheduled_index,
+              32'(entry_build_bytes[scheduled_index]) + scheduled_bytes);
 
 endmodule

@@ -41,5 +41,7 @@ bind dsc_predictor dsc_predictor_checker #(
     .walk_read           (u_slots.walk_issue),
     .acc_write           (u_slots.acc3_write_reg),
     .init_clear          (u_slots.init_clear_reg),
-    .build_state         (u_slots.build_state_reg)
+    .build_state         (u_slots.build_state_reg),
+    .ledger_report_index (ledger_report_index),
+    .ledger_flush_index  (ledger_flush_index)
 );

@@ -51,7 +51,10 @@ module dsc_predictor_checker #(
     input logic                                walk_read,
     input logic                                acc_write,
     input logic                                init_clear,
-    input logic [           BUILD_STATE_W-1:0] build_state
+    input logic [           BUILD_STATE_W-1:0] build_state,
+    // Ledger hand-off
+    input logic [             `DSC_FH_INDEX_W-1:0] ledger_report_index,
+    input logic [             `DSC_FH_INDEX_W-1:0] ledger_flush_index
 );
 
   `include "dsc_checker_reset.svh"
@@ -156,5 +159,14 @@ module dsc_predictor_checker #(
   assert_demand_write_port :
   assert property ($onehot0({acc_write, walk_read, init_clear}))
   else $error("two slot demand writes in one cycle");
+
+  // LEDGER HAND-OFF
+  assert_report_entry :
+  assert property (ledger_report_valid |-> ledger_report_index < FH_ALLOCS)
+  else $error("report for entry %0d, not a fronthaul entry", ledger_report_index);
+
+  assert_bank_flush_entry :
+  assert property (ledger_flush_valid |-> ledger_flush_index < FH_ALLOCS)
+  else $error("bank flush for entry %0d, not a fronthaul entry", ledger_flush_index);
 
 endmodule
