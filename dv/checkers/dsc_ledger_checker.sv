@@ -59,7 +59,33 @@ module dsc_ledger_checker #(
     input logic                                                  queue_overflow,
     input logic                                                  read_enable,
     input logic                                                  read_last,
-    input logic                                                  keep_enable
+    input logic                                                  keep_enable,
+
+    // Exposure slots and list state, for the copy guarantee
+    input logic                                     allocate_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
+    input logic [                 OUTCOME_FRAMES:0] slot_valid,
+    input logic                                     first_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
+    input logic [                        FH_ALLOCS-1:0] first_select,
+    input logic                                     copy_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
+    input logic [                  `DSC_FH_INDEX_W-1:0] copy_index,
+    input logic                                     copy_early_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] copy_early_slot,
+    input logic [                  `DSC_FH_INDEX_W-1:0] copy_early_index,
+    input logic                                     list_open,
+    input logic                                     list_slot_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
+    input logic [                        FH_ALLOCS-1:0] list_seen,
+    input logic                                     head_valid,
+    input logic                                     head_sent,
+    input logic                                     head_stop,
+    input logic [                  `DSC_FH_INDEX_W-1:0] head_index,
+    input logic [                        FH_ALLOCS-1:0] head_entry,
+    input logic [                                  9:0] phase_done,
+    input logic                                     in_stop,
+    input logic                                     stopping
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -341,5 +367,66 @@ module dsc_ledger_checker #(
   assert_init_done_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !init_done_ledger)
   else $error("init_done_ledger high after a reset cycle");
+
+  // COPY AFTER FIRST RECORD
+  // Every entry of a slot waits for its first record from the slot's
+  // allocation on. Its tag bytes are copied only after that record, because
+  // the exposure takes the record's received bits as cleared then. The
+  // invariants below carry this through the copy pipe and the open list.
+  localparam int PLACES = SLOTS * FH_ALLOCS;
+
+  logic [PLACES-1:0] unrecorded;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PLACES; p++) begin
+      if (!rst_n) begin
+        unrecorded[p] <= 1'b0;
+      end else if (first_valid && first_slot == p / FH_ALLOCS && first_select[p%FH_ALLOCS]) begin
+        unrecorded[p] <= 1'b0;
+      end else if (allocate_valid && allocate_slot == p / FH_ALLOCS) begin
+        unrecorded[p] <= 1'b1;
+      end
+    end
+  end
+
+  wire [PLACES-1:0] first_places = first_valid ?
+      PLACES'({first_select} << (first_slot * FH_ALLOCS)) : '0;
+  wire copy_waiting = unrecorded[(copy_slot*FH_ALLOCS+copy_index)%PLACES] &&
+      !first_places[(copy_slot*FH_ALLOCS+copy_index)%PLACES];
+  wire early_waiting = unrecorded[(copy_early_slot*FH_ALLOCS+copy_early_index)%PLACES];
+  wire [PLACES-1:0] list_places = PLACES'({list_seen} << (list_slot * FH_ALLOCS));
+
+  assert_copy_after_first :
+  assert property (copy_valid |-> copy_slot < SLOTS && copy_index < FH_ALLOCS && slot_valid[copy_slot] &&
+      !copy_waiting && !(allocate_valid && allocate_slot == copy_slot))
+  else $error("tag copy to entry %0d of slot %0d before its first record", copy_index, copy_slot);
+
+  assert_copy_pipe_recorded :
+  assert property (copy_early_valid |-> copy_early_slot < SLOTS && slot_valid[copy_early_slot] &&
+      !early_waiting)
+  else $error("copy pipe holds entry %0d of slot %0d before its first record", copy_early_index,
+              copy_early_slot);
+
+  assert_list_recorded :
+  assert property (list_open && list_slot_valid && !stopping |-> list_slot < SLOTS &&
+      slot_valid[list_slot] && (list_places & unrecorded) == '0)
+  else $error("open list in slot %0d marks an entry seen before its first record", list_slot);
+
+  assert_head_entry :
+  assert property (head_valid && head_sent |-> head_index < FH_ALLOCS && !head_stop &&
+      head_entry == FH_ALLOCS'(1) << head_index)
+  else $error("queued record of entry %0d with entry select %0h", head_index, head_entry);
+
+  assert_phases_cleared :
+  assert property (!head_valid |-> phase_done == '0)
+  else $error("list event phases left over with no queue head");
+
+  assert_record_in_open_list :
+  assert property (head_valid && head_sent && phase_done[0] && !phase_done[1] |-> list_open)
+  else $error("record phase of a list that is not open");
+
+  assert_stop_at_head :
+  assert property (stopping |-> head_valid && head_stop && in_stop)
+  else $error("stop steps without a stop at the queue head");
 
 endmodule

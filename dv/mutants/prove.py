@@ -49,7 +49,7 @@ PROOFS = {
             "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v",
                         "dsc_ledger_queue.v", "dsc_ledger_lookup.v", "dsc_ledger_builds.v",
                         "dsc_ledger_exposure.v", "dsc_ledger_control.v", "dsc_ledger.v"],
-            "parameters": {"FH_ALLOCS": 2, "MAX_SPLITS": 2, "CONTEXTS": 2, "QUEUE_DEPTH": 2},
+            "parameters": {"FH_ALLOCS": 4, "MAX_SPLITS": 4, "CONTEXTS": 2, "QUEUE_DEPTH": 4},
             "checker": "dv/mutants/m14_control.sv",
             "depth": 2,
         },
