@@ -303,17 +303,25 @@ $(BUILD_DIR)/vcov/%/result: $$(BUILD_DIR)/vcov-build/$$(call binary_of,$$(call s
 # Each proof is a .sby file of dv/formal, or FILE.TASK for one task of it. A
 # proof passes only when SymbiYosys ends with PASS within FORMAL_TIMEOUT
 # seconds. FAIL, ERROR, UNKNOWN, a time-out or a missing tool fails it. A
-# proof in bmc mode passes as bounded to its depth. Each proof runs one
-# solver process, so -j2 keeps to two.
+# proof in bmc mode passes as bounded to its depth, and a task in cover mode
+# passes only if every cover of its harness is reached within its depth. Each
+# proof runs one solver process, so -j2 keeps to two. The deep proofs and the
+# covers that show what each bound reaches run outside CI (make formal-deep).
 SBY ?= sby
 FORMAL_TIMEOUT ?= 900
+FORMAL_DEEP_TIMEOUT ?= 10800
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
 FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice
+FORMAL_DEEP := ledger.reach packer.reach packer.deep ledger.deep packer.wavelengths
 
 # $(call sby_option,file,task,option) reads "task: option value" or "option value"
 sby_option = $$( { sed -n "s/^$(2): *$(3)  *//p" $(1); sed -n "s/^$(3)  *//p" $(1); } 2>/dev/null | head -n 1)
 
 formal: $(foreach p,$(FORMAL_PROOFS),$(BUILD_DIR)/formal/$(p)/result)
+	@$(call summarize,$^)
+
+formal-deep: FORMAL_TIMEOUT := $(FORMAL_DEEP_TIMEOUT)
+formal-deep: $(foreach p,$(FORMAL_DEEP),$(BUILD_DIR)/formal/$(p)/result)
 	@$(call summarize,$^)
 
 formal-%: $(BUILD_DIR)/formal/%/result
@@ -339,6 +347,7 @@ $(BUILD_DIR)/formal/%/result: formal-tools FORCE
 	elif [ "$$verdict" != PASS ] || [ $$rc -ne 0 ]; then status="FAIL ($$verdict)"; \
 	elif [ "$$mode" = prove ]; then status="PASS (proved)"; \
 	elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then status="PASS (bounded to depth $$depth)"; \
+	elif [ "$$mode" = cover ] && [ -n "$$depth" ]; then status="PASS (covers reached within depth $$depth)"; \
 	else status="FAIL (mode $$mode without a depth)"; fi; \
 	echo "$$status $* $$seconds s $(@D)/sby.log" | tee $@
 

@@ -2,7 +2,9 @@ bind dsc_packer dsc_packer_checker #(
     .MAX_RECORDS(MAX_RECORDS),
     .STACK_DEPTH(STACK_DEPTH),
     .CACHE_DEPTH(CACHE_DEPTH),
-    .FH_ALLOCS  (FH_ALLOCS)
+    .FH_ALLOCS  (FH_ALLOCS),
+    .ONUS       (ONUS),
+    .WAVELENGTHS(WAVELENGTHS)
 ) packer_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -57,5 +59,11 @@ bind dsc_packer dsc_packer_checker #(
     .record_cap         (fill.record_cap),
     .scheduled_valid    (scheduled_valid),
     .scheduled_index    (scheduled_index),
-    .scheduled_bytes    (scheduled_bytes)
+    .scheduled_bytes    (scheduled_bytes),
+    .build_frame        (build_frame),
+    .cfg_onu_moving     (cfg_onu_moving),
+    .cfg_onu_tune_need  (cfg_onu_tune_need),
+    .list_choice_valid  (list_choice_valid),
+    .list_choice_frame  (list_choice_frame),
+    .list_choice_source (list_choice_source)
 );

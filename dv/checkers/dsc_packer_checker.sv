@@ -9,7 +9,9 @@ module dsc_packer_checker #(
     parameter int CACHE_COUNT_W = 3,
     parameter int STACK_ADDRESS_W = 10,
     parameter int STACK_W = 92,
-    parameter int FH_ALLOCS = 32
+    parameter int FH_ALLOCS = 32,
+    parameter int ONUS = 128,
+    parameter int WAVELENGTHS = 4
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -65,7 +67,14 @@ module dsc_packer_checker #(
     // Ledger hand-off
     input logic                                     scheduled_valid,
     input logic [              `DSC_FH_INDEX_W-1:0] scheduled_index,
-    input logic [                 `DSC_BYTES_W-1:0] scheduled_bytes
+    input logic [                 `DSC_BYTES_W-1:0] scheduled_bytes,
+    // Wavelengths and blackout
+    input logic [                     `DSC_FRAME_W-1:0] build_frame,
+    input logic [                            ONUS-1:0] cfg_onu_moving,
+    input logic [                ONUS*`DSC_WORD_W-1:0] cfg_onu_tune_need,
+    input logic                                     list_choice_valid,
+    input logic [                     `DSC_FRAME_W-1:0] list_choice_frame,
+    input logic [               `DSC_LIST_SOURCE_W-1:0] list_choice_source
 );
 
   `include "dsc_checker_reset.svh"
@@ -330,5 +339,102 @@ module dsc_packer_checker #(
       32'(entry_build_bytes[scheduled_index]) + scheduled_bytes < FRAME_BYTES_LIMIT)
   else $error("entry %0d: %0d bytes scheduled in one build", scheduled_index,
               32'(entry_build_bytes[scheduled_index]) + scheduled_bytes);
+
+  // WAVELENGTH TIMELINES
+  // Records of one wavelength are apart and in start order, overhead
+  // included. Records of different wavelengths may share words.
+  localparam int WAVELENGTH_LSB = 16;
+
+  logic [`DSC_WAVELENGTH_W-1:0] record_wavelength;
+  logic [WAVELENGTHS-1:0] timeline_open;
+  logic [`DSC_WORD_W-1:0] timeline_end[WAVELENGTHS];
+
+  assign record_wavelength = record_write_data[WAVELENGTH_LSB+:`DSC_WAVELENGTH_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      timeline_open <= '0;
+    end else if (record_write_valid && record_wavelength < WAVELENGTHS) begin
+      timeline_open[record_wavelength] <= 1'b1;
+      timeline_end[record_wavelength]  <= record_start + record_size;
+    end
+  end
+
+  assert_record_wavelength :
+  assert property (record_write_valid |-> record_wavelength < WAVELENGTHS)
+  else $error("record on wavelength %0d", record_wavelength);
+
+  assert_record_apart_on_wavelength :
+  assert property (record_write_valid && record_wavelength < WAVELENGTHS &&
+      timeline_open[record_wavelength] |->
+      record_start - {6'd0, record_overhead} >= timeline_end[record_wavelength])
+  else $error("record at %0d overlaps the span before it on wavelength %0d", record_start,
+              record_wavelength);
+
+  // BLACKOUT
+  // Checked when the list chosen for the frame before the build is that
+  // frame's own build, the case the end distance follows from the records
+  // seen here. A moving ONU's pinned record must then start its profile's
+  // overhead at or after the blackout end.
+  localparam int SOURCE_BUILD = 0;
+
+  logic [`DSC_WORD_W-1:0] build_end[ONUS];  // last busy word of each ONU in this build
+  logic [`DSC_WORD_W-1:0] done_end[ONUS];
+  logic [`DSC_WORD_W-1:0] chosen_end[ONUS];
+  logic [`DSC_WORD_W-1:0] done_length;
+  logic [`DSC_WORD_W-1:0] chosen_length;
+  logic [`DSC_FRAME_W-1:0] done_frame;
+  logic [`DSC_FRAME_W-1:0] chosen_frame;
+  logic                    done_valid;
+  logic                    chosen_valid;
+
+  function automatic logic [`DSC_WORD_W-1:0] blackout_end(input int onu);
+    logic [`DSC_WORD_W:0] need;
+    need = {1'b0, cfg_onu_tune_need[onu*`DSC_WORD_W+:`DSC_WORD_W]} + {1'b0, chosen_end[onu]};
+    blackout_end = (cfg_onu_moving[onu] && need > {1'b0, chosen_length}) ?
+        `DSC_WORD_W'(need - {1'b0, chosen_length}) : '0;
+  endfunction
+
+  wire blackout_known = chosen_valid && chosen_frame == build_frame - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid   <= 1'b0;
+      chosen_valid <= 1'b0;
+    end else begin
+      if (build_start) begin
+        for (int o = 0; o < ONUS; o++) build_end[o] <= '0;
+      end else if (building_reg) begin
+        for (int o = 0; o < ONUS; o++) begin
+          logic [`DSC_WORD_W-1:0] busy;
+          busy = blackout_known ? blackout_end(o) : '0;
+          if (record_write_valid && record_onu == o && record_start + record_size > busy) begin
+            busy = record_start + record_size;
+          end
+          if (busy > build_end[o]) build_end[o] <= busy;
+        end
+      end
+      if (build_done) begin
+        done_valid  <= 1'b1;
+        done_frame  <= build_frame;
+        done_length <= cfg_frame_length;
+        for (int o = 0; o < ONUS; o++) done_end[o] <= build_end[o];
+      end
+      if (list_choice_valid) begin
+        chosen_valid  <= done_valid && list_choice_source == SOURCE_BUILD &&
+            list_choice_frame == done_frame;
+        chosen_frame  <= list_choice_frame;
+        chosen_length <= done_length;
+        for (int o = 0; o < ONUS; o++) chosen_end[o] <= done_end[o];
+      end
+    end
+  end
+
+  assert_blackout :
+  assert property (record_write_valid && record_flags[0] && record_onu < ONUS && blackout_known &&
+      cfg_onu_moving[record_onu] |->
+      record_start >= {6'd0, cfg_profile_overhead[record_profile*10+:10]} + blackout_end(record_onu))
+  else $error("pinned record of moving ONU %0d at %0d inside its blackout to %0d", record_onu,
+              record_start, blackout_end(record_onu));
 
 endmodule
