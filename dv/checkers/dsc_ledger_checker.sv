@@ -368,6 +368,14 @@ module dsc_ledger_checker #(
   assert property (disable iff (1'b0) !rst_n |=> !init_done_ledger)
   else $error("init_done_ledger high after a reset cycle");
 
+  // FLUSH AND BUILD START
+  // A list move held over the build_start cycle lands in the backlog one
+  // cycle later, so a generation flush acting then would drop it. The
+  // flush pulse comes with switch_grant, a cycle ahead of its build_start.
+  assert_flush_apart_from_start :
+  assert property (!(build_start && |cfg_fh_flush))
+  else $error("generation flush in a build_start cycle");
+
   // COPY AFTER FIRST RECORD
   // Every entry of a slot waits for its first record from the slot's
   // allocation on. Its tag bytes are copied only after that record, because

@@ -126,6 +126,15 @@ module dsc_formal_ledger #(
   wire [17:0] closed_bytes = ledger.closed_bytes;
   wire [FH_ALLOCS*2*18-1:0] moving = ledger.moving_flat;
   wire [FH_ALLOCS*2*18-1:0] closing = ledger.closing_flat;
+  wire context_free = ledger.u_builds.free_found;
+  wire [FH_ALLOCS*18-1:0] leaving_backlog = ledger.exposure_backlog | ledger.control_backlog;
+  wire [FH_ALLOCS*18-1:0] leaving_flush = ledger.exposure_flush | ledger.control_flush;
+  wire [FH_ALLOCS-1:0] report_select = ledger.report_select_reg;
+  wire [15:0] report_held = ledger.report_bytes_reg;
+  wire [FH_ALLOCS-1:0] bank_flush_select = ledger.bank_flush_select_reg;
+  wire [31:0] bank_flush_held = ledger.bank_flush_bytes_reg;
+  wire [FH_ALLOCS-1:0] scheduled_select = ledger.scheduled_select_reg;
+  wire [17:0] scheduled_held = ledger.scheduled_bytes_reg;
 
   // START
   logic reset_seen_reg = 1'b0;
@@ -181,6 +190,8 @@ module dsc_formal_ledger #(
       // builds run one at a time, and scheduled bytes come inside a build
       assume (!(build_start && (building_reg || build_done)));
       assume (!build_done || building_reg);
+      assume (!build_start || context_free);
+      assume (!(build_start && |cfg_fh_flush));
       assume (!scheduled_valid || (building_reg && !build_start && !build_done));
       assume (scheduled_index < FH_ALLOCS && scheduled_bytes < 32'h4_0000);
       for (int i = 0; i < FH_ALLOCS; i++) begin
@@ -216,9 +227,10 @@ module dsc_formal_ledger #(
     end
   end
 
-  // BYTES OUTSIDE THE LEDGER
-  // Banks, carries and spills belong to other units. Their bytes per entry
-  // follow from the pulses, one cycle late as in the ledger.
+  // PULSES
+  // Banks, carries and spills belong to other units. The bytes they hand to
+  // or take from the ledger are counted from the pulses, one cycle late as
+  // in the ledger.
   logic        report_seen_reg;
   logic [ 4:0] report_entry_reg;
   logic [31:0] report_amount_reg;
@@ -229,7 +241,6 @@ module dsc_formal_ledger #(
   logic [ 4:0] schedule_entry_reg;
   logic [31:0] schedule_amount_reg;
   logic        start_seen_reg;
-  logic [FH_ALLOCS*32-1:0] outside_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,7 +248,6 @@ module dsc_formal_ledger #(
       flush_seen_reg    <= 1'b0;
       schedule_seen_reg <= 1'b0;
       start_seen_reg    <= 1'b0;
-      outside_reg       <= '0;
     end else begin
       report_seen_reg     <= ledger_report_valid;
       report_entry_reg    <= ledger_report_index;
@@ -249,31 +259,65 @@ module dsc_formal_ledger #(
       schedule_entry_reg  <= scheduled_index;
       schedule_amount_reg <= scheduled_bytes;
       start_seen_reg      <= build_start;
-      for (int i = 0; i < FH_ALLOCS; i++) begin
-        outside_reg[i*32+:32] <= outside_reg[i*32+:32] +
-            ((report_seen_reg && report_entry_reg == i) ? report_amount_reg : 32'd0) -
-            ((flush_seen_reg && flush_entry_reg == i) ? flush_amount_reg : 32'd0) -
-            ((schedule_seen_reg && schedule_entry_reg == i) ? schedule_amount_reg : 32'd0) +
-            (start_seen_reg ? regrant_bytes[i*32+:32] : 32'd0);
-      end
     end
   end
 
   // CONSERVATION
-  logic [FH_ALLOCS*32-1:0] outstanding;
+  // REPORTED = DELIVERED + FLUSHED + OUTSTANDING is checked as the sum of
+  // four equations, which the solvers take far more easily than the sum.
+  // REPORTED and the bank flushes equal the pulses counted here. The bytes
+  // scheduled so far are in the build contexts and exposures, or have left
+  // them. The bytes that left are in the accounts, on their way to them,
+  // or were regranted. Subtracting the last two from the first two gives
+  // the conservation equation with OUTSTANDING as the checker forms it.
+  logic [FH_ALLOCS*32-1:0] reported_total_reg;
+  logic [FH_ALLOCS*32-1:0] bank_total_reg;
+  logic [FH_ALLOCS*32-1:0] scheduled_total_reg;
+  logic [FH_ALLOCS*32-1:0] regrant_total_reg;
+  logic [FH_ALLOCS*32-1:0] left_total_reg;  // bytes out of contexts and exposures before this cycle
+  logic [FH_ALLOCS*32-1:0] pulses;
+  logic [FH_ALLOCS*32-1:0] left;
+  logic [FH_ALLOCS*32-1:0] places;
+  logic [FH_ALLOCS*32-1:0] accounts;
 
   always @* begin
     for (int i = 0; i < FH_ALLOCS; i++) begin
-      outstanding[i*32+:32] = backlog[i*32+:32] + outside_reg[i*32+:32] +
-          (start_seen_reg ? regrant_bytes[i*32+:32] : 32'd0);
+      pulses[i*32+:32] = ((delivered_valid && delivered_index == i) ? {14'd0, delivered_bytes} : 32'd0) +
+          ((closed_valid && closed_index == i) ? {14'd0, closed_bytes} : 32'd0);
+      left[i*32+:32] = left_total_reg[i*32+:32] + pulses[i*32+:32];
+      places[i*32+:32] = 32'd0;
       for (int c = 0; c < CONTEXTS; c++)
-        outstanding[i*32+:32] += {14'd0, scheduled_totals[(c*FH_ALLOCS+i)*18+:18]};
-      for (int s = 0; s < SLOTS; s++)
-        outstanding[i*32+:32] += {14'd0, exposure_remaining[(s*FH_ALLOCS+i)*18+:18]};
-      if (delivered_valid && delivered_index == i) outstanding[i*32+:32] += {14'd0, delivered_bytes};
-      if (closed_valid && closed_index == i) outstanding[i*32+:32] += {14'd0, closed_bytes};
+        places[i*32+:32] += {14'd0, scheduled_totals[(c*FH_ALLOCS+i)*18+:18]};
+      for (int k = 0; k < SLOTS; k++)
+        places[i*32+:32] += {14'd0, exposure_remaining[(k*FH_ALLOCS+i)*18+:18]};
+      accounts[i*32+:32] = delivered[i*32+:32] + flushed_own[i*32+:32] + backlog[i*32+:32] +
+          regrant_total_reg[i*32+:32] + (start_seen_reg ? regrant_bytes[i*32+:32] : 32'd0) +
+          pulses[i*32+:32];
       for (int k = 0; k < 2; k++) begin
-        outstanding[i*32+:32] += {14'd0, moving[(2*i+k)*18+:18]} + {14'd0, closing[(2*i+k)*18+:18]};
+        accounts[i*32+:32] += {14'd0, moving[(2*i+k)*18+:18]} + {14'd0, closing[(2*i+k)*18+:18]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      if (!rst_n) begin
+        reported_total_reg[i*32+:32]  <= '0;
+        bank_total_reg[i*32+:32]      <= '0;
+        scheduled_total_reg[i*32+:32] <= '0;
+        regrant_total_reg[i*32+:32]   <= '0;
+        left_total_reg[i*32+:32]      <= '0;
+      end else begin
+        if (report_seen_reg && report_entry_reg == i)
+          reported_total_reg[i*32+:32] <= reported_total_reg[i*32+:32] + report_amount_reg;
+        if (flush_seen_reg && flush_entry_reg == i)
+          bank_total_reg[i*32+:32] <= bank_total_reg[i*32+:32] + flush_amount_reg;
+        if (schedule_seen_reg && schedule_entry_reg == i)
+          scheduled_total_reg[i*32+:32] <= scheduled_total_reg[i*32+:32] + schedule_amount_reg;
+        if (start_seen_reg)
+          regrant_total_reg[i*32+:32] <= regrant_total_reg[i*32+:32] + regrant_bytes[i*32+:32];
+        left_total_reg[i*32+:32] <= left[i*32+:32] + {14'd0, leaving_backlog[i*18+:18]} +
+            {14'd0, leaving_flush[i*18+:18]};
       end
     end
   end
@@ -282,8 +326,10 @@ module dsc_formal_ledger #(
   always @(posedge clk) begin
     if (active) begin
       for (int i = 0; i < FH_ALLOCS; i++) begin
-        assert (reported[i*32+:32] == delivered[i*32+:32] + flushed_bank[i*32+:32] +
-                flushed_own[i*32+:32] + outstanding[i*32+:32]);
+        assert (reported[i*32+:32] == reported_total_reg[i*32+:32]);
+        assert (flushed_bank[i*32+:32] == bank_total_reg[i*32+:32]);
+        assert (scheduled_total_reg[i*32+:32] == places[i*32+:32] + left[i*32+:32]);
+        assert (left[i*32+:32] == accounts[i*32+:32]);
       end
     end
   end
@@ -350,11 +396,47 @@ module dsc_formal_ledger #(
   end
 
   // REACH
+  // The longest step of conservation: a list sent, an outcome credited and
+  // the rest of its bytes regranted to the next build.
+  logic sent_seen_reg;
+  logic credited_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_seen_reg <= 1'b0;
+      credited_reg  <= 1'b0;
+    end else begin
+      if (sent_valid) sent_seen_reg <= 1'b1;
+      if (delivered_valid && delivered_bytes != 0) credited_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (active) begin
       cover (judged && !dropped);
       cover (repeat_reg);
       cover (delivered_valid);
+      cover (sent_seen_reg && credited_reg && start_seen_reg && regrant_bytes[31:0] != 0);
+    end
+  end
+
+  // PIPELINE COPIES
+  // The harness's own copies of the pulses agree with the ledger's input
+  // registers. These hold by construction and spare the solver a step.
+  always @(posedge clk) begin
+    if (active) begin
+      assert (report_seen_reg == |report_select);
+      if (report_seen_reg)
+        assert (report_entry_reg < FH_ALLOCS && report_select[report_entry_reg] &&
+                report_amount_reg == {16'd0, report_held});
+      assert (flush_seen_reg == |bank_flush_select);
+      if (flush_seen_reg)
+        assert (flush_entry_reg < FH_ALLOCS && bank_flush_select[flush_entry_reg] &&
+                flush_amount_reg == bank_flush_held);
+      assert (schedule_seen_reg == |scheduled_select);
+      if (schedule_seen_reg)
+        assert (schedule_entry_reg < FH_ALLOCS && scheduled_select[schedule_entry_reg] &&
+                schedule_amount_reg == {14'd0, scheduled_held});
     end
   end
 

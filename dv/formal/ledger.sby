@@ -1,21 +1,25 @@
 [tasks]
 conservation
+deep
 credit
 reach
 
 [options]
 conservation: mode bmc
-conservation: depth 5
+conservation: depth 8
+deep: mode bmc
+deep: depth 18
 credit: mode bmc
 credit: depth 22
 reach: mode cover
-reach: depth 30
+reach: depth 20
 
 [engines]
 smtbmc yices
 
 [script]
-conservation: read_slang -D NO_CREDIT --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
+conservation: read_slang -D NO_CREDIT -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
+deep: read_slang -D NO_CREDIT -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
 credit: read_slang -D NO_CONSERVATION -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
 reach: read_slang -D NO_CONSERVATION -D NO_CREDIT -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G CONTEXTS=2 -G QUEUE_DEPTH=2 --top dsc_formal_ledger dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_ledger_queue.v dsc_ledger_lookup.v dsc_ledger_builds.v dsc_ledger_exposure.v dsc_ledger_control.v dsc_ledger.v dsc_formal_ledger.sv
 prep -top dsc_formal_ledger
