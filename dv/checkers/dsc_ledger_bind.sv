@@ -75,5 +75,7 @@ bind dsc_ledger dsc_ledger_checker #(
     .head_entry          (u_control.e_entry),
     .phase_done          (u_control.phase_done_reg),
     .in_stop             (u_control.in_stop),
-    .stopping            (u_control.stop_step_reg != 0)
+    .stopping            (u_control.stop_step_reg != 0),
+    .context_state       (context_state),
+    .building_select     (u_builds.building_select_reg)
 );

@@ -85,7 +85,11 @@ module dsc_ledger_checker #(
     input logic [                        FH_ALLOCS-1:0] head_entry,
     input logic [                                  9:0] phase_done,
     input logic                                     in_stop,
-    input logic                                     stopping
+    input logic                                     stopping,
+
+    // Build contexts
+    input logic [                       CONTEXTS*2-1:0] context_state,
+    input logic [                         CONTEXTS-1:0] building_select
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -367,6 +371,41 @@ module dsc_ledger_checker #(
   assert_init_done_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !init_done_ledger)
   else $error("init_done_ledger high after a reset cycle");
+
+  // BUILD CONTEXTS
+  // A free context holds nothing, and the context being filled holds no more
+  // of an entry than the bytes scheduled for it since build_start, so its 18
+  // bits never wrap.
+  localparam logic [1:0] CONTEXT_FREE = 2'd0;
+  localparam logic [1:0] CONTEXT_BUILDING = 2'd1;
+
+  logic [31:0] build_scheduled[FH_ALLOCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      for (int i = 0; i < FH_ALLOCS; i++) build_scheduled[i] <= '0;
+    end else if (scheduled_valid && scheduled_index < FH_ALLOCS) begin
+      build_scheduled[scheduled_index] <= build_scheduled[scheduled_index] + scheduled_bytes;
+    end
+  end
+
+  for (genvar gc = 0; gc < CONTEXTS; gc++) begin : build_context
+    for (genvar gi = 0; gi < FH_ALLOCS; gi++) begin : entry
+      wire [FRAME_BYTES_W-1:0] total = scheduled_totals[(gc*FH_ALLOCS+gi)*FRAME_BYTES_W+:FRAME_BYTES_W];
+
+      assert_free_context_empty :
+      assert property (context_state[gc*2+:2] == CONTEXT_FREE |-> total == '0)
+      else $error("free build context %0d holds %0d bytes of entry %0d", gc, total, gi);
+
+      assert_filling_bounded :
+      assert property (building_select[gc] |-> 32'(total) <= build_scheduled[gi])
+      else $error("build context %0d holds %0d bytes of entry %0d, more than scheduled", gc, total, gi);
+    end
+
+    assert_filling_context_building :
+    assert property (building_select[gc] |-> context_state[gc*2+:2] == CONTEXT_BUILDING)
+    else $error("build context %0d takes scheduled bytes but is not building", gc);
+  end
 
   // FLUSH AND BUILD START
   // A list move held over the build_start cycle lands in the backlog one

@@ -127,6 +127,8 @@ module dsc_formal_ledger #(
   wire [FH_ALLOCS*2*18-1:0] moving = ledger.moving_flat;
   wire [FH_ALLOCS*2*18-1:0] closing = ledger.closing_flat;
   wire context_free = ledger.u_builds.free_found;
+  wire [CONTEXTS*2-1:0] context_state = ledger.context_state;
+  wire [CONTEXTS-1:0] building_select = ledger.u_builds.building_select_reg;
   wire [FH_ALLOCS*18-1:0] leaving_backlog = ledger.exposure_backlog | ledger.control_backlog;
   wire [FH_ALLOCS*18-1:0] leaving_flush = ledger.exposure_flush | ledger.control_flush;
   wire [FH_ALLOCS-1:0] report_select = ledger.report_select_reg;
@@ -420,11 +422,22 @@ module dsc_formal_ledger #(
     end
   end
 
-  // PIPELINE COPIES
+  // INVARIANTS
   // The harness's own copies of the pulses agree with the ledger's input
-  // registers. These hold by construction and spare the solver a step.
+  // registers, a free build context holds nothing and the one being filled
+  // no more than the build's scheduled bytes. Each holds at every reachable
+  // cycle and spares the solver the steps behind it.
   always @(posedge clk) begin
     if (active) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int i = 0; i < FH_ALLOCS; i++) begin
+          if (context_state[c*2+:2] == 2'd0)
+            assert (scheduled_totals[(c*FH_ALLOCS+i)*18+:18] == 18'd0);
+          if (building_select[c])
+            assert (scheduled_totals[(c*FH_ALLOCS+i)*18+:18] <= build_bytes_reg[i*18+:18]);
+        end
+        if (building_select[c]) assert (context_state[c*2+:2] == 2'd1);
+      end
       assert (report_seen_reg == |report_select);
       if (report_seen_reg)
         assert (report_entry_reg < FH_ALLOCS && report_select[report_entry_reg] &&
