@@ -16,18 +16,21 @@ units' memories to flops (``memory_map``). The FIFO writes its storage through
 one port per entry, and the solvers took such arrays many times slower than
 the same state as flops. The harnesses hold their solver-chosen values in
 registers that load themselves, so no optimization may run before the
-SymbiYosys preparation turns them into free initial values. Every assumption is a
-rule of the microarchitecture note or of the specification, except where it is
-listed below as a size reduction.
+SymbiYosys preparation turns them into free initial values.
+
+Every assumption of a harness is a rule of the specification, a size
+reduction, a limit of the proof's scope, or a guarantee of another unit that a
+checker asserts in every simulation. The tables under `Assumptions`_ give each
+one with its check.
 
 Results
 =======
 
-The times were measured with two proofs running at a time, on the 8-core
-machine shared with other jobs at a load average of about 30. With the packer
-bounded to depth 21 the whole target took 2 minutes 37 seconds. At depth 23 the
-packer proof alone took about 570 seconds, so the target takes about 10
-minutes on such a machine.
+``make formal`` runs the proofs that CI runs. ``make formal-deep`` runs the
+covers that show what each bound reaches, the deeper bounded runs and the
+wavelength proof of the packer. The times below were taken with one or two
+proofs at a time on the 8-core machine, shared with other jobs at a load
+average of 60 to 80, so they are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -58,13 +61,20 @@ minutes on such a machine.
      - proved
      - 2 s
    * - ``ledger.conservation``
-     - ``dsc_ledger``: ``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` for
-       every entry at every cycle
-     - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``OUTCOME_FRAMES`` 1, ``CONTEXTS``
-       4, ``QUEUE_DEPTH`` 4
+     - ``dsc_ledger``: ``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` at
+       every cycle, as four equations (`Ledger`_)
+     - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``OUTCOME_FRAMES`` 1, ``CONTEXTS``
+       2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
-     - bounded to depth 5
-     - 10 s
+     - bounded to depth 8
+     - 35 s
+   * - ``ledger.deep``
+     - the same, outside CI
+     - the same
+     - smtbmc yices
+     - depth 18 asked, not finished: no answer at the ninth cycle after 10
+       minutes
+     - 
    * - ``ledger.credit``
      - ``dsc_ledger``: an outcome for a tag that an earlier outcome matched
        credits nothing until the tag is sent again
@@ -72,7 +82,7 @@ minutes on such a machine.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 22
-     - 148 s
+     - 590 s
    * - ``emitter.bmc``
      - ``dsc_emitter``: the records of a list leave in increasing start word;
        a begun list never waits 8 cycles for its next beat, and with
@@ -80,18 +90,34 @@ minutes on such a machine.
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
      - bounded to depth 20
-     - 74 s
+     - 70 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
-       before, so no two spans overlap and the list is in start order; a
-       grant without ``FIRST`` continues the burst before it; a pinned record
-       starts on the word of the item with its tag
+       before on its wavelength, so no two spans overlap; a grant without
+       ``FIRST`` continues the burst before it; a pinned record starts on the
+       word and wavelength of the item with its tag
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
-       2, ``FL`` at most 32
+       2, ``WAVELENGTHS`` 1, ``FL`` at most 32
      - smtbmc yices
      - bounded to depth 23
      - 570 s
+   * - ``packer.deep``
+     - the same, outside CI
+     - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``MAX_RECORDS`` 4, ``CACHE_DEPTH``
+       2, ``WAVELENGTHS`` 1, ``FL`` at most 16
+     - smtbmc yices
+     - depth 44 asked, not finished: no answer at cycle 22 after 10 minutes
+       (bitwuzla: cycle 11 after 2 minutes)
+     - 
+   * - ``packer.wavelengths``
+     - the same properties on two wavelengths, and a moving ONU's pinned
+       record starts its overhead at or after the ONU's blackout end
+     - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
+       2, ``WAVELENGTHS`` 2, ``ONUS`` 2, ``FL`` at most 32
+     - smtbmc yices
+     - not run to a verdict (the packer does not yet place per wavelength)
+     - 
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -114,70 +140,210 @@ that instantiates the unit:
    * - ``packer.bmc``
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
+   * - ``packer.wavelengths``
+     - ``assert_record_wavelength``, ``assert_record_apart_on_wavelength``,
+       ``assert_blackout``
+
+What the bounds reach
+=====================
 
 A bounded proof of depth N checks every input sequence of N cycles from reset.
-The depths are short against the units' latencies, so the bounded results are
-weak:
+The cover tasks of the same harnesses (``ledger.reach``, ``packer.reach``)
+find the shortest traces to the events below. A cover task fails if one of
+its covers is not reached within its depth.
 
-* In the packer harness the first record can be written 19 cycles after reset
-  at the earliest and the first pinned record 22 cycles after reset (covers of
-  the same harness, ``packer.reach``), so depth 23 checks only the
-  first records of the first build.
-* In the ledger harness a matched outcome is reachable at cycle 14 and the
-  credit of a second outcome for the same tag is checked from cycle 17 on
-  (``ledger.reach``), so depth 22 covers the earliest such traces.
-* In the emitter harness the first list can end at cycle 9 and a second
-  record of a list can start at cycle 8 (``emitter.reach``), so depth
-  20 covers the first short lists only.
-* The conservation check is bounded to 5 cycles, which reaches reports,
-  flushes and regrants but no sent list or outcome. At the sixth cycle yices
-  ran for ten minutes without an answer. bitwuzla, boolector and abc bmc3 were
-  stopped after two to three minutes at the same cycle, and neither a build
-  with one entry, a comparison of the low 8 bits only, nor memories mapped to
-  flops got further.
+.. list-table::
+   :header-rows: 1
 
-k-induction (smtbmc, up to 4 steps) fails on the packer and the ledger harness
-without further invariants on the units' internal state. In the ledger, for
-example, it needs that the build context being filled holds no more than the
-bytes scheduled in the build. Such invariants would tie the proofs to the
-build contexts and the placement stack, so they were not written. abc pdr on
-the packer harness had not converged after 12 minutes. The emitter was not
-tried unbounded.
-
-Harnesses
-=========
-
-FIFO and register slice
------------------------
-
-``dsc_formal_token`` counts the words held from the handshakes and follows one
-word, picked by a free input at its push, with the number of words ahead of
-it. When that word leaves, the output must equal it. Nothing is assumed about
-the inputs, not even the stream rules, and every cycle after the first reset
-is checked. A reset may come at any cycle.
+   * - event
+     - first cycle
+     - reached by
+   * - ledger: a matched outcome
+     - 14
+     - ``ledger.credit``, ``ledger.deep``
+   * - ledger: a second outcome for the same tag judged
+     - 17
+     - ``ledger.credit``
+   * - ledger: a list sent, an outcome credited and the rest of its bytes
+       regranted to the next build
+     - 17
+     - none yet; ``ledger.deep`` is set to reach it
+   * - packer: the first record, the first pinned record
+     - 19, 22
+     - ``packer.bmc``
+   * - packer: a full list of ``MAX_RECORDS`` (4) records
+     - 22
+     - ``packer.deep``
+   * - packer: the end of the first build
+     - 21
+     - none
+   * - packer: the first record of a second build
+     - 40 or later
+     - none yet; ``packer.deep`` is set to reach it
+   * - emitter: the end of the first list, the second record of a list
+     - 9, 8
+     - ``emitter.bmc``
 
 Ledger
 ------
 
-The harness keeps the bytes outside the ledger (banks, carries and spills) per
-entry from the report, flush, scheduled and regrant pulses, a cycle late as
-the ledger takes them. The assumptions are:
+Conservation is checked as four equations per entry, whose sum is the
+checker's equation:
 
-* builds run one at a time, and ``scheduled_valid`` comes only inside a build,
-  not in the ``build_start`` or ``build_done`` cycle;
-* ``scheduled_bytes`` and an entry's total scheduled bytes in one build stay
-  below ``2**18``;
-* report, flush and scheduled indices name fronthaul entries;
-* strobes come at least the minimum strobe spacing apart, so at most one falls
-  inside the depth of the proof, and the one list that follows it carries the
-  strobe's frame in ``sent_frame`` and ``list_frame``;
-* outcomes and sent records are at least two cycles apart (two-beat
-  messages), ``list_done`` comes with a ``sent_valid`` and never with
-  ``build_discard``;
-* no outcome during a build, and none within 6 cycles before ``build_start``
-  or 5 cycles before a ``cfg_fh_flush`` pulse;
-* size reduction: frame numbers below 8, ``ledger_flush_bytes`` below
-  ``2**16``, and the counter readout unused.
+* ``REPORTED`` equals the report pulses counted by the harness;
+* the bank flushes equal the flush pulses counted by the harness;
+* the bytes scheduled so far equal the bytes in the build contexts and
+  exposures plus the bytes that have left them (list moves, credits and
+  closures);
+* the bytes that have left equal ``DELIVERED``, the own flushes, the backlog,
+  the regrants handed out and the bytes on their way between them.
+
+With the single equation, yices gave no answer at the sixth cycle in 13
+minutes, and bitwuzla, boolector, btormc and abc bmc3 stopped at the fifth or
+sixth cycle in the few minutes each was given, at one entry as at two. A run
+with only reports and flushes driven, and one comparing only the low four
+bits, stopped at the same cycle, so the cost lies in adding up the pulses of
+several cycles in different orders on the two sides. Split this way, each
+equation is built in the order the ledger builds its own counts: the first
+two pass 20 cycles in under a minute, and the last two reach the ninth cycle
+in about two minutes.
+
+The split found a case outside the former contract: a list move registered in
+the cycle before a ``build_start`` waits over that cycle, and a generation
+flush in the ``build_start`` cycle itself then drops it. At the top level the
+flush pulse comes with ``switch_grant`` and the build starts a cycle later, so
+this cannot happen there. The harness now assumes no flush in a
+``build_start`` cycle, and ``assert_flush_apart_from_start`` checks it in
+every simulation.
+
+k-induction was tried twice on conservation, at depth 2 and at depth 8. Both
+failed on states that no run can reach: the harness's own pulse registers out
+of step with the ledger's input registers (now the assertions of the block
+``PIPELINE COPIES``), then a build context selected for a build while marked
+deferred, with totals that no build of 18 bits can hold. Closing it needs
+invariants of the build contexts, the exposure slots, the outcome pipeline and
+the event queue together. They have not been written, so conservation stays
+bounded.
+
+Packer
+------
+
+The deep task narrows the packer to one entry with one split, four records
+and a frame of at most 16 words, so that a full list and a second build fit
+in fewer cycles. It does not help the solver much: at both sizes the time per
+cycle grows sharply from about cycle 22, where the fill writes its first
+records.
+
+The wavelength task drives two wavelengths and two ONUs. The harness follows
+the blackout rule of the specification for the case where the list chosen for
+the previous frame is that frame's own build: it keeps each ONU's last busy
+word of the build, and a moving ONU's blackout end is its tuning need less the
+end distance. Moves are assumed only after such a list choice, so repeats,
+empty records and the first build after reset are left out.
+``assert_blackout`` in the packer checker checks the same case in every
+simulation and skips the others.
+
+k-induction was tried twice on ``packer.bmc``, at depth 4 and at depth 10.
+Both failed on states in which the fill or the readout still writes records
+of an earlier build after the next ``build_start``. Closing it needs
+invariants that tie the harness's build to the placement stack, the cache, the
+readout and the fill (among them that the stack is in start order with
+disjoint spans, of which the checker has ``assert_stack_ordered`` for the top
+two entries). They have not been written.
+
+Ledger control
+==============
+
+The equivalence proof of mutant ``m14`` rests on two guarantees of the ledger
+control, proved by k-induction at depth 2 on the whole ledger with
+``FH_ALLOCS`` 4, ``MAX_SPLITS`` 4, ``CONTEXTS`` 2 and ``QUEUE_DEPTH`` 4
+(``dv/mutants/m14_control.sv``, run by ``make mutant-proofs``):
+
+* a slot is allocated only with no outcome for it in the match pipeline;
+* an entry of a slot receives a tag copy only after its first record in that
+  slot since the slot's allocation.
+
+The second closes with these invariants, each also an assertion of the ledger
+checker:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - checker assertion
+   * - the copy pipe holds only entries whose first record in a live slot has
+       been seen
+     - ``assert_copy_pipe_recorded``, ``assert_copy_after_first``
+   * - every entry marked seen by the open list has had its first record in
+       the list's live slot, except during a stop
+     - ``assert_list_recorded``
+   * - a queued record carries its entry index and the matching one-hot
+       select, and never a stop with it; the stored events between the read
+       and write pointers do the same
+     - ``assert_head_entry`` (the head only)
+   * - no phase is marked done without a queue head; a record phase comes
+       only with its list open; stop steps run only with a stop at the head
+     - ``assert_phases_cleared``, ``assert_record_in_open_list``,
+       ``assert_stop_at_head``
+
+Assumptions
+===========
+
+Ledger
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption
+     - kind
+     - check
+   * - builds run one at a time
+     - guarantee of the time base
+     - ``assert_start_when_idle`` (packer), ``assert_build_start_idle``
+       (emitter)
+   * - ``scheduled_valid`` comes only inside a build, not in the
+       ``build_start`` or ``build_done`` cycle
+     - guarantee of the packer
+     - ``assert_scheduled_inside_build`` (packer)
+   * - ``scheduled_bytes`` and an entry's scheduled bytes in one build stay
+       below ``2**18``
+     - guarantee of the packer
+     - ``assert_scheduled_per_build`` (packer)
+   * - report, flush and scheduled indices name fronthaul entries
+     - guarantee of the predictor and the packer
+     - ``assert_report_entry``, ``assert_bank_flush_entry`` (predictor),
+       ``assert_scheduled_entry`` (packer)
+   * - a build starts only with a build context free
+     - guarantee of the time base and emitter (at most four of six in use)
+     - ``assert_context_for_build`` (ledger)
+   * - no generation flush in a ``build_start`` cycle
+     - guarantee of the registers and time base
+     - ``assert_flush_apart_from_start`` (ledger)
+   * - strobes come at least ``MIN_STROBE_SPACING`` apart, so at most one
+       falls inside the depth
+     - rule of the specification
+     -
+   * - the list that follows the strobe carries the strobe's frame in
+       ``sent_frame`` and ``list_frame``, and it is the only list for that
+       strobe
+     - guarantee of the emitter
+     - ``assert_list_for_strobe``, ``assert_list_one_frame`` (emitter)
+   * - outcomes and sent records are at least two cycles apart,
+       ``list_done`` comes with a ``sent_valid`` and never with
+       ``build_discard``
+     - guarantee of the ingest and the emitter
+     - ``assert_outcome_apart`` (ingest), ``assert_sent_apart``,
+       ``assert_list_done_with_record``, ``assert_discard_alone`` (emitter)
+   * - no outcome during a build, and none within 6 cycles before
+       ``build_start`` or 5 cycles before a ``cfg_fh_flush`` pulse
+     - guarantee of the time base
+     - ``assert_outcome_outside_build``, ``assert_outcome_before_start``,
+       ``assert_outcome_before_flush`` (ledger)
+   * - frame numbers below 8, ``ledger_flush_bytes`` below ``2**16``, the
+       carry pulses and the counter readout unused
+     - size reduction
+     -
 
 The credit check watches one tag (frame, entry, slot) held in a register with
 no reset, so the solver chooses it. Outcomes for the tag are judged 4 cycles
@@ -185,65 +351,114 @@ after ``outcome_valid``, when the ledger pulses ``OUT_DUPLICATE``,
 ``OUT_STALE`` or ``OUT_UNKNOWN`` for a dropped one, and a credit reaches
 ``DELIVERED`` one cycle later. Each sending of the tag opens a new exposure,
 so an outcome counts as a repeat only if no sending of the tag came between
-the arrival of the matched outcome and its own.
+the arrival of the matched outcome and its own. A list sent twice for one
+strobe would let a second outcome be credited against the newer exposure;
+the emitter never does this, as ``assert_list_for_strobe`` checks.
 
 Packer
 ------
 
-The assumptions are:
+.. list-table::
+   :header-rows: 1
 
-* the configuration holds while a build runs and passes the commit checks: a
-  frame length that is not 0, ``MIN_GRANT`` not 0, enabled quiet windows in
-  increasing start order, apart, not empty and inside the frame;
-* builds run one at a time; both input streams hold a beat until it is taken;
-* pinned items come only inside a build and before their end beat, in start
-  order with ties by index, each with a fronthaul index and the next slot
-  number of its entry, starting at least one overhead into the frame and
-  ending its cap inside it, with words and bytes as the split rule gives them
-  for its cap and fixed words;
-* an entry's next item starts at least its cap plus its overhead after the
-  previous one, with the same ONU and profile;
-* the best-effort list comes only after ``dba_start`` and before its end beat;
-* size reduction: ``FL`` at most 32, overheads at most 3 words, pinned items
-  of fewer than 256 bytes and list grants of fewer than 64 words.
+   * - assumption
+     - kind
+     - check
+   * - the configuration holds while a build runs and passes the commit
+       checks: a frame length that is not 0, ``MIN_GRANT`` not 0, enabled
+       quiet windows inside the frame, not empty, and in increasing start
+       order and apart within one wavelength
+     - rule of the specification
+     -
+   * - builds run one at a time; both input streams hold a beat until it is
+       taken
+     - guarantee of the time base, splitter and DBA
+     - ``assert_start_when_idle``, ``assert_pin_held``, ``assert_be_held``
+   * - pinned items come only inside a build and before their end beat, in
+       (wavelength, start) order with ties by index, each with a fronthaul
+       index and the next slot number of its entry, starting at least one
+       overhead into the frame and ending its cap inside it, with words and
+       bytes as the split rule gives them
+     - guarantee of the splitter
+     - ``assert_pin_order``, ``assert_pin_in_frame``
+   * - an entry's next item starts at least its cap plus its overhead after
+       the previous one, with the same ONU, profile and wavelength
+     - rule of the specification
+     -
+   * - the best-effort list comes only after ``dba_start`` and before its end
+       beat
+     - guarantee of the DBA
+     - ``assert_one_list``
+   * - an ONU is on one wavelength in a build; the list comes grouped by
+       wavelength in the frame's group order; a moving ONU gets no list
+       grant; ``cfg_onu_tune_need`` is at most ``FL``
+     - rule of the specification
+     -
+   * - a move follows a list choice of the previous build's own list
+     - scope of the wavelength proof, which leaves repeats and empty records
+       out
+     -
+   * - ``FL`` at most 32, overheads at most 3 words, pinned items of fewer
+       than 256 bytes, list grants of fewer than 64 words, two ONUs
+     - size reduction
+     -
 
 The pinned-start check watches one (entry, slot), chosen by the solver, and
-remembers the start word of its item in the build.
+remembers the start word and wavelength of its item in the build.
 
 Emitter
 -------
 
-The assumptions are:
+.. list-table::
+   :header-rows: 1
 
-* builds run one at a time and write at most ``MAX_RECORDS`` records, only
-  inside the build and in increasing start word, with ``record_write_pinned``
-  set for pinned and quiet records;
-* strobes come at least the minimum strobe spacing apart, so at most one falls
-  inside the depth of the proof, and ``strobe_kind`` is start, normal or
-  resync;
-* fairness: while ``TVALID`` is high, ``TREADY`` is low for at most 2 cycles in
-  a row. The list bound of 40 cycles follows from it for 4 records.
+   * - assumption
+     - kind
+     - check
+   * - builds run one at a time and write at most ``MAX_RECORDS`` records,
+       only inside the build and in increasing start word, with
+       ``record_write_pinned`` set for pinned and quiet records
+     - guarantee of the packer
+     - ``assert_record_count``, ``assert_pinned_kind``,
+       ``assert_record_apart`` (packer), ``assert_record_in_build``
+       (emitter)
+   * - strobes come at least ``MIN_STROBE_SPACING`` apart, and
+       ``strobe_kind`` is start, normal or resync
+     - rule of the specification
+     -
+   * - ``TREADY`` is low for at most 2 cycles in a row while ``TVALID`` is
+       high
+     - fairness of the proof only; the list bound of 40 cycles for 4 records
+       follows from it
+     -
 
 Internal signals
 ================
 
-Only the ledger harness reads inside its unit. These references sit in the
-block ``LEDGER INTERNALS`` of ``dsc_formal_ledger.sv``, and the conservation
-assertion of ``dsc_ledger_checker`` takes the same signals through its bind:
+The ledger harness reads inside its unit in the block ``LEDGER INTERNALS`` of
+``dsc_formal_ledger.sv``, and the conservation assertion of
+``dsc_ledger_checker`` takes the same signals through its bind:
 
 * the accounts ``reported_flat``, ``delivered_flat``, ``flushed_bank_flat``,
   ``flushed_own_flat`` and ``backlog_flat``;
 * the places ``scheduled_totals`` (build contexts) and ``exposure_remaining``;
 * the bytes on their way between places: ``delivered_valid``,
   ``delivered_index``, ``delivered_bytes``, ``closed_valid``, ``closed_index``,
-  ``closed_bytes``, ``moving_flat`` and ``closing_flat``.
+  ``closed_bytes``, ``moving_flat`` and ``closing_flat``;
+* the list moves out of the places, ``exposure_backlog``, ``exposure_flush``,
+  ``control_backlog`` and ``control_flush``;
+* the input registers ``report_select_reg``, ``report_bytes_reg``,
+  ``bank_flush_select_reg``, ``bank_flush_bytes_reg``,
+  ``scheduled_select_reg`` and ``scheduled_bytes_reg``, and ``free_found`` of
+  the build contexts.
 
 The credit check also depends on the outcome pipeline's latency of 4 cycles to
 the drop events and 5 to ``DELIVERED`` (``MATCH_LATENCY`` in the harness and in
-the checker).
+the checker). The control guarantees of ``m14`` read the list state, the copy
+pipe, the phase flags and the event queue of ``dsc_ledger_control``.
 
 Not covered
 ===========
 
-Every unit proof other than the FIFO and the register slice is bounded, as
-above. The block as a whole has no proof.
+Only the FIFO, the register slice and the two ledger control guarantees are
+proved unbounded. The block as a whole has no proof.

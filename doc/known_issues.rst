@@ -25,19 +25,14 @@ Surviving mutants
 =================
 
 ``make mutants`` kills 26 of the 30 deliberate test bugs, and ``make
-mutant-proofs`` proves one survivor (``m20``, packer head) equivalent to the
-design by k-induction. Two survivors are waived in the mutant table with their
-reasons (``m28`` and ``m30``, both in the statistics unit and observable only
-in timing within the specification's bound or outside the readout handshake).
-One is reported as a known survivor:
-
-* ``m14`` (ledger exposure, received bits at slot allocation) is proved
-  equivalent in the exposure unit given two guarantees of the ledger control.
-  The first (no outcome in the match pipeline at a slot's allocation) is
-  proved on the ledger at small sizes. The second (an entry is copied to only
-  after its first record in the slot) held in the ledger unit tests with a
-  checker bound in, but its induction does not close without invariants of
-  the control and queue that have not been written.
+mutant-proofs`` proves two survivors equivalent to the design by k-induction
+(``m20``, packer head, and ``m14``, ledger exposure, whose proof rests on two
+guarantees of the ledger control that are proved on the whole ledger). Two
+survivors are waived in the mutant table with their reasons (``m28`` and
+``m30``, both in the statistics unit and observable only in timing within the
+specification's bound or outside the readout handshake). The ledger control
+guarantees are proved at ``FH_ALLOCS`` 4, ``MAX_SPLITS`` 4, ``CONTEXTS`` 2 and
+``QUEUE_DEPTH`` 4, not at the default sizes.
 
 Not built or not run
 ====================
@@ -51,11 +46,22 @@ Not built or not run
 * ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
   synthesized netlist of the small build. The routed netlist is proved equal
   to the RTL but not simulated.
-* The formal proofs of the ledger, the packer and the emitter are bounded and
-  shallow (the note on formal proofs gives each depth). Ledger conservation
-  reaches only 5 cycles, too few to see a list sent or an outcome, because the
-  solvers gave no answer at the sixth cycle within 10 minutes. Only the FIFO
-  and the register slice are proved unbounded.
+* The formal proofs of the ledger, the packer and the emitter are bounded (the
+  note on formal proofs gives each depth and what it reaches). Ledger
+  conservation reaches 8 cycles in CI, which includes a list sent but not an
+  outcome credited and regranted, the first of which needs 17 cycles. The
+  packer's bound of 23 cycles covers the first records of the first build. A
+  full list needs 22 cycles at four records, and the first record of a second
+  build at least 40, because the first build ends at cycle 21 at the earliest
+  and a first record comes 19 cycles after ``build_start``. The deeper runs of
+  ``make formal-deep`` did not get that far in the time tried. Only the FIFO,
+  the register slice and the two ledger control guarantees are proved
+  unbounded.
+* The packer's wavelength proof (``packer.wavelengths``) is written against
+  the ports that main has, but the packer does not yet place per wavelength
+  or black out moving ONUs, so the proof and the checker's
+  ``assert_blackout`` have nothing to hold them to yet. It has not been run
+  to a verdict.
 * ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
   specification's lower bound of a build does not exceed the minimum strobe
   spacing, so no test can force a miss from the specification alone. The tests
@@ -118,10 +124,15 @@ Weaknesses
   checker watches.
 * The ledger needs ``outcome_valid`` at least 5 cycles before a flush and 6
   before a build start; the time base meets this with about one cycle to
-  spare. Two ledger behaviours found by the proofs lie outside this contract
-  and are assumed away there: scheduled bytes pulsed in the ``build_done``
-  cycle are not counted, and a list sent twice without a strobe between lets
-  a second outcome for one tag be credited against the newer exposure.
+  spare. Three ledger behaviours found by the proofs lie outside this
+  contract: scheduled bytes pulsed in the ``build_done`` cycle are not
+  counted, a list sent twice for one strobe lets a second outcome for one tag
+  be credited against the newer exposure, and a generation flush in a
+  ``build_start`` cycle drops a list move held over that cycle. The ledger
+  itself still behaves so; the packer, the emitter and the register unit
+  never drive these cases, and their checkers (``assert_scheduled_inside_build``,
+  ``assert_list_for_strobe``, ``assert_flush_apart_from_start``) assert it in
+  every simulation.
 * An event reaching the ledger's queue while it is full and its head is
   popping is lost. The checker asserts that the queue never overflows.
 * The ledger still has one adder per entry for the own-flush counts, the

@@ -421,9 +421,10 @@ module dsc_formal_packer #(
     else if (build_start && builds_reg != 2'd3) builds_reg <= builds_reg + 2'd1;
   end
 
-  // end distance of the list chosen for the last build
+  // end distance of the list chosen for the last build, kept only where a
+  // move can come
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || WAVELENGTHS == 1) begin
       builds_done_reg <= 1'b0;
       choice_seen_reg <= 1'b0;
       chosen_end_reg  <= '0;
