@@ -107,7 +107,7 @@ average of 60 to 80, so they are upper figures.
      - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``MAX_RECORDS`` 4, ``CACHE_DEPTH``
        2, ``WAVELENGTHS`` 1, ``FL`` at most 16
      - smtbmc yices
-     - depth 44 asked, not finished: no answer at cycle 22 after 10 minutes
+     - depth 40 asked, not finished: no answer at cycle 22 after 10 minutes
        (bitwuzla: cycle 11 after 2 minutes)
      - 
    * - ``packer.wavelengths``
@@ -150,7 +150,9 @@ What the bounds reach
 A bounded proof of depth N checks every input sequence of N cycles from reset.
 The cover tasks of the same harnesses (``ledger.reach``, ``packer.reach``)
 find the shortest traces to the events below. A cover task fails if one of
-its covers is not reached within its depth.
+its covers is not reached within its depth. ``ledger.reach`` (depth 20) took
+55 s and ``packer.reach`` (depth 40, at the sizes of ``packer.deep``) 14
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -178,7 +180,7 @@ its covers is not reached within its depth.
      - 21
      - none
    * - packer: the first record of a second build
-     - 40 or later
+     - 39
      - none yet; ``packer.deep`` is set to reach it
    * - emitter: the end of the first list, the second record of a list
      - 9, 8

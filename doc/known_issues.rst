@@ -52,8 +52,7 @@ Not built or not run
   outcome credited and regranted, the first of which needs 17 cycles. The
   packer's bound of 23 cycles covers the first records of the first build. A
   full list needs 22 cycles at four records, and the first record of a second
-  build at least 40, because the first build ends at cycle 21 at the earliest
-  and a first record comes 19 cycles after ``build_start``. The deeper runs of
+  build 39. The deeper runs of
   ``make formal-deep`` did not get that far in the time tried. Only the FIFO,
   the register slice and the two ledger control guarantees are proved
   unbounded.

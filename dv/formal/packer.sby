@@ -8,11 +8,11 @@ reach
 bmc: mode bmc
 bmc: depth 23
 deep: mode bmc
-deep: depth 44
+deep: depth 40
 wavelengths: mode bmc
 wavelengths: depth 23
 reach: mode cover
-reach: depth 44
+reach: depth 40
 
 [engines]
 smtbmc yices
