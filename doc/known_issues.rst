@@ -128,10 +128,11 @@ Weaknesses
   counted, a list sent twice for one strobe lets a second outcome for one tag
   be credited against the newer exposure, and a generation flush in a
   ``build_start`` cycle drops a list move held over that cycle. The ledger
-  itself still behaves so; the packer, the emitter and the register unit
-  never drive these cases, and their checkers (``assert_scheduled_inside_build``,
-  ``assert_list_for_strobe``, ``assert_flush_apart_from_start``) assert it in
-  every simulation.
+  itself still behaves so. The packer, the emitter and the register unit with
+  the time base never drive these cases, and every simulation asserts it
+  (``assert_scheduled_inside_build`` in the packer checker,
+  ``assert_list_for_strobe`` in the emitter checker and
+  ``assert_flush_apart_from_start`` in the ledger checker).
 * An event reaching the ledger's queue while it is full and its head is
   popping is lost. The checker asserts that the queue never overflows.
 * The ledger still has one adder per entry for the own-flush counts, the
