@@ -70,6 +70,11 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
+* The DBA's grouped list, its skipping of moving ONUs and its per-wavelength
+  load report are checked against the model of the DBA unit testbench only.
+  No top-level test has yet put ONUs on more than one wavelength through the
+  DBA, so the build time with stored groups, whose fill no longer overlaps
+  the walks, has not been measured at the top level.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -87,13 +92,6 @@ Missed budgets
 Weaknesses
 ==========
 
-* The ``TUNING`` commit check compares the shadow copy with the active copy
-  also while the block is not running, and the active ``FL`` and ``EQD`` are 0
-  after reset. The first commit after reset is therefore refused for any ONU
-  placed on a wavelength other than 0 with a nonzero ``TUNE_WORDS`` or
-  ``EQD``, although a switch made while not running moves no ONU. This follows
-  the specification's table. Software can commit the wavelengths with
-  ``TUNE_WORDS`` and ``EQD`` of 0 first, then the delays.
 * ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
   port lists, declarations and the reset values of the flop tables.
 
@@ -110,6 +108,17 @@ Weaknesses
   DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
   which leaves high slew before layout. Layout buffers them; registering the
   addresses would cost a cycle of latency.
+* The DBA sizes its list regions from the entry counts of the preparation
+  walk. They hold only while the Alloc-ID table and the ONU table stay as that
+  walk read them until the list ends, which the commit switch guarantees. The
+  checker asserts that no region write passes its region.
+* ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
+  so the path into the statistics' latch holds one add.
+* The DBA synthesized alone meets the clock by the layout estimate with 0 ps
+  to spare. With ideal clocks it shows -145 ps on the deficit multiplier's
+  16x16 partial product, whose weight inputs fan out to 23 loads (-138 ps
+  before the wavelength change), and -36 ps on the preparation walk's demand
+  sums, which synthesis built as ripple adders.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.
