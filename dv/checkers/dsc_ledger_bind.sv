@@ -77,5 +77,8 @@ bind dsc_ledger dsc_ledger_checker #(
     .in_stop             (u_control.in_stop),
     .stopping            (u_control.stop_step_reg != 0),
     .context_state       (context_state),
-    .building_select     (u_builds.building_select_reg)
+    .building_select     (u_builds.building_select_reg),
+    .building_context    (u_builds.building_context_reg),
+    .looked_found        (u_control.looked_reg && u_control.found_reg),
+    .looked_target       (u_control.target_reg)
 );

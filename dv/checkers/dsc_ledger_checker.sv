@@ -89,7 +89,10 @@ module dsc_ledger_checker #(
 
     // Build contexts
     input logic [                       CONTEXTS*2-1:0] context_state,
-    input logic [                         CONTEXTS-1:0] building_select
+    input logic [                         CONTEXTS-1:0] building_select,
+    input logic [                 $clog2(CONTEXTS)-1:0] building_context,
+    input logic                                     looked_found,
+    input logic [                 $clog2(CONTEXTS)-1:0] looked_target
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -403,9 +406,23 @@ module dsc_ledger_checker #(
     end
 
     assert_filling_context_building :
-    assert property (building_select[gc] |-> context_state[gc*2+:2] == CONTEXT_BUILDING)
-    else $error("build context %0d takes scheduled bytes but is not building", gc);
+    assert property (building_select[gc] == (context_state[gc*2+:2] == CONTEXT_BUILDING) &&
+        building_select[gc] == (building_valid && building_context == gc))
+    else $error("build context %0d selected %0b in state %0d", gc, building_select[gc],
+                context_state[gc*2+:2]);
   end
+
+  assert_building_with_build :
+  assert property (building_valid == build_active)
+  else $error("build context held %0b with a build running %0b", building_valid, build_active);
+
+  // A context looked up for a list end, a discard or a release is still
+  // ended or deferred when the step acts on it.
+  assert_looked_context_held :
+  assert property (looked_found |-> context_state[looked_target*2+:2] != CONTEXT_FREE &&
+      context_state[looked_target*2+:2] != CONTEXT_BUILDING)
+  else $error("looked-up build context %0d is in state %0d", looked_target,
+              context_state[looked_target*2+:2]);
 
   // FLUSH AND BUILD START
   // A list move held over the build_start cycle lands in the backlog one

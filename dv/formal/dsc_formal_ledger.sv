@@ -129,6 +129,10 @@ module dsc_formal_ledger #(
   wire context_free = ledger.u_builds.free_found;
   wire [CONTEXTS*2-1:0] context_state = ledger.context_state;
   wire [CONTEXTS-1:0] building_select = ledger.u_builds.building_select_reg;
+  wire building_valid = ledger.u_builds.building_valid_reg;
+  wire looked_found = ledger.u_control.looked_reg && ledger.u_control.found_reg;
+  wire [$clog2(CONTEXTS)-1:0] looked_target = ledger.u_control.target_reg;
+  wire [$clog2(CONTEXTS)-1:0] building_context = ledger.u_builds.building_context_reg;
   wire [FH_ALLOCS*18-1:0] leaving_backlog = ledger.exposure_backlog | ledger.control_backlog;
   wire [FH_ALLOCS*18-1:0] leaving_flush = ledger.exposure_flush | ledger.control_flush;
   wire [FH_ALLOCS-1:0] report_select = ledger.report_select_reg;
@@ -436,8 +440,11 @@ module dsc_formal_ledger #(
           if (building_select[c])
             assert (scheduled_totals[(c*FH_ALLOCS+i)*18+:18] <= build_bytes_reg[i*18+:18]);
         end
-        if (building_select[c]) assert (context_state[c*2+:2] == 2'd1);
+        assert (building_select[c] == (context_state[c*2+:2] == 2'd1));
+        assert (building_select[c] == (building_valid && building_context == c));
       end
+      assert (building_valid == building_reg);
+      if (looked_found) assert (context_state[looked_target*2+:2] >= 2'd2);
       assert (report_seen_reg == |report_select);
       if (report_seen_reg)
         assert (report_entry_reg < FH_ALLOCS && report_select[report_entry_reg] &&
