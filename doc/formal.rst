@@ -218,14 +218,33 @@ this cannot happen there. The harness now assumes no flush in a
 ``build_start`` cycle, and ``assert_flush_apart_from_start`` checks it in
 every simulation.
 
-k-induction was tried twice on conservation, at depth 2 and at depth 8. Both
-failed on states that no run can reach: the harness's own pulse registers out
-of step with the ledger's input registers (now the assertions of the block
-``PIPELINE COPIES``), then a build context selected for a build while marked
-deferred, with totals that no build of 18 bits can hold. Closing it needs
-invariants of the build contexts, the exposure slots, the outcome pipeline and
-the event queue together. They have not been written, so conservation stays
-bounded.
+k-induction was tried three times on conservation. At depth 2 and at depth 8
+with the single equation it failed on states that no run can reach: the
+harness's own pulse registers out of step with the ledger's input registers,
+then a build context selected for a build while marked deferred, with totals
+that no build of 18 bits can hold. With the split equations, depth 6 and the
+invariants below it got further, and stopped at a list end whose remembered
+build context is already free and taken by the next build. Closing it needs
+further invariants of the control's remembered contexts, the exposure slots
+and the event queue, so conservation stays bounded. The invariants written so
+far hold in every simulation as assertions of the ledger checker:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - checker assertion
+   * - a free build context holds no bytes
+     - ``assert_free_context_empty``
+   * - the context being filled holds no more of an entry than the bytes
+       scheduled for it since ``build_start``
+     - ``assert_filling_bounded``
+   * - exactly the context of the running build is building and takes the
+       scheduled bytes, and one is held whenever a build runs
+     - ``assert_filling_context_building``, ``assert_building_with_build``
+   * - a context looked up for a list end, a discard or a release is still
+       ended or deferred when the step acts on it
+     - ``assert_looked_context_held``
 
 Packer
 ------
