@@ -67,7 +67,7 @@ average of 60 to 80, so they are upper figures.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 8
-     - 35 s
+     - 82 s
    * - ``ledger.deep``
      - the same, outside CI
      - the same
@@ -401,7 +401,8 @@ Packer
        overhead into the frame and ending its cap inside it, with words and
        bytes as the split rule gives them
      - guarantee of the splitter
-     - ``assert_pin_order``, ``assert_pin_in_frame``
+     - ``assert_start_order``, ``assert_wavelength_range`` (splitter),
+       ``assert_pin_in_frame`` (packer)
    * - an entry's next item starts at least its cap plus its overhead after
        the previous one, with the same ONU, profile and wavelength
      - rule of the specification
@@ -409,12 +410,16 @@ Packer
    * - the best-effort list comes only after ``dba_start`` and before its end
        beat
      - guarantee of the DBA
-     - ``assert_one_list``
-   * - an ONU is on one wavelength in a build; the list comes grouped by
-       wavelength in the frame's group order; a moving ONU gets no list
-       grant; ``cfg_onu_tune_need`` is at most ``FL``
+     - ``assert_beat_in_list`` (DBA), ``assert_one_list`` (packer)
+   * - an ONU is on one wavelength in a build, and ``cfg_onu_tune_need`` is
+       at most ``FL``
      - rule of the specification
      -
+   * - the list comes grouped by wavelength in the frame's group order, and a
+       moving ONU gets no list grant
+     - guarantee of the DBA
+     - ``assert_group_order``, ``assert_item_wavelength``,
+       ``assert_no_moving_grant`` (DBA)
    * - a move follows a list choice of the previous build's own list
      - scope of the wavelength proof, which leaves repeats and empty records
        out
