@@ -35,6 +35,9 @@ module dsc_formal_emitter #(
   logic [31:0] list_frame;
   logic [ 1:0] list_source;
   logic        build_discard;
+  logic        list_choice_valid;
+  logic [31:0] list_choice_frame;
+  logic [ 1:0] list_choice_source;
   logic [22:0] event_emitter;
 
   dsc_emitter #(
@@ -69,6 +72,10 @@ module dsc_formal_emitter #(
       .list_frame        (list_frame),
       .list_source       (list_source),
       .build_discard     (build_discard),
+      .sent_ready        (1'b1),
+      .list_choice_valid (list_choice_valid),
+      .list_choice_frame (list_choice_frame),
+      .list_choice_source(list_choice_source),
       .event_emitter     (event_emitter)
   );
 

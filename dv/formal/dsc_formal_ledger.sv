@@ -50,6 +50,7 @@ module dsc_formal_ledger #(
   logic [            31:0] readout_data;
   logic [            22:0] event_ledger;
   logic                    init_done_ledger;
+  logic                    sent_ready;
 
   dsc_ledger #(
       .FH_ALLOCS     (FH_ALLOCS),
@@ -94,6 +95,7 @@ module dsc_formal_ledger #(
       .list_frame          (list_frame),
       .list_source         (list_source),
       .build_discard       (build_discard),
+      .sent_ready          (sent_ready),
       .outcome_valid       (outcome_valid),
       .outcome_index       (outcome_index),
       .outcome_slot        (outcome_slot),
@@ -221,6 +223,9 @@ module dsc_formal_ledger #(
       assume (!(sent_valid && sent_last_reg));
       assume (!list_done || sent_valid);
       assume (!(build_discard && list_done));
+
+      // the emitter shows its reports only while the ledger has room for them
+      assume (!(sent_valid || list_done || build_discard) || sent_ready);
 
       // small sizes: frame numbers below 8 and byte counts below 4,096 words
       assume (build_frame < 8 && strobe_frame < 8 && sent_frame < 8 && list_frame < 8);
