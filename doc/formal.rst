@@ -350,6 +350,12 @@ Ledger
        strobe
      - guarantee of the emitter
      - ``assert_list_for_strobe``, ``assert_list_one_frame`` (emitter)
+   * - a list report, record or discard comes only while ``sent_ready`` is
+       high
+     - scope: a report shown without room is ignored by the ledger and held
+       by the emitter
+     - ``assert_sent_held``, ``assert_list_done_held``,
+       ``assert_discard_held`` (emitter)
    * - outcomes and sent records are at least two cycles apart,
        ``list_done`` comes with a ``sent_valid`` and never with
        ``build_discard``
@@ -457,6 +463,9 @@ Emitter
      - fairness of the proof only; the list bound of 40 cycles for 4 records
        follows from it
      -
+   * - ``sent_ready`` is high
+     - scope: the wait for the ledger's queue is left out of the proof
+     - ``assert_one_report_owed`` (emitter)
 
 Internal signals
 ================
