@@ -72,9 +72,8 @@ average of 60 to 80, so they are upper figures.
      - the same, outside CI
      - the same
      - smtbmc yices
-     - depth 18 asked, not finished: no answer at the ninth cycle after 10
-       minutes
-     - 
+     - depth 18 asked, not finished: no answer at the ninth cycle
+     - stopped after 10 min
    * - ``ledger.credit``
      - ``dsc_ledger``: an outcome for a tag that an earlier outcome matched
        credits nothing until the tag is sent again
@@ -107,17 +106,18 @@ average of 60 to 80, so they are upper figures.
      - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``MAX_RECORDS`` 4, ``CACHE_DEPTH``
        2, ``WAVELENGTHS`` 1, ``FL`` at most 16
      - smtbmc yices
-     - depth 40 asked, not finished: no answer at cycle 22 after 10 minutes
-       (bitwuzla: cycle 11 after 2 minutes)
-     - 
+     - depth 40 asked, not finished: no answer at cycle 22 (bitwuzla:
+       cycle 11 after 2 minutes)
+     - stopped after 10 min
    * - ``packer.wavelengths``
      - the same properties on two wavelengths, and a moving ONU's pinned
        record starts its overhead at or after the ONU's blackout end
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
        2, ``WAVELENGTHS`` 2, ``ONUS`` 2, ``FL`` at most 32
      - smtbmc yices
-     - not run to a verdict (the packer does not yet place per wavelength)
-     - 
+     - not run to a verdict: no answer at cycle 22, where the first pinned
+       record can come (the packer does not yet place per wavelength)
+     - stopped after 15 min
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -151,7 +151,7 @@ A bounded proof of depth N checks every input sequence of N cycles from reset.
 The cover tasks of the same harnesses (``ledger.reach``, ``packer.reach``)
 find the shortest traces to the events below. A cover task fails if one of
 its covers is not reached within its depth. ``ledger.reach`` (depth 20) took
-55 s and ``packer.reach`` (depth 40, at the sizes of ``packer.deep``) 14
+52 s and ``packer.reach`` (depth 40, at the sizes of ``packer.deep``) 14
 minutes.
 
 .. list-table::
@@ -175,7 +175,7 @@ minutes.
      - ``packer.bmc``
    * - packer: a full list of ``MAX_RECORDS`` (4) records
      - 22
-     - ``packer.deep``
+     - none yet; ``packer.deep`` is set to reach it
    * - packer: the end of the first build
      - 21
      - none
