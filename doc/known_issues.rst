@@ -83,6 +83,11 @@ Not built or not run
   not. The ledger queue's storage write now depends on the head's pop when
   the storage is full, but no queue path is among the ledger's 50 worst
   endpoints.
+* The packer's proof runs two wavelengths with free moving bits, tuning needs
+  and list choices, but asserts only the spans, their order and the burst
+  continuity within each wavelength. That no pinned span of a moving ONU
+  starts before its blackout end is asserted by the bound checker in
+  simulation only.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs.
 
@@ -161,9 +166,17 @@ Weaknesses
   every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog and the released exposure (160 adders of 18 bits).
-* The quiet-window copy in the packer lags the configuration by one cycle.
-  Pinned items reach the packer many cycles after a switch, so this is safe,
-  but nothing checks it.
+* The quiet-window copy in the packer, and the order of every pair of windows
+  by wavelength and start, lag the configuration by one cycle. Pinned items
+  reach the packer many cycles after a switch, so this is safe, but nothing
+  checks it.
+* The packer counts a build as started once its ``build_start`` is at least
+  in the cycle of a list choice, while the specification counts it from its
+  switch request, a cycle or more earlier. An empty-record choice for frame X
+  that the emitter made between the switch request of the build of X + 1 and
+  the cycle before its ``build_start`` would take ``END`` as X's blackout end
+  instead of 0. The emitter chooses at the strobe or at the deadline, and no
+  test puts a choice in that window.
 * The testbench places each strobe from the specification's build and hold
   bounds, but does not foresee a build that the emitter discards because one
   list still streams under slow record backpressure while another waits. With

@@ -202,7 +202,10 @@ Unit tests
      - split and cap, merge into (wavelength, start word) order at one grant per
        cycle, with equal start words on several wavelengths
    * - ``packer_*``
-     - pinned placement, collisions, burst membership, gaps and fill
+     - pinned placement, collisions, burst membership, gaps and fill, per
+       wavelength and in group order (``packer_one`` with one wavelength);
+       blackout ends from each list choice, blackout drops, the wait for a
+       late choice, the record cap across groups and the load sums
    * - ``dba_*``
      - status demand, assured walk, polls, class walks, deficits, capacity and
        overhead per wavelength, moving ONUs, group order and the demand left

@@ -73,7 +73,7 @@ module dsc_formal_packer #(
   logic         record_write_valid;
   logic [127:0] record_write_data;
   logic         record_write_pinned;
-  logic [ 22:0] event_packer;
+  logic [ 23:0] event_packer;
 
   dsc_packer #(
       .FH_ALLOCS  (FH_ALLOCS),
@@ -521,6 +521,7 @@ module dsc_formal_packer #(
       if (WAVELENGTHS > 1) begin
         cover (record_write_valid && record_wavelength == 1);
         cover (record_write_valid && record_flags[0] && cfg_onu_moving != 0);
+        cover (event_packer[23]);  // BLACKOUT_DROP
       end
     end
   end
