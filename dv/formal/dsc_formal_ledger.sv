@@ -436,6 +436,7 @@ module dsc_formal_ledger #(
   // registers, a free build context holds nothing and the one being filled
   // no more than the build's scheduled bytes. Each holds at every reachable
   // cycle and spares the solver the steps behind it.
+`ifndef NO_CONSERVATION
   always @(posedge clk) begin
     if (active) begin
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -464,6 +465,7 @@ module dsc_formal_ledger #(
                 schedule_amount_reg == {14'd0, scheduled_held});
     end
   end
+`endif
 
 `ifndef NO_CREDIT
   always @(posedge clk) begin
