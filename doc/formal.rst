@@ -67,7 +67,7 @@ average of 60 to 80, so they are upper figures.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 8
-     - 82 s
+     - 137 s
    * - ``ledger.deep``
      - the same, outside CI
      - the same
@@ -81,7 +81,7 @@ average of 60 to 80, so they are upper figures.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 22
-     - 590 s
+     - 250 s
    * - ``emitter.bmc``
      - ``dsc_emitter``: the records of a list leave in increasing start word;
        a begun list never waits 8 cycles for its next beat, and with
@@ -89,7 +89,7 @@ average of 60 to 80, so they are upper figures.
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
      - bounded to depth 20
-     - 70 s
+     - 177 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -97,7 +97,7 @@ average of 60 to 80, so they are upper figures.
        ``FIRST`` continues the burst before it; a pinned record starts on the
        word and wavelength of the item with its tag
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
-       2, ``WAVELENGTHS`` 1, ``FL`` at most 32
+       2, ``WAVELENGTHS`` 1, ``FL`` at most 32, no moving ONU
      - smtbmc yices
      - bounded to depth 23
      - 570 s
@@ -141,8 +141,10 @@ that instantiates the unit:
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
    * - ``packer.wavelengths``
-     - ``assert_record_wavelength``, ``assert_record_apart_on_wavelength``,
-       ``assert_blackout``
+     - ``assert_record_apart``, ``assert_group_order``,
+       ``assert_blackout_kept`` (against the unit's own blackout ends) and
+       ``assert_blackout_from_choice`` (blackout ends worked out from the list
+       choice, as in the proof)
 
 What the bounds reach
 =====================
@@ -261,8 +263,8 @@ the previous frame is that frame's own build: it keeps each ONU's last busy
 word of the build, and a moving ONU's blackout end is its tuning need less the
 end distance. Moves are assumed only after such a list choice, so repeats,
 empty records and the first build after reset are left out.
-``assert_blackout`` in the packer checker checks the same case in every
-simulation and skips the others.
+``assert_blackout_from_choice`` in the packer checker checks the same case in
+every simulation and skips the others.
 
 k-induction was tried twice on ``packer.bmc``, at depth 4 and at depth 10.
 Both failed on states in which the fill or the readout still writes records
