@@ -30,7 +30,9 @@ Results
 covers that show what each bound reaches, the deeper bounded runs and the
 wavelength proof of the packer. The times below were taken with one or two
 proofs at a time on the 8-core machine, shared with other jobs at a load
-average of 60 to 80, so they are upper figures.
+average of 30 to 80, so they are upper figures. At a load of 60 to 80 the
+packer proof and the credit proof both ran past the target's time-out of 900
+seconds.
 
 .. list-table::
    :header-rows: 1
