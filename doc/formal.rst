@@ -102,7 +102,7 @@ seconds.
        2, ``WAVELENGTHS`` 1, ``FL`` at most 32, no moving ONU
      - smtbmc yices
      - bounded to depth 23
-     - 570 s
+     - 821 s
    * - ``packer.deep``
      - the same, outside CI
      - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``MAX_RECORDS`` 4, ``CACHE_DEPTH``
@@ -117,9 +117,8 @@ seconds.
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
        2, ``WAVELENGTHS`` 2, ``ONUS`` 2, ``FL`` at most 32
      - smtbmc yices
-     - not run to a verdict: no answer at cycle 22, where the first pinned
-       record can come (the packer does not yet place per wavelength)
-     - stopped after 15 min
+     - bounded to depth 23
+     - 729 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -155,8 +154,8 @@ A bounded proof of depth N checks every input sequence of N cycles from reset.
 The cover tasks of the same harnesses (``ledger.reach``, ``packer.reach``)
 find the shortest traces to the events below. A cover task fails if one of
 its covers is not reached within its depth. ``ledger.reach`` (depth 20) took
-52 s and ``packer.reach`` (depth 40, at the sizes of ``packer.deep``) 14
-minutes.
+52 s and ``packer.reach`` (depth 40, at the sizes of ``packer.deep``, on the
+wavelength packer) 856 s.
 
 .. list-table::
    :header-rows: 1

@@ -52,15 +52,17 @@ Not built or not run
   outcome credited and regranted, the first of which needs 17 cycles. The
   packer's bound of 23 cycles covers the first records of the first build. A
   full list needs 22 cycles at four records, and the first record of a second
-  build 39. The deeper runs of
-  ``make formal-deep`` did not get that far in the time tried. Only the FIFO,
-  the register slice and the two ledger control guarantees are proved
-  unbounded.
-* The packer's wavelength proof (``packer.wavelengths``) is written against
-  the ports that main has, but the packer does not yet place per wavelength
-  or black out moving ONUs, so the proof and the checker's
-  ``assert_blackout`` have nothing to hold them to yet. It has not been run
-  to a verdict.
+  build 39. The deeper runs of ``make formal-deep`` did not get that far in
+  the time tried. Only the FIFO, the register slice and the two ledger
+  control guarantees are proved unbounded.
+* The packer's wavelength proof (``packer.wavelengths``) checks the blackout
+  only where the list chosen for the previous frame is that frame's own build,
+  which is also all that ``assert_blackout_from_choice`` checks. Repeats,
+  empty records and the first build after reset are left to
+  ``assert_blackout_kept``, which compares against the packer's own blackout
+  ends. In that case a move needs a finished build and a list choice before
+  it, about 40 cycles, so the bound of 23 cycles checks the spans of two
+  wavelengths but reaches no blackout.
 * ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
   specification's lower bound of a build does not exceed the minimum strobe
   spacing, so no test can force a miss from the specification alone. The tests
@@ -75,21 +77,15 @@ Not built or not run
   No top-level test has yet put ONUs on more than one wavelength through the
   DBA, so the build time with stored groups, whose fill no longer overlaps
   the walks, has not been measured at the top level.
-* The formal harnesses of the ledger and the emitter do not drive
-  ``sent_ready`` yet, and those proofs have not been run since the report
-  handshake was added.
 * Since the report handshake was added, only the ledger and the emitter
   have been synthesized, each alone with the speed goal; the whole block has
   not. The ledger queue's storage write now depends on the head's pop when
   the storage is full, but no queue path is among the ledger's 50 worst
   endpoints.
-* The packer's proof runs two wavelengths with free moving bits, tuning needs
-  and list choices, but asserts only the spans, their order and the burst
-  continuity within each wavelength. That no pinned span of a moving ONU
-  starts before its blackout end is asserted by the bound checker in
-  simulation only.
 * CI time on two cores has not been measured; the figures in the README were
-  taken on an 8-core machine shared with other jobs.
+  taken on an 8-core machine shared with other jobs. There ``make formal``
+  took about 14 minutes at a load average of about 35, most of it the packer
+  proof (821 seconds at depth 23).
 
 Missed budgets
 ==============

@@ -106,8 +106,9 @@ module m14_control #(
     end
   end
 
-  // QUEUED EVENTS
-  // A list event carries its entry index twice, once decoded.
+  // QUEUED EVENTS AND PHASES
+  // A list event carries its entry index twice, once decoded, and the
+  // phases of the head agree with the list and stop state.
   localparam integer EVENT_SENT = 0;
   localparam integer EVENT_INDEX_LSB = 2;
   localparam integer EVENT_STOP = 112;
