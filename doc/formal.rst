@@ -117,8 +117,9 @@ seconds.
      - ``FH_ALLOCS`` 2, ``MAX_SPLITS`` 2, ``MAX_RECORDS`` 8, ``CACHE_DEPTH``
        2, ``WAVELENGTHS`` 2, ``ONUS`` 2, ``FL`` at most 32
      - smtbmc yices
-     - bounded to depth 23
-     - 729 s
+     - bounded to depth 22 (cycle 22, with the repeat case, gave no answer in
+       8 minutes)
+     - 78 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -259,13 +260,15 @@ cycle grows sharply from about cycle 22, where the fill writes its first
 records.
 
 The wavelength task drives two wavelengths and two ONUs. The harness follows
-the blackout rule of the specification for the case where the list chosen for
-the previous frame is that frame's own build: it keeps each ONU's last busy
-word of the build, and a moving ONU's blackout end is its tuning need less the
-end distance. Moves are assumed only after such a list choice, so repeats,
-empty records and the first build after reset are left out.
-``assert_blackout_from_choice`` in the packer checker checks the same case in
-every simulation and skips the others.
+the blackout rule of the specification where the list chosen for the
+previous frame is that frame's own build or a repeat. For its own build it
+keeps each ONU's last busy word, and a moving ONU's blackout end is its
+tuning need less the end distance. A repeat ends every ONU at ``FL``, so the
+blackout end is the whole tuning need. Moves are assumed only after such a
+list choice, so empty records are left out. A blackout drop is reachable at
+cycle 17 (a repeat chosen before the first build), and a pinned record of a
+moving ONU at cycle 29. ``assert_blackout_from_choice`` in the packer checker
+checks the own-build case in every simulation and skips the others.
 
 k-induction was tried twice on ``packer.bmc``, at depth 4 and at depth 10.
 Both failed on states in which the fill or the readout still writes records

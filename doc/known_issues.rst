@@ -56,13 +56,12 @@ Not built or not run
   the time tried. Only the FIFO, the register slice and the two ledger
   control guarantees are proved unbounded.
 * The packer's wavelength proof (``packer.wavelengths``) checks the blackout
-  only where the list chosen for the previous frame is that frame's own build,
-  which is also all that ``assert_blackout_from_choice`` checks. Repeats,
-  empty records and the first build after reset are left to
-  ``assert_blackout_kept``, which compares against the packer's own blackout
-  ends. In that case a move needs a finished build and a list choice before
-  it, about 40 cycles, so the bound of 23 cycles checks the spans of two
-  wavelengths but reaches no blackout.
+  only where the list chosen for the previous frame is that frame's own build
+  or a repeat, and ``assert_blackout_from_choice`` only the first of these.
+  Empty records are left to ``assert_blackout_kept``, which compares against
+  the packer's own blackout ends. Within the proof's bound a blackout drop is
+  reached, but a pinned record of a moving ONU placed after its blackout
+  first comes at cycle 29.
 * ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
   specification's lower bound of a build does not exceed the minimum strobe
   spacing, so no test can force a miss from the specification alone. The tests

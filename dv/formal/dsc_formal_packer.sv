@@ -274,7 +274,8 @@ module dsc_formal_packer #(
 
   // BLACKOUT
   // The harness follows the end distance of every ONU from the list chosen
-  // for the last build, which here is always that build's own list.
+  // for the frame before the build: that frame's own build, whose records
+  // end where they end, or a repeat, which ends every ONU at FL.
   logic                builds_done_reg;
   logic                choice_seen_reg;
   logic [        31:0] last_frame_reg;
@@ -283,7 +284,14 @@ module dsc_formal_packer #(
   logic [ONUS*16-1:0] last_end_reg;
   logic [        15:0] chosen_length_reg;
   logic [ONUS*16-1:0] chosen_end_reg;
+  logic [        31:0] chosen_frame_reg;
+  logic                build_choice_reg;  // the build started after a list choice
   logic [ONUS*16-1:0] blackout;
+
+  // FL of the frame a repeat was chosen for: that of its latest build, or the
+  // active one if no build of it ran
+  wire [15:0] repeat_length = (builds_done_reg && list_choice_frame == last_frame_reg) ?
+      last_length_reg : cfg_frame_length;
 
   always @* begin
     for (int o = 0; o < ONUS; o++) begin
@@ -366,10 +374,13 @@ module dsc_formal_packer #(
         for (int o = 0; o < ONUS; o++) begin
           if (cfg_onu_moving[o]) assume (cfg_onu_tune_need[o*16+:16] <= cfg_frame_length);
         end
-        if (cfg_onu_moving != 0) assume (choice_seen_reg);
-        if (list_choice_valid)
-          assume (!building_reg && !build_start && builds_done_reg && list_choice_source == 2'd0 &&
-                  list_choice_frame == last_frame_reg);
+        if (cfg_onu_moving != 0) assume (building_reg ? build_choice_reg : choice_seen_reg);
+        if (build_start && choice_seen_reg) assume (build_frame == chosen_frame_reg + 32'd1);
+        if (list_choice_valid) begin
+          assume (!building_reg && !build_start && list_choice_source <= 2'd1);
+          if (list_choice_source == 2'd0)
+            assume (builds_done_reg && list_choice_frame == last_frame_reg);
+        end
       end
     end
   end
@@ -427,11 +438,13 @@ module dsc_formal_packer #(
     if (!rst_n || WAVELENGTHS == 1) begin
       builds_done_reg <= 1'b0;
       choice_seen_reg <= 1'b0;
+      build_choice_reg <= 1'b0;
       chosen_end_reg  <= '0;
       build_end_reg   <= '0;
     end else begin
       if (build_start) begin
-        choice_seen_reg <= 1'b0;
+        choice_seen_reg  <= 1'b0;
+        build_choice_reg <= choice_seen_reg;
         build_end_reg   <= '0;
         last_frame_reg  <= build_frame;
       end else if (building_reg) begin
@@ -449,8 +462,14 @@ module dsc_formal_packer #(
       end
       if (list_choice_valid) begin
         choice_seen_reg   <= 1'b1;
-        chosen_end_reg    <= last_end_reg;
-        chosen_length_reg <= last_length_reg;
+        chosen_frame_reg  <= list_choice_frame;
+        if (list_choice_source == 2'd0) begin
+          chosen_end_reg    <= last_end_reg;
+          chosen_length_reg <= last_length_reg;
+        end else begin
+          for (int o = 0; o < ONUS; o++) chosen_end_reg[o*16+:16] <= repeat_length;
+          chosen_length_reg <= repeat_length;
+        end
       end
     end
   end

@@ -10,7 +10,7 @@ bmc: depth 23
 deep: mode bmc
 deep: depth 40
 wavelengths: mode bmc
-wavelengths: depth 23
+wavelengths: depth 22
 reach: mode cover
 reach: depth 40
 
