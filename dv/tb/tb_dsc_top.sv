@@ -14,7 +14,8 @@ module tb_dsc_top #(
 
   import dsc_tb_pkg::*;
 
-  localparam string BUILD_NAME = (FH_ALLOCS == 1 && ONUS == 8) ? "small" : "default";
+  localparam string BUILD_NAME = (FH_ALLOCS != 1 || ONUS != 8) ? "default" :
+      (WAVELENGTHS == 1) ? "small" : "small4";
 
   // CLOCK AND RESET
   logic clk;
@@ -135,8 +136,10 @@ module tb_dsc_top #(
   );
 
   dsc_burst_receiver #(
-      .ALLOCS   (ALLOCS),
-      .FH_ALLOCS(FH_ALLOCS)
+      .ONUS       (ONUS),
+      .ALLOCS     (ALLOCS),
+      .FH_ALLOCS  (FH_ALLOCS),
+      .WAVELENGTHS(WAVELENGTHS)
   ) receiver (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -152,6 +155,7 @@ module tb_dsc_top #(
   );
 
   dsc_framer framer (
+      .wavelengths    (WAVELENGTHS),
       .clk            (clk),
       .rst_n          (rst_n),
       .frame_start    (frame_start),
@@ -159,6 +163,7 @@ module tb_dsc_top #(
       .record_deadline(record_deadline),
       .rec_tvalid     (rec_tvalid),
       .rec_tready     (rec_tready),
+      .rec_tdata      (rec_tdata),
       .rec_tlast      (rec_tlast)
   );
 
@@ -175,7 +180,8 @@ module tb_dsc_top #(
       .LOOKAHEAD     (LOOKAHEAD),
       .MAX_RECORDS   (MAX_RECORDS),
       .REPORT_DEPTH  (REPORT_DEPTH),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS   (WAVELENGTHS)
   ) scoreboard (
       .clk            (clk),
       .rst_n          (rst_n),
