@@ -11,7 +11,8 @@ module dsc_packer_checker #(
     parameter int STACK_ADDRESS_W = 10,
     parameter int STACK_W = `DSC_PACKER_STACK_W,
     parameter int WAVELENGTHS = 4,
-    parameter int ONUS = 128
+    parameter int ONUS = 128,
+    parameter int FH_ALLOCS = 32
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -71,7 +72,16 @@ module dsc_packer_checker #(
     input logic                                     fill_fragment,
     input logic                                     fill_joins,
     input logic                                     fill_gap_full,
-    input logic                                     record_cap
+    input logic                                     record_cap,
+    // Ledger hand-off
+    input logic                                     scheduled_valid,
+    input logic [              `DSC_FH_INDEX_W-1:0] scheduled_index,
+    input logic [                 `DSC_BYTES_W-1:0] scheduled_bytes,
+    // List choice and tuning needs, for the blackout from the list choice
+    input logic [                ONUS*`DSC_WORD_W-1:0] cfg_onu_tune_need,
+    input logic                                     list_choice_valid,
+    input logic [                     `DSC_FRAME_W-1:0] list_choice_frame,
+    input logic [               `DSC_LIST_SOURCE_W-1:0] list_choice_source
 );
 
   `include "dsc_checker_reset.svh"
@@ -347,5 +357,104 @@ module dsc_packer_checker #(
       count_gap_full <= count_gap_full + int'(fill_gap_full);
     end
   end
+
+  // LEDGER HAND-OFF
+  // The ledger takes scheduled bytes only strictly inside a build, with at
+  // most 2**18 - 1 bytes per entry and build, because its build contexts hold
+  // 18 bits and the build_done cycle already closes the context.
+  localparam int FRAME_BYTES_LIMIT = 1 << 18;
+
+  logic [18:0] entry_build_bytes[FH_ALLOCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      for (int i = 0; i < FH_ALLOCS; i++) entry_build_bytes[i] <= '0;
+    end else if (scheduled_valid && scheduled_index < FH_ALLOCS &&
+                 scheduled_bytes < FRAME_BYTES_LIMIT) begin
+      entry_build_bytes[scheduled_index] <= entry_build_bytes[scheduled_index] +
+          19'(scheduled_bytes);
+    end
+  end
+
+  assert_scheduled_inside_build :
+  assert property (scheduled_valid |-> building_reg && !build_start && !build_done)
+  else $error("scheduled bytes outside a build or in its build_done cycle");
+
+  assert_scheduled_entry :
+  assert property (scheduled_valid |-> scheduled_index < FH_ALLOCS)
+  else $error("scheduled bytes for entry %0d, not a fronthaul entry", scheduled_index);
+
+  assert_scheduled_per_build :
+  assert property (scheduled_valid && scheduled_index < FH_ALLOCS |->
+      scheduled_bytes < FRAME_BYTES_LIMIT &&
+      32'(entry_build_bytes[scheduled_index]) + scheduled_bytes < FRAME_BYTES_LIMIT)
+  else $error("entry %0d: %0d bytes scheduled in one build", scheduled_index,
+              32'(entry_build_bytes[scheduled_index]) + scheduled_bytes);
+
+  // BLACKOUT FROM THE LIST CHOICE
+  // Checked when the list chosen for the frame before the build is that
+  // frame's own build, the case the end distance follows from the records
+  // seen here. A moving ONU's pinned record must then start its profile's
+  // overhead at or after the blackout end.
+  localparam int SOURCE_BUILD = 0;
+
+  logic [`DSC_WORD_W-1:0] build_end[ONUS];  // last busy word of each ONU in this build
+  logic [`DSC_WORD_W-1:0] done_end[ONUS];
+  logic [`DSC_WORD_W-1:0] chosen_end[ONUS];
+  logic [`DSC_WORD_W-1:0] done_length;
+  logic [`DSC_WORD_W-1:0] chosen_length;
+  logic [`DSC_FRAME_W-1:0] done_frame;
+  logic [`DSC_FRAME_W-1:0] chosen_frame;
+  logic                    done_valid;
+  logic                    chosen_valid;
+
+  function automatic logic [`DSC_WORD_W-1:0] choice_blackout(input int onu);
+    logic [`DSC_WORD_W:0] need;
+    need = {1'b0, cfg_onu_tune_need[onu*`DSC_WORD_W+:`DSC_WORD_W]} + {1'b0, chosen_end[onu]};
+    choice_blackout = (cfg_onu_moving[onu] && need > {1'b0, chosen_length}) ?
+        `DSC_WORD_W'(need - {1'b0, chosen_length}) : '0;
+  endfunction
+
+  wire blackout_known = chosen_valid && chosen_frame == build_frame - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid   <= 1'b0;
+      chosen_valid <= 1'b0;
+    end else begin
+      if (build_start) begin
+        for (int o = 0; o < ONUS; o++) build_end[o] <= '0;
+      end else if (building_reg) begin
+        for (int o = 0; o < ONUS; o++) begin
+          logic [`DSC_WORD_W-1:0] busy;
+          busy = blackout_known ? choice_blackout(o) : '0;
+          if (record_write_valid && record_onu == o && record_start + record_size > busy) begin
+            busy = record_start + record_size;
+          end
+          if (busy > build_end[o]) build_end[o] <= busy;
+        end
+      end
+      if (build_done) begin
+        done_valid  <= 1'b1;
+        done_frame  <= build_frame;
+        done_length <= cfg_frame_length;
+        for (int o = 0; o < ONUS; o++) done_end[o] <= build_end[o];
+      end
+      if (list_choice_valid) begin
+        chosen_valid  <= done_valid && list_choice_source == SOURCE_BUILD &&
+            list_choice_frame == done_frame;
+        chosen_frame  <= list_choice_frame;
+        chosen_length <= done_length;
+        for (int o = 0; o < ONUS; o++) chosen_end[o] <= done_end[o];
+      end
+    end
+  end
+
+  assert_blackout_from_choice :
+  assert property (record_write_valid && record_flags[0] && record_onu < ONUS && blackout_known &&
+      cfg_onu_moving[record_onu] |->
+      record_start >= {6'd0, cfg_profile_overhead[record_profile*10+:10]} + choice_blackout(record_onu))
+  else $error("pinned record of moving ONU %0d at %0d inside its blackout to %0d", record_onu,
+              record_start, choice_blackout(record_onu));
 
 endmodule
