@@ -171,3 +171,43 @@ wavelength (see the known issues).
      - serious
      - When an ONU moves, the build waits before its pinned placement until the list of Y - 1 is chosen. The wait happens only while an earlier list is still being sent.
      - top test ``move_slow_list``
+
+Code review of release 1.0
+==========================
+
+The RTL, the checkers, the formal note, the mutant table and the known issues
+of release 1.0 were read once more after the release. Each finding was shown
+with a case, and the fixes landed with the four-wavelength work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The ledger's event queue refused a push when full even in a cycle where its head left, and the emitter's record reports could not wait, so a lost report left an exposure uncreated or a list end unseen.
+     - serious
+     - A push is taken when an entry leaves. The ledger gives the emitter ``sent_ready`` and keeps two entries for the strobe and the stop, which cannot wait. The specification says no event is lost.
+     - ``ledger_queue`` and ``ledger_short_queue`` unit tests; top test ``ledger_queue_peak`` (peak occupancy printed)
+   * - Two ledger behaviours that the proofs assumed away (scheduled bytes in the ``build_done`` cycle, a list sent twice for one strobe) were checked nowhere at the top level.
+     - serious
+     - Every harness assumption that is not a rule of the specification is a concurrent assertion in the checker of the unit that guarantees it; the formal note lists each with its assertion.
+     - the packer, emitter, ingest, predictor and ledger checkers in every simulation
+   * - Ledger conservation was bounded at 5 cycles and the packer at 23, too short to see a list sent, an outcome or a second build.
+     - serious
+     - Conservation is split into four equations and runs deeper at one entry; covers show how deep each proof must reach, with the depths stated in the formal note. Neither closes by induction yet (known issue).
+     - ``make formal``, ``make formal-deep``
+   * - Mutant ``m14`` survived with half of its equivalence argument unproved, which with two waivers exceeded what the requirements allow.
+     - serious
+     - The second control guarantee is proved by k-induction at small sizes, so ``m14`` is proved equivalent.
+     - ``make mutant-proofs``
+   * - With the framer ready half the time the block discarded a build as specified, but the scoreboard told the model the strobe was on time, and every later list was one frame off.
+     - serious
+     - The scoreboard holds a strobe open while a list is owed and follows the list's flags to a build on time, a miss or no list.
+     - top test ``upstream_efficiency_small_half``
+   * - The pinned placement repeated its cut-and-push and pop actions in two states.
+     - minor
+     - One decode of the chosen action drives the stack, spill and occupancy in both states.
+     - ``packer`` unit tests, ``packer.bmc``, mutants ``m19`` to ``m21``
