@@ -36,19 +36,14 @@ Surviving mutants
 =================
 
 ``make mutants`` kills 26 of the 30 deliberate test bugs, and ``make
-mutant-proofs`` proves one survivor (``m20``, packer head) equivalent to the
-design by k-induction. Two survivors are waived in the mutant table with their
-reasons (``m28`` and ``m30``, both in the statistics unit and observable only
-in timing within the specification's bound or outside the readout handshake).
-One is reported as a known survivor:
-
-* ``m14`` (ledger exposure, received bits at slot allocation) is proved
-  equivalent in the exposure unit given two guarantees of the ledger control.
-  The first (no outcome in the match pipeline at a slot's allocation) is
-  proved on the ledger at small sizes. The second (an entry is copied to only
-  after its first record in the slot) held in the ledger unit tests with a
-  checker bound in, but its induction does not close without invariants of
-  the control and queue that have not been written.
+mutant-proofs`` proves two survivors equivalent to the design by k-induction
+(``m20``, packer head, and ``m14``, ledger exposure, whose proof rests on two
+guarantees of the ledger control that are proved on the whole ledger). Two
+survivors are waived in the mutant table with their reasons (``m28`` and
+``m30``, both in the statistics unit and observable only in timing within the
+specification's bound or outside the readout handshake). The ledger control
+guarantees are proved at ``FH_ALLOCS`` 4, ``MAX_SPLITS`` 4, ``CONTEXTS`` 2 and
+``QUEUE_DEPTH`` 4, not at the default sizes.
 
 Not built or not run
 ====================
@@ -60,16 +55,27 @@ Not built or not run
   same config and constraints. The other six units are laid out only inside
   the small four-wavelength build. A unit laid out alone is timed against the
   port delays of the constraints, not against its neighbours' real paths.
-* ``make gls`` runs one top-level test (``wavelength_moves_small4``, 11
+* ``make gls`` runs one top-level test (``wavelength_moves_small4``, 16
   moves over 17 frames) on the synthesized netlist of the small
   four-wavelength build. The routed netlists are proved equal to the RTL but
   not simulated, and neither the small build nor the default build runs at
   gate level.
-* The formal proofs of the ledger, the packer and the emitter are bounded and
-  shallow (the note on formal proofs gives each depth). Ledger conservation
-  reaches only 5 cycles, too few to see a list sent or an outcome, because the
-  solvers gave no answer at the sixth cycle within 10 minutes. Only the FIFO
-  and the register slice are proved unbounded.
+* The formal proofs of the ledger, the packer and the emitter are bounded (the
+  note on formal proofs gives each depth and what it reaches). Ledger
+  conservation reaches 8 cycles in CI, which includes a list sent but not an
+  outcome credited and regranted, the first of which needs 17 cycles. The
+  packer's bound of 23 cycles covers the first records of the first build. A
+  full list needs 22 cycles at four records, and the first record of a second
+  build 39. The deeper runs of ``make formal-deep`` did not get that far in
+  the time tried. Only the FIFO, the register slice and the two ledger
+  control guarantees are proved unbounded.
+* The packer's wavelength proof (``packer.wavelengths``) checks the blackout
+  only where the list chosen for the previous frame is that frame's own build
+  or a repeat, and ``assert_blackout_from_choice`` only the first of these.
+  Empty records are left to ``assert_blackout_kept``, which compares against
+  the packer's own blackout ends. Within the proof's bound a blackout drop is
+  reached, but a pinned record of a moving ONU placed after its blackout
+  first comes at cycle 29.
 * ``deadline_miss`` and ``miss_backlog`` run on the default build only. The
   specification's lower bound of a build does not exceed the minimum strobe
   spacing, so no test can force a miss from the specification alone. The tests
@@ -84,21 +90,15 @@ Not built or not run
   No top-level test has yet put ONUs on more than one wavelength through the
   DBA, so the build time with stored groups, whose fill no longer overlaps
   the walks, has not been measured at the top level.
-* The formal harnesses of the ledger and the emitter do not drive
-  ``sent_ready`` yet, and those proofs have not been run since the report
-  handshake was added.
 * Since the report handshake was added, only the ledger and the emitter
   have been synthesized, each alone with the speed goal; the whole block has
   not. The ledger queue's storage write now depends on the head's pop when
   the storage is full, but no queue path is among the ledger's 50 worst
   endpoints.
-* The packer's proof runs two wavelengths with free moving bits, tuning needs
-  and list choices, but asserts only the spans, their order and the burst
-  continuity within each wavelength. That no pinned span of a moving ONU
-  starts before its blackout end is asserted by the bound checker in
-  simulation only.
 * CI time on two cores has not been measured; the figures in the README were
-  taken on an 8-core machine shared with other jobs.
+  taken on an 8-core machine shared with other jobs. There ``make formal``
+  took about 14 minutes at a load average of about 35, most of it the packer
+  proof (821 seconds at depth 23).
 * Verilator 5.052 stops with an internal error (``EnumItemRef can't deref back
   to an Enum``) on the small build of this branch, at the first test that sets
   ``tb_dsc_top.framer.ready_mode`` to ``READY_ALTERNATE``
@@ -231,10 +231,16 @@ Weaknesses
   checker watches.
 * The ledger needs ``outcome_valid`` at least 5 cycles before a flush and 6
   before a build start; the time base meets this with about one cycle to
-  spare. Two ledger behaviours found by the proofs lie outside this contract
-  and are assumed away there: scheduled bytes pulsed in the ``build_done``
-  cycle are not counted, and a list sent twice without a strobe between lets
-  a second outcome for one tag be credited against the newer exposure.
+  spare. Three ledger behaviours found by the proofs lie outside this
+  contract: scheduled bytes pulsed in the ``build_done`` cycle are not
+  counted, a list sent twice for one strobe lets a second outcome for one tag
+  be credited against the newer exposure, and a generation flush in a
+  ``build_start`` cycle drops a list move held over that cycle. The ledger
+  itself still behaves so. The packer, the emitter and the register unit with
+  the time base never drive these cases, and every simulation asserts it
+  (``assert_scheduled_inside_build`` in the packer checker,
+  ``assert_list_for_strobe`` in the emitter checker and
+  ``assert_flush_apart_from_start`` in the ledger checker).
 * The two queue entries that the ledger keeps for strobes and stops rest on
   an argument (strobe spacing, and the head's service time with the status
   stream held from each strobe), not on a proof. The bound checker asserts in

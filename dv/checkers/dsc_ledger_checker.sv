@@ -67,7 +67,40 @@ module dsc_ledger_checker #(
     input logic                                                  queue_overflow,
     input logic                                                  read_enable,
     input logic                                                  read_last,
-    input logic                                                  keep_enable
+    input logic                                                  keep_enable,
+
+    // Exposure slots and list state, for the copy guarantee
+    input logic                                     allocate_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
+    input logic [                 OUTCOME_FRAMES:0] slot_valid,
+    input logic                                     first_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
+    input logic [                        FH_ALLOCS-1:0] first_select,
+    input logic                                     copy_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
+    input logic [                  `DSC_FH_INDEX_W-1:0] copy_index,
+    input logic                                     copy_early_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] copy_early_slot,
+    input logic [                  `DSC_FH_INDEX_W-1:0] copy_early_index,
+    input logic                                     list_open,
+    input logic                                     list_slot_valid,
+    input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
+    input logic [                        FH_ALLOCS-1:0] list_seen,
+    input logic                                     head_valid,
+    input logic                                     head_sent,
+    input logic                                     head_stop,
+    input logic [                  `DSC_FH_INDEX_W-1:0] head_index,
+    input logic [                        FH_ALLOCS-1:0] head_entry,
+    input logic [                                  9:0] phase_done,
+    input logic                                     in_stop,
+    input logic                                     stopping,
+
+    // Build contexts
+    input logic [                       CONTEXTS*2-1:0] context_state,
+    input logic [                         CONTEXTS-1:0] building_select,
+    input logic [                 $clog2(CONTEXTS)-1:0] building_context,
+    input logic                                     looked_found,
+    input logic [                 $clog2(CONTEXTS)-1:0] looked_target
 );
 
   localparam int SLOTS = OUTCOME_FRAMES + 1;
@@ -377,5 +410,123 @@ module dsc_ledger_checker #(
   assert_init_done_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !init_done_ledger)
   else $error("init_done_ledger high after a reset cycle");
+
+  // BUILD CONTEXTS
+  // A free context holds nothing, and the context being filled holds no more
+  // of an entry than the bytes scheduled for it since build_start, so its 18
+  // bits never wrap.
+  localparam logic [1:0] CONTEXT_FREE = 2'd0;
+  localparam logic [1:0] CONTEXT_BUILDING = 2'd1;
+
+  logic [31:0] build_scheduled[FH_ALLOCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      for (int i = 0; i < FH_ALLOCS; i++) build_scheduled[i] <= '0;
+    end else if (scheduled_valid && scheduled_index < FH_ALLOCS) begin
+      build_scheduled[scheduled_index] <= build_scheduled[scheduled_index] + scheduled_bytes;
+    end
+  end
+
+  for (genvar gc = 0; gc < CONTEXTS; gc++) begin : build_context
+    for (genvar gi = 0; gi < FH_ALLOCS; gi++) begin : entry
+      wire [FRAME_BYTES_W-1:0] total = scheduled_totals[(gc*FH_ALLOCS+gi)*FRAME_BYTES_W+:FRAME_BYTES_W];
+
+      assert_free_context_empty :
+      assert property (context_state[gc*2+:2] == CONTEXT_FREE |-> total == '0)
+      else $error("free build context %0d holds %0d bytes of entry %0d", gc, total, gi);
+
+      assert_filling_bounded :
+      assert property (building_select[gc] |-> 32'(total) <= build_scheduled[gi])
+      else $error("build context %0d holds %0d bytes of entry %0d, more than scheduled", gc, total, gi);
+    end
+
+    assert_filling_context_building :
+    assert property (building_select[gc] == (context_state[gc*2+:2] == CONTEXT_BUILDING) &&
+        building_select[gc] == (building_valid && building_context == gc))
+    else $error("build context %0d selected %0b in state %0d", gc, building_select[gc],
+                context_state[gc*2+:2]);
+  end
+
+  assert_building_with_build :
+  assert property (building_valid == build_active)
+  else $error("build context held %0b with a build running %0b", building_valid, build_active);
+
+  // A context looked up for a list end, a discard or a release is still
+  // ended or deferred when the step acts on it.
+  assert_looked_context_held :
+  assert property (looked_found |-> context_state[looked_target*2+:2] != CONTEXT_FREE &&
+      context_state[looked_target*2+:2] != CONTEXT_BUILDING)
+  else $error("looked-up build context %0d is in state %0d", looked_target,
+              context_state[looked_target*2+:2]);
+
+  // FLUSH AND BUILD START
+  // A list move held over the build_start cycle lands in the backlog one
+  // cycle later, so a generation flush acting then would drop it. The
+  // flush pulse comes with switch_grant, a cycle ahead of its build_start.
+  assert_flush_apart_from_start :
+  assert property (!(build_start && |cfg_fh_flush))
+  else $error("generation flush in a build_start cycle");
+
+  // COPY AFTER FIRST RECORD
+  // Every entry of a slot waits for its first record from the slot's
+  // allocation on. Its tag bytes are copied only after that record, because
+  // the exposure takes the record's received bits as cleared then. The
+  // invariants below carry this through the copy pipe and the open list.
+  localparam int PLACES = SLOTS * FH_ALLOCS;
+
+  logic [PLACES-1:0] unrecorded;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PLACES; p++) begin
+      if (!rst_n) begin
+        unrecorded[p] <= 1'b0;
+      end else if (first_valid && first_slot == p / FH_ALLOCS && first_select[p%FH_ALLOCS]) begin
+        unrecorded[p] <= 1'b0;
+      end else if (allocate_valid && allocate_slot == p / FH_ALLOCS) begin
+        unrecorded[p] <= 1'b1;
+      end
+    end
+  end
+
+  wire [PLACES-1:0] first_places = first_valid ?
+      PLACES'({first_select} << (first_slot * FH_ALLOCS)) : '0;
+  wire copy_waiting = unrecorded[(copy_slot*FH_ALLOCS+copy_index)%PLACES] &&
+      !first_places[(copy_slot*FH_ALLOCS+copy_index)%PLACES];
+  wire early_waiting = unrecorded[(copy_early_slot*FH_ALLOCS+copy_early_index)%PLACES];
+  wire [PLACES-1:0] list_places = PLACES'({list_seen} << (list_slot * FH_ALLOCS));
+
+  assert_copy_after_first :
+  assert property (copy_valid |-> copy_slot < SLOTS && copy_index < FH_ALLOCS && slot_valid[copy_slot] &&
+      !copy_waiting && !(allocate_valid && allocate_slot == copy_slot))
+  else $error("tag copy to entry %0d of slot %0d before its first record", copy_index, copy_slot);
+
+  assert_copy_pipe_recorded :
+  assert property (copy_early_valid |-> copy_early_slot < SLOTS && slot_valid[copy_early_slot] &&
+      !early_waiting)
+  else $error("copy pipe holds entry %0d of slot %0d before its first record", copy_early_index,
+              copy_early_slot);
+
+  assert_list_recorded :
+  assert property (list_open && list_slot_valid && !stopping |-> list_slot < SLOTS &&
+      slot_valid[list_slot] && (list_places & unrecorded) == '0)
+  else $error("open list in slot %0d marks an entry seen before its first record", list_slot);
+
+  assert_head_entry :
+  assert property (head_valid && head_sent |-> head_index < FH_ALLOCS && !head_stop &&
+      head_entry == FH_ALLOCS'(1) << head_index)
+  else $error("queued record of entry %0d with entry select %0h", head_index, head_entry);
+
+  assert_phases_cleared :
+  assert property (!head_valid |-> phase_done == '0)
+  else $error("list event phases left over with no queue head");
+
+  assert_record_in_open_list :
+  assert property (head_valid && head_sent && phase_done[0] && !phase_done[1] |-> list_open)
+  else $error("record phase of a list that is not open");
+
+  assert_stop_at_head :
+  assert property (stopping |-> head_valid && head_stop && in_stop)
+  else $error("stop steps without a stop at the queue head");
 
 endmodule

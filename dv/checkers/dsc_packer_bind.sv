@@ -3,7 +3,8 @@ bind dsc_packer dsc_packer_checker #(
     .STACK_DEPTH(STACK_DEPTH),
     .CACHE_DEPTH(CACHE_DEPTH),
     .WAVELENGTHS(WAVELENGTHS),
-    .ONUS       (ONUS)
+    .ONUS       (ONUS),
+    .FH_ALLOCS  (FH_ALLOCS)
 ) packer_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -63,5 +64,12 @@ bind dsc_packer dsc_packer_checker #(
     .fill_fragment      (fill.place_fragment),
     .fill_joins         (fill.joins_burst),
     .fill_gap_full      (fill.place_fragment && !fill.take_all),
-    .record_cap         (fill.record_cap)
+    .record_cap         (fill.record_cap),
+    .scheduled_valid    (scheduled_valid),
+    .scheduled_index    (scheduled_index),
+    .scheduled_bytes    (scheduled_bytes),
+    .cfg_onu_tune_need  (cfg_onu_tune_need),
+    .list_choice_valid  (list_choice_valid),
+    .list_choice_frame  (list_choice_frame),
+    .list_choice_source (list_choice_source)
 );
