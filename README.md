@@ -80,23 +80,26 @@ the requirements.
 | longest build, every pinned item colliding, 1,024 records | 6,769 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
 | upstream efficiency, 32 entries split eight ways | 99.06% | 97% | `make test-upstream_efficiency` |
 | upstream efficiency, small build | 99.97% | 97% | `make test-upstream_efficiency_small` |
-| synthesis, default build, slow corner | met by the layout estimate (+2 ps; 532 ps with the speed goal); 329,792 cells, 76,447 registers, 119,638 um2 | 1,876 ps | `make synth` |
-| layout, small build, WC corner | setup +18.9 ps, hold +32.1 ps | no negative slack | `make pnr` |
-| layout, small build, BC corner | setup +421.9 ps, hold +14.6 ps | no negative slack | `make pnr` |
-| layout, small build | 169,632 cells and 74 RAM macros, 56,775 um2 of cells, die 427.4 um square, 178,184 nets, 0 unrouted, 0 DRC | every net routed, no DRC | `make pnr` |
-| routed netlist against the RTL | equivalent | equivalent | `make pnr` |
-| layout, `dsc_predictor` alone, default parameters | WC setup +138.1 ps, hold +48.9 ps; BC setup +467.3 ps, hold +19.8 ps; 43,883 cells and 46 RAM macros, 32,671 um2 with the macros, die 328.5 um square, 49,001 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-dsc_predictor` |
-| gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls` |
+| synthesis, default build (four wavelengths), slow corner | met by the layout estimate (+3 ps, about 531 ps for a build for speed), -365.6 ps with ideal clocks; 387,157 cells, 89,153 registers, 132,978 um2 | 1,876 ps | `make synth` |
+| synthesis of the units changed for four wavelengths, alone, slow corner | met by the layout estimate, slack (ideal clocks) and cells: DBA +0 ps (-144.9 ps), 20,838; emitter +333 ps (+145.7 ps), 6,457; ledger +6 ps (-324.8 ps), 120,011; packer +37 ps (+16.6 ps), 63,047; registers +40 ps (-39.7 ps), 86,372; splitter +0 ps (-29.4 ps), 18,249; statistics +6 ps (-48.6 ps), 14,856 | 1,876 ps | `make synth-dsc_dba` and the like |
+| layout, small four-wavelength build whole | WC setup +76.5 ps, hold +38.6 ps; BC setup +457.1 ps, hold +18.9 ps; 180,302 cells and 90 RAM macros, 63,238 um2 with the macros, die 454.0 um square, 190,442 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
+| layout, `dsc_predictor` alone, default parameters | WC setup +143.4 ps, hold +49.0 ps; BC setup +494.0 ps, hold +20.3 ps; 44,027 cells and 46 RAM macros, 32,679 um2 with the macros, die 328.5 um square, 49,145 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
+| layout, `dsc_ledger` alone, default parameters | WC setup +26.2 ps, hold +48.3 ps; BC setup +742.8 ps, hold +19.6 ps; 160,179 cells and 48 RAM macros, 34,713 um2 with the macros, die 326.3 um square, 166,469 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
+| layout, `dsc_splitter` alone, default parameters | WC setup +216.0 ps, hold +32.5 ps; BC setup +876.1 ps, hold +16.9 ps; 23,609 cells and 4 RAM macros, 4,193 um2 with the macros, die 115.8 um square, 26,579 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
+| layout, `dsc_packer` alone, default parameters | WC setup +86.8 ps, hold +47.9 ps; BC setup +767.9 ps, hold +15.2 ps; 74,982 cells and 10 RAM macros, 13,040 um2 with the macros, die 204.0 um square, 79,939 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
+| gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
 | line and branch coverage | 99.7% of lines (5,165 of 5,178), 99.3% of branches (2,037 of 2,052); 61 of 61 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
 | mutants | 26 of 30 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 
 The synthesis slack is the synthesis tool's estimate of the layout, since the
 tool spends spare time on area; with ideal clocks the same netlist shows
--347 ps on adders it kept small. The default build is about 330,000 cells, so
-layout, equivalence and gate-level simulation run on the small build whole
-(8 ONUs, 1 fronthaul Alloc-ID, 1 split, lookahead 2), from the same config and
-constraints.
+-365.6 ps on adders it kept small. The default build is about 390,000 cells,
+so layout, equivalence and gate-level simulation run on the small
+four-wavelength build whole (8 ONUs, 1 fronthaul Alloc-ID, 1 split, lookahead
+2, 4 wavelengths), and the predictor, ledger, splitter and packer, which that
+build shrinks most, are laid out alone at default parameters. All layouts take
+the same config and constraints.
 
 `.ci/run` runs `make lint test elab`, `coverage`, `formal` and `mutants
 mutant-proofs` in turn and prints each one's result. On an 8-core machine
