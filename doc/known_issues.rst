@@ -163,7 +163,7 @@ Weaknesses
   unit to the ledger's ``account[k].backlog_reg``). With ideal clocks the
   same netlist shows -365.6 ps. The worst path is in the statistics'
   used-word bank, where ``p2_match_previous_reg`` selects the forwarded low
-  half of every lane through 117 loads ahead of the 32-bit add into
+  half of every lane through 131 loads ahead of the 32-bit add into
   ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
   -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
 * The ledger laid out alone at default parameters meets the slow corner by
