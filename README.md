@@ -88,6 +88,7 @@ the requirements.
 | layout, `dsc_splitter` alone, default parameters | WC setup +216.0 ps, hold +32.5 ps; BC setup +876.1 ps, hold +16.9 ps; 23,609 cells and 4 RAM macros, 4,193 um2 with the macros, die 115.8 um square, 26,579 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
 | layout, `dsc_packer` alone, default parameters | WC setup +86.8 ps, hold +47.9 ps; BC setup +767.9 ps, hold +15.2 ps; 74,982 cells and 10 RAM macros, 13,040 um2 with the macros, die 204.0 um square, 79,939 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
+| gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
 | line and branch coverage | 99.7% of lines (5,165 of 5,178), 99.3% of branches (2,037 of 2,052); 61 of 61 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
 | mutants | 26 of 30 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
