@@ -58,8 +58,9 @@ Not built or not run
 * ``make gls`` runs one top-level test (``wavelength_moves_small4``, 16
   moves over 17 frames) on the synthesized netlist of the small
   four-wavelength build. The routed netlists are proved equal to the RTL but
-  not simulated, and neither the small build nor the default build runs at
-  gate level.
+  not simulated. The small build runs ``fronthaul_path_small`` at gate level
+  only when named (``make gls-small``), and the default build does not run
+  at gate level.
 * The formal proofs of the ledger, the packer and the emitter are bounded (the
   note on formal proofs gives each depth and what it reaches). Ledger
   conservation reaches 8 cycles in CI, which includes a list sent but not an
