@@ -91,11 +91,11 @@ Not built or not run
   No top-level test has yet put ONUs on more than one wavelength through the
   DBA, so the build time with stored groups, whose fill no longer overlaps
   the walks, has not been measured at the top level.
-* Since the report handshake was added, only the ledger and the emitter
-  have been synthesized, each alone with the speed goal; the whole block has
-  not. The ledger queue's storage write now depends on the head's pop when
-  the storage is full, but no queue path is among the ledger's 50 worst
-  endpoints.
+* The ledger queue's storage write depends on the head's pop when the
+  storage is full. No queue path is among the 50 worst endpoints of the whole
+  block by ideal clocks. Synthesized alone with the balanced goal, the ledger
+  shows its queue storage 227.9 ps short with ideal clocks, on paths from the
+  port ``cfg_fh_flush``, behind its regrant paths.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs. There ``make formal``
   took about 14 minutes at a load average of about 35, most of it the packer
@@ -172,13 +172,13 @@ Weaknesses
   split subtraction against ``backlog_reg`` and the ``under_bound`` select
   (24 loads) into ``account[k].regrant_reg``. Hold buffers make up about
   780 ps of the worst one, at the port and at the D pin, which
-  ``build_start`` also reaches from a port. The constraints' 5% minimum input delay counts from
-  the ideal clock edge, while the capturing registers sit about 320 ps down
-  the clock tree, so layout pads every short path from a port. In the whole
-  block the bound comes from the register unit's active copy on the same
-  tree. A registered copy of the bound inside the ledger would take the port
-  off these paths. With 20 ps of setup kept in hand through repair, the same
-  RTL missed by 22.3 ps, and 60 ps are kept since.
+  ``build_start`` also reaches from a port. The constraints' 5% minimum input
+  delay counts from the ideal clock edge, while the capturing registers sit
+  about 320 ps down the clock tree, so layout pads every short path from a
+  port. In the whole block the bound comes from the register unit's active
+  copy on the same tree. A registered copy of the bound inside the ledger
+  would take the port off these paths. With 20 ps of setup kept in hand
+  through repair, the same RTL missed by 22.3 ps, and 60 ps are kept since.
 * These nets of the synthesized default build have the most loads, counted
   through the buffer trees of synthesis. Layout builds the trees again.
 
@@ -189,7 +189,7 @@ Weaknesses
   decode of ``apb_state_reg`` and ``commit_frame_reg``  registers   2,047
   ``build_start_reg``, gated with the reset             time base   771 and 681
   ``running_reg``                                       time base   612
-  decode of ``older_reg`` in ``u_builds``               ledger      666 to 864 (6)
+  decode of ``older_reg`` in ``u_builds``, six gates   ledger      666 to 864 each
   ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger      528 and 317
   ``u_builds.pick_exposure_reg[2]``                     ledger      402
   ``fill.number_value_reg[0]`` to ``[6]``               packer      514 to 516 each
