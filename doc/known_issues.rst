@@ -182,21 +182,21 @@ Weaknesses
 * These nets of the synthesized default build have the most loads, counted
   through the buffer trees of synthesis. Layout builds the trees again.
 
-  ====================================================  ==========  ===============
-  RTL signal                                            unit        loads
-  ====================================================  ==========  ===============
-  ``switch_apply_reg``, gated with the reset            registers   6,252 and 6,250
-  decode of ``apb_state_reg`` and ``commit_frame_reg``  registers   2,047
-  ``build_start_reg``, gated with the reset             time base   771 and 681
-  ``running_reg``                                       time base   612
-  decode of ``older_reg`` in ``u_builds``, six gates   ledger      666 to 864 each
-  ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger      528 and 317
-  ``u_builds.pick_exposure_reg[2]``                     ledger      402
-  ``fill.number_value_reg[0]`` to ``[6]``               packer      514 to 516 each
-  ``pinned.placed_reg``, gated with the reset           packer      517
-  ``build_done_reg``, gated with the reset              packer      432
-  ``u_adv.parse_valid_reg``                             ingest      324
-  ====================================================  ==========  ===============
+  ====================================================  =========  ===============
+  RTL signal                                            unit       loads
+  ====================================================  =========  ===============
+  ``switch_apply_reg``, gated with the reset            registers  6,252 and 6,250
+  decode of ``apb_state_reg`` and ``commit_frame_reg``  registers  2,047
+  ``build_start_reg``, gated with the reset             time base  771 and 681
+  ``running_reg``                                       time base  612
+  decode of ``older_reg`` in ``u_builds``, six gates    ledger     666 to 864 each
+  ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger     528 and 317
+  ``u_builds.pick_exposure_reg[2]``                     ledger     402
+  ``fill.number_value_reg[0]`` to ``[6]``               packer     514 to 516 each
+  ``pinned.placed_reg``, gated with the reset           packer     517
+  ``build_done_reg``, gated with the reset              packer     432
+  ``u_adv.parse_valid_reg``                             ingest     324
+  ====================================================  =========  ===============
 * The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
   clocks (259 ps before the report handshake) and 968 ps by the layout
   estimate (942 ps before). Its worst path is the exposure's tag match,
