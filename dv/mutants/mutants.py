@@ -201,25 +201,54 @@ def read_table():
     return rows
 
 
+def changed_lines(commit):
+    """Lines of rtl/ added or changed since the commit, by their number in the current tree."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", commit, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    path = None
+    for line in diff.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            start = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            changed.update((path, number) for number in range(start, start + count))
+    return changed
+
+
 def draw(arguments):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [entry for entry in candidates() if (entry[2], entry[4].strip()) not in taken]
-    # The count is spread over all ten units, also when only some are drawn.
-    per_unit = arguments.count // len(UNIT_ORDER)
-    if per_unit * len(UNIT_ORDER) != arguments.count:
-        sys.exit("mutants: the count must be a multiple of %d units" % len(UNIT_ORDER))
+    if arguments.since:
+        changed = changed_lines(arguments.since)
+        pool = [entry for entry in pool if (entry[2], entry[3]) in changed]
+
+    # The count is spread evenly over all ten units, or with --since over the
+    # units with a changed line, also when --units draws only some of them.
+    units = [unit for unit in UNIT_ORDER
+             if not arguments.since or any(entry[0] == unit for entry in pool)]
+    per_unit = arguments.count // len(units)
+    if per_unit * len(units) != arguments.count:
+        sys.exit("mutants: the count must be a multiple of %d units" % len(units))
     drawn = []
     with tempfile.TemporaryDirectory() as folder:
-        for index, unit in enumerate(UNIT_ORDER):
+        for index, unit in enumerate(units):
             if arguments.units and unit not in arguments.units.split(","):
                 continue
             # Control and data lines alternate between units, so half are control.
+            # With --since, a slot whose unit has no line of its kind left goes
+            # to the first unit in order that has one.
             for slot in range(per_unit):
                 kind = "control" if (index * per_unit + slot) % 2 == 0 else "data"
                 used = {(entry[2], entry[3]) for entry in drawn}
-                lines = ["%s:%d" % (e[2], e[3]) for e in pool
-                         if e[0] == unit and e[1] == kind and (e[2], e[3]) not in used]
+                for owner in [unit] + (units if arguments.since else []):
+                    lines = ["%s:%d" % (e[2], e[3]) for e in pool
+                             if e[0] == owner and e[1] == kind and (e[2], e[3]) not in used]
+                    if lines:
+                        break
                 if not lines:
                     sys.exit("mutants: no %s line left in %s" % (kind, unit))
                 source = random_source(arguments.seed * 1000 + len(drawn), folder)
@@ -363,6 +392,7 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, required=True)
     drawing.add_argument("--units", default="", help="comma-separated units, all by default")
+    drawing.add_argument("--since", default="", help="draw only lines changed since this commit")
     running = commands.add_parser("run")
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("--jobs", type=int, default=2)
