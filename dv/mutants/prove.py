@@ -55,6 +55,14 @@ PROOFS = {
         },
         "depth": 3,
     },
+    "m35": {
+        "top": "dsc_packer_blackout",
+        "sources": ["dsc_packer_blackout.v"],
+        "parameters": {"ONUS": 4},
+        "differ": [],
+        "harness": "dv/mutants/m35_end.v",
+        "depth": 2,
+    },
 }
 
 
