@@ -18,6 +18,10 @@ ROOT = mutants.ROOT
 # their copies to the registers of its stage. The harness names the signals
 # it reads as NAME_gold or NAME_gate, which become ports of the joined unit.
 # A harness that assumes anything of the unit's inputs says so in its entry.
+# An entry without a harness and with nothing under differ goes through the
+# equivalence passes of Yosys instead, which prove all pairs together by
+# induction over its depth in cycles and are far faster than a solver run on
+# a large unit.
 PACKER = ["dsc_fifo.v", "dsc_packer_head.v", "dsc_packer_spill.v", "dsc_packer_cache.v",
           "dsc_packer_occupancy.v", "dsc_packer_terms.v", "dsc_packer_pinned.v"]
 
@@ -63,6 +67,16 @@ PROOFS = {
         "harness": "dv/mutants/m35_end.v",
         "depth": 2,
     },
+    "m38": {
+        "top": "dsc_dba",
+        "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v", "dsc_fifo.v",
+                    "dsc_mult.v", "dsc_divider.v", "dsc_dba_walk.v", "dsc_dba_prep.v",
+                    "dsc_dba_status.v", "dsc_dba_placed.v", "dsc_dba_list.v", "dsc_dba_load.v",
+                    "dsc_dba.v"],
+        "parameters": {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "OUTCOME_FRAMES": 2},
+        "differ": [],
+        "depth": 2,
+    },
 }
 
 
@@ -93,8 +107,13 @@ def script(proof, folder):
             "rename %s %s" % (proof["top"], side),
             "design -stash %s" % side,
         ]
-    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-              "equiv_make -make_assert -blacklist %s gold gate joined" % os.path.join(folder, "differ.txt"),
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate"]
+    if "harness" not in proof:
+        return "\n".join(lines + [
+            "equiv_make gold gate joined", "hierarchy -top joined",
+            "equiv_simple -seq %d" % proof["depth"], "equiv_induct -seq %d" % proof["depth"],
+            "equiv_status -assert"]) + "\n"
+    lines += ["equiv_make -make_assert -blacklist %s gold gate joined" % os.path.join(folder, "differ.txt"),
               "hierarchy -top joined", "select -assert-min 1 joined/t:$assert"]
 
     # Every signal the harness reads becomes a port of the joined unit.
@@ -152,6 +171,11 @@ def prove(row, build):
     with open(log, "w") as handle:
         joined = subprocess.run(["yosys", "-q", "-s", os.path.join(folder, "join.ys")],
                                 stdout=handle, stderr=subprocess.STDOUT)
+    if "harness" not in proof:
+        if joined.returncode != 0:
+            return "FAIL (equivalence not shown, see %s)" % log
+        return "PASS (equivalent, every matched signal by equivalence induction over %d cycles)" % (
+            proof["depth"])
     if joined.returncode != 0:
         return "FAIL (the copies did not join, see %s)" % log
     verdict, log = run_sby(folder, "proof", proof["depth"],
