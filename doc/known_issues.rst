@@ -35,12 +35,22 @@ Failing tests
 Surviving mutants
 =================
 
-``make mutants`` kills 26 of the 30 deliberate test bugs, and ``make
-mutant-proofs`` proves one survivor (``m20``, packer head) equivalent to the
-design by k-induction. Two survivors are waived in the mutant table with their
-reasons (``m28`` and ``m30``, both in the statistics unit and observable only
-in timing within the specification's bound or outside the readout handshake).
-One is reported as a known survivor:
+The mutant table holds 42 deliberate test bugs. The first 30 were drawn across
+the ten units, and 12 more (``m31`` to ``m42``) were drawn from the lines
+changed for the four wavelengths. We last ran the 12 new rows alone, so the
+counts for ``m01`` to ``m30`` are those of the earlier full run.
+
+* ``m01`` to ``m30``: ``make mutants`` kills 26, and ``make mutant-proofs``
+  proves ``m20`` (packer head) equivalent to the design by k-induction. Two
+  survivors are waived in the table with their reasons (``m28`` and ``m30``,
+  both in the statistics unit and observable only in timing within the
+  specification's bound or outside the readout handshake).
+* ``m31`` to ``m42``: the unit tests kill 9. ``m35`` (packer blackout, a
+  maximum of two equal words) is proved equivalent by k-induction, and
+  ``m38`` (DBA, lowest wavelength of an empty set) by the equivalence passes
+  of ``make mutant-proofs``. ``m37`` is the one survivor left open.
+
+Two are reported as known survivors:
 
 * ``m14`` (ledger exposure, received bits at slot allocation) is proved
   equivalent in the exposure unit given two guarantees of the ledger control.
@@ -49,6 +59,13 @@ One is reported as a known survivor:
   after its first record in the slot) held in the ledger unit tests with a
   checker bound in, but its induction does not close without invariants of
   the control and queue that have not been written.
+* ``m37`` (DBA walk, used bit of a wavelength above the last one stuck at 1)
+  is dead code in a four-wavelength build, which is the build of its test
+  (``dba_default``). In builds with fewer wavelengths we expect it to be
+  equivalent, because the capacity of such a wavelength is loaded as 0 and
+  changes only on a grant on it, and the preparation masks every entry's
+  wavelength into range. That argument needs an invariant on the contents of
+  the state RAM, and no proof or test covers it yet.
 
 Not built or not run
 ====================

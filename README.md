@@ -88,7 +88,8 @@ the requirements.
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls` |
 | line and branch coverage | 99.7% of lines (5,165 of 5,178), 99.3% of branches (2,037 of 2,052); 61 of 61 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 5 to 23) | proved or bounded with depth | `make formal` |
-| mutants | 26 of 30 killed, 1 proved equivalent, 2 waived, 1 known survivor | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
+| mutants m01 to m30 | 26 killed, 1 proved equivalent, 2 waived, 1 known survivor | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
+| mutants m31 to m42, lines changed for the wavelengths, run alone | 9 of 12 killed, 2 proved equivalent, 1 known survivor | every survivor killed or proved | `make mutants mutant-proofs` |
 
 The synthesis slack is the synthesis tool's estimate of the layout, since the
 tool spends spare time on area; with ideal clocks the same netlist shows
