@@ -64,8 +64,10 @@ Two are reported as known survivors:
   (``dba_default``). In builds with fewer wavelengths we expect it to be
   equivalent, because the capacity of such a wavelength is loaded as 0 and
   changes only on a grant on it, and the preparation masks every entry's
-  wavelength into range. That argument needs an invariant on the contents of
-  the state RAM, and no proof or test covers it yet.
+  wavelength into range. The fault is live in ``dba_one``, ``dba_small`` and
+  ``dba_tiny`` (one and two wavelengths), and it survived all three. The
+  argument needs an invariant on the contents of the state RAM, which no
+  proof covers yet.
 
 Not built or not run
 ====================
