@@ -35,15 +35,35 @@ Failing tests
 Surviving mutants
 =================
 
-``make mutants`` kills 26 of the 30 deliberate test bugs, and ``make
-mutant-proofs`` proves two survivors equivalent to the design by k-induction
-(``m20``, packer head, and ``m14``, ledger exposure, whose proof rests on two
-guarantees of the ledger control that are proved on the whole ledger). Two
-survivors are waived in the mutant table with their reasons (``m28`` and
-``m30``, both in the statistics unit and observable only in timing within the
-specification's bound or outside the readout handshake). The ledger control
-guarantees are proved at ``FH_ALLOCS`` 4, ``MAX_SPLITS`` 4, ``CONTEXTS`` 2 and
-``QUEUE_DEPTH`` 4, not at the default sizes.
+The mutant table holds 42 deliberate test bugs. The first 30 were drawn across
+the ten units, and 12 more (``m31`` to ``m42``) were drawn from the lines
+changed for the four wavelengths.
+
+* ``m01`` to ``m30``: ``make mutants`` kills 26, and ``make mutant-proofs``
+  proves two survivors equivalent to the design by k-induction (``m20``,
+  packer head, and ``m14``, ledger exposure, whose proof rests on two
+  guarantees of the ledger control that are proved on the whole ledger at
+  ``FH_ALLOCS`` 4, ``MAX_SPLITS`` 4, ``CONTEXTS`` 2 and ``QUEUE_DEPTH`` 4,
+  not at the default sizes). Two survivors are waived in the table with their
+  reasons (``m28`` and ``m30``, both in the statistics unit and observable only
+  in timing within the specification's bound or outside the readout
+  handshake).
+* ``m31`` to ``m42``: the unit tests kill 9. ``m35`` (packer blackout, a
+  maximum of two equal words) is proved equivalent by k-induction, and
+  ``m38`` (DBA, lowest wavelength of an empty set) by the equivalence passes
+  of ``make mutant-proofs``. ``m37`` is the one survivor left open.
+
+One is reported as a known survivor:
+
+* ``m37`` (DBA walk, used bit of a wavelength above the last one stuck at 1)
+  is dead code in a four-wavelength build, which is the build of its test
+  (``dba_default``). In builds with fewer wavelengths we expect it to be
+  equivalent, because the capacity of such a wavelength is loaded as 0 and
+  changes only on a grant on it, and the preparation masks every entry's
+  wavelength into range. The fault is live in ``dba_one``, ``dba_small`` and
+  ``dba_tiny`` (one and two wavelengths), and it survived all three. The
+  argument needs an invariant on the contents of the state RAM, which no
+  proof covers yet.
 
 Not built or not run
 ====================
