@@ -396,13 +396,14 @@ module tb_dsc_packer;
 
   // The top of the stack ends at a, or is dropped if that leaves no word. A
   // cut item keeps min(bytes, 4 * max(words - F, 0)) and spills the rest.
-  function automatic void cut_top(ref placed_t stack[$], ref longint spill[FH_ALLOCS], input int a);
+  function automatic void cut_top(ref placed_t stack[$], ref longint spill[FH_ALLOCS], input int a,
+                                  input int unsigned fixed[FH_ALLOCS]);
     int new_words = a - stack[$].start;
     if (new_words <= 0) begin
       spill[stack[$].index] += stack[$].bytes;
       void'(stack.pop_back());
     end else begin
-      longint room = new_words - longint'(fixed_words[stack[$].index]);
+      longint room = new_words - longint'(fixed[stack[$].index]);
       longint keep = (room > 0) ? 4 * room : 0;
       if (keep > stack[$].bytes) keep = stack[$].bytes;
       spill[stack[$].index] += stack[$].bytes - keep;
@@ -468,7 +469,7 @@ module tb_dsc_packer;
             q.words = 0;
             break;
           end else begin
-            cut_top(stacks[w], spill, a);
+            cut_top(stacks[w], spill, a, fixed_words);
           end
         end
         if (q.words != 0) stacks[w].push_back(q);
@@ -521,7 +522,7 @@ module tb_dsc_packer;
             break;
           end else begin
             g.collision = 1'b1;
-            cut_top(stacks[w], spill, a);
+            cut_top(stacks[w], spill, a, fixed_words);
           end
         end
         if (!dropped) stacks[w].push_back(g);
