@@ -16,21 +16,8 @@ Failing tests
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
 
-* The four-wavelength tests (in ``KNOWN_FAILING``): ``wavelength_random``,
-  ``wavelength_random_moves``, ``wavelength_wait``, ``wavelength_efficiency``,
-  ``wavelength_deadline``, ``wavelength_build``, ``wavelength_quiet``,
-  ``wavelength_record_cap``, ``wavelength_commit_checks``, ``load_report``,
-  every ``move_*`` case, and their ``_small4`` variants. The RTL merged here
-  has the register unit, statistics, splitter and DBA for four wavelengths,
-  but the packer still places one timeline. Its checker fires on the
-  splitter's wavelength order, every record carries ``WAVELENGTH`` 0, no
-  blackout is applied and the load report reads 0. With the testbench changed
-  by hand (not committed) to give the tests the model's lists instead of the
-  block's, the tests' own checks held in every move case, the quiet, record
-  cap, commit check and load report cases and the random runs;
-  ``wavelength_efficiency`` missed its target on the model's lists (below).
-  ``wavelength_wait`` and ``wavelength_deadline`` measure the block's own
-  service and timing and could not be checked that way.
+* ``wavelength_efficiency`` (in ``KNOWN_FAILING``) misses the upstream
+  efficiency target on the four-wavelength default build (see Missed targets).
 
 Surviving mutants
 =================
@@ -102,11 +89,6 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
-* The DBA's grouped list, its skipping of moving ONUs and its per-wavelength
-  load report are checked against the model of the DBA unit testbench only.
-  No top-level test has yet put ONUs on more than one wavelength through the
-  DBA, so the build time with stored groups, whose fill no longer overlaps
-  the walks, has not been measured at the top level.
 * Since the report handshake was added, only the ledger and the emitter
   have been synthesized, each alone with the speed goal; the whole block has
   not. The ledger queue's storage write now depends on the head's pop when
@@ -116,37 +98,34 @@ Not built or not run
   taken on an 8-core machine shared with other jobs. There ``make formal``
   took about 14 minutes at a load average of about 35, most of it the packer
   proof (821 seconds at depth 23).
-* Verilator 5.052 stops with an internal error (``EnumItemRef can't deref back
-  to an Enum``) on the small build of this branch, at the first test that sets
-  ``tb_dsc_top.framer.ready_mode`` to ``READY_ALTERNATE``
-  (``test_worst_case_build.sv``; with that file left out, the same line of
-  ``test_wavelength_deadline.sv``). The default and small four-wavelength
-  builds, and the small build of the main and model branches alone, pass.
-  No small-build test runs under Verilator here until this is worked round.
-* The four-wavelength tests add 35 runs to ``make test`` and a long run,
-  ``wavelength_random_moves_long``, which has not been run. Their time in CI
-  has not been measured, and neither ``make coverage`` nor ``make vtest`` has
-  been run over the whole suite with them.
+* ``random_long`` and ``wavelength_random_moves_long`` run only by name,
+  outside CI.
 
-Missed budgets
-==============
+Missed targets and budgets
+==========================
 
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's
   530-cycle budget. The splitter needs about 1,018 cycles from the first slot
   to its end beat for 512 slots, against a 530-cycle merge budget. The
-  worst-case build measured at the top level is 6,769 cycles, well inside
+  worst-case build measured at the top level is 6,653 cycles with every ONU on
+  one wavelength and 6,014 with the ONUs spread over four, well inside
   ``BUILD_BOUND``, and the record deadline is met.
 
-* The upstream efficiency target is missed on the four-wavelength build by
-  the specification itself. With 32 fronthaul entries split eight ways and
-  every other Alloc-ID backlogged, the ONUs spread over four wavelengths, the
-  reference model's lists reach ``MAX_RECORDS`` in three of the six measured
-  frames, because four timelines have four times the gaps and the 1,024
-  records are shared. The fill then stops in the last group of the rotation.
-  In ``wavelength_efficiency`` (seed 1, measured on the model's lists) the
-  worst frame grants 95.67% against 97%, and its worst wavelength 82.93%.
+* The upstream efficiency target is missed on the four-wavelength default
+  build. With 32 fronthaul entries split eight ways, every other Alloc-ID
+  backlogged with 8 assured words, and the ONUs spread over four wavelengths,
+  the lists reach ``MAX_RECORDS`` in three of the six measured frames, because
+  four timelines have four times the gaps, every backlogged Alloc-ID takes an
+  assured and a class grant, and the 1,024 records are shared by the
+  wavelengths. The fill then stops in the last group of the rotation. In
+  ``wavelength_efficiency`` (seed 1) the worst frame grants 95.67% against
+  97%, and its worst wavelength 82.93%; the block's lists match the model's
+  word for word. With one wavelength the same test reaches 99.06%
+  (``upstream_efficiency``). Meeting it would take fewer records per granted
+  Alloc-ID, for example one list item per Alloc-ID and build, which changes
+  the list order of the specification.
 
 Weaknesses
 ==========
@@ -166,8 +145,10 @@ Weaknesses
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
 
-* ``dsc_regs`` and ``dsc_regs_config`` are past 600 lines, about half of it
-  port lists, declarations and the reset values of the flop tables.
+* Five RTL files are past the 600-line guide: ``dsc_dba`` (917 lines),
+  ``dsc_regs`` (about 860), ``dsc_packer_pinned`` (798), ``dsc_packer_fill``
+  (739) and ``dsc_regs_config`` (about 715). About half of each is port lists,
+  declarations and reset values; they have not been split further.
 
 * Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
   about 2 ps to spare, as it trades spare time for area. With ideal clocks the
@@ -238,14 +219,6 @@ Weaknesses
   the cycle before its ``build_start`` would take ``END`` as X's blackout end
   instead of 0. The emitter chooses at the strobe or at the deadline, and no
   test puts a choice in that window.
-* The testbench places each strobe from the specification's build and hold
-  bounds, but does not foresee a build that the emitter discards because one
-  list still streams under slow record backpressure while another waits. With
-  the framer ready half the time in ``upstream_efficiency_small`` (seed 1) the
-  block discards the build as specified and counts a deadline miss, while the
-  model is told the strobe was on time, so every later list is one frame off.
-  No test in the suite runs that stimulus; the test runs with the framer ready
-  70% of the time.
 * ``move_after_repeat`` needs a deadline miss, which the specification cannot
   force (see ``deadline_miss``). It runs an open strobe after a full bank over
   every slot and fails if the block did not miss.

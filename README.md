@@ -1,12 +1,13 @@
 # Discus-DBA
 
 Discus-DBA is the upstream bandwidth scheduler of one 10-gigabit-class PON port
-that carries 5G fronthaul. It grants 32 fronthaul Alloc-IDs from the
-distributed unit's advance reports before their data exists, in evenly spaced
-pinned sub-frame grants, and shares the rest of each 125 us frame among 512
-Alloc-IDs by status reports. Each frame it emits up to 1,024 allocation records
-in start-word order for the framer. The RTL is Verilog-2005 for one 533 MHz
-clock on ASAP7.
+that carries 5G fronthaul on up to four upstream wavelengths. It grants 32
+fronthaul Alloc-IDs from the distributed unit's advance reports before their
+data exists, in evenly spaced pinned sub-frame grants, and shares the rest of
+each 125 us frame among 512 Alloc-IDs by status reports. Each frame it emits
+up to 1,024 allocation records for the framer, grouped by wavelength and in
+start-word order within each. The RTL is Verilog-2005 for one 533 MHz clock on
+ASAP7.
 
 This is release 1.0. Its known issues are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -57,6 +58,19 @@ This is release 1.0. Its known issues are listed in
   schedule and the empty record.
 - Saturating error counters and wait histogram, and per-Alloc-ID granted,
   used and unused words.
+- Joint scheduling of up to four upstream wavelengths (``WAVELENGTHS``, 4 in
+  the default build): one timeline per wavelength for quiet windows, pinned
+  collisions, bursts, gaps and fill, and one list per frame grouped by
+  wavelength in an order that rotates with the frame number, so that the
+  shared record cap falls on a different wavelength each frame.
+- ONU moves set by software in the ONU table and switched at a commit. The
+  block charges each moving ONU's tuning time, counted at the ONU with the
+  change of its equalization delay, as a blackout at the start of its new
+  wavelength's frame, and refuses a commit whose tuning time cannot fit.
+- Best-effort capacity, class weight sums and shares per wavelength, with the
+  Alloc-IDs of a moving ONU sitting out the frame of the move.
+- A load report per wavelength (pinned, best-effort and idle words, unserved
+  demand) latched at every build end for software to balance the wavelengths.
 
 The specification is [doc/interface.rst](doc/interface.rst) and the contract
 between units is [doc/microarchitecture.rst](doc/microarchitecture.rst). The
@@ -72,14 +86,18 @@ the requirements.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| records against the reference model | 173,293 records of 2,000 random frames word for word, 171 commits in flight | every record | `make test-random_long SIM_TIMEOUT=3600` |
+| records against the reference model, four-wavelength default build | 200,068 records of 2,000 random frames word for word, 237 commits in flight, 1,925 ONU moves, 490 tuning gaps checked at the ONU | every record | `make test-wavelength_random_moves_long SIM_TIMEOUT=6900` |
 | radio slot boundary after one full period of the ratio | on the model's word | exact | `make test-radio_slot_boundary` |
-| fronthaul wait, default build | 100.000% of 195,356 bytes | 99.9% | `make test-fronthaul_wait` |
-| fronthaul wait, small build | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
-| 1,024 records, output ready half the time | 4,101 cycles after the strobe | 6,000 | `make test-worst_case_build` |
-| longest build, every pinned item colliding, 1,024 records | 6,769 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
-| upstream efficiency, 32 entries split eight ways | 99.06% | 97% | `make test-upstream_efficiency` |
-| upstream efficiency, small build | 99.97% | 97% | `make test-upstream_efficiency_small` |
+| fronthaul wait, ONUs spread over four wavelengths, none moving | 100.000% of 196,524 bytes | 99.9% | `make test-wavelength_wait` |
+| fronthaul wait, small four-wavelength build | 100.000% of 6,189 bytes | 99.9% | `make test-wavelength_wait_small4` |
+| fronthaul wait, small build (one wavelength) | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
+| 1,024 records on four wavelengths, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-wavelength_deadline` |
+| longest build, four wavelengths, every pinned item colliding, 1,024 records | 6,014 cycles | 16,384 (`BUILD_BOUND`) | `make test-wavelength_build` |
+| longest build, every ONU on one wavelength | 6,653 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
+| upstream efficiency, 32 entries split eight ways, ONUs spread over four wavelengths | 95.67% in the worst frame (82.93% on its worst wavelength); missed, see the known issues | 97% | `make test-wavelength_efficiency` |
+| upstream efficiency, every ONU on one wavelength | 99.06% | 97% | `make test-upstream_efficiency` |
+| upstream efficiency, small build, output ready 70% and 50% of the time | 99.97% and 99.97% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
+| ledger event queue, 512 pinned records per list, framer always ready | peak 1 of 17 entries | no event lost | `make test-ledger_queue_peak` |
 | synthesis, default build, slow corner | met by the layout estimate (+2 ps; 532 ps with the speed goal); 329,792 cells, 76,447 registers, 119,638 um2 | 1,876 ps | `make synth` |
 | layout, small build, WC corner | setup +18.9 ps, hold +32.1 ps | no negative slack | `make pnr` |
 | layout, small build, BC corner | setup +421.9 ps, hold +14.6 ps | no negative slack | `make pnr` |
