@@ -703,6 +703,10 @@ Y - 1, and the blackout of a move at Y - 1, can be closer than ``TUNE_WORDS``.
   in frame Y and is left out of the weight sums. Its demand, deficit and poll
   count go on unchanged.
 
+The fronthaul wait of a byte of a moving ONU whose arrival word is below
+``B_Y(o)`` counts from ``B_Y(o)`` instead of from its arrival. The 99.9% wait
+target is measured with no ONU moving.
+
 Outcomes of an ONU's grants on its old wavelength arrive on the one status
 stream and are matched by frame and tag as before. A missed deadline after a
 switch sends the empty record, so a repeat never places an ONU on its old
