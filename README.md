@@ -1,12 +1,13 @@
 # Discus-DBA
 
 Discus-DBA is the upstream bandwidth scheduler of one 10-gigabit-class PON port
-that carries 5G fronthaul. It grants 32 fronthaul Alloc-IDs from the
-distributed unit's advance reports before their data exists, in evenly spaced
-pinned sub-frame grants, and shares the rest of each 125 us frame among 512
-Alloc-IDs by status reports. Each frame it emits up to 1,024 allocation records
-in start-word order for the framer. The RTL is Verilog-2005 for one 533 MHz
-clock on ASAP7.
+that carries 5G fronthaul on up to four upstream wavelengths. It grants 32
+fronthaul Alloc-IDs from the distributed unit's advance reports before their
+data exists, in evenly spaced pinned sub-frame grants, and shares the rest of
+each 125 us frame among 512 Alloc-IDs by status reports. Each frame it emits
+up to 1,024 allocation records for the framer, grouped by wavelength and in
+start-word order within each. The RTL is Verilog-2005 for one 533 MHz clock on
+ASAP7.
 
 This is release 1.0. Its known issues are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -57,6 +58,19 @@ This is release 1.0. Its known issues are listed in
   schedule and the empty record.
 - Saturating error counters and wait histogram, and per-Alloc-ID granted,
   used and unused words.
+- Joint scheduling of up to four upstream wavelengths (``WAVELENGTHS``, 4 in
+  the default build): one timeline per wavelength for quiet windows, pinned
+  collisions, bursts, gaps and fill, and one list per frame grouped by
+  wavelength in an order that rotates with the frame number, so that the
+  shared record cap falls on a different wavelength each frame.
+- ONU moves set by software in the ONU table and switched at a commit. The
+  block charges each moving ONU's tuning time, counted at the ONU with the
+  change of its equalization delay, as a blackout at the start of its new
+  wavelength's frame, and refuses a commit whose tuning time cannot fit.
+- Best-effort capacity, class weight sums and shares per wavelength, with the
+  Alloc-IDs of a moving ONU sitting out the frame of the move.
+- A load report per wavelength (pinned, best-effort and idle words, unserved
+  demand) latched at every build end for software to balance the wavelengths.
 
 The specification is [doc/interface.rst](doc/interface.rst) and the contract
 between units is [doc/microarchitecture.rst](doc/microarchitecture.rst). The
@@ -72,14 +86,18 @@ the requirements.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| records against the reference model | 173,293 records of 2,000 random frames word for word, 171 commits in flight | every record | `make test-random_long SIM_TIMEOUT=3600` |
+| records against the reference model, four-wavelength default build | 200,068 records of 2,000 random frames word for word, 237 commits in flight, 1,925 ONU moves, 490 tuning gaps checked at the ONU | every record | `make test-wavelength_random_moves_long SIM_TIMEOUT=6900` |
 | radio slot boundary after one full period of the ratio | on the model's word | exact | `make test-radio_slot_boundary` |
-| fronthaul wait, default build | 100.000% of 195,356 bytes | 99.9% | `make test-fronthaul_wait` |
-| fronthaul wait, small build | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
-| 1,024 records, output ready half the time | 4,101 cycles after the strobe | 6,000 | `make test-worst_case_build` |
-| longest build, every pinned item colliding, 1,024 records | 6,769 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
-| upstream efficiency, 32 entries split eight ways | 99.06% | 97% | `make test-upstream_efficiency` |
-| upstream efficiency, small build | 99.97% | 97% | `make test-upstream_efficiency_small` |
+| fronthaul wait, ONUs spread over four wavelengths, none moving | 100.000% of 196,524 bytes | 99.9% | `make test-wavelength_wait` |
+| fronthaul wait, small four-wavelength build | 100.000% of 6,189 bytes | 99.9% | `make test-wavelength_wait_small4` |
+| fronthaul wait, small build (one wavelength) | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
+| 1,024 records on four wavelengths, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-wavelength_deadline` |
+| longest build, four wavelengths, every pinned item colliding, 1,024 records | 6,014 cycles | 16,384 (`BUILD_BOUND`) | `make test-wavelength_build` |
+| longest build, every ONU on one wavelength | 6,653 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
+| upstream efficiency, 32 entries split eight ways, ONUs spread over four wavelengths | 95.67% in the worst frame (82.93% on its worst wavelength); missed, see the known issues | 97% | `make test-wavelength_efficiency` |
+| upstream efficiency, every ONU on one wavelength | 99.06% | 97% | `make test-upstream_efficiency` |
+| upstream efficiency, small build, output ready 70% and 50% of the time | 99.97% and 99.97% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
+| ledger event queue, 512 pinned records per list, framer always ready | peak 1 of 17 entries | no event lost | `make test-ledger_queue_peak` |
 | synthesis, default build (four wavelengths), slow corner | met by the layout estimate (+3 ps, about 531 ps for a build for speed), -365.6 ps with ideal clocks; 387,157 cells, 89,153 registers, 132,978 um2 | 1,876 ps | `make synth` |
 | synthesis of the units changed for four wavelengths, alone, slow corner | met by the layout estimate, slack (ideal clocks) and cells: DBA +0 ps (-144.9 ps), 20,838; emitter +333 ps (+145.7 ps), 6,457; ledger +6 ps (-324.8 ps), 120,011; packer +37 ps (+16.6 ps), 63,047; registers +40 ps (-39.7 ps), 86,372; splitter +0 ps (-29.4 ps), 18,249; statistics +6 ps (-48.6 ps), 14,856 | 1,876 ps | `make synth-dsc_dba` and the like |
 | layout, small four-wavelength build whole | WC setup +93.8 ps, hold +38.3 ps; BC setup +445.9 ps, hold +19.2 ps; 180,908 cells and 90 RAM macros, 63,308 um2 with the macros, die 454.0 um square, 191,048 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
@@ -91,7 +109,8 @@ the requirements.
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
 | line and branch coverage | 99.7% of lines (5,165 of 5,178), 99.3% of branches (2,037 of 2,052); 61 of 61 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
-| mutants | 26 of 30 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
+| mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
+| mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 2 proved equivalent, 1 known survivor | every survivor killed or proved | `make mutants mutant-proofs` |
 
 The synthesis slack is the synthesis tool's estimate of the layout, since the
 tool spends spare time on area; with ideal clocks the same netlist shows
