@@ -123,7 +123,10 @@ Missed targets and budgets
   ``wavelength_efficiency`` (seed 1) the worst frame grants 95.67% against
   97%, and its worst wavelength 82.93%; the block's lists match the model's
   word for word. With one wavelength the same test reaches 99.06%
-  (``upstream_efficiency``). Meeting it would take fewer records per granted
+  (``upstream_efficiency``), and on four wavelengths with no assured words,
+  where each backlogged Alloc-ID takes one list item, 99.97% with no frame at
+  the cap (``wavelength_efficiency_unassured``). Meeting it with assured words
+  would take fewer records per granted
   Alloc-ID, for example one list item per Alloc-ID and build, which changes
   the list order of the specification.
 

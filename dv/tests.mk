@@ -192,6 +192,7 @@ TOP_TESTS += \
   wavelength_wait \
   wavelength_wait_small4 \
   wavelength_efficiency \
+  wavelength_efficiency_unassured \
   wavelength_deadline \
   wavelength_build
 
@@ -203,6 +204,7 @@ $(eval $(call top_test,wavelength_random_moves_long,default,wavelength_random,3,
 $(eval $(call top_test,wavelength_wait,default,wavelength_wait,1,))
 $(eval $(call top_test,wavelength_wait_small4,small4,wavelength_wait,1,))
 $(eval $(call top_test,wavelength_efficiency,default,wavelength_efficiency,1,))
+$(eval $(call top_test,wavelength_efficiency_unassured,default,wavelength_efficiency,1,variant=1))
 $(eval $(call top_test,wavelength_deadline,default,wavelength_deadline,1,))
 $(eval $(call top_test,wavelength_build,default,wavelength_build,1,))
 

@@ -30,10 +30,12 @@ module test_wavelength_efficiency;
     tb_dsc_top.spread_onus(0);
     fl = int'(tb_dsc_top.cfg.timing.fl);
 
-    // Every other Alloc-ID backlogged, on the wavelength of its ONU
+    // Every other Alloc-ID backlogged, on the wavelength of its ONU. Variant 1
+    // gives them no assured words, so that each takes one list item a frame.
     for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
       tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd0, 1,
-                             16'd8, 16'd2000, 8'($urandom_range(8, 1)));
+                             (tb_dsc_top.variant == 1) ? 16'd0 : 16'd8, 16'd2000,
+                             8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
     commit_at_start();
@@ -91,7 +93,10 @@ module test_wavelength_efficiency;
     tb_dsc_top.read_counter(CNT_RECORD_CAP, caps_after);
     capped = int'(caps_after - caps_before);
     $display("upstream efficiency over %0d wavelengths (make %s): %0.2f%% of the words outside burst overhead and quiet windows granted in the worst of 6 frames; %0.2f%% on the worst wavelength of a frame (%0d); %0d frames at MAX_RECORDS; target 97%%",
-             tb_dsc_top.WAVELENGTHS, tb_dsc_top.make_target("wavelength_efficiency"), worst_frame,
+             tb_dsc_top.WAVELENGTHS,
+             tb_dsc_top.make_target((tb_dsc_top.variant == 1) ?
+                                    "wavelength_efficiency_unassured" : "wavelength_efficiency"),
+             worst_frame,
              worst, worst_wavelength, capped);
     if (worst_frame < 97.0) tb_dsc_top.tb_fail("upstream efficiency target missed");
     tb_dsc_top.finish_test();

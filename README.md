@@ -94,7 +94,8 @@ the requirements.
 | 1,024 records on four wavelengths, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-wavelength_deadline` |
 | longest build, four wavelengths, every pinned item colliding, 1,024 records | 6,014 cycles | 16,384 (`BUILD_BOUND`) | `make test-wavelength_build` |
 | longest build, every ONU on one wavelength | 6,653 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
-| upstream efficiency, 32 entries split eight ways, ONUs spread over four wavelengths | 95.67% in the worst frame (82.93% on its worst wavelength); missed, see the known issues | 97% | `make test-wavelength_efficiency` |
+| upstream efficiency, 32 entries split eight ways, ONUs spread over four wavelengths, 8 assured words per best-effort Alloc-ID | 95.67% in the worst frame (82.93% on its worst wavelength); missed, see the known issues | 97% | `make test-wavelength_efficiency` |
+| upstream efficiency, as above with no assured words | 99.97% (99.91% on its worst wavelength), no frame at `MAX_RECORDS` | 97% | `make test-wavelength_efficiency_unassured` |
 | upstream efficiency, every ONU on one wavelength | 99.06% | 97% | `make test-upstream_efficiency` |
 | upstream efficiency, small build, output ready 70% and 50% of the time | 99.97% and 99.97% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
 | ledger event queue, 512 pinned records per list, framer always ready | peak 1 of 17 entries | no event lost | `make test-ledger_queue_peak` |
