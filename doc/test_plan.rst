@@ -297,10 +297,11 @@ lists that the block sent.
        up to FL) in the commits; ``wavelength_random_moves_long`` runs 2,000
        frames outside ``make test``
    * - ``wavelength_wait``, ``wavelength_efficiency``,
-       ``wavelength_deadline``
+       ``wavelength_efficiency_unassured``, ``wavelength_deadline``
      - default (``wavelength_wait`` also small four-wavelength)
      - the requirements' targets with the ONUs spread over four wavelengths,
-       below
+       below; ``wavelength_efficiency_unassured`` is the efficiency case with
+       no assured words
    * - ``wavelength_build``
      - default
      - a full bank, every pinned item colliding on its own wavelength and a
@@ -469,7 +470,8 @@ the target, and the test fails when the target is missed.
      - ``make test-wavelength_build``
    * - 97% efficiency, four wavelengths
      - granted share over all wavelengths and on the worst one
-     - ``make test-wavelength_efficiency``
+     - ``make test-wavelength_efficiency``, ``make
+       test-wavelength_efficiency_unassured``
 
 The record deadline is measured with the framer's alternating ready, so the
 output is ready exactly every other cycle. ``worst_case_build`` gives every
