@@ -55,15 +55,19 @@ One is reported as a known survivor:
 Not built or not run
 ====================
 
-* Place and route covers the small build only. The default build, about
-  330,000 cells, is past what one layout here takes in reasonable time, so
-  ``make pnr`` lays out the small build whole (about 136,000 cells and 74 RAM
-  macros) from the same config and constraints. No unit has been laid out at
-  the default parameters, and the default build is synthesized and timed by
-  ``make synth`` alone.
-* ``make gls`` runs one top-level test (``fronthaul_path_small``) on the
-  synthesized netlist of the small build. The routed netlist is proved equal
-  to the RTL but not simulated.
+* The default build, about 390,000 cells, is past what one layout here takes
+  in reasonable time, so it is synthesized and timed by ``make synth`` alone.
+  ``make pnr`` lays out the small four-wavelength build whole and the
+  predictor, ledger, splitter and packer alone at default parameters, from the
+  same config and constraints. The other six units are laid out only inside
+  the small four-wavelength build. A unit laid out alone is timed against the
+  port delays of the constraints, not against its neighbours' real paths.
+* ``make gls`` runs one top-level test (``wavelength_moves_small4``, 16
+  moves over 17 frames) on the synthesized netlist of the small
+  four-wavelength build. The routed netlists are proved equal to the RTL but
+  not simulated. The small build runs ``fronthaul_path_small`` at gate level
+  only when named (``make gls-small``), and the default build does not run
+  at gate level.
 * The formal proofs of the ledger, the packer and the emitter are bounded (the
   note on formal proofs gives each depth and what it reaches). Ledger
   conservation reaches 8 cycles in CI, which includes a list sent but not an
@@ -89,11 +93,11 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
-* Since the report handshake was added, only the ledger and the emitter
-  have been synthesized, each alone with the speed goal; the whole block has
-  not. The ledger queue's storage write now depends on the head's pop when
-  the storage is full, but no queue path is among the ledger's 50 worst
-  endpoints.
+* The ledger queue's storage write depends on the head's pop when the
+  storage is full. No queue path is among the 50 worst endpoints of the whole
+  block by ideal clocks. Synthesized alone with the balanced goal, the ledger
+  shows its queue storage 227.9 ps short with ideal clocks, on paths from the
+  port ``cfg_fh_flush``, behind its regrant paths.
 * CI time on two cores has not been measured; the figures in the README were
   taken on an 8-core machine shared with other jobs. There ``make formal``
   took about 14 minutes at a load average of about 35, most of it the packer
@@ -153,13 +157,50 @@ Weaknesses
   (739) and ``dsc_regs_config`` (about 715). About half of each is port lists,
   declarations and reset values; they have not been split further.
 
-* Synthesis with the balanced goal meets 1,876 ps by the layout estimate with
-  about 2 ps to spare, as it trades spare time for area. With ideal clocks the
-  same netlist shows -347 ps, on ripple adders that it chose to keep small
-  (the ledger's own-flush counts) and on the time base's 16x16 partial
-  products, whose multiplier inputs fan out to about 40 loads. Every unit
-  keeps at least 188 ps with the speed goal, and the routed small build meets
-  the clock at both corners.
+* ``make synth`` of the four-wavelength default build meets 1,876 ps by the
+  layout estimate with 3 ps to spare, as synthesis trades spare time for
+  area. A build for speed would keep about 531 ps by the tool's own guess.
+  The four latest register paths by the estimate, each within 11 ps of the
+  clock, are adders that it chose to keep small: the packer's spill sum
+  (``pinned.head_index_reg`` to ``pinned.spill.head_over_sum_reg``), the time
+  base's time-of-day low half (``u_frame.tod_reg`` to ``tod_low_reg``) and
+  the regrant subtraction (``active_fh_regrant_bound_reg`` of the register
+  unit to the ledger's ``account[k].backlog_reg``). With ideal clocks the
+  same netlist shows -365.6 ps. The worst path is in the statistics'
+  used-word bank, where ``p2_match_previous_reg`` selects the forwarded low
+  half of every lane through 131 loads ahead of the 32-bit add into
+  ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
+  -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
+* The ledger laid out alone at default parameters meets the slow corner by
+  26.2 ps, on paths from the input port ``cfg_fh_regrant_bound`` through the
+  split subtraction against ``backlog_reg`` and the ``under_bound`` select
+  (24 loads) into ``account[k].regrant_reg``. Hold buffers make up about
+  780 ps of the worst one, at the port and at the D pin, which
+  ``build_start`` also reaches from a port. The constraints' 5% minimum input
+  delay counts from the ideal clock edge, while the capturing registers sit
+  about 320 ps down the clock tree, so layout pads every short path from a
+  port. In the whole block the bound comes from the register unit's active
+  copy on the same tree. A registered copy of the bound inside the ledger
+  would take the port off these paths. With 20 ps of setup kept in hand
+  through repair, the same RTL missed by 22.3 ps, and 60 ps are kept since.
+* These nets of the synthesized default build have the most loads, counted
+  through the buffer trees of synthesis. Layout builds the trees again.
+
+  ====================================================  =========  ===============
+  RTL signal                                            unit       loads
+  ====================================================  =========  ===============
+  ``switch_apply_reg``, gated with the reset            registers  6,252 and 6,250
+  decode of ``apb_state_reg`` and ``commit_frame_reg``  registers  2,047
+  ``build_start_reg``, gated with the reset             time base  771 and 681
+  ``running_reg``                                       time base  612
+  decode of ``older_reg`` in ``u_builds``, six gates    ledger     666 to 864 each
+  ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger     528 and 317
+  ``u_builds.pick_exposure_reg[2]``                     ledger     402
+  ``fill.number_value_reg[0]`` to ``[6]``               packer     514 to 516 each
+  ``pinned.placed_reg``, gated with the reset           packer     517
+  ``build_done_reg``, gated with the reset              packer     432
+  ``u_adv.parse_valid_reg``                             ingest     324
+  ====================================================  =========  ===============
 * The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
   clocks (259 ps before the report handshake) and 968 ps by the layout
   estimate (942 ps before). Its worst path is the exposure's tag match,

@@ -2,11 +2,12 @@ export PLATFORM = asap7
 
 # DESIGN
 # DSC_BUILD picks one of rtl/build_<name>.f, whose -G lines become the top
-# parameters. DSC_TOP can name one unit instead of the top.
+# parameters. DSC_TOP can name one unit instead of the top, which then keeps
+# its own parameter defaults, those of the default build.
 DSC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-DSC_BUILD ?= small
+DSC_BUILD ?= small4
 DSC_TOP ?= dsc_top
-DSC_BUILD_WORDS := $(shell cat $(DSC_ROOT)/rtl/build_$(DSC_BUILD).f)
+DSC_BUILD_WORDS := $(if $(filter dsc_top,$(DSC_TOP)),$(shell cat $(DSC_ROOT)/rtl/build_$(DSC_BUILD).f))
 DSC_SOURCES := $(filter %.v,$(shell cat $(DSC_ROOT)/rtl/dsc.f))
 
 export DESIGN_NAME = $(DSC_TOP)
@@ -46,6 +47,14 @@ export PLACE_DENSITY = 0.55
 # The register files are entered on M4 from their pin edge, so the halo
 # leaves room for those wires to turn up to M5 beside the macro.
 export MACRO_PLACE_HALO = 4 4
+
+# TIMING REPAIR
+# Detailed routing comes after the last repair, and its wires cost the ledger
+# up to 1 ps of hold at the fast corner and about 50 ps of setup at the slow
+# one, on paths where hold buffers had taken the setup slack. Repair keeps
+# 60 ps of setup and 20 ps of hold in hand for them.
+export SETUP_SLACK_MARGIN = 60
+export HOLD_SLACK_MARGIN = 20
 
 # ROUTING
 # M5 is kept off the macro pin columns before global routing.
