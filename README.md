@@ -9,8 +9,11 @@ up to 1,024 allocation records for the framer, grouped by wavelength and in
 start-word order within each. The RTL is Verilog-2005 for one 533 MHz clock on
 ASAP7.
 
-This is release 1.0. Its known issues are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The last release is 1.0. The scheduling of four upstream wavelengths has
+landed since, with its tests, synthesis and layouts below, and is not yet
+released: the paths that synthesis finds close to the clock and the nets with
+the most loads are still to be reworked in the RTL. The known issues are
+listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
                  +-----------+        +-----------+
