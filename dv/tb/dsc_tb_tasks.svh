@@ -609,6 +609,21 @@ function automatic string make_target(input string base);
 endfunction
 
 // WAVELENGTHS
+// Bring-up with the ONUs spread over the wavelengths: the wavelengths follow in
+// a second commit, after a first one with every ONU on wavelength 0, so that
+// the wavelength fields also change in a switch made while the block is
+// stopped, which moves no ONU.
+task automatic commit_at_start();
+  tb_config_t target;
+  target = cfg;
+  for (int o = 0; o < ONUS; o++) cfg.onu_wavelength[o] = 2'd0;
+  write_config(1);
+  commit(cfg.timing.f0);
+  cfg = target;
+  write_config();
+  commit(cfg.timing.f0);
+endtask
+
 // The setters change `cfg` only. A test writes and commits it as any other
 // change, and an ONU moves at the build that switches the commit in.
 function automatic void set_onu_wavelength(input int onu, input int wavelength,

@@ -13,20 +13,6 @@ module test_moves;
   int eqd;
   int wavelength;
 
-  // The wavelengths follow in a second commit, once the delays are active, so
-  // that the bring-up moves no ONU whichever way the tuning check treats a
-  // stopped block
-  task automatic commit_at_start();
-    tb_config_t target;
-    target = tb_dsc_top.cfg;
-    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.cfg = target;
-    tb_dsc_top.write_config();
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-  endtask
-
   // RECORD HELPERS
   function automatic bit is_grant(tb_record_t record);
     return !rec_flags(record)[FLAG_QUIET] && !rec_flags(record)[FLAG_EMPTY];
@@ -150,7 +136,7 @@ module test_moves;
     eqd = 1000;
     wavelength = 0;
     tb_dsc_top.cfg.onu_eqd[MOVER] = 16'(eqd);
-    commit_at_start();
+    tb_dsc_top.commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
     tb_dsc_top.run_frames(tb_dsc_top.LOOKAHEAD + 2, 0);

@@ -6,20 +6,6 @@ module test_wavelength_build;
   localparam int FIXED = 40;  // fixed words of every slot, more than STEP
   localparam int BLOCK = 8;   // entries per wavelength
 
-  // The wavelengths follow in a second commit, once the delays are active, so
-  // that the bring-up moves no ONU whichever way the tuning check treats a
-  // stopped block
-  task automatic commit_at_start();
-    tb_config_t target;
-    target = tb_dsc_top.cfg;
-    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.cfg = target;
-    tb_dsc_top.write_config();
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-  endtask
-
   // A full bank for frame f, of every entry but the first of each block,
   // which is never cut and keeps its fixed size
   task automatic fill_bank(bit [31:0] frame);
@@ -73,7 +59,7 @@ module test_wavelength_build;
                              16'd4, 16'd2000, 8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
-    commit_at_start();
+    tb_dsc_top.commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
     repeat (2) next_full_frame();

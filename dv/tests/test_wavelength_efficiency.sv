@@ -2,20 +2,6 @@ module test_wavelength_efficiency;
 
   import dsc_tb_pkg::*;
 
-  // The wavelengths follow in a second commit, once the delays are active, so
-  // that the bring-up moves no ONU whichever way the tuning check treats a
-  // stopped block
-  task automatic commit_at_start();
-    tb_config_t target;
-    target = tb_dsc_top.cfg;
-    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.cfg = target;
-    tb_dsc_top.write_config();
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-  endtask
-
   initial if (tb_dsc_top.selected("wavelength_efficiency")) begin
     int entries, splits, fl, worst_wavelength, capped;
     longint granted[4], offered[4], granted_frame, offered_frame;
@@ -38,7 +24,7 @@ module test_wavelength_efficiency;
                              8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
-    commit_at_start();
+    tb_dsc_top.commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
     tb_dsc_top.receiver.status_percent = 100;

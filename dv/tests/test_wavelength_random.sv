@@ -4,20 +4,6 @@ module test_wavelength_random;
 
   localparam int BEST_EFFORT = 48;
 
-  // The wavelengths follow in a second commit, once the delays are active, so
-  // that the bring-up moves no ONU whichever way the tuning check treats a
-  // stopped block
-  task automatic commit_at_start();
-    tb_config_t target;
-    target = tb_dsc_top.cfg;
-    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.cfg = target;
-    tb_dsc_top.write_config();
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-  endtask
-
   // Wavelength groups in rotating order, each in start-word order
   function automatic void check_groups(bit [31:0] frame);
     tb_record_t records[$];
@@ -74,7 +60,7 @@ module test_wavelength_random;
                              8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, $urandom_range(200000));
     end
-    commit_at_start();
+    tb_dsc_top.commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
 

@@ -2,20 +2,6 @@ module test_wavelength_wait;
 
   import dsc_tb_pkg::*;
 
-  // The wavelengths follow in a second commit, once the delays are active, so
-  // that the bring-up moves no ONU whichever way the tuning check treats a
-  // stopped block
-  task automatic commit_at_start();
-    tb_config_t target;
-    target = tb_dsc_top.cfg;
-    for (int o = 0; o < tb_dsc_top.ONUS; o++) tb_dsc_top.cfg.onu_wavelength[o] = 2'd0;
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.cfg = target;
-    tb_dsc_top.write_config();
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-  endtask
-
   initial if (tb_dsc_top.selected("wavelength_wait")) begin
     int entries, splits, frames;
     real share;
@@ -32,7 +18,7 @@ module test_wavelength_wait;
     // wavelength 0, no ONU moving
     tb_dsc_top.default_config(entries, splits, $urandom());
     tb_dsc_top.spread_onus(1);
-    commit_at_start();
+    tb_dsc_top.commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
     for (int i = 0; i < entries; i++)
