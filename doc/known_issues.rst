@@ -98,10 +98,11 @@ Not built or not run
   block by ideal clocks. Synthesized alone with the balanced goal, the ledger
   shows its queue storage 227.9 ps short with ideal clocks, on paths from the
   port ``cfg_fh_flush``, behind its regrant paths.
-* CI time on two cores has not been measured; the figures in the README were
-  taken on an 8-core machine shared with other jobs. There ``make formal``
-  took about 14 minutes at a load average of about 35, most of it the packer
-  proof (821 seconds at depth 23).
+* CI time on two cores has not been measured. On the 8-core machine, shared
+  with layout runs, ``.ci/run`` took 53 minutes (lint, test and elab 10,
+  coverage 24, formal 4, mutants and their proofs 15); the four-wavelength
+  tests roughly doubled the coverage step. On two cores the run may come
+  close to the two hours CI allows.
 * ``random_long`` and ``wavelength_random_moves_long`` run only by name,
   outside CI.
 

@@ -129,8 +129,7 @@ the same config and constraints.
 mutant-proofs` in turn and prints each one's result. On an 8-core machine
 shared with other jobs it passed in 53 minutes (lint, test and elab 10,
 coverage 24, formal 4, mutants and their proofs 15); it has not been timed on
-two cores, where it will take longer than the two hours CI allows unless the
-machine is otherwise idle (see the known issues).
+two cores (see the known issues).
 
 ## Layout
 
