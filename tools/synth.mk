@@ -7,6 +7,7 @@ SYNTH_SDC ?= syn/dsc_top.sdc
 SYNTH_THREADS ?= 2
 SYNTH_GOAL ?= balanced
 SYNTH_EFFORT ?= 3
+SYNTH_AIM ?= 0.9
 SYNTH_RESET := rst_n
 
 # The standard cells go first, because the first Liberty file sets the time
@@ -26,7 +27,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # $(call synth_command,top,file arguments,output folder,macros[,stages folder[,slack check]])
 synth_command = $(if $(6),SYNTH_SLACK_CHECK=$(6) )tools/synth.sh $(3) -top $(1) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
   $(if $(5),-stages $(5)) \
-  -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) -reset $(SYNTH_RESET) \
+  -goal $(SYNTH_GOAL) -effort $(SYNTH_EFFORT) $(if $(SYNTH_AIM),-aim $(SYNTH_AIM)) -reset $(SYNTH_RESET) \
   $(foreach lib,$(SYNTH_CELL_LIBS) $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(4))),-lib $(lib)) \
   $(foreach lef,$(SYNTH_LEFS),-lef $(lef)) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') $(2)

@@ -47,6 +47,17 @@ else
   slack=
 fi
 ideal_slack=$(sed -n 's/^worst slack //p' "$out/results.rpt")
+period=$(echo "$result" | sed -n 's/.*the clock of \([0-9]*\) ps.*/\1/p')
+# The share of the period that synthesis aimed at (SYNTH_AIM) leaves this
+# many ps that no path may take.
+aim=$(sed -n 's/^Note: \[DSC-AIM\] aim \([0-9.]*\)$/\1/p' "$log")
+case " $* " in
+  *" -aim "*) [ -n "$aim" ] || fail "an aim was given but the log does not show it (DSC-AIM)" ;;
+esac
+margin=0
+if [ -n "$aim" ] && [ -n "$period" ]; then
+  margin=$(awk -v p="$period" -v a="$aim" 'BEGIN { printf "%d", p * (1 - a) }')
+fi
 headroom=$(sed -n 's/^Note: \[FLOW-041\].*would have some \([0-9]*\) ps to spare.*/\1/p' "$log")
 latches=$(awk '$3 ~ /^D[HL]Lx/ { count += $1 } END { print count + 0 }' "$out/cells.rpt")
 warnings=$(grep -c '^Warning' "$log")
@@ -55,6 +66,8 @@ warnings=$(grep -c '^Warning' "$log")
   echo "cells $cells"
   echo "registers $registers"
   echo "area $area"
+  echo "aim ${aim:-1}"
+  echo "kept_free_ps $margin"
   echo "slack_estimate ${slack:-unknown}"
   echo "slack_ideal_clock $ideal_slack"
   echo "speed_headroom ${headroom:-none}"
@@ -68,11 +81,11 @@ cat "$out/summary.txt"
 [ "$latches" -eq 0 ] || fail "$latches latches mapped"
 # A netlist that goes on to layout is judged by the layout's own timing, so
 # there a miss by the estimate is only reported (SYNTH_SLACK_CHECK=report).
-if [ "$slack" -lt 0 ]; then
+if [ "$slack" -lt "$margin" ]; then
   if [ "${SYNTH_SLACK_CHECK:-fail}" = report ]; then
-    echo "NOTE clock missed by ${slack#-} ps by the estimate (paths in $out/estimate.rpt); the layout decides"
+    echo "NOTE slack $slack ps by the estimate, under the $margin ps kept free (paths in $out/estimate.rpt); the layout decides"
   else
-    fail "clock missed by ${slack#-} ps (paths in $out/estimate.rpt)"
+    fail "slack $slack ps by the estimate, under the $margin ps kept free (paths in $out/estimate.rpt)"
   fi
 fi
 echo "PASS synthesis of $out"

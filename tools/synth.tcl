@@ -14,6 +14,7 @@ set parameters {}
 set resets {}
 set lists {}
 set stages_dir ""
+set aim ""
 
 set index 0
 while {$index < [llength $argv]} {
@@ -32,6 +33,7 @@ while {$index < [llength $argv]} {
     -f        { lappend lists $value; incr index }
     -reset    { lappend resets $value; incr index }
     -stages   { set stages_dir $value; incr index }
+    -aim      { set aim $value; incr index }
     default   { lappend sources $word }
   }
   incr index
@@ -39,7 +41,7 @@ while {$index < [llength $argv]} {
 
 set usage "usage: gatesyn tools/synth.tcl -top NAME -out FOLDER -sdc FILE -lib FILE.. \
   \[-lef FILE..\] \[-dont_use CELL..\] \[-reset PORT\] \[-goal GOAL\] \[-effort N\] \[-threads N\] \
-  \[-stages FOLDER\] \[-f LIST..\] \[FILE..\]"
+  \[-stages FOLDER\] \[-aim SHARE\] \[-f LIST..\] \[FILE..\]"
 foreach {name value} [list -top $top -out $out_dir -sdc $sdc_file] {
   if {$value eq ""} {
     puts stderr "synth.tcl: $name is missing"
@@ -124,6 +126,13 @@ foreach parameter $parameters {
 read_rtl {*}$rtl_options $sources
 
 read_sdc $sdc_file
+
+# A share below 1 keeps that much of the period free of every path by the
+# layout estimate, which is then timed against the full period.
+if {$aim ne ""} {
+  set_layout_estimate -figures [list aim $aim]
+  puts "Note: \[DSC-AIM\] aim $aim"
+}
 
 # The stages guide the equivalence check and leave the netlist as it is.
 set synth_options [list -goal $goal -effort $effort]
