@@ -200,17 +200,18 @@ module dsc_ingest_adv #(
     end
   end
 
+  // The check and reduce stages load in every cycle and only their valid
+  // flops qualify them, so that a valid flop does not drive the enable of
+  // every data flop in the next stage.
   always @(posedge clk) begin
-    if (parse_valid_reg) begin
-      check_idle_reg       <= parse_idle_reg;
-      check_malformed_reg  <= malformed;
-      check_alloc_hit_reg  <= alloc_hit;
-      check_owned_reg      <= alloc_hit & onu_hit;
-      check_onu_active_reg <= onu_active;
-      check_arrival_reg    <= parse_arrival_reg;
-      check_onu_reg        <= report_onu;
-      check_bytes_reg      <= report_bytes;
-    end
+    check_idle_reg       <= parse_idle_reg;
+    check_malformed_reg  <= malformed;
+    check_alloc_hit_reg  <= alloc_hit;
+    check_owned_reg      <= alloc_hit & onu_hit;
+    check_onu_active_reg <= onu_active;
+    check_arrival_reg    <= parse_arrival_reg;
+    check_onu_reg        <= report_onu;
+    check_bytes_reg      <= report_bytes;
   end
 
   // REDUCE STAGE
@@ -269,18 +270,16 @@ module dsc_ingest_adv #(
   end
 
   always @(posedge clk) begin
-    if (check_valid_reg) begin
-      reduce_idle_reg        <= check_idle_reg;
-      reduce_malformed_reg   <= check_malformed_reg;
-      reduce_group_hit_reg   <= group_hit;
-      reduce_group_owned_reg <= group_owned;
-      reduce_position_reg    <= group_position;
-      reduce_generation_reg  <= group_generation;
-      reduce_onu_active_reg  <= check_onu_active_reg;
-      reduce_arrival_reg     <= check_arrival_reg;
-      reduce_onu_reg         <= check_onu_reg;
-      reduce_bytes_reg       <= check_bytes_reg;
-    end
+    reduce_idle_reg        <= check_idle_reg;
+    reduce_malformed_reg   <= check_malformed_reg;
+    reduce_group_hit_reg   <= group_hit;
+    reduce_group_owned_reg <= group_owned;
+    reduce_position_reg    <= group_position;
+    reduce_generation_reg  <= group_generation;
+    reduce_onu_active_reg  <= check_onu_active_reg;
+    reduce_arrival_reg     <= check_arrival_reg;
+    reduce_onu_reg         <= check_onu_reg;
+    reduce_bytes_reg       <= check_bytes_reg;
   end
 
   // DECIDE STAGE
