@@ -774,6 +774,15 @@ The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB
 read finds a free cycle well within the 64-cycle bound.
 
+A counter bank updates a 48-bit counter by read, add and write in four cycles
+from its slot, adding the low 32 bits in one cycle and the high 16 bits in the
+next. The RAM read misses the three writes ahead of it, so the newest of those
+on the same index replaces the RAM word. The bank adds the addend to the low
+half of all four candidates at once (the entry directly ahead, the last write,
+the write before it and the RAM word) and picks one sum after the adders. The
+selects are registered one cycle early and copied per lane, and no select
+lies in front of an adder.
+
 ``status_valid`` comes only while the DBA is idle, between the last placement
 result of one build and the next ``build_start``. The placed and unplaced pulses
 of a build end before ``build_done``, come per list item in list order, and may

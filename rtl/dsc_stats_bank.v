@@ -27,6 +27,7 @@ module dsc_stats_bank #(
   // SIZES
   localparam integer LOW_W = 32;
   localparam integer HIGH_W = COUNT_W - LOW_W;
+  localparam integer SUM_W = LOW_W + 1;  // low half and its carry
   localparam integer WIDTH = LANES * COUNT_W;
   localparam integer QUEUE_DEPTH = 8;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -70,9 +71,10 @@ module dsc_stats_bank #(
   reg p2_write_reg;
   reg [INDEX_W-1:0] p2_index_reg;
   reg [LANES*ADDEND_W-1:0] p2_addend_reg;
-  reg p2_match_previous_reg;
-  reg p2_match_last_reg;
-  reg p2_match_older_reg;
+  // The forward selects are copied per lane to bound their loads.
+  (* keep *) reg [LANES-1:0] p2_match_previous_reg;
+  (* keep *) reg [LANES-1:0] p2_match_last_reg;
+  (* keep *) reg [LANES-1:0] p2_match_older_reg;
 
   reg p3_valid_reg;
   reg p3_write_reg;
@@ -161,34 +163,58 @@ module dsc_stats_bank #(
       .write_data   (ram_write_data)
   );
 
+  // WRITES THE READ WILL MISS
+  wire match_previous = p2_valid_reg & p2_write_reg & (p2_index_reg == p1_index_reg);
+  wire match_last = p3_valid_reg & p3_write_reg & (p3_index_reg == p1_index_reg);
+  wire match_older = last_valid_reg & (last_index_reg == p1_index_reg);
+
   // LOW HALF ADD
   // The newest of the entry ahead, the last write and the write before it
-  // wins over the RAM word, which misses all three.
+  // wins over the RAM word, which misses all three. The addend is added to
+  // the low half of each of the four at once and the selects pick a sum after
+  // the adders, so no select lies on a carry chain. The sums are kept as nets,
+  // or synthesis shares one adder behind the selects again.
+  (* keep *) wire [LANES*SUM_W-1:0] forward_sum;
+  (* keep *) wire [LANES*SUM_W-1:0] last_sum;
+  (* keep *) wire [LANES*SUM_W-1:0] older_sum;
+  (* keep *) wire [LANES*SUM_W-1:0] ram_sum;
+
+  genvar sum_lane;
+  generate
+    for (sum_lane = 0; sum_lane < LANES; sum_lane = sum_lane + 1) begin : low_add
+      wire [SUM_W-1:0] addend = {
+        {(SUM_W - ADDEND_W) {1'b0}}, p2_addend_reg[sum_lane*ADDEND_W+:ADDEND_W]
+      };
+      assign forward_sum[sum_lane*SUM_W+:SUM_W] =
+          {1'b0, p3_low_reg[sum_lane*LOW_W+:LOW_W]} + addend;
+      assign last_sum[sum_lane*SUM_W+:SUM_W] =
+          {1'b0, last_data_reg[sum_lane*COUNT_W+:LOW_W]} + addend;
+      assign older_sum[sum_lane*SUM_W+:SUM_W] =
+          {1'b0, older_data_reg[sum_lane*COUNT_W+:LOW_W]} + addend;
+      assign ram_sum[sum_lane*SUM_W+:SUM_W] =
+          {1'b0, ram_read_data[sum_lane*COUNT_W+:LOW_W]} + addend;
+    end
+  endgenerate
+
   always @* begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : low_add
-      reg [LOW_W-1:0] low_base;
-      reg [  LOW_W:0] sum;
-      if (p2_match_previous_reg) begin
-        low_base = p3_low_reg[lane*LOW_W+:LOW_W];
-      end else if (p2_match_last_reg) begin
-        low_base = last_data_reg[lane*COUNT_W+:LOW_W];
-      end else if (p2_match_older_reg) begin
-        low_base = older_data_reg[lane*COUNT_W+:LOW_W];
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (p2_match_previous_reg[lane]) begin
+        {low_carry[lane], low_sum[lane*LOW_W+:LOW_W]} = forward_sum[lane*SUM_W+:SUM_W];
+      end else if (p2_match_last_reg[lane]) begin
+        {low_carry[lane], low_sum[lane*LOW_W+:LOW_W]} = last_sum[lane*SUM_W+:SUM_W];
+      end else if (p2_match_older_reg[lane]) begin
+        {low_carry[lane], low_sum[lane*LOW_W+:LOW_W]} = older_sum[lane*SUM_W+:SUM_W];
       end else begin
-        low_base = ram_read_data[lane*COUNT_W+:LOW_W];
+        {low_carry[lane], low_sum[lane*LOW_W+:LOW_W]} = ram_sum[lane*SUM_W+:SUM_W];
       end
 
-      if (p2_match_last_reg) begin
+      if (p2_match_last_reg[lane]) begin
         high_base[lane*HIGH_W+:HIGH_W] = last_data_reg[lane*COUNT_W+LOW_W+:HIGH_W];
-      end else if (p2_match_older_reg) begin
+      end else if (p2_match_older_reg[lane]) begin
         high_base[lane*HIGH_W+:HIGH_W] = older_data_reg[lane*COUNT_W+LOW_W+:HIGH_W];
       end else begin
         high_base[lane*HIGH_W+:HIGH_W] = ram_read_data[lane*COUNT_W+LOW_W+:HIGH_W];
       end
-
-      sum = {1'b0, low_base} + {{(LOW_W + 1 - ADDEND_W) {1'b0}}, p2_addend_reg[lane*ADDEND_W+:ADDEND_W]};
-      low_sum[lane*LOW_W+:LOW_W] = sum[LOW_W-1:0];
-      low_carry[lane] = sum[LOW_W];
     end
   end
 
@@ -225,9 +251,9 @@ module dsc_stats_bank #(
       p2_write_reg          <= 1'b0;
       p2_index_reg          <= {INDEX_W{1'b0}};
       p2_addend_reg         <= {(LANES * ADDEND_W) {1'b0}};
-      p2_match_previous_reg <= 1'b0;
-      p2_match_last_reg     <= 1'b0;
-      p2_match_older_reg    <= 1'b0;
+      p2_match_previous_reg <= {LANES{1'b0}};
+      p2_match_last_reg     <= {LANES{1'b0}};
+      p2_match_older_reg    <= {LANES{1'b0}};
       p3_valid_reg          <= 1'b0;
       p3_write_reg          <= 1'b0;
       p3_index_reg          <= {INDEX_W{1'b0}};
@@ -280,9 +306,9 @@ module dsc_stats_bank #(
       p2_write_reg          <= p1_write_reg;
       p2_index_reg          <= p1_index_reg;
       p2_addend_reg         <= p1_addend_reg;
-      p2_match_previous_reg <= p2_valid_reg & p2_write_reg & (p2_index_reg == p1_index_reg);
-      p2_match_last_reg     <= p3_valid_reg & p3_write_reg & (p3_index_reg == p1_index_reg);
-      p2_match_older_reg    <= last_valid_reg & (last_index_reg == p1_index_reg);
+      p2_match_previous_reg <= {LANES{match_previous}};
+      p2_match_last_reg     <= {LANES{match_last}};
+      p2_match_older_reg    <= {LANES{match_older}};
 
       // low half
       p3_valid_reg          <= p2_valid_reg;
@@ -291,7 +317,7 @@ module dsc_stats_bank #(
       p3_low_reg            <= low_sum;
       p3_carry_reg          <= low_carry;
       p3_high_base_reg      <= high_base;
-      p3_match_previous_reg <= p2_match_previous_reg;
+      p3_match_previous_reg <= p2_match_previous_reg[0];
 
       // high half and write
       last_valid_reg        <= p3_valid_reg & p3_write_reg;
