@@ -358,6 +358,14 @@ the cycle after ``build_start``; the ledger has moved those bytes out of the
 backlog at ``build_start``. Carry pulses add to a per-entry carry in the
 predictor that is read by the next build.
 
+The carry registers take additions on two lanes, each through a merge, a read
+and an add stage. A lane whose entry is still in the add stage of either lane
+takes that lane's new sum in place of the value read. To keep this forward
+select off the adder, each lane adds its bytes to both lanes' sums and to its
+read value at once and picks one result after the adders. The merge stage
+likewise adds the two lanes' bytes in every cycle and uses the slot compare
+only to pick that sum.
+
 Micro-TDM splitter
 ==================
 

@@ -113,6 +113,9 @@ module dsc_predictor_carry #(
   endfunction
 
   wire lanes_same = lane_a_valid_reg & lane_b_valid_reg & (lane_a_slot_reg == lane_b_slot_reg);
+  // The lanes are summed whether or not they meet, and the compare only
+  // picks the sum, so it stays off the carry chain.
+  (* keep *) wire [BYTES_W-1:0] lanes_sum = lane_a_bytes_reg + lane_b_bytes_reg;
   wire [POSITION_W-1:0] merge_a_slot = lane_a_valid_reg ? lane_a_slot_reg : lane_b_slot_reg;
 
   reg update_a_valid_reg;
@@ -137,8 +140,10 @@ module dsc_predictor_carry #(
   always @(posedge clk) begin
     update_a_slot_reg   <= merge_a_slot;
     update_a_select_reg <= slot_select(merge_a_slot);
-    if (lane_a_valid_reg) begin
-      update_a_bytes_reg <= lane_a_bytes_reg + (lanes_same ? lane_b_bytes_reg : {BYTES_W{1'b0}});
+    if (lanes_same) begin
+      update_a_bytes_reg <= lanes_sum;
+    end else if (lane_a_valid_reg) begin
+      update_a_bytes_reg <= lane_a_bytes_reg;
     end else begin
       update_a_bytes_reg <= lane_b_bytes_reg;
     end
@@ -222,10 +227,20 @@ module dsc_predictor_carry #(
   end
 
   // ADD STAGE
-  wire [BYTES_W-1:0] add_a_base = add_a_forward_reg[1] ? sum_a_reg :
-      (add_a_forward_reg[0] ? sum_b_reg : add_a_base_reg);
-  wire [BYTES_W-1:0] add_b_base = add_b_forward_reg[1] ? sum_a_reg :
-      (add_b_forward_reg[0] ? sum_b_reg : add_b_base_reg);
+  // Each lane adds its bytes to both sums and to its read base at once and
+  // picks the result after the adders, so the forward select stays off the
+  // carry chain. The sums are kept as nets, or synthesis shares one adder
+  // behind the select again.
+  (* keep *) wire [BYTES_W-1:0] add_a_on_sum_a = sum_a_reg + add_a_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_a_on_sum_b = sum_b_reg + add_a_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_a_on_base = add_a_base_reg + add_a_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_b_on_sum_a = sum_a_reg + add_b_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_b_on_sum_b = sum_b_reg + add_b_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_b_on_base = add_b_base_reg + add_b_bytes_reg;
+  wire [BYTES_W-1:0] sum_a_next = add_a_forward_reg[1] ? add_a_on_sum_a :
+      (add_a_forward_reg[0] ? add_a_on_sum_b : add_a_on_base);
+  wire [BYTES_W-1:0] sum_b_next = add_b_forward_reg[1] ? add_b_on_sum_a :
+      (add_b_forward_reg[0] ? add_b_on_sum_b : add_b_on_base);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -240,10 +255,10 @@ module dsc_predictor_carry #(
   always @(posedge clk) begin
     sum_a_slot_reg   <= add_a_slot_reg;
     sum_a_select_reg <= add_a_select_reg;
-    sum_a_reg        <= add_a_base + add_a_bytes_reg;
+    sum_a_reg        <= sum_a_next;
     sum_b_slot_reg   <= add_b_slot_reg;
     sum_b_select_reg <= add_b_select_reg;
-    sum_b_reg        <= add_b_base + add_b_bytes_reg;
+    sum_b_reg        <= sum_b_next;
   end
 
   // TAKE
