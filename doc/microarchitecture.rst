@@ -289,6 +289,9 @@ streams end an idle message in one cycle, the second ``IDLE_DROP`` pulse follows
 later, so the count stays exact. ``flush_request`` is given only while no build
 is in progress.
 
+The check and reduce stages of the advance path load in every cycle, and
+their fields hold meaning only with the valid flag of their stage.
+
 Front-end latencies
 ===================
 
