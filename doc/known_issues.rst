@@ -167,11 +167,51 @@ Weaknesses
   base's time-of-day low half (``u_frame.tod_reg`` to ``tod_low_reg``) and
   the regrant subtraction (``active_fh_regrant_bound_reg`` of the register
   unit to the ledger's ``account[k].backlog_reg``). With ideal clocks the
-  same netlist shows -365.6 ps. The worst path is in the statistics'
-  used-word bank, where ``p2_match_previous_reg`` selects the forwarded low
-  half of every lane through 131 loads ahead of the 32-bit add into
-  ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
-  -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
+  same netlist shows -365.6 ps. The worst path of that netlist was in the
+  statistics' used-word bank, where ``p2_match_previous_reg`` selected the
+  forwarded low half of every lane through 131 loads ahead of the 32-bit add
+  into ``p3_low_reg``. The counter banks have since been reworked (figures of
+  the units alone below), and the whole block has not been synthesized again
+  with them. The ledger's own-flush counts (``flushed_own_reg``, -297 ps) and
+  the time base's 16x16 partial products (-289 ps) follow.
+* The statistics, the ingest and the predictor were synthesized alone at
+  their default parameters after the rework of the counter banks, the advance
+  path's stage enables and the predictor's carry adders. Slack by the layout
+  estimate counts against the full period, of which the aim keeps 187 ps
+  free.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit
+       - target
+       - cells
+       - slack by the estimate
+       - slack with ideal clocks
+       - latest path with ideal clocks
+     * - statistics
+       - ``make synth-dsc_stats``
+       - 15,552
+       - 220 ps
+       - 166.7 ps
+       - ``wait_bytes_reg`` to ``histogram_reg``
+     * - ingest
+       - ``make synth-dsc_ingest``
+       - 3,520
+       - 370 ps
+       - 391.4 ps
+       - ``idle_pending_reg``, the queued idle drops
+     * - predictor
+       - ``make synth-dsc_predictor``
+       - 31,412
+       - 189 ps
+       - 107.0 ps
+       - ``u_carry.add_a_bytes_reg`` to ``u_carry.sum_a_reg``
+
+  The latest paths by the estimate are plain adders that synthesis kept
+  small: in the statistics the low-half adds of the used-word bank (33 ps
+  over the aim) and the histogram bins (34 ps), and in the predictor the
+  carry sums (1 ps over the aim). No select lies in front of these adders.
 * The ledger laid out alone at default parameters meets the slow corner by
   26.2 ps, on paths from the input port ``cfg_fh_regrant_bound`` through the
   split subtraction against ``backlog_reg`` and the ``under_bound`` select
@@ -200,7 +240,6 @@ Weaknesses
   ``fill.number_value_reg[0]`` to ``[6]``               packer     514 to 516 each
   ``pinned.placed_reg``, gated with the reset           packer     517
   ``build_done_reg``, gated with the reset              packer     432
-  ``u_adv.parse_valid_reg``                             ingest     324
   ====================================================  =========  ===============
 * The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
   clocks (259 ps before the report handshake) and 968 ps by the layout
@@ -208,7 +247,10 @@ Weaknesses
   which the handshake did not change, where one inverter drives 23 loads
   with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
-  run that ignores it joins them again.
+  run that ignores it joins them again. The same holds for the parallel sums
+  of the statistics' counter banks and the predictor's carry, which are kept
+  as nets so that their selects stay behind the adders. Without the
+  attribute synthesis shares one adder behind the select again.
 * Several RAM users drive macro address pins straight from multiplexers (the
   DBA state RAM, the packer's stack RAM, the ledger's tag RAM with 24 tiles),
   which leaves high slew before layout. Layout buffers them; registering the
