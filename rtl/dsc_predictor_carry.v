@@ -177,6 +177,10 @@ module dsc_predictor_carry #(
   reg [POSITION_W-1:0] sum_b_slot_reg;
   reg [     SLOTS-1:0] sum_b_select_reg;
   reg [   BYTES_W-1:0] sum_b_reg;
+  // Copies of the sums feed the adders, so the carry bank's write loads stay
+  // off the path from one add to the next.
+  (* keep *)reg [   BYTES_W-1:0] sum_a_forward_reg;
+  (* keep *)reg [   BYTES_W-1:0] sum_b_forward_reg;
 
   reg [   BYTES_W-1:0] read_a_value;
   reg [   BYTES_W-1:0] read_b_value;
@@ -231,11 +235,11 @@ module dsc_predictor_carry #(
   // picks the result after the adders, so the forward select stays off the
   // carry chain. The sums are kept as nets, or synthesis shares one adder
   // behind the select again.
-  (* keep *) wire [BYTES_W-1:0] add_a_on_sum_a = sum_a_reg + add_a_bytes_reg;
-  (* keep *) wire [BYTES_W-1:0] add_a_on_sum_b = sum_b_reg + add_a_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_a_on_sum_a = sum_a_forward_reg + add_a_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_a_on_sum_b = sum_b_forward_reg + add_a_bytes_reg;
   (* keep *) wire [BYTES_W-1:0] add_a_on_base = add_a_base_reg + add_a_bytes_reg;
-  (* keep *) wire [BYTES_W-1:0] add_b_on_sum_a = sum_a_reg + add_b_bytes_reg;
-  (* keep *) wire [BYTES_W-1:0] add_b_on_sum_b = sum_b_reg + add_b_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_b_on_sum_a = sum_a_forward_reg + add_b_bytes_reg;
+  (* keep *) wire [BYTES_W-1:0] add_b_on_sum_b = sum_b_forward_reg + add_b_bytes_reg;
   (* keep *) wire [BYTES_W-1:0] add_b_on_base = add_b_base_reg + add_b_bytes_reg;
   wire [BYTES_W-1:0] sum_a_next = add_a_forward_reg[1] ? add_a_on_sum_a :
       (add_a_forward_reg[0] ? add_a_on_sum_b : add_a_on_base);
@@ -253,12 +257,14 @@ module dsc_predictor_carry #(
   end
 
   always @(posedge clk) begin
-    sum_a_slot_reg   <= add_a_slot_reg;
-    sum_a_select_reg <= add_a_select_reg;
-    sum_a_reg        <= sum_a_next;
-    sum_b_slot_reg   <= add_b_slot_reg;
-    sum_b_select_reg <= add_b_select_reg;
-    sum_b_reg        <= sum_b_next;
+    sum_a_slot_reg    <= add_a_slot_reg;
+    sum_a_select_reg  <= add_a_select_reg;
+    sum_a_reg         <= sum_a_next;
+    sum_a_forward_reg <= sum_a_next;
+    sum_b_slot_reg    <= add_b_slot_reg;
+    sum_b_select_reg  <= add_b_select_reg;
+    sum_b_reg         <= sum_b_next;
+    sum_b_forward_reg <= sum_b_next;
   end
 
   // TAKE
