@@ -203,15 +203,15 @@ Weaknesses
        - ``idle_pending_reg``, the queued idle drops
      * - predictor
        - ``make synth-dsc_predictor``
-       - 31,412
-       - 189 ps
-       - 107.0 ps
+       - 31,583
+       - 206 ps
+       - 98.0 ps
        - ``u_carry.add_a_bytes_reg`` to ``u_carry.sum_a_reg``
 
   The latest paths by the estimate are plain adders that synthesis kept
   small: in the statistics the low-half adds of the used-word bank (33 ps
   over the aim) and the histogram bins (34 ps), and in the predictor the
-  carry sums (1 ps over the aim). No select lies in front of these adders.
+  carry sums (18 ps over the aim). No select lies in front of these adders.
 * The ledger laid out alone at default parameters meets the slow corner by
   26.2 ps, on paths from the input port ``cfg_fh_regrant_bound`` through the
   split subtraction against ``backlog_reg`` and the ``under_bound`` select
