@@ -170,10 +170,17 @@ Weaknesses
   same netlist shows -365.6 ps. The worst path of that netlist was in the
   statistics' used-word bank, where ``p2_match_previous_reg`` selected the
   forwarded low half of every lane through 131 loads ahead of the 32-bit add
-  into ``p3_low_reg``. The counter banks have since been reworked (figures of
-  the units alone below), and the whole block has not been synthesized again
-  with them. The ledger's own-flush counts (``flushed_own_reg``, -297 ps) and
-  the time base's 16x16 partial products (-289 ps) follow.
+  into ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
+  -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
+* After the rework of the statistics' counter banks, the advance path's
+  stage enables and the predictor's carry adders, ``make synth`` (aim 0.9)
+  keeps 198 ps by the layout estimate and shows -94.0 ps with ideal clocks,
+  on the time base's partial products (``u_convert.u_check.partial_reg``).
+  With ideal clocks the used-word bank's low add keeps 154.4 ps, the
+  predictor's carry sum 154.1 ps, and the latest path of these three units
+  is a histogram bin add of the statistics (``wait_bytes_reg`` to
+  ``histogram_reg``, 43.0 ps). The largest fan-out left in these units is
+  ``u_used.init_active_reg`` with 122 loads, off the late paths.
 * The statistics, the ingest and the predictor were synthesized alone at
   their default parameters after the rework of the counter banks, the advance
   path's stage enables and the predictor's carry adders. Slack by the layout
