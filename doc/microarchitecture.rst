@@ -289,6 +289,9 @@ streams end an idle message in one cycle, the second ``IDLE_DROP`` pulse follows
 later, so the count stays exact. ``flush_request`` is given only while no build
 is in progress.
 
+The check and reduce stages of the advance path load in every cycle, and
+their fields hold meaning only with the valid flag of their stage.
+
 Front-end latencies
 ===================
 
@@ -357,6 +360,14 @@ The predictor uses ``regrant_bytes`` (one 32-bit field per fronthaul entry) from
 the cycle after ``build_start``; the ledger has moved those bytes out of the
 backlog at ``build_start``. Carry pulses add to a per-entry carry in the
 predictor that is read by the next build.
+
+The carry registers take additions on two lanes, each through a merge, a read
+and an add stage. A lane whose entry is still in the add stage of either lane
+takes that lane's new sum in place of the value read. To keep this forward
+select off the adder, each lane adds its bytes to both lanes' sums and to its
+read value at once and picks one result after the adders. The merge stage
+likewise adds the two lanes' bytes in every cycle and uses the slot compare
+only to pick that sum.
 
 Micro-TDM splitter
 ==================
@@ -773,6 +784,15 @@ it begins that strobe's list, when a later strobe passes it, or when
 The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB
 read finds a free cycle well within the 64-cycle bound.
+
+A counter bank updates a 48-bit counter by read, add and write in four cycles
+from its slot, adding the low 32 bits in one cycle and the high 16 bits in the
+next. The RAM read misses the three writes ahead of it, so the newest of those
+on the same index replaces the RAM word. The bank adds the addend to the low
+half of all four candidates at once (the entry directly ahead, the last write,
+the write before it and the RAM word) and picks one sum after the adders. The
+selects are registered one cycle early and copied per lane, and no select
+lies in front of an adder.
 
 ``status_valid`` comes only while the DBA is idle, between the last placement
 result of one build and the next ``build_start``. The placed and unplaced pulses
