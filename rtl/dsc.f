@@ -46,6 +46,7 @@ rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
 rtl/dsc_dba_list.v
 rtl/dsc_dba_load.v
+rtl/dsc_dba_control.v
 rtl/dsc_dba.v
 rtl/dsc_emitter_stream.v
 rtl/dsc_emitter.v

@@ -5,7 +5,8 @@
 
 module dsc_dba_placed #(
     parameter integer ALLOCS         = 512,
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer WAVELENGTHS    = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,9 +42,7 @@ module dsc_dba_placed #(
     input wire [`DSC_WORD_W+`DSC_WAVELENGTH_W-1:0] taken_read_data,
 
     // Words returned to demand by each unplaced result
-    output wire                         returned_valid,
-    output wire [`DSC_WAVELENGTH_W-1:0] returned_wavelength,
-    output wire [      `DSC_WORD_W-1:0] returned_words
+    output wire [WAVELENGTHS*`DSC_WORD_W-1:0] returned_words  // zero on every other wavelength
 );
 
   `include "dsc_defs.vh"
@@ -56,11 +55,21 @@ module dsc_dba_placed #(
   localparam [INDEX_W:0] INDEX_LIMIT = LIMIT_VALUE[INDEX_W:0];
 
   integer position;
+  integer wavelength;
+
+  // FORWARDING SOURCES
+  localparam integer FORWARD_W = 2;
+  localparam [FORWARD_W-1:0] FORWARD_READ = 2'd0;
+  localparam [FORWARD_W-1:0] FORWARD_WRITE = 2'd1;
+  localparam [FORWARD_W-1:0] FORWARD_OLDER1 = 2'd2;
+  localparam [FORWARD_W-1:0] FORWARD_OLDER2 = 2'd3;
 
   // PLACED LANE
   // Stage 2 adds to the read word and stage 3 writes it. The read data of
   // stage 2 misses the writes of its own cycle and the two before, so those
-  // three are forwarded, the newest first.
+  // three are forwarded, the newest first. Stage 1 decides the forwarding
+  // and registers it once per slot, because one select drives every bit of
+  // the history word.
   wire placed_take = placed_valid & ({1'b0, placed_index} < INDEX_LIMIT);
 
   reg [SLOTS-1:0] slot_select_reg;  // one-hot copy, held for the build
@@ -79,10 +88,8 @@ module dsc_dba_placed #(
 
   reg history_write_reg;
   reg history_older1_reg;
-  reg history_older2_reg;
   reg [INDEX_W-1:0] history_write_index_reg;
   reg [INDEX_W-1:0] history_older1_index_reg;
-  reg [INDEX_W-1:0] history_older2_index_reg;
   reg [HISTORY_W-1:0] history_write_data_reg;
   reg [HISTORY_W-1:0] history_older1_data_reg;
   reg [HISTORY_W-1:0] history_older2_data_reg;
@@ -93,27 +100,41 @@ module dsc_dba_placed #(
       placed2_valid_reg  <= 1'b0;
       history_write_reg  <= 1'b0;
       history_older1_reg <= 1'b0;
-      history_older2_reg <= 1'b0;
     end else begin
       placed1_valid_reg  <= placed_take;
       placed2_valid_reg  <= placed1_valid_reg;
       history_write_reg  <= placed2_valid_reg;
       history_older1_reg <= history_write_reg;
-      history_older2_reg <= history_older1_reg;
     end
   end
 
-  wire [HISTORY_W-1:0] history_current =
-      (history_write_reg && history_write_index_reg == placed2_index_reg) ?
-      history_write_data_reg :
-      (history_older1_reg && history_older1_index_reg == placed2_index_reg) ?
-      history_older1_data_reg :
-      (history_older2_reg && history_older2_index_reg == placed2_index_reg) ?
-      history_older2_data_reg : history_read_data;
+  // Where the word of the entry in stage 1 will come from one cycle later:
+  // the entry now in stage 2 becomes the write, the write becomes the older.
+  wire [FORWARD_W-1:0] placed_forward_next =
+      (placed2_valid_reg && placed2_index_reg == placed1_index_reg) ? FORWARD_WRITE :
+      (history_write_reg && history_write_index_reg == placed1_index_reg) ? FORWARD_OLDER1 :
+      (history_older1_reg && history_older1_index_reg == placed1_index_reg) ? FORWARD_OLDER2 :
+      FORWARD_READ;
 
+  (* keep *) reg [SLOTS*FORWARD_W-1:0] placed_forward_reg;  // one copy per slot
+
+  always @(posedge clk) begin
+    placed_forward_reg <= {SLOTS{placed_forward_next}};
+  end
+
+  reg [HISTORY_W-1:0] history_current;
   reg [HISTORY_W-1:0] history_next;
   always @* begin
     for (position = 0; position < SLOTS; position = position + 1) begin
+      case (placed_forward_reg[position*FORWARD_W+:FORWARD_W])
+        FORWARD_WRITE: history_current[position*WORD_W+:WORD_W] =
+            history_write_data_reg[position*WORD_W+:WORD_W];
+        FORWARD_OLDER1: history_current[position*WORD_W+:WORD_W] =
+            history_older1_data_reg[position*WORD_W+:WORD_W];
+        FORWARD_OLDER2: history_current[position*WORD_W+:WORD_W] =
+            history_older2_data_reg[position*WORD_W+:WORD_W];
+        default: history_current[position*WORD_W+:WORD_W] = history_read_data[position*WORD_W+:WORD_W];
+      endcase
       history_next[position*WORD_W+:WORD_W] = history_current[position*WORD_W+:WORD_W] +
           (slot_select_reg[position] ? placed2_words_reg : {WORD_W{1'b0}});
     end
@@ -128,7 +149,6 @@ module dsc_dba_placed #(
     history_write_data_reg   <= history_next;
     history_older1_index_reg <= history_write_index_reg;
     history_older1_data_reg  <= history_write_data_reg;
-    history_older2_index_reg <= history_older1_index_reg;
     history_older2_data_reg  <= history_older1_data_reg;
   end
 
@@ -206,17 +226,13 @@ module dsc_dba_placed #(
   reg [WORD_W-1:0] return1_part_reg;  // T - U
   reg [WORD_W-1:0] return1_taken_reg;
   reg [WAVELENGTH_W-1:0] return1_wavelength_reg;
-  reg returned_valid_reg;
-  reg [WAVELENGTH_W-1:0] returned_wavelength_reg;
-  reg [WORD_W-1:0] returned_words_reg;
+  reg [WORD_W-1:0] returned_words_reg[0:WAVELENGTHS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      return1_valid_reg  <= 1'b0;
-      returned_valid_reg <= 1'b0;
+      return1_valid_reg <= 1'b0;
     end else begin
-      return1_valid_reg  <= unplaced2_valid_reg;
-      returned_valid_reg <= return1_valid_reg;
+      return1_valid_reg <= unplaced2_valid_reg;
     end
   end
 
@@ -225,9 +241,22 @@ module dsc_dba_placed #(
     return1_part_reg <= taken_now - unplaced_current;
     return1_taken_reg <= taken_now;
     return1_wavelength_reg <= taken_wavelength;
-    returned_wavelength_reg <= return1_wavelength_reg;
-    returned_words_reg      <= return1_none_reg ? {WORD_W{1'b0}} :
-        (return1_taken_reg >= unplaced_write_data_reg) ? unplaced_words_in_reg : return1_part_reg;
+  end
+
+  // One lane per wavelength, zero in the others
+  wire [WORD_W-1:0] returned_now = return1_none_reg ? {WORD_W{1'b0}} :
+      (return1_taken_reg >= unplaced_write_data_reg) ? unplaced_words_in_reg : return1_part_reg;
+
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      if (!rst_n) begin
+        returned_words_reg[wavelength] <= {WORD_W{1'b0}};
+      end else if (return1_valid_reg && return1_wavelength_reg == wavelength[WAVELENGTH_W-1:0]) begin
+        returned_words_reg[wavelength] <= returned_now;
+      end else begin
+        returned_words_reg[wavelength] <= {WORD_W{1'b0}};
+      end
+    end
   end
 
   // OUTPUTS
@@ -246,8 +275,11 @@ module dsc_dba_placed #(
   assign unplaced_write_index = unplaced_write_index_reg;
   assign unplaced_write_data = unplaced_write_data_reg;
 
-  assign returned_valid = returned_valid_reg;
-  assign returned_wavelength = returned_wavelength_reg;
-  assign returned_words = returned_words_reg;
+  genvar lane;
+  generate
+    for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
+      assign returned_words[lane*WORD_W+:WORD_W] = returned_words_reg[lane];
+    end
+  endgenerate
 
 endmodule

@@ -64,6 +64,7 @@ module dsc_dba_prep #(
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_VALUE[INDEX_W-1:0];
   localparam [WORD_W-1:0] SINCE_LIMIT = {WORD_W{1'b1}};
   localparam integer COUNT_W = $clog2(ALLOCS + 1);
+  localparam integer HALF_W = LOAD_W / 2;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam integer ONU_SPACE = 1 << ONU_W;
   localparam integer WAVELENGTH_LAST = WAVELENGTHS - 1;
@@ -279,19 +280,57 @@ module dsc_dba_prep #(
 
   // Stage 4: entries and demand per wavelength. An entry of a moving ONU
   // counts in the demand only, because it takes part in no walk.
+  // The demand sum adds its low half here and its high half with the carry
+  // in stage 5, so that no 32-bit carry chain sits behind the wavelength
+  // select.
   reg [COUNT_W-1:0] count_reg[0:WAVELENGTHS-1];
-  reg [ LOAD_W-1:0] sum_reg  [0:WAVELENGTHS-1];
+  reg [ HALF_W-1:0] sum_low_reg[0:WAVELENGTHS-1];
+  reg [ HALF_W-1:0] sum_high_reg[0:WAVELENGTHS-1];
+  reg [WAVELENGTHS-1:0] p5_select_reg;
+  reg [WAVELENGTHS-1:0] p5_carry_reg;
+  reg [DEMAND_W-HALF_W-1:0] p5_demand_high_reg;
+
+  wire [DEMAND_W-HALF_W-1:0] demand_high = p4_demand_reg[DEMAND_W-1:HALF_W];
 
   always @(posedge clk) begin
     for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
       if (!rst_n || prep_start) begin
-        count_reg[wavelength] <= {COUNT_W{1'b0}};
-        sum_reg[wavelength]   <= {LOAD_W{1'b0}};
+        count_reg[wavelength]    <= {COUNT_W{1'b0}};
+        sum_low_reg[wavelength]  <= {HALF_W{1'b0}};
+        p5_carry_reg[wavelength] <= 1'b0;
       end else if (p4_valid_reg && p4_select_reg[wavelength]) begin
         if (!p4_moving_reg) begin
           count_reg[wavelength] <= count_reg[wavelength] + COUNT_ONE;
         end
-        sum_reg[wavelength] <= sum_reg[wavelength] + {{(LOAD_W - DEMAND_W) {1'b0}}, p4_demand_reg};
+        {p5_carry_reg[wavelength], sum_low_reg[wavelength]} <=
+            {1'b0, sum_low_reg[wavelength]} + {1'b0, p4_demand_reg[HALF_W-1:0]};
+      end else begin
+        p5_carry_reg[wavelength] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p5_select_reg <= {WAVELENGTHS{1'b0}};
+    end else begin
+      p5_select_reg <= {WAVELENGTHS{p4_valid_reg}} & p4_select_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p5_demand_high_reg <= demand_high;
+  end
+
+  // Stage 5: high half of the demand sum
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      if (!rst_n || prep_start) begin
+        sum_high_reg[wavelength] <= {HALF_W{1'b0}};
+      end else if (p5_select_reg[wavelength]) begin
+        sum_high_reg[wavelength] <= sum_high_reg[wavelength] +
+            {{(LOAD_W - DEMAND_W) {1'b0}}, p5_demand_high_reg} +
+            {{(HALF_W - 1) {1'b0}}, p5_carry_reg[wavelength]};
       end
     end
   end
@@ -300,7 +339,7 @@ module dsc_dba_prep #(
   generate
     for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
       assign entry_counts[lane*COUNT_W+:COUNT_W] = count_reg[lane];
-      assign demand_sums[lane*LOAD_W+:LOAD_W] = sum_reg[lane];
+      assign demand_sums[lane*LOAD_W+:LOAD_W] = {sum_high_reg[lane], sum_low_reg[lane]};
     end
   endgenerate
 
@@ -314,7 +353,7 @@ module dsc_dba_prep #(
 
   // OUTPUTS
   assign busy = active_reg | clear_start | prep_start | p1_valid_reg | p2_valid_reg |
-      p3_valid_reg | p4_valid_reg;
+      p3_valid_reg | p4_valid_reg | (|p5_select_reg);
 
   assign read_enable = prep_issue;
   assign read_index = index_reg;

@@ -61,9 +61,7 @@ module dsc_dba_walk #(
     output wire [`DSC_WORD_W+`DSC_WAVELENGTH_W-1:0] taken_write_data,
 
     // Words taken from demand, per grant
-    output wire                         taken_valid,
-    output wire [`DSC_WAVELENGTH_W-1:0] taken_wavelength,
-    output wire [      `DSC_WORD_W-1:0] taken_words,
+    output wire [WAVELENGTHS*`DSC_WORD_W-1:0] taken_words,  // zero on every other wavelength
 
     // List items in the order made
     input  wire [   `DSC_WAVELENGTH_W-1:0] stream_wavelength,
@@ -81,6 +79,8 @@ module dsc_dba_walk #(
   localparam integer CAPACITY_W = `DSC_DBA_CAPACITY_W;
   localparam integer SHARE_W = `DSC_DBA_SHARE_W;
   localparam integer PRODUCT_W = SHARE_W + WEIGHT_W;
+  localparam integer NIBBLE_W = WEIGHT_W / 2;
+  localparam integer PART_W = SHARE_W + NIBBLE_W;
   localparam integer SUM_W = PRODUCT_W + 1;
   localparam integer WRITE_STAGE = 9;  // stage of the RAM write and the list push
   localparam integer ONU_SPACE = 1 << ONU_W;
@@ -282,24 +282,46 @@ module dsc_dba_walk #(
   wire [OVERHEAD_W-1:0] decode_overhead = cfg_profile_overhead[entry_profile*OVERHEAD_W+:OVERHEAD_W];
 
   // Deficit share r * WEIGHT, ready in stage 5
+  // The weight is split in two nibbles, each multiplied on its own, because
+  // a whole 16x8 partial product with its operand fan-out does not fit one
+  // cycle. Stage 5 adds the two parts with the deficit.
   wire product_valid;
-  wire [PRODUCT_W-1:0] product;
-  wire product_tag;
+  wire [PART_W-1:0] product_low;
+  wire [PART_W-1:0] product_high;
+  wire [1:0] product_tags;
+  wire product_high_valid;
+  wire share_entry = flow_valid_reg[2] & (decode_kind == WALK_SHARE);
 
   dsc_mult #(
       .A_WIDTH  (SHARE_W),
-      .B_WIDTH  (WEIGHT_W),
+      .B_WIDTH  (NIBBLE_W),
       .TAG_WIDTH(1)
-  ) share_mult (
+  ) share_mult_low (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (flow_valid_reg[2] & (decode_kind == WALK_SHARE)),
+      .in_valid   (share_entry),
       .in_a       (share_reg[read_wavelength]),
-      .in_b       (entry_weight),
+      .in_b       (entry_weight[NIBBLE_W-1:0]),
       .in_tag     (1'b0),
       .out_valid  (product_valid),
-      .out_product(product),
-      .out_tag    (product_tag)
+      .out_product(product_low),
+      .out_tag    (product_tags[0])
+  );
+
+  dsc_mult #(
+      .A_WIDTH  (SHARE_W),
+      .B_WIDTH  (WEIGHT_W - NIBBLE_W),
+      .TAG_WIDTH(1)
+  ) share_mult_high (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (share_entry),
+      .in_a       (share_reg[read_wavelength]),
+      .in_b       (entry_weight[WEIGHT_W-1:NIBBLE_W]),
+      .in_tag     (1'b0),
+      .out_valid  (product_high_valid),
+      .out_product(product_high),
+      .out_tag    (product_tags[1])
   );
 
   // RIDING FIELDS
@@ -376,8 +398,11 @@ module dsc_dba_walk #(
 
   // STAGE 5: DEFICIT PLUS ITS SHARE, NOT YET SATURATED
   wire [WORD_W-1:0] s5_deficit = ride_reg[5][RIDE_STATE_LSB+STATE_DEFICIT_LSB+:WORD_W];
-  wire [PRODUCT_W-1:0] s5_product = (flow_kind_reg[5] == WALK_SHARE) ? product : {PRODUCT_W{1'b0}};
-  wire [SUM_W-1:0] deficit_sum = {{(SUM_W - WORD_W) {1'b0}}, s5_deficit} + {1'b0, s5_product};
+  wire s5_share = flow_kind_reg[5] == WALK_SHARE;
+  wire [SUM_W-1:0] s5_low = s5_share ? {{(SUM_W - PART_W) {1'b0}}, product_low} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] s5_high = s5_share ?
+      {{(SUM_W - PART_W - NIBBLE_W) {1'b0}}, product_high, {NIBBLE_W{1'b0}}} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] deficit_sum = {{(SUM_W - WORD_W) {1'b0}}, s5_deficit} + s5_low + s5_high;
 
   reg [SUM_W-1:0] s6_sum_reg;
   always @(posedge clk) begin
@@ -435,6 +460,7 @@ module dsc_dba_walk #(
   reg s8_as_ahead_reg;
   reg s8_ahead_same_wavelength_reg;
   reg [WAVELENGTH_SPACE-1:0] s8_select_reg;  // one-hot wavelength
+  (* keep *) reg [WAVELENGTH_SPACE-1:0] s8_update_reg;  // copy for the lane write enables
   reg s8_as_last_reg;
   reg [WORD_W-1:0] s8_want_reg;
   reg [WORD_W:0] s8_first_cost_reg;
@@ -447,6 +473,7 @@ module dsc_dba_walk #(
     s8_ahead_same_wavelength_reg <= wavelength_as_ahead;
     for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
       s8_select_reg[wavelength] <= s7_wavelength == wavelength[WAVELENGTH_W-1:0];
+      s8_update_reg[wavelength] <= s7_wavelength == wavelength[WAVELENGTH_W-1:0];
     end
     s8_as_last_reg    <= onu_as_last;
     s8_want_reg       <= s7_want_reg;
@@ -506,7 +533,7 @@ module dsc_dba_walk #(
             list_capacity[wavelength*CAPACITY_W+:CAPACITY_W] : {CAPACITY_W{1'b0}};
         last_valid_reg[wavelength] <= 1'b0;
         used_reg[wavelength] <= (wavelength < WAVELENGTHS) ? list_used[wavelength] : 1'b0;
-      end else if (granted && s8_select_reg[wavelength]) begin
+      end else if (granted && s8_update_reg[wavelength]) begin
         capacity_reg[wavelength]   <= fits ? fit_left : {CAPACITY_W{1'b0}};
         last_onu_reg[wavelength]   <= s8_onu;
         last_valid_reg[wavelength] <= 1'b1;
@@ -596,7 +623,7 @@ module dsc_dba_walk #(
   reg [WAVELENGTH_W-1:0] s10_wavelength_reg;
   reg [WEIGHT_W-1:0] s10_weight_reg;
   reg s10_taken_reg;
-  reg [WORD_W-1:0] s10_taken_words_reg;
+  reg [WORD_W-1:0] s10_taken_words_reg[0:WAVELENGTHS-1];
 
   wire demand_left = s9_demand != {{(DEMAND_W - WORD_W) {1'b0}}, s9_grant_reg};
 
@@ -617,10 +644,26 @@ module dsc_dba_walk #(
   end
 
   always @(posedge clk) begin
-    s10_class_reg       <= s9_ride[RIDE_CLASS_LSB+:CLASS_W];
-    s10_wavelength_reg  <= s9_wavelength;
-    s10_weight_reg      <= s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W];
-    s10_taken_words_reg <= demand_short ? s9_demand[WORD_W-1:0] : s9_grant_reg;
+    s10_class_reg      <= s9_ride[RIDE_CLASS_LSB+:CLASS_W];
+    s10_wavelength_reg <= s9_wavelength;
+    s10_weight_reg     <= s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W];
+  end
+
+  // The words taken leave in one lane per wavelength, zero in the others, so
+  // the load report adds them with no select of its own.
+  wire [WORD_W-1:0] taken_now = demand_short ? s9_demand[WORD_W-1:0] : s9_grant_reg;
+
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+      if (!rst_n) begin
+        s10_taken_words_reg[wavelength] <= {WORD_W{1'b0}};
+      end else if (write_valid && s9_granted_reg &&
+                   s9_wavelength == wavelength[WAVELENGTH_W-1:0]) begin
+        s10_taken_words_reg[wavelength] <= taken_now;
+      end else begin
+        s10_taken_words_reg[wavelength] <= {WORD_W{1'b0}};
+      end
+    end
   end
 
   genvar sum_index;
@@ -654,14 +697,12 @@ module dsc_dba_walk #(
       ~s10_taken_reg;
   assign end_room = list_ready & (flight_reg == {FLIGHT_W{1'b0}});
 
-  assign taken_valid = s10_taken_reg;
-  assign taken_wavelength = s10_wavelength_reg;
-  assign taken_words = s10_taken_words_reg;
 
   genvar lane;
   generate
     for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
       assign capacity_left[lane*CAPACITY_W+:CAPACITY_W] = capacity_reg[lane];
+      assign taken_words[lane*WORD_W+:WORD_W] = s10_taken_words_reg[lane];
     end
   endgenerate
 
@@ -672,6 +713,6 @@ module dsc_dba_walk #(
   assign state_read_enable = issue;
   assign state_read_index = issue_index_reg;
 
-  wire unused = &{1'b0, product_valid, product_tag};
+  wire unused = &{1'b0, product_valid, product_high_valid, product_tags};
 
 endmodule

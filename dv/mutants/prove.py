@@ -72,6 +72,7 @@ PROOFS = {
         "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v", "dsc_fifo.v",
                     "dsc_mult.v", "dsc_divider.v", "dsc_dba_walk.v", "dsc_dba_prep.v",
                     "dsc_dba_status.v", "dsc_dba_placed.v", "dsc_dba_list.v", "dsc_dba_load.v",
+                    "dsc_dba_control.v",
                     "dsc_dba.v"],
         "parameters": {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "OUTCOME_FRAMES": 2},
         "differ": [],

@@ -11,4 +11,5 @@ rtl/dsc_dba_status.v
 rtl/dsc_dba_placed.v
 rtl/dsc_dba_list.v
 rtl/dsc_dba_load.v
+rtl/dsc_dba_control.v
 rtl/dsc_dba.v
