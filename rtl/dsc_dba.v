@@ -418,13 +418,13 @@ module dsc_dba #(
   dsc_dba_load #(
       .WAVELENGTHS(WAVELENGTHS)
   ) load (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .list_begin         (list_begin),
-      .demand_sums        (demand_sums),
-      .taken_words        (taken_words),
-      .returned_words     (returned_words),
-      .load_unserved      (load_unserved)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .list_begin    (list_begin),
+      .demand_sums   (demand_sums),
+      .taken_words   (taken_words),
+      .returned_words(returned_words),
+      .load_unserved (load_unserved)
   );
 
   // RAM PORTS

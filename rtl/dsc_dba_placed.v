@@ -124,17 +124,15 @@ module dsc_dba_placed #(
 
   reg [HISTORY_W-1:0] history_current;
   reg [HISTORY_W-1:0] history_next;
+  reg [FORWARD_W-1:0] forward;
   always @* begin
     for (position = 0; position < SLOTS; position = position + 1) begin
-      case (placed_forward_reg[position*FORWARD_W+:FORWARD_W])
-        FORWARD_WRITE: history_current[position*WORD_W+:WORD_W] =
-            history_write_data_reg[position*WORD_W+:WORD_W];
-        FORWARD_OLDER1: history_current[position*WORD_W+:WORD_W] =
-            history_older1_data_reg[position*WORD_W+:WORD_W];
-        FORWARD_OLDER2: history_current[position*WORD_W+:WORD_W] =
-            history_older2_data_reg[position*WORD_W+:WORD_W];
-        default: history_current[position*WORD_W+:WORD_W] = history_read_data[position*WORD_W+:WORD_W];
-      endcase
+      forward = placed_forward_reg[position*FORWARD_W+:FORWARD_W];
+      history_current[position*WORD_W+:WORD_W] =
+          (forward == FORWARD_WRITE) ? history_write_data_reg[position*WORD_W+:WORD_W] :
+          (forward == FORWARD_OLDER1) ? history_older1_data_reg[position*WORD_W+:WORD_W] :
+          (forward == FORWARD_OLDER2) ? history_older2_data_reg[position*WORD_W+:WORD_W] :
+          history_read_data[position*WORD_W+:WORD_W];
       history_next[position*WORD_W+:WORD_W] = history_current[position*WORD_W+:WORD_W] +
           (slot_select_reg[position] ? placed2_words_reg : {WORD_W{1'b0}});
     end

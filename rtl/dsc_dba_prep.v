@@ -284,8 +284,8 @@ module dsc_dba_prep #(
   // in stage 5, so that no 32-bit carry chain sits behind the wavelength
   // select.
   reg [COUNT_W-1:0] count_reg[0:WAVELENGTHS-1];
-  reg [ HALF_W-1:0] sum_low_reg[0:WAVELENGTHS-1];
-  reg [ HALF_W-1:0] sum_high_reg[0:WAVELENGTHS-1];
+  reg [HALF_W-1:0] sum_low_reg[0:WAVELENGTHS-1];
+  reg [HALF_W-1:0] sum_high_reg[0:WAVELENGTHS-1];
   reg [WAVELENGTHS-1:0] p5_select_reg;
   reg [WAVELENGTHS-1:0] p5_carry_reg;
   reg [DEMAND_W-HALF_W-1:0] p5_demand_high_reg;
