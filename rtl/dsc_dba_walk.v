@@ -468,7 +468,14 @@ module dsc_dba_walk #(
   reg [OVERHEAD_W:0] s8_overhead1_reg;
 
   always @(posedge clk) begin
-    s8_candidate_reg             <= candidate;
+    if (!rst_n) begin
+      s8_candidate_reg <= 1'b0;
+    end else begin
+      s8_candidate_reg <= candidate;
+    end
+  end
+
+  always @(posedge clk) begin
     s8_as_ahead_reg              <= onu_as_ahead;
     s8_ahead_same_wavelength_reg <= wavelength_as_ahead;
     for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
