@@ -498,8 +498,31 @@ the drop events and 5 to ``DELIVERED`` (``MATCH_LATENCY`` in the harness and in
 the checker). The control guarantees of ``m14`` read the list state, the copy
 pipe, the phase flags and the event queue of ``dsc_ledger_control``.
 
+DBA wavelengths
+===============
+
+The equivalence proof of mutant ``m37`` rests on one guarantee of the DBA:
+in a build with fewer than four wavelengths, the walk's capacity of every
+wavelength value above the last one stays 0. It is proved by k-induction at
+depth 3 on the whole DBA with ``ONUS`` 4, ``ALLOCS`` 8, ``FH_ALLOCS`` 2,
+``OUTCOME_FRAMES`` 2 and ``WAVELENGTHS`` 1 and 2
+(``dv/mutants/m37_wavelength.sv``, run by ``make mutant-proofs``). The
+invariants that close it are:
+
+* before the initialization clear has ended, only the clear runs, and no
+  preparation, walk or RAM read is in flight;
+* every state RAM entry that the clear has written holds a wavelength below
+  ``WAVELENGTHS``, and so do the RAM's read path, the walk's stages from 3 to
+  9 and the preparation's stages 3 and 4 wherever they hold an entry;
+* a grant candidate in stage 8 never selects a wavelength above the last.
+
+The walk's ``s8_candidate_reg`` is reset for this proof to hold from the first
+cycle after a reset of one cycle. Without the reset a stale candidate could
+write such a capacity in that cycle, which the next ``list_begin`` overwrote
+before any walk read it.
+
 Not covered
 ===========
 
-Only the FIFO, the register slice and the two ledger control guarantees are
-proved unbounded. The block as a whole has no proof.
+Only the FIFO, the register slice, the two ledger control guarantees and the
+DBA wavelength guarantee are proved unbounded. The block as a whole has no proof.

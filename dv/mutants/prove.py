@@ -28,6 +28,11 @@ PACKER = ["dsc_fifo.v", "dsc_packer_head.v", "dsc_packer_spill.v", "dsc_packer_c
 # The tag bytes of the full-size exposure would need the RAM macros' models.
 LEDGER_SIZES = {"FH_ALLOCS": 4, "MAX_SPLITS": 4, "OUTCOME_FRAMES": 4}
 
+DBA = ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v", "dsc_fifo.v", "dsc_mult.v",
+       "dsc_divider.v", "dsc_dba_walk.v", "dsc_dba_prep.v", "dsc_dba_status.v", "dsc_dba_placed.v",
+       "dsc_dba_list.v", "dsc_dba_load.v", "dsc_dba_control.v", "dsc_dba.v"]
+DBA_SIZES = {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "OUTCOME_FRAMES": 2}
+
 PROOFS = {
     "m20": {
         "top": "dsc_packer_pinned",
@@ -69,13 +74,26 @@ PROOFS = {
     },
     "m38": {
         "top": "dsc_dba",
-        "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v", "dsc_fifo.v",
-                    "dsc_mult.v", "dsc_divider.v", "dsc_dba_walk.v", "dsc_dba_prep.v",
-                    "dsc_dba_status.v", "dsc_dba_placed.v", "dsc_dba_list.v", "dsc_dba_load.v",
-                    "dsc_dba_control.v",
-                    "dsc_dba.v"],
-        "parameters": {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "OUTCOME_FRAMES": 2},
+        "sources": DBA,
+        "parameters": DBA_SIZES,
         "differ": [],
+        "depth": 2,
+    },
+    "m37": {
+        "top": "dsc_dba_walk",
+        "sources": ["dsc_mult.v", "dsc_dba_walk.v"],
+        "parameters": {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "WEIGHT_SUM_W": 11},
+        "variants": [{"WAVELENGTHS": 1}, {"WAVELENGTHS": 2}],
+        "differ": ["used_reg"],
+        "harness": "dv/mutants/m37_used.v",
+        "assumes": True,
+        "guarantee": {
+            "top": "dsc_dba",
+            "sources": DBA,
+            "parameters": DBA_SIZES,
+            "checker": "dv/mutants/m37_wavelength.sv",
+            "depth": 3,
+        },
         "depth": 2,
     },
 }
@@ -158,8 +176,27 @@ def check_guarantee(guarantee, folder):
 
 
 def prove(row, build):
+    """Runs the row's proof once, or once per entry of its variants."""
     proof = PROOFS[row["id"]]
-    folder = os.path.join(build, row["id"])
+    if "variants" not in proof:
+        return prove_one(row, proof, os.path.join(build, row["id"]))
+    shutil.rmtree(os.path.join(build, row["id"]), ignore_errors=True)
+    status = None
+    for overrides in proof["variants"]:
+        single = dict(proof, parameters=dict(proof["parameters"], **overrides))
+        if "guarantee" in proof:
+            single["guarantee"] = dict(proof["guarantee"],
+                                       parameters=dict(proof["guarantee"]["parameters"], **overrides))
+        name = "_".join("%s_%d" % (key.lower(), value) for key, value in sorted(overrides.items()))
+        status = prove_one(row, single, os.path.join(build, row["id"], name))
+        if not status.startswith("PASS"):
+            return status
+    sizes = " and ".join(",".join("%s=%d" % item for item in sorted(overrides.items()))
+                         for overrides in proof["variants"])
+    return status[:-1] + ", at %s)" % sizes
+
+
+def prove_one(row, proof, folder):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     prepare(row, folder)

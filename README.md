@@ -114,7 +114,7 @@ the requirements.
 | line and branch coverage | 99.7% of lines (5,729 of 5,744), 99.3% of branches (2,278 of 2,294); 84 of 84 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
-| mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 2 proved equivalent, 1 known survivor | every survivor killed or proved | `make mutants mutant-proofs` |
+| mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 
 The synthesis slack is the synthesis tool's estimate of the layout, since the
 tool spends spare time on area; with ideal clocks the same netlist shows
