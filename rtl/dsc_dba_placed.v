@@ -162,10 +162,8 @@ module dsc_dba_placed #(
 
   reg unplaced_write_reg;
   reg unplaced_older1_reg;
-  reg unplaced_older2_reg;
   reg [INDEX_W-1:0] unplaced_write_index_reg;
   reg [INDEX_W-1:0] unplaced_older1_index_reg;
-  reg [INDEX_W-1:0] unplaced_older2_index_reg;
   reg [WORD_W-1:0] unplaced_write_data_reg;
   reg [WORD_W-1:0] unplaced_older1_data_reg;
   reg [WORD_W-1:0] unplaced_older2_data_reg;
@@ -177,23 +175,38 @@ module dsc_dba_placed #(
       unplaced2_valid_reg <= 1'b0;
       unplaced_write_reg  <= 1'b0;
       unplaced_older1_reg <= 1'b0;
-      unplaced_older2_reg <= 1'b0;
     end else begin
       unplaced1_valid_reg <= unplaced_take;
       unplaced2_valid_reg <= unplaced1_valid_reg;
       unplaced_write_reg  <= unplaced2_valid_reg;
       unplaced_older1_reg <= unplaced_write_reg;
-      unplaced_older2_reg <= unplaced_older1_reg;
     end
   end
 
+  // The forwarding is decided in stage 1 as in the placed lane, with one
+  // copy for the count and one for the returned demand.
+  wire [FORWARD_W-1:0] unplaced_forward_next =
+      (unplaced2_valid_reg && unplaced2_index_reg == unplaced1_index_reg) ? FORWARD_WRITE :
+      (unplaced_write_reg && unplaced_write_index_reg == unplaced1_index_reg) ? FORWARD_OLDER1 :
+      (unplaced_older1_reg && unplaced_older1_index_reg == unplaced1_index_reg) ? FORWARD_OLDER2 :
+      FORWARD_READ;
+
+  (* keep *) reg [FORWARD_W-1:0] count_forward_reg;
+  (* keep *) reg [FORWARD_W-1:0] return_forward_reg;
+
+  always @(posedge clk) begin
+    count_forward_reg  <= unplaced_forward_next;
+    return_forward_reg <= unplaced_forward_next;
+  end
+
   wire [WORD_W-1:0] unplaced_current =
-      (unplaced_write_reg && unplaced_write_index_reg == unplaced2_index_reg) ?
-      unplaced_write_data_reg :
-      (unplaced_older1_reg && unplaced_older1_index_reg == unplaced2_index_reg) ?
-      unplaced_older1_data_reg :
-      (unplaced_older2_reg && unplaced_older2_index_reg == unplaced2_index_reg) ?
-      unplaced_older2_data_reg : unplaced_read_data;
+      (count_forward_reg == FORWARD_WRITE) ? unplaced_write_data_reg :
+      (count_forward_reg == FORWARD_OLDER1) ? unplaced_older1_data_reg :
+      (count_forward_reg == FORWARD_OLDER2) ? unplaced_older2_data_reg : unplaced_read_data;
+  wire [WORD_W-1:0] unplaced_for_return =
+      (return_forward_reg == FORWARD_WRITE) ? unplaced_write_data_reg :
+      (return_forward_reg == FORWARD_OLDER1) ? unplaced_older1_data_reg :
+      (return_forward_reg == FORWARD_OLDER2) ? unplaced_older2_data_reg : unplaced_read_data;
 
   always @(posedge clk) begin
     unplaced1_index_reg       <= unplaced_index;
@@ -205,7 +218,6 @@ module dsc_dba_placed #(
     unplaced_words_in_reg     <= unplaced2_words_reg;
     unplaced_older1_index_reg <= unplaced_write_index_reg;
     unplaced_older1_data_reg  <= unplaced_write_data_reg;
-    unplaced_older2_index_reg <= unplaced_older1_index_reg;
     unplaced_older2_data_reg  <= unplaced_older1_data_reg;
   end
 
@@ -235,8 +247,8 @@ module dsc_dba_placed #(
   end
 
   always @(posedge clk) begin
-    return1_none_reg <= taken_now <= unplaced_current;
-    return1_part_reg <= taken_now - unplaced_current;
+    return1_none_reg <= taken_now <= unplaced_for_return;
+    return1_part_reg <= taken_now - unplaced_for_return;
     return1_taken_reg <= taken_now;
     return1_wavelength_reg <= taken_wavelength;
   end

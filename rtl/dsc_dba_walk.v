@@ -513,7 +513,11 @@ module dsc_dba_walk #(
 
   wire capacity_now_spent = |(capacity_zero & s8_select_reg);
   wire [DIFF_W-1:0] capacity_wide = {1'b0, capacity_now};
+  // Both differences are kept apart, so that synthesis does not share one
+  // subtractor behind the late same-ONU select of the loop.
+  (* keep *)
   wire [DIFF_W-1:0] after_join = capacity_wide - {{(DIFF_W - WORD_W) {1'b0}}, s8_want_reg};
+  (* keep *)
   wire [DIFF_W-1:0] after_open = capacity_wide - {{(DIFF_W - WORD_W - 1) {1'b0}}, s8_first_cost_reg};
   wire [WORD_W-1:0] open_left = capacity_now[WORD_W-1:0] -
       {{(WORD_W - OVERHEAD_W) {1'b0}}, s8_overhead_reg};
