@@ -36,21 +36,14 @@ changed for the four wavelengths.
   in timing within the specification's bound or outside the readout
   handshake).
 * ``m31`` to ``m42``: the unit tests kill 9. ``m35`` (packer blackout, a
-  maximum of two equal words) is proved equivalent by k-induction, and
+  maximum of two equal words) and ``m37`` (DBA walk, used bit of a wavelength
+  above the last one stuck at 1) are proved equivalent by k-induction, and
   ``m38`` (DBA, lowest wavelength of an empty set) by the equivalence passes
-  of ``make mutant-proofs``. ``m37`` is the one survivor left open.
-
-One is reported as a known survivor:
-
-* ``m37`` (DBA walk, used bit of a wavelength above the last one stuck at 1)
-  is dead code in a four-wavelength build, which is the build of its test
-  (``dba_default``). In builds with fewer wavelengths we expect it to be
-  equivalent, because the capacity of such a wavelength is loaded as 0 and
-  changes only on a grant on it, and the preparation masks every entry's
-  wavelength into range. The fault is live in ``dba_one``, ``dba_small`` and
-  ``dba_tiny`` (one and two wavelengths), and it survived all three. The
-  argument needs an invariant on the contents of the state RAM, which no
-  proof covers yet.
+  of ``make mutant-proofs``. The proof of ``m37`` rests on a guarantee that
+  the capacity of every wavelength above the last one stays 0, proved by
+  k-induction on the whole DBA at 4 ONUs, 8 Alloc-IDs and 1 and 2
+  wavelengths, not at the default sizes. The fault is dead code with four
+  wavelengths.
 
 Not built or not run
 ====================
@@ -75,8 +68,8 @@ Not built or not run
   packer's bound of 23 cycles covers the first records of the first build. A
   full list needs 22 cycles at four records, and the first record of a second
   build 39. The deeper runs of ``make formal-deep`` did not get that far in
-  the time tried. Only the FIFO, the register slice and the two ledger
-  control guarantees are proved unbounded.
+  the time tried. Only the FIFO, the register slice, the two ledger control
+  guarantees and the DBA wavelength guarantee are proved unbounded.
 * The packer's wavelength proof (``packer.wavelengths``) checks the blackout
   only where the list chosen for the previous frame is that frame's own build
   or a repeat, and ``assert_blackout_from_choice`` only the first of these.
@@ -153,9 +146,9 @@ Weaknesses
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
 
-* Five RTL files are past the 600-line guide: ``dsc_dba`` (917 lines),
-  ``dsc_regs`` (about 860), ``dsc_packer_pinned`` (798), ``dsc_packer_fill``
-  (739) and ``dsc_regs_config`` (about 715). About half of each is port lists,
+* Four RTL files are past the 600-line guide: ``dsc_regs`` (about 860),
+  ``dsc_packer_pinned`` (798), ``dsc_packer_fill`` (739) and
+  ``dsc_regs_config`` (about 715). About half of each is port lists,
   declarations and reset values; they have not been split further.
 
 * ``make synth`` of the four-wavelength default build meets 1,876 ps by the
@@ -217,13 +210,20 @@ Weaknesses
   walk. They hold only while the Alloc-ID table and the ONU table stay as that
   walk read them until the list ends, which the commit switch guarantees. The
   checker asserts that no region write passes its region.
-* ``load_unserved`` leaves the DBA through a 32-bit adder from two registers,
-  so the path into the statistics' latch holds one add.
-* The DBA synthesized alone meets the clock by the layout estimate with 0 ps
-  to spare. With ideal clocks it shows -145 ps on the deficit multiplier's
-  16x16 partial product, whose weight inputs fan out to 23 loads (-138 ps
-  before the wavelength change), and -36 ps on the preparation walk's demand
-  sums, which synthesis built as ripple adders.
+* The DBA synthesized alone (``make synth-dsc_dba``) keeps 196 ps free by the
+  layout estimate, against the 187 ps required. With ideal clocks its worst
+  paths (48.6 ps) are the partial products of the two 16 x 4 deficit
+  multipliers, where one bit of the weight operand register inside
+  ``dsc_mult`` drives up to 40 loads. Copies of that register would belong
+  to the multiplier. With the old aim of the whole period (``SYNTH_AIM``
+  empty) the estimate keeps 4 ps, and ideal clocks show -52.5 ps on the state
+  RAM write data, from ``s9_grant_reg`` through the adds of LISTED and TAKEN
+  and the port multiplexer to the four macro tiles. Registering that write
+  would add a stage to the walk's write-back and to its read interlock.
+* The two capacity differences of the DBA's grant loop carry a ``keep``
+  attribute. Without it synthesis shared one subtractor behind the late
+  same-ONU select, and with the old aim the loop showed -95 ps with ideal
+  clocks.
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.

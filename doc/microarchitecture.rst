@@ -603,8 +603,12 @@ Best-effort DBA
 The DBA is a set of walks over the best-effort entries at one entry per cycle.
 The preparation walk (``dsc_dba_prep``) runs from ``build_start`` while the
 splitter and the packer place the pinned items, and the list walks
-(``dsc_dba_walk``) run from ``dba_start``. The list leaves through
-``dsc_dba_list``, and the load report is kept in ``dsc_dba_load``.
+(``dsc_dba_walk``) run from ``dba_start``. ``dsc_dba_control`` holds the
+build and list states, the class share divider and the pulses that start each
+walk. The list leaves through ``dsc_dba_list``, the placement results are
+counted in ``dsc_dba_placed`` and the load report is kept in
+``dsc_dba_load``. ``dsc_dba`` wires these together and shares the state RAMs
+among them.
 
 Preparation walk
 ----------------
@@ -625,6 +629,9 @@ The preparation walk also keeps two figures per wavelength for the list:
 * the demand of every best-effort entry, moving ones included, which starts
   the load report.
 
+The demand sum adds its low 16 bits in stage 4 and its high 16 bits with the
+carry in stage 5, so the walk ends one cycle after the last entry's stage 4.
+
 Walks
 -----
 
@@ -644,7 +651,9 @@ wavelength takes as long as with one wavelength.
 The assured walk sums the weights per class and wavelength (16 sums). At each
 class the divider runs once for every wavelength whose sum and capacity are
 not 0, lowest wavelength first, and ``r`` of the entry's wavelength enters the
-deficit multiplier in stage 2. The class walks skip the entries of a
+deficit multipliers in stage 2. Each of the two multipliers takes one nibble
+of ``WEIGHT`` (16 x 4 bits, three cycles), and stage 5 adds both parts, the
+high one shifted by four bits, to the deficit. The class walks skip the entries of a
 wavelength without ``r``. A class is skipped when no wavelength divides, and
 the walks end when no used wavelength has capacity, as with one wavelength.
 
@@ -679,12 +688,15 @@ streams and the list and its timing are those of one wavelength.
 Load report
 -----------
 
-``load_unserved`` of a wavelength is the sum of two registers, joined by one
-32-bit adder at the output:
-
-* the demand at the start of the list, loaded when the assured walk begins and
-  lowered by the words each grant takes from demand;
-* the words returned to demand by the unplaced results of the build.
+``load_unserved`` of a wavelength is one register, loaded with the demand of
+the preparation walk when the assured walk begins. Every cycle it then adds
+the words returned to demand by an unplaced result and subtracts the words a
+grant took from demand, in one three-input sum, because both may come in one
+cycle. The walks and the unplaced results deliver these words in one lane per
+wavelength, zero in the other lanes, so the load report decodes no
+wavelength. The low 16 bits of the sum carry 0, 1 or 2 into the high half,
+which therefore only selects among itself less one, itself and itself plus
+one.
 
 An entry gets back ``min(U, T)`` of its demand, with ``U`` its unplaced words
 and ``T`` its words taken from demand. A result of ``n`` words therefore adds
@@ -695,6 +707,12 @@ reads. The copy needs no forwarding: a result can meet a later grant of its
 entry only when every item of the entry took all its words from demand, and
 ``U`` then stays below ``T`` whichever value is read.
 
+The placed and unplaced counts forward the three writes still behind their
+RAM read. The source of each read is decided one stage before the read data
+arrives, from the index compares, and registered once per user (each history
+slot, the unplaced count and the returned demand), so no compare sits in front
+of the adds.
+
 Latencies
 ---------
 
@@ -704,7 +722,7 @@ Latencies
    * - step
      - cycles
    * - ``build_start`` to the end of the preparation walk, with no wait
-     - ``ALLOCS - FH_ALLOCS`` plus 7
+     - ``ALLOCS - FH_ALLOCS`` plus 8
    * - divider run, one class and wavelength
      - 18 from start to ``done``, plus 1 to the next run or walk
    * - stored item, push to list RAM write
