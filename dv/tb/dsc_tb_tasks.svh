@@ -608,6 +608,153 @@ function automatic string make_target(input string base);
   return (BUILD_NAME == "default") ? {"test-", base} : {"test-", base, "_", BUILD_NAME};
 endfunction
 
+// TARGET MEASUREMENTS
+// The one- and four-wavelength tests of each target share these. `label`
+// follows the figure's name in the printed line, and `test` is the test file.
+
+// Fronthaul wait of reports one lookahead ahead of their data, for every
+// entry in use, over `frames` frames
+task automatic measure_fronthaul_wait(input int entries, input int frames, input string label,
+                                      input string test);
+  real share;
+  longint bytes, late;
+  for (int i = 0; i < entries; i++)
+    receiver.onus.wait_limit[i] = int'(cfg.fh_spacing[i]) +
+        profile_overhead(cfg, cfg.fh_profile[i]);
+  receiver.onus.wait_frame_length = int'(cfg.timing.fl);
+  receiver.onus.measure_wait = 1;
+
+  run_frames(2, 0);
+  for (int n = 0; n < frames; n++) begin
+    next_frame();
+    for (int i = 0; i < entries; i++)
+      repeat (4)
+        report_at(i, current_frame + LOOKAHEAD + 1, $urandom_range(cfg.timing.fl - 1),
+                  $urandom_range(100, 1));
+  end
+  run_frames(LOOKAHEAD + 3, 0);
+  settle();
+
+  bytes = receiver.onus.wait_bytes;
+  late = receiver.onus.wait_late_bytes;
+  share = (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
+  $display("fronthaul wait%s (make %s): %0d of %0d bytes (%0.3f%%) granted within one spacing plus one burst overhead of their arrival, %0d bytes late; target 99.9%%",
+           label, make_target(test), bytes - late, bytes, share, late);
+  for (int i = 0; i < entries; i++)
+    if (receiver.onus.queued(i) != 0)
+      tb_fail($sformatf("entry %0d still holds %0d bytes", i, receiver.onus.queued(i)));
+  if (bytes == 0 || share < 99.9) tb_fail("fronthaul wait target missed");
+endtask
+
+// Status reports of every best-effort entry's backlog after two frames, so
+// that the lists of the measured frames are full
+task automatic backlog_status();
+  for (int a = FH_ALLOCS; a < ALLOCS; a++)
+    receiver.send_status_report(16'(a << 7), current_frame, 24'(receiver.onus.backlog[a]));
+endtask
+
+// Record deadline over six frames of MAX_RECORDS records. The build time is
+// printed when `show_build` is set and checked in any case.
+task automatic measure_record_deadline(input string label, input string test,
+                                       input bit show_build);
+  int full_lists, lists;
+  longint worst;
+  bit [31:0] build_cycles;
+  run_frames(2, 0);
+  backlog_status();
+  run_frames(2, 0);
+
+  worst = 0;
+  full_lists = 0;
+  lists = 6;
+  for (int n = 0; n < lists; n++) begin
+    next_frame();
+    settle();
+    if (scoreboard.list_latency_records == MAX_RECORDS) begin
+      full_lists++;
+      if (scoreboard.list_latency_last > worst) worst = scoreboard.list_latency_last;
+    end
+  end
+  $display("record deadline%s (make %s): %0d of %0d frames of %0d records left within %0d cycles of the strobe with the output ready half the time; target %0d cycles",
+           label, make_target(test), full_lists, lists, MAX_RECORDS, worst,
+           RECORD_DEADLINE_TARGET);
+  read(REG_BUILD_CYCLES, build_cycles);
+  if (show_build)
+    $display("build time (make %s): longest build %0d cycles; bound %0d", make_target(test),
+             build_cycles[31:16], BUILD_BOUND);
+  if (int'(build_cycles[31:16]) > BUILD_BOUND)
+    tb_fail($sformatf("a build took %0d cycles, more than %0d", build_cycles[31:16], BUILD_BOUND));
+  if (full_lists == 0) tb_fail("no frame of MAX_RECORDS records was sent");
+  if (worst > RECORD_DEADLINE_TARGET)
+    tb_fail($sformatf("a list took %0d cycles, more than %0d", worst, RECORD_DEADLINE_TARGET));
+endtask
+
+// Strobe and a full bank for the frame three ahead, one report for each
+// entry of `bank` in turn
+task automatic worst_case_frame(input int bank[$]);
+  next_frame();
+  foreach (bank[r])
+    report_at(bank[r], current_frame + 3, $urandom_range(cfg.timing.fl - 1), $urandom_range(64, 1),
+              0);
+endtask
+
+// Worst-case build over six frames, in which every pinned item must collide.
+// `where` says where the items collide.
+task automatic measure_worst_case_build(input int bank[$], input string label, input string where,
+                                       input string test);
+  int pinned_items, lists, full_lists, worst_build;
+  longint worst_leave;
+  bit [31:0] build_cycles;
+  pinned_items = FH_ALLOCS * MAX_SPLITS;
+  repeat (2) worst_case_frame(bank);
+  backlog_status();
+  repeat (2) worst_case_frame(bank);
+
+  worst_leave = 0;
+  worst_build = 0;
+  full_lists = 0;
+  lists = 6;
+  for (int n = 0; n < lists; n++) begin
+    tb_record_t records[$];
+    int pinned, collided;
+    worst_case_frame(bank);
+    settle();
+    read(REG_BUILD_CYCLES, build_cycles);
+    if (int'(build_cycles[15:0]) > worst_build) worst_build = int'(build_cycles[15:0]);
+    void'(sent_records(current_frame, records));
+    pinned = 0;
+    collided = 0;
+    foreach (records[r])
+      if (rec_flags(records[r])[FLAG_PINNED]) begin
+        pinned++;
+        if (rec_flags(records[r])[FLAG_COLLISION]) collided++;
+      end
+    if (pinned != pinned_items || collided != pinned)
+      tb_fail($sformatf("frame %0d: %0d pinned records, %0d with COLLISION, the test expected %0d of each",
+                        current_frame, pinned, collided, pinned_items));
+    if (scoreboard.list_latency_records == MAX_RECORDS) begin
+      full_lists++;
+      if (scoreboard.list_latency_last > worst_leave) worst_leave = scoreboard.list_latency_last;
+    end
+  end
+
+  read(REG_BUILD_CYCLES, build_cycles);
+  $display("worst-case build%s (make %s): banks of %0d reports, every one of %0d pinned items collides%s, %0d of %0d lists hold %0d records",
+           label, make_target(test), REPORT_DEPTH, pinned_items, where, full_lists, lists,
+           MAX_RECORDS);
+  $display("worst-case build%s (make %s): build %0d cycles (longest since reset %0d); BUILD_BOUND %0d",
+           label, make_target(test), worst_build, build_cycles[31:16], BUILD_BOUND);
+  $display("worst-case build%s (make %s): %0d records left within %0d cycles of the strobe, output ready half the time; target %0d",
+           label, make_target(test), MAX_RECORDS, worst_leave, RECORD_DEADLINE_TARGET);
+  if (int'(build_cycles[31:16]) > BUILD_BOUND)
+    tb_fail($sformatf("a build took %0d cycles, more than BUILD_BOUND %0d", build_cycles[31:16],
+                      BUILD_BOUND));
+  if (full_lists == 0) tb_fail("no list of MAX_RECORDS records was sent");
+  if (worst_leave > RECORD_DEADLINE_TARGET)
+    tb_fail($sformatf("a full list took %0d cycles, more than %0d", worst_leave,
+                      RECORD_DEADLINE_TARGET));
+endtask
+
 // WAVELENGTHS
 // Bring-up with the ONUs spread over the wavelengths: the wavelengths follow in
 // a second commit, after a first one with every ONU on wavelength 0, so that

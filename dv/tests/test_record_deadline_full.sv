@@ -3,9 +3,7 @@ module test_record_deadline_full;
   import dsc_tb_pkg::*;
 
   initial if (tb_dsc_top.selected("record_deadline_full")) begin
-    int entries, splits, fl, width, full_lists, lists;
-    longint worst;
-    bit [31:0] build_cycles;
+    int entries, splits, fl, width;
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
     tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_ALTERNATE;
@@ -33,37 +31,7 @@ module test_record_deadline_full;
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
-    tb_dsc_top.run_frames(2, 0);
-    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++)
-      tb_dsc_top.receiver.send_status_report(16'(a << 7), tb_dsc_top.current_frame,
-                                             24'(tb_dsc_top.receiver.onus.backlog[a]));
-    tb_dsc_top.run_frames(2, 0);
-
-    worst = 0;
-    full_lists = 0;
-    lists = 6;
-    for (int n = 0; n < lists; n++) begin
-      tb_dsc_top.next_frame();
-      tb_dsc_top.settle();
-      if (tb_dsc_top.scoreboard.list_latency_records == tb_dsc_top.MAX_RECORDS) begin
-        full_lists++;
-        if (tb_dsc_top.scoreboard.list_latency_last > worst)
-          worst = tb_dsc_top.scoreboard.list_latency_last;
-      end
-    end
-    $display("record deadline (make %s): %0d of %0d frames of %0d records left within %0d cycles of the strobe with the output ready half the time; target %0d cycles",
-             tb_dsc_top.make_target("record_deadline_full"), full_lists, lists,
-             tb_dsc_top.MAX_RECORDS, worst, RECORD_DEADLINE_TARGET);
-    tb_dsc_top.read(REG_BUILD_CYCLES, build_cycles);
-    $display("build time (make %s): longest build %0d cycles; bound %0d",
-             tb_dsc_top.make_target("record_deadline_full"), build_cycles[31:16], BUILD_BOUND);
-    if (int'(build_cycles[31:16]) > BUILD_BOUND)
-      tb_dsc_top.tb_fail($sformatf("a build took %0d cycles, more than %0d", build_cycles[31:16],
-                                   BUILD_BOUND));
-    if (full_lists == 0) tb_dsc_top.tb_fail("no frame of MAX_RECORDS records was sent");
-    if (worst > RECORD_DEADLINE_TARGET)
-      tb_dsc_top.tb_fail($sformatf("a list took %0d cycles, more than %0d", worst,
-                                   RECORD_DEADLINE_TARGET));
+    tb_dsc_top.measure_record_deadline("", "record_deadline_full", 1);
     tb_dsc_top.finish_test();
   end
 

@@ -5,24 +5,18 @@ module test_worst_case_build;
   localparam int STEP = 20;   // words between the slots of neighbouring entries
   localparam int FIXED = 40;  // fixed words of every slot, more than STEP
 
-  // A full bank for frame f, of every entry but 0. Their items are cut to
-  // STEP - OH words whatever their demand, and entry 0, which is never cut,
-  // keeps its fixed size and so stays clear of the next slot's staircase.
-  task automatic fill_bank(bit [31:0] frame);
+  // A full bank of every entry but 0. Their items are cut to STEP - OH words
+  // whatever their demand, and entry 0, which is never cut, keeps its fixed
+  // size and so stays clear of the next slot's staircase.
+  function automatic void bank_entries(output int bank[$]);
+    bank.delete();
     for (int r = 0; r < tb_dsc_top.REPORT_DEPTH; r++)
-      tb_dsc_top.report_at(1 + r % (tb_dsc_top.FH_ALLOCS - 1), frame,
-                           $urandom_range(tb_dsc_top.cfg.timing.fl - 1), $urandom_range(64, 1), 0);
-  endtask
-
-  task automatic next_full_frame();
-    tb_dsc_top.next_frame();
-    fill_bank(tb_dsc_top.current_frame + 3);
-  endtask
+      bank.push_back(1 + r % (tb_dsc_top.FH_ALLOCS - 1));
+  endfunction
 
   initial if (tb_dsc_top.selected("worst_case_build")) begin
-    int entries, splits, overhead, lists, full_lists, worst_build;
-    longint worst_leave;
-    bit [31:0] build_cycles;
+    int entries, splits, overhead;
+    int bank[$];
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
     tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_ALTERNATE;
@@ -59,59 +53,8 @@ module test_worst_case_build;
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
-    repeat (2) next_full_frame();
-    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++)
-      tb_dsc_top.receiver.send_status_report(16'(a << 7), tb_dsc_top.current_frame,
-                                             24'(tb_dsc_top.receiver.onus.backlog[a]));
-    repeat (2) next_full_frame();
-
-    // Full frames
-    worst_leave = 0;
-    worst_build = 0;
-    full_lists = 0;
-    lists = 6;
-    for (int n = 0; n < lists; n++) begin
-      tb_record_t records[$];
-      int pinned, collided;
-      next_full_frame();
-      tb_dsc_top.settle();
-      tb_dsc_top.read(REG_BUILD_CYCLES, build_cycles);
-      if (int'(build_cycles[15:0]) > worst_build) worst_build = int'(build_cycles[15:0]);
-      void'(tb_dsc_top.sent_records(tb_dsc_top.current_frame, records));
-      pinned = 0;
-      collided = 0;
-      foreach (records[r])
-        if (rec_flags(records[r])[FLAG_PINNED]) begin
-          pinned++;
-          if (rec_flags(records[r])[FLAG_COLLISION]) collided++;
-        end
-      if (pinned != entries * splits || collided != pinned) begin
-        tb_dsc_top.tb_fail($sformatf(
-                           "frame %0d: %0d pinned records, %0d with COLLISION, the test expected %0d of each",
-                           tb_dsc_top.current_frame, pinned, collided, entries * splits));
-      end
-      if (tb_dsc_top.scoreboard.list_latency_records == tb_dsc_top.MAX_RECORDS) begin
-        full_lists++;
-        if (tb_dsc_top.scoreboard.list_latency_last > worst_leave)
-          worst_leave = tb_dsc_top.scoreboard.list_latency_last;
-      end
-    end
-
-    // Figures
-    tb_dsc_top.read(REG_BUILD_CYCLES, build_cycles);
-    $display("worst-case build (make test-worst_case_build): banks of %0d reports, every one of %0d pinned items collides, %0d of %0d lists hold %0d records",
-             tb_dsc_top.REPORT_DEPTH, entries * splits, full_lists, lists, tb_dsc_top.MAX_RECORDS);
-    $display("worst-case build (make test-worst_case_build): build %0d cycles (longest since reset %0d); BUILD_BOUND %0d",
-             worst_build, build_cycles[31:16], BUILD_BOUND);
-    $display("worst-case build (make test-worst_case_build): %0d records left within %0d cycles of the strobe, output ready half the time; target %0d",
-             tb_dsc_top.MAX_RECORDS, worst_leave, RECORD_DEADLINE_TARGET);
-    if (int'(build_cycles[31:16]) > BUILD_BOUND)
-      tb_dsc_top.tb_fail($sformatf("a build took %0d cycles, more than BUILD_BOUND %0d",
-                                   build_cycles[31:16], BUILD_BOUND));
-    if (full_lists == 0) tb_dsc_top.tb_fail("no list of MAX_RECORDS records was sent");
-    if (worst_leave > RECORD_DEADLINE_TARGET)
-      tb_dsc_top.tb_fail($sformatf("a full list took %0d cycles, more than %0d", worst_leave,
-                                   RECORD_DEADLINE_TARGET));
+    bank_entries(bank);
+    tb_dsc_top.measure_worst_case_build(bank, "", "", "worst_case_build");
     tb_dsc_top.finish_test();
   end
 
