@@ -195,6 +195,16 @@ lists that the block sent.
      - default, wide ratio, small
      - a radio slot boundary lands on the model's word after one full period
        of the ratio, the wait histogram and ``TOD_OFFSET``
+   * - ``tod_carry``
+     - default, small
+     - frame starts, advance reports, radio slot boundaries and ``tod`` on
+       both sides of a carry out of the low 32 bits of radio time, with
+       ``TOD_OFFSET`` of every strobe, saturated ones included, and the
+       ``TOD_ALARM`` count against the testbench's own arithmetic
+   * - ``tod_carry_wrap``
+     - default
+     - the same across the 64-bit wrap at a wide ratio, with the frame
+       count since the anchor passing 2**16 at the crossing frame
    * - ``late_report``
      - default, small
      - reports for frames already sent, being built and past both window ends
@@ -206,6 +216,20 @@ lists that the block sent.
      - default, small
      - ratio, spacing and delay commits while every bank of the window holds
        reports
+   * - ``commit_every_table``
+     - default, small
+     - one commit that changes every shadowed table and register (ratio, FL,
+       profiles, fronthaul layout, regrant bounds, delays, an ONU's
+       ``ACTIVE``, quiet windows, tuning and moves, scalars and the Alloc-ID
+       table) while every bank of the window holds reports, for a frame at
+       the far end, the near end and the middle of the window. Every list
+       around each switch is compared with the model
+       (``cp_commit_eight_frames_in_flight``)
+   * - ``commit_every_frame``
+     - default, small
+     - the same change committed after every strobe n for frame n + 2, the
+       earliest that the ``PASSED`` check accepts, so that every build
+       switches in a new configuration and copies the Alloc-ID table
    * - ``pinned_collision``
      - default, small
      - collisions of two ONUs after a delay change, cuts, drops, burst
@@ -248,6 +272,13 @@ lists that the block sent.
      - default, small
      - regrants within the bound after dropouts, duplicate, stale and unknown
        outcomes, the outcome timeout
+   * - ``regrant_bound_switch``
+     - default, small
+     - ``REGRANT_BOUND`` raised, lowered, set to 0 and restored while every
+       burst goes missing, so the backlog stays above every bound. Slot 0 of
+       the frame before the switch carries ``ceil(old bound / 4)`` words and
+       that of the switch frame ``ceil(new bound / 4)``. Ledger conservation
+       is read back at the end
    * - ``ledger_slot_credit``
      - default
      - each outcome's credit capped at the bytes of its own slot
@@ -260,6 +291,13 @@ lists that the block sent.
      - duplicate, stale, unknown and timed-out outcomes on an entry that has a
        grant in every frame, with exact counts, and a backlog above the
        regrant bound after missing bursts
+   * - ``statistics_back_to_back``
+     - default, small
+     - outcomes and status reports of one Alloc-ID at distances of one, two
+       and three on the status stream, repeated outcomes of one pinned tag,
+       and 65,540 outcomes that carry ``USED`` of one entry and ``UNUSED``
+       of the next past 2**32 words. Every statistics word is read low word
+       first and high word first and compared with the model
    * - ``best_effort_fill``
      - default, small
      - assured words, polls, classes and maxima, status net of later grants,

@@ -181,6 +181,38 @@ random_traffic_small_COVERAGE_SEEDS := 1
 random_traffic_small_COVERAGE_PLUSARGS := frames=50
 random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=50
 
+# Switches and carries at the ports. Every table changed in one commit with
+# the window full, and a commit for every frame at the earliest frame the
+# PASSED check allows; a regrant bound changed under a large backlog, checked
+# on slot 0 of the switch frame and the frame before; time of day and frame
+# starts either side of a carry of the low 32 bits, and a 64-bit wrap with
+# the frame count passing 2**16; statistics and counters updated back to
+# back on one Alloc-ID, past 2**32 words.
+TOP_TESTS += \
+  commit_every_table \
+  commit_every_table_small \
+  commit_every_frame \
+  commit_every_frame_small \
+  regrant_bound_switch \
+  regrant_bound_switch_small \
+  tod_carry \
+  tod_carry_small \
+  tod_carry_wrap \
+  statistics_back_to_back \
+  statistics_back_to_back_small
+
+$(eval $(call top_test,commit_every_table,default,commit_every_table,1,variant=0))
+$(eval $(call top_test,commit_every_table_small,small,commit_every_table,1,variant=0))
+$(eval $(call top_test,commit_every_frame,default,commit_every_table,2,variant=1))
+$(eval $(call top_test,commit_every_frame_small,small,commit_every_table,2,variant=1))
+$(eval $(call top_test,regrant_bound_switch,default,regrant_bound_switch,1,))
+$(eval $(call top_test,regrant_bound_switch_small,small,regrant_bound_switch,1,))
+$(eval $(call top_test,tod_carry,default,tod_carry,1,variant=0))
+$(eval $(call top_test,tod_carry_small,small,tod_carry,1,variant=0))
+$(eval $(call top_test,tod_carry_wrap,default,tod_carry,2,variant=1))
+$(eval $(call top_test,statistics_back_to_back,default,statistics_back_to_back,1,))
+$(eval $(call top_test,statistics_back_to_back_small,small,statistics_back_to_back,1,))
+
 # FOUR WAVELENGTHS
 # The targets with the ONUs spread over the wavelengths and no ONU moving,
 # and random runs with moves committed in flight
