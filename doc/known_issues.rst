@@ -270,6 +270,19 @@ Weaknesses
 * The move cases check the blackout and the tuning gap at the ONU with their
   own arithmetic on the lists that were sent. The random runs with moves rely
   on the reference model alone for the blackout.
+* The testbench starts no APB access from shortly before a strobe until the
+  build after it has surely started, so no ``COMMIT`` access is ever in its
+  wait states when a build starts. The rule that a build start waits for
+  such an access is not exercised at the top level, also not by
+  ``commit_every_frame``, which commits at the earliest frame the
+  ``PASSED`` check allows.
+* Statistics, ledger and counter registers are read only once the inputs
+  are quiet. A read while updates of the same counter are in flight, where
+  the specification leaves open which updates of that cycle it includes, is
+  not checked.
+* ``tod_carry_wrap`` runs at a ratio whose radio slot boundaries lie many
+  frames apart, so no boundary report falls in its window. The boundary
+  reports around the carry run in ``tod_carry`` only.
 * ``record_deadline`` and ``record_deadline_full`` measure the first full
   frame after a strobe; with a large random deadline the strobe can come while
   the previous build still runs, and the measured time then includes that
