@@ -79,10 +79,13 @@ module dsc_mult #(
   localparam LATENCY = dsc_mult_latency(A_WIDTH, B_WIDTH);
 
   // INPUT REGISTERS
+  // Every partial product gets its own copy of both operand digits, so an
+  // operand bit drives one 16x16 array and not every array of its row.
   wire [A_PADDED-1:0] padded_a;
   wire [B_PADDED-1:0] padded_b;
-  reg  [A_PADDED-1:0] a_reg;
-  reg  [B_PADDED-1:0] b_reg;
+
+  (* keep *) reg [PARTIAL_COUNT*DIGIT_WIDTH-1:0] a_reg;
+  (* keep *) reg [PARTIAL_COUNT*DIGIT_WIDTH-1:0] b_reg;
 
   generate
     if (A_PADDED > A_WIDTH) begin : pad_a
@@ -97,11 +100,6 @@ module dsc_mult #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    a_reg <= padded_a;
-    b_reg <= padded_b;
-  end
-
   // PARTIAL PRODUCTS
   reg [PARTIAL_COUNT*PARTIAL_WIDTH-1:0] partial_reg;
 
@@ -110,9 +108,13 @@ module dsc_mult #(
   generate
     for (a_index = 0; a_index < A_DIGITS; a_index = a_index + 1) begin : partial_a
       for (b_index = 0; b_index < B_DIGITS; b_index = b_index + 1) begin : partial_b
+        localparam PARTIAL = a_index * B_DIGITS + b_index;
+
         always @(posedge clk) begin
-          partial_reg[(a_index*B_DIGITS+b_index)*PARTIAL_WIDTH+:PARTIAL_WIDTH] <=
-              a_reg[a_index*DIGIT_WIDTH+:DIGIT_WIDTH] * b_reg[b_index*DIGIT_WIDTH+:DIGIT_WIDTH];
+          a_reg[PARTIAL*DIGIT_WIDTH+:DIGIT_WIDTH] <= padded_a[a_index*DIGIT_WIDTH+:DIGIT_WIDTH];
+          b_reg[PARTIAL*DIGIT_WIDTH+:DIGIT_WIDTH] <= padded_b[b_index*DIGIT_WIDTH+:DIGIT_WIDTH];
+          partial_reg[PARTIAL*PARTIAL_WIDTH+:PARTIAL_WIDTH] <=
+              a_reg[PARTIAL*DIGIT_WIDTH+:DIGIT_WIDTH] * b_reg[PARTIAL*DIGIT_WIDTH+:DIGIT_WIDTH];
         end
       end
     end
