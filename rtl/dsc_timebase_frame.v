@@ -55,6 +55,7 @@ module dsc_timebase_frame #(
   localparam integer AUX_NUM_W = MULT_P_W;
   localparam integer LOOP_W = $clog2(LOOKAHEAD + 3);
   localparam integer HALF_W = TIME_W / 2;  // halves of the split TOD adds
+  localparam integer QUARTER_W = TIME_W / 4;
   localparam integer OFFSET_W = 32;
   localparam integer DEN_BITS_W = 5;
   localparam integer SHIFT_SUM_W = DEN_BITS_W + 1;
@@ -117,6 +118,7 @@ module dsc_timebase_frame #(
   reg  [               HALF_W-1:0] tod_low_reg;
   reg  [               HALF_W-1:0] tod_high_reg;
   reg                              tod_negative_reg;
+  reg                              below_rrem_reg;  // product under Rrem, so x is negative
   reg  [             MULT_P_W-1:0] product_reg;
   reg  [            AUX_NUM_W-1:0] magnitude_reg;
   reg                              result_negative_reg;
@@ -295,7 +297,10 @@ module dsc_timebase_frame #(
   end
 
   // TOD ARITHMETIC
-  wire [HALF_W:0] tod_low_difference = {1'b0, tod_reg[HALF_W-1:0]} - {1'b0, rint_reg[HALF_W-1:0]};
+  wire [QUARTER_W:0] tod_first_difference = {1'b0, tod_reg[QUARTER_W-1:0]} -
+      {1'b0, rint_reg[QUARTER_W-1:0]};
+  wire [QUARTER_W:0] tod_second_difference = {1'b0, tod_reg[HALF_W-1:QUARTER_W]} -
+      {1'b0, rint_reg[HALF_W-1:QUARTER_W]} - {16'd0, carry_reg};
   wire [HALF_W-1:0] tod_high_difference = tod_reg[TIME_W-1:HALF_W] - rint_reg[TIME_W-1:HALF_W] - {31'd0, carry_reg};
   wire [HALF_W:0] abs_low_sum = {1'b0, ~tod_low_reg} + 33'd1;
   wire [HALF_W-1:0] abs_high_sum = ~tod_high_reg + {31'd0, carry_reg};
@@ -309,6 +314,7 @@ module dsc_timebase_frame #(
   wire [RATIO_W:0] adjust_2 = tod_negative_reg ?
       ({1'b0, product_reg[MULT_P_W-1:TIME_W]} + {24'd0, carry_reg}) :
       ({1'b0, product_reg[MULT_P_W-1:TIME_W]} - {24'd0, carry_reg});
+  wire product_high_zero = (product_reg[MULT_P_W-1:HALF_W] == {(MULT_P_W - HALF_W) {1'b0}});
   wire [HALF_W-1:0] flip_difference = {8'd0, rrem_reg} - product_reg[HALF_W-1:0];
 
   wire remainder_nonzero = (aux_remainder != {RATIO_W{1'b0}});
@@ -365,7 +371,7 @@ module dsc_timebase_frame #(
       ST_ADJUST_0: state_next = ST_ADJUST_1;
       ST_ADJUST_1: state_next = ST_ADJUST_2;
       ST_ADJUST_2: begin
-        if (!tod_negative_reg && adjust_2[RATIO_W]) begin
+        if (below_rrem_reg) begin
           state_next = ST_FLIP;
         end else begin
           state_next = ST_TOD_DIVIDE;
@@ -410,6 +416,7 @@ module dsc_timebase_frame #(
       tod_low_reg <= 32'd0;
       tod_high_reg <= 32'd0;
       tod_negative_reg <= 1'b0;
+      below_rrem_reg <= 1'b0;
       product_reg <= {MULT_P_W{1'b0}};
       magnitude_reg <= {AUX_NUM_W{1'b0}};
       result_negative_reg <= 1'b0;
@@ -476,9 +483,16 @@ module dsc_timebase_frame #(
           rint_reg[TIME_W-1:HALF_W] <= anchor_tick_reg[TIME_W-1:HALF_W] + time_div_quotient[TIME_W-1:HALF_W] + {31'd0, carry_reg};
         end
 
+        // The low half of TOD minus Rint is taken 16 bits a cycle. The
+        // first quarter repeats while the state waits, from stable operands.
+        ST_CONSTANTS: begin
+          tod_low_reg[QUARTER_W-1:0] <= tod_first_difference[QUARTER_W-1:0];
+          carry_reg <= tod_first_difference[QUARTER_W];
+        end
+
         ST_TOD_LOW: begin
-          tod_low_reg <= tod_low_difference[HALF_W-1:0];
-          carry_reg   <= tod_low_difference[HALF_W];
+          tod_low_reg[HALF_W-1:QUARTER_W] <= tod_second_difference[QUARTER_W-1:0];
+          carry_reg <= tod_second_difference[QUARTER_W];
         end
 
         ST_TOD_HIGH: begin
@@ -511,9 +525,12 @@ module dsc_timebase_frame #(
           result_negative_reg <= tod_negative_reg;
         end
 
+        // Decide the flip here from the low borrow and a zero upper product,
+        // to keep the sign and the adjust add off the state register.
         ST_ADJUST_1: begin
           magnitude_reg[TIME_W-1:HALF_W] <= adjust_1[HALF_W-1:0];
           carry_reg <= adjust_1[HALF_W];
+          below_rrem_reg <= ~tod_negative_reg & carry_reg & product_high_zero;
         end
 
         ST_ADJUST_2: begin
