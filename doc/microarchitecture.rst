@@ -248,6 +248,12 @@ The time base owns the frame sequence.
 * When ``ctrl_enable`` falls, after the list being sent, the time base pulses
   ``flush_request``, the predictor flushes every bank and carry, and answers
   with ``flush_done``.
+* ``running`` and ``build_start`` leave the time base as five flops each, one
+  per consuming unit, all loaded in the same cycle from the same condition.
+  Bits 0 to 4 of ``running`` go to the register unit, the ingest, the DBA, the
+  emitter and the ledger, and those of ``build_start`` to the predictor, the
+  packer, the DBA, the emitter and the ledger. Every unit sees the same cycle
+  as with a single flop. The time base checker asserts that the copies agree.
 
 Exact time conversion
 =====================
@@ -924,5 +930,7 @@ clock cycles from the input event.
 The RAM wrappers copy their read flag and row select for every 32 output bits,
 the FIFO keeps its write select one-hot with a copy for every 32 data bits, and
 the statistics unit has one clear flop per error counter and one adder per
-histogram bin. These copies are equal by design and carry a keep attribute, so
-that synthesis does not join them again.
+histogram bin. ``dsc_mult`` registers both operand digits once for each 16 x
+16 partial product, and the time base keeps one flop of ``running`` and
+``build_start`` per consuming unit. These copies are equal by design and carry
+a keep attribute, so that synthesis does not join them again.

@@ -6,7 +6,8 @@ module dsc_timebase #(
     parameter integer ONUS = 128,
     parameter integer LOOKAHEAD = 8,
     parameter integer MIN_STROBE_SPACING = 2048,
-    parameter integer SETTLE_CYCLES = 4
+    parameter integer SETTLE_CYCLES = 4,
+    parameter integer CONSUMERS = 5  // units that take running and build_start
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,7 +30,7 @@ module dsc_timebase #(
     input wire [`DSC_TOD_OFFSET_W-1:0] cfg_tod_threshold,
 
     // Frame state and holds
-    output wire                    running,
+    output wire [   CONSUMERS-1:0] running,
     output wire [`DSC_FRAME_W-1:0] current_frame,
     output wire                    adv_hold,
     output wire                    sts_hold,
@@ -48,7 +49,7 @@ module dsc_timebase #(
     output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
 
     // Builds
-    output wire                     build_start,
+    output wire [    CONSUMERS-1:0] build_start,
     output wire [ `DSC_FRAME_W-1:0] build_frame,
     input  wire                     build_done,
     output wire                     build_busy,
@@ -103,7 +104,8 @@ module dsc_timebase #(
 
   dsc_timebase_sequencer #(
       .MIN_STROBE_SPACING(MIN_STROBE_SPACING),
-      .SETTLE_CYCLES(SETTLE_CYCLES)
+      .SETTLE_CYCLES(SETTLE_CYCLES),
+      .CONSUMERS(CONSUMERS)
   ) u_sequencer (
       .clk(clk),
       .rst_n(rst_n),

@@ -4,7 +4,8 @@
 
 module dsc_timebase_sequencer #(
     parameter integer MIN_STROBE_SPACING = 2048,
-    parameter integer SETTLE_CYCLES = 4
+    parameter integer SETTLE_CYCLES = 4,
+    parameter integer CONSUMERS = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,7 +21,7 @@ module dsc_timebase_sequencer #(
     input wire ctrl_enable,
 
     // Frame state and holds
-    output wire                    running,
+    output wire [   CONSUMERS-1:0] running,
     output wire [`DSC_FRAME_W-1:0] current_frame,
     output wire                    adv_hold,
     output wire                    sts_hold,
@@ -40,7 +41,7 @@ module dsc_timebase_sequencer #(
     output wire                          early_event,
 
     // Builds
-    output wire                     build_start,
+    output wire [    CONSUMERS-1:0] build_start,
     output wire [ `DSC_FRAME_W-1:0] build_frame,
     input  wire                     build_done,
     output wire                     build_busy,
@@ -99,6 +100,11 @@ module dsc_timebase_sequencer #(
   reg  [  CYCLES_W-1:0] build_cycles_last_reg;
   reg  [  CYCLES_W-1:0] build_cycles_max_reg;
   reg                   flush_request_reg;
+
+  // One copy of each per consuming unit, so that no single register drives
+  // the enables of the whole block
+  (* keep *)reg  [ CONSUMERS-1:0] running_copy_reg;
+  (* keep *)reg  [ CONSUMERS-1:0] build_start_copy_reg;
 
   // STROBE ACCEPTANCE
   wire                  spacing_met = (spacing_reg == SPACING_FULL);
@@ -210,6 +216,8 @@ module dsc_timebase_sequencer #(
       early_event_reg <= 1'b0;
       switch_request_reg <= 1'b0;
       build_start_reg <= 1'b0;
+      running_copy_reg <= {CONSUMERS{1'b0}};
+      build_start_copy_reg <= {CONSUMERS{1'b0}};
       build_busy_reg <= 1'b0;
       flush_request_reg <= 1'b0;
     end else begin
@@ -225,6 +233,8 @@ module dsc_timebase_sequencer #(
       resync_event_reg <= strobe_accept & (kind == STROBE_RESYNC);
       early_event_reg <= strobe_early;
       build_start_reg <= launch;
+      running_copy_reg <= {CONSUMERS{running_next}};
+      build_start_copy_reg <= {CONSUMERS{launch}};
       flush_request_reg <= flush_go;
 
       if (flush_go) begin
@@ -316,7 +326,7 @@ module dsc_timebase_sequencer #(
   end
 
   // OUTPUTS
-  assign running           = running_reg;
+  assign running           = running_copy_reg;
   assign current_frame     = current_frame_reg;
   assign adv_hold          = adv_hold_reg;
   assign sts_hold          = sts_hold_reg;
@@ -327,7 +337,7 @@ module dsc_timebase_sequencer #(
   assign strobe_deadline   = strobe_deadline_reg;
   assign resync_event      = resync_event_reg;
   assign early_event       = early_event_reg;
-  assign build_start       = build_start_reg;
+  assign build_start       = build_start_copy_reg;
   assign build_frame       = build_frame_reg;
   assign build_busy        = build_busy_reg;
   assign build_cycles_last = build_cycles_last_reg;

@@ -136,7 +136,7 @@ module dsc_top #(
   wire                                init_done;
 
   // Frame sequencing
-  wire                                running;
+  wire [                         4:0] running;  // one per consuming unit
   wire [                 FRAME_W-1:0] current_frame;
   wire                                adv_hold;
   wire                                sts_hold;
@@ -146,7 +146,7 @@ module dsc_top #(
   wire [                         1:0] strobe_kind;
   wire [                 FRAME_W-1:0] strobe_frame;
   wire [              DEADLINE_W-1:0] strobe_deadline;
-  wire                                build_start;
+  wire [                         4:0] build_start;  // one per consuming unit
   wire [                 FRAME_W-1:0] build_frame;
   wire                                build_done;
   wire                                build_busy;
@@ -326,7 +326,7 @@ module dsc_top #(
       .irq(irq),
       .init_done(init_done),
       .init_done_regs(init_done_regs),
-      .running(running),
+      .running(running[0]),
       .build_busy(build_busy),
       .current_frame(current_frame),
       .tod_offset(tod_offset),
@@ -456,7 +456,7 @@ module dsc_top #(
       .s_axis_sts_tdata(s_axis_sts_tdata),
       .s_axis_sts_tlast(s_axis_sts_tlast),
       .init_done(init_done),
-      .running(running),
+      .running(running[1]),
       .adv_hold(adv_hold),
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
@@ -518,7 +518,7 @@ module dsc_top #(
       .store_write_bytes(store_write_bytes),
       .store_write_late(store_write_late),
       .store_write_generation(store_write_generation),
-      .build_start(build_start),
+      .build_start(build_start[0]),
       .build_frame(build_frame),
       .cfg_wait_bin(cfg_wait_bin),
       .cfg_fh_enable(cfg_fh_eligible),
@@ -605,7 +605,7 @@ module dsc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done_packer(init_done_packer),
-      .build_start(build_start),
+      .build_start(build_start[1]),
       .build_frame(build_frame),
       .build_done(build_done),
       .cfg_frame_length(cfg_frame_length),
@@ -680,8 +680,8 @@ module dsc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done_dba(init_done_dba),
-      .running(running),
-      .build_start(build_start),
+      .running(running[2]),
+      .build_start(build_start[2]),
       .build_frame(build_frame),
       .cfg_onu_active(cfg_onu_active),
       .cfg_onu_wavelength(cfg_onu_wavelength),
@@ -726,13 +726,13 @@ module dsc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done_emitter(init_done_emitter),
-      .running(running),
+      .running(running[3]),
       .cfg_epoch(cfg_epoch),
       .strobe_event(strobe_event),
       .strobe_kind(strobe_kind),
       .strobe_frame(strobe_frame),
       .strobe_deadline(strobe_deadline),
-      .build_start(build_start),
+      .build_start(build_start[3]),
       .build_frame(build_frame),
       .build_done(build_done),
       .record_write_valid(record_write_valid),
@@ -767,8 +767,8 @@ module dsc_top #(
       .clk(clk),
       .rst_n(rst_n),
       .init_done_ledger(init_done_ledger),
-      .running(running),
-      .build_start(build_start),
+      .running(running[4]),
+      .build_start(build_start[4]),
       .build_frame(build_frame),
       .build_done(build_done),
       .strobe_event(strobe_event),

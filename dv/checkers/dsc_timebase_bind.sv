@@ -1,10 +1,11 @@
 bind dsc_timebase dsc_timebase_checker #(
-    .LOOKAHEAD(LOOKAHEAD)
+    .LOOKAHEAD(LOOKAHEAD),
+    .CONSUMERS(CONSUMERS)
 ) timebase_checker (
     .clk(clk),
     .rst_n(rst_n),
     .ctrl_enable(ctrl_enable),
-    .running(running),
+    .running_copy(running),
     .current_frame(current_frame),
     .adv_hold(adv_hold),
     .sts_hold(sts_hold),
@@ -13,7 +14,7 @@ bind dsc_timebase dsc_timebase_checker #(
     .switch_grant(switch_grant),
     .strobe_event(strobe_event),
     .strobe_kind(strobe_kind),
-    .build_start(build_start),
+    .build_start_copy(build_start),
     .build_done(build_done),
     .build_busy(build_busy),
     .build_cycles_last(build_cycles_last),

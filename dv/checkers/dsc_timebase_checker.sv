@@ -3,12 +3,13 @@
 module dsc_timebase_checker #(
     parameter int LOOKAHEAD = 8,
     parameter int CONV_CLASS_W = 2,
-    parameter int CYCLES_W = 16
+    parameter int CYCLES_W = 16,
+    parameter int CONSUMERS = 5
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          ctrl_enable,
-    input logic                          running,
+    input logic [         CONSUMERS-1:0] running_copy,
     input logic [      `DSC_FRAME_W-1:0] current_frame,
     input logic                          adv_hold,
     input logic                          sts_hold,
@@ -17,7 +18,7 @@ module dsc_timebase_checker #(
     input logic                          switch_grant,
     input logic                          strobe_event,
     input logic [`DSC_STROBE_KIND_W-1:0] strobe_kind,
-    input logic                          build_start,
+    input logic [         CONSUMERS-1:0] build_start_copy,
     input logic                          build_done,
     input logic                          build_busy,
     input logic [          CYCLES_W-1:0] build_cycles_last,
@@ -51,6 +52,12 @@ module dsc_timebase_checker #(
 
   `include "dsc_checker_reset.svh"
 
+  logic running;
+  logic build_start;
+
+  assign running = running_copy[0];
+  assign build_start = build_start_copy[0];
+
   // Attempts that span the first edge after a reset are dropped as well, since
   // they compare values from before and after it.
   logic reset_done;
@@ -77,12 +84,12 @@ module dsc_timebase_checker #(
   assert_known :
   assert property (!$isunknown(
       {
-        running,
+        running_copy,
         adv_hold,
         sts_hold,
         switch_request,
         strobe_event,
-        build_start,
+        build_start_copy,
         build_busy,
         flush_request,
         conv_out_valid,
@@ -90,6 +97,15 @@ module dsc_timebase_checker #(
       }
   ))
   else $error("time base control unknown");
+
+  // COPIES
+  assert_running_copies :
+  assert property (running_copy == {CONSUMERS{running}})
+  else $error("copies of running disagree");
+
+  assert_build_start_copies :
+  assert property (build_start_copy == {CONSUMERS{build_start}})
+  else $error("copies of build_start disagree");
 
   // HOLDS
   assert_idle_no_hold :

@@ -30,7 +30,8 @@ logic [       63:0] cfg_anchor_tick = '0;
 logic [       31:0] cfg_anchor_frame = '0;
 logic [ONUS*16-1:0] cfg_onu_eqd = '0;
 logic [       31:0] cfg_tod_threshold = '0;
-wire                running;
+wire  [        4:0] running_copy;
+wire                running = running_copy[0];
 wire  [       31:0] current_frame;
 wire                adv_hold;
 wire                sts_hold;
@@ -43,7 +44,8 @@ wire                strobe_event;
 wire  [        1:0] strobe_kind;
 wire  [       31:0] strobe_frame;
 wire  [       15:0] strobe_deadline;
-wire                build_start;
+wire  [        4:0] build_start_copy;
+wire                build_start = build_start_copy[0];
 wire  [       31:0] build_frame;
 logic               build_done;
 wire                build_busy;
@@ -82,7 +84,7 @@ dsc_timebase #(
     .cfg_anchor_frame(cfg_anchor_frame),
     .cfg_onu_eqd(cfg_onu_eqd),
     .cfg_tod_threshold(cfg_tod_threshold),
-    .running(running),
+    .running(running_copy),
     .current_frame(current_frame),
     .adv_hold(adv_hold),
     .sts_hold(sts_hold),
@@ -95,7 +97,7 @@ dsc_timebase #(
     .strobe_kind(strobe_kind),
     .strobe_frame(strobe_frame),
     .strobe_deadline(strobe_deadline),
-    .build_start(build_start),
+    .build_start(build_start_copy),
     .build_frame(build_frame),
     .build_done(build_done),
     .build_busy(build_busy),
