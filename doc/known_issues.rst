@@ -192,8 +192,9 @@ Weaknesses
   ====================================================  =========  ===============
   ``switch_apply_reg``, gated with the reset            registers  6,252 and 6,250
   decode of ``apb_state_reg`` and ``commit_frame_reg``  registers  2,047
-  ``build_start_reg``, gated with the reset             time base  771 and 681
-  ``running_reg``                                       time base  612
+  ledger copy of ``build_start``, gated with the reset  time base  579, 457, 454
+  ledger copy of ``running``                            time base  583
+  packer copy of ``build_start``, gated with the reset  time base  403
   decode of ``older_reg`` in ``u_builds``, six gates    ledger     666 to 864 each
   ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger     528 and 317
   ``u_builds.pick_exposure_reg[2]``                     ledger     402
@@ -207,6 +208,25 @@ Weaknesses
   estimate (942 ps before). Its worst path is the exposure's tag match,
   which the handshake did not change, where one inverter drives 23 loads
   with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
+* The time base gives each consuming unit its own flop of ``running`` and
+  ``build_start``. The ledger's and the packer's copies still carry the loads
+  in the table above. Cutting them further needs copies per group of loads
+  inside those units, whose ports take one bit.
+* The time base's worst paths are the 16x16 partial products of its four
+  multipliers, although each operand flop now drives at most 41 loads. In
+  ``make synth`` the worst time base endpoint with ideal clocks is -127.8 ps,
+  on an inverter that drives 20 loads and is left to layout. By the layout
+  estimate the frame engine's multiplier holds the block's latest path, 2.4 ps
+  inside the aim, because synthesis builds each array as small as the aim
+  allows. Moving part of the array into the operand cycle, such as a recoding
+  of the B operand ahead of its flops, would shorten it with no change of
+  latency.
+* Synthesized alone (``make synth-dsc_timebase``), the time base meets the
+  aim by the layout estimate with 188 ps kept free and keeps 43.7 ps with
+  ideal clocks, with 28,895 cells. Behind the conversion's partial products
+  come 32-bit adds that synthesis keeps as ripple chains: the TOD product less
+  Rrem into ``magnitude_reg``, the frame distance from the anchor and the
+  multiplier's first carry chunk.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the
