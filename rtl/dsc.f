@@ -9,10 +9,13 @@ rtl/dsc_fifo.v
 rtl/dsc_reg_slice.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
+rtl/dsc_regs_shadow.v
 rtl/dsc_regs_config.v
 rtl/dsc_regs_tuning.v
 rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
+rtl/dsc_regs_apb.v
+rtl/dsc_regs_switch.v
 rtl/dsc_regs.v
 rtl/dsc_timebase_convert.v
 rtl/dsc_timebase_frame.v

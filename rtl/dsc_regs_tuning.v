@@ -12,8 +12,9 @@ module dsc_regs_tuning #(
     hit,
     read_data,
     write_enable,
+    write_strobe,
     write_words,
-    apply,
+    apply_next,
     apply_moves,
     clear_moves,
     shadow_onu_eqd,
@@ -34,6 +35,10 @@ module dsc_regs_tuning #(
   // ADDRESS MAP
   localparam [6:0] TUNE_REGION = 7'h08;  // 0x1000
 
+  // SWITCH COPIES
+  localparam integer ONU_GROUP = 8;  // ONUs per copy of the switch enable
+  localparam integer COPIES = (ONUS + ONU_GROUP - 1) / ONU_GROUP;
+
   input wire clk;
   input wire rst_n;
 
@@ -43,10 +48,11 @@ module dsc_regs_tuning #(
   output wire hit;
   output reg [DATA_W-1:0] read_data;
   input wire write_enable;
-  input wire [WORD_W-1:0] write_words;  // low half of the merged write word
+  input wire [1:0] write_strobe;  // strobes of the low half
+  input wire [WORD_W-1:0] write_words;  // low half of the write word
 
   // Switch steps
-  input wire apply;
+  input wire apply_next;  // high in the cycle before the switch cycle
   input wire apply_moves;  // the switch serves a build, so changed wavelengths are moves
   input wire clear_moves;  // a grant with no switch
 
@@ -97,7 +103,12 @@ module dsc_regs_tuning #(
         if (!rst_n) begin
           shadow_tune_words_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
         end else if (select[g]) begin
-          shadow_tune_words_reg[g*WORD_W+:WORD_W] <= write_words;
+          if (write_strobe[1]) begin
+            shadow_tune_words_reg[g*WORD_W+8+:8] <= write_words[15:8];
+          end
+          if (write_strobe[0]) begin
+            shadow_tune_words_reg[g*WORD_W+:8] <= write_words[7:0];
+          end
         end
       end
     end
@@ -122,22 +133,50 @@ module dsc_regs_tuning #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      moving_reg <= {ONUS{1'b0}};
-      tune_need_reg <= {(ONUS * WORD_W) {1'b0}};
-    end else if (apply) begin
-      moving_reg <= apply_moves ? wavelength_changed : {ONUS{1'b0}};
-      tune_need_reg <= apply_moves ? tune_need_next : {(ONUS * WORD_W) {1'b0}};
-    end else if (clear_moves) begin
-      moving_reg <= {ONUS{1'b0}};
-      tune_need_reg <= {(ONUS * WORD_W) {1'b0}};
+  // The moves load with the active copy, through copies of the switch flop. A
+  // switch that serves no build and a grant with nothing switched both clear
+  // them, and both reach only the valid flags: the grant decision is late in
+  // its cycle and would otherwise load every flop of the table.
+  (* keep *)reg [COPIES-1:0] apply_reg;
+  (* keep *)reg [COPIES-1:0] moves_valid_reg;
+
+  generate
+    for (g = 0; g < COPIES; g = g + 1) begin : switch_copy
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          apply_reg[g] <= 1'b0;
+          moves_valid_reg[g] <= 1'b0;
+        end else begin
+          apply_reg[g] <= apply_next;
+          if (apply_reg[g]) begin
+            moves_valid_reg[g] <= apply_moves;
+          end else if (clear_moves) begin
+            moves_valid_reg[g] <= 1'b0;
+          end
+        end
+      end
     end
-  end
+  endgenerate
+
+  generate
+    for (g = 0; g < ONUS; g = g + 1) begin : onu_need
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          moving_reg[g] <= 1'b0;
+          tune_need_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+        end else if (apply_reg[g/ONU_GROUP]) begin
+          moving_reg[g] <= wavelength_changed[g];
+          tune_need_reg[g*WORD_W+:WORD_W] <= tune_need_next[g*WORD_W+:WORD_W];
+        end
+      end
+
+      assign cfg_onu_moving[g] = moving_reg[g] & moves_valid_reg[g/ONU_GROUP];
+      assign cfg_onu_tune_need[g*WORD_W+:WORD_W] = tune_need_reg[g*WORD_W+:WORD_W] &
+          {WORD_W{moves_valid_reg[g/ONU_GROUP]}};
+    end
+  endgenerate
 
   // OUTPUTS
   assign shadow_onu_tune_words = shadow_tune_words_reg;
-  assign cfg_onu_moving = moving_reg;
-  assign cfg_onu_tune_need = tune_need_reg;
 
 endmodule

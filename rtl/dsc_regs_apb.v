@@ -1,0 +1,523 @@
+// APB access sequence, control registers and interrupt status of the register unit.
+
+`include "dsc_widths.vh"
+
+module dsc_regs_apb #(
+    parameter integer ONUS = 128,
+    parameter integer ALLOCS = 512,
+    parameter integer FH_ALLOCS = 32,
+    parameter integer MAX_SPLITS = 16,
+    parameter integer LOOKAHEAD = 8,
+    parameter integer MAX_RECORDS = 1024,
+    parameter integer REPORT_DEPTH = 1024,
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer WAVELENGTHS = 4,
+    parameter integer REASONS = 8,
+    parameter integer IRQ_BITS = 13
+) (
+    clk,
+    rst_n,
+    s_apb_psel,
+    s_apb_pwrite,
+    word_address,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    irq,
+    init_done,
+    running,
+    build_busy,
+    current_frame,
+    tod_offset,
+    build_cycles_last,
+    build_cycles_max,
+    event_pulse,
+    commit_frame,
+    pending,
+    refused,
+    reasons,
+    epoch,
+    commit_refused,
+    switch_apply,
+    commit_hold,
+    check_start,
+    check_done,
+    commit_value,
+    commit_checked,
+    shadow_hit,
+    shadow_read_data,
+    config_write,
+    write_address,
+    write_strobe,
+    write_data,
+    onu_write_data,
+    tune_write_data,
+    alloc_request,
+    alloc_done,
+    alloc_read_data,
+    readout_request,
+    readout_address,
+    stats_readout_ack,
+    stats_readout_data,
+    ledger_readout_ack,
+    ledger_readout_data,
+    ctrl_enable,
+    ctrl_clear_counters,
+    cfg_tod_threshold
+);
+
+  `include "dsc_defs.vh"
+
+  // APB BUS
+  localparam integer ADDR_W = `DSC_APB_ADDR_W;
+  localparam integer DATA_W = `DSC_APB_DATA_W;
+  localparam integer STRB_W = `DSC_APB_STRB_W;
+
+  // STATUS FIELDS
+  localparam integer TOD_W = `DSC_TOD_OFFSET_W;
+  localparam integer CYCLES_W = `DSC_CYCLES_W;
+
+  // CONTROL REGISTER OFFSETS (word index)
+  localparam [3:0] REG_ID = 4'd0;
+  localparam [3:0] REG_PARAM0 = 4'd1;
+  localparam [3:0] REG_PARAM1 = 4'd2;
+  localparam [3:0] REG_PARAM2 = 4'd3;
+  localparam [3:0] REG_CTRL = 4'd4;
+  localparam [3:0] REG_STATUS = 4'd5;
+  localparam [3:0] REG_COMMIT = 4'd6;
+  localparam [3:0] REG_COMMIT_STATUS = 4'd7;
+  localparam [3:0] REG_CURRENT_FRAME = 4'd8;
+  localparam [3:0] REG_TOD_OFFSET = 4'd9;
+  localparam [3:0] REG_TOD_THRESHOLD = 4'd10;
+  localparam [3:0] REG_BUILD_CYCLES = 4'd11;
+  localparam [3:0] REG_IRQ_STATUS = 4'd12;
+  localparam [3:0] REG_IRQ_ENABLE = 4'd13;
+  localparam [3:0] REG_PARAM3 = 4'd14;
+
+  localparam [DATA_W-1:0] ID_VALUE = 32'h4453_4331;
+  localparam [DATA_W-1:0] PARAM0_VALUE = ALLOCS * 65536 + ONUS;
+  localparam [DATA_W-1:0] PARAM1_VALUE = OUTCOME_FRAMES * 16777216 + LOOKAHEAD * 65536 +
+      MAX_SPLITS * 256 + FH_ALLOCS;
+  localparam [DATA_W-1:0] PARAM2_VALUE = REPORT_DEPTH * 65536 + MAX_RECORDS;
+  localparam [DATA_W-1:0] PARAM3_VALUE = WAVELENGTHS;
+
+  // IRQ STATUS BITS
+  localparam integer IRQ_ADV_DROP = 0;
+  localparam integer IRQ_ADV_LATE = 1;
+  localparam integer IRQ_STS_DROP = 2;
+  localparam integer IRQ_COLLISION = 3;
+  localparam integer IRQ_DEADLINE_MISS = 4;
+  localparam integer IRQ_RECORD_CAP = 5;
+  localparam integer IRQ_COMMIT_REFUSED = 6;
+  localparam integer IRQ_RESYNC = 7;
+  localparam integer IRQ_TOD_ALARM = 8;
+  localparam integer IRQ_COMMIT_DONE = 9;
+  localparam integer IRQ_STROBE_EARLY = 10;
+  localparam integer IRQ_IDLE_DROP = 11;
+  localparam integer IRQ_BLACKOUT_DROP = 12;
+
+  // APB STATES
+  localparam [2:0] AP_IDLE = 3'd0;
+  localparam [2:0] AP_DONE = 3'd1;
+  localparam [2:0] AP_ALLOC = 3'd2;
+  localparam [2:0] AP_READOUT = 3'd3;
+  localparam [2:0] AP_CHECK = 3'd4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 slave
+  input wire s_apb_psel;
+  input wire s_apb_pwrite;
+  input wire [ADDR_W-1:2] word_address;  // PADDR without the byte offset
+  input wire [DATA_W-1:0] s_apb_pwdata;
+  input wire [STRB_W-1:0] s_apb_pstrb;
+  output wire [DATA_W-1:0] s_apb_prdata;
+  output wire s_apb_pready;
+  output wire s_apb_pslverr;
+  output wire irq;
+
+  // Status from the other units
+  input wire init_done;
+  input wire running;
+  input wire build_busy;
+  input wire [FRAME_W-1:0] current_frame;
+  input wire [TOD_W-1:0] tod_offset;
+  input wire [CYCLES_W-1:0] build_cycles_last;
+  input wire [CYCLES_W-1:0] build_cycles_max;
+  input wire [EVENT_COUNT-1:0] event_pulse;
+
+  // Commit status and switch
+  input wire [FRAME_W-1:0] commit_frame;
+  input wire pending;
+  input wire refused;
+  input wire [REASONS-1:0] reasons;
+  input wire [EPOCH_W-1:0] epoch;
+  input wire commit_refused;
+  input wire switch_apply;
+  output wire commit_hold;  // a COMMIT write is in its setup phase or its checks
+
+  // Commit checks
+  output wire check_start;
+  input wire check_done;
+  output wire [FRAME_W-1:0] commit_value;
+  output wire commit_checked;
+
+  // Shadow tables
+  input wire shadow_hit;
+  input wire [DATA_W-1:0] shadow_read_data;
+  output wire config_write;
+  output wire [ADDR_W-1:2] write_address;
+  output wire [STRB_W-1:0] write_strobe;
+  output wire [DATA_W-1:0] write_data;
+  output wire [DATA_W-1:0] onu_write_data;
+  output wire [WORD_W-1:0] tune_write_data;
+
+  // Alloc-ID table
+  output wire alloc_request;
+  input wire alloc_done;
+  input wire [DATA_W-1:0] alloc_read_data;
+
+  // Counter readout
+  output wire readout_request;
+  output wire [ADDR_W-1:0] readout_address;
+  input wire stats_readout_ack;
+  input wire [DATA_W-1:0] stats_readout_data;
+  input wire ledger_readout_ack;
+  input wire [DATA_W-1:0] ledger_readout_data;
+
+  // Control registers
+  output wire ctrl_enable;
+  output wire ctrl_clear_counters;
+  output wire [TOD_W-1:0] cfg_tod_threshold;
+
+  // STATE
+  reg [2:0] apb_state_reg;
+  reg [DATA_W-1:0] prdata_reg;
+  reg pready_reg;
+  reg pslverr_reg;
+  reg readout_request_reg;
+  reg [ADDR_W-1:0] readout_address_reg;
+  reg readout_ledger_reg;
+  reg check_start_reg;
+  reg [FRAME_W-1:0] commit_value_reg;  // C being checked
+  reg control_write_reg;
+  reg config_write_reg;
+  reg [ADDR_W-1:2] write_address_reg;  // word address of the write in progress
+  reg [STRB_W-1:0] write_strobe_reg;
+
+  // Each table takes the write word from a copy of its own, to keep the nets short
+  (* keep *) reg [DATA_W-1:0] write_data_reg;
+  (* keep *) reg [DATA_W-1:0] onu_write_data_reg;
+  (* keep *) reg [WORD_W-1:0] tune_write_data_reg;
+
+  reg ctrl_enable_reg;
+  reg clear_counters_reg;
+  reg [TOD_W-1:0] tod_threshold_reg;
+  reg [IRQ_BITS-1:0] irq_status_reg;
+  reg [IRQ_BITS-1:0] irq_enable_reg;
+
+  // ADDRESS DECODE
+  wire [ADDR_W-1:0] address = {word_address, 2'b00};
+  wire [DATA_W-1:0] byte_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+
+  wire control_region = address[15:6] == 10'd0;
+  wire [3:0] control_offset = address[5:2];
+  wire error_region = address[15:8] == 8'h01;
+  wire ledger_region = address[15:9] == 7'h06;
+  wire histogram_region = address[15:6] == 10'h038;
+  wire stats_region = address[15:14] == 2'b10;
+  wire alloc_region = address[15:13] == 3'b001;
+  wire load_region = address[15:6] == 10'h048;  // 0x1200 to 0x123F
+  wire load_frame_address = address[15:2] == 14'h0490;  // 0x1240
+
+  wire error_mapped = error_region && ({26'd0, address[7:2]} < EVENT_COUNT);
+  wire ledger_mapped = ledger_region && ({27'd0, address[8:4]} < FH_ALLOCS);
+  wire stats_mapped = stats_region && ({23'd0, address[13:5]} < ALLOCS) && (address[4:2] < 3'd6);
+  wire load_mapped = (load_region && ({30'd0, address[5:4]} < WAVELENGTHS)) | load_frame_address;
+  wire counter_mapped = error_mapped | ledger_mapped | histogram_region | stats_mapped |
+      load_mapped;
+  wire alloc_mapped = alloc_region && ({23'd0, address[12:4]} < ALLOCS) && (address[3:2] != 2'd3);
+
+  reg control_mapped;
+  reg control_writable;
+  reg [DATA_W-1:0] control_data;
+
+  always @* begin
+    control_mapped   = control_region;
+    control_writable = 1'b0;
+    control_data     = 32'd0;
+    case (control_offset)
+      REG_ID: control_data = ID_VALUE;
+      REG_PARAM0: control_data = PARAM0_VALUE;
+      REG_PARAM1: control_data = PARAM1_VALUE;
+      REG_PARAM2: control_data = PARAM2_VALUE;
+      REG_CTRL: begin
+        control_writable = 1'b1;
+        control_data = {31'd0, ctrl_enable_reg};
+      end
+      REG_STATUS: control_data = {29'd0, build_busy, running, init_done};
+      REG_COMMIT: begin
+        control_writable = 1'b1;
+        control_data = commit_frame;
+      end
+      REG_COMMIT_STATUS: control_data = {epoch, reasons, 6'd0, refused, pending};
+      REG_CURRENT_FRAME: control_data = current_frame;
+      REG_TOD_OFFSET: control_data = tod_offset;
+      REG_TOD_THRESHOLD: begin
+        control_writable = 1'b1;
+        control_data = tod_threshold_reg;
+      end
+      REG_BUILD_CYCLES: control_data = {build_cycles_max, build_cycles_last};
+      REG_IRQ_STATUS: begin
+        control_writable = 1'b1;
+        control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
+      end
+      REG_IRQ_ENABLE: begin
+        control_writable = 1'b1;
+        control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
+      end
+      REG_PARAM3: control_data = PARAM3_VALUE;
+      default: control_mapped = 1'b0;
+    endcase
+  end
+
+  // ACCESS DISPATCH
+  // Every access is decided in the first cycle it is seen, which is the setup phase
+  // except after a reset in mid-access. Register and flop-table accesses then finish
+  // in the next cycle with no wait state, and their writes take effect at that edge.
+  wire access_start = (apb_state_reg == AP_IDLE) & s_apb_psel & init_done;
+  wire commit_write = control_mapped & (control_offset == REG_COMMIT) & s_apb_pwrite;
+
+  reg [2:0] dispatch_state;
+  reg dispatch_error;
+  reg [DATA_W-1:0] dispatch_data;
+  reg dispatch_control_write;
+  reg dispatch_config_write;
+
+  always @* begin
+    dispatch_state = AP_DONE;
+    dispatch_error = 1'b0;
+    dispatch_data = 32'd0;
+    dispatch_control_write = 1'b0;
+    dispatch_config_write = 1'b0;
+    if (control_mapped) begin
+      if (!s_apb_pwrite) begin
+        dispatch_data = control_data;
+      end else if (!control_writable) begin
+        dispatch_error = 1'b1;
+      end else if (control_offset == REG_COMMIT) begin
+        if (pending) begin
+          dispatch_error = 1'b1;
+        end else begin
+          dispatch_state = AP_CHECK;
+        end
+      end else begin
+        dispatch_control_write = 1'b1;
+      end
+    end else if (shadow_hit) begin
+      if (!s_apb_pwrite) begin
+        dispatch_data = shadow_read_data;
+      end else if (pending) begin
+        dispatch_error = 1'b1;
+      end else begin
+        dispatch_config_write = 1'b1;
+      end
+    end else if (alloc_mapped) begin
+      if (s_apb_pwrite && pending) begin
+        dispatch_error = 1'b1;
+      end else begin
+        dispatch_state = AP_ALLOC;
+      end
+    end else if (counter_mapped) begin
+      if (s_apb_pwrite) begin
+        dispatch_error = 1'b1;
+      end else begin
+        dispatch_state = AP_READOUT;
+      end
+    end else begin
+      dispatch_error = 1'b1;
+    end
+  end
+
+  // The write word and its strobes are kept apart, and each table applies the
+  // strobes to its own entry. The write path then holds no read multiplexer.
+  wire [DATA_W-1:0] commit_merged = (commit_frame & ~byte_mask) | (s_apb_pwdata & byte_mask);
+  wire [3:0] write_offset = write_address_reg[5:2];
+  wire readout_ack = readout_ledger_reg ? ledger_readout_ack : stats_readout_ack;
+  wire [DATA_W-1:0] readout_data = readout_ledger_reg ? ledger_readout_data : stats_readout_data;
+
+  // APB SEQUENCE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_state_reg <= AP_IDLE;
+      prdata_reg <= 32'd0;
+      pready_reg <= 1'b0;
+      pslverr_reg <= 1'b0;
+      readout_request_reg <= 1'b0;
+      readout_address_reg <= 16'd0;
+      readout_ledger_reg <= 1'b0;
+      check_start_reg <= 1'b0;
+      commit_value_reg <= {FRAME_W{1'b0}};
+      control_write_reg <= 1'b0;
+      config_write_reg <= 1'b0;
+      write_address_reg <= {(ADDR_W - 2) {1'b0}};
+      write_strobe_reg <= {STRB_W{1'b0}};
+      write_data_reg <= 32'd0;
+      onu_write_data_reg <= 32'd0;
+      tune_write_data_reg <= {WORD_W{1'b0}};
+    end else begin
+      pready_reg <= 1'b0;
+      pslverr_reg <= 1'b0;
+      readout_request_reg <= 1'b0;
+      check_start_reg <= 1'b0;
+      control_write_reg <= 1'b0;
+      config_write_reg <= 1'b0;
+      case (apb_state_reg)
+        AP_IDLE: begin
+          if (access_start) begin
+            apb_state_reg <= dispatch_state;
+            pready_reg <= dispatch_state == AP_DONE;
+            pslverr_reg <= dispatch_error;
+            prdata_reg <= dispatch_data;
+            readout_request_reg <= dispatch_state == AP_READOUT;
+            readout_address_reg <= address;
+            readout_ledger_reg <= ledger_region;
+            check_start_reg <= dispatch_state == AP_CHECK;
+            commit_value_reg <= commit_merged;
+            control_write_reg <= dispatch_control_write;
+            config_write_reg <= dispatch_config_write;
+            write_address_reg <= address[ADDR_W-1:2];
+            write_strobe_reg <= s_apb_pstrb;
+            write_data_reg <= s_apb_pwdata;
+            onu_write_data_reg <= s_apb_pwdata;
+            tune_write_data_reg <= s_apb_pwdata[WORD_W-1:0];
+          end
+        end
+        AP_ALLOC: begin
+          if (alloc_done) begin
+            apb_state_reg <= AP_DONE;
+            pready_reg <= 1'b1;
+            prdata_reg <= s_apb_pwrite ? 32'd0 : alloc_read_data;
+          end
+        end
+        AP_READOUT: begin
+          if (readout_ack) begin
+            apb_state_reg <= AP_DONE;
+            pready_reg <= 1'b1;
+            prdata_reg <= readout_data;
+          end
+        end
+        AP_CHECK: begin
+          if (check_done) begin
+            apb_state_reg <= AP_DONE;
+            pready_reg <= 1'b1;
+          end
+        end
+        default: apb_state_reg <= AP_IDLE;
+      endcase
+    end
+  end
+
+  // CONTROL REGISTERS
+  reg [IRQ_BITS-1:0] irq_set;
+  wire [IRQ_BITS-1:0] irq_clear = (control_write_reg && write_offset == REG_IRQ_STATUS) ?
+      (s_apb_pwdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) : {IRQ_BITS{1'b0}};
+
+  always @* begin
+    irq_set = {IRQ_BITS{1'b0}};
+    irq_set[IRQ_ADV_DROP] = event_pulse[EV_ADV_MALFORMED] | event_pulse[EV_ADV_UNKNOWN] |
+        event_pulse[EV_ADV_ONU_MISMATCH] | event_pulse[EV_ADV_ONU_INACTIVE] |
+        event_pulse[EV_ADV_OUT_OF_WINDOW] | event_pulse[EV_ADV_BANK_FULL];
+    irq_set[IRQ_ADV_LATE] = event_pulse[EV_ADV_LATE];
+    irq_set[IRQ_STS_DROP] = event_pulse[EV_STS_MALFORMED] | event_pulse[EV_STS_UNKNOWN] |
+        event_pulse[EV_STS_STALE] | event_pulse[EV_OUT_DUPLICATE] | event_pulse[EV_OUT_STALE] |
+        event_pulse[EV_OUT_UNKNOWN] | event_pulse[EV_OUT_TIMEOUT];
+    irq_set[IRQ_COLLISION] = event_pulse[EV_COLLISION];
+    irq_set[IRQ_DEADLINE_MISS] = event_pulse[EV_DEADLINE_MISS];
+    irq_set[IRQ_RECORD_CAP] = event_pulse[EV_RECORD_CAP];
+    irq_set[IRQ_COMMIT_REFUSED] = event_pulse[EV_COMMIT_REFUSED] | commit_refused;
+    irq_set[IRQ_RESYNC] = event_pulse[EV_RESYNC];
+    irq_set[IRQ_TOD_ALARM] = event_pulse[EV_TOD_ALARM];
+    irq_set[IRQ_COMMIT_DONE] = switch_apply;
+    irq_set[IRQ_STROBE_EARLY] = event_pulse[EV_STROBE_EARLY];
+    irq_set[IRQ_IDLE_DROP] = event_pulse[EV_IDLE_DROP];
+    irq_set[IRQ_BLACKOUT_DROP] = event_pulse[EV_BLACKOUT_DROP];
+  end
+
+  integer lane;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable_reg <= 1'b0;
+      clear_counters_reg <= 1'b0;
+      tod_threshold_reg <= 32'd0;
+      irq_status_reg <= {IRQ_BITS{1'b0}};
+      irq_enable_reg <= {IRQ_BITS{1'b0}};
+    end else begin
+      clear_counters_reg <= 1'b0;
+      // A new event in the cycle of a write-one-to-clear keeps its bit set
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      if (control_write_reg) begin
+        case (write_offset)
+          REG_CTRL: begin
+            if (write_strobe_reg[0]) begin
+              ctrl_enable_reg <= write_data_reg[0];
+              clear_counters_reg <= write_data_reg[1];
+            end
+          end
+          REG_TOD_THRESHOLD: begin
+            for (lane = 0; lane < STRB_W; lane = lane + 1) begin
+              if (write_strobe_reg[lane]) begin
+                tod_threshold_reg[lane*8+:8] <= write_data_reg[lane*8+:8];
+              end
+            end
+          end
+          REG_IRQ_ENABLE: begin
+            if (write_strobe_reg[0]) begin
+              irq_enable_reg[7:0] <= write_data_reg[7:0];
+            end
+            if (write_strobe_reg[1]) begin
+              irq_enable_reg[IRQ_BITS-1:8] <= write_data_reg[IRQ_BITS-1:8];
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // SWITCH HANDSHAKE
+  // A COMMIT write is seen from its setup phase, so the switch decision and the
+  // grant never fall inside its wait states.
+  assign commit_hold = (apb_state_reg == AP_CHECK) |
+      ((apb_state_reg == AP_IDLE) & s_apb_psel & commit_write);
+  assign commit_checked = (apb_state_reg == AP_CHECK) & check_done;
+  assign alloc_request = apb_state_reg == AP_ALLOC;
+
+  // OUTPUTS
+  assign s_apb_prdata = prdata_reg;
+  // PREADY is gated with the reset, which clears the register only at the end
+  // of the first reset cycle.
+  assign s_apb_pready = rst_n & pready_reg;
+  assign s_apb_pslverr = rst_n & pslverr_reg;
+  assign irq = |(irq_status_reg & irq_enable_reg);
+  assign readout_request = readout_request_reg;
+  assign readout_address = readout_address_reg;
+  assign check_start = check_start_reg;
+  assign commit_value = commit_value_reg;
+  assign config_write = config_write_reg;
+  assign write_address = write_address_reg;
+  assign write_strobe = write_strobe_reg;
+  assign write_data = write_data_reg;
+  assign onu_write_data = onu_write_data_reg;
+  assign tune_write_data = tune_write_data_reg;
+  assign ctrl_enable = ctrl_enable_reg;
+  assign ctrl_clear_counters = clear_counters_reg;
+  assign cfg_tod_threshold = tod_threshold_reg;
+
+endmodule
