@@ -209,7 +209,9 @@ module dsc_regs #(
   wire [ADDR_W-1:2] write_address;
   wire [STRB_W-1:0] write_strobe;
   wire [DATA_W-1:0] write_data;
+  wire [STRB_W-1:0] onu_write_strobe;
   wire [DATA_W-1:0] onu_write_data;
+  wire [1:0] tune_write_strobe;
   wire [WORD_W-1:0] tune_write_data;
   wire alloc_request;
   wire config_hit;
@@ -310,7 +312,9 @@ module dsc_regs #(
       .write_address(write_address),
       .write_strobe(write_strobe),
       .write_data(write_data),
+      .onu_write_strobe(onu_write_strobe),
       .onu_write_data(onu_write_data),
+      .tune_write_strobe(tune_write_strobe),
       .tune_write_data(tune_write_data),
       .alloc_request(alloc_request),
       .alloc_done(alloc_done),
@@ -370,6 +374,7 @@ module dsc_regs #(
       .write_enable(config_write),
       .write_strobe(write_strobe),
       .write_data(write_data),
+      .onu_write_strobe(onu_write_strobe),
       .onu_write_data(onu_write_data),
       .shadow_frame_length(shadow_frame_length),
       .shadow_ratio_num(shadow_ratio_num),
@@ -484,7 +489,7 @@ module dsc_regs #(
       .hit(tune_hit),
       .read_data(tune_read_data),
       .write_enable(config_write),
-      .write_strobe(write_strobe[1:0]),
+      .write_strobe(tune_write_strobe),
       .write_words(tune_write_data),
       .apply_next(apply_next),
       .apply_moves(serving_request),

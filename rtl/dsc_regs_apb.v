@@ -52,7 +52,9 @@ module dsc_regs_apb #(
     write_address,
     write_strobe,
     write_data,
+    onu_write_strobe,
     onu_write_data,
+    tune_write_strobe,
     tune_write_data,
     alloc_request,
     alloc_done,
@@ -172,7 +174,9 @@ module dsc_regs_apb #(
   output wire [ADDR_W-1:2] write_address;
   output wire [STRB_W-1:0] write_strobe;
   output wire [DATA_W-1:0] write_data;
+  output wire [STRB_W-1:0] onu_write_strobe;
   output wire [DATA_W-1:0] onu_write_data;
+  output wire [1:0] tune_write_strobe;
   output wire [WORD_W-1:0] tune_write_data;
 
   // Alloc-ID table
@@ -208,9 +212,12 @@ module dsc_regs_apb #(
   reg [ADDR_W-1:2] write_address_reg;  // word address of the write in progress
   reg [STRB_W-1:0] write_strobe_reg;
 
-  // Each table takes the write word from a copy of its own, to keep the nets short
+  // The ONU and tuning tables take the write word from copies of their own, to
+  // keep the nets short
   (* keep *) reg [DATA_W-1:0] write_data_reg;
+  (* keep *) reg [STRB_W-1:0] onu_write_strobe_reg;
   (* keep *) reg [DATA_W-1:0] onu_write_data_reg;
+  (* keep *) reg [1:0] tune_write_strobe_reg;
   (* keep *) reg [WORD_W-1:0] tune_write_data_reg;
 
   reg ctrl_enable_reg;
@@ -368,7 +375,9 @@ module dsc_regs_apb #(
       write_address_reg <= {(ADDR_W - 2) {1'b0}};
       write_strobe_reg <= {STRB_W{1'b0}};
       write_data_reg <= 32'd0;
+      onu_write_strobe_reg <= {STRB_W{1'b0}};
       onu_write_data_reg <= 32'd0;
+      tune_write_strobe_reg <= 2'd0;
       tune_write_data_reg <= {WORD_W{1'b0}};
     end else begin
       pready_reg <= 1'b0;
@@ -394,7 +403,9 @@ module dsc_regs_apb #(
             write_address_reg <= address[ADDR_W-1:2];
             write_strobe_reg <= s_apb_pstrb;
             write_data_reg <= s_apb_pwdata;
+            onu_write_strobe_reg <= s_apb_pstrb;
             onu_write_data_reg <= s_apb_pwdata;
+            tune_write_strobe_reg <= s_apb_pstrb[1:0];
             tune_write_data_reg <= s_apb_pwdata[WORD_W-1:0];
           end
         end
@@ -514,7 +525,9 @@ module dsc_regs_apb #(
   assign write_address = write_address_reg;
   assign write_strobe = write_strobe_reg;
   assign write_data = write_data_reg;
+  assign onu_write_strobe = onu_write_strobe_reg;
   assign onu_write_data = onu_write_data_reg;
+  assign tune_write_strobe = tune_write_strobe_reg;
   assign tune_write_data = tune_write_data_reg;
   assign ctrl_enable = ctrl_enable_reg;
   assign ctrl_clear_counters = clear_counters_reg;

@@ -15,6 +15,7 @@ module dsc_regs_shadow #(
     write_enable,
     write_strobe,
     write_data,
+    onu_write_strobe,
     onu_write_data,
     shadow_frame_length,
     shadow_ratio_num,
@@ -81,7 +82,8 @@ module dsc_regs_shadow #(
   input wire write_enable;
   input wire [STRB_W-1:0] write_strobe;
   input wire [DATA_W-1:0] write_data;
-  input wire [DATA_W-1:0] onu_write_data;  // copy of write_data for the ONU table
+  input wire [STRB_W-1:0] onu_write_strobe;  // copies of write_strobe and write_data
+  input wire [DATA_W-1:0] onu_write_data;  // for the ONU table
 
   // Shadow copy
   output wire [WORD_W-1:0] shadow_frame_length;
@@ -439,14 +441,14 @@ module dsc_regs_shadow #(
           shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
           shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
         end else if (onu_select[g]) begin
-          if (write_strobe[3]) begin
+          if (onu_write_strobe[3]) begin
             shadow_onu_active_reg[g] <= onu_write_data[31];
           end
-          if (write_strobe[2]) begin
+          if (onu_write_strobe[2]) begin
             shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= onu_write_data[17:16];
           end
           for (lane = 0; lane < WORD_W / 8; lane = lane + 1) begin
-            if (write_strobe[lane]) begin
+            if (onu_write_strobe[lane]) begin
               shadow_onu_eqd_reg[g*WORD_W+lane*8+:8] <= onu_write_data[lane*8+:8];
             end
           end
