@@ -153,10 +153,10 @@ Weaknesses
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
 
-* Five RTL files are past the 600-line guide: ``dsc_dba`` (917 lines),
-  ``dsc_regs`` (about 860), ``dsc_packer_pinned`` (798), ``dsc_packer_fill``
-  (739) and ``dsc_regs_config`` (about 715). About half of each is port lists,
-  declarations and reset values; they have not been split further.
+* Three RTL files are past the 600-line guide: ``dsc_dba`` (917 lines),
+  ``dsc_packer_pinned`` (798) and ``dsc_packer_fill`` (739). About half of
+  each is port lists, declarations and reset values; they have not been split
+  further.
 
 * ``make synth`` of the four-wavelength default build meets 1,876 ps by the
   layout estimate with 3 ps to spare, as synthesis trades spare time for
@@ -190,8 +190,6 @@ Weaknesses
   ====================================================  =========  ===============
   RTL signal                                            unit       loads
   ====================================================  =========  ===============
-  ``switch_apply_reg``, gated with the reset            registers  6,252 and 6,250
-  decode of ``apb_state_reg`` and ``commit_frame_reg``  registers  2,047
   ``build_start_reg``, gated with the reset             time base  771 and 681
   ``running_reg``                                       time base  612
   decode of ``older_reg`` in ``u_builds``, six gates    ledger     666 to 864 each
@@ -229,7 +227,17 @@ Weaknesses
   worst paths.
 * The register unit's zero-wait-state read decodes the APB address straight
   into ``PRDATA``. The specification allows no wait state there, so the
-  decode cannot move behind a register.
+  decode cannot move behind a register. Writes no longer pass through it.
+  Synthesized alone (``make synth-dsc_regs``), the unit keeps 190 ps by the
+  layout estimate against the 187 ps kept free and 70.7 ps with ideal
+  clocks, and its worst paths by both are these reads, from
+  ``s_apb_paddr`` into ``u_apb.prdata_reg``.
+* ``cfg_onu_moving`` and ``cfg_onu_tune_need`` leave the register unit
+  through one AND gate each, which applies the valid flag of the ONU's group
+  of eight. The gate sits at the start of every consumer's path.
+* The commit checks decode their walk step (``u_check.step_reg``) into ONU
+  group selects of about 270 loads each in the unit synthesized alone. No
+  path through them is among its 50 worst endpoints, so they were not cut.
 * A counter readout has no time-out: if the owning unit never answered, the
   APB access would hang. Every owner answers within 64 cycles by design.
 * The time base trusts the ingest's and predictor's ready levels from the

@@ -46,6 +46,24 @@ plus delimiter of each profile. ``cfg_fh_flush`` is a pulse vector in the
 ``switch_grant`` cycle, with a bit set for every fronthaul entry whose
 generation was incremented by that switch.
 
+The register unit is split by job. ``dsc_regs`` only wires the parts:
+
+* ``dsc_regs_apb`` decodes and answers APB accesses and holds the control
+  registers and the interrupt status;
+* ``dsc_regs_switch`` holds the commit status and the switch handshake with
+  the time base;
+* ``dsc_regs_shadow`` holds the shadow copy with its read view, and
+  ``dsc_regs_config`` the active copy and the generations;
+* ``dsc_regs_tuning``, ``dsc_regs_check`` and ``dsc_regs_alloc`` are described
+  below.
+
+A write to a register or a flop table is registered in its setup cycle as the
+word, its byte strobes and its word address. At the edge that completes the
+access each table writes the byte lanes whose strobe is set in the addressed
+entry, so the read multiplexer is not on the write path. The ONU table and the
+tuning table take the word from copies of their own (``keep``), which keeps the
+write data nets near 150 loads.
+
 Commit switch
 -------------
 
@@ -63,6 +81,16 @@ without ``switch_grant``, and the predictor rebuilds its slot-start table and
 the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
 ``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
 
+The switch cycle (``SW_APPLY``) is flagged one cycle ahead, and the flag is
+registered into copies of the switch enable. ``dsc_regs_config`` has one for
+the scalars, one for the profiles and quiet windows, one for every two
+fronthaul entries and one for every eight ONUs, and ``dsc_regs_tuning`` one
+for every eight ONUs. All copies load from the same condition in the same
+edge, so the whole active copy still changes in one edge, while no enable
+drives more than about 240 flops. ``switch_apply_reg`` in ``dsc_regs_switch``
+is one more copy and drives only the commit status, ``cfg_epoch`` and the
+``COMMIT_DONE`` interrupt bit.
+
 The moves of a build are taken in the same edge as the switch, from the shadow
 copy and the active copy that it replaces (``dsc_regs_tuning``):
 
@@ -71,6 +99,11 @@ copy and the active copy that it replaces (``dsc_regs_tuning``):
   ``switch_request`` after comparing its frame with C. A switch made while not
   running clears it, also when a request that arrived during it is granted
   with it, and so does a ``switch_grant`` with nothing switched.
+  The set and the need are loaded at every switch, and each group of eight
+  ONUs has a valid flag that masks its outputs. Only the flags are cleared,
+  because the grant decision comes late in its cycle and would otherwise
+  reach every flop of both tables. The buses still change in the edge that
+  raises ``switch_grant``.
 * ``cfg_onu_tune_need`` is ``TUNE_WORDS + EQD_shadow - EQD_active`` in one
   18-bit three-input add, with negative sums and ONUs that do not move at 0.
   It is the only active form of ``TUNE_WORDS``, so the tuning table has no
