@@ -61,8 +61,8 @@ A write to a register or a flop table is registered in its setup cycle as the
 word, its byte strobes and its word address. At the edge that completes the
 access each table writes the byte lanes whose strobe is set in the addressed
 entry, so the read multiplexer is not on the write path. The ONU table and the
-tuning table take the word from copies of their own (``keep``), which keeps the
-write data nets near 150 loads.
+tuning table take the word and the strobes from copies of their own
+(``keep``), which keeps each of these nets near 150 loads.
 
 Commit switch
 -------------
