@@ -212,8 +212,8 @@ module dsc_regs_apb #(
   reg [ADDR_W-1:2] write_address_reg;  // word address of the write in progress
   reg [STRB_W-1:0] write_strobe_reg;
 
-  // The ONU and tuning tables take the write word from copies of their own, to
-  // keep the nets short
+  // The ONU and tuning tables take the write word and strobes from copies of
+  // their own, to keep the nets short
   (* keep *) reg [DATA_W-1:0] write_data_reg;
   (* keep *) reg [STRB_W-1:0] onu_write_strobe_reg;
   (* keep *) reg [DATA_W-1:0] onu_write_data_reg;
