@@ -174,7 +174,7 @@ module dsc_ledger #(
   wire [                       FH_ALLOCS-1:0] generation_flush = cfg_fh_flush;
   wire                                        unused_switch_grant = switch_grant;
   wire                                        backlog_flush;
-  wire                                        accounts_busy = (|generation_flush) | build_start;
+  wire                                        accounts_busy;
 
   // EXPOSURE WIRES
   wire                                        list_open;
@@ -493,10 +493,7 @@ module dsc_ledger #(
   // A generation flush or the backlog flush at the end of a stop acts on the
   // backlog one cycle after its pulse. List steps wait in the pulse cycle, and
   // the time base keeps a flush at least five cycles after the last outcome,
-  // so nothing is on its way to the backlog when the flush acts. A flush that
-  // acts in the build_start cycle leaves nothing to regrant. A regrant takes
-  // the backlog in the build_start cycle, and list bytes bound for the
-  // backlog wait in their register for that cycle.
+  // so nothing is on its way to the backlog when the flush acts.
   wire [FH_ALLOCS*BYTES_W-1:0] reported_flat;
   wire [FH_ALLOCS*BYTES_W-1:0] delivered_flat;
   wire [FH_ALLOCS*BYTES_W-1:0] flushed_bank_flat;
@@ -504,6 +501,29 @@ module dsc_ledger #(
   wire [FH_ALLOCS*BYTES_W-1:0] backlog_flat;
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
+
+  // REGRANT STAGES
+  // A regrant registers the backlog less the bound in the cycle after
+  // build_start and writes both in the cycle after that. List steps wait in
+  // the build_start cycle and the next, so the backlog does not move between
+  // the two. The bound is read from a copy one cycle late, which holds the
+  // new bound by then because the buses change only with switch_grant.
+  reg [FH_ALLOCS*REGRANT_W-1:0] bound_reg;
+  reg regrant_start_reg;
+
+  always @(posedge clk) begin
+    bound_reg <= cfg_fh_regrant_bound;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      regrant_start_reg <= 1'b0;
+    end else begin
+      regrant_start_reg <= build_start;
+    end
+  end
+
+  assign accounts_busy = (|generation_flush) | build_start | regrant_start_reg;
 
   // Reports, bank flushes and credits each reach one entry a cycle at most,
   // so each of these counts has one adder. The entry's count is read through
@@ -548,6 +568,12 @@ module dsc_ledger #(
       reg [FRAME_BYTES_W-1:0] closure_backlog_reg;
       reg [FRAME_BYTES_W-1:0] closure_flush_reg;
       reg flush_act_reg;
+      (* keep *) reg [1:0] flush_own_act_reg;  // copies for the two halves of the flushed count
+      reg regrant_write_reg;
+      reg regrant_go_reg;  // not flushed in the first regrant cycle
+      reg [BYTES_W-1:0] beyond_reg;
+      (* keep *) reg under_backlog_reg;
+      (* keep *) reg under_regrant_reg;
 
       wire report_hit = report_select_reg[gi];
       wire bank_hit = bank_flush_select_reg[gi];
@@ -572,35 +598,46 @@ module dsc_ledger #(
           closure_backlog_reg <= {FRAME_BYTES_W{1'b0}};
           closure_flush_reg   <= {FRAME_BYTES_W{1'b0}};
           flush_act_reg       <= 1'b0;
+          flush_own_act_reg   <= 2'b00;
         end else begin
-          if (!build_start) begin
-            move_backlog_reg <= running ? list_backlog : {FRAME_BYTES_W{1'b0}};
-          end
+          move_backlog_reg <= running ? list_backlog : {FRAME_BYTES_W{1'b0}};
           move_flush_reg <= list_flush | (running ? {FRAME_BYTES_W{1'b0}} : list_backlog);
           closure_backlog_reg <= (closed_hit && !closure_to_flush) ? closed_bytes :
               {FRAME_BYTES_W{1'b0}};
           closure_flush_reg <= (closed_hit && closure_to_flush) ? closed_bytes :
               {FRAME_BYTES_W{1'b0}};
           flush_act_reg <= generation_flush[gi] | backlog_flush;
+          flush_own_act_reg <= {2{generation_flush[gi] | backlog_flush}};
         end
       end
 
-      wire [BYTES_W-1:0] flush_addend = flush_act_reg ? backlog_reg :
-          {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_flush_reg};
+      // List steps wait in the cycle of a flush pulse, so the move to the
+      // flushed count is empty while the flush acts and the two can be ORed.
+      wire [BYTES_W-1:0] flush_addend = {
+        backlog_reg[BYTES_W-1:HALF_W] & {(BYTES_W - HALF_W) {flush_own_act_reg[1]}},
+        backlog_reg[HALF_W-1:0] & {HALF_W{flush_own_act_reg[0]}}
+      } | {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_flush_reg};
 
-      // Regrant, with one subtraction deciding between the bound and the
-      // backlog. The subtraction is split in halves, and the high half is
-      // formed for both borrows of the low half, which keeps the carry chain
-      // short enough for the cycle.
-      wire [REGRANT_W-1:0] bound = cfg_fh_regrant_bound[gi*REGRANT_W+:REGRANT_W];
-      wire [HALF_W:0] beyond_low = {1'b0, backlog_reg[HALF_W-1:0]} - {1'b0, bound[HALF_W-1:0]};
-      wire [HALF_W:0] beyond_high_clear = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} -
-          {{(BYTES_W - REGRANT_W + 1) {1'b0}}, bound[REGRANT_W-1:HALF_W]};
-      wire [HALF_W:0] beyond_high_borrow = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} +
-          {1'b1, {(BYTES_W - REGRANT_W) {1'b1}}, ~bound[REGRANT_W-1:HALF_W]};
-      wire [HALF_W:0] beyond_high = beyond_low[HALF_W] ? beyond_high_borrow : beyond_high_clear;
-      wire [BYTES_W:0] beyond_bound = {beyond_high, beyond_low[HALF_W-1:0]};
-      wire under_bound = beyond_bound[BYTES_W];
+      // regrant difference
+      wire [REGRANT_W-1:0] bound = bound_reg[gi*REGRANT_W+:REGRANT_W];
+      wire [BYTES_W:0] beyond_bound = {1'b0, backlog_reg} -
+          {{(BYTES_W - REGRANT_W + 1) {1'b0}}, bound};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          regrant_write_reg <= 1'b0;
+          regrant_go_reg    <= 1'b0;
+        end else begin
+          regrant_write_reg <= regrant_start_reg;
+          regrant_go_reg    <= regrant_start_reg & ~flush_act_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        beyond_reg        <= beyond_bound[BYTES_W-1:0];
+        under_backlog_reg <= beyond_bound[BYTES_W];
+        under_regrant_reg <= beyond_bound[BYTES_W];
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -627,18 +664,20 @@ module dsc_ledger #(
 
           if (flush_act_reg) begin
             backlog_reg <= {BYTES_W{1'b0}};
-          end else if (build_start) begin
-            backlog_reg <= under_bound ? {BYTES_W{1'b0}} : beyond_bound[BYTES_W-1:0];
+          end else if (regrant_go_reg) begin
+            backlog_reg <= under_backlog_reg ? {BYTES_W{1'b0}} : beyond_reg;
           end else begin
             backlog_reg <= backlog_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_backlog_reg} +
                 {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_backlog_reg};
           end
 
-          if (build_start) begin
-            if (flush_act_reg) begin
-              regrant_reg <= {BYTES_W{1'b0}};
+          // A flush that acts in either regrant cycle leaves nothing to regrant.
+          if (regrant_write_reg) begin
+            if (regrant_go_reg && !flush_act_reg) begin
+              regrant_reg <= under_regrant_reg ? backlog_reg :
+                  {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
             end else begin
-              regrant_reg <= under_bound ? backlog_reg : {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
+              regrant_reg <= {BYTES_W{1'b0}};
             end
           end
         end

@@ -126,6 +126,7 @@ module dsc_ledger_checker #(
   logic [ 4:0] schedule_entry;
   logic [31:0] schedule_amount;
   logic        start_seen;
+  logic [1:0]  start_stage;  // the regrant is written two cycles after build_start
   logic [31:0] outside         [FH_ALLOCS];
 
   always_ff @(posedge clk) begin
@@ -134,6 +135,7 @@ module dsc_ledger_checker #(
       flush_seen    <= 1'b0;
       schedule_seen <= 1'b0;
       start_seen    <= 1'b0;
+      start_stage   <= 2'b00;
       for (int i = 0; i < FH_ALLOCS; i++) outside[i] <= '0;
     end else begin
       report_seen     <= ledger_report_valid;
@@ -145,7 +147,8 @@ module dsc_ledger_checker #(
       schedule_seen   <= scheduled_valid;
       schedule_entry  <= scheduled_index;
       schedule_amount <= scheduled_bytes;
-      start_seen      <= build_start;
+      start_stage     <= {start_stage[0], build_start};
+      start_seen      <= start_stage[1];
       for (int i = 0; i < FH_ALLOCS; i++) begin
         outside[i] <= outside[i] +
             ((report_seen && report_entry == i) ? report_amount : 32'd0) -
@@ -461,12 +464,16 @@ module dsc_ledger_checker #(
               context_state[looked_target*2+:2]);
 
   // FLUSH AND BUILD START
-  // A list move held over the build_start cycle lands in the backlog one
-  // cycle later, so a generation flush acting then would drop it. The
-  // flush pulse comes with switch_grant, a cycle ahead of its build_start.
+  // The flush pulse comes with switch_grant, a cycle ahead of its
+  // build_start. The regrant reads the bound in the two cycles after
+  // build_start, from a copy one cycle late.
   assert_flush_apart_from_start :
   assert property (!(build_start && |cfg_fh_flush))
   else $error("generation flush in a build_start cycle");
+
+  assert_bound_steady_after_start :
+  assert property (build_start |=> $stable(cfg_fh_regrant_bound))
+  else $error("regrant bound changed in the cycle after build_start");
 
   // COPY AFTER FIRST RECORD
   // Every entry of a slot waits for its first record from the slot's

@@ -192,6 +192,14 @@ module dsc_formal_ledger #(
     end
   end
 
+  logic [1:0] start_stage_reg;
+  logic start_seen_reg;  // the regrant is written two cycles after build_start
+
+  // the bound of the cycle before, which the cycle after build_start must keep
+  logic [FH_ALLOCS*24-1:0] bound_last_reg;
+
+  always @(posedge clk) bound_last_reg <= cfg_fh_regrant_bound;
+
   // INPUT CONTRACT
   always @* begin
     if (reset_seen_reg) begin
@@ -200,6 +208,7 @@ module dsc_formal_ledger #(
       assume (!build_done || building_reg);
       assume (!build_start || context_free);
       assume (!(build_start && |cfg_fh_flush));
+      assume (!start_stage_reg[0] || cfg_fh_regrant_bound == bound_last_reg);
       assume (!scheduled_valid || (building_reg && !build_start && !build_done));
       assume (scheduled_index < FH_ALLOCS && scheduled_bytes < 32'h4_0000);
       for (int i = 0; i < FH_ALLOCS; i++) begin
@@ -251,13 +260,13 @@ module dsc_formal_ledger #(
   logic        schedule_seen_reg;
   logic [ 4:0] schedule_entry_reg;
   logic [31:0] schedule_amount_reg;
-  logic        start_seen_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       report_seen_reg   <= 1'b0;
       flush_seen_reg    <= 1'b0;
       schedule_seen_reg <= 1'b0;
+      start_stage_reg   <= 2'b00;
       start_seen_reg    <= 1'b0;
     end else begin
       report_seen_reg     <= ledger_report_valid;
@@ -269,7 +278,8 @@ module dsc_formal_ledger #(
       schedule_seen_reg   <= scheduled_valid;
       schedule_entry_reg  <= scheduled_index;
       schedule_amount_reg <= scheduled_bytes;
-      start_seen_reg      <= build_start;
+      start_stage_reg     <= {start_stage_reg[0], build_start};
+      start_seen_reg      <= start_stage_reg[1];
     end
   end
 

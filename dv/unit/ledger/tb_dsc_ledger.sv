@@ -191,7 +191,8 @@ module tb_dsc_ledger;
   bit pend_start = 1'b0;
   logic [31:0] pend_start_frame;
   bit pend_done = 1'b0;
-  bit check_regrant = 1'b0;
+  int check_regrant = 0;  // cycles until the regrant of a build start is checked
+  bit pend_regrant_check = 1'b0;
   bit pend_readout = 1'b0;
   bit pend_stop = 1'b0;
   logic [15:0] pend_readout_address;
@@ -279,7 +280,7 @@ module tb_dsc_ledger;
   // Inputs are driven after the clock edge and the model takes the same events
   // in the order the ledger applies them: byte pulses, outcome, list event,
   // strobe, flush, build end and build start. The regrant of a build start is
-  // checked in the following cycle.
+  // checked three cycles later.
   function automatic void drive_cycle();
     bytes_t   item;
     outcome_t outcome;
@@ -287,14 +288,15 @@ module tb_dsc_ledger;
     bit       emit_now;
 
     cycle_count++;
-    if (check_regrant) begin
+    if (check_regrant > 0) check_regrant--;
+    if (check_regrant == 0 && pend_regrant_check) begin
       for (int i = 0; i < entry_count; i++) begin
         if (regrant_bytes[i*32+:32] != 32'(m_regrant[i]))
           fail($sformatf(
                "regrant of entry %0d is %0d, expected %0d", i, regrant_bytes[i*32+:32], m_regrant[i]
                ));
       end
-      check_regrant = 1'b0;
+      pend_regrant_check = 1'b0;
     end
 
     clear_pulses();
@@ -442,7 +444,8 @@ module tb_dsc_ledger;
       build_start = 1'b1;
       build_frame = pend_start_frame;
       pend_start = 1'b0;
-      check_regrant = 1'b1;
+      check_regrant = 3;
+      pend_regrant_check = 1'b1;
       if (trace) $display("%0d build start %0d", cycle_count, pend_start_frame);
       model_build_start(pend_start_frame);
     end
@@ -508,7 +511,8 @@ module tb_dsc_ledger;
     pend_start = 1'b0;
     pend_done = 1'b0;
     pend_readout = 1'b0;
-    check_regrant = 1'b0;
+    check_regrant = 0;
+    pend_regrant_check = 1'b0;
     freeze_ends = 1'b0;
     repeat (cycles) begin
       cycle();
@@ -627,7 +631,7 @@ module tb_dsc_ledger;
     pend_start_frame = frame;
     cycle();
     freeze_ends = 1'b0;
-    cycle();  // the regrant is valid from here on
+    idle(3);  // the regrant is valid from here on
   endtask
 
   task automatic schedule(int index, int slot, longint bytes);
