@@ -98,8 +98,6 @@ module dsc_ledger_exposure #(
   localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer TABLE_DEPTH = SLOTS << (ENTRY_W + TAG_SLOT_W);
-  localparam integer ENTRY_SPAN = 1 << ENTRY_W;
-  localparam integer TAG_SPAN = 1 << TAG_SLOT_W;
   localparam integer ROW_W = 1 + 2 * MAX_SPLITS + FRAME_BYTES_W;  // stale, received, sent, bytes
   localparam integer TABLE_ADDRESS_W = $clog2(TABLE_DEPTH);
   localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
@@ -151,7 +149,9 @@ module dsc_ledger_exposure #(
   // OUTCOME STAGE 1: slot match, sent marks and tag bytes read
   // The sent mark of the tag is taken from every slot here, and the slot
   // that matched picks its mark in the next stage, so the frame compare and
-  // the mark select do not follow each other.
+  // the mark select do not follow each other. The marks are picked through
+  // one-hot selects of entry and tag registered with the outcome, the tag
+  // select once per slot, so that no index bit drives every mark multiplexer.
   reg                                   x1_valid_reg;
   reg  [                FH_INDEX_W-1:0] x1_index_reg;
   reg  [                 TAG_SUB_W-1:0] x1_tag_reg;
@@ -159,30 +159,27 @@ module dsc_ledger_exposure #(
   reg  [                   FRAME_W-1:0] x1_current_reg;
   reg                                   x1_received_reg;
   reg  [                    WORD_W-1:0] x1_used_reg;
+  reg  [                 FH_ALLOCS-1:0] x1_entry_select_reg;
+  (* keep *)reg  [          SLOTS*MAX_SPLITS-1:0] x1_tag_select_reg;
 
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] sent_flat;
   wire [SLOTS*FH_ALLOCS*MAX_SPLITS-1:0] received_flat;
   wire [           SLOTS*FH_ALLOCS-1:0] stale_flat;
 
-  // Sent marks at power-of-two strides, so that the first outcome stage
-  // picks them with plain multiplexers.
-  wire [ SLOTS*ENTRY_SPAN*TAG_SPAN-1:0] sent_marks;
-
   reg  [                     SLOTS-1:0] x1_match;
   reg                                   x1_hit;
   reg  [              SLOT_INDEX_W-1:0] x1_slot;
   reg  [                     SLOTS-1:0] x1_sent;
-  reg  [       ENTRY_SPAN*TAG_SPAN-1:0] x1_slot_marks;
+  reg  [                 FH_ALLOCS-1:0] x1_entry_marks;
 
   wire                                  x1_tag_ok = (x1_tag_reg < TAG_LIMIT);
   wire [                TAG_SLOT_W-1:0] x1_tag_slot = x1_tag_reg[TAG_SLOT_W-1:0];
-  wire [        ENTRY_W+TAG_SLOT_W-1:0] x1_mark = {x1_index_reg[ENTRY_W-1:0], x1_tag_slot};
 
   always @* begin
     x1_hit = 1'b0;
     x1_slot = {SLOT_INDEX_W{1'b0}};
     x1_sent = {SLOTS{1'b0}};
-    x1_slot_marks = {(ENTRY_SPAN * TAG_SPAN) {1'b0}};
+    x1_entry_marks = {FH_ALLOCS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       x1_match[s] = slot_valid_reg[s] && !slot_closing_reg[s] && slot_frame_reg[s] == x1_frame_reg;
     end
@@ -193,8 +190,11 @@ module dsc_ledger_exposure #(
       end
     end
     for (s = 0; s < SLOTS; s = s + 1) begin
-      x1_slot_marks = sent_marks[s*ENTRY_SPAN*TAG_SPAN+:ENTRY_SPAN*TAG_SPAN];
-      x1_sent[s] = x1_slot_marks[x1_mark];
+      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+        x1_entry_marks[i] = |(sent_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS] &
+            x1_tag_select_reg[s*MAX_SPLITS+:MAX_SPLITS]);
+      end
+      x1_sent[s] = |(x1_entry_marks & x1_entry_select_reg);
     end
   end
 
@@ -219,6 +219,14 @@ module dsc_ledger_exposure #(
     x1_current_reg  <= current_frame;
     x1_received_reg <= outcome_received;
     x1_used_reg     <= outcome_used;
+    for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+      x1_entry_select_reg[i] <= outcome_index == i[INDEX_W-1:0];
+    end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      for (i = 0; i < MAX_SPLITS; i = i + 1) begin
+        x1_tag_select_reg[s*MAX_SPLITS+i] <= outcome_slot == i[TAG_SUB_W-1:0];
+      end
+    end
   end
 
   // OUTCOME STAGE 2: class
@@ -504,26 +512,6 @@ module dsc_ledger_exposure #(
         assign stale_flat[FLAT] = stale_reg;
         assign sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS] = sent_reg;
         assign received_flat[FLAT*MAX_SPLITS+:MAX_SPLITS] = received_reg;
-      end
-    end
-  endgenerate
-
-  // PADDED VIEWS
-  generate
-    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : padded_slot
-      for (gi = 0; gi < ENTRY_SPAN; gi = gi + 1) begin : padded_entry
-        localparam integer PAD = gs * ENTRY_SPAN + gi;
-        localparam integer FLAT = gs * FH_ALLOCS + gi;
-
-        if (gi < FH_ALLOCS && TAG_SPAN > MAX_SPLITS) begin : marks_padded
-          assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {
-            {(TAG_SPAN - MAX_SPLITS) {1'b0}}, sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS]
-          };
-        end else if (gi < FH_ALLOCS) begin : marks
-          assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = sent_flat[FLAT*MAX_SPLITS+:MAX_SPLITS];
-        end else begin : marks_empty
-          assign sent_marks[PAD*TAG_SPAN+:TAG_SPAN] = {TAG_SPAN{1'b0}};
-        end
       end
     end
   endgenerate
