@@ -320,11 +320,18 @@ module dsc_ledger_builds #(
   end
 
   // RELEASE VIEWS
-  // Every view of the context to release is registered a cycle ahead from
-  // release_pick, so the release acts on registers alone. A change to the
-  // picked context in that cycle makes the release wait a cycle while the
-  // pick is taken again. Of the scheduled pulses, only the last one of a
-  // build that has just ended can reach a context held for a release.
+  // Every view of the context to release is registered a cycle ahead, so the
+  // release acts on registers alone. release_pick is first decoded into a
+  // registered one-hot select, with one copy per entry, and the views are
+  // taken through it in the next cycle. A release therefore waits a cycle
+  // after the pick moves to another context, and a cycle after any change
+  // to the picked context while the pick is taken again. Of the scheduled
+  // pulses, only the last one of a build that has just ended can reach a
+  // context held for a release.
+  (* keep *)
+  reg [CONTEXTS*FH_ALLOCS-1:0] pick_select_reg;  // context c entry i at c * FH_ALLOCS + i
+  (* keep *) reg [CONTEXTS-1:0] pick_exposure_select_reg;
+  reg pick_moved_reg;
   reg [ROW_W-1:0] pick_bytes_reg;
   reg [FH_ALLOCS-1:0] pick_stale_reg;
   reg [FH_ALLOCS-1:0] pick_linked_reg;
@@ -338,27 +345,57 @@ module dsc_ledger_builds #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_behind_reg <= 1'b0;
+      pick_moved_reg  <= 1'b0;
     end else begin
       pick_behind_reg <= pick_changed;
+      pick_moved_reg  <= release_pick != release_context;
     end
   end
 
   always @(posedge clk) begin
-    pick_bytes_reg    <= total_rows[release_pick*ROW_W+:ROW_W];
-    pick_stale_reg    <= {FH_ALLOCS{1'b0}};
-    pick_linked_reg   <= {FH_ALLOCS{1'b0}};
-    pick_exposure_reg <= {EXPOSURE_W{1'b0}};
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      if (release_pick == c[CONTEXT_W-1:0]) begin
-        pick_stale_reg    <= stale_reg[c] | timed_out_reg[c];
-        pick_linked_reg   <= linked_reg[c];
-        pick_exposure_reg <= exposure_reg[c];
+      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+        pick_select_reg[c*FH_ALLOCS+i] <= release_pick == c[CONTEXT_W-1:0];
+      end
+      pick_exposure_select_reg[c] <= release_pick == c[CONTEXT_W-1:0];
+    end
+  end
+
+  reg [ROW_W-1:0] pick_bytes_next;
+  reg [FH_ALLOCS-1:0] pick_stale_next;
+  reg [FH_ALLOCS-1:0] pick_linked_next;
+  reg [EXPOSURE_W-1:0] pick_exposure_next;
+
+  always @* begin
+    pick_bytes_next    = {ROW_W{1'b0}};
+    pick_stale_next    = {FH_ALLOCS{1'b0}};
+    pick_linked_next   = {FH_ALLOCS{1'b0}};
+    pick_exposure_next = {EXPOSURE_W{1'b0}};
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      for (i = 0; i < FH_ALLOCS; i = i + 1) begin
+        if (pick_select_reg[c*FH_ALLOCS+i]) begin
+          pick_bytes_next[i*FRAME_BYTES_W+:FRAME_BYTES_W] =
+              pick_bytes_next[i*FRAME_BYTES_W+:FRAME_BYTES_W] |
+              scheduled_totals[(c*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
+          pick_stale_next[i] = pick_stale_next[i] | stale_reg[c][i] | timed_out_reg[c][i];
+          pick_linked_next[i] = pick_linked_next[i] | linked_reg[c][i];
+        end
+      end
+      if (pick_exposure_select_reg[c]) begin
+        pick_exposure_next = pick_exposure_next | exposure_reg[c];
       end
     end
   end
 
+  always @(posedge clk) begin
+    pick_bytes_reg    <= pick_bytes_next;
+    pick_stale_reg    <= pick_stale_next;
+    pick_linked_reg   <= pick_linked_next;
+    pick_exposure_reg <= pick_exposure_next;
+  end
+
   assign release_bytes = pick_bytes_reg;
-  assign release_wait  = pick_behind_reg;
+  assign release_wait  = pick_behind_reg | pick_moved_reg;
 
   always @* begin
     release_stale    = pick_stale_reg;
