@@ -44,6 +44,7 @@ module dsc_ledger_builds #(
     output reg [FH_ALLOCS-1:0] release_stale,  // flush instead of backlog
     output reg [FH_ALLOCS-1:0] release_linked,
     output reg [$clog2(EXPOSURE_SLOTS)-1:0] release_exposure,
+    output wire [EXPOSURE_SLOTS*FH_ALLOCS-1:0] release_exposure_select,  // slot s entry i at s * FH_ALLOCS + i
 
     input wire                        defer_valid,
     input wire [$clog2(CONTEXTS)-1:0] defer_context,
@@ -103,6 +104,7 @@ module dsc_ledger_builds #(
 
   integer c;
   integer i;
+  integer s;
 
   // index and slot bits beyond the table, present only in the small build
   wire unused_address_bits = &{1'b0, scheduled_index, scheduled_slot, read_index, read_slot};
@@ -336,6 +338,7 @@ module dsc_ledger_builds #(
   reg [FH_ALLOCS-1:0] pick_stale_reg;
   reg [FH_ALLOCS-1:0] pick_linked_reg;
   reg [EXPOSURE_W-1:0] pick_exposure_reg;
+  (* keep *) reg [EXPOSURE_SLOTS*FH_ALLOCS-1:0] pick_slot_select_reg;
   reg pick_behind_reg;
 
   wire pick_changed = (scheduled_valid && building_valid_reg && building_context_reg == release_pick) ||
@@ -365,12 +368,14 @@ module dsc_ledger_builds #(
   reg [FH_ALLOCS-1:0] pick_stale_next;
   reg [FH_ALLOCS-1:0] pick_linked_next;
   reg [EXPOSURE_W-1:0] pick_exposure_next;
+  reg [EXPOSURE_SLOTS*FH_ALLOCS-1:0] pick_slot_select_next;
 
   always @* begin
     pick_bytes_next    = {ROW_W{1'b0}};
     pick_stale_next    = {FH_ALLOCS{1'b0}};
     pick_linked_next   = {FH_ALLOCS{1'b0}};
     pick_exposure_next = {EXPOSURE_W{1'b0}};
+    pick_slot_select_next = {(EXPOSURE_SLOTS * FH_ALLOCS) {1'b0}};
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       for (i = 0; i < FH_ALLOCS; i = i + 1) begin
         if (pick_select_reg[c*FH_ALLOCS+i]) begin
@@ -379,6 +384,11 @@ module dsc_ledger_builds #(
               scheduled_totals[(c*FH_ALLOCS+i)*FRAME_BYTES_W+:FRAME_BYTES_W];
           pick_stale_next[i] = pick_stale_next[i] | stale_reg[c][i] | timed_out_reg[c][i];
           pick_linked_next[i] = pick_linked_next[i] | linked_reg[c][i];
+          for (s = 0; s < EXPOSURE_SLOTS; s = s + 1) begin
+            if (exposure_reg[c] == s[EXPOSURE_W-1:0]) begin
+              pick_slot_select_next[s*FH_ALLOCS+i] = 1'b1;
+            end
+          end
         end
       end
       if (pick_exposure_select_reg[c]) begin
@@ -392,10 +402,12 @@ module dsc_ledger_builds #(
     pick_stale_reg    <= pick_stale_next;
     pick_linked_reg   <= pick_linked_next;
     pick_exposure_reg <= pick_exposure_next;
+    pick_slot_select_reg <= pick_slot_select_next;
   end
 
   assign release_bytes = pick_bytes_reg;
-  assign release_wait  = pick_behind_reg | pick_moved_reg;
+  assign release_exposure_select = pick_slot_select_reg;
+  assign release_wait = pick_behind_reg | pick_moved_reg;
 
   always @* begin
     release_stale    = pick_stale_reg;

@@ -54,6 +54,7 @@ module dsc_ledger_control #(
     input  wire [                          FH_ALLOCS-1:0] release_stale,
     input  wire [                          FH_ALLOCS-1:0] release_linked,
     input  wire [           $clog2(OUTCOME_FRAMES+1)-1:0] release_exposure,
+    input  wire [       (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] release_exposure_select,
     output wire                                           defer_valid,
     output wire [                   $clog2(CONTEXTS)-1:0] defer_context,
     output wire                                           read_enable,
@@ -93,7 +94,7 @@ module dsc_ledger_control #(
     output wire [                        `DSC_SLOT_W-1:0] copy_tag,
     output wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] copy_bytes,
     output wire                                           add_valid,
-    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
+    output wire [       (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] add_select,
     output wire                                           add_live,
     output wire [                          FH_ALLOCS-1:0] add_mask,
     output wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] add_bytes,
@@ -655,7 +656,7 @@ module dsc_ledger_control #(
   assign defer_context = target_reg;
 
   assign add_valid = release_step & |release_linked;
-  assign add_slot = release_exposure;
+  assign add_select = release_exposure_select;
   assign add_live = live_reg;
   assign add_mask = release_linked;
   assign add_bytes = release_bytes;

@@ -43,7 +43,7 @@ module dsc_ledger_exposure #(
     input wire [`DSC_SLOT_W-1:0] copy_tag,
     input wire [`DSC_LEDGER_FRAME_BYTES_W-1:0] copy_bytes,
     input wire add_valid,
-    input wire [$clog2(OUTCOME_FRAMES+1)-1:0] add_slot,
+    input wire [(OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] add_select,  // slot s entry i at s * FH_ALLOCS + i
     input wire add_live,  // the slot still holds the frame
     input wire [FH_ALLOCS-1:0] add_mask,
     input wire [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] add_bytes,
@@ -439,7 +439,7 @@ module dsc_ledger_exposure #(
       wire allocate_here = allocate_valid && allocate_slot == SLOT_ID;
       wire check_here = check_valid && check_slot == SLOT_ID;
       wire close_here = close_valid && close_slot == SLOT_ID;
-      wire add_here = add_valid && add_slot == SLOT_ID && add_live;
+      wire add_here = add_valid && add_live;
 
       for (gi = 0; gi < FH_ALLOCS; gi = gi + 1) begin : exposure_entry
         localparam [FH_INDEX_W-1:0] ENTRY_ID = gi;
@@ -454,7 +454,7 @@ module dsc_ledger_exposure #(
         wire first_here = first_valid && first_slot == SLOT_ID && first_select[gi];
         wire copy_here = copy_valid && copy_slot == SLOT_ID && copy_index == ENTRY_ID;
         wire commit_here = x3_commit && x3_row_select_reg[FLAT];
-        wire add_entry = add_here && add_mask[gi] && open_reg;
+        wire add_entry = add_here && add_select[FLAT] && add_mask[gi] && open_reg;
         wire settled = ~|(sent_reg & ~received_reg);
         wire check_close = check_here && open_reg && settled;
         wire [MAX_SPLITS-1:0] copy_mask = ONE_TAG << copy_tag[TAG_SLOT_W-1:0];
@@ -565,7 +565,7 @@ module dsc_ledger_exposure #(
       // added bytes whose exposure has closed go where the closure sent the rest
       add_open = 1'b0;
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (add_slot == s[SLOT_INDEX_W-1:0]) add_open = open_flat[s*FH_ALLOCS+i];
+        add_open = add_open | (open_flat[s*FH_ALLOCS+i] & add_select[s*FH_ALLOCS+i]);
       end
       take_add = add_valid && add_mask[i] && !(add_live && add_open);
       if (take_add && add_stale[i]) begin

@@ -47,6 +47,13 @@ module harness #(
 
   wire [PLACES*MAX_SPLITS-1:0] received_gold, received_gate, sent;
   wire [PLACES-1:0] open, row_select;
+
+  // the builds register the slot of an add as a select per entry
+  wire [PLACES-1:0] add_select;
+
+  for (genvar gp = 0; gp < PLACES; gp++) begin : add_place
+    assign add_select[gp] = add_slot == SLOT_W'(gp / FH_ALLOCS);
+  end
   wire [SLOTS-1:0] slot_busy;
   wire x2_valid, x2_hit, x2_tag_ok, x3_valid;
   wire [SLOT_W-1:0] x2_slot;
@@ -65,7 +72,7 @@ module harness #(
       .first_slot(first_slot), .first_select(first_select), .first_bytes(first_bytes),
       .first_stale(first_stale), .copy_valid(copy_valid), .copy_slot(copy_slot),
       .copy_index(copy_index), .copy_tag(copy_tag), .copy_bytes(copy_bytes),
-      .add_valid(add_valid), .add_slot(add_slot), .add_live(add_live), .add_mask(add_mask),
+      .add_valid(add_valid), .add_select(add_select), .add_live(add_live), .add_mask(add_mask),
       .add_bytes(add_bytes), .add_stale(add_stale), .check_valid(check_valid),
       .check_slot(check_slot), .close_valid(close_valid), .close_slot(close_slot),
       .\received_flat_gold (received_gold), .\received_flat_gate (received_gate),
