@@ -4,7 +4,7 @@
 
 module dsc_ledger_queue #(
     parameter integer WIDTH   = 113,
-    parameter integer DEPTH   = 16,   // a power of two
+    parameter integer DEPTH   = 16,
     parameter integer RESERVE = 2
 ) (
     input wire clk,
@@ -21,7 +21,9 @@ module dsc_ledger_queue #(
     output wire overflow  // an event was lost
 );
 
-  localparam integer POINTER_W = $clog2(DEPTH);
+  localparam integer ROWS = DEPTH + 1;
+  localparam integer POINTER_W = $clog2(ROWS);
+  localparam [POINTER_W-1:0] LAST_ROW = DEPTH[POINTER_W-1:0];
   localparam integer COUNT_W = $clog2(DEPTH + 1);
   localparam integer ROOM_LIMIT = (DEPTH > RESERVE) ? DEPTH - RESERVE - 1 : 0;
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
@@ -32,8 +34,11 @@ module dsc_ledger_queue #(
   // head sits in its own register to keep the storage read off the paths
   // that follow. Every event is written to the storage, also one that goes
   // straight to the head. A full storage still takes an event in a cycle
-  // where its oldest entry moves to the head.
-  reg  [    WIDTH-1:0] storage                                        [0:DEPTH-1];
+  // where its oldest entry moves to the head. The storage has one row more
+  // than it holds, and every event is written to the row after the newest
+  // entry whether it is kept or not, so the row writes do not wait for the
+  // head's pop. Only the pointer and the count follow the pop.
+  reg  [    WIDTH-1:0] storage                                        [0:ROWS-1];
   reg  [POINTER_W-1:0] write_pointer_reg;
   reg  [POINTER_W-1:0] read_pointer_reg;
   reg  [  COUNT_W-1:0] count_reg;
@@ -56,10 +61,12 @@ module dsc_ledger_queue #(
       head_valid_reg    <= 1'b0;
     end else begin
       if (write) begin
-        write_pointer_reg <= write_pointer_reg + 1'b1;
+        write_pointer_reg <= (write_pointer_reg == LAST_ROW) ? {POINTER_W{1'b0}} :
+            write_pointer_reg + 1'b1;
       end
       if (consume) begin
-        read_pointer_reg <= read_pointer_reg + 1'b1;
+        read_pointer_reg <= (read_pointer_reg == LAST_ROW) ? {POINTER_W{1'b0}} :
+            read_pointer_reg + 1'b1;
       end
       if (write && !consume) begin
         count_reg <= count_reg + 1'b1;
@@ -73,7 +80,7 @@ module dsc_ledger_queue #(
   end
 
   always @(posedge clk) begin
-    if (write) begin
+    if (s_valid) begin
       storage[write_pointer_reg] <= s_data;
     end
     if (take) begin

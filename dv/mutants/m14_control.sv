@@ -29,9 +29,9 @@ module m14_control #(
     input wire [STOP_W-1:0] stop_step,
     input wire in_stop,
     input wire [9:0] phase_done,
-    input wire [QUEUE_WIDTH-1:0] queue_storage[0:QUEUE_DEPTH-1],
-    input wire [$clog2(QUEUE_DEPTH)-1:0] queue_read_pointer,
-    input wire [$clog2(QUEUE_DEPTH)-1:0] queue_write_pointer,
+    input wire [QUEUE_WIDTH-1:0] queue_storage[0:QUEUE_DEPTH],
+    input wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_read_pointer,
+    input wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_write_pointer,
     input wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input wire queue_head_valid,
     input wire [QUEUE_WIDTH-1:0] queue_head
@@ -128,13 +128,14 @@ module m14_control #(
   always @* begin
     if (rst_n && reset_seen) begin
       assert (queue_count <= QUEUE_DEPTH);
-      assert (queue_write_pointer == (queue_read_pointer + queue_count) % QUEUE_DEPTH);
+      assert (queue_read_pointer <= QUEUE_DEPTH && queue_write_pointer <= QUEUE_DEPTH);
+      assert (queue_write_pointer == (queue_read_pointer + queue_count) % (QUEUE_DEPTH + 1));
       if (queue_head_valid) assert (consistent(queue_head));
       if (!queue_head_valid) assert (phase_done == 10'd0);
       if (queue_head_valid && queue_head[EVENT_SENT] && phase_done[0] && !phase_done[1]) assert (list_open);
       if (stop_step != {STOP_W{1'b0}}) assert (queue_head_valid && queue_head[EVENT_STOP] && in_stop);
       for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
-        if (k < queue_count) assert (consistent(queue_storage[(queue_read_pointer+k)%QUEUE_DEPTH]));
+        if (k < queue_count) assert (consistent(queue_storage[(queue_read_pointer+k)%(QUEUE_DEPTH+1)]));
       end
     end
   end
