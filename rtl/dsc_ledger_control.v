@@ -495,24 +495,29 @@ module dsc_ledger_control #(
     end
   end
 
-  // the repeated exposure that the context linked still holds its frame
-  reg [SLOT_INDEX_W-1:0] lookup_exposure;
-  reg [     FRAME_W-1:0] lookup_frame;
-  reg                    lookup_live;
+  // The repeated exposure that the target context linked still holds its
+  // frame. This is registered in every cycle from target_reg rather than at
+  // the lookup, to keep the lookup off the frame compare. A release comes a
+  // cycle after its lookup at the earliest, and a cycle later still when the
+  // target moved, and neither the slots nor the contexts change in between,
+  // so live_reg always belongs to the context released.
+  reg [SLOT_INDEX_W-1:0] target_exposure;
+  reg [     FRAME_W-1:0] target_frame;
+  reg                    target_live;
 
   always @* begin
-    lookup_exposure = {SLOT_INDEX_W{1'b0}};
-    lookup_frame    = 32'd0;
-    lookup_live     = 1'b0;
+    target_exposure = {SLOT_INDEX_W{1'b0}};
+    target_frame    = 32'd0;
+    target_live     = 1'b0;
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      if (lookup_target == c[CONTEXT_W-1:0]) begin
-        lookup_exposure = context_exposure[c*SLOT_INDEX_W+:SLOT_INDEX_W];
-        lookup_frame    = context_frame[c*FRAME_W+:FRAME_W];
+      if (target_reg == c[CONTEXT_W-1:0]) begin
+        target_exposure = context_exposure[c*SLOT_INDEX_W+:SLOT_INDEX_W];
+        target_frame    = context_frame[c*FRAME_W+:FRAME_W];
       end
     end
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (lookup_exposure == s[SLOT_INDEX_W-1:0]) begin
-        lookup_live = slot_valid[s] && slot_frame[s*FRAME_W+:FRAME_W] == lookup_frame;
+      if (target_exposure == s[SLOT_INDEX_W-1:0]) begin
+        target_live = slot_valid[s] && slot_frame[s*FRAME_W+:FRAME_W] == target_frame;
       end
     end
   end
@@ -744,12 +749,12 @@ module dsc_ledger_control #(
       end
 
       target_reg <= target_next;
+      live_reg   <= target_live;
 
       if (go && lookup && (lookup_found || !in_release)) begin
         looked_reg <= 1'b1;
         found_reg  <= lookup_found;
         defer_reg  <= in_discard && e_list_frame == current_reg && pending_reg;
-        live_reg   <= lookup_live;
       end else if (go && act) begin
         looked_reg <= 1'b0;
       end
