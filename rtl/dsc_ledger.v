@@ -493,10 +493,12 @@ module dsc_ledger #(
   // ACCOUNTS PER ENTRY
   // List steps and outcome closures are registered with their target before
   // the accounts add them, so every account adds registered operands only.
-  // A generation flush or the backlog flush at the end of a stop acts on the
-  // backlog one cycle after its pulse. List steps wait in the pulse cycle, and
-  // the time base keeps a flush at least five cycles after the last outcome,
-  // so nothing is on its way to the backlog when the flush acts.
+  // A generation flush acts on the backlog two cycles after its pulse, and
+  // the backlog flush at the end of a stop one cycle after its pulse. List
+  // steps wait in the cycle before the flush acts, and the time base keeps a
+  // flush at least five cycles after the last outcome, so nothing is on its
+  // way to the backlog when the flush acts. The generation flush is
+  // registered once ahead of the wait to keep cfg_fh_flush off the list steps.
   wire [FH_ALLOCS*BYTES_W-1:0] reported_flat;
   wire [FH_ALLOCS*BYTES_W-1:0] delivered_flat;
   wire [FH_ALLOCS*BYTES_W-1:0] flushed_bank_flat;
@@ -513,6 +515,8 @@ module dsc_ledger #(
   // new bound by then because the buses change only with switch_grant.
   reg [FH_ALLOCS*REGRANT_W-1:0] bound_reg;
   reg regrant_start_reg;
+  reg [FH_ALLOCS-1:0] flush_pulse_reg;
+  reg flush_wait_reg;
 
   always @(posedge clk) begin
     bound_reg <= cfg_fh_regrant_bound;
@@ -521,12 +525,16 @@ module dsc_ledger #(
   always @(posedge clk) begin
     if (!rst_n) begin
       regrant_start_reg <= 1'b0;
+      flush_pulse_reg   <= {FH_ALLOCS{1'b0}};
+      flush_wait_reg    <= 1'b0;
     end else begin
       regrant_start_reg <= build_start;
+      flush_pulse_reg   <= generation_flush;
+      flush_wait_reg    <= |generation_flush;
     end
   end
 
-  assign accounts_busy = (|generation_flush) | build_start | regrant_start_reg;
+  assign accounts_busy = flush_wait_reg | build_start | regrant_start_reg;
 
   // Reports, bank flushes and credits each reach one entry a cycle at most,
   // so each of these counts has one adder. The entry's count is read through
@@ -609,22 +617,28 @@ module dsc_ledger #(
               {FRAME_BYTES_W{1'b0}};
           closure_flush_reg <= (closed_hit && closure_to_flush) ? closed_bytes :
               {FRAME_BYTES_W{1'b0}};
-          flush_act_reg <= generation_flush[gi] | backlog_flush;
-          flush_own_act_reg <= {2{generation_flush[gi] | backlog_flush}};
+          flush_act_reg <= flush_pulse_reg[gi] | backlog_flush;
+          flush_own_act_reg <= {2{flush_pulse_reg[gi] | backlog_flush}};
         end
       end
 
-      // List steps wait in the cycle of a flush pulse, so the move to the
+      // List steps wait in the cycle before a flush acts, so the move to the
       // flushed count is empty while the flush acts and the two can be ORed.
       wire [BYTES_W-1:0] flush_addend = {
         backlog_reg[BYTES_W-1:HALF_W] & {(BYTES_W - HALF_W) {flush_own_act_reg[1]}},
         backlog_reg[HALF_W-1:0] & {HALF_W{flush_own_act_reg[0]}}
       } | {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_flush_reg};
 
-      // regrant difference
+      // Regrant difference in halves, with the high half formed for both
+      // borrows of the low half, which keeps the carry chain short.
       wire [REGRANT_W-1:0] bound = bound_reg[gi*REGRANT_W+:REGRANT_W];
-      wire [BYTES_W:0] beyond_bound = {1'b0, backlog_reg} -
-          {{(BYTES_W - REGRANT_W + 1) {1'b0}}, bound};
+      wire [HALF_W:0] beyond_low = {1'b0, backlog_reg[HALF_W-1:0]} - {1'b0, bound[HALF_W-1:0]};
+      wire [HALF_W:0] beyond_high_clear = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} -
+          {{(BYTES_W - REGRANT_W + 1) {1'b0}}, bound[REGRANT_W-1:HALF_W]};
+      wire [HALF_W:0] beyond_high_borrow = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} +
+          {1'b1, {(BYTES_W - REGRANT_W) {1'b1}}, ~bound[REGRANT_W-1:HALF_W]};
+      wire [HALF_W:0] beyond_high = beyond_low[HALF_W] ? beyond_high_borrow : beyond_high_clear;
+      wire [BYTES_W:0] beyond_bound = {beyond_high, beyond_low[HALF_W-1:0]};
 
       always @(posedge clk) begin
         if (!rst_n) begin

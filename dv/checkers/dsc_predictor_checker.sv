@@ -161,6 +161,11 @@ module dsc_predictor_checker #(
   else $error("two slot demand writes in one cycle");
 
   // LEDGER HAND-OFF
+  // The ledger writes regrant_bytes in the third cycle after build_start.
+  assert_walk_after_regrant :
+  assert property (build_start |-> ##1 (!walk_read) [* 2])
+  else $error("walk reads regrant_bytes before the ledger writes it");
+
   assert_report_entry :
   assert property (ledger_report_valid |-> ledger_report_index < FH_ALLOCS)
   else $error("report for entry %0d, not a fronthaul entry", ledger_report_index);
