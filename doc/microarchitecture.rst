@@ -353,10 +353,12 @@ The chain then streams:
    frame's group order and in start-word order within a group, with
    ``record_write_pinned`` for pinned and quiet records; then ``build_done``.
 
-The predictor uses ``regrant_bytes`` (one 32-bit field per fronthaul entry) from
-the cycle after ``build_start``; the ledger has moved those bytes out of the
-backlog at ``build_start``. Carry pulses add to a per-entry carry in the
-predictor that is read by the next build.
+The predictor reads ``regrant_bytes`` (one 32-bit field per fronthaul entry)
+in its walk, which begins in the third cycle after ``build_start`` at the
+earliest because the drain takes two cycles. The ledger writes the regrant,
+and takes those bytes out of the backlog, at the edge that begins that cycle.
+The predictor checker asserts that no walk read comes sooner. Carry pulses add
+to a per-entry carry in the predictor that is read by the next build.
 
 Micro-TDM splitter
 ==================
@@ -782,7 +784,11 @@ share a cycle.
 The ledger needs ``outcome_valid`` at least 5 cycles before any
 ``cfg_fh_flush`` and 6 cycles before ``build_start``; the time base's hold gives
 this. The ledger flushes an entry's backlog on ``cfg_fh_flush`` alone, since a
-commit while stopped flushes with no ``switch_grant``. ``scheduled_bytes`` and an
+commit while stopped flushes with no ``switch_grant``. ``cfg_fh_regrant_bound``
+must not change in the cycle after ``build_start``, because the ledger reads
+it through a copy one cycle late in the two cycles after ``build_start``. The
+buses change only with ``switch_grant``, a cycle ahead of ``build_start``, and
+the bound checker asserts it. ``scheduled_bytes`` and an
 entry's total scheduled bytes per frame stay below ``2**18``, because a slot
 never carries more than four bytes per word of its cap.
 
@@ -795,12 +801,26 @@ adder, which reads the selected entry's total through an AND-OR tree and
 writes the sum back in the same cycle, so pulses of one entry can come back to
 back. ``REPORTED``, ``DELIVERED`` and the bank part of ``FLUSHED`` have one
 adder each in the same way. List events wait in a queue of 16 events behind
-a head register, one entry for all events of a cycle. A queued record carries
+a head register, one entry for all events of a cycle. The queue storage has a
+spare row, and every push writes the row after the newest entry, so its row
+write enables do not depend on the head's pop. A queued record carries
 its fronthaul index also as a one-hot select, so no decoder follows the head,
 and the outcome pipeline selects its exposure row by a one-hot of slot and
-entry as well. A build context is released from copies of its totals and marks registered a
-cycle ahead, and the release waits a cycle when the context changed in
-between.
+entry as well. A build context is released from copies of its totals and
+marks registered a cycle ahead. The context to release is first registered
+as a one-hot select with a copy per entry, and the copies are taken through
+it in the next cycle, together with the exposure slot as a select per slot
+and entry. A release therefore waits a cycle after the picked context moves,
+and a cycle after the context changes. The liveness of a repeated exposure
+(``live_reg``) is registered in every cycle from the target context, because
+a release never acts in the cycle of its lookup.
+
+A regrant takes two cycles after ``build_start``. The first registers the
+backlog less the bound, in halves, and the second writes the backlog and
+``regrant_bytes``. List steps wait in the ``build_start`` cycle and the next,
+so the backlog does not move in between, and a flush that acts in either
+cycle leaves nothing to regrant. A generation flush is registered before the
+list steps wait for it and acts on the backlog two cycles after its pulse.
 
 The emitter's reports wait for ``sent_ready``, which is high while at least
 three entries are free. Strobes and stops cannot wait, and the last two
@@ -825,9 +845,9 @@ the head one cycle and records come at most every second cycle.
    * - ``outcome_valid``
      - credit in ``DELIVERED`` from t + 5, closure in the backlog from t + 6
    * - ``cfg_fh_flush``
-     - backlog flushed from t + 2
+     - backlog flushed from t + 3
    * - ``build_start``
-     - ``regrant_bytes`` from t + 1
+     - ``regrant_bytes`` from t + 3
    * - ``readout_request``
      - ``readout_ack`` in t + 5
    * - ``sent_valid``, ``list_done`` or ``build_discard`` with ``sent_ready``,
