@@ -37,7 +37,9 @@ module dsc_ledger_queue #(
   // where its oldest entry moves to the head. The storage has one row more
   // than it holds, and every event is written to the row after the newest
   // entry whether it is kept or not, so the row writes do not wait for the
-  // head's pop. Only the pointer and the count follow the pop.
+  // head's pop. Only the pointer and the count follow the pop. The read
+  // pointer never passes LAST_ROW, and the guard on the read only keeps the
+  // netlist equal to the simulation.
   reg  [    WIDTH-1:0] storage                                        [0:ROWS-1];
   reg  [POINTER_W-1:0] write_pointer_reg;
   reg  [POINTER_W-1:0] read_pointer_reg;
@@ -84,7 +86,7 @@ module dsc_ledger_queue #(
       storage[write_pointer_reg] <= s_data;
     end
     if (take) begin
-      head_reg <= storage[read_pointer_reg];
+      head_reg <= (read_pointer_reg <= LAST_ROW) ? storage[read_pointer_reg] : {WIDTH{1'b0}};
     end else if (bypass) begin
       head_reg <= s_data;
     end
