@@ -580,7 +580,7 @@ module dsc_ledger #(
       reg [FRAME_BYTES_W-1:0] closure_flush_reg;
       reg flush_act_reg;
       (* keep *) reg [1:0] flush_own_act_reg;  // copies for the two halves of the flushed count
-      reg regrant_write_reg;
+      (* keep *) reg regrant_write_reg;  // a copy per entry
       reg regrant_go_reg;  // not flushed in the first regrant cycle
       reg [BYTES_W-1:0] beyond_reg;
       (* keep *) reg under_backlog_reg;
