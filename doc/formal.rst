@@ -215,12 +215,15 @@ two pass 20 cycles in under a minute, and the last two reach the ninth cycle
 in about two minutes.
 
 The split found a case outside the former contract: a list move registered in
-the cycle before a ``build_start`` waits over that cycle, and a generation
-flush in the ``build_start`` cycle itself then drops it. At the top level the
+the cycle before a ``build_start`` waited over that cycle, and a generation
+flush in the ``build_start`` cycle itself then dropped it. At the top level the
 flush pulse comes with ``switch_grant`` and the build starts a cycle later, so
-this cannot happen there. The harness now assumes no flush in a
-``build_start`` cycle, and ``assert_flush_apart_from_start`` checks it in
-every simulation.
+this cannot happen there. The harness assumes no flush in a ``build_start``
+cycle, and ``assert_flush_apart_from_start`` checks it in every simulation.
+Since the regrant takes two cycles after ``build_start``, no list move waits
+any more, and such a flush leaves the build no regrant instead. The harness
+also assumes that the bound does not change in the cycle after
+``build_start``, and counts the regrant two cycles later than before.
 
 k-induction was tried three times on conservation. At depth 2 and at depth 8
 with the single equation it failed on states that no run can reach: the
@@ -347,6 +350,9 @@ Ledger
    * - no generation flush in a ``build_start`` cycle
      - guarantee of the registers and time base
      - ``assert_flush_apart_from_start`` (ledger)
+   * - ``cfg_fh_regrant_bound`` unchanged in the cycle after ``build_start``
+     - guarantee of the registers and time base
+     - ``assert_bound_steady_after_start`` (ledger)
    * - strobes come at least ``MIN_STROBE_SPACING`` apart, so at most one
        falls inside the depth
      - rule of the specification

@@ -93,11 +93,13 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
-* The ledger queue's storage write depends on the head's pop when the
-  storage is full. No queue path is among the 50 worst endpoints of the whole
-  block by ideal clocks. Synthesized alone with the balanced goal, the ledger
-  shows its queue storage 227.9 ps short with ideal clocks, on paths from the
-  port ``cfg_fh_flush``, behind its regrant paths.
+* The ledger's list steps still wait on ``build_start`` straight from its
+  port, and the exposure's add enables (one per slot and entry, 18 bits each)
+  follow the control's combinational ``add_valid``. In the synthesis of
+  ``make pnr-dsc_ledger`` the ledger's worst path with ideal clocks runs from
+  that port through both into ``remaining_reg`` of the exposure and is
+  26.8 ps short. Taking ``build_start`` off the wait would need the list
+  moves held over both regrant cycles, which has not been done.
 * CI time on two cores has not been measured. On the 8-core machine, shared
   with layout runs, ``.ci/run`` took 53 minutes (lint, test and elab 10,
   coverage 24, formal 4, mutants and their proofs 15); the four-wavelength
@@ -157,6 +159,9 @@ Weaknesses
   ``dsc_regs`` (about 860), ``dsc_packer_pinned`` (798), ``dsc_packer_fill``
   (739) and ``dsc_regs_config`` (about 715). About half of each is port lists,
   declarations and reset values; they have not been split further.
+* Two ledger files are past the same guide: ``dsc_ledger_control`` (879
+  lines) and ``dsc_ledger`` (870). The counter readout of ``dsc_ledger`` is a
+  clean cut into a module of its own, which has not been made.
 
 * ``make synth`` of the four-wavelength default build meets 1,876 ps by the
   layout estimate with 3 ps to spare, as synthesis trades spare time for
@@ -194,19 +199,26 @@ Weaknesses
   decode of ``apb_state_reg`` and ``commit_frame_reg``  registers  2,047
   ``build_start_reg``, gated with the reset             time base  771 and 681
   ``running_reg``                                       time base  612
-  decode of ``older_reg`` in ``u_builds``, six gates    ledger     666 to 864 each
-  ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger     528 and 317
-  ``u_builds.pick_exposure_reg[2]``                     ledger     402
   ``fill.number_value_reg[0]`` to ``[6]``               packer     514 to 516 each
   ``pinned.placed_reg``, gated with the reset           packer     517
   ``build_done_reg``, gated with the reset              packer     432
   ``u_adv.parse_valid_reg``                             ingest     324
   ====================================================  =========  ===============
+
+  The three ledger nets of this table before the rework (the release pick
+  decode, ``x1_tag_reg`` and ``pick_exposure_reg``) are now registered
+  selects. Synthesized alone (``make synth-dsc_ledger``), the ledger's largest
+  nets are ``running`` gated with the reset (577 loads), the row write
+  enables of the queue storage (about 290 each) and the registered
+  ``scheduled_bytes`` bits that feed the six context adders (about 220 each).
+  The whole block has not been synthesized again since.
 * The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
   clocks (259 ps before the report handshake) and 968 ps by the layout
   estimate (942 ps before). Its worst path is the exposure's tag match,
   which the handshake did not change, where one inverter drives 23 loads
   with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
+  This run predates the registered tag selects of the exposure and has not
+  been repeated.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the
@@ -241,8 +253,8 @@ Weaknesses
   contract: scheduled bytes pulsed in the ``build_done`` cycle are not
   counted, a list sent twice for one strobe lets a second outcome for one tag
   be credited against the newer exposure, and a generation flush in a
-  ``build_start`` cycle drops a list move held over that cycle. The ledger
-  itself still behaves so. The packer, the emitter and the register unit with
+  ``build_start`` cycle acts in the second regrant cycle and leaves that
+  build no regrant. The ledger itself still behaves so. The packer, the emitter and the register unit with
   the time base never drive these cases, and every simulation asserts it
   (``assert_scheduled_inside_build`` in the packer checker,
   ``assert_list_for_strobe`` in the emitter checker and
@@ -252,7 +264,17 @@ Weaknesses
   stream held from each strobe), not on a proof. The bound checker asserts in
   every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
-  backlog and the released exposure (160 adders of 18 bits).
+  backlog, the regrant difference (in halves) and the released exposure
+  (160 adders of 18 bits).
+* The ledger writes ``regrant_bytes`` in the third cycle after
+  ``build_start``, which is the first cycle in which the predictor's walk can
+  read it. There is no cycle to spare, and the predictor checker asserts the
+  order (``assert_walk_after_regrant``).
+* The ledger's ``live_reg`` is registered from the target context in every
+  cycle. That it belongs to the released context rests on an argument (a
+  release comes a cycle after its lookup at the earliest, and two cycles
+  when the target moved, while no slot or context changes in between), not
+  on a proof or an assertion.
 * The quiet-window copy in the packer, and the order of every pair of windows
   by wavelength and start, lag the configuration by one cycle. Pinned items
   reach the packer many cycles after a switch, so this is safe, but nothing
