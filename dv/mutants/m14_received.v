@@ -50,10 +50,13 @@ module harness #(
 
   // the builds register the slot of an add as a select per entry
   wire [PLACES-1:0] add_select;
+  genvar gp;
 
-  for (genvar gp = 0; gp < PLACES; gp++) begin : add_place
-    assign add_select[gp] = add_slot == SLOT_W'(gp / FH_ALLOCS);
-  end
+  generate
+    for (gp = 0; gp < PLACES; gp = gp + 1) begin : add_place
+      assign add_select[gp] = add_slot == gp / FH_ALLOCS;
+    end
+  endgenerate
   wire [SLOTS-1:0] slot_busy;
   wire x2_valid, x2_hit, x2_tag_ok, x3_valid;
   wire [SLOT_W-1:0] x2_slot;
