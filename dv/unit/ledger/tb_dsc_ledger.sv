@@ -333,7 +333,10 @@ module tb_dsc_ledger;
 
     // a flush never takes more than the bank holds, counting the scheduling
     // still queued
-    if (flush_queue.size() > 0 && r_available(flush_queue[0].index) >= flush_queue[0].bytes) begin
+    // A bank flush may draw on regranted bytes, which the ledger hands out
+    // three cycles after build_start, so it waits until the cycle before.
+    if (flush_queue.size() > 0 && check_regrant < 2 &&
+        r_available(flush_queue[0].index) >= flush_queue[0].bytes) begin
       item = flush_queue.pop_front();
       ledger_flush_valid = 1'b1;
       ledger_flush_index = 5'(item.index);
