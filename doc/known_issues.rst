@@ -177,18 +177,14 @@ Weaknesses
   half of every lane through 131 loads ahead of the 32-bit add into
   ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
   -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
-* The ledger laid out alone at default parameters meets the slow corner by
-  26.2 ps, on paths from the input port ``cfg_fh_regrant_bound`` through the
-  split subtraction against ``backlog_reg`` and the ``under_bound`` select
-  (24 loads) into ``account[k].regrant_reg``. Hold buffers make up about
-  780 ps of the worst one, at the port and at the D pin, which
-  ``build_start`` also reaches from a port. The constraints' 5% minimum input
-  delay counts from the ideal clock edge, while the capturing registers sit
-  about 320 ps down the clock tree, so layout pads every short path from a
-  port. In the whole block the bound comes from the register unit's active
-  copy on the same tree. A registered copy of the bound inside the ledger
-  would take the port off these paths. With 20 ps of setup kept in hand
-  through repair, the same RTL missed by 22.3 ps, and 60 ps are kept since.
+* The ledger laid out alone at default parameters (``make pnr-dsc_ledger``)
+  meets the slow corner by 194.5 ps for setup and 18.9 ps for hold, and the
+  fast corner by 827.9 ps and 21.3 ps, since the bound is copied inside the
+  ledger and the regrant takes two cycles. Before the rework it met the slow
+  corner by 26.2 ps, on paths from the input port ``cfg_fh_regrant_bound``.
+  The constraints' 5% minimum input delay counts from the ideal clock edge,
+  while the capturing registers sit about 320 ps down the clock tree, so
+  layout still pads every short path from a port with hold buffers.
 * These nets of the synthesized default build have the most loads, counted
   through the buffer trees of synthesis. Layout builds the trees again.
 
