@@ -106,7 +106,7 @@ the requirements.
 | synthesis of the units changed for four wavelengths, alone, slow corner | met by the layout estimate, slack (ideal clocks) and cells: DBA +0 ps (-144.9 ps), 20,838; emitter +333 ps (+145.7 ps), 6,457; ledger +6 ps (-324.8 ps), 120,011; packer +37 ps (+16.6 ps), 63,047; registers +40 ps (-39.7 ps), 86,372; splitter +0 ps (-29.4 ps), 18,249; statistics +6 ps (-48.6 ps), 14,856 | 1,876 ps | `make synth-dsc_dba` and the like |
 | layout, small four-wavelength build whole | WC setup +93.8 ps, hold +38.3 ps; BC setup +445.9 ps, hold +19.2 ps; 180,908 cells and 90 RAM macros, 63,308 um2 with the macros, die 454.0 um square, 191,048 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
 | layout, `dsc_predictor` alone, default parameters | WC setup +143.4 ps, hold +49.0 ps; BC setup +494.0 ps, hold +20.3 ps; 44,027 cells and 46 RAM macros, 32,679 um2 with the macros, die 328.5 um square, 49,145 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
-| layout, `dsc_ledger` alone, default parameters | WC setup +26.2 ps, hold +48.3 ps; BC setup +742.8 ps, hold +19.6 ps; 160,179 cells and 48 RAM macros, 34,713 um2 with the macros, die 326.3 um square, 166,469 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
+| layout, `dsc_ledger` alone, default parameters | WC setup +194.5 ps, hold +18.9 ps; BC setup +827.9 ps, hold +21.3 ps; 163,133 cells and 48 RAM macros, 35,608 um2 with the macros, die 333.2 um square, 171,741 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
 | layout, `dsc_splitter` alone, default parameters | WC setup +216.0 ps, hold +32.5 ps; BC setup +876.1 ps, hold +16.9 ps; 23,609 cells and 4 RAM macros, 4,193 um2 with the macros, die 115.8 um square, 26,579 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
 | layout, `dsc_packer` alone, default parameters | WC setup +86.8 ps, hold +47.9 ps; BC setup +767.9 ps, hold +15.2 ps; 74,982 cells and 10 RAM macros, 13,040 um2 with the macros, die 204.0 um square, 79,939 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
