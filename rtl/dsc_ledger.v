@@ -174,7 +174,7 @@ module dsc_ledger #(
   wire [                       FH_ALLOCS-1:0] generation_flush = cfg_fh_flush;
   wire                                        unused_switch_grant = switch_grant;
   wire                                        backlog_flush;
-  wire                                        accounts_busy = (|generation_flush) | build_start;
+  wire                                        accounts_busy;
 
   // EXPOSURE WIRES
   wire                                        list_open;
@@ -195,7 +195,7 @@ module dsc_ledger #(
   wire [                          SLOT_W-1:0] copy_tag;
   wire [                   FRAME_BYTES_W-1:0] copy_bytes;
   wire                                        add_valid;
-  wire [                    SLOT_INDEX_W-1:0] add_slot;
+  wire [                 SLOTS*FH_ALLOCS-1:0] add_select;
   wire                                        add_live;
   wire [                       FH_ALLOCS-1:0] add_mask;
   wire [         FH_ALLOCS*FRAME_BYTES_W-1:0] add_bytes;
@@ -245,6 +245,7 @@ module dsc_ledger #(
   wire [                       FH_ALLOCS-1:0] release_stale;
   wire [                       FH_ALLOCS-1:0] release_linked;
   wire [                    SLOT_INDEX_W-1:0] release_exposure;
+  wire [                 SLOTS*FH_ALLOCS-1:0] release_exposure_select;
   wire                                        defer_valid;
   wire [                       CONTEXT_W-1:0] defer_context;
   wire [                CONTEXTS*STATE_W-1:0] context_state;
@@ -269,52 +270,53 @@ module dsc_ledger #(
       .CONTEXTS      (CONTEXTS),
       .EXPOSURE_SLOTS(SLOTS)
   ) u_builds (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .build_start     (build_start),
-      .build_frame     (build_frame),
-      .build_done      (build_done),
-      .generation_flush(generation_flush),
-      .scheduled_valid (scheduled_valid_reg),
-      .scheduled_index (scheduled_index_reg),
-      .scheduled_select(scheduled_select_reg),
-      .scheduled_slot  (scheduled_slot_reg),
-      .scheduled_bytes (scheduled_bytes_reg),
-      .take_valid      (take_valid),
-      .take_context    (take_context),
-      .take_select     (take_select),
-      .take_link       (take_link),
-      .take_exposure   (take_exposure),
-      .take_bytes      (take_bytes),
-      .take_stale      (take_stale),
-      .release_valid   (release_valid),
-      .release_context (release_context),
-      .release_pick    (release_pick),
-      .release_wait    (release_wait),
-      .release_bytes   (release_bytes),
-      .release_stale   (release_stale),
-      .release_linked  (release_linked),
-      .release_exposure(release_exposure),
-      .defer_valid     (defer_valid),
-      .defer_context   (defer_context),
-      .timeout_valid   (close_valid),
-      .timeout_slot    (close_slot),
-      .timeout_entries (timeout_mask),
-      .context_state   (context_state),
-      .context_frame   (context_frame),
-      .context_exposure(context_exposure),
-      .context_older   (context_older),
-      .building_valid  (building_valid),
-      .read_enable     (read_enable),
-      .read_last       (read_last),
-      .read_context    (read_context),
-      .read_index      (read_index),
-      .read_slot       (read_slot),
-      .read_data       (read_data),
-      .keep_enable     (keep_enable),
-      .last_clear      (last_clear),
-      .last_valid      (last_valid),
-      .scheduled_totals(scheduled_totals)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .build_start            (build_start),
+      .build_frame            (build_frame),
+      .build_done             (build_done),
+      .generation_flush       (generation_flush),
+      .scheduled_valid        (scheduled_valid_reg),
+      .scheduled_index        (scheduled_index_reg),
+      .scheduled_select       (scheduled_select_reg),
+      .scheduled_slot         (scheduled_slot_reg),
+      .scheduled_bytes        (scheduled_bytes_reg),
+      .take_valid             (take_valid),
+      .take_context           (take_context),
+      .take_select            (take_select),
+      .take_link              (take_link),
+      .take_exposure          (take_exposure),
+      .take_bytes             (take_bytes),
+      .take_stale             (take_stale),
+      .release_valid          (release_valid),
+      .release_context        (release_context),
+      .release_pick           (release_pick),
+      .release_wait           (release_wait),
+      .release_bytes          (release_bytes),
+      .release_stale          (release_stale),
+      .release_linked         (release_linked),
+      .release_exposure       (release_exposure),
+      .release_exposure_select(release_exposure_select),
+      .defer_valid            (defer_valid),
+      .defer_context          (defer_context),
+      .timeout_valid          (close_valid),
+      .timeout_slot           (close_slot),
+      .timeout_entries        (timeout_mask),
+      .context_state          (context_state),
+      .context_frame          (context_frame),
+      .context_exposure       (context_exposure),
+      .context_older          (context_older),
+      .building_valid         (building_valid),
+      .read_enable            (read_enable),
+      .read_last              (read_last),
+      .read_context           (read_context),
+      .read_index             (read_index),
+      .read_slot              (read_slot),
+      .read_data              (read_data),
+      .keep_enable            (keep_enable),
+      .last_clear             (last_clear),
+      .last_valid             (last_valid),
+      .scheduled_totals       (scheduled_totals)
   );
 
   // EXPOSURE AND OUTCOMES
@@ -351,7 +353,7 @@ module dsc_ledger #(
       .copy_tag         (copy_tag),
       .copy_bytes       (copy_bytes),
       .add_valid        (add_valid),
-      .add_slot         (add_slot),
+      .add_select       (add_select),
       .add_live         (add_live),
       .add_mask         (add_mask),
       .add_bytes        (add_bytes),
@@ -399,104 +401,104 @@ module dsc_ledger #(
       .CONTEXTS      (CONTEXTS),
       .QUEUE_DEPTH   (QUEUE_DEPTH)
   ) u_control (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sent_valid       (sent_valid),
-      .sent_frame       (sent_frame),
-      .sent_tag         (sent_tag),
-      .sent_flags       (sent_flags),
-      .list_done        (list_done),
-      .list_frame       (list_frame),
-      .list_source      (list_source),
-      .build_discard    (build_discard),
-      .sent_ready       (sent_ready),
-      .strobe_event     (strobe_event),
-      .strobe_frame     (strobe_frame),
-      .running          (running),
-      .accounts_busy    (accounts_busy),
-      .backlog_flush    (backlog_flush),
-      .context_state    (context_state),
-      .context_frame    (context_frame),
-      .context_exposure (context_exposure),
-      .context_older    (context_older),
-      .last_valid       (last_valid),
-      .take_valid       (take_valid),
-      .take_context     (take_context),
-      .take_select      (take_select),
-      .take_link        (take_link),
-      .take_exposure    (take_exposure),
-      .take_bytes       (take_bytes),
-      .take_stale       (take_stale),
-      .release_valid    (release_valid),
-      .release_context  (release_context),
-      .release_pick     (release_pick),
-      .release_wait     (release_wait),
-      .release_bytes    (release_bytes),
-      .release_stale    (release_stale),
-      .release_linked   (release_linked),
-      .release_exposure (release_exposure),
-      .defer_valid      (defer_valid),
-      .defer_context    (defer_context),
-      .read_enable      (read_enable),
-      .read_last        (read_last),
-      .read_context     (read_context),
-      .read_index       (read_index),
-      .read_slot        (read_slot),
-      .read_data        (read_data),
-      .keep_enable      (keep_enable),
-      .last_clear       (last_clear),
-      .slot_valid       (slot_valid),
-      .slot_frame       (slot_frame),
-      .slot_closing     (slot_closing),
-      .outcome_busy     (outcome_busy),
-      .outcome_slot_busy(outcome_slot_busy),
-      .commit_valid     (commit_valid),
-      .commit_slot      (commit_slot),
-      .commit_select    (commit_select),
-      .timeout_mask     (timeout_mask),
-      .list_open        (list_open),
-      .list_slot        (list_slot),
-      .allocate_valid   (allocate_valid),
-      .allocate_slot    (allocate_slot),
-      .allocate_frame   (allocate_frame),
-      .closing_valid    (closing_valid),
-      .closing_slot     (closing_slot),
-      .first_valid      (first_valid),
-      .first_slot       (first_slot),
-      .first_select     (first_select),
-      .first_bytes      (first_bytes),
-      .first_stale      (first_stale),
-      .copy_valid       (copy_valid),
-      .copy_slot        (copy_slot),
-      .copy_index       (copy_index),
-      .copy_tag         (copy_tag),
-      .copy_bytes       (copy_bytes),
-      .add_valid        (add_valid),
-      .add_slot         (add_slot),
-      .add_live         (add_live),
-      .add_mask         (add_mask),
-      .add_bytes        (add_bytes),
-      .add_stale        (add_stale),
-      .check_valid      (check_valid),
-      .check_slot       (check_slot),
-      .close_valid      (close_valid),
-      .close_slot       (close_slot),
-      .move_backlog     (control_backlog),
-      .move_flush       (control_flush),
-      .event_timeout    (event_timeout),
-      .queue_overflow   (queue_overflow)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sent_valid             (sent_valid),
+      .sent_frame             (sent_frame),
+      .sent_tag               (sent_tag),
+      .sent_flags             (sent_flags),
+      .list_done              (list_done),
+      .list_frame             (list_frame),
+      .list_source            (list_source),
+      .build_discard          (build_discard),
+      .sent_ready             (sent_ready),
+      .strobe_event           (strobe_event),
+      .strobe_frame           (strobe_frame),
+      .running                (running),
+      .accounts_busy          (accounts_busy),
+      .backlog_flush          (backlog_flush),
+      .context_state          (context_state),
+      .context_frame          (context_frame),
+      .context_exposure       (context_exposure),
+      .context_older          (context_older),
+      .last_valid             (last_valid),
+      .take_valid             (take_valid),
+      .take_context           (take_context),
+      .take_select            (take_select),
+      .take_link              (take_link),
+      .take_exposure          (take_exposure),
+      .take_bytes             (take_bytes),
+      .take_stale             (take_stale),
+      .release_valid          (release_valid),
+      .release_context        (release_context),
+      .release_pick           (release_pick),
+      .release_wait           (release_wait),
+      .release_bytes          (release_bytes),
+      .release_stale          (release_stale),
+      .release_linked         (release_linked),
+      .release_exposure       (release_exposure),
+      .release_exposure_select(release_exposure_select),
+      .defer_valid            (defer_valid),
+      .defer_context          (defer_context),
+      .read_enable            (read_enable),
+      .read_last              (read_last),
+      .read_context           (read_context),
+      .read_index             (read_index),
+      .read_slot              (read_slot),
+      .read_data              (read_data),
+      .keep_enable            (keep_enable),
+      .last_clear             (last_clear),
+      .slot_valid             (slot_valid),
+      .slot_frame             (slot_frame),
+      .slot_closing           (slot_closing),
+      .outcome_busy           (outcome_busy),
+      .outcome_slot_busy      (outcome_slot_busy),
+      .commit_valid           (commit_valid),
+      .commit_slot            (commit_slot),
+      .commit_select          (commit_select),
+      .timeout_mask           (timeout_mask),
+      .list_open              (list_open),
+      .list_slot              (list_slot),
+      .allocate_valid         (allocate_valid),
+      .allocate_slot          (allocate_slot),
+      .allocate_frame         (allocate_frame),
+      .closing_valid          (closing_valid),
+      .closing_slot           (closing_slot),
+      .first_valid            (first_valid),
+      .first_slot             (first_slot),
+      .first_select           (first_select),
+      .first_bytes            (first_bytes),
+      .first_stale            (first_stale),
+      .copy_valid             (copy_valid),
+      .copy_slot              (copy_slot),
+      .copy_index             (copy_index),
+      .copy_tag               (copy_tag),
+      .copy_bytes             (copy_bytes),
+      .add_valid              (add_valid),
+      .add_select             (add_select),
+      .add_live               (add_live),
+      .add_mask               (add_mask),
+      .add_bytes              (add_bytes),
+      .add_stale              (add_stale),
+      .check_valid            (check_valid),
+      .check_slot             (check_slot),
+      .close_valid            (close_valid),
+      .close_slot             (close_slot),
+      .move_backlog           (control_backlog),
+      .move_flush             (control_flush),
+      .event_timeout          (event_timeout),
+      .queue_overflow         (queue_overflow)
   );
 
   // ACCOUNTS PER ENTRY
   // List steps and outcome closures are registered with their target before
   // the accounts add them, so every account adds registered operands only.
-  // A generation flush or the backlog flush at the end of a stop acts on the
-  // backlog one cycle after its pulse. List steps wait in the pulse cycle, and
-  // the time base keeps a flush at least five cycles after the last outcome,
-  // so nothing is on its way to the backlog when the flush acts. A flush that
-  // acts in the build_start cycle leaves nothing to regrant. A regrant takes
-  // the backlog in the build_start cycle, and list bytes bound for the
-  // backlog wait in their register for that cycle.
+  // A generation flush acts on the backlog two cycles after its pulse, and
+  // the backlog flush at the end of a stop one cycle after its pulse. List
+  // steps wait in the cycle before the flush acts, and the time base keeps a
+  // flush at least five cycles after the last outcome, so nothing is on its
+  // way to the backlog when the flush acts. The generation flush is
+  // registered once ahead of the wait to keep cfg_fh_flush off the list steps.
   wire [FH_ALLOCS*BYTES_W-1:0] reported_flat;
   wire [FH_ALLOCS*BYTES_W-1:0] delivered_flat;
   wire [FH_ALLOCS*BYTES_W-1:0] flushed_bank_flat;
@@ -504,6 +506,35 @@ module dsc_ledger #(
   wire [FH_ALLOCS*BYTES_W-1:0] backlog_flat;
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] moving_flat;  // to the backlog, then to the flushed count
   wire [FH_ALLOCS*2*FRAME_BYTES_W-1:0] closing_flat;
+
+  // REGRANT STAGES
+  // A regrant registers the backlog less the bound in the cycle after
+  // build_start and writes both in the cycle after that. List steps wait in
+  // the build_start cycle and the next, so the backlog does not move between
+  // the two. The bound is read from a copy one cycle late, which holds the
+  // new bound by then because the buses change only with switch_grant.
+  reg [FH_ALLOCS*REGRANT_W-1:0] bound_reg;
+  reg regrant_start_reg;
+  reg [FH_ALLOCS-1:0] flush_pulse_reg;
+  reg flush_wait_reg;
+
+  always @(posedge clk) begin
+    bound_reg <= cfg_fh_regrant_bound;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      regrant_start_reg <= 1'b0;
+      flush_pulse_reg   <= {FH_ALLOCS{1'b0}};
+      flush_wait_reg    <= 1'b0;
+    end else begin
+      regrant_start_reg <= build_start;
+      flush_pulse_reg   <= generation_flush;
+      flush_wait_reg    <= |generation_flush;
+    end
+  end
+
+  assign accounts_busy = flush_wait_reg | build_start | regrant_start_reg;
 
   // Reports, bank flushes and credits each reach one entry a cycle at most,
   // so each of these counts has one adder. The entry's count is read through
@@ -548,6 +579,12 @@ module dsc_ledger #(
       reg [FRAME_BYTES_W-1:0] closure_backlog_reg;
       reg [FRAME_BYTES_W-1:0] closure_flush_reg;
       reg flush_act_reg;
+      (* keep *) reg [1:0] flush_own_act_reg;  // copies for the two halves of the flushed count
+      (* keep *) reg regrant_write_reg;  // a copy per entry
+      reg regrant_go_reg;  // not flushed in the first regrant cycle
+      reg [BYTES_W-1:0] beyond_reg;
+      (* keep *) reg under_backlog_reg;
+      (* keep *) reg under_regrant_reg;
 
       wire report_hit = report_select_reg[gi];
       wire bank_hit = bank_flush_select_reg[gi];
@@ -572,27 +609,29 @@ module dsc_ledger #(
           closure_backlog_reg <= {FRAME_BYTES_W{1'b0}};
           closure_flush_reg   <= {FRAME_BYTES_W{1'b0}};
           flush_act_reg       <= 1'b0;
+          flush_own_act_reg   <= 2'b00;
         end else begin
-          if (!build_start) begin
-            move_backlog_reg <= running ? list_backlog : {FRAME_BYTES_W{1'b0}};
-          end
+          move_backlog_reg <= running ? list_backlog : {FRAME_BYTES_W{1'b0}};
           move_flush_reg <= list_flush | (running ? {FRAME_BYTES_W{1'b0}} : list_backlog);
           closure_backlog_reg <= (closed_hit && !closure_to_flush) ? closed_bytes :
               {FRAME_BYTES_W{1'b0}};
           closure_flush_reg <= (closed_hit && closure_to_flush) ? closed_bytes :
               {FRAME_BYTES_W{1'b0}};
-          flush_act_reg <= generation_flush[gi] | backlog_flush;
+          flush_act_reg <= flush_pulse_reg[gi] | backlog_flush;
+          flush_own_act_reg <= {2{flush_pulse_reg[gi] | backlog_flush}};
         end
       end
 
-      wire [BYTES_W-1:0] flush_addend = flush_act_reg ? backlog_reg :
-          {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_flush_reg};
+      // List steps wait in the cycle before a flush acts, so the move to the
+      // flushed count is empty while the flush acts and the two can be ORed.
+      wire [BYTES_W-1:0] flush_addend = {
+        backlog_reg[BYTES_W-1:HALF_W] & {(BYTES_W - HALF_W) {flush_own_act_reg[1]}},
+        backlog_reg[HALF_W-1:0] & {HALF_W{flush_own_act_reg[0]}}
+      } | {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_flush_reg};
 
-      // Regrant, with one subtraction deciding between the bound and the
-      // backlog. The subtraction is split in halves, and the high half is
-      // formed for both borrows of the low half, which keeps the carry chain
-      // short enough for the cycle.
-      wire [REGRANT_W-1:0] bound = cfg_fh_regrant_bound[gi*REGRANT_W+:REGRANT_W];
+      // Regrant difference in halves, with the high half formed for both
+      // borrows of the low half, which keeps the carry chain short.
+      wire [REGRANT_W-1:0] bound = bound_reg[gi*REGRANT_W+:REGRANT_W];
       wire [HALF_W:0] beyond_low = {1'b0, backlog_reg[HALF_W-1:0]} - {1'b0, bound[HALF_W-1:0]};
       wire [HALF_W:0] beyond_high_clear = {1'b0, backlog_reg[BYTES_W-1:HALF_W]} -
           {{(BYTES_W - REGRANT_W + 1) {1'b0}}, bound[REGRANT_W-1:HALF_W]};
@@ -600,7 +639,22 @@ module dsc_ledger #(
           {1'b1, {(BYTES_W - REGRANT_W) {1'b1}}, ~bound[REGRANT_W-1:HALF_W]};
       wire [HALF_W:0] beyond_high = beyond_low[HALF_W] ? beyond_high_borrow : beyond_high_clear;
       wire [BYTES_W:0] beyond_bound = {beyond_high, beyond_low[HALF_W-1:0]};
-      wire under_bound = beyond_bound[BYTES_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          regrant_write_reg <= 1'b0;
+          regrant_go_reg    <= 1'b0;
+        end else begin
+          regrant_write_reg <= regrant_start_reg;
+          regrant_go_reg    <= regrant_start_reg & ~flush_act_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        beyond_reg        <= beyond_bound[BYTES_W-1:0];
+        under_backlog_reg <= beyond_bound[BYTES_W];
+        under_regrant_reg <= beyond_bound[BYTES_W];
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -627,18 +681,20 @@ module dsc_ledger #(
 
           if (flush_act_reg) begin
             backlog_reg <= {BYTES_W{1'b0}};
-          end else if (build_start) begin
-            backlog_reg <= under_bound ? {BYTES_W{1'b0}} : beyond_bound[BYTES_W-1:0];
+          end else if (regrant_go_reg) begin
+            backlog_reg <= under_backlog_reg ? {BYTES_W{1'b0}} : beyond_reg;
           end else begin
             backlog_reg <= backlog_reg + {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, move_backlog_reg} +
                 {{(BYTES_W - FRAME_BYTES_W) {1'b0}}, closure_backlog_reg};
           end
 
-          if (build_start) begin
-            if (flush_act_reg) begin
-              regrant_reg <= {BYTES_W{1'b0}};
+          // A flush that acts in either regrant cycle leaves nothing to regrant.
+          if (regrant_write_reg) begin
+            if (regrant_go_reg && !flush_act_reg) begin
+              regrant_reg <= under_regrant_reg ? backlog_reg :
+                  {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
             end else begin
-              regrant_reg <= under_bound ? backlog_reg : {{(BYTES_W - REGRANT_W) {1'b0}}, bound};
+              regrant_reg <= {BYTES_W{1'b0}};
             end
           end
         end
