@@ -34,9 +34,11 @@ rtl/dsc_packer_spill.v
 rtl/dsc_packer_cache.v
 rtl/dsc_packer_occupancy.v
 rtl/dsc_packer_terms.v
+rtl/dsc_packer_engine.v
 rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v
+rtl/dsc_packer_records.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v

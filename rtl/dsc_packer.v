@@ -113,6 +113,7 @@ module dsc_packer #(
   reg  [1:0] state_next;
 
   wire       placed;
+  wire       placed_fill;
   wire       carry_done;
   wire       fill_done;
   wire       collision;
@@ -374,6 +375,7 @@ module dsc_packer #(
       .stack_write_address (stack_write_address),
       .stack_write_data    (stack_write_data),
       .placed              (placed),
+      .placed_fill         (placed_fill),
       .stack_size          (stack_size),
       .section_base        (section_base),
       .occupied_words      (occupied_words),
@@ -394,7 +396,7 @@ module dsc_packer #(
   ) fill (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .start               (placed),
+      .start               (placed_fill),
       .stack_size          (stack_size),
       .section_base        (section_base),
       .build_frame         (build_frame),

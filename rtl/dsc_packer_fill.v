@@ -65,9 +65,6 @@ module dsc_packer_fill #(
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
   localparam integer RECORD_COUNT_W = $clog2(MAX_RECORDS + 1);
   localparam integer BE_DEPTH = 5;
-  localparam integer HISTORY_DEPTH = BE_DEPTH + 1;
-  localparam integer QUIET_SELECT_W = $clog2(QUIET_WINDOWS);
-  localparam integer FLAGS_W = 8;
   localparam [TAG_SUB_W-1:0] FRAGMENT_LAST = {TAG_SUB_W{1'b1}};
 
   localparam integer ITEM_W = ITEM_FILL_W;
@@ -85,19 +82,6 @@ module dsc_packer_fill #(
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
-
-  // Per-entry tables padded to every index value, so that no read passes the end
-  localparam integer INDEX_SLOTS = 1 << FH_INDEX_W;
-
-  wire [INDEX_SLOTS*ALLOC_ID_W-1:0] alloc_id_table;
-
-  generate
-    if (FH_ALLOCS < INDEX_SLOTS) begin : pad_tables
-      assign alloc_id_table = {{((INDEX_SLOTS - FH_ALLOCS) * ALLOC_ID_W) {1'b0}}, cfg_fh_alloc_id};
-    end else begin : full_tables
-      assign alloc_id_table = cfg_fh_alloc_id;
-    end
-  endgenerate
 
   // BUILD CONFIGURATION
   // The configuration holds through a build, so the values used in the
@@ -164,11 +148,11 @@ module dsc_packer_fill #(
   wire [WAVELENGTH_W-1:0] be_fifo_wavelength;
 
   reg [INDEX_W-1:0] grant_index_reg;
-  reg number_write_reg;
-  reg [INDEX_W-1:0] number_index_reg;
-  reg [TAG_SUB_W-1:0] number_value_reg;
   wire number_write;
   wire [TAG_SUB_W-1:0] number_write_value;
+  wire [TAG_SUB_W-1:0] history_number;
+  reg [INDEX_W-1:0] be_index_reg;
+  reg [TAG_SUB_W-1:0] be_number_reg;
 
   dsc_packer_lookup #(
       .BE_DEPTH(BE_DEPTH)
@@ -186,9 +170,12 @@ module dsc_packer_fill #(
       .s_be_words         (s_be_words),
       .s_be_status_request(s_be_status_request),
       .s_be_wavelength    (s_be_wavelength & WAVELENGTH_MASK[WAVELENGTH_W-1:0]),
-      .number_write       (number_write_reg),
-      .number_index       (number_index_reg),
-      .number_value       (number_value_reg),
+      .number_write       (number_write),
+      .number_index       (grant_index_reg),
+      .number_value       (number_write_value),
+      .stage_index        (be_index_reg),
+      .stage_number       (be_number_reg),
+      .stage_latest       (history_number),
       .m_be_valid         (be_fifo_valid),
       .m_be_ready         (be_stage_load),
       .m_be_end           (be_fifo_end),
@@ -205,13 +192,11 @@ module dsc_packer_fill #(
   // Next grant, with its overhead and the room it needs with that overhead
   reg                    be_valid_reg;
   reg                    be_end_reg;
-  reg [     INDEX_W-1:0] be_index_reg;
   reg [  ALLOC_ID_W-1:0] be_alloc_id_reg;
   reg [       ONU_W-1:0] be_onu_reg;
   reg [   PROFILE_W-1:0] be_profile_reg;
   reg [      WORD_W-1:0] be_words_reg;
   reg                    be_status_reg;
-  reg [   TAG_SUB_W-1:0] be_number_reg;
   reg [  OVERHEAD_W-1:0] be_overhead_reg;
   reg [        WORD_W:0] be_need_reg;  // OH + MIN_GRANT
   reg [        WORD_W:0] be_cost_reg;  // words + OH
@@ -265,10 +250,7 @@ module dsc_packer_fill #(
   reg [ONU_W-1:0] before_onu_reg;
 
   wire current_quiet = current_item_reg[ITEM_QUIET];
-  wire [FH_INDEX_W-1:0] current_index = current_item_reg[ITEM_INDEX_LSB+:FH_INDEX_W];
-  wire [SLOT_W-1:0] current_slot = current_item_reg[ITEM_SLOT_LSB+:SLOT_W];
   wire [ONU_W-1:0] current_onu = current_item_reg[ITEM_ONU_LSB+:ONU_W];
-  wire [ITEM_BYTES_W-1:0] current_bytes = current_item_reg[ITEM_BYTES_LSB+:ITEM_BYTES_W];
 
   // CURRENT GRANT
   reg grant_valid_reg;
@@ -330,66 +312,14 @@ module dsc_packer_fill #(
   reg be_consume;
 
   // FRAGMENT NUMBERS
-  // A released grant writes its next number back through a register. Every
-  // write made after a list item read its number is still in that register
-  // or in the history, which hold one write for each item that can be ahead
-  // of it, and the newest match wins. A write in the loading cycle itself
-  // comes from a fragment that took all its words, so that number is taken
-  // straight from the grant.
+  // A released grant writes its next number back to the lookup, which also
+  // brings the number of the staged item up to date. A write in the loading
+  // cycle itself comes from a fragment that took all its words, so that
+  // number is taken straight from the grant.
   wire release_all = place_fragment & take_all;
 
   assign number_write       = release_grant;
   assign number_write_value = release_all ? fragment_following : grant_fragment_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      number_write_reg <= 1'b0;
-    end else begin
-      number_write_reg <= number_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    number_index_reg <= grant_index_reg;
-    number_value_reg <= number_write_value;
-  end
-
-  reg [HISTORY_DEPTH-1:0] history_valid_reg;
-  reg [INDEX_W-1:0] history_index_reg[0:HISTORY_DEPTH-1];
-  reg [TAG_SUB_W-1:0] history_number_reg[0:HISTORY_DEPTH-1];
-  reg [TAG_SUB_W-1:0] history_number;
-  integer age;
-
-  always @* begin
-    history_number = be_number_reg;
-    for (age = HISTORY_DEPTH - 1; age >= 0; age = age - 1) begin
-      if (history_valid_reg[age] && history_index_reg[age] == be_index_reg) begin
-        history_number = history_number_reg[age];
-      end
-    end
-    if (number_write_reg && number_index_reg == be_index_reg) begin
-      history_number = number_value_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      history_valid_reg <= {HISTORY_DEPTH{1'b0}};
-    end else if (number_write_reg) begin
-      history_valid_reg <= {history_valid_reg[HISTORY_DEPTH-2:0], 1'b1};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (number_write_reg) begin
-      history_index_reg[0]  <= number_index_reg;
-      history_number_reg[0] <= number_value_reg;
-      for (age = 1; age < HISTORY_DEPTH; age = age + 1) begin
-        history_index_reg[age]  <= history_index_reg[age-1];
-        history_number_reg[age] <= history_number_reg[age-1];
-      end
-    end
-  end
 
   wire [TAG_SUB_W-1:0] load_fragment = (grant_valid_reg && grant_index_reg == be_index_reg) ?
       fragment_following : history_number;
@@ -625,113 +555,51 @@ module dsc_packer_fill #(
   end
 
   // RECORDS
-  wire [WORD_W-1:0] current_start = current_item_reg[ITEM_START_LSB+:WORD_W];
-  wire [WORD_W-1:0] current_words = current_item_reg[ITEM_WORDS_LSB+:WORD_W];
-  wire [PROFILE_W-1:0] current_profile = current_item_reg[ITEM_PROFILE_LSB+:PROFILE_W];
-  wire [ALLOC_ID_W-1:0] current_fh_alloc_id = alloc_id_table[current_index*ALLOC_ID_W+:ALLOC_ID_W];
-  wire [ALLOC_ID_W-1:0] current_quiet_alloc_id = cfg_quiet_alloc_id[current_index[QUIET_SELECT_W-1:0]*ALLOC_ID_W+:ALLOC_ID_W];
+  dsc_packer_records #(
+      .FH_ALLOCS(FH_ALLOCS)
+  ) records (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .build_frame        (build_frame),
+      .cfg_fh_alloc_id    (cfg_fh_alloc_id),
+      .cfg_quiet_alloc_id (cfg_quiet_alloc_id),
+      .current_item       (current_item_reg),
+      .current_wavelength (current_wavelength_reg),
+      .item_written       (finish_entry & ~current_last_reg),
+      .place_fragment     (place_fragment),
+      .joins_burst        (joins_burst),
+      .fragment_start     (fragment_start),
+      .fragment_words     (fragment_words),
+      .grant_index        (grant_index_reg),
+      .grant_alloc_id     (grant_alloc_id_reg),
+      .grant_onu          (grant_onu_reg),
+      .grant_profile      (grant_profile_reg),
+      .grant_status       (grant_status_reg),
+      .grant_fragment     (grant_fragment_reg),
+      .grant_words        (grant_words_reg),
+      .grant_total        (grant_total_reg),
+      .release_grant      (release_grant),
+      .release_all        (release_all),
+      .drain_grant        (drain_grant),
+      .be_index           (be_index_reg),
+      .be_words           (be_words_reg),
+      .cap_event          (cap_event),
+      .record_write_valid (record_write_valid),
+      .record_write_data  (record_write_data),
+      .record_write_pinned(record_write_pinned),
+      .scheduled_valid    (scheduled_valid),
+      .scheduled_index    (scheduled_index),
+      .scheduled_slot     (scheduled_slot),
+      .scheduled_bytes    (scheduled_bytes),
+      .placed_valid       (placed_valid),
+      .placed_index       (placed_index),
+      .placed_words       (placed_words),
+      .unplaced_valid     (unplaced_valid),
+      .unplaced_index     (unplaced_index),
+      .unplaced_words     (unplaced_words),
+      .record_cap         (record_cap)
+  );
 
-  reg [FLAGS_W-1:0] item_flags;
-  reg [FLAGS_W-1:0] fragment_flags;
-  reg [RECORD_W-1:0] item_record;
-  reg [RECORD_W-1:0] fragment_record;
-
-  always @* begin
-    item_flags = {FLAGS_W{1'b0}};
-    item_flags[FLAG_PINNED] = ~current_quiet;
-    item_flags[FLAG_FIRST] = current_item_reg[ITEM_FIRST];
-    item_flags[FLAG_QUIET] = current_quiet;
-    item_flags[FLAG_COLLISION] = current_item_reg[ITEM_COLLISION];
-
-    fragment_flags = {FLAGS_W{1'b0}};
-    fragment_flags[FLAG_FIRST] = ~joins_burst;
-    fragment_flags[FLAG_STATUS_REQUEST] = grant_status_reg;
-
-    item_record = {RECORD_W{1'b0}};
-    item_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
-    item_record[REC_START_LSB+:WORD_W] = current_start;
-    item_record[REC_SIZE_LSB+:WORD_W] = current_words;
-    item_record[REC_FLAGS_LSB+:FLAGS_W] = item_flags;
-    item_record[REC_ONU_LSB+:ONU_W] = current_quiet ? {ONU_W{1'b1}} : current_onu;
-    item_record[REC_PROFILE_LSB+:PROFILE_W] = current_quiet ? {PROFILE_W{1'b0}} : current_profile;
-    item_record[REC_WAVELENGTH_LSB+:WAVELENGTH_W] = current_item_reg[ITEM_WAVELENGTH_LSB+:WAVELENGTH_W];
-    item_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = current_quiet ? current_quiet_alloc_id : current_fh_alloc_id;
-    item_record[REC_TAG_LSB+:TAG_W] = current_quiet ? {TAG_W{1'b0}} :
-        {{(INDEX_W - FH_INDEX_W) {1'b0}}, current_index, {(TAG_SUB_W - SLOT_W) {1'b0}}, current_slot};
-
-    fragment_record = {RECORD_W{1'b0}};
-    fragment_record[REC_FRAME_LSB+:FRAME_W] = build_frame;
-    fragment_record[REC_START_LSB+:WORD_W] = fragment_start;
-    fragment_record[REC_SIZE_LSB+:WORD_W] = fragment_words;
-    fragment_record[REC_FLAGS_LSB+:FLAGS_W] = fragment_flags;
-    fragment_record[REC_ONU_LSB+:ONU_W] = grant_onu_reg;
-    fragment_record[REC_PROFILE_LSB+:PROFILE_W] = grant_profile_reg;
-    fragment_record[REC_WAVELENGTH_LSB+:WAVELENGTH_W] = current_wavelength_reg;
-    fragment_record[REC_ALLOC_ID_LSB+:ALLOC_ID_W] = grant_alloc_id_reg;
-    fragment_record[REC_TAG_LSB+:TAG_W] = {grant_index_reg, grant_fragment_reg};
-  end
-
-  reg record_valid_reg;
-  reg record_pinned_reg;
-  reg [RECORD_W-1:0] record_data_reg;
-  reg scheduled_valid_reg;
-  reg [FH_INDEX_W-1:0] scheduled_index_reg;
-  reg [SLOT_W-1:0] scheduled_slot_reg;
-  reg [ITEM_BYTES_W-1:0] scheduled_bytes_reg;
-  reg placed_valid_reg;
-  reg [INDEX_W-1:0] placed_index_reg;
-  reg [WORD_W-1:0] placed_words_reg;
-  reg unplaced_valid_reg;
-  reg [INDEX_W-1:0] unplaced_index_reg;
-  reg [WORD_W-1:0] unplaced_words_reg;
-  reg record_cap_reg;
-
-  wire item_written = finish_entry & ~current_last_reg;
-  wire [WORD_W-1:0] release_placed = release_all ? grant_total_reg : grant_total_reg - grant_words_reg;
-  wire release_unplaced = release_grant & ~release_all;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      record_valid_reg    <= 1'b0;
-      scheduled_valid_reg <= 1'b0;
-      placed_valid_reg    <= 1'b0;
-      unplaced_valid_reg  <= 1'b0;
-      record_cap_reg      <= 1'b0;
-    end else begin
-      record_valid_reg    <= item_written | place_fragment;
-      scheduled_valid_reg <= item_written & ~current_quiet;
-      placed_valid_reg    <= release_grant & (release_all | (grant_total_reg != grant_words_reg));
-      unplaced_valid_reg  <= (release_unplaced & (grant_words_reg != {WORD_W{1'b0}})) | drain_grant;
-      record_cap_reg      <= cap_event;
-    end
-  end
-
-  always @(posedge clk) begin
-    record_pinned_reg   <= item_written;
-    record_data_reg     <= place_fragment ? fragment_record : item_record;
-    scheduled_index_reg <= current_index;
-    scheduled_slot_reg  <= current_slot;
-    scheduled_bytes_reg <= current_bytes;
-    placed_index_reg    <= grant_index_reg;
-    placed_words_reg    <= release_placed;
-    unplaced_index_reg  <= drain_grant ? be_index_reg : grant_index_reg;
-    unplaced_words_reg  <= drain_grant ? be_words_reg : grant_words_reg;
-  end
-
-  assign record_write_valid = record_valid_reg;
-  assign record_write_data = record_data_reg;
-  assign record_write_pinned = record_pinned_reg;
-  assign scheduled_valid = scheduled_valid_reg;
-  assign scheduled_index = scheduled_index_reg;
-  assign scheduled_slot = scheduled_slot_reg;
-  assign scheduled_bytes = {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, scheduled_bytes_reg};
-  assign placed_valid = placed_valid_reg;
-  assign placed_index = placed_index_reg;
-  assign placed_words = placed_words_reg;
-  assign unplaced_valid = unplaced_valid_reg;
-  assign unplaced_index = unplaced_index_reg;
-  assign unplaced_words = unplaced_words_reg;
-  assign record_cap = record_cap_reg;
   assign done = state_reg == ST_DONE;
 
   wire unused_fill = ^{rest_alone[WORD_W], left_alone[WORD_W], end_alone[WORD_W]};

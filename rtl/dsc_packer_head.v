@@ -68,7 +68,11 @@ module dsc_packer_head #(
     output wire [`DSC_FH_INDEX_W-1:0] m_head_pin_index,
     output wire [`DSC_PACKER_ITEM_BYTES_W-1:0] m_head_pin_bytes,
     output wire [`DSC_PACKER_ITEM_BYTES_W:0] m_head_pin_over,
-    output wire [`DSC_PACKER_ITEM_BYTES_W+1:0] m_head_pin_round
+    output wire [`DSC_PACKER_ITEM_BYTES_W+1:0] m_head_pin_round,
+
+    // Item moving up behind the pinned item
+    output wire                       m_head_pin_load,
+    output wire [`DSC_FH_INDEX_W-1:0] m_head_pin_next_index
 );
 
   `include "dsc_defs.vh"
@@ -451,6 +455,8 @@ module dsc_packer_head #(
   assign m_head_pin_bytes = p3_bytes_reg;
   assign m_head_pin_over = p3_over_reg;
   assign m_head_pin_round = p3_round_reg;
+  assign m_head_pin_load = pipe_advance & p2_valid_reg;
+  assign m_head_pin_next_index = p2_index_reg;
   assign m_head_round = choose_quiet ? {(ITEM_BYTES_W + 2) {1'b0}} : p3_round_reg;
 
   wire unused_head = ^{s_pin_bytes[BYTES_W-1:ITEM_BYTES_W], pin_fifo_count, p2_fixed_reg, p2_room_reg[WORD_W]};

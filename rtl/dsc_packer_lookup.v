@@ -21,10 +21,15 @@ module dsc_packer_lookup #(
     input  wire                         s_be_status_request,
     input  wire [`DSC_WAVELENGTH_W-1:0] s_be_wavelength,
 
-    // Numbers written back by released grants
+    // Numbers written back by released grants, registered here
     input wire                      number_write,
     input wire [  `DSC_INDEX_W-1:0] number_index,
     input wire [`DSC_TAG_SUB_W-1:0] number_value,
+
+    // Item staged in the fill, with its number as read
+    input  wire [  `DSC_INDEX_W-1:0] stage_index,
+    input  wire [`DSC_TAG_SUB_W-1:0] stage_number,
+    output wire [`DSC_TAG_SUB_W-1:0] stage_latest,
 
     // List items with their numbers
     output wire                         m_be_valid,
@@ -89,8 +94,52 @@ module dsc_packer_lookup #(
 
   // FRAGMENT NUMBERS
   // Fragment numbers per Alloc-ID index, valid where the mark is set. The
-  // marks are flops, not a RAM, because each build clears them all in one cycle.
+  // marks are flops, not a RAM, because each build clears them all in one
+  // cycle. The table is split in banks by the top bits of the index, and each
+  // bank takes the write and the clear through registers of its own, so that
+  // no single flop drives the whole table. The keep attribute stops
+  // synthesis from joining the equal copies again.
+  localparam integer NUMBER_BANKS = 4;
+  localparam integer BANK_W = $clog2(NUMBER_BANKS);
+  localparam integer BANK_DEPTH = FRAGMENT_TABLE / NUMBER_BANKS;
+  localparam integer BANK_ADDRESS_W = INDEX_W - BANK_W;
+
+  (* keep *) reg [NUMBER_BANKS-1:0] bank_write_reg;
+  (* keep *) reg [NUMBER_BANKS*BANK_ADDRESS_W-1:0] bank_address_reg;
+  (* keep *) reg [NUMBER_BANKS*TAG_SUB_W-1:0] bank_value_reg;
+  (* keep *) reg [NUMBER_BANKS-1:0] bank_clear_reg;
   reg [FRAGMENT_TABLE-1:0] fragment_mark_reg;
+  wire [NUMBER_BANKS*TAG_SUB_W-1:0] bank_read_data;
+  integer bank;
+  integer entry;
+
+  // A write decided in the start cycle is dropped, as the fill drops it.
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      bank_write_reg <= {NUMBER_BANKS{1'b0}};
+    end else begin
+      for (bank = 0; bank < NUMBER_BANKS; bank = bank + 1) begin
+        bank_write_reg[bank] <= number_write &
+            (number_index[INDEX_W-1-:BANK_W] == bank[BANK_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_address_reg <= {NUMBER_BANKS{number_index[BANK_ADDRESS_W-1:0]}};
+    bank_value_reg   <= {NUMBER_BANKS{number_value}};
+  end
+
+  // The marks are cleared one cycle after the start. The first list item is
+  // accepted a cycle after the start at the earliest and reads its mark a
+  // cycle later still, and no number is written in between.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_clear_reg <= {NUMBER_BANKS{1'b0}};
+    end else begin
+      bank_clear_reg <= {NUMBER_BANKS{start}};
+    end
+  end
 
   // LOOKUP PIPELINE
   always @(posedge clk) begin
@@ -125,18 +174,27 @@ module dsc_packer_lookup #(
   // The RAM has no reset, so its write is held low through reset. The read
   // enable is a reset register and takes no gate, which would put the reset
   // net in front of the read multiplexer.
-  dsc_ram_1r1w #(
-      .WIDTH(TAG_SUB_W),
-      .DEPTH(FRAGMENT_TABLE)
-  ) fragment_ram (
-      .clk          (clk),
-      .read_enable  (lookup1_valid_reg),
-      .read_address (lookup1_index),
-      .read_data    (lookup_number),
-      .write_enable (rst_n & number_write),
-      .write_address(number_index),
-      .write_data   (number_value)
-  );
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < NUMBER_BANKS; bank_index = bank_index + 1) begin : number_bank
+      dsc_ram_1r1w #(
+          .WIDTH(TAG_SUB_W),
+          .DEPTH(BANK_DEPTH)
+      ) fragment_ram (
+          .clk          (clk),
+          .read_enable  (lookup1_valid_reg),
+          .read_address (lookup1_index[BANK_ADDRESS_W-1:0]),
+          .read_data    (bank_read_data[bank_index*TAG_SUB_W+:TAG_SUB_W]),
+          .write_enable (rst_n & bank_write_reg[bank_index]),
+          .write_address(bank_address_reg[bank_index*BANK_ADDRESS_W+:BANK_ADDRESS_W]),
+          .write_data   (bank_value_reg[bank_index*TAG_SUB_W+:TAG_SUB_W])
+      );
+    end
+  endgenerate
+
+  wire [BANK_W-1:0] lookup3_bank = lookup3_item_reg[BE_ITEM_W-2-:BANK_W];
+
+  assign lookup_number = bank_read_data[lookup3_bank*TAG_SUB_W+:TAG_SUB_W];
 
   // ITEM FIFO
   dsc_fifo #(
@@ -156,12 +214,79 @@ module dsc_packer_lookup #(
 
   // MARKS
   always @(posedge clk) begin
-    if (!rst_n || start) begin
-      fragment_mark_reg <= {FRAGMENT_TABLE{1'b0}};
-    end else if (number_write) begin
-      fragment_mark_reg[number_index] <= 1'b1;
+    for (bank = 0; bank < NUMBER_BANKS; bank = bank + 1) begin
+      for (entry = 0; entry < BANK_DEPTH; entry = entry + 1) begin
+        if (!rst_n || bank_clear_reg[bank]) begin
+          fragment_mark_reg[bank*BANK_DEPTH+entry] <= 1'b0;
+        end else if (bank_write_reg[bank] &&
+                     bank_address_reg[bank*BANK_ADDRESS_W+:BANK_ADDRESS_W] == entry[BANK_ADDRESS_W-1:0]) begin
+          fragment_mark_reg[bank*BANK_DEPTH+entry] <= 1'b1;
+        end
+      end
     end
   end
+
+  // WRITE HISTORY
+  // Every write made after a list item read its number is still in the write
+  // register or in the history, which hold one write for each item that can
+  // be ahead of it, and the newest match wins.
+  localparam integer HISTORY_DEPTH = BE_DEPTH + 1;
+
+  reg number_write_reg;
+  reg [INDEX_W-1:0] number_index_reg;
+  reg [TAG_SUB_W-1:0] number_value_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      number_write_reg <= 1'b0;
+    end else begin
+      number_write_reg <= number_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    number_index_reg <= number_index;
+    number_value_reg <= number_value;
+  end
+
+  reg [HISTORY_DEPTH-1:0] history_valid_reg;
+  reg [INDEX_W-1:0] history_index_reg[0:HISTORY_DEPTH-1];
+  reg [TAG_SUB_W-1:0] history_number_reg[0:HISTORY_DEPTH-1];
+  reg [TAG_SUB_W-1:0] history_number;
+  integer age;
+
+  always @* begin
+    history_number = stage_number;
+    for (age = HISTORY_DEPTH - 1; age >= 0; age = age - 1) begin
+      if (history_valid_reg[age] && history_index_reg[age] == stage_index) begin
+        history_number = history_number_reg[age];
+      end
+    end
+    if (number_write_reg && number_index_reg == stage_index) begin
+      history_number = number_value_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      history_valid_reg <= {HISTORY_DEPTH{1'b0}};
+    end else if (number_write_reg) begin
+      history_valid_reg <= {history_valid_reg[HISTORY_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (number_write_reg) begin
+      history_index_reg[0]  <= number_index_reg;
+      history_number_reg[0] <= number_value_reg;
+      for (age = 1; age < HISTORY_DEPTH; age = age + 1) begin
+        history_index_reg[age]  <= history_index_reg[age-1];
+        history_number_reg[age] <= history_number_reg[age-1];
+      end
+    end
+  end
+
+  assign stage_latest = history_number;
 
   assign {m_be_end, m_be_index, m_be_alloc_id, m_be_onu, m_be_profile, m_be_words,
           m_be_status_request, m_be_wavelength, m_be_number} = be_fifo_data;

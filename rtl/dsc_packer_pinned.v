@@ -51,6 +51,7 @@ module dsc_packer_pinned #(
 
     // Result
     output wire placed,  // pulse, stack complete in RAM
+    output wire placed_fill,  // copy of placed for the fill
     output wire [$clog2(STACK_DEPTH+1)-1:0] stack_size,
     output wire [WAVELENGTHS*$clog2(
 STACK_DEPTH+1
@@ -71,20 +72,13 @@ STACK_DEPTH+1
 
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_RUN = 4'd1;
-  localparam [3:0] ST_LOOP = 4'd2;
-  localparam [3:0] ST_DRAIN = 4'd3;
-  localparam [3:0] ST_CARRY = 4'd4;
-  localparam [3:0] ST_DONE = 4'd5;
-
-  localparam [1:0] OCC_PUSH = 2'd0;
   localparam [1:0] OCC_POP = 2'd1;
   localparam [1:0] OCC_CUT_PUSH = 2'd2;
 
-  reg  [              3:0] state_reg;
-  reg  [              3:0] state_next;
   wire                     carry_last;
+  wire                     carry_run;
+  wire                     refill_allowed;
+  wire                     in_loop;
 
   // ITEM PREPARATION
   wire                     next_valid;
@@ -112,6 +106,8 @@ STACK_DEPTH+1
   wire [ ITEM_BYTES_W-1:0] incoming_bytes;
   wire [   ITEM_BYTES_W:0] incoming_over;
   wire [ ITEM_BYTES_W+1:0] incoming_round;
+  wire                     incoming_load;
+  wire [   FH_INDEX_W-1:0] incoming_next_index;
   wire [ WAVELENGTH_W-1:0] next_wavelength;
   wire                     next_blackout;
 
@@ -120,57 +116,59 @@ STACK_DEPTH+1
       .ONUS       (ONUS),
       .WAVELENGTHS(WAVELENGTHS)
   ) head (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .start               (start),
-      .cfg_fh_fixed_words  (cfg_fh_fixed_words),
-      .cfg_profile_overhead(cfg_profile_overhead),
-      .cfg_quiet_enable    (cfg_quiet_enable),
-      .cfg_quiet_start     (cfg_quiet_start),
-      .cfg_quiet_length    (cfg_quiet_length),
-      .cfg_quiet_wavelength(cfg_quiet_wavelength),
-      .cfg_onu_moving      (cfg_onu_moving),
-      .pin_hold            (pin_hold),
-      .blackout_end        (blackout_end),
-      .s_pin_valid         (s_pin_valid),
-      .s_pin_ready         (s_pin_ready),
-      .s_pin_end           (s_pin_end),
-      .s_pin_index         (s_pin_index),
-      .s_pin_slot          (s_pin_slot),
-      .s_pin_start         (s_pin_start),
-      .s_pin_words         (s_pin_words),
-      .s_pin_cap           (s_pin_cap),
-      .s_pin_bytes         (s_pin_bytes),
-      .s_pin_onu           (s_pin_onu),
-      .s_pin_profile       (s_pin_profile),
-      .s_pin_wavelength    (s_pin_wavelength),
-      .m_head_valid        (next_valid),
-      .m_head_ready        (head_load),
-      .m_head_end          (next_end),
-      .m_head_quiet        (next_quiet),
-      .m_head_index        (next_index),
-      .m_head_slot         (next_slot),
-      .m_head_onu          (next_onu),
-      .m_head_profile      (next_profile),
-      .m_head_wavelength   (next_wavelength),
-      .m_head_blackout     (next_blackout),
-      .m_head_start        (next_start),
-      .m_head_span_start   (next_span_start),
-      .m_head_words        (next_words),
-      .m_head_bytes        (next_bytes),
-      .m_head_end_word     (next_end_word),
-      .m_head_fixed_start  (next_fixed_start),
-      .m_head_bytes_fixed  (next_bytes_fixed),
-      .m_head_overhead     (next_overhead),
-      .m_head_cap          (next_cap),
-      .m_head_covers       (next_covers),
-      .m_head_limit        (next_limit),
-      .m_head_over         (next_over),
-      .m_head_round        (next_round),
-      .m_head_pin_index    (incoming_index),
-      .m_head_pin_bytes    (incoming_bytes),
-      .m_head_pin_over     (incoming_over),
-      .m_head_pin_round    (incoming_round)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (start),
+      .cfg_fh_fixed_words   (cfg_fh_fixed_words),
+      .cfg_profile_overhead (cfg_profile_overhead),
+      .cfg_quiet_enable     (cfg_quiet_enable),
+      .cfg_quiet_start      (cfg_quiet_start),
+      .cfg_quiet_length     (cfg_quiet_length),
+      .cfg_quiet_wavelength (cfg_quiet_wavelength),
+      .cfg_onu_moving       (cfg_onu_moving),
+      .pin_hold             (pin_hold),
+      .blackout_end         (blackout_end),
+      .s_pin_valid          (s_pin_valid),
+      .s_pin_ready          (s_pin_ready),
+      .s_pin_end            (s_pin_end),
+      .s_pin_index          (s_pin_index),
+      .s_pin_slot           (s_pin_slot),
+      .s_pin_start          (s_pin_start),
+      .s_pin_words          (s_pin_words),
+      .s_pin_cap            (s_pin_cap),
+      .s_pin_bytes          (s_pin_bytes),
+      .s_pin_onu            (s_pin_onu),
+      .s_pin_profile        (s_pin_profile),
+      .s_pin_wavelength     (s_pin_wavelength),
+      .m_head_valid         (next_valid),
+      .m_head_ready         (head_load),
+      .m_head_end           (next_end),
+      .m_head_quiet         (next_quiet),
+      .m_head_index         (next_index),
+      .m_head_slot          (next_slot),
+      .m_head_onu           (next_onu),
+      .m_head_profile       (next_profile),
+      .m_head_wavelength    (next_wavelength),
+      .m_head_blackout      (next_blackout),
+      .m_head_start         (next_start),
+      .m_head_span_start    (next_span_start),
+      .m_head_words         (next_words),
+      .m_head_bytes         (next_bytes),
+      .m_head_end_word      (next_end_word),
+      .m_head_fixed_start   (next_fixed_start),
+      .m_head_bytes_fixed   (next_bytes_fixed),
+      .m_head_overhead      (next_overhead),
+      .m_head_cap           (next_cap),
+      .m_head_covers        (next_covers),
+      .m_head_limit         (next_limit),
+      .m_head_over          (next_over),
+      .m_head_round         (next_round),
+      .m_head_pin_index     (incoming_index),
+      .m_head_pin_bytes     (incoming_bytes),
+      .m_head_pin_over      (incoming_over),
+      .m_head_pin_round     (incoming_round),
+      .m_head_pin_load      (incoming_load),
+      .m_head_pin_next_index(incoming_next_index)
   );
 
   // HEAD ITEM
@@ -207,7 +205,7 @@ STACK_DEPTH+1
 
   // Re-split results
   wire split_tail;  // bytes beyond the limit remain
-  reg resplit;
+  wire resplit;
   wire [BYTES_W:0] split_total;  // bytes + spill
   wire [BYTES_W+1:0] split_round;  // bytes + spill + 4F + 3
 
@@ -223,7 +221,7 @@ STACK_DEPTH+1
   wire [WORD_W-1:0] push_end_word = resplit ? split_end_word : head_end_word_reg;
   wire [BYTES_FIXED_W-1:0] push_bytes_fixed = resplit ? split_bytes_fixed : head_bytes_fixed_reg;
 
-  reg head_collision_set;
+  wire head_collision_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,8 +322,8 @@ STACK_DEPTH+1
   // Loop terms against a chosen stack item: the top, or the one below it when
   // the top is being popped. A cut in the first cycle takes its terms
   // straight from the top, and a cut after pops takes them from the loop.
-  reg loop_from_second;
-  reg loop_load;
+  wire loop_from_second;
+  wire loop_load;
   wire loop_valid;
   wire loop_collide;
   wire loop_higher;
@@ -358,7 +356,7 @@ STACK_DEPTH+1
       .loop_collide      (loop_collide),
       .loop_higher       (loop_higher),
       .loop_keep         (loop_keep),
-      .cut_in_loop       (state_reg == ST_LOOP),
+      .cut_in_loop       (in_loop),
       .top_keep          (top_keep),
       .cut_words         (cut_words),
       .cut_limit_positive(cut_limit_positive),
@@ -368,221 +366,91 @@ STACK_DEPTH+1
   );
 
   // ENGINE CONTROL
-  // The state logic picks one action for the head each cycle, and the action
-  // decode below turns it into the stack, spill and occupancy controls, which
-  // are the same in the run and loop states.
-  localparam [2:0] ACT_NONE = 3'd0;
-  localparam [2:0] ACT_SKIP = 3'd1;
-  localparam [2:0] ACT_DROP = 3'd2;
-  localparam [2:0] ACT_PUSH = 3'd3;
-  localparam [2:0] ACT_CUT_PUSH = 3'd4;
-  localparam [2:0] ACT_POP = 3'd5;
-  localparam [2:0] ACT_BLACKOUT = 3'd6;
-
-  reg [2:0] action;
-  reg action_join;  // the push joins the top's burst
-  reg push;
-  reg push_first;
-  reg pop;
-  reg cut;
-  reg flag_top;
-  reg take_head;
-  reg collide_event;
-  reg blackout_event;
-  reg spill_add;
-  reg [FH_INDEX_W-1:0] spill_add_index;
-  reg [ITEM_BYTES_W-1:0] spill_add_bytes;
-  reg occupancy_event;
-  reg [1:0] occupancy_kind;
-  reg flush;
-  reg finish_placement;
-
-  wire [  ITEM_BYTES_W-1:0] cut_removed = ~cut_limit_positive ? top_bytes :
-      (cut_trim ? cut_trim_bytes : {ITEM_BYTES_W{1'b0}});
-
+  wire take_head;
+  wire push;
+  wire push_first;
+  wire pop;
+  wire cut;
+  wire flag_top;
+  wire flush;
+  wire spill_add;
+  wire [FH_INDEX_W-1:0] spill_add_index;
+  wire [ITEM_BYTES_W-1:0] spill_add_bytes;
+  wire occupancy_event;
+  wire [1:0] occupancy_kind;
   wire occupancy_idle;
   wire spill_idle;
 
-  always @* begin
-    state_next         = state_reg;
-    action             = ACT_NONE;
-    action_join        = 1'b0;
-    resplit            = 1'b0;
-    push               = 1'b0;
-    push_first         = 1'b0;
-    pop                = 1'b0;
-    cut                = 1'b0;
-    flag_top           = 1'b0;
-    take_head          = 1'b0;
-    collide_event      = 1'b0;
-    blackout_event     = 1'b0;
-    spill_add          = 1'b0;
-    spill_add_index    = head_index_reg;
-    spill_add_bytes    = head_bytes_reg;
-    occupancy_event    = 1'b0;
-    occupancy_kind     = OCC_PUSH;
-    loop_load          = 1'b0;
-    loop_from_second   = 1'b0;
-    head_collision_set = 1'b0;
-    flush              = 1'b0;
-    finish_placement   = 1'b0;
+  wire [ITEM_BYTES_W-1:0] cut_removed = ~cut_limit_positive ? top_bytes :
+      (cut_trim ? cut_trim_bytes : {ITEM_BYTES_W{1'b0}});
 
-    case (state_reg)
-      ST_IDLE: begin
-        if (start) begin
-          state_next = ST_RUN;
-        end
-      end
-
-      // The loop terms are always taken against the item below the top,
-      // because the loop is entered only with the top popped.
-      ST_RUN: begin
-        loop_load        = 1'b1;
-        loop_from_second = 1'b1;
-        if (head_valid_reg && head_end_reg) begin
-          state_next = ST_DRAIN;
-        end else if (head_item && head_skip) begin
-          action = ACT_SKIP;
-        end else if (head_item && head_blacked_out) begin
-          action = ACT_BLACKOUT;
-        end else if (head_item && !top_missing) begin
-          if (run_collide && run_higher) begin
-            // Dropped at once. The bytes go to the spill, which is what the
-            // re-split and the drop together would leave there.
-            action = ACT_DROP;
-          end else if (head_spill_hit && !split_ready) begin
-            // Wait for the sums to take in the spill add in flight.
-          end else if (run_collide && top_keep) begin
-            // The top is cut short and nothing below it can reach a.
-            action  = ACT_CUT_PUSH;
-            resplit = head_spill_hit;
-          end else if (run_collide) begin
-            action     = ACT_POP;
-            resplit    = head_spill_hit;
-            state_next = ST_LOOP;
-          end else begin
-            action      = ACT_PUSH;
-            action_join = run_join;
-            resplit     = head_spill_hit;
-          end
-        end
-      end
-
-      ST_LOOP: begin
-        if (!loop_valid) begin
-          if (top_valid) begin
-            loop_load = 1'b1;
-          end else if (stack_empty) begin
-            action     = ACT_PUSH;
-            state_next = ST_RUN;
-          end
-        end else if (!loop_collide) begin
-          action     = ACT_PUSH;
-          state_next = ST_RUN;
-        end else if (loop_higher) begin
-          // The head is dropped and its bytes wait for the entry's next slot.
-          action     = ACT_DROP;
-          state_next = ST_RUN;
-        end else if (!loop_keep) begin
-          action = ACT_POP;
-        end else begin
-          action     = ACT_CUT_PUSH;
-          state_next = ST_RUN;
-        end
-      end
-
-      ST_DRAIN: begin
-        if (!refill_busy) begin
-          if (top_valid) begin
-            flush = 1'b1;
-          end else if (occupancy_idle && spill_idle && !write_pending) begin
-            take_head        = 1'b1;
-            finish_placement = 1'b1;
-            state_next       = ST_CARRY;
-          end
-        end
-      end
-
-      ST_CARRY: begin
-        if (carry_last) begin
-          state_next = ST_DONE;
-        end
-      end
-
-      default: begin
-        if (start) begin
-          state_next = ST_RUN;
-        end
-      end
-    endcase
-
-    // ACTION DECODE
-    case (action)
-      ACT_SKIP: begin
-        take_head = 1'b1;
-      end
-
-      ACT_DROP: begin
-        flag_top      = 1'b1;
-        take_head     = 1'b1;
-        collide_event = 1'b1;
-        spill_add     = ~head_quiet_reg;
-      end
-
-      // Not placed: every byte waits in the spill, and nothing is cut or flagged.
-      ACT_BLACKOUT: begin
-        take_head      = 1'b1;
-        blackout_event = 1'b1;
-        spill_add      = 1'b1;
-      end
-
-      ACT_PUSH: begin
-        push            = 1'b1;
-        push_first      = ~action_join & ~head_quiet_reg;
-        take_head       = 1'b1;
-        occupancy_event = 1'b1;
-      end
-
-      ACT_CUT_PUSH: begin
-        cut             = 1'b1;
-        push            = 1'b1;
-        push_first      = ~head_quiet_reg;
-        take_head       = 1'b1;
-        collide_event   = 1'b1;
-        spill_add       = 1'b1;
-        spill_add_index = top_index;
-        spill_add_bytes = cut_removed;
-        occupancy_event = 1'b1;
-        occupancy_kind  = OCC_CUT_PUSH;
-      end
-
-      ACT_POP: begin
-        pop                = 1'b1;
-        collide_event      = 1'b1;
-        head_collision_set = 1'b1;
-        spill_add          = 1'b1;
-        spill_add_index    = top_index;
-        spill_add_bytes    = top_bytes;
-        occupancy_event    = 1'b1;
-        occupancy_kind     = OCC_POP;
-        loop_load          = 1'b1;
-        loop_from_second   = 1'b1;
-      end
-
-      default: begin
-      end
-    endcase
-  end
+  dsc_packer_engine #(
+      .STACK_DEPTH(STACK_DEPTH),
+      .WAVELENGTHS(WAVELENGTHS)
+  ) engine (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (start),
+      .head_valid        (head_valid_reg),
+      .head_end          (head_end_reg),
+      .head_quiet        (head_quiet_reg),
+      .head_item         (head_item),
+      .head_skip         (head_skip),
+      .head_blacked_out  (head_blacked_out),
+      .head_spill_hit    (head_spill_hit),
+      .head_index        (head_index_reg),
+      .head_bytes        (head_bytes_reg),
+      .head_wavelength   (head_wavelength_reg),
+      .split_ready       (split_ready),
+      .top_valid         (top_valid),
+      .top_missing       (top_missing),
+      .top_index         (top_index),
+      .top_bytes         (top_bytes),
+      .stack_empty       (stack_empty),
+      .run_join          (run_join),
+      .run_collide       (run_collide),
+      .run_higher        (run_higher),
+      .top_keep          (top_keep),
+      .loop_valid        (loop_valid),
+      .loop_collide      (loop_collide),
+      .loop_higher       (loop_higher),
+      .loop_keep         (loop_keep),
+      .cut_removed       (cut_removed),
+      .refill_busy       (refill_busy),
+      .write_pending     (write_pending),
+      .occupancy_idle    (occupancy_idle),
+      .spill_idle        (spill_idle),
+      .carry_last        (carry_last),
+      .refill_allowed    (refill_allowed),
+      .in_loop           (in_loop),
+      .carry_run         (carry_run),
+      .carry_done        (carry_done),
+      .take_head         (take_head),
+      .resplit           (resplit),
+      .head_collision_set(head_collision_set),
+      .push              (push),
+      .push_first        (push_first),
+      .pop               (pop),
+      .cut               (cut),
+      .flag_top          (flag_top),
+      .flush             (flush),
+      .loop_load         (loop_load),
+      .loop_from_second  (loop_from_second),
+      .spill_add         (spill_add),
+      .spill_add_index   (spill_add_index),
+      .spill_add_bytes   (spill_add_bytes),
+      .occupancy_event   (occupancy_event),
+      .occupancy_kind    (occupancy_kind),
+      .base              (base),
+      .placed            (placed),
+      .placed_fill       (placed_fill),
+      .stack_size        (stack_size),
+      .section_base      (section_base),
+      .collision         (collision),
+      .blackout_drop     (blackout_drop)
+  );
 
   assign head_take = take_head;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= ST_IDLE;
-    end else begin
-      state_reg <= state_next;
-    end
-  end
 
   // ITEM UPDATES
   reg [STACK_W-1:0] top_updated;
@@ -631,7 +499,7 @@ STACK_DEPTH+1
       .rst_n              (rst_n),
       .start              (start),
       .cfg_fh_fixed_words (cfg_fh_fixed_words),
-      .refill_allowed     ((state_reg == ST_RUN) | (state_reg == ST_LOOP)),
+      .refill_allowed     (refill_allowed),
       .push               (push),
       .pop                (pop),
       .flush              (flush),
@@ -665,33 +533,35 @@ STACK_DEPTH+1
   dsc_packer_spill #(
       .FH_ALLOCS(FH_ALLOCS)
   ) spill (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (start),
-      .spill_add        (spill_add),
-      .spill_add_index  (spill_add_index),
-      .spill_add_bytes  (spill_add_bytes),
-      .head_load        (head_load),
-      .head_index       (head_index_reg),
-      .head_bytes       (head_bytes_reg),
-      .head_over        (head_over_reg),
-      .head_round       (head_round_reg),
-      .incoming_index   (incoming_index),
-      .incoming_bytes   (incoming_bytes),
-      .incoming_over    (incoming_over),
-      .incoming_round   (incoming_round),
-      .resplit          (resplit),
-      .spill_pending_hit(spill_pending_hit),
-      .split_ready      (split_ready),
-      .split_tail       (split_tail),
-      .split_total      (split_total),
-      .split_round      (split_round),
-      .spill_idle       (spill_idle),
-      .carry_run        (state_reg == ST_CARRY),
-      .carry_last       (carry_last),
-      .carry_valid      (carry_valid),
-      .carry_index      (carry_index),
-      .carry_bytes      (carry_bytes)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (start),
+      .spill_add          (spill_add),
+      .spill_add_index    (spill_add_index),
+      .spill_add_bytes    (spill_add_bytes),
+      .head_load          (head_load),
+      .head_index         (head_index_reg),
+      .head_bytes         (head_bytes_reg),
+      .head_over          (head_over_reg),
+      .head_round         (head_round_reg),
+      .incoming_index     (incoming_index),
+      .incoming_bytes     (incoming_bytes),
+      .incoming_over      (incoming_over),
+      .incoming_round     (incoming_round),
+      .incoming_load      (incoming_load),
+      .incoming_next_index(incoming_next_index),
+      .resplit            (resplit),
+      .spill_pending_hit  (spill_pending_hit),
+      .split_ready        (split_ready),
+      .split_tail         (split_tail),
+      .split_total        (split_total),
+      .split_round        (split_round),
+      .spill_idle         (spill_idle),
+      .carry_run          (carry_run),
+      .carry_last         (carry_last),
+      .carry_valid        (carry_valid),
+      .carry_index        (carry_index),
+      .carry_bytes        (carry_bytes)
   );
 
   // OCCUPANCY
@@ -717,77 +587,6 @@ STACK_DEPTH+1
       .occupied_words  (occupied_words),
       .idle            (occupancy_idle)
   );
-
-  // RESULTS
-  reg              placed_reg;
-  reg              collision_reg;
-  reg              blackout_reg;
-  reg [SIZE_W-1:0] stack_size_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      placed_reg    <= 1'b0;
-      collision_reg <= 1'b0;
-      blackout_reg  <= 1'b0;
-    end else begin
-      placed_reg    <= finish_placement;
-      collision_reg <= collide_event;
-      blackout_reg  <= blackout_event;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (finish_placement) begin
-      stack_size_reg <= base;
-    end
-  end
-
-  assign placed        = placed_reg;
-  assign stack_size    = stack_size_reg;
-  assign carry_done    = state_reg == ST_DONE;
-  assign collision     = collision_reg;
-  assign blackout_drop = blackout_reg;
-
-  // SECTIONS
-  // Items of one wavelength are contiguous on the stack, and a pop only
-  // takes an item of the head's wavelength, so a count per wavelength gives
-  // where each section begins.
-  reg [SIZE_W-1:0] section_count_reg[0:WAVELENGTHS-1];
-  reg [WAVELENGTHS*SIZE_W-1:0] section_start;
-  reg [SIZE_W-1:0] section_sum;
-  integer wavelength;
-
-  always @(posedge clk) begin
-    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
-      if (!rst_n || start) begin
-        section_count_reg[wavelength] <= {SIZE_W{1'b0}};
-      end else if (head_wavelength_reg == wavelength[WAVELENGTH_W-1:0]) begin
-        if (push) begin
-          section_count_reg[wavelength] <= section_count_reg[wavelength] + 1'b1;
-        end else if (pop) begin
-          section_count_reg[wavelength] <= section_count_reg[wavelength] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always @* begin
-    section_sum = {SIZE_W{1'b0}};
-    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
-      section_start[wavelength*SIZE_W+:SIZE_W] = section_sum;
-      section_sum = section_sum + section_count_reg[wavelength];
-    end
-  end
-
-  reg [WAVELENGTHS*SIZE_W-1:0] section_base_reg;
-
-  always @(posedge clk) begin
-    if (finish_placement) begin
-      section_base_reg <= section_start;
-    end
-  end
-
-  assign section_base = section_base_reg;
 
   wire unused_pinned = ^{
     split_total[BYTES_W:ITEM_BYTES_W],

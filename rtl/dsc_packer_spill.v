@@ -19,12 +19,14 @@ module dsc_packer_spill #(
     input wire                                head_load,
     input wire [         `DSC_FH_INDEX_W-1:0] head_index,
     input wire [`DSC_PACKER_ITEM_BYTES_W-1:0] head_bytes,
-    input wire [  `DSC_PACKER_ITEM_BYTES_W:0] head_over,       // bytes - limit, signed
-    input wire [`DSC_PACKER_ITEM_BYTES_W+1:0] head_round,      // bytes + 4F + 3
+    input wire [  `DSC_PACKER_ITEM_BYTES_W:0] head_over,           // bytes - limit, signed
+    input wire [`DSC_PACKER_ITEM_BYTES_W+1:0] head_round,          // bytes + 4F + 3
     input wire [         `DSC_FH_INDEX_W-1:0] incoming_index,
     input wire [`DSC_PACKER_ITEM_BYTES_W-1:0] incoming_bytes,
     input wire [  `DSC_PACKER_ITEM_BYTES_W:0] incoming_over,
     input wire [`DSC_PACKER_ITEM_BYTES_W+1:0] incoming_round,
+    input wire                                incoming_load,
+    input wire [         `DSC_FH_INDEX_W-1:0] incoming_next_index,
 
     // Re-split of the head
     input  wire                    resplit,
@@ -61,7 +63,6 @@ module dsc_packer_spill #(
 
   wire [BYTES_W-1:0] spill_add_sum = spill_reg[spill_add_index_reg[ENTRY_BITS-1:0]] +
       {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, spill_add_bytes_reg};
-  wire [BYTES_W-1:0] head_spill = spill_reg[head_index[ENTRY_BITS-1:0]];
 
   assign spill_pending_hit = spill_nonzero_reg[head_index[ENTRY_BITS-1:0]] |
       (spill_add_valid_reg & (spill_add_index_reg == head_index));
@@ -79,14 +80,67 @@ module dsc_packer_spill #(
     spill_add_bytes_reg <= spill_add_bytes;
   end
 
+  wire [BYTES_W+1:0] split_over;  // bytes + spill - limit, signed
+  wire spill_lands_head = spill_add_valid_reg & (spill_add_index_reg == head_index);
+  wire spill_lands_incoming = spill_add_valid_reg & (spill_add_index_reg == incoming_index);
+
+  // ENTRY COPIES
+  // The spill entries of the head and of the item behind it are held in
+  // registers that take every write to their entry, so that the sums below
+  // start from a flop instead of a select over all entries. A quiet head
+  // keeps the entry of the pinned item behind it, which no re-split reads.
+  wire [BYTES_W-1:0] resplit_value = split_tail ? split_over[BYTES_W-1:0] : {BYTES_W{1'b0}};
+  wire [ENTRY_BITS-1:0] head_entry = head_index[ENTRY_BITS-1:0];
+  wire [ENTRY_BITS-1:0] incoming_entry = incoming_index[ENTRY_BITS-1:0];
+  wire [ENTRY_BITS-1:0] next_entry = incoming_next_index[ENTRY_BITS-1:0];
+  wire [ENTRY_BITS-1:0] add_entry = spill_add_index_reg[ENTRY_BITS-1:0];
+
+  reg [BYTES_W-1:0] head_spill_reg;
+  reg [BYTES_W-1:0] incoming_spill_reg;
+  reg [BYTES_W-1:0] head_spill_next;
+  reg [BYTES_W-1:0] incoming_spill_next;
+  reg [BYTES_W-1:0] next_spill;
+
+  always @* begin
+    if (resplit) begin
+      head_spill_next = resplit_value;
+    end else if (spill_add_valid_reg && add_entry == head_entry) begin
+      head_spill_next = spill_add_sum;
+    end else begin
+      head_spill_next = head_spill_reg;
+    end
+
+    if (resplit && head_entry == incoming_entry) begin
+      incoming_spill_next = resplit_value;
+    end else if (spill_add_valid_reg && add_entry == incoming_entry) begin
+      incoming_spill_next = spill_add_sum;
+    end else begin
+      incoming_spill_next = incoming_spill_reg;
+    end
+
+    if (resplit && head_entry == next_entry) begin
+      next_spill = resplit_value;
+    end else if (spill_add_valid_reg && add_entry == next_entry) begin
+      next_spill = spill_add_sum;
+    end else begin
+      next_spill = spill_reg[next_entry];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      head_spill_reg     <= {BYTES_W{1'b0}};
+      incoming_spill_reg <= {BYTES_W{1'b0}};
+    end else begin
+      head_spill_reg     <= head_load ? incoming_spill_next : head_spill_next;
+      incoming_spill_reg <= incoming_load ? next_spill : incoming_spill_next;
+    end
+  end
+
   // RE-SPLIT SUMS
   // The sums are taken every cycle both for the head and for the item behind
   // it, so a head with a spill is split again in its first cycle unless an
   // add to its entry landed since the sums were taken.
-  wire [BYTES_W-1:0] incoming_spill = spill_reg[incoming_index[ENTRY_BITS-1:0]];
-  wire spill_lands_head = spill_add_valid_reg & (spill_add_index_reg == head_index);
-  wire spill_lands_incoming = spill_add_valid_reg & (spill_add_index_reg == incoming_index);
-
   reg [BYTES_W:0] head_total_reg;
   reg [BYTES_W+1:0] head_over_sum_reg;
   reg [BYTES_W+1:0] head_round_sum_reg;
@@ -98,14 +152,14 @@ module dsc_packer_spill #(
   reg head_loaded_reg;  // the head came in at the last edge
 
   always @(posedge clk) begin
-    head_total_reg <= {1'b0, head_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes};
-    head_over_sum_reg <= {2'b00, head_spill} +
+    head_total_reg <= {1'b0, head_spill_reg} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, head_bytes};
+    head_over_sum_reg <= {2'b00, head_spill_reg} +
         {{(BYTES_W + 1 - ITEM_BYTES_W) {head_over[ITEM_BYTES_W]}}, head_over};
-    head_round_sum_reg <= {2'b00, head_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round};
-    incoming_total_reg <= {1'b0, incoming_spill} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, incoming_bytes};
-    incoming_over_sum_reg <= {2'b00, incoming_spill} +
+    head_round_sum_reg <= {2'b00, head_spill_reg} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, head_round};
+    incoming_total_reg <= {1'b0, incoming_spill_reg} + {{(BYTES_W + 1 - ITEM_BYTES_W) {1'b0}}, incoming_bytes};
+    incoming_over_sum_reg <= {2'b00, incoming_spill_reg} +
         {{(BYTES_W + 1 - ITEM_BYTES_W) {incoming_over[ITEM_BYTES_W]}}, incoming_over};
-    incoming_round_sum_reg <= {2'b00, incoming_spill} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, incoming_round};
+    incoming_round_sum_reg <= {2'b00, incoming_spill_reg} + {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, incoming_round};
     head_sums_fresh_reg <= ~spill_lands_head & ~resplit;
     incoming_sums_fresh_reg <= ~spill_lands_incoming & ~(resplit & (head_index == incoming_index));
   end
@@ -117,8 +171,6 @@ module dsc_packer_spill #(
       head_loaded_reg <= head_load;
     end
   end
-
-  wire [BYTES_W+1:0] split_over;  // bytes + spill - limit, signed
 
   assign split_total = head_loaded_reg ? incoming_total_reg : head_total_reg;
   assign split_over  = head_loaded_reg ? incoming_over_sum_reg : head_over_sum_reg;
@@ -186,5 +238,7 @@ module dsc_packer_spill #(
   assign carry_valid = carry_valid_reg;
   assign carry_index = carry_index_reg;
   assign carry_bytes = carry_bytes_reg;
+
+  wire unused_spill = ^incoming_next_index;
 
 endmodule

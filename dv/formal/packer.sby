@@ -18,10 +18,10 @@ reach: depth 40
 smtbmc yices
 
 [script]
-bmc: read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
-deep: read_slang -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G MAX_RECORDS=4 -G FRAME_LIMIT=16 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
-reach: read_slang -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G MAX_RECORDS=4 -G FRAME_LIMIT=16 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
-wavelengths: read_slang -G WAVELENGTHS=2 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
+bmc: read_slang --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_engine.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_records.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
+deep: read_slang -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G MAX_RECORDS=4 -G FRAME_LIMIT=16 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_engine.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_records.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
+reach: read_slang -G FH_ALLOCS=1 -G MAX_SPLITS=1 -G MAX_RECORDS=4 -G FRAME_LIMIT=16 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_engine.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_records.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
+wavelengths: read_slang -G WAVELENGTHS=2 --top dsc_formal_packer dsc_fifo.v dsc_ram_1r1w.v dsc_ram_1r1w_tiles.v dsc_ram_1r1w_macro.v dsc_packer_head.v dsc_packer_spill.v dsc_packer_cache.v dsc_packer_occupancy.v dsc_packer_terms.v dsc_packer_engine.v dsc_packer_pinned.v dsc_packer_readout.v dsc_packer_lookup.v dsc_packer_records.v dsc_packer_fill.v dsc_packer_blackout.v dsc_packer.v dsc_formal_packer.sv
 prep -top dsc_formal_packer
 memory_map
 
@@ -40,9 +40,11 @@ rtl/dsc_packer_spill.v
 rtl/dsc_packer_cache.v
 rtl/dsc_packer_occupancy.v
 rtl/dsc_packer_terms.v
+rtl/dsc_packer_engine.v
 rtl/dsc_packer_pinned.v
 rtl/dsc_packer_readout.v
 rtl/dsc_packer_lookup.v
+rtl/dsc_packer_records.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v

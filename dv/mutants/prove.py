@@ -23,7 +23,8 @@ ROOT = mutants.ROOT
 # induction over its depth in cycles and are far faster than a solver run on
 # a large unit.
 PACKER = ["dsc_fifo.v", "dsc_packer_head.v", "dsc_packer_spill.v", "dsc_packer_cache.v",
-          "dsc_packer_occupancy.v", "dsc_packer_terms.v", "dsc_packer_pinned.v"]
+          "dsc_packer_occupancy.v", "dsc_packer_terms.v", "dsc_packer_engine.v",
+          "dsc_packer_pinned.v"]
 
 # The tag bytes of the full-size exposure would need the RAM macros' models.
 LEDGER_SIZES = {"FH_ALLOCS": 4, "MAX_SPLITS": 4, "OUTCOME_FRAMES": 4}
