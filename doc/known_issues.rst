@@ -153,10 +153,10 @@ Weaknesses
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
 
-* Five RTL files are past the 600-line guide: ``dsc_dba`` (917 lines),
-  ``dsc_regs`` (about 860), ``dsc_packer_pinned`` (798), ``dsc_packer_fill``
-  (739) and ``dsc_regs_config`` (about 715). About half of each is port lists,
-  declarations and reset values; they have not been split further.
+* Three RTL files are past the 600-line guide: ``dsc_dba`` (917 lines),
+  ``dsc_regs`` (about 860) and ``dsc_regs_config`` (about 715). About half of
+  each is port lists, declarations and reset values; they have not been split
+  further.
 
 * ``make synth`` of the four-wavelength default build meets 1,876 ps by the
   layout estimate with 3 ps to spare, as synthesis trades spare time for
@@ -197,8 +197,6 @@ Weaknesses
   decode of ``older_reg`` in ``u_builds``, six gates    ledger     666 to 864 each
   ``u_exposure.x1_tag_reg[0]`` and ``[1]``              ledger     528 and 317
   ``u_builds.pick_exposure_reg[2]``                     ledger     402
-  ``fill.number_value_reg[0]`` to ``[6]``               packer     514 to 516 each
-  ``pinned.placed_reg``, gated with the reset           packer     517
   ``build_done_reg``, gated with the reset              packer     432
   ``u_adv.parse_valid_reg``                             ingest     324
   ====================================================  =========  ===============

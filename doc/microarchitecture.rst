@@ -430,8 +430,17 @@ add to the same entry lands in between, and the head then waits one cycle.
 A drop needs no re-split, because the spill ends with the same bytes either
 way, and the skip of a zero-word item is known before the re-split.
 
-The engine and its head register stay in ``dsc_packer_pinned``, and the parts
-around it are modules of their own:
+The sums do not read the spill table through a select. The spill unit keeps a
+copy of the head's entry and of the entry of the item behind it, and each copy
+takes every write to its entry in the cycle the table does. When an item moves
+up, its copy comes from the copy behind it, or from the table for the item
+entering the last preparation stage. Each copy therefore equals its table entry
+in every cycle, and the sums start from a flop. A quiet head keeps the copy of
+the pinned item behind it, which no re-split reads. The packer checker asserts
+both copies against the table.
+
+The head register and the datapath around it stay in ``dsc_packer_pinned``,
+and the parts around it are modules of their own:
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +449,9 @@ around it are modules of their own:
      - content
    * - ``dsc_packer_head``
      - input FIFO and the three preparation stages
+   * - ``dsc_packer_engine``
+     - placement state, the action for the head in each cycle, the section
+       counts and the results
    * - ``dsc_packer_cache``
      - top-of-stack cache, refill reads and list RAM writes
    * - ``dsc_packer_terms``
@@ -454,6 +466,10 @@ around it are modules of their own:
 
 The stack item layout is derived from the shared widths in one header, which
 every packer module includes.
+
+``placed`` is registered twice with a ``keep`` attribute. One copy starts the
+fill and the other the build sequence and ``dba_capacity``, so neither drives
+all the enables loaded at the fill start.
 
 .. list-table::
    :header-rows: 1
@@ -563,11 +579,21 @@ grant is then released with its words left unplaced, and any further items of
 the group are returned one a cycle. The record cap is global, so after it the
 later groups write their stack records only. In the list input (``dsc_packer_lookup``)
 a best-effort list item reads its Alloc-ID's fragment number
-from a 512 x 7 RAM in the cycle after it is accepted and waits in a five-entry
-FIFO with room kept for every item in flight. The number written back when a
-grant is released goes through a register into the RAM, and a history of the
-last six writes plus that register covers every write that can land between
-an item's read and its use. The newest matching write wins.
+in the cycle after it is accepted and waits in a five-entry FIFO with room
+kept for every item in flight. The numbers are held in four banks of 128 x 7
+by the top two bits of the index, each with its own 128 marks. The number
+written back when a grant is released goes through a register into the RAM,
+and each bank has its own copy of that register (``keep``), so no flop drives
+the whole table. The marks of a bank are cleared by a registered copy of the
+fill start, one cycle after it. The first list item is accepted a cycle after
+the start and reads its mark a cycle later, and no number is written in
+between. A history of the last six writes plus the write register covers
+every write that can land between an item's read and its use. The newest
+matching write wins.
+
+``dsc_packer_records`` forms the stack item and fragment records and the
+grant reports (``scheduled_*``, ``placed_*``, ``unplaced_*``) from the fill's
+registers, one register stage deep as before.
 
 Each cycle the fill places one fragment, or writes the stack item that ends a
 gap, or abandons a gap. Both outcomes of the burst membership (joining the

@@ -87,13 +87,15 @@ module dsc_packer_spill #(
   // ENTRY COPIES
   // The spill entries of the head and of the item behind it are held in
   // registers that take every write to their entry, so that the sums below
-  // start from a flop instead of a select over all entries. A quiet head
-  // keeps the entry of the pinned item behind it, which no re-split reads.
+  // start from a flop instead of a select over all entries. An add to a
+  // copied entry is applied to the copy itself. A quiet head keeps the entry
+  // of the pinned item behind it, which no re-split reads.
   wire [BYTES_W-1:0] resplit_value = split_tail ? split_over[BYTES_W-1:0] : {BYTES_W{1'b0}};
   wire [ENTRY_BITS-1:0] head_entry = head_index[ENTRY_BITS-1:0];
   wire [ENTRY_BITS-1:0] incoming_entry = incoming_index[ENTRY_BITS-1:0];
   wire [ENTRY_BITS-1:0] next_entry = incoming_next_index[ENTRY_BITS-1:0];
   wire [ENTRY_BITS-1:0] add_entry = spill_add_index_reg[ENTRY_BITS-1:0];
+  wire [BYTES_W-1:0] add_bytes = {{(BYTES_W - ITEM_BYTES_W) {1'b0}}, spill_add_bytes_reg};
 
   reg [BYTES_W-1:0] head_spill_reg;
   reg [BYTES_W-1:0] incoming_spill_reg;
@@ -105,7 +107,7 @@ module dsc_packer_spill #(
     if (resplit) begin
       head_spill_next = resplit_value;
     end else if (spill_add_valid_reg && add_entry == head_entry) begin
-      head_spill_next = spill_add_sum;
+      head_spill_next = head_spill_reg + add_bytes;
     end else begin
       head_spill_next = head_spill_reg;
     end
@@ -113,7 +115,7 @@ module dsc_packer_spill #(
     if (resplit && head_entry == incoming_entry) begin
       incoming_spill_next = resplit_value;
     end else if (spill_add_valid_reg && add_entry == incoming_entry) begin
-      incoming_spill_next = spill_add_sum;
+      incoming_spill_next = incoming_spill_reg + add_bytes;
     end else begin
       incoming_spill_next = incoming_spill_reg;
     end

@@ -49,6 +49,12 @@ bind dsc_packer dsc_packer_checker #(
     .refill_arrive      (pinned.cache.refill2_valid_reg),
     .spill_add_valid    (pinned.spill.spill_lands_head),
     .split_write        (pinned.resplit),
+    .head_copy_live     (pinned.head_valid_reg && !pinned.head_quiet_reg),
+    .head_copy          (pinned.spill.head_spill_reg),
+    .head_entry         (pinned.spill.spill_reg[pinned.spill.head_entry]),
+    .incoming_copy_live (pinned.head.p3_valid_reg),
+    .incoming_copy      (pinned.spill.incoming_spill_reg),
+    .incoming_entry     (pinned.spill.spill_reg[pinned.spill.incoming_entry]),
     .waiting_refill     (pinned.head_item && pinned.top_missing &&
                          (pinned.engine.state_reg == 4'd1 || pinned.engine.state_reg == 4'd2)),
     .stack_read_enable  (stack_ram.read_enable),
@@ -61,6 +67,9 @@ bind dsc_packer dsc_packer_checker #(
     .second_end         (pinned.cache.cache_end_reg[1]),
     .fill_abandon       (fill.finish_entry && fill.state_reg == 3'd2 && fill.grant_valid_reg &&
                          !fill.stop_reg && !fill.list_done_reg),
+    .fill_start         (fill.lookup.start),
+    .mark_clear         (fill.lookup.bank_clear_reg[0]),
+    .mark_read          (fill.lookup.lookup1_valid_reg),
     .fill_fragment      (fill.place_fragment),
     .fill_joins         (fill.joins_burst),
     .fill_gap_full      (fill.place_fragment && !fill.take_all),

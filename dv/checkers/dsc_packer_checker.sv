@@ -58,6 +58,13 @@ module dsc_packer_checker #(
     input logic                                     refill_arrive,
     input logic                                     spill_add_valid,
     input logic                                     split_write,
+    // Spill entry copies of the head and of the item behind it
+    input logic                                     head_copy_live,
+    input logic [                 `DSC_BYTES_W-1:0] head_copy,
+    input logic [                 `DSC_BYTES_W-1:0] head_entry,
+    input logic                                     incoming_copy_live,
+    input logic [                 `DSC_BYTES_W-1:0] incoming_copy,
+    input logic [                 `DSC_BYTES_W-1:0] incoming_entry,
     input logic                                     waiting_refill,
     input logic                                     stack_read_enable,
     input logic [              STACK_ADDRESS_W-1:0] stack_read_address,
@@ -68,6 +75,9 @@ module dsc_packer_checker #(
     input logic [                  `DSC_WORD_W-1:0] top_end,
     input logic [                  `DSC_WORD_W-1:0] second_end,
     // Fill internals
+    input logic                                     fill_start,
+    input logic                                     mark_clear,
+    input logic                                     mark_read,
     input logic                                     fill_abandon,
     input logic                                     fill_fragment,
     input logic                                     fill_joins,
@@ -311,6 +321,18 @@ module dsc_packer_checker #(
   assert_spill_writes_apart :
   assert property (!(spill_add_valid && split_write))
   else $error("spill add and re-split write in one cycle");
+
+  assert_head_spill_copy :
+  assert property (head_copy_live |-> head_copy == head_entry)
+  else $error("head spill copy %0d differs from its entry %0d", head_copy, head_entry);
+
+  assert_incoming_spill_copy :
+  assert property (incoming_copy_live |-> incoming_copy == incoming_entry)
+  else $error("incoming spill copy %0d differs from its entry %0d", incoming_copy, incoming_entry);
+
+  assert_mark_read_after_clear :
+  assert property (fill_start || mark_clear |-> !mark_read)
+  else $error("fragment mark read before the marks of the build were cleared");
 
   assert_one_stack_step :
   assert property ($onehot0({push, pop}) && (!cut || push))
