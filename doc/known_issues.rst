@@ -205,6 +205,21 @@ Weaknesses
   estimate (942 ps before). Its worst path is the exposure's tag match,
   which the handshake did not change, where one inverter drives 23 loads
   with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
+* The packer synthesized alone (``make synth-dsc_packer``) keeps 267 ps by
+  the layout estimate and 90.4 ps with ideal clocks (264 ps and 127.6 ps
+  before the spill copies). Its latest register path by the estimate is the
+  spill sum, which now starts at the head's entry copy
+  (``pinned.spill.head_spill_reg`` to ``head_over_sum_reg``). With ideal
+  clocks the worst endpoints are the cache's ``cache_fixed_start_reg``, reached
+  from the port ``cfg_fh_fixed_words`` through the start plus fixed-words add.
+  In the whole block that input comes from the register unit's active copy.
+* ``build_done_reg`` of the packer still reaches the statistics' load
+  latches through one gate with the reset (432 loads in the default build).
+  The latches sit in the statistics unit, and a cut needs a copy per
+  wavelength on both sides of that interface, so it has not been made.
+* The packer's spill entry copies and the fragment marks, cleared one cycle
+  after the fill start, rest on invariants that the packer checker asserts
+  in simulation. The packer's bounded proof does not assert them.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again.
 * Several RAM users drive macro address pins straight from multiplexers (the

@@ -585,15 +585,16 @@ by the top two bits of the index, each with its own 128 marks. The number
 written back when a grant is released goes through a register into the RAM,
 and each bank has its own copy of that register (``keep``), so no flop drives
 the whole table. The marks of a bank are cleared by a registered copy of the
-fill start, one cycle after it. The first list item is accepted a cycle after
-the start and reads its mark a cycle later, and no number is written in
-between. A history of the last six writes plus the write register covers
+fill start, one cycle after it. This is safe because the first list item is
+accepted a cycle after the start at the earliest and reads its mark a cycle
+later, and no number is written in between. The packer checker asserts that
+no mark is read in the start cycle or the clear cycle. A history of the last six writes plus the write register covers
 every write that can land between an item's read and its use. The newest
 matching write wins.
 
 ``dsc_packer_records`` forms the stack item and fragment records and the
 grant reports (``scheduled_*``, ``placed_*``, ``unplaced_*``) from the fill's
-registers, one register stage deep as before.
+registers. Each output leaves through one register.
 
 Each cycle the fill places one fragment, or writes the stack item that ends a
 gap, or abandons a gap. Both outcomes of the burst membership (joining the
