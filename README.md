@@ -108,7 +108,7 @@ the requirements.
 | layout, `dsc_predictor` alone, default parameters | WC setup +143.4 ps, hold +49.0 ps; BC setup +494.0 ps, hold +20.3 ps; 44,027 cells and 46 RAM macros, 32,679 um2 with the macros, die 328.5 um square, 49,145 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
 | layout, `dsc_ledger` alone, default parameters | WC setup +26.2 ps, hold +48.3 ps; BC setup +742.8 ps, hold +19.6 ps; 160,179 cells and 48 RAM macros, 34,713 um2 with the macros, die 326.3 um square, 166,469 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
 | layout, `dsc_splitter` alone, default parameters | WC setup +216.0 ps, hold +32.5 ps; BC setup +876.1 ps, hold +16.9 ps; 23,609 cells and 4 RAM macros, 4,193 um2 with the macros, die 115.8 um square, 26,579 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
-| layout, `dsc_packer` alone, default parameters | WC setup +86.8 ps, hold +47.9 ps; BC setup +767.9 ps, hold +15.2 ps; 74,982 cells and 10 RAM macros, 13,040 um2 with the macros, die 204.0 um square, 79,939 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
+| layout, `dsc_packer` alone, default parameters | WC setup +256.7 ps, hold +51.7 ps; BC setup +831.7 ps, hold +17.5 ps; 73,803 cells and 10 RAM macros, 12,977 um2 with the macros, die 204.3 um square, 78,885 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
 | line and branch coverage | 99.7% of lines (5,729 of 5,744), 99.3% of branches (2,278 of 2,294); 84 of 84 cover points hit | 90% | `make coverage` |
