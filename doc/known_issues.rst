@@ -148,11 +148,10 @@ Weaknesses
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
 
-* Four RTL files are past the 600-line guide: ``dsc_packer_pinned`` (798
-  lines), ``dsc_packer_fill`` (739), ``dsc_ledger_control`` (879) and
-  ``dsc_ledger`` (870). About half of each is port lists, declarations and
-  reset values. The counter readout of ``dsc_ledger`` is a clean cut into a
-  module of its own, which has not been made.
+* Two RTL files are past the 600-line guide: ``dsc_ledger_control`` (879
+  lines) and ``dsc_ledger`` (870). About half of each is port lists,
+  declarations and reset values. The counter readout of ``dsc_ledger`` is a
+  clean cut into a module of its own, which has not been made.
 
 * ``make synth`` of the four-wavelength default build meets 1,876 ps by the
   layout estimate with 3 ps to spare, as synthesis trades spare time for
@@ -232,8 +231,6 @@ Weaknesses
   ledger copy of ``build_start``, gated with the reset  time base  579, 457, 454
   ledger copy of ``running``                            time base  583
   packer copy of ``build_start``, gated with the reset  time base  403
-  ``fill.number_value_reg[0]`` to ``[6]``               packer     514 to 516 each
-  ``pinned.placed_reg``, gated with the reset           packer     517
   ``build_done_reg``, gated with the reset              packer     432
   ====================================================  =========  ===============
 
@@ -270,6 +267,21 @@ Weaknesses
   come 32-bit adds that synthesis keeps as ripple chains: the TOD product less
   Rrem into ``magnitude_reg``, the frame distance from the anchor and the
   multiplier's first carry chunk.
+* The packer synthesized alone (``make synth-dsc_packer``) keeps 267 ps by
+  the layout estimate and 90.4 ps with ideal clocks (264 ps and 127.6 ps
+  before the spill copies). Its latest register path by the estimate is the
+  spill sum, which now starts at the head's entry copy
+  (``pinned.spill.head_spill_reg`` to ``head_over_sum_reg``). With ideal
+  clocks the worst endpoints are the cache's ``cache_fixed_start_reg``, reached
+  from the port ``cfg_fh_fixed_words`` through the start plus fixed-words add.
+  In the whole block that input comes from the register unit's active copy.
+* ``build_done_reg`` of the packer still reaches the statistics' load
+  latches through one gate with the reset (432 loads in the default build).
+  The latches sit in the statistics unit, and a cut needs a copy per
+  wavelength on both sides of that interface, so it has not been made.
+* The packer's spill entry copies and the fragment marks, cleared one cycle
+  after the fill start, rest on invariants that the packer checker asserts
+  in simulation. The packer's bounded proof does not assert them.
 * Register copies made to cut fan-out carry a ``keep`` attribute. A synthesis
   run that ignores it joins them again. The same holds for the parallel sums
   of the statistics' counter banks and the predictor's carry, which are kept
