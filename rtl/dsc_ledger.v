@@ -8,7 +8,8 @@ module dsc_ledger #(
     parameter integer MAX_SPLITS = 16,
     parameter integer OUTCOME_FRAMES = 4,
     parameter integer CONTEXTS = 6,
-    parameter integer QUEUE_DEPTH = 16
+    parameter integer QUEUE_DEPTH = 16,
+    parameter integer RUN_COPIES = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,13 +17,13 @@ module dsc_ledger #(
     output wire init_done_ledger,
 
     // Build and frame sequence
-    input wire                    running,
-    input wire                    build_start,
+    input wire [RUN_COPIES-1:0] running,  // copies, one per group of entries
+    input wire [CONTEXTS:0] build_start,  // copies, the first for control and one per context
     input wire [`DSC_FRAME_W-1:0] build_frame,
-    input wire                    build_done,
-    input wire                    strobe_event,
+    input wire build_done,
+    input wire strobe_event,
     input wire [`DSC_FRAME_W-1:0] strobe_frame,
-    input wire                    switch_grant,
+    input wire switch_grant,
 
     // Configuration
     input wire [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
@@ -414,7 +415,7 @@ module dsc_ledger #(
       .sent_ready             (sent_ready),
       .strobe_event           (strobe_event),
       .strobe_frame           (strobe_frame),
-      .running                (running),
+      .running                (running[0]),
       .accounts_busy          (accounts_busy),
       .backlog_flush          (backlog_flush),
       .context_state          (context_state),
@@ -528,13 +529,13 @@ module dsc_ledger #(
       flush_pulse_reg   <= {FH_ALLOCS{1'b0}};
       flush_wait_reg    <= 1'b0;
     end else begin
-      regrant_start_reg <= build_start;
+      regrant_start_reg <= build_start[0];
       flush_pulse_reg   <= generation_flush;
       flush_wait_reg    <= |generation_flush;
     end
   end
 
-  assign accounts_busy = flush_wait_reg | build_start | regrant_start_reg;
+  assign accounts_busy = flush_wait_reg | build_start[0] | regrant_start_reg;
 
   // Reports, bank flushes and credits each reach one entry a cycle at most,
   // so each of these counts has one adder. The entry's count is read through
@@ -599,7 +600,8 @@ module dsc_ledger #(
       wire [FRAME_BYTES_W-1:0] list_flush =
           exposure_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W] |
           control_flush[gi*FRAME_BYTES_W+:FRAME_BYTES_W];
-      wire closure_to_flush = closed_flush || !running;
+      wire running_here = running[gi*RUN_COPIES/FH_ALLOCS];
+      wire closure_to_flush = closed_flush || !running_here;
 
       // moves and closures, registered by target
       always @(posedge clk) begin
@@ -611,8 +613,8 @@ module dsc_ledger #(
           flush_act_reg       <= 1'b0;
           flush_own_act_reg   <= 2'b00;
         end else begin
-          move_backlog_reg <= running ? list_backlog : {FRAME_BYTES_W{1'b0}};
-          move_flush_reg <= list_flush | (running ? {FRAME_BYTES_W{1'b0}} : list_backlog);
+          move_backlog_reg <= running_here ? list_backlog : {FRAME_BYTES_W{1'b0}};
+          move_flush_reg <= list_flush | (running_here ? {FRAME_BYTES_W{1'b0}} : list_backlog);
           closure_backlog_reg <= (closed_hit && !closure_to_flush) ? closed_bytes :
               {FRAME_BYTES_W{1'b0}};
           closure_flush_reg <= (closed_hit && closure_to_flush) ? closed_bytes :

@@ -13,10 +13,10 @@ module dsc_ledger_builds #(
     input wire rst_n,
 
     // Build sequence
-    input wire                    build_start,
+    input wire [CONTEXTS:0] build_start,  // copies, the first for the build and one per context
     input wire [`DSC_FRAME_W-1:0] build_frame,
-    input wire                    build_done,
-    input wire [   FH_ALLOCS-1:0] generation_flush,
+    input wire build_done,
+    input wire [FH_ALLOCS-1:0] generation_flush,
 
     // Scheduled bytes, registered by the caller, with the entry also one-hot
     input wire                                 scheduled_valid,
@@ -139,8 +139,10 @@ module dsc_ledger_builds #(
     end
   end
 
-  wire allocate = build_start & free_found;
+  wire [CONTEXTS-1:0] context_start = build_start[CONTEXTS:1];
+  wire allocate = build_start[0] & free_found;
   wire [CONTEXT_W-1:0] allocate_context = free_context;
+  wire [CONTEXTS-1:0] allocate_at = context_start & {CONTEXTS{free_found}};
 
   // CONTEXT STATE
   always @* begin
@@ -161,11 +163,11 @@ module dsc_ledger_builds #(
       end
 
       // a build that never saw build_done ends when the next one starts
-      if (build_start && state_reg[c] == CONTEXT_BUILDING) begin
+      if (context_start[c] && state_reg[c] == CONTEXT_BUILDING) begin
         state_next[c] = CONTEXT_ENDED;
       end
 
-      if (allocate && allocate_context == c[CONTEXT_W-1:0]) begin
+      if (allocate_at[c] && allocate_context == c[CONTEXT_W-1:0]) begin
         state_next[c] = CONTEXT_BUILDING;
       end
     end
@@ -188,7 +190,7 @@ module dsc_ledger_builds #(
       for (c = 0; c < CONTEXTS; c = c + 1) begin
         state_reg[c] <= state_next[c];
 
-        if (allocate && allocate_context == c[CONTEXT_W-1:0]) begin
+        if (allocate_at[c] && allocate_context == c[CONTEXT_W-1:0]) begin
           frame_reg[c]     <= build_frame;
           stale_reg[c]     <= {FH_ALLOCS{1'b0}};
           linked_reg[c]    <= {FH_ALLOCS{1'b0}};
@@ -211,14 +213,14 @@ module dsc_ledger_builds #(
 
         // allocation order, so that two builds of one frame after a resync
         // can be told apart
-        if (allocate && allocate_context == c[CONTEXT_W-1:0]) begin
+        if (allocate_at[c] && allocate_context == c[CONTEXT_W-1:0]) begin
           older_reg[c] <= {CONTEXTS{1'b0}};
-        end else if (allocate) begin
+        end else if (allocate_at[c]) begin
           older_reg[c][allocate_context] <= 1'b1;
         end
       end
 
-      if (build_start) begin
+      if (build_start[0]) begin
         building_valid_reg   <= allocate;
         building_context_reg <= allocate_context;
       end else if (build_done) begin
@@ -241,8 +243,8 @@ module dsc_ledger_builds #(
       building_select_reg <= {CONTEXTS{1'b0}};
     end else begin
       for (c = 0; c < CONTEXTS; c = c + 1) begin
-        if (build_start) begin
-          building_select_reg[c] <= allocate && allocate_context == c[CONTEXT_W-1:0];
+        if (context_start[c]) begin
+          building_select_reg[c] <= allocate_at[c] && allocate_context == c[CONTEXT_W-1:0];
         end else if (build_done) begin
           building_select_reg[c] <= 1'b0;
         end
@@ -343,7 +345,7 @@ module dsc_ledger_builds #(
 
   wire pick_changed = (scheduled_valid && building_valid_reg && building_context_reg == release_pick) ||
       (take_valid && take_context == release_pick) || (|generation_flush) || timeout_valid ||
-      build_start;
+      build_start[0];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -4,21 +4,23 @@
 `include "dsc_packer_widths.vh"
 
 module dsc_packer #(
-    parameter integer FH_ALLOCS   = 32,
-    parameter integer MAX_RECORDS = 1024,
-    parameter integer MAX_SPLITS  = 16,
-    parameter integer CACHE_DEPTH = 4,
-    parameter integer ONUS        = 128,
-    parameter integer WAVELENGTHS = 4
+    parameter integer FH_ALLOCS    = 32,
+    parameter integer MAX_RECORDS  = 1024,
+    parameter integer MAX_SPLITS   = 16,
+    parameter integer CACHE_DEPTH  = 4,
+    parameter integer ONUS         = 128,
+    parameter integer WAVELENGTHS  = 4,
+    parameter integer START_COPIES = WAVELENGTHS + 1
 ) (
     input  wire clk,
     input  wire rst_n,
     output wire init_done_packer,
 
     // Build chain
-    input  wire                    build_start,
-    input  wire [`DSC_FRAME_W-1:0] build_frame,
-    output wire                    build_done,
+    input wire [START_COPIES-1:0] build_start,  // copies, one for control and one per wavelength
+    input wire [`DSC_FRAME_W-1:0] build_frame,
+    output wire build_done,
+    output wire [WAVELENGTHS-1:0] stats_build_done,  // copies of build_done, one per wavelength
 
     // Active configuration
     input wire [`DSC_WORD_W-1:0] cfg_frame_length,
@@ -136,15 +138,17 @@ module dsc_packer #(
   assign init_done_packer = init_done_reg;
 
   // BUILD SEQUENCE
-  reg  build_done_reg;
-  wire place_start = (state_reg == ST_IDLE) & build_start;
+  reg build_done_reg;
+  (* keep *) reg [WAVELENGTHS-1:0] stats_build_done_reg;
+  wire idle = state_reg == ST_IDLE;
+  wire place_start = idle & build_start[0];
   wire fill_finished = (state_reg == ST_FILL) & fill_done & carry_done & load_idle_now;
 
   always @* begin
     state_next = state_reg;
     case (state_reg)
       ST_IDLE: begin
-        if (build_start) begin
+        if (build_start[0]) begin
           state_next = ST_PLACE;
         end
       end
@@ -169,15 +173,18 @@ module dsc_packer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      build_done_reg <= 1'b0;
+      state_reg            <= ST_IDLE;
+      build_done_reg       <= 1'b0;
+      stats_build_done_reg <= {WAVELENGTHS{1'b0}};
     end else begin
-      state_reg      <= state_next;
-      build_done_reg <= fill_finished;
+      state_reg            <= state_next;
+      build_done_reg       <= fill_finished;
+      stats_build_done_reg <= {WAVELENGTHS{fill_finished}};
     end
   end
 
-  assign build_done = build_done_reg;
+  assign build_done       = build_done_reg;
+  assign stats_build_done = stats_build_done_reg;
 
   // CAPACITY
   wire    [                SIZE_W-1:0] stack_size;
@@ -272,9 +279,11 @@ module dsc_packer #(
     load1_cost_reg <= {1'b0, record_size} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, record_overhead};
   end
 
+  // Each wavelength's sums clear on a copy of build_start of their own, to
+  // keep the copy that steers the build down to a few loads.
   always @(posedge clk) begin
     for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
-      if (place_start) begin
+      if (idle && build_start[wavelength+1]) begin
         sum_pinned_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
         sum_be_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
         sum_idle_reg[wavelength*LOAD_W+:LOAD_W] <= {{(LOAD_W - WORD_W) {1'b0}}, cfg_frame_length};

@@ -33,7 +33,7 @@ module dsc_stats #(
     input wire [   `DSC_REPORT_BYTES_W-1:0] wait_bytes,
 
     // Load of each wavelength
-    input wire                               build_done,
+    input wire [            WAVELENGTHS-1:0] build_done,    // copies, one per wavelength
     input wire [           `DSC_FRAME_W-1:0] build_frame,
     input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_pinned,
     input wire [WAVELENGTHS*`DSC_LOAD_W-1:0] load_be,
@@ -124,6 +124,7 @@ module dsc_stats #(
   wire [2*WIDE_W-1:0] used_read_value;
 
   integer index;
+  integer wavelength;
 
   always @* begin
     for (index = 0; index < HIST_BINS; index = index + 1) begin
@@ -350,11 +351,15 @@ module dsc_stats #(
       load_frame_reg <= {FRAME_W{1'b0}};
       unserved_delay_reg <= {UNSERVED_DELAY{1'b0}};
     end else begin
-      unserved_delay_reg <= {unserved_delay_reg[UNSERVED_DELAY-2:0], build_done};
-      if (build_done) begin
-        load_pinned_reg <= load_pinned;
-        load_be_reg <= load_be;
-        load_idle_reg <= load_idle;
+      unserved_delay_reg <= {unserved_delay_reg[UNSERVED_DELAY-2:0], build_done[0]};
+      for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
+        if (build_done[wavelength]) begin
+          load_pinned_reg[wavelength*LOAD_W+:LOAD_W] <= load_pinned[wavelength*LOAD_W+:LOAD_W];
+          load_be_reg[wavelength*LOAD_W+:LOAD_W] <= load_be[wavelength*LOAD_W+:LOAD_W];
+          load_idle_reg[wavelength*LOAD_W+:LOAD_W] <= load_idle[wavelength*LOAD_W+:LOAD_W];
+        end
+      end
+      if (build_done[0]) begin
         load_frame_reg <= build_frame;
       end
       if (unserved_delay_reg[UNSERVED_DELAY-1]) begin

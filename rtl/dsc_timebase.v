@@ -7,7 +7,8 @@ module dsc_timebase #(
     parameter integer LOOKAHEAD = 8,
     parameter integer MIN_STROBE_SPACING = 2048,
     parameter integer SETTLE_CYCLES = 4,
-    parameter integer CONSUMERS = 5  // units that take running and build_start
+    parameter integer RUN_COPIES = 5,  // copies of running, a share of its loads each
+    parameter integer START_COPIES = 5  // copies of build_start
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,7 +31,7 @@ module dsc_timebase #(
     input wire [`DSC_TOD_OFFSET_W-1:0] cfg_tod_threshold,
 
     // Frame state and holds
-    output wire [   CONSUMERS-1:0] running,
+    output wire [  RUN_COPIES-1:0] running,
     output wire [`DSC_FRAME_W-1:0] current_frame,
     output wire                    adv_hold,
     output wire                    sts_hold,
@@ -49,7 +50,7 @@ module dsc_timebase #(
     output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
 
     // Builds
-    output wire [    CONSUMERS-1:0] build_start,
+    output wire [ START_COPIES-1:0] build_start,
     output wire [ `DSC_FRAME_W-1:0] build_frame,
     input  wire                     build_done,
     output wire                     build_busy,
@@ -105,7 +106,8 @@ module dsc_timebase #(
   dsc_timebase_sequencer #(
       .MIN_STROBE_SPACING(MIN_STROBE_SPACING),
       .SETTLE_CYCLES(SETTLE_CYCLES),
-      .CONSUMERS(CONSUMERS)
+      .RUN_COPIES(RUN_COPIES),
+      .START_COPIES(START_COPIES)
   ) u_sequencer (
       .clk(clk),
       .rst_n(rst_n),

@@ -5,7 +5,8 @@
 module dsc_timebase_sequencer #(
     parameter integer MIN_STROBE_SPACING = 2048,
     parameter integer SETTLE_CYCLES = 4,
-    parameter integer CONSUMERS = 5
+    parameter integer RUN_COPIES = 5,
+    parameter integer START_COPIES = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,7 +22,7 @@ module dsc_timebase_sequencer #(
     input wire ctrl_enable,
 
     // Frame state and holds
-    output wire [   CONSUMERS-1:0] running,
+    output wire [  RUN_COPIES-1:0] running,
     output wire [`DSC_FRAME_W-1:0] current_frame,
     output wire                    adv_hold,
     output wire                    sts_hold,
@@ -41,7 +42,7 @@ module dsc_timebase_sequencer #(
     output wire                          early_event,
 
     // Builds
-    output wire [    CONSUMERS-1:0] build_start,
+    output wire [ START_COPIES-1:0] build_start,
     output wire [ `DSC_FRAME_W-1:0] build_frame,
     input  wire                     build_done,
     output wire                     build_busy,
@@ -72,50 +73,50 @@ module dsc_timebase_sequencer #(
   localparam [CYCLES_W-1:0] CYCLES_FULL = 16'hFFFF;
 
   // STATE
-  reg                   running_reg;
-  reg                   disabling_reg;  // ENABLE cleared, walk not finished
-  reg                   flush_sent_reg;
-  reg  [   FRAME_W-1:0] current_frame_reg;
-  reg  [   FRAME_W-1:0] next_frame_reg;  // current frame plus one
-  reg  [ SPACING_W-1:0] spacing_reg;
-  reg  [  SETTLE_W-1:0] settle_reg;
-  reg                   strobe_event_reg;
-  reg  [           1:0] strobe_kind_reg;
-  reg  [DEADLINE_W-1:0] strobe_deadline_reg;
-  reg  [    TIME_W-1:0] tod_sample_reg;
-  reg                   resync_event_reg;
-  reg                   early_event_reg;
-  reg                   await_build_reg;  // no build requested since the latest strobe
-  reg                   run_fresh_reg;  // the running build was requested after the latest strobe
-  reg                   time_ok_reg;
-  reg                   build_ok_reg;
-  reg                   adv_hold_reg;
-  reg                   sts_hold_reg;
-  reg                   switch_request_reg;
-  reg  [   FRAME_W-1:0] switch_frame_reg;
-  reg                   build_start_reg;
-  reg  [   FRAME_W-1:0] build_frame_reg;
-  reg                   build_busy_reg;
-  reg  [  CYCLES_W-1:0] build_count_reg;
-  reg  [  CYCLES_W-1:0] build_cycles_last_reg;
-  reg  [  CYCLES_W-1:0] build_cycles_max_reg;
-  reg                   flush_request_reg;
+  reg                     running_reg;
+  reg                     disabling_reg;  // ENABLE cleared, walk not finished
+  reg                     flush_sent_reg;
+  reg  [     FRAME_W-1:0] current_frame_reg;
+  reg  [     FRAME_W-1:0] next_frame_reg;  // current frame plus one
+  reg  [   SPACING_W-1:0] spacing_reg;
+  reg  [    SETTLE_W-1:0] settle_reg;
+  reg                     strobe_event_reg;
+  reg  [             1:0] strobe_kind_reg;
+  reg  [  DEADLINE_W-1:0] strobe_deadline_reg;
+  reg  [      TIME_W-1:0] tod_sample_reg;
+  reg                     resync_event_reg;
+  reg                     early_event_reg;
+  reg                     await_build_reg;  // no build requested since the latest strobe
+  reg                     run_fresh_reg;  // the running build was requested after the latest strobe
+  reg                     time_ok_reg;
+  reg                     build_ok_reg;
+  reg                     adv_hold_reg;
+  reg                     sts_hold_reg;
+  reg                     switch_request_reg;
+  reg  [     FRAME_W-1:0] switch_frame_reg;
+  reg                     build_start_reg;
+  reg  [     FRAME_W-1:0] build_frame_reg;
+  reg                     build_busy_reg;
+  reg  [    CYCLES_W-1:0] build_count_reg;
+  reg  [    CYCLES_W-1:0] build_cycles_last_reg;
+  reg  [    CYCLES_W-1:0] build_cycles_max_reg;
+  reg                     flush_request_reg;
 
   // One copy of each per consuming unit, so that no single register drives
   // the enables of the whole block
-  (* keep *)reg  [ CONSUMERS-1:0] running_copy_reg;
-  (* keep *)reg  [ CONSUMERS-1:0] build_start_copy_reg;
+  (* keep *)reg  [  RUN_COPIES-1:0] running_copy_reg;
+  (* keep *)reg  [START_COPIES-1:0] build_start_copy_reg;
 
   // STROBE ACCEPTANCE
-  wire                  spacing_met = (spacing_reg == SPACING_FULL);
-  wire                  strobe_open = frame_start & init_done & ctrl_enable;
-  wire                  strobe_first = strobe_open & ~running_reg;
-  wire                  strobe_running = strobe_open & running_reg & ~disabling_reg;
-  wire                  strobe_accept = strobe_first | (strobe_running & spacing_met);
-  wire                  strobe_early = strobe_running & ~spacing_met;
-  wire                  strobe_next = (frame_number == next_frame_reg);
+  wire                    spacing_met = (spacing_reg == SPACING_FULL);
+  wire                    strobe_open = frame_start & init_done & ctrl_enable;
+  wire                    strobe_first = strobe_open & ~running_reg;
+  wire                    strobe_running = strobe_open & running_reg & ~disabling_reg;
+  wire                    strobe_accept = strobe_first | (strobe_running & spacing_met);
+  wire                    strobe_early = strobe_running & ~spacing_met;
+  wire                    strobe_next = (frame_number == next_frame_reg);
 
-  reg  [           1:0] kind;
+  reg  [             1:0] kind;
   always @* begin
     if (strobe_first) begin
       kind = STROBE_START;
@@ -216,8 +217,8 @@ module dsc_timebase_sequencer #(
       early_event_reg <= 1'b0;
       switch_request_reg <= 1'b0;
       build_start_reg <= 1'b0;
-      running_copy_reg <= {CONSUMERS{1'b0}};
-      build_start_copy_reg <= {CONSUMERS{1'b0}};
+      running_copy_reg <= {RUN_COPIES{1'b0}};
+      build_start_copy_reg <= {START_COPIES{1'b0}};
       build_busy_reg <= 1'b0;
       flush_request_reg <= 1'b0;
     end else begin
@@ -233,8 +234,8 @@ module dsc_timebase_sequencer #(
       resync_event_reg <= strobe_accept & (kind == STROBE_RESYNC);
       early_event_reg <= strobe_early;
       build_start_reg <= launch;
-      running_copy_reg <= {CONSUMERS{running_next}};
-      build_start_copy_reg <= {CONSUMERS{launch}};
+      running_copy_reg <= {RUN_COPIES{running_next}};
+      build_start_copy_reg <= {START_COPIES{launch}};
       flush_request_reg <= flush_go;
 
       if (flush_go) begin

@@ -58,85 +58,96 @@ module dsc_top #(
   `include "dsc_defs.vh"
 
   // ACTIVE CONFIGURATION
-  wire                                ctrl_enable;
-  wire                                ctrl_clear_counters;
-  wire [                  WORD_W-1:0] cfg_frame_length;
-  wire [                 RATIO_W-1:0] cfg_ratio_num;
-  wire [                 RATIO_W-1:0] cfg_ratio_den;
-  wire [                  TIME_W-1:0] cfg_anchor_tick;
-  wire [                 FRAME_W-1:0] cfg_anchor_frame;
-  wire [                  WORD_W-1:0] cfg_min_grant;
-  wire [                  WORD_W-1:0] cfg_poll_words;
-  wire [                  WORD_W-1:0] cfg_poll_interval;
-  wire [                  WORD_W-1:0] cfg_wait_bin;
-  wire [                        31:0] cfg_tod_threshold;
-  wire [                 EPOCH_W-1:0] cfg_epoch;
-  wire [               FH_ALLOCS-1:0] cfg_fh_enable;
-  wire [               FH_ALLOCS-1:0] cfg_fh_eligible;
-  wire [    FH_ALLOCS*ALLOC_ID_W-1:0] cfg_fh_alloc_id;
-  wire [         FH_ALLOCS*ONU_W-1:0] cfg_fh_onu;
-  wire [        FH_ALLOCS*WORD_W-1:0] cfg_fh_phase;
-  wire [        FH_ALLOCS*WORD_W-1:0] cfg_fh_spacing;
-  wire [      FH_ALLOCS*SPLITS_W-1:0] cfg_fh_splits;
-  wire [     FH_ALLOCS*PROFILE_W-1:0] cfg_fh_profile;
-  wire [        FH_ALLOCS*WORD_W-1:0] cfg_fh_fixed_words;
-  wire [     FH_ALLOCS*REGRANT_W-1:0] cfg_fh_regrant_bound;
-  wire [  FH_ALLOCS*GENERATION_W-1:0] cfg_fh_generation;
-  wire [               FH_ALLOCS-1:0] cfg_fh_flush;
-  wire [                    ONUS-1:0] cfg_onu_active;
-  wire [             ONUS*WORD_W-1:0] cfg_onu_eqd;
-  wire [     PROFILES*OVERHEAD_W-1:0] cfg_profile_overhead;
-  wire [           QUIET_WINDOWS-1:0] cfg_quiet_enable;
-  wire [    QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_start;
-  wire [    QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_length;
-  wire [QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
+  wire                                  ctrl_enable;
+  wire                                  ctrl_clear_counters;
+  wire [                    WORD_W-1:0] cfg_frame_length;
+  wire [                   RATIO_W-1:0] cfg_ratio_num;
+  wire [                   RATIO_W-1:0] cfg_ratio_den;
+  wire [                    TIME_W-1:0] cfg_anchor_tick;
+  wire [                   FRAME_W-1:0] cfg_anchor_frame;
+  wire [                    WORD_W-1:0] cfg_min_grant;
+  wire [                    WORD_W-1:0] cfg_poll_words;
+  wire [                    WORD_W-1:0] cfg_poll_interval;
+  wire [                    WORD_W-1:0] cfg_wait_bin;
+  wire [                          31:0] cfg_tod_threshold;
+  wire [                   EPOCH_W-1:0] cfg_epoch;
+  wire [                 FH_ALLOCS-1:0] cfg_fh_enable;
+  wire [                 FH_ALLOCS-1:0] cfg_fh_eligible;
+  wire [      FH_ALLOCS*ALLOC_ID_W-1:0] cfg_fh_alloc_id;
+  wire [           FH_ALLOCS*ONU_W-1:0] cfg_fh_onu;
+  wire [          FH_ALLOCS*WORD_W-1:0] cfg_fh_phase;
+  wire [          FH_ALLOCS*WORD_W-1:0] cfg_fh_spacing;
+  wire [        FH_ALLOCS*SPLITS_W-1:0] cfg_fh_splits;
+  wire [       FH_ALLOCS*PROFILE_W-1:0] cfg_fh_profile;
+  wire [          FH_ALLOCS*WORD_W-1:0] cfg_fh_fixed_words;
+  wire [       FH_ALLOCS*REGRANT_W-1:0] cfg_fh_regrant_bound;
+  wire [    FH_ALLOCS*GENERATION_W-1:0] cfg_fh_generation;
+  wire [                 FH_ALLOCS-1:0] cfg_fh_flush;
+  wire [                      ONUS-1:0] cfg_onu_active;
+  wire [               ONUS*WORD_W-1:0] cfg_onu_eqd;
+  wire [       PROFILES*OVERHEAD_W-1:0] cfg_profile_overhead;
+  wire [             QUIET_WINDOWS-1:0] cfg_quiet_enable;
+  wire [      QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_start;
+  wire [      QUIET_WINDOWS*WORD_W-1:0] cfg_quiet_length;
+  wire [  QUIET_WINDOWS*ALLOC_ID_W-1:0] cfg_quiet_alloc_id;
   wire [QUIET_WINDOWS*WAVELENGTH_W-1:0] cfg_quiet_wavelength;
-  wire [ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
-  wire [ONUS-1:0] cfg_onu_moving;
-  wire [ONUS*WORD_W-1:0] cfg_onu_tune_need;
-  wire [FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
+  wire [         ONUS*WAVELENGTH_W-1:0] cfg_onu_wavelength;
+  wire [                      ONUS-1:0] cfg_onu_moving;
+  wire [               ONUS*WORD_W-1:0] cfg_onu_tune_need;
+  wire [    FH_ALLOCS*WAVELENGTH_W-1:0] cfg_fh_wavelength;
 
   // Alloc-ID table read port (active copy)
-  wire                                alloc_rd_enable;
-  wire [                 INDEX_W-1:0] alloc_rd_index;
-  wire [           ALLOC_ENTRY_W-1:0] alloc_rd_data;
+  wire                                  alloc_rd_enable;
+  wire [                   INDEX_W-1:0] alloc_rd_index;
+  wire [             ALLOC_ENTRY_W-1:0] alloc_rd_data;
 
   // Commit switch at build start
-  wire                                switch_request;
-  wire [                 FRAME_W-1:0] switch_frame;
-  wire                                switch_grant;
+  wire                                  switch_request;
+  wire [                   FRAME_W-1:0] switch_frame;
+  wire                                  switch_grant;
 
   // Counter readout
-  wire                                readout_request;
-  wire [                        15:0] readout_address;
-  wire                                stats_readout_ack;
-  wire [                        31:0] stats_readout_data;
-  wire                                ledger_readout_ack;
-  wire [                        31:0] ledger_readout_data;
+  wire                                  readout_request;
+  wire [                          15:0] readout_address;
+  wire                                  stats_readout_ack;
+  wire [                          31:0] stats_readout_data;
+  wire                                  ledger_readout_ack;
+  wire [                          31:0] ledger_readout_data;
 
   // Events to counters and interrupt status
-  wire [             EVENT_COUNT-1:0] event_regs;
-  wire [             EVENT_COUNT-1:0] event_timebase;
-  wire [             EVENT_COUNT-1:0] event_ingest;
-  wire [             EVENT_COUNT-1:0] event_predictor;
-  wire [             EVENT_COUNT-1:0] event_packer;
-  wire [             EVENT_COUNT-1:0] event_emitter;
-  wire [             EVENT_COUNT-1:0] event_ledger;
-  wire [             EVENT_COUNT-1:0] event_dba;
-  wire [             EVENT_COUNT-1:0] event_pulse;
+  wire [               EVENT_COUNT-1:0] event_regs;
+  wire [               EVENT_COUNT-1:0] event_timebase;
+  wire [               EVENT_COUNT-1:0] event_ingest;
+  wire [               EVENT_COUNT-1:0] event_predictor;
+  wire [               EVENT_COUNT-1:0] event_packer;
+  wire [               EVENT_COUNT-1:0] event_emitter;
+  wire [               EVENT_COUNT-1:0] event_ledger;
+  wire [               EVENT_COUNT-1:0] event_dba;
+  wire [               EVENT_COUNT-1:0] event_pulse;
 
   // Initialization walks
-  wire                                init_done_regs;
-  wire                                init_done_predictor;
-  wire                                init_done_packer;
-  wire                                init_done_emitter;
-  wire                                init_done_ledger;
-  wire                                init_done_dba;
-  wire                                init_done_stats;
-  wire                                init_done;
+  wire                                  init_done_regs;
+  wire                                  init_done_predictor;
+  wire                                  init_done_packer;
+  wire                                  init_done_emitter;
+  wire                                  init_done_ledger;
+  wire                                  init_done_dba;
+  wire                                  init_done_stats;
+  wire                                  init_done;
 
   // Frame sequencing
-  wire [                         4:0] running;  // one per consuming unit
+  // running: regs, ingest, DBA, emitter, then the ledger's copies. build_start:
+  // predictor, DBA, emitter, then the ledger's and the packer's copies.
+  localparam integer LEDGER_RUN_COPIES = (FH_ALLOCS < 4) ? FH_ALLOCS : 4;
+  localparam integer LEDGER_CONTEXTS = 6;
+  localparam integer LEDGER_START_COPIES = LEDGER_CONTEXTS + 1;
+  localparam integer PACKER_START_COPIES = WAVELENGTHS + 1;
+  localparam integer RUN_COPIES = 4 + LEDGER_RUN_COPIES;
+  localparam integer LEDGER_START_LSB = 3;
+  localparam integer PACKER_START_LSB = LEDGER_START_LSB + LEDGER_START_COPIES;
+  localparam integer START_COPIES = PACKER_START_LSB + PACKER_START_COPIES;
+
+  wire [              RUN_COPIES-1:0] running;
   wire [                 FRAME_W-1:0] current_frame;
   wire                                adv_hold;
   wire                                sts_hold;
@@ -146,9 +157,10 @@ module dsc_top #(
   wire [                         1:0] strobe_kind;
   wire [                 FRAME_W-1:0] strobe_frame;
   wire [              DEADLINE_W-1:0] strobe_deadline;
-  wire [                         4:0] build_start;  // one per consuming unit
+  wire [            START_COPIES-1:0] build_start;
   wire [                 FRAME_W-1:0] build_frame;
   wire                                build_done;
+  wire [             WAVELENGTHS-1:0] stats_build_done;
   wire                                build_busy;
   wire [                        31:0] tod_offset;
   wire [                        15:0] build_cycles_last;
@@ -388,7 +400,9 @@ module dsc_top #(
   // TIME BASE AND FRAME SEQUENCER
   dsc_timebase #(
       .ONUS(ONUS),
-      .LOOKAHEAD(LOOKAHEAD)
+      .LOOKAHEAD(LOOKAHEAD),
+      .RUN_COPIES(RUN_COPIES),
+      .START_COPIES(START_COPIES)
   ) u_timebase (
       .clk(clk),
       .rst_n(rst_n),
@@ -556,8 +570,8 @@ module dsc_top #(
 
   // MICRO-TDM SPLITTER
   dsc_splitter #(
-      .FH_ALLOCS (FH_ALLOCS),
-      .MAX_SPLITS(MAX_SPLITS),
+      .FH_ALLOCS  (FH_ALLOCS),
+      .MAX_SPLITS (MAX_SPLITS),
       .WAVELENGTHS(WAVELENGTHS)
   ) u_splitter (
       .clk(clk),
@@ -596,18 +610,20 @@ module dsc_top #(
 
   // TIMELINE PACKER
   dsc_packer #(
-      .FH_ALLOCS  (FH_ALLOCS),
-      .MAX_SPLITS (MAX_SPLITS),
+      .FH_ALLOCS(FH_ALLOCS),
+      .MAX_SPLITS(MAX_SPLITS),
       .MAX_RECORDS(MAX_RECORDS),
       .ONUS(ONUS),
-      .WAVELENGTHS(WAVELENGTHS)
+      .WAVELENGTHS(WAVELENGTHS),
+      .START_COPIES(PACKER_START_COPIES)
   ) u_packer (
       .clk(clk),
       .rst_n(rst_n),
       .init_done_packer(init_done_packer),
-      .build_start(build_start[1]),
+      .build_start(build_start[PACKER_START_LSB+:PACKER_START_COPIES]),
       .build_frame(build_frame),
       .build_done(build_done),
+      .stats_build_done(stats_build_done),
       .cfg_frame_length(cfg_frame_length),
       .cfg_min_grant(cfg_min_grant),
       .cfg_fh_fixed_words(cfg_fh_fixed_words),
@@ -681,7 +697,7 @@ module dsc_top #(
       .rst_n(rst_n),
       .init_done_dba(init_done_dba),
       .running(running[2]),
-      .build_start(build_start[2]),
+      .build_start(build_start[1]),
       .build_frame(build_frame),
       .cfg_onu_active(cfg_onu_active),
       .cfg_onu_wavelength(cfg_onu_wavelength),
@@ -732,7 +748,7 @@ module dsc_top #(
       .strobe_kind(strobe_kind),
       .strobe_frame(strobe_frame),
       .strobe_deadline(strobe_deadline),
-      .build_start(build_start[3]),
+      .build_start(build_start[2]),
       .build_frame(build_frame),
       .build_done(build_done),
       .record_write_valid(record_write_valid),
@@ -762,13 +778,15 @@ module dsc_top #(
   dsc_ledger #(
       .FH_ALLOCS(FH_ALLOCS),
       .MAX_SPLITS(MAX_SPLITS),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .CONTEXTS(LEDGER_CONTEXTS),
+      .RUN_COPIES(LEDGER_RUN_COPIES)
   ) u_ledger (
       .clk(clk),
       .rst_n(rst_n),
       .init_done_ledger(init_done_ledger),
-      .running(running[4]),
-      .build_start(build_start[4]),
+      .running(running[4+:LEDGER_RUN_COPIES]),
+      .build_start(build_start[LEDGER_START_LSB+:LEDGER_START_COPIES]),
       .build_frame(build_frame),
       .build_done(build_done),
       .strobe_event(strobe_event),
@@ -836,7 +854,7 @@ module dsc_top #(
       .wait_valid(wait_valid),
       .wait_bin(wait_bin),
       .wait_bytes(wait_bytes),
-      .build_done(build_done),
+      .build_done(stats_build_done),
       .build_frame(build_frame),
       .load_pinned(load_pinned),
       .load_be(load_be),

@@ -1,7 +1,8 @@
 bind dsc_ledger dsc_ledger_checker #(
     .FH_ALLOCS     (FH_ALLOCS),
     .OUTCOME_FRAMES(OUTCOME_FRAMES),
-    .CONTEXTS      (CONTEXTS)
+    .CONTEXTS      (CONTEXTS),
+    .RUN_COPIES    (RUN_COPIES)
 ) ledger_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -15,7 +16,7 @@ bind dsc_ledger dsc_ledger_checker #(
     .scheduled_valid     (scheduled_valid),
     .scheduled_index     (scheduled_index),
     .scheduled_bytes     (scheduled_bytes),
-    .build_start         (build_start),
+    .build_start_copy    (build_start),
     .build_done          (build_done),
     .cfg_fh_flush        (cfg_fh_flush),
     .cfg_fh_regrant_bound(cfg_fh_regrant_bound),
@@ -34,7 +35,7 @@ bind dsc_ledger dsc_ledger_checker #(
     .build_discard       (build_discard),
     .sent_ready          (sent_ready),
     .strobe_event        (strobe_event),
-    .running             (running),
+    .running_copy        (running),
     .readout_request     (readout_request),
     .readout_address     (readout_address),
     .readout_ack         (readout_ack),

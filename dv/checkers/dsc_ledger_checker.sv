@@ -5,7 +5,8 @@ module dsc_ledger_checker #(
     parameter int FH_ALLOCS = 32,
     parameter int OUTCOME_FRAMES = 4,
     parameter int CONTEXTS = 6,
-    parameter int FRAME_BYTES_W = 18
+    parameter int FRAME_BYTES_W = 18,
+    parameter int RUN_COPIES = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,7 @@ module dsc_ledger_checker #(
     input logic                                scheduled_valid,
     input logic [         `DSC_FH_INDEX_W-1:0] scheduled_index,
     input logic [            `DSC_BYTES_W-1:0] scheduled_bytes,
-    input logic                                build_start,
+    input logic [                    CONTEXTS:0] build_start_copy,
     input logic                                build_done,
     input logic [               FH_ALLOCS-1:0] cfg_fh_flush,
     input logic [FH_ALLOCS*`DSC_REGRANT_W-1:0] cfg_fh_regrant_bound,
@@ -40,7 +41,7 @@ module dsc_ledger_checker #(
     input logic                                build_discard,
     input logic                                sent_ready,
     input logic                                strobe_event,
-    input logic                                running,
+    input logic [                  RUN_COPIES-1:0] running_copy,
     input logic                                readout_request,
     input logic [         `DSC_APB_ADDR_W-1:0] readout_address,
     input logic                                readout_ack,
@@ -112,6 +113,21 @@ module dsc_ledger_checker #(
   `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
+
+  logic running;
+  logic build_start;
+
+  assign running = running_copy[0];
+  assign build_start = build_start_copy[0];
+
+  // COPIES
+  assert_running_copies :
+  assert property (running_copy == {RUN_COPIES{running}})
+  else $error("copies of running disagree");
+
+  assert_build_start_copies :
+  assert property (build_start_copy == {(CONTEXTS + 1){build_start}})
+  else $error("copies of build_start disagree");
 
   // BYTES OUTSIDE THE LEDGER
   // Banks, carries and spills live in other units. Their content per entry is

@@ -4,12 +4,14 @@ bind dsc_packer dsc_packer_checker #(
     .CACHE_DEPTH(CACHE_DEPTH),
     .WAVELENGTHS(WAVELENGTHS),
     .ONUS       (ONUS),
-    .FH_ALLOCS  (FH_ALLOCS)
+    .FH_ALLOCS  (FH_ALLOCS),
+    .START_COPIES(START_COPIES)
 ) packer_checker (
     .clk                (clk),
     .rst_n              (rst_n),
-    .build_start        (build_start),
+    .build_start_copy   (build_start),
     .build_done         (build_done),
+    .stats_build_done   (stats_build_done),
     .dba_start          (dba_start),
     .build_frame        (build_frame),
     .cfg_onu_moving     (cfg_onu_moving),

@@ -12,12 +12,14 @@ module dsc_packer_checker #(
     parameter int STACK_W = `DSC_PACKER_STACK_W,
     parameter int WAVELENGTHS = 4,
     parameter int ONUS = 128,
-    parameter int FH_ALLOCS = 32
+    parameter int FH_ALLOCS = 32,
+    parameter int START_COPIES = WAVELENGTHS + 1
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
-    input logic                                     build_start,
+    input logic [                 START_COPIES-1:0] build_start_copy,
     input logic                                     build_done,
+    input logic [                  WAVELENGTHS-1:0] stats_build_done,
     input logic                                     dba_start,
     input logic [                 `DSC_FRAME_W-1:0] build_frame,
     input logic [                        ONUS-1:0] cfg_onu_moving,
@@ -97,6 +99,19 @@ module dsc_packer_checker #(
   `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
+
+  logic build_start;
+
+  assign build_start = build_start_copy[0];
+
+  // COPIES
+  assert_build_start_copies :
+  assert property (build_start_copy == {START_COPIES{build_start}})
+  else $error("copies of build_start disagree");
+
+  assert_build_done_copies :
+  assert property (stats_build_done == {WAVELENGTHS{build_done}})
+  else $error("copies of build_done disagree");
 
   wire pin_take = s_pin_valid & s_pin_ready;
   wire [15:0] top_start = top_item[37:22];

@@ -4,7 +4,8 @@
 module dsc_stats_checker #(
     parameter int EVENT_COUNT = 24,
     parameter int LOAD_W      = 32,
-    parameter int UNSERVED_W  = 32
+    parameter int UNSERVED_W  = 32,
+    parameter int WAVELENGTHS = 4
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -15,7 +16,7 @@ module dsc_stats_checker #(
     input logic [`DSC_APB_ADDR_W-1:0] readout_address,
     input logic                       readout_ack,
     input logic [`DSC_APB_DATA_W-1:0] readout_data,
-    input logic                       build_done,
+    input logic [    WAVELENGTHS-1:0] build_done_copy,
     input logic                       unserved_latch,
     input logic [         LOAD_W-1:0] load_report,
     input logic [     UNSERVED_W-1:0] unserved_report
@@ -26,6 +27,15 @@ module dsc_stats_checker #(
   `include "dsc_checker_reset.svh"
 
   default disable iff (!rst_n || reset_edge);
+
+  logic build_done;
+
+  assign build_done = build_done_copy[0];
+
+  // COPIES
+  assert_build_done_copies :
+  assert property (build_done_copy == {WAVELENGTHS{build_done}})
+  else $error("copies of build_done disagree");
 
   function automatic bit owned(logic [15:0] address);
     return address[15:8] == 8'h01 || address[15:6] == 10'h038 || address[15:14] == 2'b10 ||

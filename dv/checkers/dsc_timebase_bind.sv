@@ -1,6 +1,7 @@
 bind dsc_timebase dsc_timebase_checker #(
     .LOOKAHEAD(LOOKAHEAD),
-    .CONSUMERS(CONSUMERS)
+    .RUN_COPIES(RUN_COPIES),
+    .START_COPIES(START_COPIES)
 ) timebase_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -4,12 +4,13 @@ module dsc_timebase_checker #(
     parameter int LOOKAHEAD = 8,
     parameter int CONV_CLASS_W = 2,
     parameter int CYCLES_W = 16,
-    parameter int CONSUMERS = 5
+    parameter int RUN_COPIES = 5,
+    parameter int START_COPIES = 5
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          ctrl_enable,
-    input logic [         CONSUMERS-1:0] running_copy,
+    input logic [        RUN_COPIES-1:0] running_copy,
     input logic [      `DSC_FRAME_W-1:0] current_frame,
     input logic                          adv_hold,
     input logic                          sts_hold,
@@ -18,7 +19,7 @@ module dsc_timebase_checker #(
     input logic                          switch_grant,
     input logic                          strobe_event,
     input logic [`DSC_STROBE_KIND_W-1:0] strobe_kind,
-    input logic [         CONSUMERS-1:0] build_start_copy,
+    input logic [      START_COPIES-1:0] build_start_copy,
     input logic                          build_done,
     input logic                          build_busy,
     input logic [          CYCLES_W-1:0] build_cycles_last,
@@ -100,11 +101,11 @@ module dsc_timebase_checker #(
 
   // COPIES
   assert_running_copies :
-  assert property (running_copy == {CONSUMERS{running}})
+  assert property (running_copy == {RUN_COPIES{running}})
   else $error("copies of running disagree");
 
   assert_build_start_copies :
-  assert property (build_start_copy == {CONSUMERS{build_start}})
+  assert property (build_start_copy == {START_COPIES{build_start}})
   else $error("copies of build_start disagree");
 
   // HOLDS

@@ -112,18 +112,21 @@ module tb_dsc_ledger;
 
   always #5 clk = ~clk;
 
+  localparam int RUN_COPIES = 4;
+
   dsc_ledger #(
       .FH_ALLOCS     (FH_ALLOCS),
       .MAX_SPLITS    (MAX_SPLITS),
       .OUTCOME_FRAMES(OUTCOME_FRAMES),
       .CONTEXTS      (CONTEXTS),
-      .QUEUE_DEPTH   (QUEUE_DEPTH)
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .RUN_COPIES    (RUN_COPIES)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .init_done_ledger    (init_done_ledger),
-      .running             (running),
-      .build_start         (build_start),
+      .running             ({RUN_COPIES{running}}),
+      .build_start         ({(CONTEXTS + 1){build_start}}),
       .build_frame         (build_frame),
       .build_done          (build_done),
       .strobe_event        (strobe_event),

@@ -94,6 +94,7 @@ module tb_dsc_packer;
   logic build_start = 1'b0;
   logic [31:0] build_frame = '0;
   logic build_done;
+  logic [WAVELENGTHS-1:0] stats_build_done;
   logic s_pin_valid = 1'b0;
   logic s_pin_ready;
   logic s_pin_end = 1'b0;
@@ -153,9 +154,10 @@ module tb_dsc_packer;
       .clk(clk),
       .rst_n(rst_n),
       .init_done_packer(init_done_packer),
-      .build_start(build_start),
+      .build_start({(WAVELENGTHS + 1) {build_start}}),
       .build_frame(build_frame),
       .build_done(build_done),
+      .stats_build_done(stats_build_done),
       .cfg_frame_length(cfg_frame_length),
       .cfg_min_grant(cfg_min_grant),
       .cfg_fh_fixed_words(cfg_fh_fixed_words),

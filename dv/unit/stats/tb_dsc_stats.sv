@@ -81,7 +81,7 @@ module tb_dsc_stats;
       .wait_valid         (wait_valid),
       .wait_bin           (wait_bin),
       .wait_bytes         (wait_bytes),
-      .build_done         (build_done),
+      .build_done         ({WAVELENGTHS{build_done}}),
       .build_frame        (build_frame),
       .load_pinned        (load_pinned),
       .load_be            (load_be),
