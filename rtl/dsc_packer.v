@@ -4,20 +4,19 @@
 `include "dsc_packer_widths.vh"
 
 module dsc_packer #(
-    parameter integer FH_ALLOCS    = 32,
-    parameter integer MAX_RECORDS  = 1024,
-    parameter integer MAX_SPLITS   = 16,
-    parameter integer CACHE_DEPTH  = 4,
-    parameter integer ONUS         = 128,
-    parameter integer WAVELENGTHS  = 4,
-    parameter integer START_COPIES = WAVELENGTHS + 1
+    parameter integer FH_ALLOCS   = 32,
+    parameter integer MAX_RECORDS = 1024,
+    parameter integer MAX_SPLITS  = 16,
+    parameter integer CACHE_DEPTH = 4,
+    parameter integer ONUS        = 128,
+    parameter integer WAVELENGTHS = 4
 ) (
     input  wire clk,
     input  wire rst_n,
     output wire init_done_packer,
 
     // Build chain
-    input wire [START_COPIES-1:0] build_start,  // copies, one for control and one per wavelength
+    input wire [WAVELENGTHS+4:0] build_start,  // copies: control, four for the blackout, one per wavelength
     input wire [`DSC_FRAME_W-1:0] build_frame,
     output wire build_done,
     output wire [WAVELENGTHS-1:0] stats_build_done,  // copies of build_done, one per wavelength
@@ -226,6 +225,7 @@ module dsc_packer #(
       .clk               (clk),
       .rst_n             (rst_n),
       .start             (place_start),
+      .clear_start       (build_start[4:1] & {4{idle}}),
       .build_frame       (build_frame),
       .cfg_frame_length  (cfg_frame_length),
       .cfg_onu_moving    (cfg_onu_moving),
@@ -283,7 +283,7 @@ module dsc_packer #(
   // keep the copy that steers the build down to a few loads.
   always @(posedge clk) begin
     for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
-      if (idle && build_start[wavelength+1]) begin
+      if (idle && build_start[wavelength+5]) begin
         sum_pinned_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
         sum_be_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
         sum_idle_reg[wavelength*LOAD_W+:LOAD_W] <= {{(LOAD_W - WORD_W) {1'b0}}, cfg_frame_length};

@@ -3,11 +3,13 @@
 `include "dsc_widths.vh"
 
 module dsc_packer_blackout #(
-    parameter integer ONUS = 128
+    parameter integer ONUS = 128,
+    parameter integer CLEAR_COPIES = 4
 ) (
     input wire clk,
     input wire rst_n,
     input wire start,
+    input wire [CLEAR_COPIES-1:0] clear_start,  // copies of start, one per group of ONUs
     input wire [`DSC_FRAME_W-1:0] build_frame,
 
     // Active configuration
@@ -257,19 +259,26 @@ module dsc_packer_blackout #(
   // A build with no moving ONU clears both tables at its start. A walk
   // rewrites every blackout end, and the busy ends it has read are cleared
   // as it ends, before the build writes a record.
-  wire clear_all = !rst_n || (start && !(|cfg_onu_moving));
+  wire any_moving = |cfg_onu_moving;
   wire clear_busy = (state_reg == ST_FLUSH) & walk_drained;
+  reg [ONUS-1:0] clear_all;
   integer onu;
+
+  always @* begin
+    for (onu = 0; onu < ONUS; onu = onu + 1) begin
+      clear_all[onu] = !rst_n || (clear_start[onu*CLEAR_COPIES/ONUS] && !any_moving);
+    end
+  end
 
   always @(posedge clk) begin
     for (onu = 0; onu < ONUS; onu = onu + 1) begin
-      if (clear_all) begin
+      if (clear_all[onu]) begin
         blackout_reg[onu] <= {WORD_W{1'b0}};
       end else if (walk_valid_reg[2] && walk3_onu_reg == onu[ONU_INDEX_W-1:0]) begin
         blackout_reg[onu] <= walk_blackout;
       end
 
-      if (clear_all || clear_busy) begin
+      if (clear_all[onu] || clear_busy) begin
         busy_reg[onu] <= {WORD_W{1'b0}};
       end else if (record1_valid_reg && record1_onu_reg == onu[ONU_INDEX_W-1:0]) begin
         busy_reg[onu] <= record1_end_reg;

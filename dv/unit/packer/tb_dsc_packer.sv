@@ -154,7 +154,7 @@ module tb_dsc_packer;
       .clk(clk),
       .rst_n(rst_n),
       .init_done_packer(init_done_packer),
-      .build_start({(WAVELENGTHS + 1) {build_start}}),
+      .build_start({(WAVELENGTHS + 5) {build_start}}),
       .build_frame(build_frame),
       .build_done(build_done),
       .stats_build_done(stats_build_done),
