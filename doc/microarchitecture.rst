@@ -247,8 +247,9 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
        count register alone
 
 The statistics unit latches the packer's sums and ``build_frame`` in the
-``build_done`` cycle and ``load_unserved`` four cycles later. It owns the load
-report range 0x1200 to 0x1243 for the counter readout. ``BLACKOUT_DROP`` is an
+``build_done`` cycle, taken from the packer's copies (``stats_build_done``),
+and ``load_unserved`` four cycles later. It owns the load report range
+0x1200 to 0x1243 for the counter readout. ``BLACKOUT_DROP`` is an
 event of the packer.
 
 Frame sequencing
@@ -281,12 +282,40 @@ The time base owns the frame sequence.
 * When ``ctrl_enable`` falls, after the list being sent, the time base pulses
   ``flush_request``, the predictor flushes every bank and carry, and answers
   with ``flush_done``.
-* ``running`` and ``build_start`` leave the time base as five flops each, one
-  per consuming unit, all loaded in the same cycle from the same condition.
-  Bits 0 to 4 of ``running`` go to the register unit, the ingest, the DBA, the
-  emitter and the ledger, and those of ``build_start`` to the predictor, the
-  packer, the DBA, the emitter and the ledger. Every unit sees the same cycle
-  as with a single flop. The time base checker asserts that the copies agree.
+* ``running`` and ``build_start`` leave the time base as vectors of copies
+  (``keep``), all loaded in the same cycle from the same condition. Every unit
+  sees the same cycle as with a single flop. The time base checker asserts
+  that the copies agree, and the ledger's and packer's checkers assert it for
+  the copies they take.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - signal
+       - bits (default build)
+       - consumers
+     * - ``running``
+       - 8
+       - register unit, ingest, DBA, emitter, then the ledger's
+         ``min(FH_ALLOCS, 4)`` copies
+     * - ``build_start``
+       - 19
+       - predictor, DBA, emitter, then the ledger's ``CONTEXTS + 1`` copies
+         and the packer's ``WAVELENGTHS + 5`` copies
+
+* Inside the ledger, each ``running`` copy serves an equal share of the
+  fronthaul accounts (eight entries in the default build, one each when
+  ``FH_ALLOCS`` is below 4), and copy 0 also goes to the control.
+  ``build_start`` copy 0 serves the build tracking, the regrant start and the
+  list wait, and copy c + 1 the state and tables of build context c.
+* Inside the packer, ``build_start`` copy 0 drives the build state, the
+  blackout unit's own state and the pinned placement. Copies 1 to 4 clear the
+  blackout tables of a quarter of the ONUs each, and copy w + 5 clears the
+  load sums of wavelength w.
+* The packer gives the statistics ``stats_build_done``, one copy of
+  ``build_done`` per wavelength, and each copy loads that wavelength's load
+  latches. Copy 0 also latches ``build_frame`` and starts the delay of
+  ``load_unserved``.
 
 Exact time conversion
 =====================
