@@ -4,19 +4,20 @@
 `include "dsc_packer_widths.vh"
 
 module dsc_packer #(
-    parameter integer FH_ALLOCS   = 32,
-    parameter integer MAX_RECORDS = 1024,
-    parameter integer MAX_SPLITS  = 16,
-    parameter integer CACHE_DEPTH = 4,
-    parameter integer ONUS        = 128,
-    parameter integer WAVELENGTHS = 4
+    parameter integer FH_ALLOCS    = 32,
+    parameter integer MAX_RECORDS  = 1024,
+    parameter integer MAX_SPLITS   = 16,
+    parameter integer CACHE_DEPTH  = 4,
+    parameter integer ONUS         = 128,
+    parameter integer WAVELENGTHS  = 4,
+    parameter integer SPILL_COPIES = 4
 ) (
     input  wire clk,
     input  wire rst_n,
     output wire init_done_packer,
 
     // Build chain
-    input wire [WAVELENGTHS+4:0] build_start,  // copies: control, four for the blackout, one per wavelength
+    input wire [WAVELENGTHS+SPILL_COPIES+4:0] build_start,  // copies: control, blackout, spill, sums
     input wire [`DSC_FRAME_W-1:0] build_frame,
     output wire build_done,
     output wire [WAVELENGTHS-1:0] stats_build_done,  // copies of build_done, one per wavelength
@@ -101,6 +102,7 @@ module dsc_packer #(
   `include "dsc_defs.vh"
   `include "dsc_packer_fields.vh"
 
+  localparam integer SUMS_START = SPILL_COPIES + 5;  // first copy of build_start for the load sums
   localparam integer STACK_DEPTH = FH_ALLOCS * MAX_SPLITS + QUIET_WINDOWS;
   localparam integer ADDRESS_W = $clog2(STACK_DEPTH);
   localparam integer SIZE_W = $clog2(STACK_DEPTH + 1);
@@ -283,7 +285,7 @@ module dsc_packer #(
   // keep the copy that steers the build down to a few loads.
   always @(posedge clk) begin
     for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
-      if (idle && build_start[wavelength+5]) begin
+      if (idle && build_start[SUMS_START+wavelength]) begin
         sum_pinned_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
         sum_be_reg[wavelength*LOAD_W+:LOAD_W] <= {LOAD_W{1'b0}};
         sum_idle_reg[wavelength*LOAD_W+:LOAD_W] <= {{(LOAD_W - WORD_W) {1'b0}}, cfg_frame_length};
@@ -347,15 +349,17 @@ module dsc_packer #(
 
   // PINNED PLACEMENT
   dsc_packer_pinned #(
-      .FH_ALLOCS  (FH_ALLOCS),
-      .STACK_DEPTH(STACK_DEPTH),
-      .CACHE_DEPTH(CACHE_DEPTH),
-      .ONUS       (ONUS),
-      .WAVELENGTHS(WAVELENGTHS)
+      .FH_ALLOCS   (FH_ALLOCS),
+      .STACK_DEPTH (STACK_DEPTH),
+      .CACHE_DEPTH (CACHE_DEPTH),
+      .ONUS        (ONUS),
+      .WAVELENGTHS (WAVELENGTHS),
+      .SPILL_COPIES(SPILL_COPIES)
   ) pinned (
       .clk                 (clk),
       .rst_n               (rst_n),
       .start               (place_start),
+      .spill_start         (build_start[SPILL_COPIES+4:5] & {SPILL_COPIES{idle}}),
       .cfg_fh_fixed_words  (cfg_fh_fixed_words),
       .cfg_profile_overhead(cfg_profile_overhead),
       .cfg_quiet_enable    (cfg_quiet_enable),

@@ -4,15 +4,17 @@
 `include "dsc_packer_widths.vh"
 
 module dsc_packer_pinned #(
-    parameter integer FH_ALLOCS   = 32,
-    parameter integer STACK_DEPTH = 516,
-    parameter integer CACHE_DEPTH = 4,
-    parameter integer ONUS        = 128,
-    parameter integer WAVELENGTHS = 4
+    parameter integer FH_ALLOCS    = 32,
+    parameter integer STACK_DEPTH  = 516,
+    parameter integer CACHE_DEPTH  = 4,
+    parameter integer ONUS         = 128,
+    parameter integer WAVELENGTHS  = 4,
+    parameter integer SPILL_COPIES = 4
 ) (
     input wire clk,
     input wire rst_n,
     input wire start,
+    input wire [SPILL_COPIES-1:0] spill_start,  // copies of start for the spill table
 
     // Active configuration
     input wire [FH_ALLOCS*`DSC_WORD_W-1:0] cfg_fh_fixed_words,
@@ -531,11 +533,13 @@ STACK_DEPTH+1
 
   // SPILL
   dsc_packer_spill #(
-      .FH_ALLOCS(FH_ALLOCS)
+      .FH_ALLOCS   (FH_ALLOCS),
+      .CLEAR_COPIES(SPILL_COPIES)
   ) spill (
       .clk                (clk),
       .rst_n              (rst_n),
       .start              (start),
+      .clear_start        (spill_start),
       .spill_add          (spill_add),
       .spill_add_index    (spill_add_index),
       .spill_add_bytes    (spill_add_bytes),

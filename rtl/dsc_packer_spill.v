@@ -4,11 +4,13 @@
 `include "dsc_packer_widths.vh"
 
 module dsc_packer_spill #(
-    parameter integer FH_ALLOCS = 32
+    parameter integer FH_ALLOCS = 32,
+    parameter integer CLEAR_COPIES = 4
 ) (
     input wire clk,
     input wire rst_n,
     input wire start,
+    input wire [CLEAR_COPIES-1:0] clear_start,  // copies of start, one per group of entries
 
     // Adds from the engine
     input wire                                spill_add,
@@ -188,7 +190,7 @@ module dsc_packer_spill #(
   integer entry;
   always @(posedge clk) begin
     for (entry = 0; entry < SPILL_SLOTS; entry = entry + 1) begin
-      if (start) begin
+      if (clear_start[entry*CLEAR_COPIES/SPILL_SLOTS]) begin
         spill_reg[entry] <= {BYTES_W{1'b0}};
       end else if (resplit && head_index[ENTRY_BITS-1:0] == entry[ENTRY_BITS-1:0]) begin
         spill_reg[entry] <= split_tail ? split_over[BYTES_W-1:0] : {BYTES_W{1'b0}};

@@ -141,7 +141,8 @@ module dsc_top #(
   localparam integer LEDGER_RUN_COPIES = (FH_ALLOCS < 4) ? FH_ALLOCS : 4;
   localparam integer LEDGER_CONTEXTS = 6;
   localparam integer LEDGER_START_COPIES = LEDGER_CONTEXTS + 1;
-  localparam integer PACKER_START_COPIES = WAVELENGTHS + 5;
+  localparam integer PACKER_SPILL_COPIES = (FH_ALLOCS < 4) ? 1 : 4;
+  localparam integer PACKER_START_COPIES = WAVELENGTHS + PACKER_SPILL_COPIES + 5;
   localparam integer RUN_COPIES = 4 + LEDGER_RUN_COPIES;
   localparam integer LEDGER_START_LSB = 3;
   localparam integer PACKER_START_LSB = LEDGER_START_LSB + LEDGER_START_COPIES;
@@ -614,7 +615,8 @@ module dsc_top #(
       .MAX_SPLITS(MAX_SPLITS),
       .MAX_RECORDS(MAX_RECORDS),
       .ONUS(ONUS),
-      .WAVELENGTHS(WAVELENGTHS)
+      .WAVELENGTHS(WAVELENGTHS),
+      .SPILL_COPIES(PACKER_SPILL_COPIES)
   ) u_packer (
       .clk(clk),
       .rst_n(rst_n),

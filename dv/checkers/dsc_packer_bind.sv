@@ -5,7 +5,7 @@ bind dsc_packer dsc_packer_checker #(
     .WAVELENGTHS(WAVELENGTHS),
     .ONUS       (ONUS),
     .FH_ALLOCS  (FH_ALLOCS),
-    .START_COPIES(WAVELENGTHS + 5)
+    .START_COPIES(WAVELENGTHS + SPILL_COPIES + 5)
 ) packer_checker (
     .clk                (clk),
     .rst_n              (rst_n),

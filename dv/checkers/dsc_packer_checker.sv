@@ -13,7 +13,7 @@ module dsc_packer_checker #(
     parameter int WAVELENGTHS = 4,
     parameter int ONUS = 128,
     parameter int FH_ALLOCS = 32,
-    parameter int START_COPIES = WAVELENGTHS + 5
+    parameter int START_COPIES = WAVELENGTHS + 9
 ) (
     input logic                                     clk,
     input logic                                     rst_n,

@@ -93,6 +93,8 @@ module tb_dsc_packer;
   logic init_done_packer;
   logic build_start = 1'b0;
   logic [31:0] build_frame = '0;
+  localparam int SPILL_COPIES = (FH_ALLOCS < 4) ? 1 : 4;
+
   logic build_done;
   logic [WAVELENGTHS-1:0] stats_build_done;
   logic s_pin_valid = 1'b0;
@@ -149,12 +151,13 @@ module tb_dsc_packer;
       .MAX_SPLITS (MAX_SPLITS),
       .CACHE_DEPTH(CACHE_DEPTH),
       .ONUS       (ONUS),
-      .WAVELENGTHS(WAVELENGTHS)
+      .WAVELENGTHS(WAVELENGTHS),
+      .SPILL_COPIES(SPILL_COPIES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .init_done_packer(init_done_packer),
-      .build_start({(WAVELENGTHS + 5) {build_start}}),
+      .build_start({(WAVELENGTHS + SPILL_COPIES + 5) {build_start}}),
       .build_frame(build_frame),
       .build_done(build_done),
       .stats_build_done(stats_build_done),
