@@ -248,10 +248,42 @@ Weaknesses
   with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
   This run predates the registered tag selects of the exposure and has not
   been repeated.
-* The time base gives each consuming unit its own flop of ``running`` and
-  ``build_start``. The ledger's and the packer's copies still carry the loads
-  in the table above. Cutting them further needs copies per group of loads
-  inside those units, whose ports take one bit.
+* The time base now gives the ledger and the packer several copies of
+  ``running`` and ``build_start``, each handed to a group of loads, and the
+  packer gives the statistics one copy of ``build_done`` per wavelength. The
+  units synthesized alone give these counts, through the buffer trees. The
+  whole block has not been synthesized again with the copies, so the table
+  above still holds the figures of the single copies.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - net
+       - target
+       - loads before
+       - loads per copy
+     * - ledger ``running`` (4 copies)
+       - ``make synth-dsc_ledger``
+       - 577
+       - 144 to 150
+     * - packer ``build_start`` (spill table, 4 copies)
+       - ``make synth-dsc_packer``
+       - 452
+       - PACKER_SPILL
+     * - statistics ``build_done`` (4 copies)
+       - ``make synth-dsc_stats``
+       - 420
+       - 96 to 135
+
+  In the ledger synthesized alone ``build_start`` has no large net (at most
+  37 loads behind one gate), and its seven copies now serve the build
+  tracking and one build context each. The loads of 579, 457 and 454 in the
+  whole block are not reproduced by the ledger alone and have not been
+  counted again. The blackout tables of the packer clear from four copies of
+  their own. The load latches of the statistics keep their reset, because
+  the load report is readable from reset. The blackout tables keep theirs,
+  ORed into the clear of each group, and whether they need it has not been
+  examined.
 * The time base's worst paths are the 16x16 partial products of its four
   multipliers, although each operand flop now drives at most 41 loads. In
   ``make synth`` the worst time base endpoint with ideal clocks is -127.8 ps,
@@ -275,10 +307,6 @@ Weaknesses
   clocks the worst endpoints are the cache's ``cache_fixed_start_reg``, reached
   from the port ``cfg_fh_fixed_words`` through the start plus fixed-words add.
   In the whole block that input comes from the register unit's active copy.
-* ``build_done_reg`` of the packer still reaches the statistics' load
-  latches through one gate with the reset (432 loads in the default build).
-  The latches sit in the statistics unit, and a cut needs a copy per
-  wavelength on both sides of that interface, so it has not been made.
 * The packer's spill entry copies and the fragment marks, cleared one cycle
   after the fill start, rest on invariants that the packer checker asserts
   in simulation. The packer's bounded proof does not assert them.

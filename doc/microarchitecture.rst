@@ -299,9 +299,10 @@ The time base owns the frame sequence.
        - register unit, ingest, DBA, emitter, then the ledger's
          ``min(FH_ALLOCS, 4)`` copies
      * - ``build_start``
-       - 19
+       - 23
        - predictor, DBA, emitter, then the ledger's ``CONTEXTS + 1`` copies
-         and the packer's ``WAVELENGTHS + 5`` copies
+         and the packer's ``WAVELENGTHS + 9`` copies (``WAVELENGTHS + 6``
+         when ``FH_ALLOCS`` is below 4)
 
 * Inside the ledger, each ``running`` copy serves an equal share of the
   fronthaul accounts (eight entries in the default build, one each when
@@ -310,8 +311,10 @@ The time base owns the frame sequence.
   list wait, and copy c + 1 the state and tables of build context c.
 * Inside the packer, ``build_start`` copy 0 drives the build state, the
   blackout unit's own state and the pinned placement. Copies 1 to 4 clear the
-  blackout tables of a quarter of the ONUs each, and copy w + 5 clears the
-  load sums of wavelength w.
+  blackout tables of a quarter of the ONUs each, the next four clear the
+  spill table of a quarter of the entries each (one copy when ``FH_ALLOCS``
+  is below 4), and the last ``WAVELENGTHS`` copies clear the load sums of one
+  wavelength each.
 * The packer gives the statistics ``stats_build_done``, one copy of
   ``build_done`` per wavelength, and each copy loads that wavelength's load
   latches. Copy 0 also latches ``build_frame`` and starts the delay of
