@@ -266,17 +266,50 @@ Weaknesses
        - ``make synth-dsc_ledger``
        - 577
        - 144 to 150
-     * - packer ``build_start`` (spill table, 4 copies)
+     * - packer ``build_start`` (build state, blackout and spill tables,
+         9 copies)
        - ``make synth-dsc_packer``
-       - 452
-       - PACKER_SPILL
+       - 529
+       - 223 on the build state's copy, 63 to 153 on the blackout's, 67 to
+         108 on the spill table's
      * - statistics ``build_done`` (4 copies)
        - ``make synth-dsc_stats``
        - 420
        - 96 to 135
 
-  In the ledger synthesized alone ``build_start`` has no large net (at most
-  37 loads behind one gate), and its seven copies now serve the build
+  The copy that drives the packer's build state still reaches 223 loads,
+  mostly the spill unit's head and incoming copies and the occupancy
+  counts, which take the build start as it is.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - target
+       - cells before, after
+       - slack by the estimate before, after
+       - slack with ideal clocks before, after
+     * - ``make synth-dsc_ledger``
+       - 128,412, 130,940
+       - 188 ps, 188 ps
+       - -26.8 ps, 28.9 ps
+     * - ``make synth-dsc_packer``
+       - 62,803, 63,175
+       - 267 ps, 250 ps
+       - 90.4 ps, 102.2 ps
+     * - ``make synth-dsc_stats``
+       - 15,552, 15,585
+       - 220 ps, 204 ps
+       - 166.7 ps, 187.2 ps
+
+  The ledger's worst endpoint with ideal clocks moves from the exposure's
+  ``remaining_reg``, reached from the port ``build_start`` (-26.8 ps), to
+  ``account[5].flushed_own_reg`` (28.9 ps), and that ``remaining_reg`` path
+  now keeps 32.9 ps. The worst endpoints of the packer (the cache's
+  ``cache_fixed_start_reg`` from the port ``cfg_fh_fixed_words``) and of the
+  statistics (``histogram_reg``) are the same as before.
+
+  In the ledger synthesized alone no net behind ``build_start`` had more
+  than 170 loads before the copies, and its seven copies now serve the build
   tracking and one build context each. The loads of 579, 457 and 454 in the
   whole block are not reproduced by the ledger alone and have not been
   counted again. The blackout tables of the packer clear from four copies of
