@@ -52,18 +52,21 @@ module dsc_formal_ledger #(
   logic                    init_done_ledger;
   logic                    sent_ready;
 
+  localparam int RUN_COPIES = (FH_ALLOCS < 4) ? FH_ALLOCS : 4;
+
   dsc_ledger #(
       .FH_ALLOCS     (FH_ALLOCS),
       .MAX_SPLITS    (MAX_SPLITS),
       .OUTCOME_FRAMES(OUTCOME_FRAMES),
       .CONTEXTS      (CONTEXTS),
-      .QUEUE_DEPTH   (QUEUE_DEPTH)
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .RUN_COPIES    (RUN_COPIES)
   ) ledger (
       .clk                 (clk),
       .rst_n               (rst_n),
       .init_done_ledger    (init_done_ledger),
-      .running             (running),
-      .build_start         (build_start),
+      .running             ({RUN_COPIES{running}}),
+      .build_start         ({(CONTEXTS + 1) {build_start}}),
       .build_frame         (build_frame),
       .build_done          (build_done),
       .strobe_event        (strobe_event),

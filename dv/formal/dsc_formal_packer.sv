@@ -75,20 +75,26 @@ module dsc_formal_packer #(
   logic         record_write_pinned;
   logic [ 23:0] event_packer;
 
+  localparam int SPILL_COPIES = (FH_ALLOCS < 4) ? 1 : 4;
+
+  logic [WAVELENGTHS-1:0] stats_build_done;
+
   dsc_packer #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_RECORDS(MAX_RECORDS),
       .MAX_SPLITS (MAX_SPLITS),
       .CACHE_DEPTH(CACHE_DEPTH),
       .ONUS       (ONUS),
-      .WAVELENGTHS(WAVELENGTHS)
+      .WAVELENGTHS(WAVELENGTHS),
+      .SPILL_COPIES(SPILL_COPIES)
   ) packer (
       .clk                 (clk),
       .rst_n               (rst_n),
       .init_done_packer    (init_done_packer),
-      .build_start         (build_start),
+      .build_start         ({(WAVELENGTHS + SPILL_COPIES + 5) {build_start}}),
       .build_frame         (build_frame),
       .build_done          (build_done),
+      .stats_build_done    (stats_build_done),
       .cfg_frame_length    (cfg_frame_length),
       .cfg_min_grant       (cfg_min_grant),
       .cfg_fh_fixed_words  (cfg_fh_fixed_words),

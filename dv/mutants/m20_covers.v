@@ -35,7 +35,7 @@ module harness (
   wire [33:0] head_over_sum, head_round_sum, incoming_over_sum, incoming_round_sum;
 
   joined core (
-      .clk(clk), .rst_n(rst_n), .start(start),
+      .clk(clk), .rst_n(rst_n), .start(start), .spill_start({4{start}}),
       .cfg_fh_fixed_words(cfg_fh_fixed_words), .cfg_profile_overhead(cfg_profile_overhead),
       .cfg_quiet_enable(cfg_quiet_enable), .cfg_quiet_start(cfg_quiet_start),
       .cfg_quiet_length(cfg_quiet_length), .cfg_quiet_wavelength(cfg_quiet_wavelength),

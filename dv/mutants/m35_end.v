@@ -22,6 +22,7 @@ module harness #(
       .clk(clk),
       .rst_n(rst_n),
       .start(start),
+      .clear_start({4{start}}),
       .build_frame(build_frame),
       .cfg_frame_length(cfg_frame_length),
       .cfg_onu_moving(cfg_onu_moving),
