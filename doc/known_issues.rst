@@ -92,7 +92,10 @@ Not built or not run
   ``make pnr-dsc_ledger`` the ledger's worst path with ideal clocks runs from
   that port through both into ``remaining_reg`` of the exposure and is
   26.8 ps short. Taking ``build_start`` off the wait would need the list
-  moves held over both regrant cycles, which has not been done.
+  moves held over both regrant cycles, which has not been done. The wait now
+  takes the ledger's copy 0 of ``build_start``, which also serves the build
+  tracking, and ``make synth-dsc_ledger`` keeps 32.9 ps on this path with
+  ideal clocks. ``make pnr-dsc_ledger`` has not been run again.
 * CI time on two cores has not been measured. On the 8-core machine, shared
   with layout runs, ``.ci/run`` took 53 minutes (lint, test and elab 10,
   coverage 24, formal 4, mutants and their proofs 15); the four-wavelength
