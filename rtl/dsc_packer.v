@@ -281,8 +281,8 @@ module dsc_packer #(
     load1_cost_reg <= {1'b0, record_size} + {{(WORD_W + 1 - OVERHEAD_W) {1'b0}}, record_overhead};
   end
 
-  // Each wavelength's sums clear on a copy of build_start of their own, to
-  // keep the copy that steers the build down to a few loads.
+  // Each wavelength's sums clear on a copy of build_start of their own, which
+  // keeps them off the copy that steers the build.
   always @(posedge clk) begin
     for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
       if (idle && build_start[SUMS_START+wavelength]) begin
