@@ -92,7 +92,10 @@ Not built or not run
   ``make pnr-dsc_ledger`` the ledger's worst path with ideal clocks runs from
   that port through both into ``remaining_reg`` of the exposure and is
   26.8 ps short. Taking ``build_start`` off the wait would need the list
-  moves held over both regrant cycles, which has not been done.
+  moves held over both regrant cycles, which has not been done. The wait now
+  takes the ledger's copy 0 of ``build_start``, which also serves the build
+  tracking, and ``make synth-dsc_ledger`` keeps 32.9 ps on this path with
+  ideal clocks. ``make pnr-dsc_ledger`` has not been run again.
 * CI time on two cores has not been measured. On the 8-core machine, shared
   with layout runs, ``.ci/run`` took 53 minutes (lint, test and elab 10,
   coverage 24, formal 4, mutants and their proofs 15); the four-wavelength
@@ -248,10 +251,75 @@ Weaknesses
   with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
   This run predates the registered tag selects of the exposure and has not
   been repeated.
-* The time base gives each consuming unit its own flop of ``running`` and
-  ``build_start``. The ledger's and the packer's copies still carry the loads
-  in the table above. Cutting them further needs copies per group of loads
-  inside those units, whose ports take one bit.
+* The time base now gives the ledger and the packer several copies of
+  ``running`` and ``build_start``, each handed to a group of loads, and the
+  packer gives the statistics one copy of ``build_done`` per wavelength. The
+  units synthesized alone give these counts, through the buffer trees. The
+  whole block has not been synthesized again with the copies, so the table
+  above still holds the figures of the single copies.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - net
+       - target
+       - loads before
+       - loads per copy
+     * - ledger ``running`` (4 copies)
+       - ``make synth-dsc_ledger``
+       - 577
+       - 144 to 150
+     * - packer ``build_start`` (build state, blackout and spill tables,
+         9 copies)
+       - ``make synth-dsc_packer``
+       - 529
+       - 223 on the build state's copy, 63 to 153 on the blackout's, 67 to
+         108 on the spill table's
+     * - statistics ``build_done`` (4 copies)
+       - ``make synth-dsc_stats``
+       - 420
+       - 96 to 135
+
+  The copy that drives the packer's build state still reaches 223 loads,
+  mostly the spill unit's head and incoming copies and the occupancy
+  counts, which take the build start as it is.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - target
+       - cells before, after
+       - slack by the estimate before, after
+       - slack with ideal clocks before, after
+     * - ``make synth-dsc_ledger``
+       - 128,412, 130,940
+       - 188 ps, 188 ps
+       - -26.8 ps, 28.9 ps
+     * - ``make synth-dsc_packer``
+       - 62,803, 63,175
+       - 267 ps, 250 ps
+       - 90.4 ps, 102.2 ps
+     * - ``make synth-dsc_stats``
+       - 15,552, 15,585
+       - 220 ps, 204 ps
+       - 166.7 ps, 187.2 ps
+
+  The ledger's worst endpoint with ideal clocks moves from the exposure's
+  ``remaining_reg``, reached from the port ``build_start`` (-26.8 ps), to
+  ``account[5].flushed_own_reg`` (28.9 ps), and that ``remaining_reg`` path
+  now keeps 32.9 ps. The worst endpoints of the packer (the cache's
+  ``cache_fixed_start_reg`` from the port ``cfg_fh_fixed_words``) and of the
+  statistics (``histogram_reg``) are the same as before.
+
+  In the ledger synthesized alone no net behind ``build_start`` had more
+  than 170 loads before the copies, and its seven copies now serve the build
+  tracking and one build context each. The loads of 579, 457 and 454 in the
+  whole block are not reproduced by the ledger alone and have not been
+  counted again. The blackout tables of the packer clear from four copies of
+  their own. The load latches of the statistics keep their reset, because
+  the load report is readable from reset. The blackout tables keep theirs,
+  ORed into the clear of each group, and whether they need it has not been
+  examined.
 * The time base's worst paths are the 16x16 partial products of its four
   multipliers, although each operand flop now drives at most 41 loads. In
   ``make synth`` the worst time base endpoint with ideal clocks is -127.8 ps,
@@ -275,10 +343,6 @@ Weaknesses
   clocks the worst endpoints are the cache's ``cache_fixed_start_reg``, reached
   from the port ``cfg_fh_fixed_words`` through the start plus fixed-words add.
   In the whole block that input comes from the register unit's active copy.
-* ``build_done_reg`` of the packer still reaches the statistics' load
-  latches through one gate with the reset (432 loads in the default build).
-  The latches sit in the statistics unit, and a cut needs a copy per
-  wavelength on both sides of that interface, so it has not been made.
 * The packer's spill entry copies and the fragment marks, cleared one cycle
   after the fill start, rest on invariants that the packer checker asserts
   in simulation. The packer's bounded proof does not assert them.
