@@ -48,7 +48,7 @@ changed for the four wavelengths.
 Not built or not run
 ====================
 
-* The default build, about 390,000 cells, is past what one layout here takes
+* The default build, about 400,000 cells, is past what one layout here takes
   in reasonable time, so it is synthesized and timed by ``make synth`` alone.
   ``make pnr`` lays out the small four-wavelength build whole and the
   predictor, ledger, splitter and packer alone at default parameters, from the
@@ -86,16 +86,6 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
-* The ledger's list steps still wait on ``build_start`` straight from its
-  port, and the exposure's add enables (one per slot and entry, 18 bits each)
-  follow the control's combinational ``add_valid``. In the synthesis of
-  ``make pnr-dsc_ledger`` the ledger's worst path with ideal clocks runs from
-  that port through both into ``remaining_reg`` of the exposure and is
-  26.8 ps short. Taking ``build_start`` off the wait would need the list
-  moves held over both regrant cycles, which has not been done. The wait now
-  takes the ledger's copy 0 of ``build_start``, which also serves the build
-  tracking, and ``make synth-dsc_ledger`` keeps 32.9 ps on this path with
-  ideal clocks. ``make pnr-dsc_ledger`` has not been run again.
 * CI time on two cores has not been measured. On the 8-core machine, shared
   with layout runs, ``.ci/run`` took 53 minutes (lint, test and elab 10,
   coverage 24, formal 4, mutants and their proofs 15); the four-wavelength
@@ -133,6 +123,169 @@ Missed targets and budgets
   Alloc-ID, for example one list item per Alloc-ID and build, which changes
   the list order of the specification.
 
+Timing and fan-out
+==================
+
+* ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
+  layout estimate leaves less than 187 ps free on a path. The default build
+  meets this with 190 ps free. The same estimate of the RTL before the timing
+  rework also met that aim, with 192 ps, because its paths near the clock
+  were adders that synthesis had kept small while it aimed at the whole
+  period. The rework was therefore steered by the slack with ideal clocks and
+  by the loads of nets, as below.
+* With ideal clocks, before layout buffers the nets, ``make synth`` shows
+  -144.4 ps (-365.6 ps before the rework). The 27 worst endpoints are the APB
+  read from the port ``s_apb_paddr`` into ``u_regs.u_apb.prdata_reg``. The
+  specification allows no wait state on a read, so the address decode cannot
+  move behind a register, and the port's input delay counts from the ideal
+  clock edge. The worst paths between registers are the time base's 16x16
+  partial products (-58.5 ps, ``u_convert.u_estimate.b_reg`` to
+  ``partial_reg``), although every partial product now has its own copy of
+  its operand digits. This is listed as a miss after two attempts. Moving
+  part of the array into the operand cycle, for example a recoding of the B
+  operand ahead of its flops, would shorten it with no change of latency.
+* Every unit was synthesized alone at its default parameters. A unit alone
+  is timed against the port delays of the constraints, so its paths from
+  ports (the emitter's ``running``, the packer's ``cfg_fh_fixed_words``) start
+  at registers in the whole block.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - target
+       - cells
+       - slack by the estimate (187 ps kept free)
+       - slack with ideal clocks
+       - worst endpoint with ideal clocks
+     * - ``make synth-dsc_regs``
+       - 89,910
+       - 190 ps
+       - 70.7 ps
+       - ``u_apb.prdata_reg`` from the port ``s_apb_paddr``
+     * - ``make synth-dsc_timebase``
+       - 28,895
+       - 188 ps
+       - 43.7 ps
+       - ``u_convert.u_estimate.partial_reg``
+     * - ``make synth-dsc_ingest``
+       - 3,520
+       - 370 ps
+       - 391.4 ps
+       - ``idle_pending_reg``
+     * - ``make synth-dsc_predictor``
+       - 31,583
+       - 206 ps
+       - 98.0 ps
+       - ``u_carry.sum_a_reg``, a plain adder
+     * - ``make synth-dsc_ledger``
+       - 130,940
+       - 188 ps
+       - 28.9 ps
+       - ``account[5].flushed_own_reg``
+     * - ``make synth-dsc_splitter``
+       - 18,331
+       - 194 ps
+       - 148.9 ps
+       - a merge node FIFO's ``m_valid_reg``
+     * - ``make synth-dsc_packer``
+       - 63,175
+       - 250 ps
+       - 102.2 ps
+       - ``pinned.cache.cache_fixed_start_reg`` from the port ``cfg_fh_fixed_words``
+     * - ``make synth-dsc_dba``
+       - 21,527
+       - 201 ps
+       - -6.2 ps
+       - ``walk.share_mult_low.partial_reg``
+     * - ``make synth-dsc_emitter``
+       - 6,394
+       - 211 ps
+       - -41.1 ps
+       - ``choice_frame_reg`` from the port ``running``
+     * - ``make synth-dsc_stats``
+       - 15,585
+       - 204 ps
+       - 187.2 ps
+       - ``histogram_reg``
+
+* These registers drove the most loads before the rework. Each is now
+  copied per group of its loads, all copies loaded in the same cycle from
+  the same condition, or replaced by a registered decode. The counts are
+  taken in the netlists of ``make synth`` and of the units alone, through
+  the buffers and inverters of synthesis. Layout builds the trees again.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - register
+       - unit
+       - loads before
+       - loads after, per copy
+     * - ``switch_apply_reg``, gated with the reset
+       - registers
+       - 6,252 and 6,250
+       - 236 at most
+     * - decode of ``apb_state_reg`` and ``commit_frame_reg`` (the moves)
+       - registers
+       - 2,047
+       - 17
+     * - ``build_start_reg``, gated with the reset
+       - time base
+       - 771 and 681
+       - 223 at most (the packer's build state)
+     * - ``running_reg``
+       - time base
+       - 612
+       - 180 at most
+     * - decode of ``older_reg`` in ``u_builds``, six gates
+       - ledger
+       - 666 to 864 each
+       - 25 to 30
+     * - ``u_exposure.x1_tag_reg[0]`` and ``[1]``
+       - ledger
+       - 528 and 317
+       - 32
+     * - ``u_builds.pick_exposure_reg[2]``
+       - ledger
+       - 402
+       - 4
+     * - ``fill.number_value_reg[0]`` to ``[6]``
+       - packer
+       - 514 to 516 each
+       - 128 per bank
+     * - ``pinned.placed_reg``, gated with the reset
+       - packer
+       - 517
+       - 188 and 127
+     * - ``build_done_reg``, gated with the reset
+       - packer
+       - 432
+       - 96 to 135
+     * - ``u_adv.parse_valid_reg``
+       - ingest
+       - 324
+       - 2
+     * - ``u_used.p2_match_previous_reg``
+       - statistics
+       - 131
+       - 36 at most
+
+  In the netlist of ``make synth`` no register now drives more than 267
+  loads (``u_splitter.s0_valid_reg``, the valid of the splitter's first
+  stage), followed by the ledger's ``scheduled_bytes_reg`` bits (200 to 248,
+  into the six context adders). The largest gate outputs are decodes that
+  enable the rows of flop tables: the packer's blackout table clear and
+  write (544, 515 and 428 loads, decoded from the blackout walk and the
+  moves of the register unit), the packer fill's state decode (389), the
+  predictor store's rotation (321), the ledger queue's row writes (about 290
+  each) and the register unit's check walk (about 270 each). A row enable
+  reaches every flop of its row, and every path through these keeps the
+  187 ps free by the estimate, so they have not been cut further.
+* The constraints' 5% minimum input delay counts from the ideal clock edge,
+  while the capturing registers sit about 320 ps down the clock tree, so
+  layout pads every short path from a port with hold buffers. This matters
+  for the units laid out alone, whose inputs are ports.
+
 Weaknesses
 ==========
 
@@ -156,193 +309,6 @@ Weaknesses
   declarations and reset values. The counter readout of ``dsc_ledger`` is a
   clean cut into a module of its own, which has not been made.
 
-* ``make synth`` of the four-wavelength default build meets 1,876 ps by the
-  layout estimate with 3 ps to spare, as synthesis trades spare time for
-  area. A build for speed would keep about 531 ps by the tool's own guess.
-  The four latest register paths by the estimate, each within 11 ps of the
-  clock, are adders that it chose to keep small: the packer's spill sum
-  (``pinned.head_index_reg`` to ``pinned.spill.head_over_sum_reg``), the time
-  base's time-of-day low half (``u_frame.tod_reg`` to ``tod_low_reg``) and
-  the regrant subtraction (``active_fh_regrant_bound_reg`` of the register
-  unit to the ledger's ``account[k].backlog_reg``). With ideal clocks the
-  same netlist shows -365.6 ps. The worst path of that netlist was in the
-  statistics' used-word bank, where ``p2_match_previous_reg`` selected the
-  forwarded low half of every lane through 131 loads ahead of the 32-bit add
-  into ``p3_low_reg``. The ledger's own-flush counts (``flushed_own_reg``,
-  -297 ps) and the time base's 16x16 partial products (-289 ps) follow.
-* After the rework of the statistics' counter banks, the advance path's
-  stage enables and the predictor's carry adders, ``make synth`` (aim 0.9)
-  keeps 198 ps by the layout estimate and shows -94.0 ps with ideal clocks,
-  on the time base's partial products (``u_convert.u_check.partial_reg``).
-  With ideal clocks the used-word bank's low add keeps 154.4 ps, the
-  predictor's carry sum 154.1 ps, and the latest path of these three units
-  is a histogram bin add of the statistics (``wait_bytes_reg`` to
-  ``histogram_reg``, 43.0 ps). The largest fan-out left in these units is
-  ``u_used.init_active_reg`` with 122 loads, off the late paths.
-* The statistics, the ingest and the predictor were synthesized alone at
-  their default parameters after the rework of the counter banks, the advance
-  path's stage enables and the predictor's carry adders. Slack by the layout
-  estimate counts against the full period, of which the aim keeps 187 ps
-  free.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - unit
-       - target
-       - cells
-       - slack by the estimate
-       - slack with ideal clocks
-       - latest path with ideal clocks
-     * - statistics
-       - ``make synth-dsc_stats``
-       - 15,552
-       - 220 ps
-       - 166.7 ps
-       - ``wait_bytes_reg`` to ``histogram_reg``
-     * - ingest
-       - ``make synth-dsc_ingest``
-       - 3,520
-       - 370 ps
-       - 391.4 ps
-       - ``idle_pending_reg``, the queued idle drops
-     * - predictor
-       - ``make synth-dsc_predictor``
-       - 31,583
-       - 206 ps
-       - 98.0 ps
-       - ``u_carry.add_a_bytes_reg`` to ``u_carry.sum_a_reg``
-
-  The latest paths by the estimate are plain adders that synthesis kept
-  small: in the statistics the low-half adds of the used-word bank (33 ps
-  over the aim) and the histogram bins (34 ps), and in the predictor the
-  carry sums (18 ps over the aim). No select lies in front of these adders.
-* The ledger laid out alone at default parameters (``make pnr-dsc_ledger``)
-  meets the slow corner by 194.5 ps for setup and 18.9 ps for hold, and the
-  fast corner by 827.9 ps and 21.3 ps, since the bound is copied inside the
-  ledger and the regrant takes two cycles. Before the rework it met the slow
-  corner by 26.2 ps, on paths from the input port ``cfg_fh_regrant_bound``.
-  The constraints' 5% minimum input delay counts from the ideal clock edge,
-  while the capturing registers sit about 320 ps down the clock tree, so
-  layout still pads every short path from a port with hold buffers.
-* These nets of the synthesized default build have the most loads, counted
-  through the buffer trees of synthesis. Layout builds the trees again.
-
-  ====================================================  =========  ===============
-  RTL signal                                            unit       loads
-  ====================================================  =========  ===============
-  ledger copy of ``build_start``, gated with the reset  time base  579, 457, 454
-  ledger copy of ``running``                            time base  583
-  packer copy of ``build_start``, gated with the reset  time base  403
-  ``build_done_reg``, gated with the reset              packer     432
-  ====================================================  =========  ===============
-
-  The three ledger nets of this table before the rework (the release pick
-  decode, ``x1_tag_reg`` and ``pick_exposure_reg``) are now registered
-  selects. Synthesized alone (``make synth-dsc_ledger``), the ledger's largest
-  nets are ``running`` gated with the reset (577 loads), the row write
-  enables of the queue storage (about 290 each) and the registered
-  ``scheduled_bytes`` bits that feed the six context adders (about 220 each).
-  The whole block has not been synthesized again since.
-* The ledger alone, synthesized with the speed goal, keeps 141 ps with ideal
-  clocks (259 ps before the report handshake) and 968 ps by the layout
-  estimate (942 ps before). Its worst path is the exposure's tag match,
-  which the handshake did not change, where one inverter drives 23 loads
-  with a slew of 1.5 ns. The emitter alone keeps 701 ps with ideal clocks.
-  This run predates the registered tag selects of the exposure and has not
-  been repeated.
-* The time base now gives the ledger and the packer several copies of
-  ``running`` and ``build_start``, each handed to a group of loads, and the
-  packer gives the statistics one copy of ``build_done`` per wavelength. The
-  units synthesized alone give these counts, through the buffer trees. The
-  whole block has not been synthesized again with the copies, so the table
-  above still holds the figures of the single copies.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - net
-       - target
-       - loads before
-       - loads per copy
-     * - ledger ``running`` (4 copies)
-       - ``make synth-dsc_ledger``
-       - 577
-       - 144 to 150
-     * - packer ``build_start`` (build state, blackout and spill tables,
-         9 copies)
-       - ``make synth-dsc_packer``
-       - 529
-       - 223 on the build state's copy, 63 to 153 on the blackout's, 67 to
-         108 on the spill table's
-     * - statistics ``build_done`` (4 copies)
-       - ``make synth-dsc_stats``
-       - 420
-       - 96 to 135
-
-  The copy that drives the packer's build state still reaches 223 loads,
-  mostly the spill unit's head and incoming copies and the occupancy
-  counts, which take the build start as it is.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - target
-       - cells before, after
-       - slack by the estimate before, after
-       - slack with ideal clocks before, after
-     * - ``make synth-dsc_ledger``
-       - 128,412, 130,940
-       - 188 ps, 188 ps
-       - -26.8 ps, 28.9 ps
-     * - ``make synth-dsc_packer``
-       - 62,803, 63,175
-       - 267 ps, 250 ps
-       - 90.4 ps, 102.2 ps
-     * - ``make synth-dsc_stats``
-       - 15,552, 15,585
-       - 220 ps, 204 ps
-       - 166.7 ps, 187.2 ps
-
-  The ledger's worst endpoint with ideal clocks moves from the exposure's
-  ``remaining_reg``, reached from the port ``build_start`` (-26.8 ps), to
-  ``account[5].flushed_own_reg`` (28.9 ps), and that ``remaining_reg`` path
-  now keeps 32.9 ps. The worst endpoints of the packer (the cache's
-  ``cache_fixed_start_reg`` from the port ``cfg_fh_fixed_words``) and of the
-  statistics (``histogram_reg``) are the same as before.
-
-  In the ledger synthesized alone no net behind ``build_start`` had more
-  than 170 loads before the copies, and its seven copies now serve the build
-  tracking and one build context each. The loads of 579, 457 and 454 in the
-  whole block are not reproduced by the ledger alone and have not been
-  counted again. The blackout tables of the packer clear from four copies of
-  their own. The load latches of the statistics keep their reset, because
-  the load report is readable from reset. The blackout tables keep theirs,
-  ORed into the clear of each group, and whether they need it has not been
-  examined.
-* The time base's worst paths are the 16x16 partial products of its four
-  multipliers, although each operand flop now drives at most 41 loads. In
-  ``make synth`` the worst time base endpoint with ideal clocks is -127.8 ps,
-  on an inverter that drives 20 loads and is left to layout. By the layout
-  estimate the frame engine's multiplier holds the block's latest path, 2.4 ps
-  inside the aim, because synthesis builds each array as small as the aim
-  allows. Moving part of the array into the operand cycle, such as a recoding
-  of the B operand ahead of its flops, would shorten it with no change of
-  latency.
-* Synthesized alone (``make synth-dsc_timebase``), the time base meets the
-  aim by the layout estimate with 188 ps kept free and keeps 43.7 ps with
-  ideal clocks, with 28,895 cells. Behind the conversion's partial products
-  come 32-bit adds that synthesis keeps as ripple chains: the TOD product less
-  Rrem into ``magnitude_reg``, the frame distance from the anchor and the
-  multiplier's first carry chunk.
-* The packer synthesized alone (``make synth-dsc_packer``) keeps 267 ps by
-  the layout estimate and 90.4 ps with ideal clocks (264 ps and 127.6 ps
-  before the spill copies). Its latest register path by the estimate is the
-  spill sum, which now starts at the head's entry copy
-  (``pinned.spill.head_spill_reg`` to ``head_over_sum_reg``). With ideal
-  clocks the worst endpoints are the cache's ``cache_fixed_start_reg``, reached
-  from the port ``cfg_fh_fixed_words`` through the start plus fixed-words add.
-  In the whole block that input comes from the register unit's active copy.
 * The packer's spill entry copies and the fragment marks, cleared one cycle
   after the fill start, rest on invariants that the packer checker asserts
   in simulation. The packer's bounded proof does not assert them.
@@ -359,16 +325,6 @@ Weaknesses
   walk. They hold only while the Alloc-ID table and the ONU table stay as that
   walk read them until the list ends, which the commit switch guarantees. The
   checker asserts that no region write passes its region.
-* The DBA synthesized alone (``make synth-dsc_dba``) keeps 196 ps free by the
-  layout estimate, against the 187 ps required. With ideal clocks its worst
-  paths (48.6 ps) are the partial products of the two 16 x 4 deficit
-  multipliers, where one bit of the weight operand register inside
-  ``dsc_mult`` drives up to 40 loads. Copies of that register would belong
-  to the multiplier. With the old aim of the whole period (``SYNTH_AIM``
-  empty) the estimate keeps 4 ps, and ideal clocks show -52.5 ps on the state
-  RAM write data, from ``s9_grant_reg`` through the adds of LISTED and TAKEN
-  and the port multiplexer to the four macro tiles. Registering that write
-  would add a stage to the walk's write-back and to its read interlock.
 * The two capacity differences of the DBA's grant loop carry a ``keep``
   attribute. Without it synthesis shared one subtractor behind the late
   same-ONU select, and with the old aim the loop showed -95 ps with ideal
@@ -376,19 +332,9 @@ Weaknesses
 * The FIFO's head is read through a multiplexer, and consumers pop in the
   cycle they compare heads. This sits behind the splitter's and the packer's
   worst paths.
-* The register unit's zero-wait-state read decodes the APB address straight
-  into ``PRDATA``. The specification allows no wait state there, so the
-  decode cannot move behind a register. Writes no longer pass through it.
-  Synthesized alone (``make synth-dsc_regs``), the unit keeps 190 ps by the
-  layout estimate against the 187 ps kept free and 70.7 ps with ideal
-  clocks, and its worst paths by both are these reads, from
-  ``s_apb_paddr`` into ``u_apb.prdata_reg``.
 * ``cfg_onu_moving`` and ``cfg_onu_tune_need`` leave the register unit
   through one AND gate each, which applies the valid flag of the ONU's group
   of eight. The gate sits at the start of every consumer's path.
-* The commit checks decode their walk step (``u_check.step_reg``) into ONU
-  group selects of about 270 loads each in the unit synthesized alone. No
-  path through them is among its 50 worst endpoints, so they were not cut.
 * A counter readout has no time-out: if the owning unit never answered, the
   APB access would hang. Every owner answers within 64 cycles by design.
 * The time base trusts the ingest's and predictor's ready levels from the
