@@ -59,7 +59,9 @@
 
 BUILD_DIR ?= build
 SIM_TIMEOUT ?= 600
-VSIM_BUILD_TIMEOUT ?= 900
+# The coverage build of the default top takes about 15 minutes on a loaded
+# machine, so a Verilator build may take up to 40 before it counts as failed.
+VSIM_BUILD_TIMEOUT ?= 2400
 SEED ?=
 TOP := dsc_top
 BUILDS := default small small4
