@@ -9,11 +9,10 @@ up to 1,024 allocation records for the framer, grouped by wavelength and in
 start-word order within each. The RTL is Verilog-2005 for one 533 MHz clock on
 ASAP7.
 
-The last release is 1.0. The scheduling of four upstream wavelengths has
-landed since, with its tests, synthesis and layouts below, and is not yet
-released: the paths that synthesis finds close to the clock and the nets with
-the most loads are still to be reworked in the RTL. The known issues are
-listed in [doc/known_issues.rst](doc/known_issues.rst).
+The current release is 1.1. It adds the joint scheduling of four upstream
+wavelengths, with the tuning time of ONUs that move between them, to release
+1.0, which scheduled one upstream wavelength. The known issues are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ```
                  +-----------+        +-----------+
@@ -82,6 +81,13 @@ formal proofs are described in [doc/formal.rst](doc/formal.rst), and the
 design review is [doc/design_review.rst](doc/design_review.rst). The C register
 header is [sw/dsc_regs.h](sw/dsc_regs.h).
 
+## Releases
+
+| release | content |
+|---|---|
+| 1.0 | One upstream wavelength: the ten units, the register header, the reference model and the testbench, with the targets of the requirements measured on the default build. |
+| 1.1 | Four upstream wavelengths with ONU tuning time (the last four features below). The RTL is reworked so that synthesis keeps 10% of the period free on every path, and the registers that drove the most loads are copied per group of loads. |
+
 ## Measured results
 
 Each figure names the make target that measured it. The targets are those of
@@ -89,7 +95,7 @@ the requirements.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| records against the reference model, four-wavelength default build | 200,068 records of 2,000 random frames word for word, 237 commits in flight, 1,925 ONU moves, 490 tuning gaps checked at the ONU | every record | `make test-wavelength_random_moves_long SIM_TIMEOUT=6900` |
+| records against the reference model, four-wavelength default build | 200,068 records of 2,000 random frames word for word, 237 commits in flight, 1,925 ONU moves, 378 tuning gaps checked at the ONU | every record | `make test-wavelength_random_moves_long SIM_TIMEOUT=6900` |
 | radio slot boundary after one full period of the ratio | on the model's word | exact | `make test-radio_slot_boundary` |
 | fronthaul wait, ONUs spread over four wavelengths, none moving | 100.000% of 196,524 bytes | 99.9% | `make test-wavelength_wait` |
 | fronthaul wait, small four-wavelength build | 100.000% of 6,189 bytes | 99.9% | `make test-wavelength_wait_small4` |
@@ -101,14 +107,14 @@ the requirements.
 | upstream efficiency, as above with no assured words | 99.97% (99.91% on its worst wavelength), no frame at `MAX_RECORDS` | 97% | `make test-wavelength_efficiency_unassured` |
 | upstream efficiency, every ONU on one wavelength | 99.06% | 97% | `make test-upstream_efficiency` |
 | upstream efficiency, small build, output ready 70% and 50% of the time | 99.97% and 99.97% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
-| ledger event queue, 512 pinned records per list, framer always ready | peak 1 of 17 entries | no event lost | `make test-ledger_queue_peak` |
-| synthesis, default build (four wavelengths), slow corner | met by the layout estimate (+3 ps, about 531 ps for a build for speed), -365.6 ps with ideal clocks; 387,157 cells, 89,153 registers, 132,978 um2 | 1,876 ps | `make synth` |
-| synthesis of the units changed for four wavelengths, alone, slow corner | met by the layout estimate, slack (ideal clocks) and cells: DBA +0 ps (-144.9 ps), 20,838; emitter +333 ps (+145.7 ps), 6,457; ledger +6 ps (-324.8 ps), 120,011; packer +37 ps (+16.6 ps), 63,047; registers +40 ps (-39.7 ps), 86,372; splitter +0 ps (-29.4 ps), 18,249; statistics +6 ps (-48.6 ps), 14,856 | 1,876 ps | `make synth-dsc_dba` and the like |
-| layout, small four-wavelength build whole | WC setup +93.8 ps, hold +38.3 ps; BC setup +445.9 ps, hold +19.2 ps; 180,908 cells and 90 RAM macros, 63,308 um2 with the macros, die 454.0 um square, 191,048 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
-| layout, `dsc_predictor` alone, default parameters | WC setup +143.4 ps, hold +49.0 ps; BC setup +494.0 ps, hold +20.3 ps; 44,027 cells and 46 RAM macros, 32,679 um2 with the macros, die 328.5 um square, 49,145 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
-| layout, `dsc_ledger` alone, default parameters | WC setup +194.5 ps, hold +18.9 ps; BC setup +827.9 ps, hold +21.3 ps; 163,133 cells and 48 RAM macros, 35,608 um2 with the macros, die 333.2 um square, 171,741 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
-| layout, `dsc_splitter` alone, default parameters | WC setup +216.0 ps, hold +32.5 ps; BC setup +876.1 ps, hold +16.9 ps; 23,609 cells and 4 RAM macros, 4,193 um2 with the macros, die 115.8 um square, 26,579 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
-| layout, `dsc_packer` alone, default parameters | WC setup +256.7 ps, hold +51.7 ps; BC setup +831.7 ps, hold +17.5 ps; 73,803 cells and 10 RAM macros, 12,977 um2 with the macros, die 204.3 um square, 78,885 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
+| ledger event queue, 512 pinned records per list, framer always ready | peak 2 of 17 entries (queue and head) | no event lost | `make test-ledger_queue_peak` |
+| synthesis, default build (four wavelengths), slow corner | met with 190 ps free by the layout estimate, against the 187 ps (10% of the period) that synthesis keeps free on every path; about 530 ps for a build for speed; -144.4 ps with ideal clocks, before layout buffers the nets; 403,942 cells, 93,209 registers, 135,305 um2 | 1,876 ps, no path within 10% of it | `make synth` |
+| synthesis of every unit alone, default parameters, slow corner | slack by the layout estimate (187 ps kept free), slack with ideal clocks and cells: registers 190 ps (+70.7 ps), 89,910; time base 188 ps (+43.7 ps), 28,895; ingest 370 ps (+391.4 ps), 3,520; predictor 206 ps (+98.0 ps), 31,583; ledger 188 ps (+28.9 ps), 130,940; splitter 194 ps (+148.9 ps), 18,331; packer 250 ps (+102.2 ps), 63,175; DBA 201 ps (-6.2 ps), 21,527; emitter 211 ps (-41.1 ps from its input port `running`), 6,394; statistics 204 ps (+187.2 ps), 15,585 | 1,876 ps, no path within 10% of it | `make synth-dsc_regs` and the like |
+| layout, small four-wavelength build whole | WC setup +106.6 ps, hold +38.1 ps; BC setup +483.0 ps, hold +19.2 ps; 199,874 cells and 90 RAM macros, 65,272 um2 with the macros, die 457.4 um square, 211,069 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
+| layout, `dsc_predictor` alone, default parameters | WC setup +96.4 ps, hold +47.0 ps; BC setup +509.7 ps, hold +16.6 ps; 47,474 cells and 46 RAM macros, 33,038 um2 with the macros, die 328.9 um square, 52,653 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
+| layout, `dsc_ledger` alone, default parameters | WC setup +244.8 ps, hold +44.2 ps; BC setup +845.0 ps, hold +20.1 ps; 177,429 cells and 48 RAM macros, 36,762 um2 with the macros, die 334.4 um square, 185,971 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
+| layout, `dsc_splitter` alone, default parameters | WC setup +370.5 ps, hold +33.5 ps; BC setup +879.9 ps, hold +15.6 ps; 23,564 cells and 4 RAM macros, 4,179 um2 with the macros, die 115.9 um square, 26,533 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
+| layout, `dsc_packer` alone, default parameters | WC setup +122.9 ps, hold +44.3 ps; BC setup +778.5 ps, hold +14.6 ps; 76,170 cells and 10 RAM macros, 13,208 um2 with the macros, die 204.5 um square, 81,251 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
 | line and branch coverage | 99.7% of lines (5,729 of 5,744), 99.3% of branches (2,278 of 2,294); 84 of 84 cover points hit | 90% | `make coverage` |
@@ -116,14 +122,16 @@ the requirements.
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 
-The synthesis slack is the synthesis tool's estimate of the layout, since the
-tool spends spare time on area; with ideal clocks the same netlist shows
--365.6 ps on adders it kept small. The default build is about 390,000 cells,
-so layout, equivalence and gate-level simulation run on the small
-four-wavelength build whole (8 ONUs, 1 fronthaul Alloc-ID, 1 split, lookahead
-2, 4 wavelengths), and the predictor, ledger, splitter and packer, which that
-build shrinks most, are laid out alone at default parameters. All layouts take
-the same config and constraints.
+`make synth` aims at 90% of the period, so a met clock leaves every path at
+least 187 ps free by the synthesis tool's estimate of the layout. The figure
+with ideal clocks is taken before layout buffers the nets, and its worst
+paths are the zero-wait-state APB read from the port `s_apb_paddr` into
+`prdata_reg`, which the specification fixes. The default build is about
+400,000 cells, so layout, equivalence and gate-level simulation run on the
+small four-wavelength build whole (8 ONUs, 1 fronthaul Alloc-ID, 1 split,
+lookahead 2, 4 wavelengths), and the predictor, ledger, splitter and packer,
+which that build shrinks most, are laid out alone at default parameters. All
+layouts take the same config and constraints.
 
 `.ci/run` runs `make lint test elab`, `coverage`, `formal` and `mutants
 mutant-proofs` in turn and prints each one's result. On an 8-core machine
@@ -135,7 +143,7 @@ two cores (see the known issues).
 
 | folder | content |
 |---|---|
-| `rtl/` | RTL, file lists `dsc.f`, `build_default.f`, `build_small.f`, lint waivers |
+| `rtl/` | RTL, file lists `dsc.f`, `build_default.f`, `build_small.f`, `build_small4.f`, lint waivers |
 | `dv/` | testbench, reference model, checkers, unit tests, formal harnesses, mutant table, coverage exclusions, RAM macro models |
 | `doc/` | specification, microarchitecture, test plan, formal proofs, design review, known issues |
 | `syn/` | constraints, layout config, layout hooks and the layout check |
