@@ -87,10 +87,12 @@ Not built or not run
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
 * CI time on two cores has not been measured. On the 8-core machine, shared
-  with layout runs, ``.ci/run`` took 53 minutes (lint, test and elab 10,
-  coverage 24, formal 4, mutants and their proofs 15); the four-wavelength
-  tests roughly doubled the coverage step. On two cores the run may come
-  close to the two hours CI allows.
+  with gate-level runs, ``.ci/run`` took 72 minutes (lint, test and elab 17,
+  coverage 31, formal 5, mutants and their proofs 19), against 53 before the
+  timing rework and its new tests. The Verilator coverage build of the
+  default top alone took about 15 minutes there, and a build may take 40
+  before it counts as failed. On two cores the run will likely exceed the
+  two hours CI allows. It has not been cut down.
 * ``random_long`` and ``wavelength_random_moves_long`` run only by name,
   outside CI.
 
