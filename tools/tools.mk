@@ -6,11 +6,22 @@ TOOLS_REQUIRED := poppy gatesyn
 SIM_THREADS ?= 1
 SIM_BUILD_THREADS ?= 2
 ELAB_THREADS ?= 2
+# Poppy keeps each compiled model in SIM_CACHE, keyed by its sources, tops,
+# parameters and options, so the runs of one configuration compile it once.
+# Poppy's self-check of its compiled model (--check on, its default) took
+# about 25 s of every top-level run, two thirds of a short one, with the same
+# output. Every test also runs under Verilator in make coverage, so the runs
+# here leave it off (SIM_CHECK=on brings it back), except those that start
+# from a random two-state value, whose trial Poppy checks against a
+# four-state run.
+SIM_CACHE ?= $(BUILD_DIR)/poppy-cache
+SIM_CHECK ?= off
 
 # $(call sim_command,tops,file arguments,seed,parameters,defines,random-state module,plusargs)
 # The random-state module starts in two states from values drawn from the
 # seed; the simulator checks that run against a four-state one.
 sim_command = poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) \
+  $(if $(SIM_CACHE),--cache $(SIM_CACHE)) --check $(if $(6),on,$(SIM_CHECK)) \
   $(foreach t,$(1),--top $(t)) --seed $(3) $(foreach p,$(4),-G $(p)) $(foreach d,$(5),+define+$(d)) \
   $(if $(6),--two-state=random:$(3) --two-state-module $(6)) $(2) $(foreach a,$(7),+$(a))
 
