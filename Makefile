@@ -20,7 +20,8 @@
 # A run passes when the simulator exits 0 within SIM_TIMEOUT seconds and the
 # last line it prints is "TEST PASSED". A time-out is a failure. A test that
 # is appended to KNOWN_FAILING, with its reason in a comment, still runs and
-# is reported, but does not fail the target.
+# is reported, but does not fail the target. The wall time of each run, and
+# of each Verilator build, is left in seconds beside its log.
 #
 #   make lint test elab           what CI runs
 #   make -j2 formal               the SymbiYosys proofs of dv/formal
@@ -59,7 +60,7 @@
 
 BUILD_DIR ?= build
 SIM_TIMEOUT ?= 600
-# The coverage build of the default top takes about 15 minutes on a loaded
+# The coverage build of the default top took about 15 minutes on a loaded
 # machine, so a Verilator build may take up to 40 before it counts as failed.
 VSIM_BUILD_TIMEOUT ?= 2400
 SEED ?=
@@ -79,6 +80,12 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 include dv/tests.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+# The order in which make test and make coverage start the runs: the
+# top-level tests by build, the default build first because its runs and its
+# Verilator build are the longest, then any other top-level test, then the
+# unit tests.
+BUILD_TESTS := $(filter $(TOP_TESTS),$(foreach b,$(BUILDS),$(TOP_TESTS_$(b))))
+ORDERED_TESTS := $(BUILD_TESTS) $(filter-out $(BUILD_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
 MODEL_LIST := dv/models/models.f
 MACRO_MODELS := $(sort $(basename $(notdir $(wildcard dv/models/*.v))))
 
@@ -86,8 +93,18 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_LINT_FLAGS := --lint-only -Wall
 SLANG_LINT_FLAGS := -Wextra -Werror
-VSIM_FLAGS ?= --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal --build-jobs 2
-VSIM_BUILD_FLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0
+# --binary without its --build: make compiles the model itself, as a job of
+# the make that runs the targets, so the C++ files of one model compile on
+# every core that is free and no more (make -j N).
+VSIM_FLAGS ?= --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal
+VSIM_BUILD_FLAGS ?=
+VSIM_MAKE_FLAGS ?= OPT_FAST=-O0 VM_PARALLEL_BUILDS=0
+# For a testbench that runs long: the model optimized, in pieces that compile
+# in parallel, and the initial-block coroutines of the tests without
+# optimization (dv/tb/verilator.mk)
+VSIM_OPT_BUILD_FLAGS := --output-groups 0
+VSIM_MAKE = $(MAKE)
+VSIM_OPT_MAKE_FLAGS := OPT_FAST=-O1 --file=$(abspath dv/tb/verilator.mk)
 CCACHE ?= $(shell command -v ccache)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
@@ -118,7 +135,8 @@ if [ "$(2)" = none ]; then \
 elif [ -z "$($(1)_TOP)" ]; then \
   status="FAIL (no top)"; \
 else \
-  rc=0; timeout $(SIM_TIMEOUT) $(4) > $(3)/run.log 2>&1 || rc=$$?; \
+  rc=0; begin=$$(date +%s); timeout $(SIM_TIMEOUT) $(4) > $(3)/run.log 2>&1 || rc=$$?; \
+  echo $$(( $$(date +%s) - begin )) > $(3)/seconds; \
   last=$$(grep -v -e '^[[:space:]]*$$' $(if $(5),-e '$(5)') $(3)/run.log | tail -n 1); \
   if [ $$rc -eq 124 ]; then status="FAIL (time-out after $(SIM_TIMEOUT) s)"; \
   elif [ $$rc -ne 0 ]; then status="FAIL (exit $$rc)"; \
@@ -158,13 +176,24 @@ lint-slang-%: FORCE
 
 # BUILD CHECK
 # Errors only, on the default build: a mutant that fails here does not build.
+# build-check-UNIT elaborates one unit alone, at its default parameters,
+# which are those of the default build, in a quarter of the time.
 build-check: FORCE
 	$(VERILATOR) --lint-only -Wno-fatal --top-module $(TOP) rtl/lint_waivers.vlt \
 	  -f rtl/build_default.f -f $(MODEL_LIST)
 
+build-check-%: FORCE
+	$(VERILATOR) --lint-only -Wno-fatal --top-module $* rtl/lint_waivers.vlt \
+	  -f rtl/dsc.f -f $(MODEL_LIST)
+
+# The seeds of a test, one line
+seeds-%: FORCE
+	@echo $(call seeds_of,$*)
+
 # MUTANTS
-# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree and run
-# against its test; the table's header says more.
+# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree, which
+# must pass build-check of its unit, and run against its test, seed by seed
+# up to the first seed that kills it; the table's header says more.
 MUTANT_JOBS ?= 2
 
 mutants: FORCE
@@ -246,11 +275,11 @@ gls-%: SIM_TIMEOUT = $(GLS_TIMEOUT)
 gls-%: FORCE
 	@[ -s $(call pnr_netlist,$*) ] || $(MAKE) --no-print-directory pnr-synth-$*
 	@mkdir -p $(BUILD_DIR)/gls/$*; grep '^-G' rtl/build_$*.f > $(BUILD_DIR)/gls/$*/parameters.f
-	@$(call judge,$(GLS_TEST_$*),$(firstword $($(GLS_TEST_$*)_SEEDS)),$(BUILD_DIR)/gls/$*,$(call gls_command,$($(GLS_TEST_$*)_TOP),-f $(BUILD_DIR)/gls/$*/parameters.f $(call pnr_netlist,$*) $(GLS_FILES) $(TOP_TEST_FILES),$(firstword $($(GLS_TEST_$*)_SEEDS)),DSC_NETLIST,$($(GLS_TEST_$*)_PLUSARGS)))
+	@$(call judge,$(GLS_TEST_$*),$(firstword $($(GLS_TEST_$*)_SEEDS)),$(BUILD_DIR)/gls/$*,$(call gls_command,$(or $($(GLS_TEST_$*)_GLS_TOP),$($(GLS_TEST_$*)_TOP)),-f $(BUILD_DIR)/gls/$*/parameters.f $(call pnr_netlist,$*) $(GLS_FILES) $(TOP_TEST_FILES),$(firstword $($(GLS_TEST_$*)_SEEDS)),DSC_NETLIST,$($(GLS_TEST_$*)_PLUSARGS)))
 	@grep -q '^PASS' $(BUILD_DIR)/gls/$*/result
 
 # SIMULATION
-test: $(call run_results,sim,$(ALL_TESTS))
+test: $(call run_results,sim,$(ORDERED_TESTS))
 	@$(call summarize,$^)
 
 test-%: $$(call run_results,sim,$$*)
@@ -260,7 +289,7 @@ $(BUILD_DIR)/sim/%/result: FORCE
 	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT),$($(call stem_test,$*)_PLUSARGS)))
 
 # VERILATOR SIMULATION
-vtest: $(call run_results,vsim,$(ALL_TESTS))
+vtest: $(call run_results,vsim,$(ORDERED_TESTS))
 	@$(call summarize,$^)
 
 vtest-%: $$(call run_results,vsim,$$*)
@@ -271,19 +300,30 @@ vtest-%: $$(call run_results,vsim,$$*)
 # binary then fails on it. Verilator takes every module that no other one
 # instantiates as a top when a binary has several.
 #
-# A binary takes VSIM_BUILD_FLAGS unless it sets NAME_BUILD_FLAGS. The unit
-# testbenches run for a second or less, so they are compiled without
-# optimization in one piece, which takes a third of the time. ccache, where
-# installed, keeps the Verilator runtime that every build compiles again.
+# Verilator writes the model, and make compiles it. That make joins the job
+# server of make -j (GNU make 4.4 passes it to every recipe), so the compiler
+# jobs of all models share the job slots and one model compiles on every slot
+# that is free. The line does not name $(MAKE), so that make -n runs nothing. A binary takes VSIM_BUILD_FLAGS
+# (Verilator options) and VSIM_MAKE_FLAGS (options of that make) unless it
+# sets NAME_BUILD_FLAGS or NAME_MAKE_FLAGS. Most unit testbenches run for
+# seconds, so they are compiled without optimization in one piece, which takes
+# a third of the time; those that run long take VSIM_OPT_BUILD_FLAGS and
+# VSIM_OPT_MAKE_FLAGS. ccache, where installed, keeps the Verilator runtime
+# that every build compiles again.
 define verilator_build
-mkdir -p $(@D); rc=0; \
-CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache \
-timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(2) \
-  $(or $($(1)_BUILD_FLAGS),$(VSIM_BUILD_FLAGS)) $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) \
+mkdir -p $(@D); rc=0; begin=$$(date +%s); \
+timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(2) --prefix Vsim \
+  $(or $($(1)_BUILD_FLAGS),$(VSIM_BUILD_FLAGS)) \
   $(if $(word 2,$($(1)_TOP)),-Wno-MULTITOP,--top-module $($(1)_TOP)) \
   -Mdir $(@D)/obj -o sim $(foreach p,$($(1)_PARAMS),-G$(p)) $(foreach d,$($(1)_DEFINES),+define+$(d)) \
   $(call file_args,$($(1)_FILES)) > $(@D)/build.log 2>&1 || rc=$$?; \
-echo $$rc > $@; \
+if [ $$rc -eq 0 ]; then \
+  CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache \
+  timeout $(VSIM_BUILD_TIMEOUT) $(VSIM_MAKE) --no-print-directory -C $(@D)/obj -f Vsim.mk \
+    $(or $($(1)_MAKE_FLAGS),$(VSIM_MAKE_FLAGS)) $(if $(CCACHE),OBJCACHE=$(CCACHE)) \
+    >> $(@D)/build.log 2>&1 || rc=$$?; \
+fi; \
+echo $$rc > $@; echo $$(( $$(date +%s) - begin )) > $(@D)/seconds; \
 if [ $$rc -ne 0 ]; then echo "Verilator build of $(1) failed, see $(@D)/build.log"; fi
 endef
 
@@ -299,7 +339,7 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim-build/$$(call binary_of,$$(call s
 # COVERAGE
 # A test may run fewer seeds (NAME_COVERAGE_SEEDS) or shorter
 # (NAME_COVERAGE_PLUSARGS, read ahead of its own run-time options) here.
-coverage: $(call coverage_results,$(ALL_TESTS))
+coverage: $(call coverage_results,$(ORDERED_TESTS))
 	@status=0; { $(call summarize,$^); } || status=1; \
 	$(PYTHON) dv/coverage/check_coverage.py --out $(BUILD_DIR)/coverage \
 	  --exclusions dv/coverage/exclusions.txt --no-data "$(NO_COVERAGE_TESTS)" $^ || status=1; \

@@ -2,26 +2,40 @@
 # random_long is the 2,000-frame run; +frames=N changes its length.
 #
 # Every test file dv/tests/test_<file>.sv holds the module test_<file>, whose
-# initial block runs only under +test=<file>. All test files of a build are
-# compiled together, so Verilator builds one binary per build (top_<build>)
-# and the test, its variant, frame count and watchdog are chosen at run time.
+# initial block runs only under +test=<file>. The test files that the tests of
+# a build name are compiled together, so each build has one model in each
+# simulator (top_<build>): Verilator builds one binary, Poppy keeps one
+# compiled model in its cache, and the test, its variant, frame count and
+# watchdog are chosen at run time. A build compiles no test file that none of
+# its tests names.
 
 TOP_TB_FILES = dv/models/models.f $(sort $(wildcard dv/checkers/*.sv)) dv/tb/tb.f
 TOP_TEST_FILES = $(sort $(wildcard dv/tests/test_*.sv))
 TOP_TEST_MODULES = $(basename $(notdir $(TOP_TEST_FILES)))
 
 # $(call top_build,build)
+# top_<build>_TESTS gathers the test files of the build from top_test, and
+# TOP_TESTS_<build> its tests, longest build first in make test and coverage.
 define top_build
-top_$(1)_TOP = tb_dsc_top $$(TOP_TEST_MODULES)
-top_$(1)_BUILD_FLAGS := --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS --file=$(abspath dv/tb/verilator.mk)
-top_$(1)_FILES = rtl/build_$(1).f $$(TOP_TB_FILES) $$(TOP_TEST_FILES)
+top_$(1)_TESTS :=
+TOP_TESTS_$(1) :=
+top_$(1)_TOP = tb_dsc_top $$(basename $$(notdir $$(sort $$(top_$(1)_TESTS))))
+top_$(1)_BUILD_FLAGS = $$(VSIM_OPT_BUILD_FLAGS)
+top_$(1)_MAKE_FLAGS = $$(VSIM_OPT_MAKE_FLAGS)
+top_$(1)_FILES = rtl/build_$(1).f $$(TOP_TB_FILES) $$(sort $$(top_$(1)_TESTS))
 endef
 
 $(foreach b,$(BUILDS),$(eval $(call top_build,$(b))))
 
 # $(call top_test,name,build,test file,seeds,plusargs)
+# Every test of a build names all test modules of the build as tops, so that
+# the runs of a build share one compiled model; +test=<file> picks the test.
+# NAME_GLS_TOP is the test's own module alone, for the netlist run.
 define top_test
-$(1)_TOP := tb_dsc_top test_$(3)
+top_$(2)_TESTS += dv/tests/test_$(3).sv
+TOP_TESTS_$(2) += $(1)
+$(1)_TOP = $$(top_$(2)_TOP)
+$(1)_GLS_TOP := tb_dsc_top test_$(3)
 $(1)_FILES = $$(top_$(2)_FILES)
 $(1)_BINARY := top_$(2)
 $(1)_SEEDS := $(4)

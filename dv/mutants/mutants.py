@@ -309,6 +309,11 @@ def apply(row, tree):
     return None
 
 
+def unit_top(row):
+    """The unit's own top module, which build-check elaborates alone."""
+    return "dsc_" + row["unit"]
+
+
 def run_one(row, arguments):
     folder = os.path.join(arguments.build, row["id"])
     tree = os.path.join(folder, "tree")
@@ -320,13 +325,28 @@ def run_one(row, arguments):
         return row, problem, ""
     log = os.path.join(folder, "run.log")
     with open(log, "w") as handle:
-        built = subprocess.run(["make", "-C", tree, "build-check"], stdout=handle,
+        # The unit's files are elaborated alone at their default parameters,
+        # which are those of the default build.
+        built = subprocess.run(["make", "-C", tree, "build-check-" + unit_top(row)], stdout=handle,
                                stderr=subprocess.STDOUT)
         if built.returncode != 0:
             return row, "does not build", log
-        ran = subprocess.run(["make", "-C", tree, "test-" + row["test"],
-                              "SIM_TIMEOUT=%d" % arguments.timeout], stdout=handle,
-                             stderr=subprocess.STDOUT)
+        seeds = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree,
+                                "seeds-" + row["test"]], capture_output=True, text=True).stdout.split()
+        # One seed at a time, in the table's order, up to the first that
+        # kills: a failure other than a time-out.
+        ran = None
+        for seed in seeds or [""]:
+            handle.flush()
+            ran = subprocess.run(["make", "-C", tree, "test-" + row["test"],
+                                  "SIM_TIMEOUT=%d" % arguments.timeout] +
+                                 (["SEED=" + seed] if seed else []),
+                                 stdout=handle, stderr=subprocess.STDOUT)
+            handle.flush()
+            with open(log) as reading:
+                failed = [line for line in reading if re.match(r"^FAIL ", line)]
+            if any("time-out" not in line for line in failed):
+                break
     with open(log) as handle:
         results = [line for line in handle if re.match(r"^(PASS|FAIL|KNOWN) ", line)]
     if not results:

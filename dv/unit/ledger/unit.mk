@@ -47,3 +47,7 @@ ledger_queue_SEEDS := 1 2
 # The emitter holds at most four builds at once, so the top level never
 # reaches this.
 KNOWN_FAILING += ledger_no_context
+
+# The ledger testbenches run for minutes under Verilator without
+# optimization, so their models are optimized (VSIM_OPT_* in the Makefile).
+$(foreach t,ledger ledger_small ledger_evicted_repeat ledger_no_context ledger_short_queue,$(eval $(t)_BUILD_FLAGS = $$(VSIM_OPT_BUILD_FLAGS))$(eval $(t)_MAKE_FLAGS = $$(VSIM_OPT_MAKE_FLAGS)))

@@ -48,3 +48,7 @@ NO_COVERAGE_TESTS += regs_header
 
 $(BUILD_DIR)/vcov/regs_header/%/result: FORCE
 	$(regs_header_check)
+
+# The register testbenches run for minutes under Verilator without
+# optimization, so their models are optimized (VSIM_OPT_* in the Makefile).
+$(foreach t,regs regs_small regs_small4 regs_two,$(eval $(t)_BUILD_FLAGS = $$(VSIM_OPT_BUILD_FLAGS))$(eval $(t)_MAKE_FLAGS = $$(VSIM_OPT_MAKE_FLAGS)))

@@ -15,3 +15,7 @@ stats_small_TOP := tb_dsc_stats
 stats_small_FILES := $(STATS_FILES)
 stats_small_SEEDS := 4
 stats_small_PARAMS := ALLOCS=64 WAVELENGTHS=1
+
+# The statistics testbenches run long under Verilator without optimization,
+# so their models are optimized (VSIM_OPT_* in the Makefile).
+$(foreach t,stats stats_small,$(eval $(t)_BUILD_FLAGS = $$(VSIM_OPT_BUILD_FLAGS))$(eval $(t)_MAKE_FLAGS = $$(VSIM_OPT_MAKE_FLAGS)))
