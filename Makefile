@@ -285,7 +285,19 @@ test: $(call run_results,sim,$(ORDERED_TESTS))
 test-%: $$(call run_results,sim,$$*)
 	@$(if $(filter $*,$(ALL_TESTS) $(LONG_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
 
-$(BUILD_DIR)/sim/%/result: FORCE
+# Poppy keeps one compiled model per configuration in its cache, and its
+# first run also compiles the model's fast form, which it writes back at the
+# end. Runs of one model that start together each write it back, and a run
+# whose fast form is rewritten under it leaves the model marked slow for all
+# later runs (about three times slower; seen in CI). So in make test the
+# first run of each model, that of the first test and seed in ORDERED_TESTS,
+# runs before the other runs of that model, which then share its fast form.
+# A run from a random two-state start is a model of its own.
+sim_model = $(if $($(1)_RANDOM_INIT),,$(call binary_of,$(1)))
+sim_first = $(firstword $(foreach t,$(ORDERED_TESTS),$(if $(filter $(call sim_model,$(1)),$(call sim_model,$(t))),$(t))))
+sim_leader = $(if $(call sim_model,$(1)),$(if $(call sim_first,$(1)),$(BUILD_DIR)/sim/$(call sim_first,$(1))/seed$(firstword $(call seeds_of,$(call sim_first,$(1))))/result))
+
+$(BUILD_DIR)/sim/%/result: $$(if $$(filter test,$$(MAKECMDGOALS)),$$(filter-out $$@,$$(call sim_leader,$$(call stem_test,$$*)))) FORCE
 	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT),$($(call stem_test,$*)_PLUSARGS)))
 
 # VERILATOR SIMULATION
