@@ -2,12 +2,13 @@
 Discus-DBA interface
 ==========================
 
-Discus-DBA builds the upstream schedule of one 10-gigabit-class PON port with
-up to four upstream wavelengths, one frame at a time. Fronthaul Alloc-IDs are
+Discus-DBA builds the upstream schedule of one 10-gigabit-class PON with up to
+four upstream wavelengths, one frame at a time, for whichever of its two
+protected OLT ports is active. Fronthaul Alloc-IDs are
 granted from the distributed unit's advance reports before their data exists,
 in pinned sub-frame grants. Every other Alloc-ID shares the rest of the frame by
 status reports. The output is a list of allocation records per frame, grouped
-by wavelength and in start-word order within each wavelength, which the framer
+by wavelength and in start-word order within each wavelength, which the active port's framer
 turns into one bandwidth map per wavelength.
 
 The block runs on one clock with one synchronous reset. Software sets it up
@@ -158,6 +159,10 @@ clock.
      - out
      - 64
      - record beats
+   * - ``m_axis_rec_tdest``
+     - out
+     - 1
+     - port of the list, the same on every beat of a list (see `Protection switching`_)
    * - ``frame_start``
      - in
      - 1
@@ -174,6 +179,10 @@ clock.
      - in
      - 64
      - time of day in radio ticks, sampled in the strobe cycle
+   * - ``port_fault``
+     - in
+     - 2
+     - asynchronous fault level of each port, bit p for port p
    * - ``irq``
      - out
      - 1
@@ -229,8 +238,11 @@ Beat 0 is common.
      - 63:60
      - ``TYPE``: 2 status report, 3 outcome
    * - 0
-     - 59:48
+     - 59:49
      - reserved, 0
+   * - 0
+     - 48
+     - ``PORT``, the port whose burst receiver sent the message
    * - 0
      - 47:32
      - ``TAG``, echoed from the grant's record
@@ -550,13 +562,13 @@ nothing. Otherwise the write holds PREADY low while the shadow copy is checked
    * - ``FRONTHAUL``
      - an enabled fronthaul entry has ``SPLITS`` of 0 or above ``MAX_SPLITS``, ``ONU`` at least ``ONUS``, ``PHASE`` below ``OH`` of its profile, ``PHASE + (SPLITS - 1) * SPACING`` at least ``FL``, ``SPLITS`` above 1 with ``SPACING`` at most ``OH``, or the same ``ALLOC_ID`` as a lower enabled entry
    * - ``ONU``
-     - an active ONU has ``EQD`` above ``FL``, or any ONU has ``WAVELENGTH`` not below ``WAVELENGTHS``
+     - an active ONU has ``EQD0`` or ``EQD1`` above ``FL``, or any ONU has ``WAVELENGTH`` not below ``WAVELENGTHS``
    * - ``QUIET``
      - an enabled quiet window has ``LENGTH`` 0, ends past ``FL`` or has ``WAVELENGTH`` not below ``WAVELENGTHS``, or the enabled windows of one wavelength are not in increasing ``START`` order in the table or overlap
    * - ``SCALAR``
      - ``MIN_GRANT`` or ``WAIT_BIN`` is 0
    * - ``TUNING``
-     - the block is running, and an ONU whose shadow ``WAVELENGTH`` differs from its active one has ``TUNE_WORDS + max(0, EQD_shadow - EQD_active)`` above the smaller of the active and the shadow ``FL``
+     - the block is running, and an ONU whose shadow ``WAVELENGTH`` differs from its active one has ``TUNE_WORDS + max(0, Emax - Emin)`` above the smaller of the active and the shadow ``FL``, where ``Emax`` is the largest shadow ``EQDp`` of a port p with shadow ``RANGEDp`` set and ``Emin`` the smallest active ``EQDp`` of a port p with active ``RANGEDp`` set (the term is 0 if either has no such port)
 
 A write to ``COMMIT`` merges its enabled bytes into the last C written and always
 starts a commit; a refused commit still updates the value read back. A refused
@@ -577,7 +589,8 @@ table reader. The flop tables switch in one cycle. Entries of the Alloc-ID table
 written since the last switch are copied to the active copy while the inputs
 and the build wait, in at most ``ALLOCS + 64`` cycles counted from the build's
 switch request (or from the end of a ``COMMIT`` access that holds it back). ``PENDING`` is cleared,
-``EPOCH`` is incremented and the ``COMMIT_DONE`` status bit is set.
+``EPOCH`` is incremented and the ``COMMIT_DONE`` status bit is set. A port
+switch at the same build start increments ``EPOCH`` no further.
 
 A commit write and a build start never overlap: a build start waits for a commit
 access in its wait states, so the ``PASSED`` check always compares against a
@@ -591,16 +604,19 @@ Generations
 -----------
 
 Each fronthaul entry has a 4-bit generation, incremented at a switch that changes
-its ``ENABLE``, ``ALLOC_ID`` or ``ONU``, or the ``ACTIVE`` bit of its ONU. A
+its ``ENABLE``, ``ALLOC_ID`` or ``ONU``, or the served bit of its ONU (a commit
+switch or a port switch, see `Protection switching`_). A
 stored report carries the generation of its entry at conversion. An entry whose ``ONU`` is not below
-``ONUS`` takes no ``ACTIVE`` change into its generation. At a switch
+``ONUS`` takes no served-bit change into its generation. At a switch
 that increments an entry's generation, its carry and backlog are flushed. A
 report whose generation differs from its entry's when its bank is drained is
 flushed. So bytes reported for one Alloc-ID are never granted to another, and an
 ONU deactivated and reactivated gets no grant from reports made before.
 
 An ONU that is not active gets no grant. Its advance reports are dropped and
-counted, and outcomes of its earlier grants are still accounted.
+counted, and outcomes of its earlier grants are still accounted. From here on,
+an active ONU means one that is served on the active port (see
+`Protection switching`_).
 
 Wavelengths and tuning
 ======================
@@ -641,20 +657,35 @@ still sent. The cap falls on a different wavelength from frame to frame.
 
 A repeated list sends the saved pinned and quiet records in their saved order.
 
-Moves
------
+Moves and delay rises
+---------------------
 
 ONU o moves at frame Y when the commit switched in at the start of the build
-of frame Y changes its ``WAVELENGTH``, whatever its ``ACTIVE`` bits. A commit
-switched in while the block is not running moves no ONU. The block never moves
-an ONU by itself. ``E_Y(o)`` is the ONU's ``EQD`` in the active copy of the
-build of Y and ``E_{Y-1}(o)`` the one just before that switch.
+of frame Y changes its ``WAVELENGTH``, whatever its ``ACTIVE`` and ``RANGED``
+bits. The block never moves an ONU by itself. ``E_Y(o)`` is the ONU's delay in
+the build of Y, the ``EQD`` of the build's active port in its active copy (see
+`Protection switching`_), and ``E_{Y-1}(o)`` is the delay just before that
+build started, from the active copy and active port before its commit switch
+and port switch. Only a build start that switches in a commit or switches the
+port changes a delay, and a commit switched in while the block is not running
+moves no ONU and changes no delay that a build sees as a rise.
 
 An ONU needs ``TUNE_WORDS`` words between the end of its last burst on the old
 wavelength and the first word of its first burst on the new one, overhead
 included, counted at the ONU. A burst that reaches the OLT at word s leaves the
-ONU at ``s - E``, so a rise of ``E`` at the move shortens the gap at the ONU
-and a fall lengthens it.
+ONU at ``s - E``, so a rise of ``E`` from frame Y - 1 to Y shortens the time
+between the ONU's last burst of Y - 1 and its first of Y at the ONU, whether
+or not it moves, and can make them overlap there.
+
+ONU o is blacked out at Y when it moves at Y or ``E_Y(o) > E_{Y-1}(o)``,
+whatever its ``ACTIVE`` and ``RANGED`` bits. Its tuning need at Y is::
+
+    NEED_Y(o) = min(FL(Y), max(0, T + E_Y(o) - E_{Y-1}(o)))
+
+with ``T = TUNE_WORDS(o)`` of the new active copy when it moves and 0
+otherwise. The commit checks keep ``T + E_Y(o) - E_{Y-1}(o)`` within ``FL`` for
+every ONU served in Y, so the bound by ``FL(Y)`` only matters for an ONU that is
+not served.
 
 End distance
 ------------
@@ -672,12 +703,12 @@ For the list chosen for frame X, the end ``END_X(o)`` of each ONU is:
 
 ``FL(X)`` is the ``FL`` of the active copy of the latest build of frame X, or of
 the copy active at the choice if there is no such build. ``B_X(o)`` is the
-blackout end of o in the build of X (below, 0 if o did not move at X). The end
+blackout end of o in the build of X (below, 0 if o was not blacked out at X). The end
 distance is ``D_X(o) = FL(X) - END_X(o)``.
 
 A list is chosen for strobe X when the emitter decides what to send for it:
 the list of the build, a repeat or the empty record (see `Emission`_). The
-build of frame Y uses ``D_{Y-1}``. If an ONU moves at Y and no list has been
+build of frame Y uses ``D_{Y-1}``. If an ONU is blacked out at Y and no list has been
 chosen yet for strobe Y - 1 when the build of Y starts, the build waits until
 one is, before its pinned placement. Such a wait happens only while the list of
 an earlier strobe is still being sent, so the records never depend on when the
@@ -686,26 +717,27 @@ choice was made.
 Blackout
 --------
 
-A moving ONU o is blacked out in frame Y on its new wavelength for the words
-``[0, B_Y(o))`` with::
+An ONU o blacked out at Y has no burst in frame Y, on its wavelength of
+frame Y, in the words ``[0, B_Y(o))`` with::
 
-    B_Y(o) = max(0, TUNE_WORDS(o) + E_Y(o) - E_{Y-1}(o) - D_{Y-1}(o))
+    B_Y(o) = max(0, NEED_Y(o) - D_{Y-1}(o))
 
-The commit check keeps ``B_Y(o)`` at or below ``FL``. Only bursts of frame
-Y - 1, and the blackout of a move at Y - 1, can be closer than ``TUNE_WORDS``.
+so ``B_Y(o)`` never exceeds ``FL(Y)``. Only bursts of frame Y - 1, and the
+blackout of frame Y - 1, can be closer than the need. A blacked-out ONU
+follows every rule below, whether it moves, its delay rises or both.
 
-* A pinned item of an entry whose ONU moves at Y, with ``s - OH`` of its
+* A pinned item of an entry whose ONU is blacked out at Y, with ``s - OH`` of its
   profile below ``B_Y(o)``, is not placed. The test is made after the spill
   re-split and the zero-word skip, and before burst membership and collisions:
   all its bytes go to ``spill_i`` as for a dropped item, ``BLACKOUT_DROP`` is
   counted once for the item, it cuts nothing and is flagged nowhere.
-* A best-effort Alloc-ID of a moving ONU gets no assured, poll or class grant
+* A best-effort Alloc-ID of a blacked-out ONU gets no assured, poll or class grant
   in frame Y and is left out of the weight sums. Its demand, deficit and poll
   count go on unchanged.
 
-The fronthaul wait of a byte of a moving ONU whose arrival word is below
+The fronthaul wait of a byte of a blacked-out ONU whose arrival word is below
 ``B_Y(o)`` counts from ``B_Y(o)`` instead of from its arrival. The 99.9% wait
-target is measured with no ONU moving.
+target is measured with no ONU blacked out.
 
 Outcomes of an ONU's grants on its old wavelength arrive on the one status
 stream and are matched by frame and tag as before. A missed deadline after a
@@ -727,6 +759,160 @@ each wavelength w, from the build's list:
 
 and ``LOAD_FRAME``, the frame of that build. The sums are 32 bits and wrap.
 Software reads them to balance the wavelengths.
+
+Protection switching
+====================
+
+The block serves one PON that is wired to two OLT ports, port 0 and port 1,
+each with its own feeder fiber, framers and burst receivers on the same
+splitter (type B protection). Both ports' framers run from one frame sync, so
+the strobe, the frame number, the records deadline and ``FL`` are shared, and
+word w of a frame is the same instant at both ports. One port is active at a
+time. A switch hands the live schedule to the other port from a frame S.
+Nothing else is rebuilt: stored reports, carries, ledger accounts and
+exposures, DBA demand and deficits, wavelengths and statistics carry on, and
+the fronthaul Alloc-IDs are granted in every frame across the switch. A block
+that never switches sends every list to port 0.
+
+Active port and the port of a frame
+-----------------------------------
+
+The active port is the port of the latest build started. It is 0 after reset
+and changes only at a switch, which happens at the start of a build. The port
+of frame n, ``port(n)``, is the active port at the accepted strobe of frame n.
+Every beat of every list chosen for strobe n, whether from a build, repeated
+or empty, carries ``m_axis_rec_tdest = port(n)``. The build of n + 1 starts
+after strobe n, so a list built for a port is always sent to that port, and
+a list once begun is finished on its port.
+
+Served ONUs and delays
+----------------------
+
+Each ONU has a delay and a ranged bit per port (``EQD0``, ``EQD1``,
+``RANGED0``, ``RANGED1``). In a build whose active port is p, ONU o is served
+when ``ACTIVE`` and ``RANGEDp`` are both set in the active copy, and its delay
+``E(o)`` is ``EQDp``. Every rule of this specification that speaks of an
+active ONU or of its ``EQD`` means the served bit and this delay, from the
+start of the build on: the validation and conversion of advance reports, the
+enabled fronthaul entries, generations, the best-effort Alloc-IDs, moves and
+blackouts. So an advance report is checked and converted with the served bits
+and delays of the active port when it is converted, and reports already stored
+keep the conversion they got.
+
+An ONU that stops being served at a switch is handled exactly as one
+deactivated by a commit at that build, and one that becomes served again as
+one reactivated. A switch and a commit that apply to the same build both take
+effect there, and the served bit and delay are those of the new port in the
+new active copy.
+
+Fault inputs
+------------
+
+``port_fault[p]`` is an asynchronous level from the MAC, set while port p's
+upstream path has failed. Both levels pass through a two-stage synchronizer.
+At each accepted strobe the block samples the synchronized levels. The sample
+of a strobe whose ``frame_start`` is high in cycle t is the level that the
+input had in cycle ``t - SYNC_DEPTH`` (3). A level that changes within
+``SYNC_DEPTH + 2`` cycles of a strobe may be sampled either way.
+
+For each port the block keeps ``FAULT_COUNT[p]``, the number of consecutive
+accepted strobes at which port p's fault was sampled set. Each accepted strobe,
+whatever its kind (start, normal, resync or a repeated number), adds one to
+the count of a port whose sample is set (saturating at 511) and clears the
+count of a port whose sample is clear. The counts are kept whether automatic
+switching is enabled or not and whichever port is active. They are cleared by
+reset and when the block stops running.
+
+Automatic switch
+----------------
+
+At each accepted strobe n, with ``AUTO_ENABLE`` set, let a be the active port
+at that strobe. If ``FAULT_COUNT[a]``, counted with strobe n, is at least
+``HOLD_OFF + 1`` and the sample of port ``1 - a`` at strobe n is clear, the
+strobe makes an automatic request. Otherwise it makes none. The request of a
+strobe replaces that of the strobe before, and the first build that starts
+after the strobe takes it and clears it, so the switch normally happens at
+S = n + 1. A stop of the block clears a request that no build has taken.
+
+With both faults set nothing switches. A port that recovers does not bring the
+block back by itself, but a later fault of the new active port does if the
+old port's fault is clear by then. ``AUTO_ENABLE`` and ``HOLD_OFF`` are read at
+each strobe, so a write takes effect at the next strobe.
+
+Forced switch
+-------------
+
+A write to ``FORCE`` issues a command to switch to port ``FORCE.PORT`` from
+frame ``S = FORCE_FRAME``. The command is refused when the block is running, a
+build has started since it began running, and S is not after the frame of
+that latest started build, which is the ``PASSED`` rule of a commit. A refused
+command counts ``COMMIT_REFUSED``, sets ``PROTECT_STATUS.FORCE_REFUSED`` and
+leaves a pending command as it was. An accepted command replaces a pending
+one, sets ``FORCE_PENDING`` and clears ``FORCE_REFUSED``. Commands are
+accepted while a commit is pending.
+
+A pending command is taken at the start of the first build whose frame Y
+satisfies ``Y >= S`` (the signed 32-bit difference, as for a commit),
+including a build that follows a resync, and is then cleared. It asks for a
+switch if its port is not the active port at that start, and does nothing
+otherwise. A command stays pending while the block is not running.
+
+A write to ``FORCE`` and a build start never overlap: a build start waits for
+a ``FORCE`` write in progress, so the late check always compares against a
+build that started before the write completed.
+
+The switch
+----------
+
+A build switches when its start takes an automatic request, a forced command
+that asks for a switch, or both. It switches once, to the port that is not
+active. At that start:
+
+* the active port changes, so the build and every later one use the new port,
+  its served bits and its delays;
+* ``EPOCH`` is incremented (once, also when a commit is switched in at the same
+  start), so a deadline miss before a list has been built on the new port sends
+  the empty record and never repeats the old port's pinned schedule;
+* ``SWITCH`` is counted, ``SWITCH_FRAME`` is set to the build's frame and
+  ``PROTECT_STATUS.LAST_CAUSE`` to 1 (automatic), 2 (forced) or 3 (both).
+
+A forced command naming the active port does nothing, also when the automatic
+rule switches at the same start. A build of S that ends after its deadline is
+discarded, and its bytes follow the rule for a discarded build (see
+`Ledger`_).
+
+Messages of the two ports
+-------------------------
+
+Status reports and outcomes carry the ``PORT`` whose burst receiver produced
+them. The block keeps ``port(f)`` of the frames f of the last
+``OUTCOME_FRAMES + 1`` accepted strobes, and forgets them when it stops
+running. A status report or outcome naming frame f is dropped and counted as
+``STS_WRONG_PORT`` when one of those strobes was of frame f and ``port(f)`` of
+the latest such strobe differs from the message's ``PORT``. The check comes
+after the malformed check and before every check of the ledger and the DBA, so
+a message naming the wrong port never reaches them. A message naming a frame
+that is not among those strobes is not checked for its port. A message is
+checked against the strobes accepted before its last beat.
+
+Outcomes of frames sent on the old port keep coming from its receivers and are
+matched as before. A missing burst credits nothing, so its bytes reach the
+backlog and are regranted on the new port within the regrant bound. If the old
+port's receivers stop reporting, the frames close after ``OUTCOME_FRAMES`` and
+their exposure is flushed and counted.
+
+Reports stored before a switch for frames S to S + L - 1 may have been
+converted with the old port's delays. Records stay exact throughout, and the
+fronthaul wait after a switch is measured from frame S + L on.
+
+Latency
+-------
+
+An automatic switch decided at strobe n sends its first list on the new port
+at strobe n + 1, ``HOLD_OFF + 2`` frames plus ``SYNC_DEPTH`` cycles after the
+fault at worst. A forced command written in frame n has S at least n + 2 and
+sends its first list on the new port at strobe S. If the build of S overruns
+its deadline, the first list on the new port is the empty record.
 
 Fronthaul path
 ==============
@@ -817,7 +1003,7 @@ For a pinned item g of entry i at start s:
    is applied again with the item's ``cap_j``; what does not fit stays in
    ``spill_i``.
 #. An item with 0 words is skipped.
-#. Blackout: an item whose ONU moves at this frame, with ``s - OH`` of its
+#. Blackout: an item whose ONU is blacked out at this frame, with ``s - OH`` of its
    profile below the ONU's blackout end, is not placed (see `Blackout`_).
 #. Membership: if the top of the stack is a grant of the same ONU that ends
    exactly at s, g joins its burst: its span starts at s and it is not
@@ -907,7 +1093,7 @@ wavelength always pays it), and ``C_w(a)`` falls by that cost. A grant is
 limited to ``C_w(a)`` less the overhead it would pay, and to ``MAXIMUM_a`` less
 the words already listed for entry a in this build. A grant of 0 words is not
 listed. Every grant is subtracted from the demand when listed. An entry of an
-ONU that moves at this frame takes part in no walk (see `Blackout`_).
+ONU that is blacked out at this frame takes part in no walk (see `Blackout`_).
 
 #. Assured: in index order, each entry with demand gets
    ``min(demand, ASSURED_a)`` within the limits. The walk then sums, per class
@@ -952,6 +1138,9 @@ missed:
   ``EPOCH``, its records are sent with ``FRAME`` set to the current frame and
   ``REPEAT`` and ``MISS`` set;
 * otherwise the empty record is sent with ``EMPTY`` and ``MISS``.
+
+A port switch changes ``EPOCH`` as a commit does, so a copy built on the old
+port is never repeated on the new one.
 
 A build with no record gives the empty record with ``EMPTY``, and replaces the
 copy with an empty one, so a later miss sends the empty record with ``EMPTY``
@@ -1124,14 +1313,38 @@ Control and status
      - ``PARAM3``
      - RO
      - [7:0] ``WAVELENGTHS``
+   * - 0x0070
+     - ``PROTECT_CTRL``
+     - RW
+     - [0] ``AUTO_ENABLE``, [15:8] ``HOLD_OFF`` frames
+   * - 0x0074
+     - ``FORCE_FRAME``
+     - RW
+     - [31:0] first frame S of the next forced command
+   * - 0x0078
+     - ``FORCE``
+     - RW
+     - [0] ``PORT``; a write issues a forced command, a read returns the last ``PORT`` written
+   * - 0x007C
+     - ``PROTECT_STATUS``
+     - RO
+     - [0] ``ACTIVE_PORT``, [1] ``FORCE_PENDING``, [2] ``FORCE_PORT`` (of the pending command), [3] ``FORCE_REFUSED`` (last command), [5:4] ``FAULT`` (synchronized levels, bit 4 for port 0), [9:8] ``LAST_CAUSE`` (0 none since reset, 1 automatic, 2 forced, 3 both)
+   * - 0x0080
+     - ``SWITCH_FRAME``
+     - RO
+     - frame of the build at which the last switch happened, 0 after reset
 
 ``IRQ_STATUS`` bits: [0] ``ADV_DROP`` (any advance drop counter), [1]
 ``ADV_LATE``, [2] ``STS_DROP`` (any status or outcome drop counter), [3]
 ``COLLISION``, [4] ``DEADLINE_MISS``, [5] ``RECORD_CAP``, [6]
 ``COMMIT_REFUSED``, [7] ``RESYNC``, [8] ``TOD_ALARM``, [9] ``COMMIT_DONE``,
-[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``, [12] ``BLACKOUT_DROP``. ``ADV_DROP`` is set by counters 0
-to 4 and 6, ``STS_DROP`` by counters 7 to 13, and every other bit by the counter
-of its name; ``FLUSHED_REPORTS`` sets no bit.
+[10] ``STROBE_EARLY``, [11] ``IDLE_DROP``, [12] ``BLACKOUT_DROP``, [13]
+``SWITCH``. ``ADV_DROP`` is set by counters 0 to 4 and 6, ``STS_DROP`` by
+counters 7 to 13 and 24, and every other bit by the counter of its name;
+``FLUSHED_REPORTS`` sets no bit.
+
+``PROTECT_CTRL``, ``FORCE_FRAME`` and ``FORCE`` have no shadow copy and are
+written while a commit is pending. They are 0 after reset.
 
 Scalars
 -------
@@ -1232,10 +1445,16 @@ Read only, at ``0x0100 + 4 * k``.
      - ``OUT_STALE``
      - 23
      - ``BLACKOUT_DROP``
+   * - 24
+     - ``STS_WRONG_PORT``
+     - 25
+     - ``SWITCH``
 
 ``FLUSHED_REPORTS`` counts every stored report that is flushed: at a strobe,
 by the generation check when its bank is drained, or when ``ENABLE`` is
 cleared. ``STS_MALFORMED`` counts malformed messages of both types on the status stream.
+``STS_WRONG_PORT`` counts status reports and outcomes together, and ``SWITCH``
+counts switches of the active port.
 
 Tables
 ------
@@ -1254,7 +1473,7 @@ Tables
    * - ONU
      - 0x0800 + 4 * o, o < ``ONUS``
      - 4
-     - [15:0] ``EQD`` words, [17:16] ``WAVELENGTH``, [31] ``ACTIVE``
+     - [15:0] ``EQD0`` words, [17:16] ``WAVELENGTH``, [29] ``RANGED0``, [30] ``RANGED1``, [31] ``ACTIVE``
    * - burst profile
      - 0x0A00 + 4 * p, p < 4
      - 4
@@ -1275,6 +1494,10 @@ Tables
      - 0x1000 + 4 * o, o < ``ONUS``
      - 4
      - [15:0] ``TUNE_WORDS``
+   * - ONU port 1
+     - 0x1400 + 4 * o, o < ``ONUS``
+     - 4
+     - [15:0] ``EQD1`` words
    * - load report
      - 0x1200 + 16 * w, w < ``WAVELENGTHS``
      - 16
@@ -1292,8 +1515,8 @@ Tables
      - 32
      - RO: +0 ``GRANTED`` [31:0], +4 [15:0] ``GRANTED`` [47:32], +8 and +12 ``USED``, +16 and +20 ``UNUSED``; +24 and +28 unmapped
 
-Fronthaul, ONU, ONU tuning, profile, quiet window, scalar and Alloc-ID fields
-are shadowed. The load report and ``LOAD_FRAME`` are 0 after reset and are not
+Fronthaul, ONU, ONU tuning, ONU port 1, profile, quiet window, scalar and
+Alloc-ID fields are shadowed. The load report and ``LOAD_FRAME`` are 0 after reset and are not
 cleared by ``CTRL.CLEAR_COUNTERS``.
 Alloc-ID entries below ``FH_ALLOCS`` are stored but not used. There is one latch for the
 high words of the 48-bit statistics counters. A read of a low word replaces it
@@ -1338,6 +1561,11 @@ Where other requests meet
 * Two advance reports for the same slot: both are added; the order in a bank is
   the order of acceptance.
 * A strobe during a list: handled when the list ends.
+* A fault edge and a strobe: a level that changes within ``SYNC_DEPTH + 2``
+  cycles of a strobe may be sampled either way.
+* An automatic request and a forced command at the same build start: the
+  build switches once.
+* A ``FORCE`` write and a build start: the build start waits for the write.
 
 Reset
 =====
@@ -1349,7 +1577,10 @@ full reset. The walk clears every piece of
 state held in RAM and ends within ``INIT_BOUND`` (2,048) cycles of the reset's
 release, with ``STATUS.INIT_DONE`` set. An APB access that starts in the first
 cycle after reset waits for the walk and then completes. Every register, table,
-counter and the ``EPOCH`` are 0 after reset, and the block is not running.
+counter and the ``EPOCH`` are 0 after reset, and the block is not running. The
+active port is 0, no forced command or automatic request is pending, and the
+fault counts are 0. The fault synchronizer is reset with the block, so a fault
+level is sampled correctly only from ``SYNC_DEPTH`` cycles after the reset ends.
 
 Figures
 =======
@@ -1373,5 +1604,7 @@ Figures
      - 64 cycles
    * - ``INIT_BOUND``
      - 2,048 cycles
+   * - ``SYNC_DEPTH``, fault sample before the strobe
+     - 3 cycles
    * - 1,024 records, output ready half the time
      - within 6,000 cycles of the strobe

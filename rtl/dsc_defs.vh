@@ -39,11 +39,18 @@ localparam integer WAVELENGTH_W = `DSC_WAVELENGTH_W;
 localparam integer LOAD_W = `DSC_LOAD_W;
 localparam integer LIST_SOURCE_W = `DSC_LIST_SOURCE_W;
 localparam integer FREE_WORDS_W = `DSC_FREE_WORDS_W;
+localparam integer PORT_W = `DSC_PORT_W;
+localparam integer FAULT_COUNT_W = `DSC_FAULT_COUNT_W;
+localparam integer HOLD_OFF_W = `DSC_HOLD_OFF_W;
+localparam integer SYNC_DEPTH = `DSC_SYNC_DEPTH;
 
 // MESSAGE TYPES
 localparam [3:0] TYPE_ADVANCE = 4'd1;
 localparam [3:0] TYPE_STATUS = 4'd2;
 localparam [3:0] TYPE_OUTCOME = 4'd3;
+
+// STATUS AND OUTCOME BEAT 0
+localparam integer STS_PORT_BIT = 48;
 
 // RECORD FLAGS
 localparam integer FLAG_PINNED = 0;
@@ -102,4 +109,6 @@ localparam integer EV_IDLE_DROP = 20;
 localparam integer EV_STROBE_EARLY = 21;
 localparam integer EV_FLUSHED_REPORTS = 22;
 localparam integer EV_BLACKOUT_DROP = 23;
+localparam integer EV_STS_WRONG_PORT = 24;
+localparam integer EV_SWITCH = 25;
 /* verilator lint_on UNUSEDPARAM */

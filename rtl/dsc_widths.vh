@@ -47,11 +47,15 @@
 `define DSC_FREE_WORDS_W 32
 `define DSC_WAVELENGTH_W 2
 `define DSC_LOAD_W 32
+`define DSC_PORT_W 1
+`define DSC_FAULT_COUNT_W 9
+`define DSC_HOLD_OFF_W 8
+`define DSC_SYNC_DEPTH 3
 
 // TABLE SIZES
 `define DSC_HIST_BINS 16
 `define DSC_QUIET_WINDOWS 4
 `define DSC_PROFILES 4
-`define DSC_EVENT_COUNT 24
+`define DSC_EVENT_COUNT 26
 
 `endif
