@@ -310,3 +310,4 @@ KNOWN_FAILING += wavelength_efficiency
 
 # Long runs, outside make test
 LONG_TESTS += random_long wavelength_random_moves_long
+include dv/tests_protect.mk

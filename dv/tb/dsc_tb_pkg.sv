@@ -340,7 +340,8 @@ package dsc_tb_pkg;
     end
     for (int o = 0; o < onus; o++) begin
       addrs.push_back(TABLE_ONU + 16'(4 * o));
-      words.push_back({c.onu_active[o], 13'd0, c.onu_wavelength[o], c.onu_eqd[o]});
+      // Ranged on port 0 only, as a block that never switches
+      words.push_back({c.onu_active[o], 1'b0, 1'b1, 11'd0, c.onu_wavelength[o], c.onu_eqd[o]});
     end
     for (int o = 0; o < onus; o++) begin
       addrs.push_back(TABLE_TUNING + 16'(4 * o));
