@@ -42,10 +42,12 @@ class dsc_model;
   bit [31:0] waiting_frame;
   bit [63:0] tod_sample;
   bit [31:0] started_frame;  // frame of the latest started build
+  bit build_since_running;   // a build has started since the block began running
   dsc_build unsent;
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];
   dsc_config last_list_config;
+  bit last_list_port;
 
   // FRONTHAUL ACCOUNTS
   dsc_bank banks[bit [31:0]];
@@ -76,11 +78,31 @@ class dsc_model;
   int end_distance[];        // D of the list chosen for the latest strobe
   dsc_build latest_build;    // the latest started build
   bit moving[];              // ONUs that move at the latest build
+  bit blacked_out[];         // ONUs blacked out at the latest build
   bit [31:0] load_pinned[MAX_WAVELENGTHS];
   bit [31:0] load_best_effort[MAX_WAVELENGTHS];
   bit [31:0] load_idle[MAX_WAVELENGTHS];
   bit [31:0] load_unserved[MAX_WAVELENGTHS];
   bit [31:0] load_frame;
+
+  // PROTECTION SWITCHING
+  bit active_port;           // port of the latest build started
+  bit auto_enable;
+  bit [7:0] hold_off;
+  bit [31:0] force_frame_reg;
+  bit force_port_reg;
+  int fault_count[2];
+  bit auto_request;          // request of the latest strobe, not yet taken
+  bit force_pending;
+  bit force_port;
+  bit [31:0] force_frame;
+  bit force_refused;
+  bit [1:0] last_cause;
+  bit [31:0] switch_frame;
+  bit [31:0] port_frames[$];  // frames of the last OUTCOME_FRAMES + 1 strobes
+  bit port_of_frame[$];       // and their ports
+  bit [1:0] fault_level;      // synchronized levels for PROTECT_STATUS reads
+  bit fault_level_known;
 
   // OBSERVATIONS FOR COVERAGE
   // Counted only, never read back by the model.
@@ -90,6 +112,9 @@ class dsc_model;
   int unsigned regrant_limits;   // regrants held to REGRANT_BOUND
   int unsigned moves;
   int unsigned blackout_drops;
+  int unsigned rise_blackouts;   // ONUs blacked out by a delay rise alone
+  int unsigned switches;
+  int unsigned wrong_port_drops;
 
   // API
   extern function new(int onus, int allocs, int fh_allocs, int max_splits, int lookahead,
@@ -101,9 +126,14 @@ class dsc_model;
                                output bit [31:0] care_mask);
   extern function void adv_message(beat_t beats[$]);
   extern function void sts_message(beat_t beats[$]);
+  // Bit p of fault is the level the testbench drove on port_fault[p]
+  // SYNC_DEPTH cycles before the strobe's cycle. Only an accepted strobe
+  // samples it.
   extern function void strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0] tod,
-                              build_timing_e timing);
+                              build_timing_e timing, bit [1:0] fault = 2'b00);
   extern function void get_list(output record_t records[$]);
+  // Port of the list get_list returns, the TDEST of every beat of it
+  extern function bit list_port();
   extern function bit [31:0] counter(int k);
   extern function void ledger(int index, output bit [31:0] reported, output bit [31:0] delivered,
                               output bit [31:0] flushed, output bit [31:0] outstanding);
@@ -120,12 +150,16 @@ class dsc_model;
   extern function longint outstanding_bytes(int index);
   extern function int blackout_end(int onu);
   extern function bit [31:0] load_word(int wavelength, int offset);
+  // Synchronized fault levels that PROTECT_STATUS.FAULT reads show from now
+  // on; masked from the reads while not known.
+  extern function void fault_read_level(bit [1:0] level, bit known);
 
   // REGISTERS
   extern function void count(int k);
   extern function void raise(int bit_index);
   extern function void start_commit();
   extern function void switch_config();
+  extern function void switch_in(bit commit, bit next_port);
   extern function bit [31:0] read_word(bit [15:0] addr, output bit [31:0] care_mask,
                                        output bit error);
   extern function bit write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -165,6 +199,16 @@ class dsc_model;
                                  ref int fragment_count[]);
   extern function void keep_history(bit [31:0] frame, ref int placed_words[]);
   extern function void latch_load(dsc_build build);
+
+  // PROTECTION SWITCHING
+  extern function void protect_reset();
+  extern function void protect_stop();
+  extern function void sample_faults(bit [1:0] fault);
+  extern function void keep_port(bit [31:0] frame);
+  extern function bit wrong_port(bit [31:0] frame, bit port);
+  extern function void issue_force();
+  extern function bit take_switch(bit [31:0] frame, output bit [1:0] cause);
+  extern function bit [31:0] protect_status(output bit [31:0] care_mask);
 
   // LEDGER
   extern function void flush_bytes(int index, longint bytes);

@@ -7,12 +7,14 @@ class dsc_config;
   int fh_allocs;
   int max_splits;
   int wavelengths;
+  bit port;  // the port whose served bits and delays this copy gives
 
   // APB WORDS
   bit [31:0] scalar_word[9];
   bit [31:0] fronthaul_word[];
   bit [31:0] onu_word[];
   bit [31:0] tuning_word[];
+  bit [31:0] port1_word[];
   bit [31:0] profile_word[PROFILES];
   bit [31:0] quiet_word[2*QUIET_WINDOWS];
   bit [31:0] alloc_word[];
@@ -40,8 +42,11 @@ class dsc_config;
   longint fh_regrant_bound[];
 
   // ONU, PROFILE AND QUIET TABLES
-  int onu_eqd[];
+  int onu_eqd0[];
+  int onu_eqd1[];
   bit onu_active[];
+  bit onu_ranged0[];
+  bit onu_ranged1[];
   int onu_wavelength[];
   int onu_tune[];
   int profile_overhead[PROFILES];
@@ -70,6 +75,7 @@ class dsc_config;
     fronthaul_word = new[4 * fh_allocs];
     onu_word = new[onus];
     tuning_word = new[onus];
+    port1_word = new[onus];
     alloc_word = new[3 * allocs];
     fh_alloc_id = new[fh_allocs];
     fh_onu = new[fh_allocs];
@@ -80,8 +86,11 @@ class dsc_config;
     fh_profile = new[fh_allocs];
     fh_fixed = new[fh_allocs];
     fh_regrant_bound = new[fh_allocs];
-    onu_eqd = new[onus];
+    onu_eqd0 = new[onus];
+    onu_eqd1 = new[onus];
     onu_active = new[onus];
+    onu_ranged0 = new[onus];
+    onu_ranged1 = new[onus];
     onu_wavelength = new[onus];
     onu_tune = new[onus];
     al_alloc_id = new[allocs];
@@ -100,6 +109,7 @@ class dsc_config;
     foreach (fronthaul_word[k]) fronthaul_word[k] = '0;
     foreach (onu_word[k]) onu_word[k] = '0;
     foreach (tuning_word[k]) tuning_word[k] = '0;
+    foreach (port1_word[k]) port1_word[k] = '0;
     foreach (profile_word[k]) profile_word[k] = '0;
     foreach (quiet_word[k]) quiet_word[k] = '0;
     foreach (alloc_word[k]) alloc_word[k] = '0;
@@ -109,10 +119,12 @@ class dsc_config;
   function dsc_config copy();
     dsc_config other;
     other = new(onus, allocs, fh_allocs, max_splits, wavelengths);
+    other.port = port;
     other.scalar_word = scalar_word;
     other.fronthaul_word = fronthaul_word;
     other.onu_word = onu_word;
     other.tuning_word = tuning_word;
+    other.port1_word = port1_word;
     other.profile_word = profile_word;
     other.quiet_word = quiet_word;
     other.alloc_word = alloc_word;
@@ -148,7 +160,10 @@ class dsc_config;
     end
 
     for (int o = 0; o < onus; o++) begin
-      onu_eqd[o] = onu_word[o][15:0];
+      onu_eqd0[o] = onu_word[o][15:0];
+      onu_eqd1[o] = port1_word[o][15:0];
+      onu_ranged0[o] = onu_word[o][29];
+      onu_ranged1[o] = onu_word[o][30];
       onu_active[o] = onu_word[o][31];
       onu_wavelength[o] = onu_word[o][17:16];
       onu_tune[o] = tuning_word[o][15:0];
@@ -181,12 +196,24 @@ class dsc_config;
   endfunction
 
   // FIELD HELPERS
+  // An active ONU is one served on the copy's port: ACTIVE and that port's
+  // RANGED bit both set. Its delay is that port's EQD.
+  function bit ranged(int onu, bit on_port);
+    if (onu < 0 || onu >= onus) return 1'b0;
+    return on_port ? onu_ranged1[onu] : onu_ranged0[onu];
+  endfunction
+
+  function int delay(int onu, bit on_port);
+    if (onu < 0 || onu >= onus) return 0;
+    return on_port ? onu_eqd1[onu] : onu_eqd0[onu];
+  endfunction
+
   function bit active(int onu);
-    return (onu >= 0) && (onu < onus) && onu_active[onu];
+    return (onu >= 0) && (onu < onus) && onu_active[onu] && ranged(onu, port);
   endfunction
 
   function int eqd(int onu);
-    return (onu >= 0 && onu < onus) ? onu_eqd[onu] : 0;
+    return delay(onu, port);
   endfunction
 
   function int wavelength(int onu);
@@ -219,6 +246,8 @@ class dsc_config;
     bit any_window[MAX_WAVELENGTHS];
     int rise;
     int shorter;
+    int largest;
+    int smallest;
     int w;
     reasons = '0;
 
@@ -239,7 +268,7 @@ class dsc_config;
     end
 
     for (int o = 0; o < onus; o++) begin
-      if (onu_active[o] && onu_eqd[o] > fl) reasons[REASON_ONU] = 1'b1;
+      if (onu_active[o] && (onu_eqd0[o] > fl || onu_eqd1[o] > fl)) reasons[REASON_ONU] = 1'b1;
       if (onu_wavelength[o] >= wavelengths) reasons[REASON_ONU] = 1'b1;
     end
 
@@ -260,11 +289,20 @@ class dsc_config;
       last_end[w] = quiet_start[q] + quiet_length[q];
     end
 
-    // Tuning of every ONU whose wavelength changes, while running only
+    // Tuning of every ONU whose wavelength changes, while running only. The
+    // rise runs from the smallest active delay to the largest new one, over
+    // the ports on which the ONU is ranged in each copy.
     shorter = (current.fl < fl) ? current.fl : fl;
     for (int o = 0; o < onus && running; o++) begin
       if (onu_wavelength[o] == current.onu_wavelength[o]) continue;
-      rise = (onu_eqd[o] > current.onu_eqd[o]) ? onu_eqd[o] - current.onu_eqd[o] : 0;
+      largest  = -1;
+      smallest = -1;
+      for (int p = 0; p < 2; p++) begin
+        if (ranged(o, p[0]) && delay(o, p[0]) > largest) largest = delay(o, p[0]);
+        if (current.ranged(o, p[0]) && (smallest < 0 || current.delay(o, p[0]) < smallest))
+          smallest = current.delay(o, p[0]);
+      end
+      rise = (largest < 0 || smallest < 0 || largest < smallest) ? 0 : largest - smallest;
       if (onu_tune[o] + rise > shorter) reasons[REASON_TUNING] = 1'b1;
     end
 

@@ -35,7 +35,7 @@ function longint dsc_model::list_grant(
 endfunction
 
 // BEST-EFFORT LIST
-// Entries of an ONU that moves at this build take part in no walk.
+// Entries of an ONU blacked out at this build take part in no walk.
 function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX_WAVELENGTHS],
                                     ref list_item_t items[$]);
   int listed[];
@@ -55,7 +55,7 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX
   entries = allocs - fh_allocs;
   if (entries <= 0) return;
   for (int a = fh_allocs; a < allocs; a++)
-    walks[a] = config_used.best_effort(a) && !moving[config_used.al_onu[a]];
+    walks[a] = config_used.best_effort(a) && !blacked_out[config_used.al_onu[a]];
 
   // Assured
   for (int a = fh_allocs; a < allocs; a++) begin

@@ -1,6 +1,6 @@
 // STROBES
 function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0] tod,
-                                build_timing_e timing);
+                                build_timing_e timing, bit [1:0] fault = 2'b00);
   bit start_or_resync;
   last_list.delete();
 
@@ -12,6 +12,11 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
   start_or_resync = !running || (frame != current_frame + 32'd1);
   if (running && start_or_resync) count(RESYNC);
   running = 1'b1;
+
+  // The port of the frame is that of the latest build started
+  keep_port(frame);
+  last_list_port = active_port;
+  sample_faults(fault);
 
   close_timeouts(frame);
   send_list(frame, timing, start_or_resync);
@@ -38,6 +43,10 @@ endfunction
 
 function void dsc_model::get_list(output record_t records[$]);
   records = last_list;
+endfunction
+
+function bit dsc_model::list_port();
+  return last_list_port;
 endfunction
 
 function dsc_config dsc_model::list_config();
@@ -263,6 +272,8 @@ function void dsc_model::stop_running();
   build_skipped = 1'b0;
   if (!running) return;
   running = 1'b0;
+  build_since_running = 1'b0;
+  protect_stop();
 
   if (unsent != null) begin
     for (int i = 0; i < fh_allocs; i++) flush_bytes(i, unsent.scheduled[i]);
@@ -425,26 +436,27 @@ function void dsc_model::sts_message(beat_t beats[$]);
   body  = beats[1];
   frame = head[31:0];
   tag   = head[47:32];
-  if (head[59:48] != 0) begin
+  granted = body[31:16];
+  used = body[15:0];
+  if (head[59:49] != 0 || !(head[63:60] inside {4'd2, 4'd3}) ||
+      (head[63:60] == 4'd2 && body[63:24] != 0) ||
+      (head[63:60] == 4'd3 && (body[63:33] != 0 || used > granted || (!body[32] && used != 0))))
+      begin
     count(STS_MALFORMED);
     return;
   end
 
+  // A message from the receiver of the other port reaches neither the ledger,
+  // the DBA nor the statistics.
+  if (wrong_port(frame, head[48])) begin
+    count(STS_WRONG_PORT);
+    wrong_port_drops++;
+    return;
+  end
+
   case (head[63:60])
-    4'd2: begin
-      if (body[63:24] != 0) begin
-        count(STS_MALFORMED);
-        return;
-      end
-      apply_status(frame, tag, body[23:0]);
-    end
+    4'd2: apply_status(frame, tag, body[23:0]);
     4'd3: begin
-      granted = body[31:16];
-      used = body[15:0];
-      if (body[63:33] != 0 || used > granted || (!body[32] && used != 0)) begin
-        count(STS_MALFORMED);
-        return;
-      end
       index = tag[15:7];
       if (index < allocs) begin
         used_words[index] += 48'(used);
@@ -452,6 +464,6 @@ function void dsc_model::sts_message(beat_t beats[$]);
       end
       apply_outcome(frame, tag, body[32], used);
     end
-    default: count(STS_MALFORMED);
+    default: ;
   endcase
 endfunction

@@ -74,6 +74,8 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
   dsc_config config_used;
   dsc_config previous;
   bit switched;
+  bit port_switch;
+  bit [1:0] cause;
   longint slot_bytes[];
   longint carry_out[];
   longint regrant;
@@ -92,32 +94,42 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
   int w;
   int next;
   longint rise;
+  longint need;
 
+  // Commit and port switches
   previous = active;
-  switched = 1'b0;
-  if (commit_pending && frame_ge(frame, commit_frame)) begin
-    switch_config();
-    switched = 1'b1;
+  switched = commit_pending && frame_ge(frame, commit_frame);
+  port_switch = take_switch(frame, cause);
+  if (switched || port_switch) switch_in(switched, active_port ^ port_switch);
+  if (port_switch) begin
+    count(SWITCH);
+    switches++;
+    switch_frame = frame;
+    last_cause = cause;
   end
   started_frame = frame;
+  build_since_running = 1'b1;
   config_used = active;
 
   build = new;
   build.frame = frame;
   build.epoch = epoch;
+  build.port = active_port;
   build.config_used = config_used;
   build.scheduled = new[fh_allocs];
   build.blackout = new[onus];
   latest_build = build;
 
-  // Moves and blackouts
+  // Moves, delay rises and blackouts
   for (int o = 0; o < onus; o++) begin
     moving[o] = switched && (previous.onu_wavelength[o] != config_used.onu_wavelength[o]);
-    if (!moving[o]) continue;
-    moves++;
-    rise = longint'(config_used.onu_tune[o]) + config_used.onu_eqd[o] - previous.onu_eqd[o] -
-        end_distance[o];
-    build.blackout[o] = int'(max2(rise, 0));
+    rise = longint'(config_used.eqd(o)) - previous.eqd(o);
+    blacked_out[o] = moving[o] || rise > 0;
+    if (moving[o]) moves++;
+    else if (blacked_out[o]) rise_blackouts++;
+    if (!blacked_out[o]) continue;
+    need = min2(config_used.fl, max2(0, (moving[o] ? config_used.onu_tune[o] : 0) + rise));
+    build.blackout[o] = int'(max2(need - end_distance[o], 0));
   end
 
   // Drain

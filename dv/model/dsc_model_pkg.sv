@@ -35,7 +35,9 @@ package dsc_model_pkg;
   localparam int STROBE_EARLY = 21;
   localparam int FLUSHED_REPORTS = 22;
   localparam int BLACKOUT_DROP = 23;
-  localparam int COUNTERS = 24;
+  localparam int STS_WRONG_PORT = 24;
+  localparam int SWITCH = 25;
+  localparam int COUNTERS = 26;
 
   // IRQ STATUS BITS
   localparam int IRQ_ADV_DROP = 0;
@@ -51,7 +53,8 @@ package dsc_model_pkg;
   localparam int IRQ_STROBE_EARLY = 10;
   localparam int IRQ_IDLE_DROP = 11;
   localparam int IRQ_BLACKOUT_DROP = 12;
-  localparam bit [31:0] IRQ_MASK = 32'h0000_1FFF;
+  localparam int IRQ_SWITCH = 13;
+  localparam bit [31:0] IRQ_MASK = 32'h0000_3FFF;
 
   // RECORD FLAGS
   localparam int FLAG_PINNED = 0;
@@ -82,12 +85,14 @@ package dsc_model_pkg;
   localparam int WAIT_BINS = 16;
   localparam int TAG_SLOT_MAX = 127;
   localparam int MAX_WAVELENGTHS = 4;
+  localparam int FAULT_COUNT_MAX = 511;
 
   `include "dsc_model_time.svh"
   `include "dsc_model_config.svh"
   `include "dsc_model_types.svh"
   `include "dsc_model_class.svh"
   `include "dsc_model_regs.svh"
+  `include "dsc_model_protect.svh"
   `include "dsc_model_frame.svh"
   `include "dsc_model_pinned.svh"
   `include "dsc_model_dba.svh"

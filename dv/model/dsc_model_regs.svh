@@ -37,10 +37,12 @@ function void dsc_model::reset();
   waiting_frame = '0;
   tod_sample = '0;
   started_frame = '0;
+  build_since_running = 1'b0;
   unsent = null;
   schedule_copy = null;
   last_list.delete();
   last_list_config = active;
+  last_list_port = 1'b0;
 
   banks.delete();
   bank_bytes = new[fh_allocs];
@@ -67,6 +69,8 @@ function void dsc_model::reset();
   end_distance = new[onus];
   latest_build = null;
   moving = new[onus];
+  blacked_out = new[onus];
+  protect_reset();
   foreach (load_pinned[w]) begin
     load_pinned[w] = '0;
     load_best_effort[w] = '0;
@@ -81,6 +85,9 @@ function void dsc_model::reset();
   regrant_limits = 0;
   moves = 0;
   blackout_drops = 0;
+  rise_blackouts = 0;
+  switches = 0;
+  wrong_port_drops = 0;
 endfunction
 
 // COUNTERS AND STATUS BITS
@@ -91,7 +98,8 @@ function void dsc_model::count(int k);
     ADV_BANK_FULL:
     raise(IRQ_ADV_DROP);
     ADV_LATE: raise(IRQ_ADV_LATE);
-    STS_MALFORMED, STS_UNKNOWN, STS_STALE, OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN, OUT_TIMEOUT:
+    STS_MALFORMED, STS_UNKNOWN, STS_STALE, OUT_DUPLICATE, OUT_STALE, OUT_UNKNOWN, OUT_TIMEOUT,
+    STS_WRONG_PORT:
     raise(IRQ_STS_DROP);
     COLLISION: raise(IRQ_COLLISION);
     DEADLINE_MISS: raise(IRQ_DEADLINE_MISS);
@@ -102,6 +110,7 @@ function void dsc_model::count(int k);
     IDLE_DROP: raise(IRQ_IDLE_DROP);
     STROBE_EARLY: raise(IRQ_STROBE_EARLY);
     BLACKOUT_DROP: raise(IRQ_BLACKOUT_DROP);
+    SWITCH: raise(IRQ_SWITCH);
     default: ;
   endcase
 endfunction
@@ -128,7 +137,8 @@ function void dsc_model::start_commit();
   reasons = shadow.check(active, running);
   if (running) begin
     run_waiting_build();
-    if (!frame_gt(commit_frame, started_frame)) reasons[REASON_PASSED] = 1'b1;
+    if (build_since_running && !frame_gt(commit_frame, started_frame))
+      reasons[REASON_PASSED] = 1'b1;
   end
 
   if (reasons != 0) begin
@@ -144,11 +154,23 @@ function void dsc_model::start_commit();
 endfunction
 
 function void dsc_model::switch_config();
+  switch_in(1'b1, active.port);
+endfunction
+
+// A commit switch, a port switch or both at once. Generations compare the
+// served bits of the old copy on the old port with those of the new copy on
+// the new port.
+function void dsc_model::switch_in(bit commit, bit next_port);
   dsc_config next;
   bit changed;
   int onu;
-  shadow.decode();
-  next = shadow.copy();
+  if (commit) begin
+    shadow.decode();
+    next = shadow.copy();
+  end else begin
+    next = active.copy();
+  end
+  next.port = next_port;
   for (int i = 0; i < fh_allocs; i++) begin
     onu = next.fh_onu[i];
     changed = (active.fh_enable[i] != next.fh_enable[i]) ||
@@ -163,9 +185,12 @@ function void dsc_model::switch_config();
     end
   end
   active = next;
-  commit_pending = 1'b0;
+  active_port = next_port;
   epoch = epoch + 16'd1;
-  raise(IRQ_COMMIT_DONE);
+  if (commit) begin
+    commit_pending = 1'b0;
+    raise(IRQ_COMMIT_DONE);
+  end
 endfunction
 
 // APB
@@ -228,8 +253,23 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
       irq_enable = (irq_enable & ~field) | (data & field);
       return 1'b0;
     end
+    16'h0070: begin
+      field = lanes & 32'h0000_FF01;
+      auto_enable = (data[0] & field[0]) | (auto_enable & ~field[0]);
+      hold_off = (data[15:8] & field[15:8]) | (hold_off & ~field[15:8]);
+      return 1'b0;
+    end
+    16'h0074: begin
+      force_frame_reg = (force_frame_reg & ~lanes) | (data & lanes);
+      return 1'b0;
+    end
+    16'h0078: begin
+      if (strb[0]) force_port_reg = data[0];
+      issue_force();
+      return 1'b0;
+    end
     16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0014, 16'h001C, 16'h0020, 16'h0024, 16'h002C,
-        16'h0038:
+        16'h0038, 16'h007C, 16'h0080:
     return 1'b1;
     default: ;
   endcase
@@ -268,8 +308,17 @@ function bit dsc_model::write_word(bit [15:0] addr, bit [31:0] data, bit [3:0] s
   if (addr >= 16'h0800 && addr < 16'h0800 + 4 * onus) begin
     if (commit_pending) return 1'b1;
     index = (addr - 16'h0800) / 4;
-    field = lanes & 32'h8003_FFFF;
+    field = lanes & 32'hE003_FFFF;
     shadow.onu_word[index] = (shadow.onu_word[index] & ~field) | (data & field);
+    return 1'b0;
+  end
+
+  // ONU port 1 table
+  if (addr >= 16'h1400 && addr < 16'h1400 + 4 * onus) begin
+    if (commit_pending) return 1'b1;
+    index = (addr - 16'h1400) / 4;
+    field = lanes & 32'h0000_FFFF;
+    shadow.port1_word[index] = (shadow.port1_word[index] & ~field) | (data & field);
     return 1'b0;
   end
 
@@ -359,6 +408,11 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
     16'h0030: return irq_status;
     16'h0034: return irq_enable;
     16'h0038: return {24'b0, 8'(wavelengths)};
+    16'h0070: return {16'b0, hold_off, 7'b0, auto_enable};
+    16'h0074: return force_frame_reg;
+    16'h0078: return {31'b0, force_port_reg};
+    16'h007C: return protect_status(care_mask);
+    16'h0080: return switch_frame;
     default:  ;
   endcase
 
@@ -391,6 +445,8 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
   if (addr >= 16'h0E00 && addr < 16'h0E00 + 4 * WAIT_BINS) return wait_histogram[(addr-16'h0E00)/4];
 
   if (addr >= 16'h1000 && addr < 16'h1000 + 4 * onus) return shadow.tuning_word[(addr-16'h1000)/4];
+
+  if (addr >= 16'h1400 && addr < 16'h1400 + 4 * onus) return shadow.port1_word[(addr-16'h1400)/4];
 
   if (addr >= 16'h1200 && addr < 16'h1200 + 16 * wavelengths)
     return load_word((addr - 16'h1200) / 16, (addr - 16'h1200) % 16);

@@ -67,11 +67,12 @@ endclass
 class dsc_build;
   bit [31:0] frame;
   bit [15:0] epoch;
+  bit port;
   dsc_config config_used;
   record_t records[$];
   longint record_bytes[$];
   longint scheduled[];
-  int blackout[];  // blackout end of each ONU, 0 unless it moved
+  int blackout[];  // blackout end of each ONU, 0 unless blacked out
 endclass
 
 // LAST PINNED SCHEDULE

@@ -139,7 +139,9 @@ module tb_model;
         "IDLE_DROP",
         "STROBE_EARLY",
         "FLUSHED_REPORTS",
-        "BLACKOUT_DROP"
+        "BLACKOUT_DROP",
+        "STS_WRONG_PORT",
+        "SWITCH"
     };
     foreach (names[k]) if (names[k] == name) return k;
     fail($sformatf("unknown counter %s", name));
@@ -229,20 +231,23 @@ module tb_model;
       end
 
       "status": begin
-        if (size != 5) fail("status takes frame, index, slot and occupancy");
+        if (size != 5 && size != 6) fail("status takes frame, index, slot, occupancy and the port");
         else begin
-          for (int k = 0; k < 4; k++) value[k] = decimal(words[1+k]);
-          beats.push_back({4'd2, 12'd0, value[1][8:0], value[2][6:0], value[0][31:0]});
+          for (int k = 0; k < size - 1; k++) value[k] = decimal(words[1+k]);
+          if (size == 5) value[4] = 0;
+          beats.push_back({4'd2, 11'd0, value[4][0], value[1][8:0], value[2][6:0], value[0][31:0]});
           beats.push_back({40'd0, value[3][23:0]});
           model.sts_message(beats);
         end
       end
 
       "outcome": begin
-        if (size != 7) fail("outcome takes frame, index, slot, received, granted and used");
+        if (size != 7 && size != 8)
+          fail("outcome takes frame, index, slot, received, granted, used and the port");
         else begin
-          for (int k = 0; k < 6; k++) value[k] = decimal(words[1+k]);
-          beats.push_back({4'd3, 12'd0, value[1][8:0], value[2][6:0], value[0][31:0]});
+          for (int k = 0; k < size - 1; k++) value[k] = decimal(words[1+k]);
+          if (size == 7) value[6] = 0;
+          beats.push_back({4'd3, 11'd0, value[6][0], value[1][8:0], value[2][6:0], value[0][31:0]});
           beats.push_back({31'd0, value[3][0], value[4][15:0], value[5][15:0]});
           model.sts_message(beats);
         end
@@ -254,12 +259,35 @@ module tb_model;
         else model.sts_message(beats);
       end
 
+      // The fault levels are bit 0 for port 0 and bit 1 for port 1
       "strobe": begin
-        if (size != 4 || (words[3] != "on_time" && words[3] != "missed"))
-          fail("strobe takes frame, tod and on_time or missed");
+        if ((size != 4 && size != 5) || !(words[3] inside {"on_time", "missed", "dropped"}))
+          fail("strobe takes frame, tod, on_time, missed or dropped, and the fault levels");
         else
           model.strobe(32'(decimal(words[1])), 16'd0, decimal(words[2]),
-                       (words[3] == "missed") ? BUILD_MISSED : BUILD_ON_TIME);
+                       (words[3] == "missed") ? BUILD_MISSED :
+                       (words[3] == "dropped") ? BUILD_DROPPED : BUILD_ON_TIME,
+                       (size == 5) ? 2'(decimal(words[4])) : 2'b00);
+      end
+
+      "fault_level": begin
+        if (size != 3) fail("fault_level takes the levels and whether they are known");
+        else model.fault_read_level(2'(decimal(words[1])), decimal(words[2]) != 0);
+      end
+
+      "tdest": begin
+        checks++;
+        if (size != 2) fail("tdest takes a port");
+        else if (model.list_port() != decimal(words[1]))
+          fail($sformatf("list on port %0d, expected %s", model.list_port(), words[1]));
+      end
+
+      "blackout": begin
+        checks++;
+        if (size != 3) fail("blackout takes an ONU and its blackout end");
+        else if (model.blackout_end(int'(decimal(words[1]))) != int'(decimal(words[2])))
+          fail($sformatf("ONU %s blackout end %0d, expected %s", words[1],
+                         model.blackout_end(int'(decimal(words[1]))), words[2]));
       end
 
       "early_strobe": model.early_strobe();

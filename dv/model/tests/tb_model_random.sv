@@ -76,7 +76,7 @@ module tb_model_random #(
     for (int o = 0; o < ONUS; o++) begin
       eqd[o] = pick(0, FL / 8);
       wavelength[o] = o % WAVELENGTHS;
-      write(16'h0800 + 16'(4 * o), 32'h8000_0000 | (wavelength[o] << 16) | eqd[o]);
+      write(16'h0800 + 16'(4 * o), 32'hA000_0000 | (wavelength[o] << 16) | eqd[o]);
     end
     for (int i = 0; i < FH_ALLOCS; i++) begin
       onu_of[i] = (i * 3) % ONUS;
@@ -205,12 +205,12 @@ module tb_model_random #(
         configure_fronthaul(pick(0, FH_ALLOCS - 1));
         onu = pick(0, ONUS - 1);
         eqd[onu] = pick(0, FL / 8);
-        write(16'h0800 + 16'(4 * onu), 32'h8000_0000 | (wavelength[onu] << 16) | eqd[onu]);
+        write(16'h0800 + 16'(4 * onu), 32'hA000_0000 | (wavelength[onu] << 16) | eqd[onu]);
         if (WAVELENGTHS > 1)
           for (int m = 0; m < 8; m++) begin
             onu = pick(0, ONUS - 1);
             wavelength[onu] = (wavelength[onu] + pick(1, WAVELENGTHS - 1)) % WAVELENGTHS;
-            write(16'h0800 + 16'(4 * onu), 32'h8000_0000 | (wavelength[onu] << 16) | eqd[onu]);
+            write(16'h0800 + 16'(4 * onu), 32'hA000_0000 | (wavelength[onu] << 16) | eqd[onu]);
             write(16'h1000 + 16'(4 * onu), pick(0, FL / 2));
             moves++;
           end
