@@ -2,7 +2,7 @@ module tb_model;
   import dsc_model_pkg::*;
 
   localparam string CASE_DIR = "dv/model/tests/cases/";
-  localparam int CASE_COUNT = 8;
+  localparam int CASE_COUNT = 13;
   localparam string CASE_NAMES[CASE_COUNT] = '{
       "fronthaul_one",
       "fronthaul_many",
@@ -11,7 +11,12 @@ module tb_model;
       "best_effort_fill",
       "exact_time",
       "registers",
-      "wavelengths"
+      "wavelengths",
+      "protect_auto",
+      "protect_forced",
+      "protect_blackout",
+      "protect_ports",
+      "protect_commit_checks"
   };
 
   dsc_model model;
@@ -164,7 +169,7 @@ module tb_model;
 
     split_words(line, words);
     size = words.size();
-    if (size == 0) return;
+    if (size == 0 || words[0].substr(0, 0) == "#") return;
 
     case (words[0])
       "case": ;
