@@ -1,7 +1,8 @@
 module tb_model_random #(
     parameter int FRAMES = 200,
     parameter int REPORTS_PER_FRAME = 600,
-    parameter int WAVELENGTHS = 1
+    parameter int WAVELENGTHS = 1,
+    parameter bit PROTECT = 0
 );
   import dsc_model_pkg::*;
 
@@ -22,14 +23,18 @@ module tb_model_random #(
   int fill_seen;
   int repeats_seen;
   record_t history[$][$];
+  bit history_port[$];
   int phase[FH_ALLOCS];
   int spacing[FH_ALLOCS];
   int splits[FH_ALLOCS];
   int onu_of[FH_ALLOCS];
   int eqd[ONUS];
+  int eqd1[ONUS];
   int overhead[4];
   int wavelength[ONUS];
   int moves;
+  int lists_on_port[2];
+  int wrong_port_sent;
 
   function automatic void write(bit [15:0] addr, bit [31:0] data);
     if (model.apb_write(addr, data, 4'hF)) begin
@@ -75,8 +80,9 @@ module tb_model_random #(
     end
     for (int o = 0; o < ONUS; o++) begin
       eqd[o] = pick(0, FL / 8);
+      eqd1[o] = pick(0, FL / 8);
       wavelength[o] = o % WAVELENGTHS;
-      write(16'h0800 + 16'(4 * o), 32'hA000_0000 | (wavelength[o] << 16) | eqd[o]);
+      write_onu(o);
     end
     for (int i = 0; i < FH_ALLOCS; i++) begin
       onu_of[i] = (i * 3) % ONUS;
@@ -90,6 +96,15 @@ module tb_model_random #(
       write(16'h2004 + 16'(16 * a), (32'(pick(50, 2000)) << 16) | 32'(pick(0, 20)));
       write(16'h2008 + 16'(16 * a), 32'(pick(1, 8)));
     end
+  endfunction
+
+  // Both ports ranged when switching, except every eighth ONU, which is
+  // ranged on port 0 only and drops out on port 1
+  function automatic void write_onu(int o);
+    bit [31:0] ranged;
+    ranged = (PROTECT && o % 8 != 5) ? 32'h6000_0000 : 32'h2000_0000;
+    write(16'h0800 + 16'(4 * o), 32'h8000_0000 | ranged | (wavelength[o] << 16) | eqd[o]);
+    if (PROTECT) write(16'h1400 + 16'(4 * o), eqd1[o]);
   endfunction
 
   // TRAFFIC
@@ -112,7 +127,7 @@ module tb_model_random #(
     end
   endfunction
 
-  function automatic void send_feedback(record_t list[$]);
+  function automatic void send_feedback(record_t list[$], bit port);
     beat_t beats[$];
     bit [7:0] flags;
     int size;
@@ -125,13 +140,17 @@ module tb_model_random #(
       received = (pick(0, 9) != 0);
       used = received ? pick(0, size) : 0;
       beats.delete();
-      beats.push_back({4'd3, 12'd0, list[k][15:0], list[k][127:96]});
+      beats.push_back({4'd3, 11'd0, port, list[k][15:0], list[k][127:96]});
       beats.push_back({31'd0, received, 16'(size), 16'(used)});
+      if (PROTECT && pick(0, 99) == 0) begin
+        beats[0][48] = !port;
+        wrong_port_sent++;
+      end
       model.sts_message(beats);
       if (pick(0, 49) == 0) model.sts_message(beats);
       if (!flags[FLAG_PINNED]) begin
         beats.delete();
-        beats.push_back({4'd2, 12'd0, list[k][15:0], list[k][127:96]});
+        beats.push_back({4'd2, 11'd0, port, list[k][15:0], list[k][127:96]});
         beats.push_back({40'd0, 24'(pick(0, 3000))});
         model.sts_message(beats);
       end
@@ -144,6 +163,7 @@ module tb_model_random #(
     string problem;
     model.get_list(list);
     lists++;
+    lists_on_port[model.list_port()]++;
     records_seen += list.size();
     foreach (list[k]) begin
       if (list[k][56+FLAG_PINNED]) pinned_seen++;
@@ -163,12 +183,17 @@ module tb_model_random #(
       $error("frame %0d: %s", frame, problem);
     end
     history.push_back(list);
-    if (history.size() > 3) void'(history.pop_front());
+    history_port.push_back(model.list_port());
+    if (history.size() > 3) begin
+      void'(history.pop_front());
+      void'(history_port.pop_front());
+    end
   endfunction
 
   initial begin
     bit [31:0] frame;
     build_timing_e timing;
+    bit [1:0] fault;
     errors = 0;
     lists = 0;
     records_seen = 0;
@@ -177,6 +202,9 @@ module tb_model_random #(
     repeats_seen = 0;
 
     moves = 0;
+    lists_on_port = '{0, 0};
+    wrong_port_sent = 0;
+    fault = 2'b00;
     model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, 1024, 1024, 4, WAVELENGTHS);
     configure();
     write(16'h0018, 32'd0);
@@ -185,16 +213,23 @@ module tb_model_random #(
       $error("configuration refused");
     end
     write(16'h0010, 32'd1);
+    if (PROTECT) write(16'h0070, 32'h0000_0201);
 
     frame = (pick(0, 1) == 0) ? 32'hFFFF_FF80 : 32'd100;
     for (int f = 0; f < FRAMES; f++) begin
       timing = (pick(0, 49) == 0) ? BUILD_MISSED : BUILD_ON_TIME;
       if (pick(0, 99) == 0) timing = BUILD_DROPPED;
       if (pick(0, 199) == 0) frame = frame + 32'(pick(2, 5));
-      model.strobe(frame, 16'd0, 64'h1000 + longint'(frame) * FL * DEN / NUM, timing);
+      // Each fault level changes about every 30 frames
+      if (PROTECT && pick(0, 29) == 0) fault[pick(0, 1)] ^= 1'b1;
+      model.strobe(frame, 16'd0, 64'h1000 + longint'(frame) * FL * DEN / NUM, timing, fault);
       if (timing != BUILD_DROPPED) check_frame(frame);
 
-      if (history.size() >= 3) send_feedback(history[0]);
+      if (history.size() >= 3) send_feedback(history[0], history_port[0]);
+      if (PROTECT && pick(0, 40) == 0) begin
+        write(16'h0074, frame + 32'(pick(1, 4)));
+        write(16'h0078, 32'(pick(0, 1)));
+      end
       send_reports(frame);
 
       // Spacing, equalization and wavelength commits in flight. Delays stay
@@ -205,12 +240,13 @@ module tb_model_random #(
         configure_fronthaul(pick(0, FH_ALLOCS - 1));
         onu = pick(0, ONUS - 1);
         eqd[onu] = pick(0, FL / 8);
-        write(16'h0800 + 16'(4 * onu), 32'hA000_0000 | (wavelength[onu] << 16) | eqd[onu]);
+        eqd1[onu] = pick(0, FL / 8);
+        write_onu(onu);
         if (WAVELENGTHS > 1)
           for (int m = 0; m < 8; m++) begin
             onu = pick(0, ONUS - 1);
             wavelength[onu] = (wavelength[onu] + pick(1, WAVELENGTHS - 1)) % WAVELENGTHS;
-            write(16'h0800 + 16'(4 * onu), 32'hA000_0000 | (wavelength[onu] << 16) | eqd[onu]);
+            write_onu(onu);
             write(16'h1000 + 16'(4 * onu), pick(0, FL / 2));
             moves++;
           end
@@ -223,8 +259,16 @@ module tb_model_random #(
     $display("%0d lists, %0d records (%0d pinned, %0d fill, %0d repeated), %0d moves, %0d model moves, %0d blackout drops, %0d errors",
              lists, records_seen, pinned_seen, fill_seen, repeats_seen, moves, model.moves,
              model.blackout_drops, errors);
+    $display("%0d and %0d lists on ports 0 and 1, %0d switches, %0d ONUs blacked out by a rise, %0d wrong ports sent, %0d dropped",
+             lists_on_port[0], lists_on_port[1], model.switches, model.rise_blackouts,
+             wrong_port_sent, model.wrong_port_drops);
     for (int k = 0; k < COUNTERS; k++) $write("%0d ", model.counter(k));
     $display("");
+    if (PROTECT && (model.switches == 0 || lists_on_port[1] == 0 || model.wrong_port_drops == 0))
+    begin
+      errors++;
+      $error("no switch, no list on port 1 or no wrong-port drop");
+    end
     if (errors == 0 && pinned_seen > 0 && fill_seen > 0) $display("TEST PASSED");
     else $fatal(1, "model random self-test failed");
   end
