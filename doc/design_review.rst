@@ -211,3 +211,58 @@ with a case, and the fixes landed with the four-wavelength work.
      - minor
      - One decode of the chosen action drives the stack, spill and occupancy in both states.
      - ``packer`` unit tests, ``packer.bmc``, mutants ``m19`` to ``m21``
+
+Review of the protection switching section
+==========================================
+
+Switching the schedule between two protected ports changed the architecture,
+so its section of the plan had the same review before design work. The
+reviewer worked switches through the frame timeline, at limits and mode
+changes. The budgets held on recomputation: a build stays near 11,000 cycles,
+a forced command written in frame n takes effect at n + 2 at the latest, and
+an automatic decision at strobe n at n + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A forced switch at frame 50 with FL 38,880 moves an ONU from ``EQD0`` 1,000 to ``EQD1`` 5,000. Its last burst of frame 49 ends at OLT word 35,720, which is 34,720 at the ONU, and its first burst of frame 50 starts at OLT word 136, which is 34,016 at the ONU. The ONU would send two bursts at once, and no blackout applied because it did not move. A delay raised by a commit does the same.
+     - serious
+     - Every ONU whose delay rises from Y - 1 to Y is blacked out as a moving ONU is, with the need ``T + E(Y) - E(Y-1)`` (T its tuning time on a move, else 0). The invariant on one ONU's own bursts is checked at the ONU on every frame.
+     - the scoreboard's check of one ONU's bursts at the ONU in every test; top test ``protect_switch_with_commit`` (a switch to larger delays in the frame of a commit)
+   * - The decision rules contradicted each other: a forced command for the active port overrode an automatic switch away from a cut port, the rule against an automatic return could keep the block on a newly failed port, and the hold-off count was undefined.
+     - serious
+     - Forced and automatic requests are independent and can only switch to the port that is not active. A new command replaces a pending one. Each port has a count of consecutive faulted strobes, kept whether or not automatic switching is on and whichever port is active, and every strobe counts. A recovered port does not bring the block back, a new fault of the active port does.
+     - top tests ``protect_short_fault``, ``protect_both_faulted``, ``protect_auto_disabled``, ``protect_force_active_port``, ``protect_force_replaced``, ``protect_recover``
+   * - A writable active-port register had no defined relation to commits. As a shadowed scalar a later commit switched the block back to the cut port, and written directly the switch frame depended on the cycle of the write.
+     - serious
+     - The active port is read-only status that only a switch changes. The switch registers have no shadow copy and are accepted while a commit is pending.
+     - top test ``protect_commit_after_switch``
+   * - A forced switch and a commit both for a frame that a resync skips.
+     - serious
+     - A commit already switches at the first build whose frame is at or after its frame, also after a resync. The forced command follows the same rule.
+     - top test ``protect_resync_pending``
+   * - The bytes of the build of the switch frame when that build misses its deadline and is discarded.
+     - serious
+     - The rule for a discarded build in the ledger section already covers them, and the switch section points to it.
+     - top test ``protect_miss_at_switch``
+   * - The delay and served bit that the ingest uses for a report converted while a switch is pending.
+     - minor
+     - Those of the port of the latest build started when the report is converted.
+     - top tests ``protect_new_port_reports``, ``protect_unranged_onu``
+   * - The port of a frame was kept for one frame less than the DBA accepts status reports, so a report of the oldest accepted frame could not be checked for its port.
+     - minor
+     - The port is kept for the frames of the last ``OUTCOME_FRAMES + 1`` strobes.
+     - top tests ``protect_wrong_port``, ``protect_switch_back``
+   * - The fault sample depended on the synchronizer's depth, so the model would have had to take it from the design.
+     - minor
+     - The specification states the depth (``SYNC_DEPTH``). The testbench changes a fault level only more than ``SYNC_DEPTH + 2`` cycles from a strobe, and the model samples the level that the testbench drove.
+     - the fault driver's assertion in every test; top tests ``protect_short_fault`` and ``protect_recover`` (strobe counts to the switch)
+   * - The tuning commit check took the delay of a port on which the ONU is not ranged, and refused valid commits.
+     - minor
+     - Only ports on which the ONU is ranged count in the check.
+     - top tests ``protect_tuning_unranged``, ``protect_tuning_unranged_small4``

@@ -411,6 +411,148 @@ lists that the block sent.
      - the load report registers against the model and against the list of
        ``LOAD_FRAME``
 
+Directed protection tests
+=========================
+
+These tests take one case of protection switching each. Every ONU is ranged
+on both ports unless the case says otherwise, so a switch changes only the
+port and the delays. Besides the word-exact lists and the TDEST of every list
+that the scoreboard checks, each test reads ``PROTECT_STATUS``,
+``SWITCH_FRAME``, ``COMMIT_STATUS`` and the counters it is about, and checks
+them and the ports of the lists around each switch against values worked out
+by hand from the specification. The last column names the finding of the
+review of the protection section (see *Design review*) that the test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 50 12
+
+   * - test
+     - builds
+     - case and checks
+     - finding
+   * - ``protect_short_fault``
+     - default, small
+     - a fault of ``HOLD_OFF`` strobes and two such faults one clear strobe
+       apart do not switch, ``HOLD_OFF + 1`` strobes switch at the next frame,
+       and with ``HOLD_OFF`` 0 one faulted strobe does; prints the frames from
+       the first faulted strobe to the first list on the new port
+     - P2, P8
+   * - ``protect_both_faulted``
+     - default, small
+     - both ports faulted past the hold-off: no switch until the standby port
+       clears, then a switch at the next frame; ``FAULT`` reads both levels
+     - P2
+   * - ``protect_auto_disabled``
+     - default, small
+     - faults counted while ``AUTO_ENABLE`` is clear, on either port; enabling
+       it switches at the next strobe if the count is past the hold-off and
+       not before
+     - P2
+   * - ``protect_force_active_port``
+     - default, small
+     - a command naming the active port at the frame of an automatic switch
+       (one switch, cause automatic), then one naming the other port (one
+       switch, cause both)
+     - P2
+   * - ``protect_force_replaced``
+     - default, small
+     - a command replaced by one for a later frame, by one naming the active
+       port and by one for an earlier frame; ``FORCE_PENDING`` and
+       ``FORCE_PORT`` after each step
+     - P2
+   * - ``protect_recover``
+     - default, small
+     - port 0 fails and the block moves to port 1; a fault of port 1 while
+       port 0 is still faulted does nothing; port 0 recovers and the block
+       moves back; a recovery alone brings nothing back, a new fault of the
+       active port does
+     - P2
+   * - ``protect_force_late``
+     - default, small
+     - a command written before the block runs, for a frame long past by the
+       first build, switches at that build; commands for the latest build's
+       frame, an older one and one half the frame space back are refused,
+       count ``COMMIT_REFUSED`` and leave the pending command alone
+     - P2
+   * - ``protect_commit_after_switch``
+     - default, small
+     - a forced switch with a commit pending for two frames later; the switch
+       registers are written while the commit is pending, a shadow write is
+       refused; the commit and a later one keep port 1, ``EPOCH`` steps once
+       per switch and per commit
+     - P3
+   * - ``protect_resync_pending``
+     - default, small
+     - a command and a commit for the same frame, pending across a resync that
+       skips it (both at the build after the resync, one ``EPOCH`` step, the
+       resync's empty record on the old port) and across a resync to an
+       earlier number (both stay pending)
+     - P4
+   * - ``protect_miss_at_switch``
+     - default
+     - the build of the switch frame misses its deadline: the empty record with
+       ``MISS`` goes to the new port, nothing is flushed, every byte of the
+       discarded build is regranted on the new port and conservation holds
+     - P5
+   * - ``protect_new_port_reports``
+     - default, small
+     - an ONU ranged only on port 1: its reports are dropped while port 0 is
+       active, and reports that arrive after the build of S has started are
+       converted with ``EQD1``, one of them landing in a slot that ``EQD0``
+       would have missed
+     - P6
+   * - ``protect_unranged_onu``
+     - default, small
+     - an ONU ranged only on port 0 across a switch to port 1: stored reports
+       flushed (``FLUSHED_REPORTS``), new ones dropped, no grant, until a
+       commit ranges it on port 1
+     - P6
+   * - ``protect_wrong_port``
+     - default, small
+     - status reports and outcomes naming the wrong port for the oldest kept
+       frame, the oldest frame the DBA accepts and the newest; stale, malformed
+       and right-port reports beside them; ``STS_WRONG_PORT``, ``STS_DROP``
+       and no ledger count from the dropped outcomes; the right report sets the
+       demand
+     - P7
+   * - ``protect_switch_back``
+     - default, small
+     - a switch to port 1 and back within ``OUTCOME_FRAMES`` frames with
+       outcomes of both ports mixed, and the outcomes of one frame of each port
+       held until ``OUTCOME_FRAMES`` strobes later, when the other port is
+       active; no drop, time-out or unknown outcome
+     - P7
+   * - ``protect_tuning_unranged``
+     - default, small four-wavelength
+     - moves of an ONU with a large delay on a port where it is not ranged,
+       on the side of the largest new delay and of the smallest active one,
+       on port 0 and on port 1, accepted; the same move ranged on both ports
+       refused with ``TUNING``; blackout ends and ``BLACKOUT_DROP`` of each move
+     - P9
+   * - ``protect_switch_with_commit``
+     - default
+     - a forced switch in the frame of a commit that lengthens FL, moves one
+       ONU, deactivates another and, through the switch, raises a delay from
+       1,000 to 5,000 words after a last burst at FL; blackout ends, dropped
+       items, no grant to the deactivated ONU, one ``EPOCH`` step
+     - P1
+   * - ``protect_slow_build``, ``protect_slow_build_auto``
+     - default
+     - the build of the switch frame, after a copy of the Alloc-ID table and
+       with a full bank, still runs at its strobe (forced switch); the build of
+       the frame before runs past the strobe of the automatic decision
+       (automatic switch). Each list goes to the port of its strobe
+     - P2
+   * - ``protect_reset``
+     - default, small
+     - resets just after the strobe that starts the switching build, during the
+       list before it and later, each with a read of ``PROTECT_STATUS`` in the
+       first cycle after the reset (``FAULT`` of a level held through the reset,
+       everything else 0); after a reset with a fault held, the counts start
+       again from the first strobe
+     - P2, P8
+
 Unit tests
 ==========
 
