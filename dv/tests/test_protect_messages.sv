@@ -213,6 +213,7 @@ module test_protect_messages;
     tb_record_t pinned[3];
     bit [31:0] pinned_frame[3];
     set_up(8, 4);
+    for (int i = 0; i < entries; i++) tb_dsc_top.cfg.fh_fixed[i] = 16'd8;
     tb_dsc_top.receiver.status_percent = 0;
     entry = tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.write_alloc(entry, 14'd3000, 8'(3 % tb_dsc_top.ONUS), 2'd0, 2'd2, 1, 16'd0,
@@ -320,6 +321,7 @@ module test_protect_messages;
     int counters[$];
     int held[2];
     set_up(8, 4);
+    for (int i = 0; i < entries; i++) tb_dsc_top.cfg.fh_fixed[i] = 16'd8;
     tb_dsc_top.ledger_checks = 1;
     tb_dsc_top.receiver.outcome_delay_max = 3;
     start();

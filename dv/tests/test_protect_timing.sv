@@ -59,12 +59,16 @@ module test_protect_timing;
       tb_dsc_top.write(TABLE_ALLOC + 16'(16 * a), {18'd0, 14'(2000 + a)});
   endtask
 
-  // The first record beat after the latest strobe, in cycles from it
-  task automatic first_beat_delay(output longint delay);
+  // The first beat of the list of the latest strobe, in cycles from it
+  task automatic first_beat_delay(bit [31:0] frame, output longint delay);
     longint strobe_cycle;
     strobe_cycle = tb_dsc_top.framer.last_strobe_cycle;
+    while (tb_dsc_top.framer.list_open) @(posedge tb_dsc_top.clk);
     while (!(tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready)) @(posedge tb_dsc_top.clk);
     delay = tb_dsc_top.now() - strobe_cycle;
+    if (tb_dsc_top.rec_tdata[63:32] != frame)
+      tb_dsc_top.tb_fail($sformatf("the first list after strobe %0d is of frame %0d", frame,
+                                   tb_dsc_top.rec_tdata[63:32]));
   endtask
 
   // SET-UP
@@ -171,7 +175,7 @@ module test_protect_timing;
     tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses);
     tb_dsc_top.next_frame();
     tb_dsc_top.strobe_frame(slow, 16'hFFFF, MIN_STROBE_SPACING);
-    first_beat_delay(delay);
+    first_beat_delay(slow, delay);
     if (delay <= FIRST_BEAT_BOUND)
       tb_dsc_top.tb_fail($sformatf("the list of frame %0d began %0d cycles after its strobe, so its build had ended and the case did not happen",
                                    slow, delay));
