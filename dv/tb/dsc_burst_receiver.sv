@@ -13,6 +13,7 @@ module dsc_burst_receiver #(
     input  logic        rec_tready,
     input  logic [63:0] rec_tdata,
     input  logic        rec_tlast,
+    input  logic        rec_tdest,
     output logic        tvalid,
     input  logic        tready,
     output logic [63:0] tdata,
@@ -21,22 +22,39 @@ module dsc_burst_receiver #(
 
   import dsc_tb_pkg::*;
 
-  dsc_channel_receiver channels[WAVELENGTHS];
+  // One receiver per port and wavelength, port 1's after port 0's
+  dsc_channel_receiver channels[2*WAVELENGTHS];
   bit [63:0]   beat0;
   bit          have_beat0;
   tb_record_t  list[$];
+  bit          list_port;
 
   bit          send_outcomes = 1;
   bit          send_status = 1;
   int unsigned status_percent = 25;    // chance of a status report in a plain best-effort grant
   int unsigned outcome_delay_max = 2; // strobes before a frame's outcomes are sent
+  int unsigned wrong_port_percent = 0; // chance of a wrong-port copy of each message
   int unsigned outcomes_sent;
+
+  // FIBER CUTS
+  // A cut port's receivers hear no burst: every burst of a list sent on it is
+  // reported missing, with no status report.
+  bit          cut[2];
+  int unsigned cut_bursts;      // bursts reported missing for a cut
+  int unsigned unheard_bursts;  // and for ONUs out of sync
 
   initial begin
     outcomes_sent = 0;
     have_beat0 = 0;
-    foreach (channels[w]) channels[w] = new(w);
+    cut_bursts = 0;
+    unheard_bursts = 0;
+    foreach (cut[p]) cut[p] = 0;
+    foreach (channels[c]) channels[c] = new(c % WAVELENGTHS, c >= WAVELENGTHS);
   end
+
+  function automatic dsc_channel_receiver channel(bit port, int wavelength);
+    return channels[(port ? WAVELENGTHS : 0) + wavelength];
+  endfunction
 
   dsc_onu_model #(
       .ONUS     (ONUS),
@@ -71,8 +89,11 @@ module dsc_burst_receiver #(
   // receiver reports them.
   function automatic void receive_list();
     int delay;
+    bit heard;
     delay = 1 + $urandom_range(outcome_delay_max > 0 ? outcome_delay_max - 1 : 0);
-    if (list.size() != 0) onus.start_frame(rec_frame(list[0]));
+    if (list.size() != 0) onus.start_frame(rec_frame(list[0]), list_port);
+    heard = !cut[list_port] && (list.size() == 0 || onus.hears(list_port));
+    foreach (channels[c]) channels[c].wrong_port_percent = wrong_port_percent;
     foreach (list[r]) begin
       tb_record_t record;
       bit [7:0] flags;
@@ -85,11 +106,17 @@ module dsc_burst_receiver #(
       burst.record = record;
       burst.status = 0;
       burst.occupancy = 0;
-      onus.transmit(record);
-      if (flags[FLAG_PINNED] && entry < FH_ALLOCS) begin
+      if (!heard) begin
+        burst.received = 0;
+        burst.used = 0;
+        if (cut[list_port]) cut_bursts++;
+        else unheard_bursts++;
+      end else if (flags[FLAG_PINNED] && entry < FH_ALLOCS) begin
+        onus.transmit(record);
         onus.serve_pinned(entry, rec_frame(record), rec_start(record), rec_size(record),
-                          burst.received, burst.used);
+                          burst.received, burst.used, int'(rec_onu(record)));
       end else begin
+        onus.transmit(record);
         burst.received = 1;
         burst.used = (entry < ALLOCS) ? onus.serve_best_effort(entry, rec_size(record)) : 0;
         if (send_status && entry < ALLOCS &&
@@ -99,7 +126,7 @@ module dsc_burst_receiver #(
         end
       end
       if (rec_wavelength(record) < WAVELENGTHS)
-        channels[rec_wavelength(record)].take(burst, delay, send_outcomes);
+        channel(list_port, rec_wavelength(record)).take(burst, delay, send_outcomes);
       else $error("receiver: record on wavelength %0d: %s", rec_wavelength(record),
                   record_text(record));
     end
@@ -132,17 +159,18 @@ module dsc_burst_receiver #(
   endtask
 
   task automatic send_outcome(input bit [15:0] tag, input bit [31:0] frame, input bit received,
-                              input bit [15:0] granted, input bit [15:0] used);
-    stream.push(header(TYPE_OUTCOME, tag, frame), 0);
+                              input bit [15:0] granted, input bit [15:0] used,
+                              input bit port = 0);
+    stream.push(message_header(TYPE_OUTCOME, tag, frame, port), 0);
     stream.push(outcome_beat(received, granted, used), 1);
   endtask
 
   task automatic send_status_report(input bit [15:0] tag, input bit [31:0] frame,
-                                    input bit [23:0] occupancy);
+                                    input bit [23:0] occupancy, input bit port = 0);
     bit [63:0] status;
     status = '0;
     status[23:0] = occupancy;
-    stream.push(header(TYPE_STATUS, tag, frame), 0);
+    stream.push(message_header(TYPE_STATUS, tag, frame, port), 0);
     stream.push(status, 1);
   endtask
 
@@ -158,8 +186,12 @@ module dsc_burst_receiver #(
       list.delete();
       have_beat0 = 0;
     end else begin
-      if (frame_start) release_due();
+      if (frame_start) begin
+        release_due();
+        onus.strobe_seen();
+      end
       if (rec_tvalid && rec_tready) begin
+        if (list.size() == 0 && !have_beat0) list_port = rec_tdest;
         if (!have_beat0) begin
           beat0 = rec_tdata;
           have_beat0 = 1;

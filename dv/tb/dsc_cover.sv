@@ -27,7 +27,9 @@ module dsc_cover #(
     input logic        rec_tvalid,
     input logic        rec_tready,
     input logic [63:0] rec_tdata,
-    input logic        rec_tlast
+    input logic        rec_tlast,
+    input logic        rec_tdest,
+    input logic [ 1:0] port_fault
 );
 
   import dsc_tb_pkg::*;
@@ -74,6 +76,9 @@ module dsc_cover #(
     CP_COUNT_IDLE_DROP,
     CP_COUNT_STROBE_EARLY,
     CP_COUNT_FLUSHED_REPORTS,
+    CP_COUNT_BLACKOUT_DROP,
+    CP_COUNT_STS_WRONG_PORT,
+    CP_COUNT_SWITCH,
     // message drops by reason
     CP_DROP_ADV_IDLE,
     CP_DROP_ADV_MALFORMED,
@@ -125,6 +130,19 @@ module dsc_cover #(
     CP_REFUSED_TUNING,
     CP_TUNING_AT_LIMIT,
     CP_LOAD_REPORT_READ,
+    // protection switching
+    CP_SWITCH_AUTOMATIC,
+    CP_SWITCH_FORCED,
+    CP_SWITCH_BOTH,
+    CP_SWITCH_FRAMES_IN_FLIGHT,
+    CP_FORCE_REFUSED,
+    CP_FORCE_REPLACED,
+    CP_FORCE_ACTIVE_PORT,
+    CP_RISE_BLACKOUT,
+    CP_WRONG_PORT_STATUS,
+    CP_WRONG_PORT_OUTCOME,
+    CP_CUT_MISSING_OUTCOME,
+    CP_LIST_ON_PORT1,
     EVENTS
   } event_e;
 
@@ -146,6 +164,11 @@ module dsc_cover #(
   int unsigned caps_before;
   int unsigned limits_before;
   int in_flight_before;
+  int unsigned switches_before;
+  int unsigned rise_blackouts_before;
+  bit force_pending_before;
+  bit force_written;
+  bit force_written_port;
   bit eqd_epoch_valid;
   bit [15:0] eqd_epoch;
   dsc_model_pkg::dsc_build build_before;
@@ -185,6 +208,11 @@ module dsc_cover #(
     caps_before = 0;
     limits_before = 0;
     in_flight_before = 0;
+    switches_before = 0;
+    rise_blackouts_before = 0;
+    force_pending_before = 0;
+    force_written = 0;
+    force_written_port = 0;
     eqd_epoch_valid = 0;
     eqd_epoch = 0;
     build_before = null;
@@ -214,6 +242,9 @@ module dsc_cover #(
     limits_before = tb_dsc_top.scoreboard.model.regrant_limits;
     in_flight_before = frames_in_flight();
     build_before = tb_dsc_top.scoreboard.model.latest_build;
+    switches_before = tb_dsc_top.scoreboard.model.switches;
+    rise_blackouts_before = tb_dsc_top.scoreboard.model.rise_blackouts;
+    force_pending_before = tb_dsc_top.scoreboard.model.force_pending;
   endfunction
 
   function automatic int grown(int k);
@@ -498,6 +529,18 @@ module dsc_cover #(
         if (grown(CNT_OUT_DUPLICATE) > 0) seen[CP_DROP_OUT_DUPLICATE] = 1;
         if (grown(CNT_OUT_STALE) > 0) seen[CP_DROP_OUT_STALE] = 1;
         if (grown(CNT_OUT_UNKNOWN) > 0) seen[CP_DROP_OUT_UNKNOWN] = 1;
+        if (grown(CNT_STS_WRONG_PORT) > 0) begin
+          if (kind == TYPE_OUTCOME) seen[CP_WRONG_PORT_OUTCOME] = 1;
+          else seen[CP_WRONG_PORT_STATUS] = 1;
+        end
+        // A missing outcome from the receivers of a cut port, taken by the
+        // ledger
+        if (kind == TYPE_OUTCOME && sts_message.size() == 2 && !sts_message[1][32] &&
+            tb_dsc_top.receiver.cut[sts_message[0][STS_PORT_BIT]] &&
+            grown(CNT_STS_WRONG_PORT) == 0 && grown(CNT_STS_MALFORMED) == 0 &&
+            grown(CNT_IDLE_DROP) == 0 && grown(CNT_OUT_DUPLICATE) == 0 &&
+            grown(CNT_OUT_STALE) == 0 && grown(CNT_OUT_UNKNOWN) == 0)
+          seen[CP_CUT_MISSING_OUTCOME] = 1;
         if (kind == TYPE_STATUS && sts_message.size() == 2 && grown(CNT_STS_MALFORMED) == 0 &&
             grown(CNT_STS_UNKNOWN) == 0 && grown(CNT_STS_STALE) == 0 &&
             grown(CNT_IDLE_DROP) == 0 && status_with_later_grants(sts_message[0]))
@@ -542,6 +585,31 @@ module dsc_cover #(
         resync_since_build = 0;
       end
       if (commit_written) commit_seen(seen);
+
+      // Port switches and forced commands
+      if (tb_dsc_top.scoreboard.model.switches != switches_before) begin
+        case (tb_dsc_top.scoreboard.model.last_cause)
+          2'd1: seen[CP_SWITCH_AUTOMATIC] = 1;
+          2'd2: seen[CP_SWITCH_FORCED] = 1;
+          2'd3: seen[CP_SWITCH_BOTH] = 1;
+          default: ;
+        endcase
+        if (in_flight_before >= LOOKAHEAD) seen[CP_SWITCH_FRAMES_IN_FLIGHT] = 1;
+      end
+      if (force_written) begin
+        if (tb_dsc_top.scoreboard.model.force_refused && grown(CNT_COMMIT_REFUSED) > 0)
+          seen[CP_FORCE_REFUSED] = 1;
+        else if (force_pending_before && tb_dsc_top.scoreboard.model.force_pending)
+          seen[CP_FORCE_REPLACED] = 1;
+      end
+      // A command naming the active port taken at a build start that the
+      // automatic rule switches
+      if (tb_dsc_top.scoreboard.model.switches != switches_before && force_pending_before &&
+          !tb_dsc_top.scoreboard.model.force_pending &&
+          tb_dsc_top.scoreboard.model.last_cause == 2'd1)
+        seen[CP_FORCE_ACTIVE_PORT] = 1;
+      if (tb_dsc_top.scoreboard.model.rise_blackouts != rise_blackouts_before)
+        seen[CP_RISE_BLACKOUT] = 1;
 
       take_snapshot();
 
@@ -588,11 +656,14 @@ module dsc_cover #(
       // Commit writes and load report reads at the next edge
       commit_written = apb_psel && apb_penable && apb_pready && apb_pwrite &&
           apb_paddr == REG_COMMIT && !apb_pslverr;
+      force_written = apb_psel && apb_penable && apb_pready && apb_pwrite &&
+          apb_paddr == REG_FORCE && !apb_pslverr;
       if (apb_psel && apb_penable && apb_pready && !apb_pwrite && !apb_pslverr &&
           apb_paddr >= TABLE_LOAD && apb_paddr <= REG_LOAD_FRAME && apb_prdata != 0)
         seen[CP_LOAD_REPORT_READ] = 1;
 
       // Lists at the port
+      if (rec_tvalid && rec_tready && rec_tlast && rec_tdest === 1'b1) seen[CP_LIST_ON_PORT1] = 1;
       if (rec_tvalid) list_open = 1;
       if (rec_tvalid && rec_tready && rec_tlast) list_open = 0;
 
@@ -652,6 +723,9 @@ module dsc_cover #(
   cp_count_idle_drop: cover property (@(posedge clk) hit[CP_COUNT_IDLE_DROP]);
   cp_count_strobe_early: cover property (@(posedge clk) hit[CP_COUNT_STROBE_EARLY]);
   cp_count_flushed_reports: cover property (@(posedge clk) hit[CP_COUNT_FLUSHED_REPORTS]);
+  cp_count_blackout_drop: cover property (@(posedge clk) hit[CP_COUNT_BLACKOUT_DROP]);
+  cp_count_sts_wrong_port: cover property (@(posedge clk) hit[CP_COUNT_STS_WRONG_PORT]);
+  cp_count_switch: cover property (@(posedge clk) hit[CP_COUNT_SWITCH]);
 
   cp_drop_adv_idle: cover property (@(posedge clk) hit[CP_DROP_ADV_IDLE]);
   cp_drop_adv_malformed: cover property (@(posedge clk) hit[CP_DROP_ADV_MALFORMED]);
@@ -703,6 +777,19 @@ module dsc_cover #(
   cp_refused_tuning: cover property (@(posedge clk) hit[CP_REFUSED_TUNING]);
   cp_tuning_at_limit: cover property (@(posedge clk) hit[CP_TUNING_AT_LIMIT]);
   cp_load_report_read: cover property (@(posedge clk) hit[CP_LOAD_REPORT_READ]);
+
+  cp_switch_automatic: cover property (@(posedge clk) hit[CP_SWITCH_AUTOMATIC]);
+  cp_switch_forced: cover property (@(posedge clk) hit[CP_SWITCH_FORCED]);
+  cp_switch_both: cover property (@(posedge clk) hit[CP_SWITCH_BOTH]);
+  cp_switch_frames_in_flight: cover property (@(posedge clk) hit[CP_SWITCH_FRAMES_IN_FLIGHT]);
+  cp_force_refused: cover property (@(posedge clk) hit[CP_FORCE_REFUSED]);
+  cp_force_replaced: cover property (@(posedge clk) hit[CP_FORCE_REPLACED]);
+  cp_force_active_port: cover property (@(posedge clk) hit[CP_FORCE_ACTIVE_PORT]);
+  cp_rise_blackout: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT]);
+  cp_wrong_port_status: cover property (@(posedge clk) hit[CP_WRONG_PORT_STATUS]);
+  cp_wrong_port_outcome: cover property (@(posedge clk) hit[CP_WRONG_PORT_OUTCOME]);
+  cp_cut_missing_outcome: cover property (@(posedge clk) hit[CP_CUT_MISSING_OUTCOME]);
+  cp_list_on_port1: cover property (@(posedge clk) hit[CP_LIST_ON_PORT1]);
 
   // HIT REPORT
   // Printed after the verdict, so only on request (+cover_report).

@@ -1,6 +1,9 @@
 `timescale 1ns / 1ps
 
-module dsc_framer (
+module dsc_framer #(
+    parameter bit PORT = 0,  // the port whose lists this framer takes
+    parameter bit SINK = 1   // drives the strobe and TREADY; one framer per frame sync does
+) (
     input  int          wavelengths,  // a port, so that Verilator lets tests name ready_mode values
     input  logic        clk,
     input  logic        rst_n,
@@ -10,7 +13,8 @@ module dsc_framer (
     input  logic        rec_tvalid,
     output logic        rec_tready,
     input  logic [63:0] rec_tdata,
-    input  logic        rec_tlast
+    input  logic        rec_tlast,
+    input  logic        rec_tdest
 );
 
   import dsc_tb_pkg::*;
@@ -35,6 +39,7 @@ module dsc_framer (
   bit          have_beat0;
   int unsigned maps_built;
   int unsigned errors;
+  bit [31:0]   map_frames[$];  // frames of the lists taken, latest last
 
   initial begin
     cycle = 0;
@@ -68,7 +73,9 @@ module dsc_framer (
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (strobe_pending) begin
+    if (!SINK) begin
+      frame_start <= 1'b0;
+    end else if (strobe_pending) begin
       frame_start <= 1'b1;
       frame_number <= pending_number;
       record_deadline <= pending_deadline;
@@ -98,6 +105,8 @@ module dsc_framer (
     if (list.size() == 0) return;
     map_frame = rec_frame(list[0]);
     maps_built++;
+    map_frames.push_back(map_frame);
+    if (map_frames.size() > 64) void'(map_frames.pop_front());
     if (rec_flags(list[0])[FLAG_EMPTY]) return;
     group = -1;
     last_offset = -1;
@@ -126,11 +135,37 @@ module dsc_framer (
     end
   endfunction
 
+  // A list of the other port is in progress
+  bit started_elsewhere;
+
+  initial started_elsewhere = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) started_elsewhere <= 0;
+    else if (rec_tvalid && rec_tready) started_elsewhere <= !rec_tlast && rec_tdest !== PORT;
+  end
+
+  // A list that changes TDEST in mid-list leaves one framer with its head
+  // and the other with its tail; both are reported.
+  bit taking;
+
+  initial taking = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       list.delete();
       have_beat0 = 0;
+      taking = 0;
+    end else if (rec_tvalid && rec_tready && rec_tdest !== PORT) begin
+      if (taking) map_error($sformatf("port %0d: list left for the other port after %0d records",
+                                      PORT, list.size()));
+      list.delete();
+      have_beat0 = 0;
+      taking = 0;
     end else if (rec_tvalid && rec_tready) begin
+      if (!taking && list.size() == 0 && !have_beat0 && started_elsewhere)
+        map_error($sformatf("port %0d: a list began on the other port and ends here", PORT));
+      taking = !rec_tlast;
       if (!have_beat0) begin
         beat0 = rec_tdata;
         have_beat0 = 1;
@@ -155,7 +190,8 @@ module dsc_framer (
       list_open <= 1'b1;
     end
     if (!rst_n) list_open <= 1'b0;
-    case (ready_mode)
+    if (!SINK) rec_tready <= 1'b0;
+    else case (ready_mode)
       READY_ALTERNATE: begin
         toggle = !toggle;
         rec_tready <= toggle;

@@ -13,6 +13,8 @@ module dsc_onu_model #(
     int          word;
     int unsigned bytes;
     bit          timely;    // reported at least one lookahead ahead
+    int          eqd;       // delay that put it at that word, -1 for the delay it is sent with
+    bit          port;      // and its port
   } chunk_t;
 
   chunk_t      chunks[FH_ALLOCS][$];
@@ -48,6 +50,19 @@ module dsc_onu_model #(
   int          frame_tune[ONUS];
   int          frame_overhead[4];
   bit          frame_known;
+  bit          frame_port;
+  int          frame_length;
+
+  // DOWNSTREAM SYNC
+  // Every ONU hangs on the same splitter, so all follow one port. They lose
+  // sync at a cut of that port's fiber, send nothing for resync_frames
+  // strobes and then sync to the other port. Otherwise they follow the port
+  // of the lists they receive while its fiber is up.
+  bit          synced_port;
+  int          resync_left;    // strobes until the ONUs sync again
+  bit          resync_port;
+  int unsigned resyncs;
+  int unsigned unheard_lists;
 
   initial begin
     errors = 0;
@@ -72,15 +87,43 @@ module dsc_onu_model #(
     have_origin = 0;
     foreach (known[o]) known[o] = 0;
     tuning_gaps = 0;
+    synced_port = 0;
+    resync_left = 0;
+    resync_port = 0;
+    resyncs = 0;
+    unheard_lists = 0;
+  endfunction
+
+  function automatic void lose_sync(bit port, int frames);
+    if (synced_port != port || resync_left > 0) return;
+    resync_left = frames + 1;
+    resync_port = !port;
+    resyncs++;
+  endfunction
+
+  function automatic void strobe_seen();
+    if (resync_left == 0) return;
+    resync_left--;
+    if (resync_left == 0) synced_port = resync_port;
+  endfunction
+
+  // Whether the ONUs receive a map sent on `port`, whose fiber is up
+  function automatic bit hears(bit port);
+    if (resync_left > 0) begin
+      unheard_lists++;
+      return 0;
+    end
+    synced_port = port;
+    return 1;
   endfunction
 
   // TRANSMISSION
   // Lists come in frame order. A frame up to eight after the last one moves
   // the origin on by the frame lengths in between, anything else starts over.
-  function automatic void start_frame(bit [31:0] frame);
+  function automatic void start_frame(bit [31:0] frame, bit port = 0);
     int distance, length;
     distance = have_origin ? frame_diff(frame, origin_frame) : 0;
-    if (have_origin && distance == 0) return;
+    frame_port = port;
     if (have_origin && distance > 0 && distance <= 8) begin
       for (int k = 0; k < distance; k++) begin
         if (!tb_dsc_top.scoreboard.frame_length(origin_frame + 32'(k), length)) begin
@@ -89,13 +132,15 @@ module dsc_onu_model #(
         end
         frame_origin += length;
       end
-    end else begin
+    end else if (!have_origin || distance != 0) begin
       foreach (known[o]) known[o] = 0;
       frame_origin = 0;
     end
     origin_frame = frame;
     have_origin = 1;
-    frame_known = tb_dsc_top.scoreboard.frame_facts(frame, frame_eqd, frame_tune, frame_overhead);
+    frame_known = tb_dsc_top.scoreboard.frame_facts(frame, port, frame_eqd, frame_tune,
+                                                     frame_overhead);
+    if (!tb_dsc_top.scoreboard.frame_length(frame, frame_length)) frame_length = 0;
   endfunction
 
   // The ONU sends one burst on the record's wavelength. It needs its
@@ -138,13 +183,15 @@ module dsc_onu_model #(
 
   // Data that an advance report announced, kept in arrival order
   function automatic void add_chunk(int entry, bit [31:0] frame, int word, int unsigned bytes,
-                                    bit timely);
+                                    bit timely, int eqd = -1, bit port = 0);
     chunk_t chunk;
     int position;
     chunk.frame = frame;
     chunk.word = word;
     chunk.bytes = bytes;
     chunk.timely = timely;
+    chunk.eqd = eqd;
+    chunk.port = port;
     position = chunks[entry].size();
     while (position > 0 && later(chunks[entry][position-1], frame, word)) position--;
     chunks[entry].insert(position, chunk);
@@ -177,24 +224,49 @@ module dsc_onu_model #(
     return total;
   endfunction
 
+  // Where a chunk reaches the OLT when its ONU sends with delay eqd on
+  // `port`. A chunk reported under the other port's delay moves by the
+  // difference. A delay changed by a commit moves nothing, as in a block
+  // without ports.
+  function automatic chunk_t at_olt(chunk_t chunk, int eqd, bit port);
+    chunk_t moved;
+    moved = chunk;
+    if (chunk.eqd < 0 || eqd < 0 || chunk.port == port || frame_length <= 0) return moved;
+    moved.word = chunk.word + eqd - chunk.eqd;
+    while (moved.word >= frame_length) begin
+      moved.word -= frame_length;
+      moved.frame++;
+    end
+    while (moved.word < 0) begin
+      moved.word += frame_length;
+      moved.frame--;
+    end
+    return moved;
+  endfunction
+
   // PINNED GRANT
   // The ONU sends every byte that has reached it by the grant's start, up to
   // the grant's size. A dropped burst sends nothing and keeps its data.
   function automatic void serve_pinned(int entry, bit [31:0] frame, int start, int size,
-                                       output bit received, output int used_words);
+                                       output bit received, output int used_words,
+                                       input int onu = -1);
     longint capacity, burst;
+    int eqd;
+    bit port;
     received = ($urandom_range(99) >= dropout_percent);
     used_words = 0;
     if (!received) return;
+    eqd = (onu >= 0 && onu < ONUS && frame_known) ? frame_eqd[onu] : -1;
+    port = frame_port;
     capacity = 4 * longint'(size);
     burst = 0;
-    while (capacity > 0 && chunks[entry].size() != 0 && !later(chunks[entry][0], frame, start))
-    begin
+    while (capacity > 0 && chunks[entry].size() != 0 &&
+           !later(at_olt(chunks[entry][0], eqd, port), frame, start)) begin
       longint take;
       take = chunks[entry][0].bytes;
       if (take > capacity) take = capacity;
-      if (measure_wait && chunks[entry][0].timely) record_wait(entry, chunks[entry][0], frame,
-                                                                 start, take);
+      if (measure_wait && chunks[entry][0].timely)
+        record_wait(entry, at_olt(chunks[entry][0], eqd, port), frame, start, take);
       chunks[entry][0].bytes -= int'(take);
       if (chunks[entry][0].bytes == 0) void'(chunks[entry].pop_front());
       capacity -= take;

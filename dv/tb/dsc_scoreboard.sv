@@ -34,11 +34,13 @@ module dsc_scoreboard #(
     input logic        rec_tready,
     input logic [63:0] rec_tdata,
     input logic        rec_tlast,
+    input logic        rec_tdest,
     input logic        frame_start,
     input logic [31:0] frame_number,
     input logic [15:0] record_deadline,
     input logic [63:0] tod,
     input logic        irq,
+    input logic [ 1:0] port_fault,
     input logic        strobe_missed,   // the test built this strobe to miss its deadline
     input logic        strobe_prompt,   // the frame is built before the strobe
     input logic        strobe_open      // the specification leaves this strobe's timing open
@@ -55,6 +57,7 @@ module dsc_scoreboard #(
     tb_record_t records[$];
     longint     strobe_cycle;
     bit [31:0]  frame;
+    bit         port;
   } expected_t;
 
   // A message, access or early strobe that the model takes in port order
@@ -75,6 +78,8 @@ module dsc_scoreboard #(
     bit [31:0]   rdata;
     bit          slverr;
     bit          irq;
+    bit [1:0]    fault_level;  // synchronized fault levels at the access, if known
+    bit          fault_known;
   } event_t;
 
   typedef struct {
@@ -94,12 +99,17 @@ module dsc_scoreboard #(
   bit [63:0]   rec_beat0;
   bit          rec_have_beat0;
   tb_record_t  rec_list[$];
+  bit          rec_port;         // TDEST of the list being received
+  bit          rec_port_known;
   expected_t   expected[$];
   longint      list_end_cycles[$];  // end of every expected list since reset
   tb_record_t  recent[bit [31:0]][$];  // the latest lists seen, by frame
+  bit          recent_port[bit [31:0]];  // and their TDEST
+  bit          recent_expected_port[bit [31:0]];
   bit [31:0]   recent_order[$];
   bit [63:0]   last_rec_tdata;
   bit          last_rec_tlast;
+  logic        last_rec_tdest;
   bit          last_rec_stalled;
 
   // Run state seen at the ports
@@ -133,6 +143,7 @@ module dsc_scoreboard #(
   bit [31:0]   undecided_frame;
   bit [15:0]   undecided_deadline;
   bit [63:0]   undecided_tod;
+  bit [1:0]    undecided_fault;
   longint      undecided_cycle;
   int unsigned open_strobes;
   int unsigned open_misses;
@@ -148,9 +159,11 @@ module dsc_scoreboard #(
     bit          tuning_due[ONUS];  // moved, first burst on the new wavelength not yet seen
     longint      tuned_at[ONUS];    // ONU time at which that move's tuning ends
     bit [31:0]   tuning_frame;
+    bit          tuning_port;       // port of the list of tuning_frame
     bit          have_tuning_frame;
     longint      tuning_origin;
     int unsigned tuning_checks;
+    int unsigned overlap_checks;
     int unsigned moves;
   } tuning_state_t;
 
@@ -158,6 +171,16 @@ module dsc_scoreboard #(
   tuning_state_t model_tuning;
   int unsigned   tuning_checks;
   int unsigned   moves_seen;
+
+  // FAULT LEVELS
+  // fault_history[k] is port_fault as sampled k edges ago, the level of the
+  // cycle k before the current one. A strobe seen at this edge was high in
+  // the cycle that just ended, so its sample is fault_history[SYNC_DEPTH].
+  bit [1:0]    fault_history[8];
+  int unsigned fault_steady;     // edges since port_fault last changed
+  bit [1:0]    read_level;       // what the model was last told for reads
+  bit          read_known;
+  int unsigned strobes_seen;     // frame_start pulses, reset or not
 
   // Results
   int unsigned errors;
@@ -172,6 +195,9 @@ module dsc_scoreboard #(
   int unsigned list_latency_records;
   int unsigned invariant_lists;
   int unsigned pinned_checked;
+  int unsigned ledger_checks;      // model conservation checks, one per list
+  int unsigned port_lists[2];      // lists sent on each port
+  int unsigned overlap_checks;     // bursts checked at the ONUs
 
   initial begin
     model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, MAX_RECORDS, REPORT_DEPTH,
@@ -188,6 +214,15 @@ module dsc_scoreboard #(
     list_latency_records = 0;
     invariant_lists = 0;
     pinned_checked = 0;
+    ledger_checks = 0;
+    port_lists[0] = 0;
+    port_lists[1] = 0;
+    overlap_checks = 0;
+    strobes_seen = 0;
+    foreach (fault_history[k]) fault_history[k] = 2'b00;
+    fault_steady = 0;
+    read_level = 2'b00;
+    read_known = 0;
     tuning_checks = 0;
     moves_seen = 0;
     open_strobes = 0;
@@ -209,9 +244,12 @@ module dsc_scoreboard #(
     sts_beats.delete();
     rec_list.delete();
     rec_have_beat0 = 0;
+    rec_port_known = 0;
     expected.delete();
     list_end_cycles.delete();
     recent.delete();
+    recent_port.delete();
+    recent_expected_port.delete();
     recent_order.delete();
     enabled = 0;
     running = 0;
@@ -230,13 +268,17 @@ module dsc_scoreboard #(
     undecided = 0;
     held_events.delete();
     list_owed_at_strobe = 0;
+    read_level = 2'b00;
+    read_known = 0;
     clear_tuning(sent_tuning);
     clear_tuning(model_tuning);
   endfunction
 
   function automatic void clear_tuning(ref tuning_state_t state);
     state.have_tuning_frame = 0;
+    state.tuning_port = 0;
     state.tuning_checks = 0;
+    state.overlap_checks = 0;
     state.moves = 0;
     foreach (state.busy_known[o]) begin
       state.busy_known[o] = 0;
@@ -250,6 +292,7 @@ module dsc_scoreboard #(
     if (addr >= TABLE_FRONTHAUL && addr < TABLE_FRONTHAUL + 16 * FH_ALLOCS) return 1;
     if (addr >= TABLE_ONU && addr < TABLE_ONU + 4 * ONUS) return 1;
     if (addr >= TABLE_TUNING && addr < TABLE_TUNING + 4 * ONUS) return 1;
+    if (addr >= TABLE_PORT1 && addr < TABLE_PORT1 + 4 * ONUS) return 1;
     if (addr >= TABLE_PROFILE && addr < TABLE_PROFILE + 16) return 1;
     if (addr >= TABLE_QUIET && addr < TABLE_QUIET + 32) return 1;
     if (addr >= TABLE_ALLOC && addr < TABLE_ALLOC + 16 * ALLOCS) return 1;
@@ -289,8 +332,8 @@ module dsc_scoreboard #(
     return int'(p[7:0]) + int'(p[15:8]) + int'(p[23:16]);
   endfunction
 
-  // Frame length, and an ONU's delay, tuning time and a profile's overhead, in
-  // the configuration that built a frame
+  // Frame length, and an ONU's delay on a port, tuning time and a profile's
+  // overhead, in the configuration that built a frame
   function automatic bit frame_length(bit [31:0] frame, output int length);
     config_t c;
     bit ok;
@@ -299,17 +342,30 @@ module dsc_scoreboard #(
     return ok;
   endfunction
 
-  function automatic bit frame_facts(bit [31:0] frame, output int eqd[ONUS],
+  function automatic bit frame_facts(bit [31:0] frame, bit port, output int eqd[ONUS],
                                      output int tune[ONUS], output int oh[4]);
     config_t c;
     bit ok;
     config_for_frame(frame, c, ok);
     for (int o = 0; o < ONUS; o++) begin
-      eqd[o] = int'(word_of(c, TABLE_ONU + 16'(4 * o)) & 32'hFFFF);
+      eqd[o] = onu_eqd(c, o, port);
       tune[o] = int'(word_of(c, TABLE_TUNING + 16'(4 * o)) & 32'hFFFF);
     end
     for (int p = 0; p < 4; p++) oh[p] = overhead(c, p);
     return ok;
+  endfunction
+
+  function automatic int onu_eqd(config_t c, int onu, bit port);
+    bit [15:0] table_base;
+    table_base = port ? TABLE_PORT1 : TABLE_ONU;
+    return int'(word_of(c, table_base + 16'(4 * onu)) & 32'hFFFF);
+  endfunction
+
+  // ACTIVE and the port's RANGED bit
+  function automatic bit onu_served(config_t c, int onu, bit port);
+    bit [31:0] word;
+    word = word_of(c, TABLE_ONU + 16'(4 * onu));
+    return word[31] && (port ? word[30] : word[29]);
   endfunction
 
   function automatic int onu_wavelength(config_t c, int onu);
@@ -390,7 +446,14 @@ module dsc_scoreboard #(
         model.sts_message(e.beats);
         sts_messages++;
       end
-      EVENT_APB: apb_done(e);
+      EVENT_APB: begin
+        if (!e.write && (e.fault_level != read_level || e.fault_known != read_known)) begin
+          read_level = e.fault_level;
+          read_known = e.fault_known;
+          model.fault_read_level(read_level, read_known);
+        end
+        apb_done(e);
+      end
       default: model.early_strobe();
     endcase
   endfunction
@@ -444,11 +507,13 @@ module dsc_scoreboard #(
       undecided_frame = frame_number;
       undecided_deadline = record_deadline;
       undecided_tod = tod;
+      undecided_fault = fault_history[SYNC_DEPTH];
       undecided_cycle = cycle;
       open_strobes++;
       return;
     end
-    model_strobe(frame_number, record_deadline, tod, strobe_missed, cycle);
+    model_strobe(frame_number, record_deadline, tod, strobe_missed, cycle,
+                 fault_history[SYNC_DEPTH]);
     if (normal && !strobe_missed && strobe_prompt && expected.size() == 1 && rec_list.size() == 0
         && !rec_have_beat0) begin
       first_beat_due = 1;
@@ -457,16 +522,17 @@ module dsc_scoreboard #(
   endfunction
 
   function automatic void model_strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0] sample,
-                                       bit missed, longint strobe_cycle);
+                                       bit missed, longint strobe_cycle, bit [1:0] fault);
     record_t list[$];
     expected_t entry;
-    model.strobe(frame, deadline, sample, missed ? BUILD_MISSED : BUILD_ON_TIME);
+    model.strobe(frame, deadline, sample, missed ? BUILD_MISSED : BUILD_ON_TIME, fault);
     model_strobes++;
     model.get_list(list);
     if (list.size() == 0) return;
     entry.records = list;
     entry.strobe_cycle = strobe_cycle;
     entry.frame = frame;
+    entry.port = model.list_port();
     expected.push_back(entry);
   endfunction
 
@@ -478,10 +544,12 @@ module dsc_scoreboard #(
     if (missed || dropped) open_misses++;
     if (dropped) begin
       dropped_lists++;
-      model.strobe(undecided_frame, undecided_deadline, undecided_tod, BUILD_DROPPED);
+      model.strobe(undecided_frame, undecided_deadline, undecided_tod, BUILD_DROPPED,
+                   undecided_fault);
       model_strobes++;
     end else begin
-      model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle);
+      model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle,
+                   undecided_fault);
     end
     foreach (held_events[k]) apply_event(held_events[k]);
     held_events.delete();
@@ -493,32 +561,51 @@ module dsc_scoreboard #(
     if (expected.size() == 0) begin
       fail($sformatf("list of %0d records with none expected, first: %s", rec_list.size(),
                      record_text(rec_list[0])));
-      check_invariants(rec_list);
+      check_invariants(rec_list, rec_port);
       return;
     end
     entry = expected.pop_front();
     list_end_cycles.push_back(cycle);
-    keep_recent(rec_frame(rec_list[0]), rec_list);
+    keep_recent(rec_frame(rec_list[0]), rec_list, rec_port, entry.port);
     lists_checked++;
+    port_lists[rec_port]++;
+    if (rec_port !== entry.port)
+      fail($sformatf("list for strobe %0d sent with TDEST %0d, expected port %0d", entry.frame,
+                     rec_port, entry.port));
     compare_list(entry.records, rec_list, entry.frame);
-    check_invariants(rec_list);
-    check_tuning(sent_tuning, rec_list, "list sent");
-    check_tuning(model_tuning, entry.records, "model's list");
+    check_invariants(rec_list, rec_port);
+    check_onu_bursts(sent_tuning, rec_list, rec_port, "list sent");
+    check_onu_bursts(model_tuning, entry.records, entry.port, "model's list");
     moves_seen = sent_tuning.moves;
     tuning_checks = sent_tuning.tuning_checks;
+    overlap_checks = sent_tuning.overlap_checks;
+    // Conservation in the model after every list, cuts and switches included
+    if (!undecided) begin
+      string problem;
+      ledger_checks++;
+      if (!model.check_ledger(problem)) fail($sformatf("model ledger after strobe %0d: %s",
+                                                       entry.frame, problem));
+    end
     list_latency_last = cycle - entry.strobe_cycle;
     list_latency_records = rec_list.size();
     if (list_latency_last > list_latency_max) list_latency_max = list_latency_last;
   endfunction
 
-  function automatic void keep_recent(bit [31:0] frame, tb_record_t list[$]);
+  function automatic void keep_recent(bit [31:0] frame, tb_record_t list[$], bit port,
+                                      bit expected_port);
     if (recent.exists(frame)) recent.delete(frame);
     recent[frame] = list;
+    recent_port[frame] = port;
+    recent_expected_port[frame] = expected_port;
     recent_order.push_back(frame);
     if (recent_order.size() > 64) begin
       bit [31:0] oldest;
       oldest = recent_order.pop_front();
-      if (oldest != frame && recent.exists(oldest)) recent.delete(oldest);
+      if (oldest != frame && recent.exists(oldest)) begin
+        recent.delete(oldest);
+        recent_port.delete(oldest);
+        recent_expected_port.delete(oldest);
+      end
     end
   endfunction
 
@@ -550,7 +637,8 @@ module dsc_scoreboard #(
   // INVARIANTS
   // Bursts of one wavelength never overlap with their overhead, every span
   // lies inside the frame, and every pinned record starts on its slot word.
-  function automatic void check_invariants(tb_record_t list[$]);
+  // A list goes to one port, so this holds per wavelength and port.
+  function automatic void check_invariants(tb_record_t list[$], bit port);
     config_t c;
     bit ok;
     int fl, w;
@@ -618,23 +706,23 @@ module dsc_scoreboard #(
       if (high > previous_end[w]) previous_end[w] = high;
       previous_onu[w] = rec_onu(record);
       burst_end[w] = high;
-      if (flags[FLAG_PINNED]) check_pinned(c, record, r);
+      if (flags[FLAG_PINNED]) check_pinned(c, port, record, r);
     end
   endfunction
 
-  // Every move keeps the ONU's tuning gap. An ONU that moves at frame Y
-  // starts tuning when its latest burst or tuning in frame Y - 1 ends, or at
-  // the start of Y - 1 without one, and is ready TUNE_WORDS later. Its first
-  // burst on the new wavelength, overhead included, must not leave the ONU
-  // before then. A burst at OLT word s leaves the ONU at s - EQD. Bursts of
-  // earlier frames are not counted, because a delay change without a move
-  // can bring them closer than the specification's blackout does.
-  function automatic void check_tuning(ref tuning_state_t st, input tb_record_t list[$],
-                                      input string who);
+  // BURSTS AT THE ONUS
+  // No two bursts of one ONU overlap at the ONU, and every move keeps its
+  // tuning gap. A burst at OLT word s leaves the ONU at s - E, with E the
+  // ONU's delay on the port of the list. Times run from the start of the
+  // first frame of a run of lists whose numbers advance by at most eight.
+  // An ONU that moves at frame Y starts tuning when its latest burst ends,
+  // or at the start of Y - 1 if that is later, and is ready TUNE_WORDS later.
+  function automatic void check_onu_bursts(ref tuning_state_t st, input tb_record_t list[$],
+                                           input bit port, input string who);
     config_t c, previous;
     bit ok, previous_ok;
     bit [31:0] frame;
-    int distance, length, onu, tune;
+    int distance, length, onu;
     int eqd[ONUS];
     int tunes[ONUS];
     int previous_eqd[ONUS];
@@ -663,19 +751,18 @@ module dsc_scoreboard #(
         st.tuning_due[o] = 0;
       end
     end
-    // Moves at this frame. A move's tuning is checked against the ONU's bursts
-    // in that frame only, since a later delay change can move them.
+
+    // Moves at this frame
     foreach (st.tuning_due[o]) st.tuning_due[o] = 0;
-    void'(frame_facts(frame, eqd, tunes, oh));
+    void'(frame_facts(frame, port, eqd, tunes, oh));
     config_for_frame(frame - 1, previous, previous_ok);
     if (previous_ok && st.have_tuning_frame && distance == 1) begin
-      void'(frame_facts(frame - 1, previous_eqd, previous_tunes, oh));
+      void'(frame_facts(frame - 1, st.tuning_port, previous_eqd, previous_tunes, oh));
       for (int o = 0; o < ONUS; o++) begin
         if (onu_wavelength(c, o) == onu_wavelength(previous, o)) continue;
         st.moves++;
         last_busy = previous_origin - previous_eqd[o];
-        if (st.busy_known[o] && st.busy_frame[o] == frame - 1 && st.busy_until[o] > last_busy)
-          last_busy = st.busy_until[o];
+        if (st.busy_known[o] && st.busy_until[o] > last_busy) last_busy = st.busy_until[o];
         st.tuned_at[o] = last_busy + tunes[o];
         st.busy_until[o] = st.tuned_at[o];
         st.busy_frame[o] = frame;
@@ -686,16 +773,18 @@ module dsc_scoreboard #(
 
     // Bursts
     st.tuning_frame = frame;
+    st.tuning_port = port;
     st.have_tuning_frame = 1;
-    void'(frame_facts(frame, eqd, tunes, oh));
+    void'(frame_facts(frame, port, eqd, tunes, oh));
     foreach (list[r]) begin
       bit [7:0] flags;
       flags = rec_flags(list[r]);
       onu = rec_onu(list[r]);
       if (flags[FLAG_QUIET] || flags[FLAG_EMPTY] || onu >= ONUS) continue;
-      first_word = st.tuning_origin + rec_start(list[r]) - (flags[FLAG_FIRST] ? oh[rec_profile(list[r])] : 0) -
-          eqd[onu];
+      first_word = st.tuning_origin + rec_start(list[r]) -
+          (flags[FLAG_FIRST] ? oh[rec_profile(list[r])] : 0) - eqd[onu];
       end_word = st.tuning_origin + rec_start(list[r]) + rec_size(list[r]) - eqd[onu];
+      st.overlap_checks++;
       if (st.tuning_due[onu]) begin
         st.tuning_checks++;
         st.tuning_due[onu] = 0;
@@ -703,21 +792,20 @@ module dsc_scoreboard #(
           fail($sformatf("%s: ONU %0d leaves for wavelength %0d %0d words before its tuning ends: %s",
                          who, onu, rec_wavelength(list[r]), st.tuned_at[onu] - first_word,
                          record_text(list[r])));
+      end else if (st.busy_known[onu] && first_word < st.busy_until[onu]) begin
+        fail($sformatf("%s: ONU %0d on port %0d sends %0d words before its burst of frame %0d ends at the ONU: %s",
+                       who, onu, port, st.busy_until[onu] - first_word, st.busy_frame[onu],
+                       record_text(list[r])));
       end
-      if (!st.busy_known[onu] || st.busy_frame[onu] != frame || end_word > st.busy_until[onu])
+      if (!st.busy_known[onu] || end_word > st.busy_until[onu]) begin
         st.busy_until[onu] = end_word;
-      st.busy_frame[onu] = frame;
+        st.busy_frame[onu] = frame;
+      end
       st.busy_known[onu] = 1;
     end
   endfunction
 
-  function automatic bit onu_active(config_t c, int onu);
-    bit [31:0] word;
-    word = word_of(c, TABLE_ONU + 16'(4 * onu));
-    return word[31];
-  endfunction
-
-  function automatic void check_pinned(config_t c, tb_record_t record, int r);
+  function automatic void check_pinned(config_t c, bit port, tb_record_t record, int r);
     int entry, slot;
     bit [31:0] word0, word1, word2;
     int phase, spacing, splits;
@@ -737,9 +825,9 @@ module dsc_scoreboard #(
     if (!word0[31] || slot >= splits)
       fail($sformatf("pinned record %0d for a disabled entry or a slot past SPLITS: %s", r,
                      record_text(record)));
-    else if (!onu_active(c, int'(word0[23:16])))
-      fail($sformatf("pinned record %0d for an entry whose ONU is not active: %s", r,
-                     record_text(record)));
+    else if (!onu_served(c, int'(word0[23:16]), port))
+      fail($sformatf("pinned record %0d for an entry whose ONU is not served on port %0d: %s", r,
+                     port, record_text(record)));
     else if (rec_start(record) != phase + slot * spacing)
       fail($sformatf("pinned record %0d not on its slot word %0d: %s", r, phase + slot * spacing,
                      record_text(record)));
@@ -752,6 +840,10 @@ module dsc_scoreboard #(
   // MONITOR
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (frame_start) strobes_seen++;
+    for (int k = $size(fault_history) - 1; k > 0; k--) fault_history[k] = fault_history[k-1];
+    fault_history[0] = port_fault;
+    fault_steady = (fault_history[0] != fault_history[1]) ? 0 : fault_steady + 1;
     if (!rst_n) begin
       if (!in_reset) begin
         model.reset();
@@ -801,13 +893,17 @@ module dsc_scoreboard #(
         access.rdata = apb_prdata;
         access.slverr = apb_pslverr;
         access.irq = irq;
+        // The read shows the synchronizer's output, the level of two cycles
+        // before, so only a level steady for longer is known.
+        access.fault_level = fault_history[0];
+        access.fault_known = fault_steady > SYNC_DEPTH + 1;
         model_event(access);
       end
       if (frame_start) strobe_seen();
 
       // Record stream
       if (last_rec_stalled && (rec_tvalid !== 1'b1 || rec_tdata !== last_rec_tdata ||
-                               rec_tlast !== last_rec_tlast))
+                               rec_tlast !== last_rec_tlast || rec_tdest !== last_rec_tdest))
         fail("record beat changed or withdrawn before it moved");
       if (rec_tvalid) first_beat_due = 0;
       else if (first_beat_due && cycle > first_beat_deadline) begin
@@ -818,7 +914,15 @@ module dsc_scoreboard #(
       last_rec_stalled = rec_tvalid && !rec_tready;
       last_rec_tdata = rec_tdata;
       last_rec_tlast = rec_tlast;
+      last_rec_tdest = rec_tdest;
       if (rec_tvalid && rec_tready) begin
+        if (!rec_port_known) begin
+          rec_port = rec_tdest;
+          rec_port_known = 1;
+          if (rec_tdest !== 1'b0 && rec_tdest !== 1'b1) fail("TDEST unknown on a record beat");
+        end else if (rec_tdest !== rec_port) begin
+          fail($sformatf("TDEST changed from %0d to %b in mid-list", rec_port, rec_tdest));
+        end
         if (!rec_have_beat0) begin
           rec_beat0 = rec_tdata;
           rec_have_beat0 = 1;
@@ -835,6 +939,7 @@ module dsc_scoreboard #(
           list_done();
           rec_list.delete();
         end
+        if (rec_tlast) rec_port_known = 0;
       end
     end
   end
@@ -858,6 +963,9 @@ module dsc_scoreboard #(
              open_strobes, open_misses, dropped_lists);
     $display("scoreboard: %0d moves seen, %0d tuning gaps checked, %0d in the model's lists",
              moves_seen, tuning_checks, model_tuning.tuning_checks);
+    $display("scoreboard: %0d lists on port 0 and %0d on port 1, %0d bursts checked at the ONUs (%0d in the model's lists), %0d model ledger checks",
+             port_lists[0], port_lists[1], overlap_checks, model_tuning.overlap_checks,
+             ledger_checks);
     $display("scoreboard: %0d lists (%0d records) matched, %0d lists checked for overlap, %0d pinned records on their words, %0d APB accesses, %0d advance and %0d status messages, %0d strobes to the model, %0d errors",
              lists_checked, records_checked, invariant_lists, pinned_checked, apb_checked,
              adv_messages, sts_messages, model_strobes, errors);

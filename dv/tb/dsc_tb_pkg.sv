@@ -11,6 +11,7 @@ package dsc_tb_pkg;
   localparam int COMMIT_CHECK_BOUND = 64;
   localparam int TABLE_WAIT_BOUND = 64;
   localparam int RECORD_DEADLINE_TARGET = 6000;
+  localparam int SYNC_DEPTH = 3;
 
   // REGISTER MAP
   localparam bit [15:0] REG_ID = 16'h0000;
@@ -28,6 +29,11 @@ package dsc_tb_pkg;
   localparam bit [15:0] REG_IRQ_STATUS = 16'h0030;
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0034;
   localparam bit [15:0] REG_PARAM3 = 16'h0038;
+  localparam bit [15:0] REG_PROTECT_CTRL = 16'h0070;
+  localparam bit [15:0] REG_FORCE_FRAME = 16'h0074;
+  localparam bit [15:0] REG_FORCE = 16'h0078;
+  localparam bit [15:0] REG_PROTECT_STATUS = 16'h007C;
+  localparam bit [15:0] REG_SWITCH_FRAME = 16'h0080;
   localparam bit [15:0] REG_FRAME_LENGTH = 16'h0040;
   localparam bit [15:0] REG_RATIO_NUM = 16'h0044;
   localparam bit [15:0] REG_RATIO_DEN = 16'h0048;
@@ -46,6 +52,7 @@ package dsc_tb_pkg;
   localparam bit [15:0] TABLE_HISTOGRAM = 16'h0E00;
   localparam bit [15:0] TABLE_TUNING = 16'h1000;
   localparam bit [15:0] TABLE_LOAD = 16'h1200;
+  localparam bit [15:0] TABLE_PORT1 = 16'h1400;
   localparam bit [15:0] REG_LOAD_FRAME = 16'h1240;
   localparam bit [15:0] TABLE_ALLOC = 16'h2000;
   localparam bit [15:0] TABLE_STATISTICS = 16'h8000;
@@ -60,6 +67,18 @@ package dsc_tb_pkg;
   localparam int COMMIT_REASON_ONU = 12;
   localparam int COMMIT_REASON_QUIET = 13;
   localparam int COMMIT_REASON_TUNING = 15;
+
+  // PROTECT_STATUS FIELDS
+  localparam int PROTECT_ACTIVE_PORT = 0;
+  localparam int PROTECT_FORCE_PENDING = 1;
+  localparam int PROTECT_FORCE_PORT = 2;
+  localparam int PROTECT_FORCE_REFUSED = 3;
+  localparam int PROTECT_FAULT = 4;       // two bits, port 0 first
+  localparam int PROTECT_LAST_CAUSE = 8;  // two bits
+  localparam int CAUSE_AUTOMATIC = 1;
+  localparam int CAUSE_FORCED = 2;
+  localparam int CAUSE_BOTH = 3;
+  localparam int STS_PORT_BIT = 48;
 
   // LOAD REPORT WORDS
   localparam int LOAD_PINNED = 0;
@@ -92,7 +111,9 @@ package dsc_tb_pkg;
   localparam int CNT_STROBE_EARLY = 21;
   localparam int CNT_FLUSHED_REPORTS = 22;
   localparam int CNT_BLACKOUT_DROP = 23;
-  localparam int COUNTERS = 24;
+  localparam int CNT_STS_WRONG_PORT = 24;
+  localparam int CNT_SWITCH = 25;
+  localparam int COUNTERS = 26;
 
   // Counters that only the regrant ledger moves
   localparam bit [COUNTERS-1:0] LEDGER_COUNTERS = (1 << CNT_OUT_DUPLICATE) |
@@ -105,6 +126,7 @@ package dsc_tb_pkg;
   localparam int IRQ_DEADLINE_MISS = 4;
   localparam int IRQ_STROBE_EARLY = 10;
   localparam int IRQ_BLACKOUT_DROP = 12;
+  localparam int IRQ_SWITCH = 13;
 
   // RECORD FLAGS
   localparam int FLAG_PINNED = 0;
@@ -138,7 +160,7 @@ package dsc_tb_pkg;
         "STS_UNKNOWN", "STS_STALE", "OUT_DUPLICATE", "OUT_STALE", "OUT_UNKNOWN",
         "OUT_TIMEOUT", "COLLISION", "DEADLINE_MISS", "RECORD_CAP",
         "COMMIT_REFUSED", "RESYNC", "TOD_ALARM", "IDLE_DROP", "STROBE_EARLY",
-        "FLUSHED_REPORTS", "BLACKOUT_DROP"};
+        "FLUSHED_REPORTS", "BLACKOUT_DROP", "STS_WRONG_PORT", "SWITCH"};
     if (k < 0 || k >= COUNTERS) return "?";
     return names[k];
   endfunction
@@ -287,8 +309,11 @@ package dsc_tb_pkg;
     bit [1:0]    fh_profile[MAX_FH];
     bit [15:0]   fh_fixed[MAX_FH];
     bit [23:0]   fh_regrant[MAX_FH];
-    bit [15:0]   onu_eqd[MAX_ONUS];
+    bit [15:0]   onu_eqd[MAX_ONUS];       // EQD0
+    bit [15:0]   onu_eqd1[MAX_ONUS];
     bit          onu_active[MAX_ONUS];
+    bit          onu_ranged0[MAX_ONUS];
+    bit          onu_ranged1[MAX_ONUS];
     bit [1:0]    onu_wavelength[MAX_ONUS];
     bit [15:0]   onu_tune[MAX_ONUS];
     bit [7:0]    guard[4];
@@ -303,6 +328,18 @@ package dsc_tb_pkg;
 
   function automatic int profile_overhead(tb_config_t c, int p);
     return int'(c.guard[p]) + int'(c.preamble[p]) + int'(c.delimiter[p]);
+  endfunction
+
+  function automatic int onu_delay(tb_config_t c, int onu, bit port);
+    return port ? int'(c.onu_eqd1[onu]) : int'(c.onu_eqd[onu]);
+  endfunction
+
+  function automatic bit onu_ranged(tb_config_t c, int onu, bit port);
+    return port ? c.onu_ranged1[onu] : c.onu_ranged0[onu];
+  endfunction
+
+  function automatic bit onu_served(tb_config_t c, int onu, bit port);
+    return c.onu_active[onu] && onu_ranged(c, onu, port);
   endfunction
 
   // Register words of the configuration, as (address, data) pairs
@@ -340,8 +377,12 @@ package dsc_tb_pkg;
     end
     for (int o = 0; o < onus; o++) begin
       addrs.push_back(TABLE_ONU + 16'(4 * o));
-      // Ranged on port 0 only, as a block that never switches
-      words.push_back({c.onu_active[o], 1'b0, 1'b1, 11'd0, c.onu_wavelength[o], c.onu_eqd[o]});
+      words.push_back({c.onu_active[o], c.onu_ranged1[o], c.onu_ranged0[o], 11'd0,
+                       c.onu_wavelength[o], c.onu_eqd[o]});
+    end
+    for (int o = 0; o < onus; o++) begin
+      addrs.push_back(TABLE_PORT1 + 16'(4 * o));
+      words.push_back({16'd0, c.onu_eqd1[o]});
     end
     for (int o = 0; o < onus; o++) begin
       addrs.push_back(TABLE_TUNING + 16'(4 * o));
@@ -374,27 +415,45 @@ package dsc_tb_pkg;
   } message_t;
 
   function automatic bit [63:0] message_header(bit [3:0] message_type, bit [15:0] tag,
-                                               bit [31:0] frame);
+                                               bit [31:0] frame, bit port = 0);
     bit [63:0] beat;
     beat = '0;
     beat[63:60] = message_type;
+    beat[STS_PORT_BIT] = port;
     beat[47:32] = tag;
     beat[31:0] = frame;
     return beat;
   endfunction
 
-  // The burst receiver of one wavelength. It turns the bursts of its own map
-  // into outcomes and status reports and holds them for a number of strobes.
+  // The burst receiver of one port and wavelength. It turns the bursts of its
+  // own map into outcomes and status reports, stamped with its port, and
+  // holds them for a number of strobes. A wrong-port copy of a message is
+  // the same message stamped with the other port.
   class dsc_channel_receiver;
     int          wavelength;
+    bit          port;
     message_t    waiting[$];
     int unsigned bursts;
     int unsigned errors;
+    int unsigned wrong_port_percent;
+    int unsigned wrong_port_copies;
 
-    function new(int wavelength);
+    function new(int wavelength, bit port = 0);
       this.wavelength = wavelength;
+      this.port = port;
       bursts = 0;
       errors = 0;
+      wrong_port_percent = 0;
+      wrong_port_copies = 0;
+    endfunction
+
+    function void hold(message_t message);
+      waiting.push_back(message);
+      if (wrong_port_percent != 0 && $urandom_range(99) < wrong_port_percent) begin
+        message.beats[0][STS_PORT_BIT] = !port;
+        waiting.push_back(message);
+        wrong_port_copies++;
+      end
     endfunction
 
     function void take(burst_t burst, int delay, bit send_outcomes);
@@ -404,19 +463,19 @@ package dsc_tb_pkg;
       bursts++;
       if (rec_wavelength(record) != wavelength) begin
         errors++;
-        $error("receiver %0d: burst of wavelength %0d: %s", wavelength, rec_wavelength(record),
-               record_text(record));
+        $error("receiver %0d/%0d: burst of wavelength %0d: %s", port, wavelength,
+               rec_wavelength(record), record_text(record));
       end
       message.strobes_left = delay;
       if (burst.status) begin
-        message.beats[0] = message_header(TYPE_STATUS, rec_tag(record), rec_frame(record));
+        message.beats[0] = message_header(TYPE_STATUS, rec_tag(record), rec_frame(record), port);
         message.beats[1] = {40'd0, burst.occupancy};
-        waiting.push_back(message);
+        hold(message);
       end
       if (send_outcomes) begin
-        message.beats[0] = message_header(TYPE_OUTCOME, rec_tag(record), rec_frame(record));
+        message.beats[0] = message_header(TYPE_OUTCOME, rec_tag(record), rec_frame(record), port);
         message.beats[1] = {31'd0, burst.received, rec_size(record), 16'(burst.used)};
-        waiting.push_back(message);
+        hold(message);
       end
     endfunction
 

@@ -42,6 +42,17 @@ bit               tod_manual = 0;      // the test drives TOD itself
 longint           tod_offset_ticks = 0; // added to the TOD of every strobe
 longint           watchdog_limit = 10000000; // cycles, +watchdog=N overrides
 int unsigned      frames_run;
+bit               early_strobe_planned;
+longint           early_strobe_cycle;
+
+// Fibers and forced commands
+bit               fiber_cut[2];
+int               onu_resync_frames = 2;  // strobes an ONU stays silent after losing sync
+int unsigned      fiber_cuts;
+bit               force_issued;           // a command was accepted, for the latency print
+bit [31:0]        force_issued_frame;     // current frame when it was written
+bit [31:0]        force_first_frame;
+bit               force_issued_port;
 
 // Settings that a test may change take their defaults in the declarations
 // above, which are applied before any initial block runs. Each test module is
@@ -49,6 +60,8 @@ int unsigned      frames_run;
 initial begin
   tb_errors = 0;
   frames_run = 0;
+  fiber_cuts = 0;
+  foreach (fiber_cut[p]) fiber_cut[p] = 0;
   void'($value$plusargs("watchdog=%d", watchdog_limit));
   if ($test$plusargs("ledger")) ledger_checks = 1;
   clear_schedule();
@@ -68,6 +81,8 @@ function automatic void clear_schedule();
   strobe_missed = 1'b0;
   strobe_prompt = 1'b0;
   strobe_open = 1'b0;
+  early_strobe_planned = 0;
+  force_issued = 0;
   built_config_valid = 0;
   commit_waiting = 0;
 endfunction
@@ -92,6 +107,59 @@ always @(posedge clk) begin
   apb_hold <= (framer.cycle + 1 < free) ||
       (strobe_planned && framer.cycle + APB_GUARD >= planned_strobe_cycle);
 end
+
+// FAULT DRIVER
+// A level is changed only more than SYNC_DEPTH + 2 cycles away from every
+// strobe, so that the strobe's sample is decided. A request waits for the
+// first such cycle. Cycles are counted as framer.cycle, in which the
+// framer's last_strobe_cycle is the cycle the strobe is high.
+localparam int FAULT_MARGIN = SYNC_DEPTH + 4;
+
+bit [1:0] fault_request;
+longint   fault_applied_cycle;  // first cycle of the latest level change
+int       cycles_since_strobe;
+int       cycles_since_fault_change;
+
+initial begin
+  fault_request = 2'b00;
+  fault_applied_cycle = -FAULT_MARGIN;
+  cycles_since_strobe = FAULT_MARGIN;
+  cycles_since_fault_change = FAULT_MARGIN;
+  port_fault = 2'b00;
+end
+
+// Whether a level driven at this edge, first seen in cycle framer.cycle + 1,
+// keeps the margin to every strobe driven or planned
+function automatic bit fault_window_open();
+  longint next;
+  next = framer.cycle + 1;
+  if (framer.strobe_pending || frame_start) return 0;
+  if (framer.last_strobe_cycle >= 0 && next - framer.last_strobe_cycle < FAULT_MARGIN) return 0;
+  if (strobe_planned && planned_strobe_cycle - next < FAULT_MARGIN) return 0;
+  if (early_strobe_planned && early_strobe_cycle - next < FAULT_MARGIN) return 0;
+  return 1;
+endfunction
+
+always @(posedge clk) begin
+  cycles_since_strobe <= frame_start ? 0 : cycles_since_strobe + 1;
+  if (port_fault != fault_request && fault_window_open()) begin
+    port_fault <= fault_request;
+    fault_applied_cycle = framer.cycle + 1;
+    cycles_since_fault_change <= 0;
+  end else begin
+    cycles_since_fault_change <= cycles_since_fault_change + 1;
+  end
+end
+
+// The edge rule on the pins: no strobe within SYNC_DEPTH + 2 cycles of a
+// fault level change, before or after it
+a_fault_edge_after_strobe :
+assert property (@(posedge clk) $changed(port_fault) |-> cycles_since_strobe >= SYNC_DEPTH + 2)
+else $error("port_fault changed %0d cycles after a strobe", cycles_since_strobe + 1);
+
+a_strobe_after_fault_edge :
+assert property (@(posedge clk) frame_start |-> cycles_since_fault_change > SYNC_DEPTH + 2)
+else $error("strobe %0d cycles after a port_fault change", cycles_since_fault_change);
 
 // WATCHDOG
 // Besides the overall limit, an expected list must make progress: the block
@@ -149,6 +217,12 @@ task automatic reset_dut(input int cycles = 10);
   written = cfg;
   stimulus_history.delete();
   receiver.onus.clear();
+  // A reset starts with both fibers whole and no fault
+  foreach (fiber_cut[p]) begin
+    fiber_cut[p] = 0;
+    receiver.cut[p] = 0;
+  end
+  fault_request = 2'b00;
   @(posedge clk);
 endtask
 
@@ -197,6 +271,7 @@ function automatic void default_config(input int fh_entries, input int splits,
   cfg.delimiter[3] = 8'd4;
   for (int o = 0; o < ONUS; o++) begin
     cfg.onu_active[o] = 1;
+    cfg.onu_ranged0[o] = 1;
     cfg.onu_eqd[o] = 16'($urandom_range(3000));
   end
   if (splits > MAX_SPLITS) splits = MAX_SPLITS;
@@ -216,8 +291,8 @@ function automatic void default_config(input int fh_entries, input int splits,
 endfunction
 
 // Writes every word of the configuration that differs from the shadow copy.
-// The tuning table is written only where it changes, so that a test that
-// moves no ONU never touches it.
+// The tuning and port 1 tables are written only where they change, so that a
+// test that moves no ONU or ranges none on port 1 never touches them.
 task automatic write_config(input bit all_words = 0);
   bit [15:0] addrs[$], old_addrs[$];
   bit [31:0] words[$], old_words[$];
@@ -225,7 +300,8 @@ task automatic write_config(input bit all_words = 0);
   config_words(cfg, ONUS, FH_ALLOCS, addrs, words);
   config_words(written, ONUS, FH_ALLOCS, old_addrs, old_words);
   foreach (addrs[w]) begin
-    tuning = addrs[w] >= TABLE_TUNING && addrs[w] < TABLE_TUNING + 16'(4 * ONUS);
+    tuning = (addrs[w] >= TABLE_TUNING && addrs[w] < TABLE_TUNING + 16'(4 * ONUS)) ||
+        (addrs[w] >= TABLE_PORT1 && addrs[w] < TABLE_PORT1 + 16'(4 * ONUS));
     if ((all_words && !tuning) || words[w] != old_words[w]) write_checked(addrs[w], words[w], 0);
   end
   written = cfg;
@@ -456,7 +532,8 @@ task automatic strobe_frame(input bit [31:0] number, input int deadline = -1,
   planned_strobe_cycle = target;
   strobe_planned = 1;
   set_tod(number);
-  while (now() + 1 < target || apb.busy) @(posedge clk);
+  while (now() + 1 < target || apb.busy || now() + 1 - fault_applied_cycle < FAULT_MARGIN)
+    @(posedge clk);
   strobe_missed <= missed;
   strobe_prompt <= prompt;
   strobe_open <= open_timing;
@@ -494,8 +571,13 @@ endtask
 
 // A strobe too soon after the last one, which the block ignores
 task automatic early_strobe(input int spacing, input bit [31:0] number);
-  while (now() + 1 < last_strobe_cycle + spacing || apb.busy) @(posedge clk);
+  early_strobe_cycle = last_strobe_cycle + spacing;
+  early_strobe_planned = 1;
+  while (now() + 1 < last_strobe_cycle + spacing || apb.busy ||
+         now() + 1 - fault_applied_cycle < FAULT_MARGIN)
+    @(posedge clk);
   framer.strobe(number, pick_deadline());
+  early_strobe_planned = 0;
 endtask
 
 task automatic next_frame(input int deadline = -1);
@@ -530,8 +612,10 @@ task automatic report_at(input int entry, input bit [31:0] frame, input int word
   tb_config_t c;
   bit [63:0] arrival;
   int unsigned eqd;
+  bit port;
   c = active_config();
-  eqd = c.onu_eqd[c.fh_onu[entry]];
+  conversion_port(port);
+  eqd = onu_delay(c, c.fh_onu[entry], port);
   while (!arrival_for(c.timing, frame, word, eqd, $urandom_range(999) / 1000.0, arrival)) begin
     word++;
     if (word >= int'(c.timing.fl)) begin
@@ -540,7 +624,15 @@ task automatic report_at(input int entry, input bit [31:0] frame, input int word
     end
   end
   du.send_report(c.fh_onu[entry], c.fh_alloc_id[entry], arrival, 16'(bytes));
-  receiver.onus.add_chunk(entry, frame, word, bytes, timely);
+  receiver.onus.add_chunk(entry, frame, word, bytes, timely, int'(eqd), port);
+endtask
+
+// The port whose delays convert a report sent now: that of the build after
+// the latest strobe, once the scoreboard has given the model that strobe
+task automatic conversion_port(output bit port);
+  while (scoreboard.strobes_seen != framer.strobes) @(posedge clk);
+  if (!scoreboard.undecided) scoreboard.model.run_waiting_build();
+  port = scoreboard.model.active_port;
 endtask
 
 // Random reports for the enabled entries with active ONUs, at least two
@@ -549,9 +641,11 @@ task automatic random_reports(input int count, input int bytes_max = 1200);
   tb_config_t c;
   int candidates[$];
   int k_low, k;
+  bit port;
   c = active_config();
+  conversion_port(port);
   for (int i = 0; i < FH_ALLOCS; i++)
-    if (c.fh_enable[i] && c.onu_active[c.fh_onu[i]]) candidates.push_back(i);
+    if (c.fh_enable[i] && onu_served(c, c.fh_onu[i], port)) candidates.push_back(i);
   if (candidates.size() == 0) return;
   k_low = (LOOKAHEAD + 1 < 3) ? LOOKAHEAD + 1 : 3;
   repeat (count) begin
@@ -803,14 +897,32 @@ function automatic tb_config_t committed_config();
   return written;
 endfunction
 
-// The commit check on tuning while running: TUNE_WORDS plus any rise of EQD
+// The rise that the tuning check counts: from the smallest active delay to
+// the largest new one, over the ports on which the ONU is ranged in each
+// copy, 0 if either copy ranges it on no port
+function automatic int tuning_rise(input tb_config_t previous, input tb_config_t next,
+                                   input int onu);
+  int largest, smallest;
+  largest = -1;
+  smallest = -1;
+  for (int p = 0; p < 2; p++) begin
+    if (onu_ranged(next, onu, p[0]) && onu_delay(next, onu, p[0]) > largest)
+      largest = onu_delay(next, onu, p[0]);
+    if (onu_ranged(previous, onu, p[0]) &&
+        (smallest < 0 || onu_delay(previous, onu, p[0]) < smallest))
+      smallest = onu_delay(previous, onu, p[0]);
+  end
+  if (largest < 0 || smallest < 0 || largest < smallest) return 0;
+  return largest - smallest;
+endfunction
+
+// The commit check on tuning while running: TUNE_WORDS plus that rise
 // within the shorter FL of the active and the new copy
 function automatic bit tuning_fits(input tb_config_t previous, input tb_config_t next,
                                    input int onu);
   int rise, shorter;
   if (!running || previous.onu_wavelength[onu] == next.onu_wavelength[onu]) return 1;
-  rise = int'(next.onu_eqd[onu]) - int'(previous.onu_eqd[onu]);
-  if (rise < 0) rise = 0;
+  rise = tuning_rise(previous, next, onu);
   shorter = (previous.timing.fl < next.timing.fl) ? int'(previous.timing.fl) : int'(next.timing.fl);
   return int'(next.onu_tune[onu]) + rise <= shorter;
 endfunction
@@ -827,13 +939,20 @@ function automatic void random_moves(input int changes, input int tune_max = 655
     cfg.onu_wavelength[onu] = 2'((int'(cfg.onu_wavelength[onu]) + $urandom_range(WAVELENGTHS - 1, 1))
                                  % WAVELENGTHS);
     if (cfg.onu_wavelength[onu] == previous.onu_wavelength[onu]) continue;
-    rise = int'(cfg.onu_eqd[onu]) - int'(previous.onu_eqd[onu]);
-    if (rise < 0) rise = 0;
+    rise = tuning_rise(previous, cfg, onu);
     shorter = (previous.timing.fl < cfg.timing.fl) ? int'(previous.timing.fl) : int'(cfg.timing.fl);
     room = shorter - rise;
     if (room < 0) begin
       cfg.onu_eqd[onu] = previous.onu_eqd[onu];
-      room = shorter;
+      cfg.onu_eqd1[onu] = previous.onu_eqd1[onu];
+      cfg.onu_ranged0[onu] = previous.onu_ranged0[onu];
+      cfg.onu_ranged1[onu] = previous.onu_ranged1[onu];
+      room = shorter - tuning_rise(previous, cfg, onu);
+    end
+    // Delays far apart on two ranged ports can leave no room at all
+    if (room < 0) begin
+      cfg.onu_wavelength[onu] = previous.onu_wavelength[onu];
+      continue;
     end
     if (room > tune_max) room = tune_max;
     cfg.onu_tune[onu] = 16'($urandom_range(room));
@@ -888,6 +1007,135 @@ function automatic bit sent_records_on(bit [31:0] frame, int wavelength,
   return 1;
 endfunction
 
+// PROTECTION SWITCHING
+// The setters change `cfg` only; a test writes and commits it as any other
+// change.
+function automatic void set_onu_ports(input int onu, input bit ranged0, input bit ranged1,
+                                      input int eqd0 = -1, input int eqd1 = -1);
+  cfg.onu_ranged0[onu] = ranged0;
+  cfg.onu_ranged1[onu] = ranged1;
+  if (eqd0 >= 0) cfg.onu_eqd[onu] = 16'(eqd0);
+  if (eqd1 >= 0) cfg.onu_eqd1[onu] = 16'(eqd1);
+endfunction
+
+// Every ONU ranged on both ports, with EQD1 drawn in [low, high] up to FL
+function automatic void range_both_ports(input int low, input int high);
+  int fl;
+  fl = int'(cfg.timing.fl);
+  if (high > fl) high = fl;
+  if (low > high) low = high;
+  for (int o = 0; o < ONUS; o++) begin
+    cfg.onu_ranged0[o] = 1;
+    cfg.onu_ranged1[o] = 1;
+    cfg.onu_eqd1[o] = 16'($urandom_range(high, low));
+  end
+endfunction
+
+task automatic set_auto_switch(input bit auto_enable, input int hold_off);
+  write_checked(REG_PROTECT_CTRL, {16'd0, 8'(hold_off), 7'd0, auto_enable}, 0);
+endtask
+
+task automatic read_protect_status(output bit [31:0] value);
+  read(REG_PROTECT_STATUS, value);
+endtask
+
+task automatic read_switch_frame(output bit [31:0] value);
+  read(REG_SWITCH_FRAME, value);
+endtask
+
+// A forced command to `port` from frame `first_frame`: FORCE_FRAME, then
+// FORCE. PROTECT_STATUS is read back and its FORCE_REFUSED bit must be as
+// the test expects; an accepted command must be pending for its port.
+task automatic force_switch(input bit port, input bit [31:0] first_frame,
+                            input bit expect_refused = 0);
+  bit [31:0] status;
+  write_checked(REG_FORCE_FRAME, first_frame, 0);
+  write_checked(REG_FORCE, {31'd0, port}, 0);
+  read(REG_PROTECT_STATUS, status);
+  if (status[PROTECT_FORCE_REFUSED] != expect_refused)
+    tb_fail($sformatf("forced command to port %0d from frame %0d in frame %0d: FORCE_REFUSED %b, the test expected %b",
+                      port, first_frame, current_frame, status[PROTECT_FORCE_REFUSED],
+                      expect_refused));
+  if (!expect_refused && (!status[PROTECT_FORCE_PENDING] || status[PROTECT_FORCE_PORT] != port))
+    tb_fail($sformatf("forced command to port %0d from frame %0d: PROTECT_STATUS 0x%08h shows no such command pending",
+                      port, first_frame, status));
+  if (!status[PROTECT_FORCE_REFUSED]) begin
+    force_issued = 1;
+    force_issued_frame = current_frame;
+    force_first_frame = first_frame;
+    force_issued_port = port;
+  end
+endtask
+
+// PROTECT_STATUS and SWITCH_FRAME, checked against the model by the
+// scoreboard and against the test's own values where given
+task automatic check_protect(input int active_port = -1, input int last_cause = -1,
+                             input longint switch_frame = -1);
+  bit [31:0] status, frame;
+  read(REG_PROTECT_STATUS, status);
+  read(REG_SWITCH_FRAME, frame);
+  if (active_port >= 0 && status[PROTECT_ACTIVE_PORT] != active_port[0])
+    tb_fail($sformatf("ACTIVE_PORT %0d, the test expected %0d", status[PROTECT_ACTIVE_PORT],
+                      active_port));
+  if (last_cause >= 0 && int'(status[PROTECT_LAST_CAUSE+:2]) != last_cause)
+    tb_fail($sformatf("LAST_CAUSE %0d, the test expected %0d", status[PROTECT_LAST_CAUSE+:2],
+                      last_cause));
+  if (switch_frame >= 0 && frame != 32'(switch_frame))
+    tb_fail($sformatf("SWITCH_FRAME %0d, the test expected %0d", frame, switch_frame));
+endtask
+
+// The model's active port, that of the latest build started
+function automatic bit expected_active_port();
+  if (!scoreboard.undecided) scoreboard.model.run_waiting_build();
+  return scoreboard.model.active_port;
+endfunction
+
+// Drives port_fault[port] and returns once the level is on the pin
+task automatic set_fault(input bit port, input bit level);
+  fault_request[port] = level;
+  wait (port_fault[port] === level);
+endtask
+
+// A cut of the port's fiber: its receivers hear nothing from now on, the
+// ONUs synced to it lose sync, and its fault rises
+task automatic cut_fiber(input bit port);
+  fiber_cut[port] = 1;
+  receiver.cut[port] = 1;
+  receiver.onus.lose_sync(port, onu_resync_frames);
+  fiber_cuts++;
+  set_fault(port, 1);
+endtask
+
+task automatic restore_fiber(input bit port);
+  fiber_cut[port] = 0;
+  receiver.cut[port] = 0;
+  set_fault(port, 0);
+endtask
+
+// TDEST of the list sent for frame f, and the model's port for it
+function automatic bit sent_port(input bit [31:0] frame, output bit port);
+  port = 0;
+  if (!scoreboard.recent_port.exists(frame)) return 0;
+  port = scoreboard.recent_port[frame];
+  return 1;
+endfunction
+
+function automatic bit expected_port(input bit [31:0] frame, output bit port);
+  port = 0;
+  if (!scoreboard.recent_expected_port.exists(frame)) return 0;
+  port = scoreboard.recent_expected_port[frame];
+  return 1;
+endfunction
+
+// The first frame from `first` to `last` whose list went to `port`, -1 if none
+function automatic longint first_list_on(input bit port, input bit [31:0] first,
+                                         input bit [31:0] last);
+  bit seen;
+  for (bit [31:0] f = first; frame_diff(last, f) >= 0; f++)
+    if (sent_port(f, seen) && seen == port) return longint'(f);
+  return -1;
+endfunction
+
 // CHECKS
 task automatic expect_counter(input int k, input bit [31:0] value);
   bit [31:0] seen;
@@ -903,6 +1151,13 @@ task automatic check_counters();
     read(REG_COUNTER_BASE + 16'(4 * k), value);
   end
 endtask
+
+function automatic int unsigned wrong_port_copies();
+  int unsigned total;
+  total = 0;
+  foreach (receiver.channels[c]) total += receiver.channels[c].wrong_port_copies;
+  return total;
+endfunction
 
 task automatic read_counter(input int k, output bit [31:0] value);
   read(REG_COUNTER_BASE + 16'(4 * k), value);
@@ -942,6 +1197,10 @@ task automatic finish_test();
   wait_cycles(4);
   scoreboard.final_check();
   $display("frames strobed: %0d, cycles: %0d, build %s", frames_run, now(), BUILD_NAME);
+  if (fiber_cuts != 0 || scoreboard.port_lists[1] != 0)
+    $display("protection: %0d fiber cuts, %0d bursts reported missing for a cut, %0d for ONUs out of sync, %0d ONU resyncs, %0d wrong-port copies sent",
+             fiber_cuts, receiver.cut_bursts, receiver.unheard_bursts, receiver.onus.resyncs,
+             wrong_port_copies());
   if (scoreboard.errors != 0 || tb_errors != 0 || framer.errors != 0 || receiver.errors() != 0)
     $fatal(1, "TEST FAILED: %0d scoreboard, %0d framer, %0d receiver and ONU and %0d test errors",
            scoreboard.errors, framer.errors, receiver.errors(), tb_errors);

@@ -51,6 +51,8 @@ module tb_dsc_top #(
   logic        rec_tready;
   logic [63:0] rec_tdata;
   logic        rec_tlast;
+  logic        rec_tdest;
+  logic [ 1:0] port_fault;
   logic        frame_start;
   logic [31:0] frame_number;
   logic [15:0] record_deadline;
@@ -97,10 +99,12 @@ module tb_dsc_top #(
       .m_axis_rec_tready(rec_tready),
       .m_axis_rec_tdata (rec_tdata),
       .m_axis_rec_tlast (rec_tlast),
+      .m_axis_rec_tdest (rec_tdest),
       .frame_start      (frame_start),
       .frame_number     (frame_number),
       .record_deadline  (record_deadline),
       .tod              (tod),
+      .port_fault       (port_fault),
       .irq              (irq)
   );
 
@@ -148,13 +152,17 @@ module tb_dsc_top #(
       .rec_tready (rec_tready),
       .rec_tdata  (rec_tdata),
       .rec_tlast  (rec_tlast),
+      .rec_tdest  (rec_tdest),
       .tvalid     (sts_tvalid),
       .tready     (sts_tready),
       .tdata      (sts_tdata),
       .tlast      (sts_tlast)
   );
 
-  dsc_framer framer (
+  // Both ports' framers run from one frame sync. The framer of port 0 drives
+  // the strobe and the record stream's TREADY, and each framer takes the
+  // lists whose TDEST names its port.
+  dsc_framer #(.PORT(0), .SINK(1)) framer (
       .wavelengths    (WAVELENGTHS),
       .clk            (clk),
       .rst_n          (rst_n),
@@ -164,7 +172,22 @@ module tb_dsc_top #(
       .rec_tvalid     (rec_tvalid),
       .rec_tready     (rec_tready),
       .rec_tdata      (rec_tdata),
-      .rec_tlast      (rec_tlast)
+      .rec_tlast      (rec_tlast),
+      .rec_tdest      (rec_tdest)
+  );
+
+  dsc_framer #(.PORT(1), .SINK(0)) framer1 (
+      .wavelengths    (WAVELENGTHS),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_start    (),
+      .frame_number   (),
+      .record_deadline(),
+      .rec_tvalid     (rec_tvalid),
+      .rec_tready     (),
+      .rec_tdata      (rec_tdata),
+      .rec_tlast      (rec_tlast),
+      .rec_tdest      (rec_tdest)
   );
 
   dsc_tod_source tod_source (
@@ -206,11 +229,13 @@ module tb_dsc_top #(
       .rec_tready     (rec_tready),
       .rec_tdata      (rec_tdata),
       .rec_tlast      (rec_tlast),
+      .rec_tdest      (rec_tdest),
       .frame_start    (frame_start),
       .frame_number   (frame_number),
       .record_deadline(record_deadline),
       .tod            (tod),
       .irq            (irq),
+      .port_fault     (port_fault),
       .strobe_missed  (strobe_missed),
       .strobe_prompt  (strobe_prompt),
       .strobe_open    (strobe_open)
