@@ -311,3 +311,35 @@ KNOWN_FAILING += wavelength_efficiency
 # Long runs, outside make test
 LONG_TESTS += random_long wavelength_random_moves_long
 include dv/tests_protect.mk
+
+# PROTECTION SWITCHING UNDER TRAFFIC
+# A switch with every entry reporting into all LOOKAHEAD predicted frames,
+# the fronthaul wait measured from S + LOOKAHEAD on: automatic from a cut of
+# port 0's fiber, and forced, followed by a build that takes both causes. A
+# forced switch to a port with larger delays with ONU 0's last burst of
+# S - 1 at the frame end. A random run with fiber cuts, fault pulses, forced
+# commands and commits in flight; protect_random_long runs it for 2,000
+# frames outside make test.
+TOP_TESTS += \
+  protect_traffic_automatic \
+  protect_traffic_automatic_small \
+  protect_traffic_forced \
+  protect_traffic_forced_small \
+  protect_larger_delays \
+  protect_larger_delays_small \
+  protect_random \
+  protect_random_small \
+  protect_random_small4
+
+$(eval $(call top_test,protect_traffic_automatic,default,protect_traffic,1,variant=0))
+$(eval $(call top_test,protect_traffic_automatic_small,small,protect_traffic,1,variant=0))
+$(eval $(call top_test,protect_traffic_forced,default,protect_traffic,1,variant=1))
+$(eval $(call top_test,protect_traffic_forced_small,small,protect_traffic,1,variant=1))
+$(eval $(call top_test,protect_larger_delays,default,protect_traffic,1,variant=2))
+$(eval $(call top_test,protect_larger_delays_small,small,protect_traffic,1,variant=2))
+$(eval $(call top_test,protect_random,default,protect_random,1,))
+$(eval $(call top_test,protect_random_small,small,protect_random,1 2,))
+$(eval $(call top_test,protect_random_small4,small4,protect_random,1,))
+$(eval $(call top_test,protect_random_long,default,protect_random,3,frames=2000 watchdog=80000000))
+
+LONG_TESTS += protect_random_long
