@@ -233,11 +233,11 @@ an automatic decision at strobe n at n + 1.
    * - A forced switch at frame 50 with FL 38,880 moves an ONU from ``EQD0`` 1,000 to ``EQD1`` 5,000. Its last burst of frame 49 ends at OLT word 35,720, which is 34,720 at the ONU, and its first burst of frame 50 starts at OLT word 136, which is 34,016 at the ONU. The ONU would send two bursts at once, and no blackout applied because it did not move. A delay raised by a commit does the same.
      - serious
      - Every ONU whose delay rises from Y - 1 to Y is blacked out as a moving ONU is, with the need ``T + E(Y) - E(Y-1)`` (T its tuning time on a move, else 0). The invariant on one ONU's own bursts is checked at the ONU on every frame.
-     - the scoreboard's check of one ONU's bursts at the ONU in every test; top test ``protect_switch_with_commit`` (a switch to larger delays in the frame of a commit)
+     - the scoreboard's check of one ONU's bursts at the ONU in every test; top tests ``protect_larger_delays``, ``protect_larger_delays_small`` and ``protect_switch_with_commit`` (a switch to larger delays in the frame of a commit)
    * - The decision rules contradicted each other: a forced command for the active port overrode an automatic switch away from a cut port, the rule against an automatic return could keep the block on a newly failed port, and the hold-off count was undefined.
      - serious
      - Forced and automatic requests are independent and can only switch to the port that is not active. A new command replaces a pending one. Each port has a count of consecutive faulted strobes, kept whether or not automatic switching is on and whichever port is active, and every strobe counts. A recovered port does not bring the block back, a new fault of the active port does.
-     - top tests ``protect_short_fault``, ``protect_both_faulted``, ``protect_auto_disabled``, ``protect_force_active_port``, ``protect_force_replaced``, ``protect_recover``
+     - top tests ``protect_short_fault``, ``protect_both_faulted``, ``protect_auto_disabled``, ``protect_force_active_port``, ``protect_force_replaced``, ``protect_recover``, ``protect_force_late``, each also on the small build
    * - A writable active-port register had no defined relation to commits. As a shadowed scalar a later commit switched the block back to the cut port, and written directly the switch frame depended on the cycle of the write.
      - serious
      - The active port is read-only status that only a switch changes. The switch registers have no shadow copy and are accepted while a commit is pending.
