@@ -2,7 +2,7 @@ module tb_model;
   import dsc_model_pkg::*;
 
   localparam string CASE_DIR = "dv/model/tests/cases/";
-  localparam int CASE_COUNT = 13;
+  localparam int CASE_COUNT = 14;
   localparam string CASE_NAMES[CASE_COUNT] = '{
       "fronthaul_one",
       "fronthaul_many",
@@ -16,7 +16,8 @@ module tb_model;
       "protect_forced",
       "protect_blackout",
       "protect_ports",
-      "protect_commit_checks"
+      "protect_commit_checks",
+      "protect_move_switch"
   };
 
   dsc_model model;
