@@ -1201,9 +1201,10 @@ task automatic finish_test();
     $display("protection: %0d fiber cuts, %0d bursts reported missing for a cut, %0d for ONUs out of sync, %0d ONU resyncs, %0d wrong-port copies sent",
              fiber_cuts, receiver.cut_bursts, receiver.unheard_bursts, receiver.onus.resyncs,
              wrong_port_copies());
-  if (scoreboard.errors != 0 || tb_errors != 0 || framer.errors != 0 || receiver.errors() != 0)
+  if (scoreboard.errors != 0 || tb_errors != 0 || framer.errors + framer1.errors != 0 ||
+      receiver.errors() != 0)
     $fatal(1, "TEST FAILED: %0d scoreboard, %0d framer, %0d receiver and ONU and %0d test errors",
-           scoreboard.errors, framer.errors, receiver.errors(), tb_errors);
+           scoreboard.errors, framer.errors + framer1.errors, receiver.errors(), tb_errors);
   $display("TEST PASSED");
   $finish;
 endtask
