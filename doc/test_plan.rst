@@ -146,15 +146,20 @@ The scoreboard checks these on every list, in every top-level test:
   own ONU that ends exactly at its start. Every record other than a quiet
   window is on its ONU's wavelength.
 * Every pinned record starts on ``PHASE + j * SPACING`` of the configuration
-  that built the frame, belongs to an enabled entry whose ONU is active, and
-  carries that entry's Alloc-ID, ONU and profile.
-* Every move keeps the ONU's tuning gap, counted at the ONU. A burst at OLT
-  word s leaves the ONU at s - EQD, with the delay of its own frame. An ONU
-  that moves at frame Y is busy until the end of its latest burst or tuning,
-  tunes for its ``TUNE_WORDS`` of frame Y from then, and its first burst on
-  the new wavelength, overhead included, must not leave it earlier. Frames
-  are joined by their ``FL`` for up to eight frames without a list between
-  them, and the count starts over after a longer gap or a resync.
+  that built the frame, belongs to an enabled entry whose ONU is served on the
+  list's port, and carries that entry's Alloc-ID, ONU and profile.
+* Every list carries one ``m_axis_rec_tdest`` on all its beats, and it is the
+  model's port for that strobe.
+* No two bursts of one ONU overlap at the ONU, and every move keeps the ONU's
+  tuning gap. A burst at OLT word s leaves the ONU at s - E, with E the ONU's
+  delay on the port of the list of its own frame. Every burst, overhead
+  included, must leave after the ONU's latest earlier burst has ended. An ONU
+  that moves at frame Y tunes for its ``TUNE_WORDS`` of frame Y from the end
+  of its latest burst, or from the start of Y - 1 if that is later, and its
+  first burst on the new wavelength must not leave earlier. Frames are joined
+  by their ``FL`` for up to eight frames without a list between them, and the
+  count starts over after a longer gap or a resync to an earlier number. The
+  check runs on the lists sent and on the model's own lists.
 * A record beat is never changed or withdrawn before it moves, and TLAST comes
   only on a record's second beat.
 * The first beat comes within the specification's bound after a strobe whose
@@ -164,7 +169,8 @@ The scoreboard checks these on every list, in every top-level test:
   matches ``IRQ_STATUS`` and ``IRQ_ENABLE``. No port accepts a transfer in reset.
 
 Byte conservation (``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` for every
-fronthaul entry) is asserted on every cycle by the ledger's bound checker. The
+fronthaul entry) is asserted on every cycle by the ledger's bound checker, and
+the scoreboard checks it in the model after every list. The
 tests that turn on ledger checks also read the ledger registers and compare
 ``REPORTED`` with the bytes the ONU models announced and ``DELIVERED`` with the
 bytes they sent. The unit checkers in ``dv/checkers`` carry the handshake, FIFO
@@ -410,6 +416,127 @@ lists that the block sent.
      - default, small four-wavelength
      - the load report registers against the model and against the list of
        ``LOAD_FRAME``
+
+Protection switching
+====================
+
+The testbench gives the block two ports behind one splitter. Both ports'
+framers run from one frame sync: the framer of port 0 drives the strobe and
+the record stream's TREADY, and each framer takes the lists whose TDEST names
+its port and checks their maps as before. Each port has one burst receiver
+per wavelength, and every receiver stamps its port on the status reports and
+outcomes it sends into the one status stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - behaviour
+   * - fault driver
+     - drives ``port_fault`` and changes a level only more than
+       ``SYNC_DEPTH + 2`` cycles from every strobe, driven or planned; two
+       assertions in ``tb_dsc_top`` check that rule on the pins
+   * - fiber cut
+     - from the cut on, the port's receivers report every burst of a list sent
+       on that port as missing (``RECEIVED`` 0, ``USED`` 0) and send no status
+       report, and the port's fault rises; a restore undoes both
+   * - ONUs
+     - follow the port of the lists they receive while that port's fiber is
+       up. At a cut of their port they lose downstream sync, send nothing for
+       a set number of strobes (2 unless a test sets it), then sync to the
+       other port. A burst leaves at s - E with E the delay of the list's
+       port, and data announced under the other port's delay moves by the
+       difference
+   * - receivers
+     - can also send a copy of any message with the other port's stamp, which
+       the block must drop as ``STS_WRONG_PORT``
+   * - scoreboard
+     - gives the model each strobe with the level that ``port_fault`` had
+       ``SYNC_DEPTH`` cycles before it, and tells it the synchronized level
+       for ``PROTECT_STATUS`` reads once the level has been steady for more
+       than ``SYNC_DEPTH + 1`` cycles; checks TDEST and every invariant above
+       on the list's port
+
+The tests reach these through tasks of ``tb_dsc_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - use
+   * - ``set_onu_ports(onu, ranged0, ranged1, eqd0, eqd1)``, ``range_both_ports(low, high)``
+     - ``RANGED0``, ``RANGED1``, ``EQD0`` and ``EQD1`` in the test's
+       configuration. ``default_config`` ranges every ONU on port 0 only with
+       ``EQD1`` 0, so a test that never switches keeps its meaning
+   * - ``set_auto_switch(enable, hold_off)``
+     - ``PROTECT_CTRL``
+   * - ``force_switch(port, frame, refused)``
+     - ``FORCE_FRAME`` then ``FORCE``, and ``PROTECT_STATUS`` read back
+       against the expected refusal
+   * - ``check_protect(port, cause, frame)``
+     - ``PROTECT_STATUS`` and ``SWITCH_FRAME``, against the model and the
+       test's own values
+   * - ``set_fault(port, level)``, ``cut_fiber(port)``, ``restore_fiber(port)``
+     - a fault level alone, or a fiber cut with its fault
+   * - ``sent_port(frame, port)``, ``expected_port(frame, port)``, ``first_list_on(port, first, last)``
+     - the TDEST of the lists sent, and the model's port for them
+
+Advance reports are converted with the delays of the port of the build after
+the latest strobe, so ``report_at`` asks the model for that port once the
+scoreboard has handed it the strobe.
+
+Tests under traffic
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - test
+     - builds
+     - case and checks
+   * - ``protect_traffic_automatic``
+     - default, small
+     - every entry announces four bursts for the frame one lookahead ahead in
+       every frame, so each of the ``LOOKAHEAD`` predicted frames holds
+       reports at the switch, and best-effort entries are backlogged. Every ONU
+       is ranged on both ports with its own ``EQD1``. Port 0's fiber is cut
+       with ``HOLD_OFF`` 2, and the test expects the switch at
+       ``S = c + HOLD_OFF + 2`` for a cut in frame c, every list before S on
+       port 0 and every one from S on port 1, and ``SWITCH_FRAME`` and
+       ``LAST_CAUSE``. Port 0 recovers and the block stays. Prints the frames
+       from the fault and from the decision to the first list on port 1, and
+       the fronthaul wait of the data of 20 frames from ``S + LOOKAHEAD`` on
+       (99.9% target, misses printed). Every byte is delivered by the end, and
+       the ledger registers balance
+   * - ``protect_traffic_forced``
+     - default, small
+     - the same traffic with a command written in frame n for ``S = n + 2``,
+       the frames to the first list on port 1 and the wait after it printed;
+       then port 1's fiber is cut with the automatic rule on and a command
+       back to port 0 names the frame at which the automatic rule switches, so
+       that build switches once with ``LAST_CAUSE`` 3
+   * - ``protect_larger_delays``
+     - default, small
+     - a forced switch from ``EQD0`` 1,000 to ``EQD1`` 5,000 for ONU 0, whose
+       entry has fixed words in a last slot ending 10 words before ``FL``
+       38,880 (finding P1). The test computes the blackout end of frame S from
+       the end of ONU 0 in frame S - 1 and checks that its first burst of S
+       lies past it and leaves the ONU after the last burst of S - 1 ends. On
+       the default build a first slot inside the blackout is dropped and counted
+       in ``BLACKOUT_DROP``
+   * - ``protect_random``
+     - default, small (two seeds), small four-wavelength
+     - 60 frames of random reports, outcomes with dropouts and wrong-port
+       copies, status reports, fiber cuts, fault pulses without a cut, forced
+       commands (some late, which must be refused), automatic settings
+       changed in flight, skipped frame numbers and commits of ratio, layout,
+       regrant bounds, delays, ranged bits and, with four wavelengths, moves.
+       Ledger registers and counters are compared with the model at the end
+   * - ``protect_random_long``
+     - default
+     - the same for 2,000 frames, outside ``make test``
+       (``make test-protect_random_long``)
 
 Directed protection tests
 =========================
@@ -847,6 +974,46 @@ hit count after the verdict.
    * - ``cp_load_report_read``
      - a load report register reads nonzero
      - ``load_report``
+   * - ``cp_count_blackout_drop``, ``cp_count_switch``
+     - the counter reads back higher
+     - ``protect_larger_delays``, ``protect_traffic_automatic``
+   * - ``cp_count_sts_wrong_port``
+     - as above
+     - ``protect_random``
+   * - ``cp_switch_automatic``
+     - a build switches with ``LAST_CAUSE`` 1
+     - ``protect_traffic_automatic``
+   * - ``cp_switch_forced``
+     - a build switches with ``LAST_CAUSE`` 2
+     - ``protect_traffic_forced``
+   * - ``cp_switch_both``
+     - a build switches with ``LAST_CAUSE`` 3
+     - ``protect_traffic_forced``
+   * - ``cp_switch_frames_in_flight``
+     - a switch finds reports in ``LOOKAHEAD`` frames from the built one on
+     - ``protect_traffic_automatic``
+   * - ``cp_force_refused``
+     - a ``FORCE`` write is refused as late
+     - ``protect_random``
+   * - ``cp_force_replaced``
+     - an accepted ``FORCE`` write finds a command pending
+     - ``protect_force_replaced``
+   * - ``cp_force_active_port``
+     - a pending command naming the active port is taken at a build that the
+       automatic rule switches
+     - ``protect_force_active_port``
+   * - ``cp_rise_blackout``
+     - an ONU is blacked out by a delay rise without a move
+     - ``protect_larger_delays``
+   * - ``cp_wrong_port_status``, ``cp_wrong_port_outcome``
+     - a status report or an outcome is dropped as ``STS_WRONG_PORT``
+     - ``protect_random``
+   * - ``cp_cut_missing_outcome``
+     - a missing outcome from the receiver of a cut port reaches the ledger
+     - ``protect_traffic_automatic``
+   * - ``cp_list_on_port1``
+     - a list ends with TDEST 1
+     - ``protect_traffic_forced``
 
 Limits
 ======
