@@ -7,6 +7,7 @@ rtl/dsc_ram_1r1w_tiles.v
 rtl/dsc_ram_1r1w.v
 rtl/dsc_fifo.v
 rtl/dsc_reg_slice.v
+rtl/dsc_sync.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
 rtl/dsc_regs_shadow.v
@@ -16,6 +17,7 @@ rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
 rtl/dsc_regs_apb.v
 rtl/dsc_regs_switch.v
+rtl/dsc_regs_protect.v
 rtl/dsc_regs.v
 rtl/dsc_timebase_convert.v
 rtl/dsc_timebase_frame.v

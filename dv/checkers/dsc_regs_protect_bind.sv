@@ -1,0 +1,20 @@
+bind dsc_regs_protect dsc_regs_protect_checker regs_protect_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .running             (running),
+    .strobe_event        (strobe_event),
+    .force_write         (force_write),
+    .decide              (decide),
+    .switch_port         (switch_port),
+    .apply_switch        (apply_switch),
+    .active_port         (active_port),
+    .build_port          (build_port),
+    .force_refused       (force_refused),
+    .switch_event        (switch_event),
+    .force_pending       (force_pending),
+    .force_pending_port  (force_pending_port),
+    .pending_frame       (force_frame_reg),
+    .force_refused_status(force_refused_status),
+    .last_cause          (last_cause),
+    .switch_frame        (switch_frame)
+);
