@@ -1,4 +1,4 @@
-// APB4 register file with shadow and active configuration and the commit switch.
+// APB4 register file with shadow and active configuration, the commit switch and the port.
 
 `include "dsc_widths.vh"
 
@@ -39,6 +39,10 @@ module dsc_regs #(
     switch_request,
     switch_frame,
     switch_grant,
+    port_fault_sync,
+    strobe_event,
+    strobe_frame,
+    active_port,
     readout_request,
     readout_address,
     stats_readout_ack,
@@ -101,7 +105,7 @@ module dsc_regs #(
 
   // COMMIT REASONS AND INTERRUPTS
   localparam integer REASONS = 8;
-  localparam integer IRQ_BITS = 13;
+  localparam integer IRQ_BITS = 14;
 
   input wire clk;
   input wire rst_n;
@@ -135,6 +139,12 @@ module dsc_regs #(
   input wire switch_request;
   input wire [FRAME_W-1:0] switch_frame;
   output wire switch_grant;
+
+  // Protection switching
+  input wire [1:0] port_fault_sync;
+  input wire strobe_event;
+  input wire [FRAME_W-1:0] strobe_frame;
+  output wire active_port;  // port of the latest build started
 
   // Counter readout
   output wire readout_request;
@@ -194,14 +204,13 @@ module dsc_regs #(
   wire refused;
   wire [REASONS-1:0] reasons;
   wire refused_event;
-  wire switch_prepare;
   wire copy_start;
   wire apply_next;
-  wire switch_apply;
   wire serving_request;
   wire grant_without_switch;
   wire [FRAME_W-1:0] latest_build_frame;
   wire commit_hold;
+  wire force_hold;
   wire check_start;
   wire [FRAME_W-1:0] commit_value;
   wire commit_checked;
@@ -213,6 +222,8 @@ module dsc_regs #(
   wire [DATA_W-1:0] onu_write_data;
   wire [1:0] tune_write_strobe;
   wire [WORD_W-1:0] tune_write_data;
+  wire [1:0] port_write_strobe;
+  wire [WORD_W-1:0] port_write_data;
   wire alloc_request;
   wire config_hit;
   wire [DATA_W-1:0] config_read_data;
@@ -223,6 +234,32 @@ module dsc_regs #(
   wire copy_done;
   wire check_done;
   wire [REASONS-1:0] check_reasons;
+  wire latest_build_valid;
+  wire decide;
+  wire [FRAME_W-1:0] decide_frame;
+  wire switch_port;
+  wire commit_switch;
+  wire commit_apply;
+  wire apply_switch;
+  wire auto_enable;
+  wire [HOLD_OFF_W-1:0] hold_off;
+  wire force_write;
+  wire force_port;
+  wire [FRAME_W-1:0] force_frame;
+  wire force_refused;
+  wire switch_event;
+  wire force_pending;
+  wire force_pending_port;
+  wire force_refused_status;
+  wire [1:0] last_cause;
+  wire [FRAME_W-1:0] protect_switch_frame;
+  wire [1:0] fault_level;
+  wire switched_port;  // follows the switch of the configuration
+  wire [ONUS-1:0] active_onu_ranged0;
+  wire [ONUS-1:0] active_onu_ranged1;
+  wire [ONUS*WORD_W-1:0] active_onu_eqd0;
+  wire [ONUS*WORD_W-1:0] active_onu_eqd1;
+  wire [ONUS*WORD_W-1:0] onu_eqd_next;
 
   wire [WORD_W-1:0] shadow_frame_length;
   wire [RATIO_W-1:0] shadow_ratio_num;
@@ -234,7 +271,6 @@ module dsc_regs #(
   wire [WORD_W-1:0] shadow_poll_interval;
   wire [WORD_W-1:0] shadow_wait_bin;
   wire [FH_ALLOCS-1:0] shadow_fh_enable;
-  wire [FH_ALLOCS-1:0] shadow_fh_eligible;
   wire [FH_ALLOCS*ALLOC_ID_W-1:0] shadow_fh_alloc_id;
   wire [FH_ALLOCS*ONU_W-1:0] shadow_fh_onu;
   wire [FH_ALLOCS*WORD_W-1:0] shadow_fh_phase;
@@ -245,7 +281,10 @@ module dsc_regs #(
   wire [FH_ALLOCS*REGRANT_W-1:0] shadow_fh_regrant_bound;
   wire [FH_ALLOCS*WAVELENGTH_W-1:0] shadow_fh_wavelength;
   wire [ONUS-1:0] shadow_onu_active;
-  wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
+  wire [ONUS-1:0] shadow_onu_ranged0;
+  wire [ONUS-1:0] shadow_onu_ranged1;
+  wire [ONUS*WORD_W-1:0] shadow_onu_eqd0;
+  wire [ONUS*WORD_W-1:0] shadow_onu_eqd1;
   wire [PROFILES*OVERHEAD_W-1:0] shadow_profile_overhead;
   wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
   wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start;
@@ -299,9 +338,11 @@ module dsc_regs #(
       .refused(refused),
       .reasons(reasons),
       .epoch(cfg_epoch),
-      .commit_refused(refused_event),
-      .switch_apply(switch_apply),
+      .commit_refused(refused_event | force_refused),
+      .switch_apply(commit_apply),
+      .switch_event(switch_event),
       .commit_hold(commit_hold),
+      .force_hold(force_hold),
       .check_start(check_start),
       .check_done(check_done),
       .commit_value(commit_value),
@@ -316,6 +357,8 @@ module dsc_regs #(
       .onu_write_data(onu_write_data),
       .tune_write_strobe(tune_write_strobe),
       .tune_write_data(tune_write_data),
+      .port_write_strobe(port_write_strobe),
+      .port_write_data(port_write_data),
       .alloc_request(alloc_request),
       .alloc_done(alloc_done),
       .alloc_read_data(alloc_read_data),
@@ -327,7 +370,23 @@ module dsc_regs #(
       .ledger_readout_data(ledger_readout_data),
       .ctrl_enable(ctrl_enable),
       .ctrl_clear_counters(ctrl_clear_counters),
-      .cfg_tod_threshold(cfg_tod_threshold)
+      .cfg_tod_threshold(cfg_tod_threshold),
+      .protect_status({
+        22'd0,
+        last_cause,
+        2'd0,
+        fault_level,
+        force_refused_status,
+        force_pending_port,
+        force_pending,
+        active_port
+      }),
+      .protect_switch_frame(protect_switch_frame),
+      .auto_enable(auto_enable),
+      .hold_off(hold_off),
+      .force_write(force_write),
+      .force_port(force_port),
+      .force_frame(force_frame)
   );
 
   // COMMIT STATUS AND SWITCH
@@ -341,6 +400,7 @@ module dsc_regs #(
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
       .commit_hold(commit_hold),
+      .force_hold(force_hold),
       .commit_checked(commit_checked),
       .commit_value(commit_value),
       .check_reasons(check_reasons),
@@ -351,13 +411,48 @@ module dsc_regs #(
       .reasons(reasons),
       .refused_event(refused_event),
       .epoch(cfg_epoch),
-      .prepare(switch_prepare),
       .copy_start(copy_start),
       .apply_next(apply_next),
-      .switch_apply(switch_apply),
       .serving_request(serving_request),
       .grant_without_switch(grant_without_switch),
-      .latest_build_frame(latest_build_frame)
+      .latest_build_frame(latest_build_frame),
+      .latest_build_valid(latest_build_valid),
+      .decide(decide),
+      .decide_frame(decide_frame),
+      .switch_port(switch_port),
+      .commit_switch(commit_switch),
+      .commit_apply(commit_apply),
+      .apply_switch(apply_switch)
+  );
+
+  // SWITCH CONTROL
+  dsc_regs_protect u_protect (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .strobe_event(strobe_event),
+      .fault_sync(port_fault_sync),
+      .auto_enable(auto_enable),
+      .hold_off(hold_off),
+      .force_write(force_write),
+      .force_port(force_port),
+      .force_frame(force_frame),
+      .build_seen(latest_build_valid),
+      .latest_build_frame(latest_build_frame),
+      .decide(decide),
+      .decide_frame(decide_frame),
+      .switch_port(switch_port),
+      .apply_switch(apply_switch),
+      .active_port(switched_port),
+      .build_port(active_port),
+      .force_refused(force_refused),
+      .switch_event(switch_event),
+      .force_pending(force_pending),
+      .force_pending_port(force_pending_port),
+      .force_refused_status(force_refused_status),
+      .last_cause(last_cause),
+      .switch_frame(protect_switch_frame),
+      .fault_level(fault_level)
   );
 
   // SHADOW COPY
@@ -376,6 +471,8 @@ module dsc_regs #(
       .write_data(write_data),
       .onu_write_strobe(onu_write_strobe),
       .onu_write_data(onu_write_data),
+      .port_write_strobe(port_write_strobe),
+      .port_write_data(port_write_data),
       .shadow_frame_length(shadow_frame_length),
       .shadow_ratio_num(shadow_ratio_num),
       .shadow_ratio_den(shadow_ratio_den),
@@ -386,7 +483,6 @@ module dsc_regs #(
       .shadow_poll_interval(shadow_poll_interval),
       .shadow_wait_bin(shadow_wait_bin),
       .shadow_fh_enable(shadow_fh_enable),
-      .shadow_fh_eligible(shadow_fh_eligible),
       .shadow_fh_alloc_id(shadow_fh_alloc_id),
       .shadow_fh_onu(shadow_fh_onu),
       .shadow_fh_phase(shadow_fh_phase),
@@ -397,7 +493,10 @@ module dsc_regs #(
       .shadow_fh_regrant_bound(shadow_fh_regrant_bound),
       .shadow_fh_wavelength(shadow_fh_wavelength),
       .shadow_onu_active(shadow_onu_active),
-      .shadow_onu_eqd(shadow_onu_eqd),
+      .shadow_onu_ranged0(shadow_onu_ranged0),
+      .shadow_onu_ranged1(shadow_onu_ranged1),
+      .shadow_onu_eqd0(shadow_onu_eqd0),
+      .shadow_onu_eqd1(shadow_onu_eqd1),
       .shadow_onu_wavelength(shadow_onu_wavelength),
       .shadow_profile_overhead(shadow_profile_overhead),
       .shadow_quiet_enable(shadow_quiet_enable),
@@ -414,8 +513,9 @@ module dsc_regs #(
   ) u_config (
       .clk(clk),
       .rst_n(rst_n),
-      .prepare(switch_prepare),
       .apply_next(apply_next),
+      .commit_switch(commit_switch),
+      .next_port(active_port),
       .shadow_frame_length(shadow_frame_length),
       .shadow_ratio_num(shadow_ratio_num),
       .shadow_ratio_den(shadow_ratio_den),
@@ -426,7 +526,6 @@ module dsc_regs #(
       .shadow_poll_interval(shadow_poll_interval),
       .shadow_wait_bin(shadow_wait_bin),
       .shadow_fh_enable(shadow_fh_enable),
-      .shadow_fh_eligible(shadow_fh_eligible),
       .shadow_fh_alloc_id(shadow_fh_alloc_id),
       .shadow_fh_onu(shadow_fh_onu),
       .shadow_fh_phase(shadow_fh_phase),
@@ -437,7 +536,10 @@ module dsc_regs #(
       .shadow_fh_regrant_bound(shadow_fh_regrant_bound),
       .shadow_fh_wavelength(shadow_fh_wavelength),
       .shadow_onu_active(shadow_onu_active),
-      .shadow_onu_eqd(shadow_onu_eqd),
+      .shadow_onu_ranged0(shadow_onu_ranged0),
+      .shadow_onu_ranged1(shadow_onu_ranged1),
+      .shadow_onu_eqd0(shadow_onu_eqd0),
+      .shadow_onu_eqd1(shadow_onu_eqd1),
       .shadow_onu_wavelength(shadow_onu_wavelength),
       .shadow_profile_overhead(shadow_profile_overhead),
       .shadow_quiet_enable(shadow_quiet_enable),
@@ -475,10 +577,15 @@ module dsc_regs #(
       .cfg_quiet_alloc_id(cfg_quiet_alloc_id),
       .cfg_quiet_wavelength(cfg_quiet_wavelength),
       .cfg_onu_wavelength(cfg_onu_wavelength),
-      .cfg_fh_wavelength(cfg_fh_wavelength)
+      .cfg_fh_wavelength(cfg_fh_wavelength),
+      .active_onu_ranged0(active_onu_ranged0),
+      .active_onu_ranged1(active_onu_ranged1),
+      .active_onu_eqd0(active_onu_eqd0),
+      .active_onu_eqd1(active_onu_eqd1),
+      .onu_eqd_next(onu_eqd_next)
   );
 
-  // TUNING TABLE AND MOVES
+  // TUNING TABLE AND BLACKOUTS
   dsc_regs_tuning #(
       .ONUS(ONUS)
   ) u_tuning (
@@ -494,10 +601,13 @@ module dsc_regs #(
       .apply_next(apply_next),
       .apply_moves(serving_request),
       .clear_moves(grant_without_switch),
-      .shadow_onu_eqd(shadow_onu_eqd),
+      .commit_switch(commit_switch),
+      .shadow_frame_length(shadow_frame_length),
+      .active_frame_length(cfg_frame_length),
       .shadow_onu_wavelength(shadow_onu_wavelength),
-      .active_onu_eqd(cfg_onu_eqd),
       .active_onu_wavelength(cfg_onu_wavelength),
+      .onu_eqd_next(onu_eqd_next),
+      .onu_eqd_now(cfg_onu_eqd),
       .shadow_onu_tune_words(shadow_onu_tune_words),
       .cfg_onu_moving(cfg_onu_moving),
       .cfg_onu_tune_need(cfg_onu_tune_need)
@@ -528,7 +638,10 @@ module dsc_regs #(
       .shadow_fh_splits(shadow_fh_splits),
       .shadow_fh_profile(shadow_fh_profile),
       .shadow_onu_active(shadow_onu_active),
-      .shadow_onu_eqd(shadow_onu_eqd),
+      .shadow_onu_ranged0(shadow_onu_ranged0),
+      .shadow_onu_ranged1(shadow_onu_ranged1),
+      .shadow_onu_eqd0(shadow_onu_eqd0),
+      .shadow_onu_eqd1(shadow_onu_eqd1),
       .shadow_profile_overhead(shadow_profile_overhead),
       .shadow_quiet_enable(shadow_quiet_enable),
       .shadow_quiet_start(shadow_quiet_start),
@@ -537,7 +650,10 @@ module dsc_regs #(
       .shadow_onu_wavelength(shadow_onu_wavelength),
       .shadow_onu_tune_words(shadow_onu_tune_words),
       .active_frame_length(cfg_frame_length),
-      .active_onu_eqd(cfg_onu_eqd),
+      .active_onu_ranged0(active_onu_ranged0),
+      .active_onu_ranged1(active_onu_ranged1),
+      .active_onu_eqd0(active_onu_eqd0),
+      .active_onu_eqd1(active_onu_eqd1),
       .active_onu_wavelength(cfg_onu_wavelength),
       .done(check_done),
       .reasons(check_reasons)
@@ -566,12 +682,23 @@ module dsc_regs #(
   );
 
   // OUTPUTS
-  assign event_regs = {
-    {(EVENT_COUNT - EV_COMMIT_REFUSED - 1) {1'b0}}, refused_event, {EV_COMMIT_REFUSED{1'b0}}
-  };
+  // A refused COMMIT and a refused FORCE are APB accesses apart, so they never
+  // share a cycle
+  reg [EVENT_COUNT-1:0] own_events;
 
-  // Accepted and ignored: PPROT, the byte offset, PENABLE and the flushed-report event
+  always @* begin
+    own_events = {EVENT_COUNT{1'b0}};
+    own_events[EV_COMMIT_REFUSED] = refused_event | force_refused;
+    own_events[EV_SWITCH] = switch_event;
+  end
+
+  assign event_regs = own_events;
+
+  // Accepted and ignored: PPROT, the byte offset, PENABLE, the flushed-report
+  // event and the strobe's frame. The port that follows the configuration
+  // switch stays inside the switch control, because the port of a build
+  // counts from its start.
   wire unused_inputs = &{1'b0, s_apb_pprot, s_apb_paddr[1:0], s_apb_penable,
-                         event_pulse[EV_FLUSHED_REPORTS]};
+                         event_pulse[EV_FLUSHED_REPORTS], strobe_frame, switched_port};
 
 endmodule

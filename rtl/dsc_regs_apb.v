@@ -13,7 +13,7 @@ module dsc_regs_apb #(
     parameter integer OUTCOME_FRAMES = 4,
     parameter integer WAVELENGTHS = 4,
     parameter integer REASONS = 8,
-    parameter integer IRQ_BITS = 13
+    parameter integer IRQ_BITS = 14
 ) (
     clk,
     rst_n,
@@ -41,7 +41,9 @@ module dsc_regs_apb #(
     epoch,
     commit_refused,
     switch_apply,
+    switch_event,
     commit_hold,
+    force_hold,
     check_start,
     check_done,
     commit_value,
@@ -56,6 +58,8 @@ module dsc_regs_apb #(
     onu_write_data,
     tune_write_strobe,
     tune_write_data,
+    port_write_strobe,
+    port_write_data,
     alloc_request,
     alloc_done,
     alloc_read_data,
@@ -67,7 +71,14 @@ module dsc_regs_apb #(
     ledger_readout_data,
     ctrl_enable,
     ctrl_clear_counters,
-    cfg_tod_threshold
+    cfg_tod_threshold,
+    protect_status,
+    protect_switch_frame,
+    auto_enable,
+    hold_off,
+    force_write,
+    force_port,
+    force_frame
 );
 
   `include "dsc_defs.vh"
@@ -105,6 +116,12 @@ module dsc_regs_apb #(
   localparam [DATA_W-1:0] PARAM2_VALUE = REPORT_DEPTH * 65536 + MAX_RECORDS;
   localparam [DATA_W-1:0] PARAM3_VALUE = WAVELENGTHS;
 
+  // PROTECTION REGISTER OFFSETS (word index from 0x0070)
+  localparam [1:0] REG_PROTECT_CTRL = 2'd0;
+  localparam [1:0] REG_FORCE_FRAME = 2'd1;
+  localparam [1:0] REG_FORCE = 2'd2;
+  localparam [1:0] REG_PROTECT_STATUS = 2'd3;
+
   // IRQ STATUS BITS
   localparam integer IRQ_ADV_DROP = 0;
   localparam integer IRQ_ADV_LATE = 1;
@@ -119,6 +136,7 @@ module dsc_regs_apb #(
   localparam integer IRQ_STROBE_EARLY = 10;
   localparam integer IRQ_IDLE_DROP = 11;
   localparam integer IRQ_BLACKOUT_DROP = 12;
+  localparam integer IRQ_SWITCH = 13;
 
   // APB STATES
   localparam [2:0] AP_IDLE = 3'd0;
@@ -158,8 +176,10 @@ module dsc_regs_apb #(
   input wire [REASONS-1:0] reasons;
   input wire [EPOCH_W-1:0] epoch;
   input wire commit_refused;
-  input wire switch_apply;
+  input wire switch_apply;  // a commit is switched in
+  input wire switch_event;
   output wire commit_hold;  // a COMMIT write is in its setup phase or its checks
+  output wire force_hold;  // a FORCE write is in progress or just ended
 
   // Commit checks
   output wire check_start;
@@ -178,6 +198,8 @@ module dsc_regs_apb #(
   output wire [DATA_W-1:0] onu_write_data;
   output wire [1:0] tune_write_strobe;
   output wire [WORD_W-1:0] tune_write_data;
+  output wire [1:0] port_write_strobe;
+  output wire [WORD_W-1:0] port_write_data;
 
   // Alloc-ID table
   output wire alloc_request;
@@ -197,6 +219,15 @@ module dsc_regs_apb #(
   output wire ctrl_clear_counters;
   output wire [TOD_W-1:0] cfg_tod_threshold;
 
+  // Protection switching
+  input wire [DATA_W-1:0] protect_status;
+  input wire [FRAME_W-1:0] protect_switch_frame;
+  output wire auto_enable;
+  output wire [HOLD_OFF_W-1:0] hold_off;
+  output wire force_write;
+  output wire force_port;
+  output wire [FRAME_W-1:0] force_frame;
+
   // STATE
   reg [2:0] apb_state_reg;
   reg [DATA_W-1:0] prdata_reg;
@@ -209,22 +240,30 @@ module dsc_regs_apb #(
   reg [FRAME_W-1:0] commit_value_reg;  // C being checked
   reg control_write_reg;
   reg config_write_reg;
+  reg protect_write_reg;
   reg [ADDR_W-1:2] write_address_reg;  // word address of the write in progress
   reg [STRB_W-1:0] write_strobe_reg;
 
-  // The ONU and tuning tables take the write word and strobes from copies of
-  // their own, to keep the nets short
+  // The ONU, tuning and port 1 tables take the write word and strobes from
+  // copies of their own, to keep the nets short
   (* keep *) reg [DATA_W-1:0] write_data_reg;
   (* keep *) reg [STRB_W-1:0] onu_write_strobe_reg;
   (* keep *) reg [DATA_W-1:0] onu_write_data_reg;
   (* keep *) reg [1:0] tune_write_strobe_reg;
   (* keep *) reg [WORD_W-1:0] tune_write_data_reg;
+  (* keep *) reg [1:0] port_write_strobe_reg;
+  (* keep *) reg [WORD_W-1:0] port_write_data_reg;
 
   reg ctrl_enable_reg;
   reg clear_counters_reg;
   reg [TOD_W-1:0] tod_threshold_reg;
   reg [IRQ_BITS-1:0] irq_status_reg;
   reg [IRQ_BITS-1:0] irq_enable_reg;
+  reg auto_enable_reg;
+  reg [HOLD_OFF_W-1:0] hold_off_reg;
+  reg [FRAME_W-1:0] force_frame_reg;
+  reg force_port_reg;  // last PORT written to FORCE
+  reg [1:0] force_tail_reg;
 
   // ADDRESS DECODE
   wire [ADDR_W-1:0] address = {word_address, 2'b00};
@@ -241,6 +280,8 @@ module dsc_regs_apb #(
   wire alloc_region = address[15:13] == 3'b001;
   wire load_region = address[15:6] == 10'h048;  // 0x1200 to 0x123F
   wire load_frame_address = address[15:2] == 14'h0490;  // 0x1240
+  wire protect_region = address[15:4] == 12'h007;  // 0x0070 to 0x007F
+  wire switch_frame_address = address[15:2] == 14'h0020;  // 0x0080
 
   wire error_mapped = error_region && ({26'd0, address[7:2]} < EVENT_COUNT);
   wire ledger_mapped = ledger_region && ({27'd0, address[8:4]} < FH_ALLOCS);
@@ -293,6 +334,35 @@ module dsc_regs_apb #(
     endcase
   end
 
+  reg protect_writable;
+  reg [DATA_W-1:0] protect_data;
+  wire protect_mapped = protect_region | switch_frame_address;
+
+  always @* begin
+    protect_writable = 1'b0;
+    protect_data = 32'd0;
+    if (switch_frame_address) begin
+      protect_data = protect_switch_frame;
+    end else begin
+      case (address[3:2])
+        REG_PROTECT_CTRL: begin
+          protect_writable = 1'b1;
+          protect_data = {16'd0, hold_off_reg, 7'd0, auto_enable_reg};
+        end
+        REG_FORCE_FRAME: begin
+          protect_writable = 1'b1;
+          protect_data = force_frame_reg;
+        end
+        REG_FORCE: begin
+          protect_writable = 1'b1;
+          protect_data = {31'd0, force_port_reg};
+        end
+        REG_PROTECT_STATUS: protect_data = protect_status;
+        default: ;
+      endcase
+    end
+  end
+
   // ACCESS DISPATCH
   // Every access is decided in the first cycle it is seen, which is the setup phase
   // except after a reset in mid-access. Register and flop-table accesses then finish
@@ -305,6 +375,7 @@ module dsc_regs_apb #(
   reg [DATA_W-1:0] dispatch_data;
   reg dispatch_control_write;
   reg dispatch_config_write;
+  reg dispatch_protect_write;
 
   always @* begin
     dispatch_state = AP_DONE;
@@ -312,6 +383,7 @@ module dsc_regs_apb #(
     dispatch_data = 32'd0;
     dispatch_control_write = 1'b0;
     dispatch_config_write = 1'b0;
+    dispatch_protect_write = 1'b0;
     if (control_mapped) begin
       if (!s_apb_pwrite) begin
         dispatch_data = control_data;
@@ -325,6 +397,14 @@ module dsc_regs_apb #(
         end
       end else begin
         dispatch_control_write = 1'b1;
+      end
+    end else if (protect_mapped) begin
+      if (!s_apb_pwrite) begin
+        dispatch_data = protect_data;
+      end else if (!protect_writable) begin
+        dispatch_error = 1'b1;
+      end else begin
+        dispatch_protect_write = 1'b1;
       end
     end else if (shadow_hit) begin
       if (!s_apb_pwrite) begin
@@ -372,6 +452,7 @@ module dsc_regs_apb #(
       commit_value_reg <= {FRAME_W{1'b0}};
       control_write_reg <= 1'b0;
       config_write_reg <= 1'b0;
+      protect_write_reg <= 1'b0;
       write_address_reg <= {(ADDR_W - 2) {1'b0}};
       write_strobe_reg <= {STRB_W{1'b0}};
       write_data_reg <= 32'd0;
@@ -379,6 +460,8 @@ module dsc_regs_apb #(
       onu_write_data_reg <= 32'd0;
       tune_write_strobe_reg <= 2'd0;
       tune_write_data_reg <= {WORD_W{1'b0}};
+      port_write_strobe_reg <= 2'd0;
+      port_write_data_reg <= {WORD_W{1'b0}};
     end else begin
       pready_reg <= 1'b0;
       pslverr_reg <= 1'b0;
@@ -386,6 +469,7 @@ module dsc_regs_apb #(
       check_start_reg <= 1'b0;
       control_write_reg <= 1'b0;
       config_write_reg <= 1'b0;
+      protect_write_reg <= 1'b0;
       case (apb_state_reg)
         AP_IDLE: begin
           if (access_start) begin
@@ -400,6 +484,7 @@ module dsc_regs_apb #(
             commit_value_reg <= commit_merged;
             control_write_reg <= dispatch_control_write;
             config_write_reg <= dispatch_config_write;
+            protect_write_reg <= dispatch_protect_write;
             write_address_reg <= address[ADDR_W-1:2];
             write_strobe_reg <= s_apb_pstrb;
             write_data_reg <= s_apb_pwdata;
@@ -407,6 +492,8 @@ module dsc_regs_apb #(
             onu_write_data_reg <= s_apb_pwdata;
             tune_write_strobe_reg <= s_apb_pstrb[1:0];
             tune_write_data_reg <= s_apb_pwdata[WORD_W-1:0];
+            port_write_strobe_reg <= s_apb_pstrb[1:0];
+            port_write_data_reg <= s_apb_pwdata[WORD_W-1:0];
           end
         end
         AP_ALLOC: begin
@@ -447,7 +534,7 @@ module dsc_regs_apb #(
     irq_set[IRQ_ADV_LATE] = event_pulse[EV_ADV_LATE];
     irq_set[IRQ_STS_DROP] = event_pulse[EV_STS_MALFORMED] | event_pulse[EV_STS_UNKNOWN] |
         event_pulse[EV_STS_STALE] | event_pulse[EV_OUT_DUPLICATE] | event_pulse[EV_OUT_STALE] |
-        event_pulse[EV_OUT_UNKNOWN] | event_pulse[EV_OUT_TIMEOUT];
+        event_pulse[EV_OUT_UNKNOWN] | event_pulse[EV_OUT_TIMEOUT] | event_pulse[EV_STS_WRONG_PORT];
     irq_set[IRQ_COLLISION] = event_pulse[EV_COLLISION];
     irq_set[IRQ_DEADLINE_MISS] = event_pulse[EV_DEADLINE_MISS];
     irq_set[IRQ_RECORD_CAP] = event_pulse[EV_RECORD_CAP];
@@ -458,6 +545,7 @@ module dsc_regs_apb #(
     irq_set[IRQ_STROBE_EARLY] = event_pulse[EV_STROBE_EARLY];
     irq_set[IRQ_IDLE_DROP] = event_pulse[EV_IDLE_DROP];
     irq_set[IRQ_BLACKOUT_DROP] = event_pulse[EV_BLACKOUT_DROP];
+    irq_set[IRQ_SWITCH] = event_pulse[EV_SWITCH] | switch_event;
   end
 
   integer lane;
@@ -502,6 +590,62 @@ module dsc_regs_apb #(
     end
   end
 
+  // PROTECTION REGISTERS
+  wire [1:0] protect_offset = write_address_reg[3:2];
+  integer force_lane;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      auto_enable_reg <= 1'b0;
+      hold_off_reg <= {HOLD_OFF_W{1'b0}};
+      force_frame_reg <= {FRAME_W{1'b0}};
+      force_port_reg <= 1'b0;
+    end else if (protect_write_reg) begin
+      case (protect_offset)
+        REG_PROTECT_CTRL: begin
+          if (write_strobe_reg[0]) begin
+            auto_enable_reg <= write_data_reg[0];
+          end
+          if (write_strobe_reg[1]) begin
+            hold_off_reg <= write_data_reg[15:8];
+          end
+        end
+        REG_FORCE_FRAME: begin
+          for (force_lane = 0; force_lane < STRB_W; force_lane = force_lane + 1) begin
+            if (write_strobe_reg[force_lane]) begin
+              force_frame_reg[force_lane*8+:8] <= write_data_reg[force_lane*8+:8];
+            end
+          end
+        end
+        REG_FORCE: begin
+          if (write_strobe_reg[0]) begin
+            force_port_reg <= write_data_reg[0];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The command carries PORT as merged by this write, so a write with lane 0
+  // off issues the last port again.
+  assign force_write = protect_write_reg & (protect_offset == REG_FORCE);
+  assign force_port  = write_strobe_reg[0] ? write_data_reg[0] : force_port_reg;
+
+  // A build start also waits two cycles past a FORCE write, so the switch
+  // control has applied the command before it takes a decision.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      force_tail_reg <= 2'd0;
+    end else begin
+      force_tail_reg <= {force_tail_reg[0], force_write};
+    end
+  end
+
+  wire force_setup = (apb_state_reg == AP_IDLE) & s_apb_psel & s_apb_pwrite & protect_region &
+      (address[3:2] == REG_FORCE);
+  assign force_hold = force_setup | force_write | (|force_tail_reg);
+
   // SWITCH HANDSHAKE
   // A COMMIT write is seen from its setup phase, so the switch decision and the
   // grant never fall inside its wait states.
@@ -529,8 +673,13 @@ module dsc_regs_apb #(
   assign onu_write_data = onu_write_data_reg;
   assign tune_write_strobe = tune_write_strobe_reg;
   assign tune_write_data = tune_write_data_reg;
+  assign port_write_strobe = port_write_strobe_reg;
+  assign port_write_data = port_write_data_reg;
   assign ctrl_enable = ctrl_enable_reg;
   assign ctrl_clear_counters = clear_counters_reg;
   assign cfg_tod_threshold = tod_threshold_reg;
+  assign auto_enable = auto_enable_reg;
+  assign hold_off = hold_off_reg;
+  assign force_frame = force_frame_reg;
 
 endmodule

@@ -26,7 +26,10 @@ module dsc_regs_check #(
     shadow_fh_splits,
     shadow_fh_profile,
     shadow_onu_active,
-    shadow_onu_eqd,
+    shadow_onu_ranged0,
+    shadow_onu_ranged1,
+    shadow_onu_eqd0,
+    shadow_onu_eqd1,
     shadow_onu_wavelength,
     shadow_onu_tune_words,
     shadow_profile_overhead,
@@ -35,7 +38,10 @@ module dsc_regs_check #(
     shadow_quiet_length,
     shadow_quiet_wavelength,
     active_frame_length,
-    active_onu_eqd,
+    active_onu_ranged0,
+    active_onu_ranged1,
+    active_onu_eqd0,
+    active_onu_eqd1,
     active_onu_wavelength,
     done,
     reasons
@@ -80,7 +86,10 @@ module dsc_regs_check #(
   input wire [FH_ALLOCS*SPLITS_W-1:0] shadow_fh_splits;
   input wire [FH_ALLOCS*PROFILE_W-1:0] shadow_fh_profile;
   input wire [ONUS-1:0] shadow_onu_active;
-  input wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
+  input wire [ONUS-1:0] shadow_onu_ranged0;
+  input wire [ONUS-1:0] shadow_onu_ranged1;
+  input wire [ONUS*WORD_W-1:0] shadow_onu_eqd0;
+  input wire [ONUS*WORD_W-1:0] shadow_onu_eqd1;
   input wire [PROFILES*OVERHEAD_W-1:0] shadow_profile_overhead;
   input wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
   input wire [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_start;
@@ -89,7 +98,10 @@ module dsc_regs_check #(
   input wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
   input wire [ONUS*WORD_W-1:0] shadow_onu_tune_words;
   input wire [WORD_W-1:0] active_frame_length;
-  input wire [ONUS*WORD_W-1:0] active_onu_eqd;
+  input wire [ONUS-1:0] active_onu_ranged0;
+  input wire [ONUS-1:0] active_onu_ranged1;
+  input wire [ONUS*WORD_W-1:0] active_onu_eqd0;
+  input wire [ONUS*WORD_W-1:0] active_onu_eqd1;
   input wire [ONUS*WAVELENGTH_W-1:0] active_onu_wavelength;
   output reg done;
   output reg [REASONS-1:0] reasons;
@@ -131,7 +143,11 @@ module dsc_regs_check #(
   reg [OVERHEAD_W-1:0] s1_overhead_reg;
   reg [ONU_LANES-1:0] s1_onu_active_reg;
   reg [ONU_LANES*WORD_W-1:0] s1_onu_eqd_reg;
+  reg [ONU_LANES*WORD_W-1:0] s1_onu_eqd1_reg;
   reg [ONU_LANES*WORD_W-1:0] s1_onu_active_eqd_reg;
+  reg [ONU_LANES*WORD_W-1:0] s1_onu_active_eqd1_reg;
+  reg [ONU_LANES*2-1:0] s1_onu_ranged_reg;
+  reg [ONU_LANES*2-1:0] s1_onu_active_ranged_reg;
   reg [ONU_LANES*WORD_W-1:0] s1_onu_tune_reg;
   reg [ONU_LANES*WAVELENGTH_W-1:0] s1_onu_wavelength_reg;
   reg [ONU_LANES-1:0] s1_onu_moving_reg;
@@ -146,7 +162,11 @@ module dsc_regs_check #(
   reg [PROFILE_W-1:0] step_profile;
   reg [ONU_LANES-1:0] step_onu_active;
   reg [ONU_LANES*WORD_W-1:0] step_onu_eqd;
+  reg [ONU_LANES*WORD_W-1:0] step_onu_eqd1;
   reg [ONU_LANES*WORD_W-1:0] step_onu_active_eqd;
+  reg [ONU_LANES*WORD_W-1:0] step_onu_active_eqd1;
+  reg [ONU_LANES*2-1:0] step_onu_ranged;  // shadow RANGED1 and RANGED0 of each lane
+  reg [ONU_LANES*2-1:0] step_onu_active_ranged;
   reg [ONU_LANES*WORD_W-1:0] step_onu_tune;
   reg [ONU_LANES*WAVELENGTH_W-1:0] step_onu_wavelength;
   reg [ONU_LANES*WAVELENGTH_W-1:0] step_onu_active_wavelength;
@@ -177,7 +197,11 @@ module dsc_regs_check #(
     end
     step_onu_active = {ONU_LANES{1'b0}};
     step_onu_eqd = {(ONU_LANES * WORD_W) {1'b0}};
+    step_onu_eqd1 = {(ONU_LANES * WORD_W) {1'b0}};
     step_onu_active_eqd = {(ONU_LANES * WORD_W) {1'b0}};
+    step_onu_active_eqd1 = {(ONU_LANES * WORD_W) {1'b0}};
+    step_onu_ranged = {(ONU_LANES * 2) {1'b0}};
+    step_onu_active_ranged = {(ONU_LANES * 2) {1'b0}};
     step_onu_tune = {(ONU_LANES * WORD_W) {1'b0}};
     step_onu_wavelength = {(ONU_LANES * WAVELENGTH_W) {1'b0}};
     step_onu_active_wavelength = {(ONU_LANES * WAVELENGTH_W) {1'b0}};
@@ -188,9 +212,20 @@ module dsc_regs_check #(
           step_onu_active[j] = step_onu_active[j] |
               (step_selected & shadow_onu_active[i*ONU_LANES+j]);
           step_onu_eqd[j*WORD_W+:WORD_W] = step_onu_eqd[j*WORD_W+:WORD_W] |
-              ({WORD_W{step_selected}} & shadow_onu_eqd[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+              ({WORD_W{step_selected}} & shadow_onu_eqd0[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+          step_onu_eqd1[j*WORD_W+:WORD_W] = step_onu_eqd1[j*WORD_W+:WORD_W] |
+              ({WORD_W{step_selected}} & shadow_onu_eqd1[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
           step_onu_active_eqd[j*WORD_W+:WORD_W] = step_onu_active_eqd[j*WORD_W+:WORD_W] |
-              ({WORD_W{step_selected}} & active_onu_eqd[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+              ({WORD_W{step_selected}} & active_onu_eqd0[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+          step_onu_active_eqd1[j*WORD_W+:WORD_W] = step_onu_active_eqd1[j*WORD_W+:WORD_W] |
+              ({WORD_W{step_selected}} & active_onu_eqd1[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
+          step_onu_ranged[j*2+:2] = step_onu_ranged[j*2+:2] | ({2{step_selected}} & {
+            shadow_onu_ranged1[i*ONU_LANES+j], shadow_onu_ranged0[i*ONU_LANES+j]
+          });
+          step_onu_active_ranged[j*2+:2] = step_onu_active_ranged[j*2+:2] |
+              ({2{step_selected}} & {
+            active_onu_ranged1[i*ONU_LANES+j], active_onu_ranged0[i*ONU_LANES+j]
+          });
           step_onu_tune[j*WORD_W+:WORD_W] = step_onu_tune[j*WORD_W+:WORD_W] |
               ({WORD_W{step_selected}} & shadow_onu_tune_words[(i*ONU_LANES+j)*WORD_W+:WORD_W]);
           step_onu_wavelength[j*WAVELENGTH_W+:WAVELENGTH_W] =
@@ -225,7 +260,11 @@ module dsc_regs_check #(
       s1_overhead_reg <= {OVERHEAD_W{1'b0}};
       s1_onu_active_reg <= {ONU_LANES{1'b0}};
       s1_onu_eqd_reg <= {(ONU_LANES * WORD_W) {1'b0}};
+      s1_onu_eqd1_reg <= {(ONU_LANES * WORD_W) {1'b0}};
       s1_onu_active_eqd_reg <= {(ONU_LANES * WORD_W) {1'b0}};
+      s1_onu_active_eqd1_reg <= {(ONU_LANES * WORD_W) {1'b0}};
+      s1_onu_ranged_reg <= {(ONU_LANES * 2) {1'b0}};
+      s1_onu_active_ranged_reg <= {(ONU_LANES * 2) {1'b0}};
       s1_onu_tune_reg <= {(ONU_LANES * WORD_W) {1'b0}};
       s1_onu_wavelength_reg <= {(ONU_LANES * WAVELENGTH_W) {1'b0}};
       s1_onu_moving_reg <= {ONU_LANES{1'b0}};
@@ -244,7 +283,11 @@ module dsc_regs_check #(
       s1_overhead_reg <= shadow_profile_overhead[step_profile*OVERHEAD_W+:OVERHEAD_W];
       s1_onu_active_reg <= issuing_reg ? step_onu_active : {ONU_LANES{1'b0}};
       s1_onu_eqd_reg <= step_onu_eqd;
+      s1_onu_eqd1_reg <= step_onu_eqd1;
       s1_onu_active_eqd_reg <= step_onu_active_eqd;
+      s1_onu_active_eqd1_reg <= step_onu_active_eqd1;
+      s1_onu_ranged_reg <= step_onu_ranged;
+      s1_onu_active_ranged_reg <= step_onu_active_ranged;
       s1_onu_tune_reg <= step_onu_tune;
       s1_onu_wavelength_reg <= issuing_reg ? step_onu_wavelength :
           {(ONU_LANES * WAVELENGTH_W) {1'b0}};
@@ -283,7 +326,8 @@ module dsc_regs_check #(
     onu_bad_next = 1'b0;
     for (j = 0; j < ONU_LANES; j = j + 1) begin
       onu_bad_next = onu_bad_next |
-          (s1_onu_active_reg[j] && (s1_onu_eqd_reg[j*WORD_W+:WORD_W] > shadow_frame_length)) |
+          (s1_onu_active_reg[j] && ((s1_onu_eqd_reg[j*WORD_W+:WORD_W] > shadow_frame_length) ||
+                                    (s1_onu_eqd1_reg[j*WORD_W+:WORD_W] > shadow_frame_length))) |
           ({{(32 - WAVELENGTH_W) {1'b0}}, s1_onu_wavelength_reg[j*WAVELENGTH_W+:WAVELENGTH_W]} >=
            WAVELENGTHS);
     end
@@ -359,35 +403,56 @@ module dsc_regs_check #(
   end
 
   // TUNING TIME OF MOVING ONUS
-  // Rise of EQD, then TUNE_WORDS plus the rise, then the compare, one add per stage.
+  // The largest shadow delay and the smallest active delay over the ranged ports,
+  // then their rise, then TUNE_WORDS plus the rise, then the compare, one add or
+  // compare per stage. A side with no ranged port makes the rise 0.
   reg [ONU_LANES-1:0] t2_moving_reg;
-  reg [ONU_LANES*WORD_W-1:0] t2_rise_reg;
+  reg [ONU_LANES*WORD_W-1:0] t2_high_reg;  // Emax
+  reg [ONU_LANES*WORD_W-1:0] t2_low_reg;  // Emin
+  reg [ONU_LANES-1:0] t2_both_reg;  // both sides have a ranged port
   reg [ONU_LANES*WORD_W-1:0] t2_tune_reg;
   reg [ONU_LANES-1:0] t3_moving_reg;
-  reg [ONU_LANES*(WORD_W+1)-1:0] t3_need_reg;
+  reg [ONU_LANES*WORD_W-1:0] t3_rise_reg;
+  reg [ONU_LANES*WORD_W-1:0] t3_tune_reg;
+  reg [ONU_LANES-1:0] t4_moving_reg;
+  reg [ONU_LANES*(WORD_W+1)-1:0] t4_need_reg;
   reg [WORD_W-1:0] tune_limit_reg;  // smaller of the active and the shadow FL
-  wire [ONU_LANES*(WORD_W+1)-1:0] rise_next;
   reg tuning_bad_next;
 
   genvar lane;
   generate
     for (lane = 0; lane < ONU_LANES; lane = lane + 1) begin : tune_lane
-      assign rise_next[lane*(WORD_W+1)+:WORD_W+1] =
-          {1'b0, s1_onu_eqd_reg[lane*WORD_W+:WORD_W]} -
-          {1'b0, s1_onu_active_eqd_reg[lane*WORD_W+:WORD_W]};
+      wire [1:0] ranged = s1_onu_ranged_reg[lane*2+:2];
+      wire [1:0] active_ranged = s1_onu_active_ranged_reg[lane*2+:2];
+      wire [WORD_W-1:0] eqd0 = s1_onu_eqd_reg[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] eqd1 = s1_onu_eqd1_reg[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] active_eqd0 = s1_onu_active_eqd_reg[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] active_eqd1 = s1_onu_active_eqd1_reg[lane*WORD_W+:WORD_W];
+      wire high_is_one = ranged[1] & (~ranged[0] | (eqd1 > eqd0));
+      wire low_is_one = active_ranged[1] & (~active_ranged[0] | (active_eqd1 < active_eqd0));
+      wire [WORD_W:0] rise_next = {1'b0, t2_high_reg[lane*WORD_W+:WORD_W]} -
+          {1'b0, t2_low_reg[lane*WORD_W+:WORD_W]};
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          t2_rise_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t2_high_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t2_low_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t2_both_reg[lane] <= 1'b0;
           t2_tune_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-          t3_need_reg[lane*(WORD_W+1)+:WORD_W+1] <= {(WORD_W + 1) {1'b0}};
+          t3_rise_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t3_tune_reg[lane*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          t4_need_reg[lane*(WORD_W+1)+:WORD_W+1] <= {(WORD_W + 1) {1'b0}};
         end else begin
-          // A fall of EQD counts as no rise
-          t2_rise_reg[lane*WORD_W+:WORD_W] <= rise_next[lane*(WORD_W+1)+WORD_W] ?
-              {WORD_W{1'b0}} : rise_next[lane*(WORD_W+1)+:WORD_W];
+          t2_high_reg[lane*WORD_W+:WORD_W] <= high_is_one ? eqd1 : eqd0;
+          t2_low_reg[lane*WORD_W+:WORD_W] <= low_is_one ? active_eqd1 : active_eqd0;
+          t2_both_reg[lane] <= (|ranged) & (|active_ranged);
           t2_tune_reg[lane*WORD_W+:WORD_W] <= s1_onu_tune_reg[lane*WORD_W+:WORD_W];
-          t3_need_reg[lane*(WORD_W+1)+:WORD_W+1] <= {1'b0, t2_tune_reg[lane*WORD_W+:WORD_W]} +
-              {1'b0, t2_rise_reg[lane*WORD_W+:WORD_W]};
+          // A fall counts as no rise
+          t3_rise_reg[lane*WORD_W+:WORD_W] <= (!t2_both_reg[lane] || rise_next[WORD_W]) ?
+              {WORD_W{1'b0}} : rise_next[WORD_W-1:0];
+          t3_tune_reg[lane*WORD_W+:WORD_W] <= t2_tune_reg[lane*WORD_W+:WORD_W];
+          t4_need_reg[lane*(WORD_W+1)+:WORD_W+1] <= {1'b0, t3_tune_reg[lane*WORD_W+:WORD_W]} +
+              {1'b0, t3_rise_reg[lane*WORD_W+:WORD_W]};
         end
       end
     end
@@ -396,8 +461,8 @@ module dsc_regs_check #(
   always @* begin
     tuning_bad_next = 1'b0;
     for (j = 0; j < ONU_LANES; j = j + 1) begin
-      tuning_bad_next = tuning_bad_next | (t3_moving_reg[j] &&
-          (t3_need_reg[j*(WORD_W+1)+:WORD_W+1] > {1'b0, tune_limit_reg}));
+      tuning_bad_next = tuning_bad_next | (t4_moving_reg[j] &&
+          (t4_need_reg[j*(WORD_W+1)+:WORD_W+1] > {1'b0, tune_limit_reg}));
     end
   end
 
@@ -405,10 +470,12 @@ module dsc_regs_check #(
     if (!rst_n) begin
       t2_moving_reg  <= {ONU_LANES{1'b0}};
       t3_moving_reg  <= {ONU_LANES{1'b0}};
+      t4_moving_reg  <= {ONU_LANES{1'b0}};
       tune_limit_reg <= {WORD_W{1'b0}};
     end else begin
       t2_moving_reg <= s1_onu_moving_reg;
       t3_moving_reg <= t2_moving_reg;
+      t4_moving_reg <= t3_moving_reg;
       if (start) begin
         tune_limit_reg <= (active_frame_length < shadow_frame_length) ? active_frame_length :
             shadow_frame_length;

@@ -17,6 +17,8 @@ module dsc_regs_shadow #(
     write_data,
     onu_write_strobe,
     onu_write_data,
+    port_write_strobe,
+    port_write_data,
     shadow_frame_length,
     shadow_ratio_num,
     shadow_ratio_den,
@@ -27,7 +29,6 @@ module dsc_regs_shadow #(
     shadow_poll_interval,
     shadow_wait_bin,
     shadow_fh_enable,
-    shadow_fh_eligible,
     shadow_fh_alloc_id,
     shadow_fh_onu,
     shadow_fh_phase,
@@ -38,7 +39,10 @@ module dsc_regs_shadow #(
     shadow_fh_regrant_bound,
     shadow_fh_wavelength,
     shadow_onu_active,
-    shadow_onu_eqd,
+    shadow_onu_ranged0,
+    shadow_onu_ranged1,
+    shadow_onu_eqd0,
+    shadow_onu_eqd1,
     shadow_onu_wavelength,
     shadow_profile_overhead,
     shadow_quiet_enable,
@@ -67,6 +71,7 @@ module dsc_regs_shadow #(
   localparam [ADDR_W-1:0] ADDR_WAIT_BIN = 16'h0060;
   localparam [5:0] FH_REGION = 6'h01;  // 0x0400
   localparam [6:0] ONU_REGION = 7'h04;  // 0x0800
+  localparam [6:0] PORT1_REGION = 7'h0A;  // 0x1400
   localparam [11:0] PROFILE_REGION = 12'h0A0;  // 0x0A00
   localparam [10:0] QUIET_REGION = 11'h052;  // 0x0A40
   localparam integer GUARD_W = 8;
@@ -84,6 +89,8 @@ module dsc_regs_shadow #(
   input wire [DATA_W-1:0] write_data;
   input wire [STRB_W-1:0] onu_write_strobe;  // copies of write_strobe and write_data
   input wire [DATA_W-1:0] onu_write_data;  // for the ONU table
+  input wire [1:0] port_write_strobe;  // copies of the low half for the port 1 table
+  input wire [WORD_W-1:0] port_write_data;
 
   // Shadow copy
   output wire [WORD_W-1:0] shadow_frame_length;
@@ -96,7 +103,6 @@ module dsc_regs_shadow #(
   output wire [WORD_W-1:0] shadow_poll_interval;
   output wire [WORD_W-1:0] shadow_wait_bin;
   output wire [FH_ALLOCS-1:0] shadow_fh_enable;
-  output wire [FH_ALLOCS-1:0] shadow_fh_eligible;  // enabled, with an active ONU
   output wire [FH_ALLOCS*ALLOC_ID_W-1:0] shadow_fh_alloc_id;
   output wire [FH_ALLOCS*ONU_W-1:0] shadow_fh_onu;
   output wire [FH_ALLOCS*WORD_W-1:0] shadow_fh_phase;
@@ -107,7 +113,10 @@ module dsc_regs_shadow #(
   output wire [FH_ALLOCS*REGRANT_W-1:0] shadow_fh_regrant_bound;
   output wire [FH_ALLOCS*WAVELENGTH_W-1:0] shadow_fh_wavelength;  // wavelength of the entry's ONU
   output wire [ONUS-1:0] shadow_onu_active;
-  output wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
+  output wire [ONUS-1:0] shadow_onu_ranged0;
+  output wire [ONUS-1:0] shadow_onu_ranged1;
+  output wire [ONUS*WORD_W-1:0] shadow_onu_eqd0;
+  output wire [ONUS*WORD_W-1:0] shadow_onu_eqd1;
   output wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
   output wire [PROFILES*OVERHEAD_W-1:0] shadow_profile_overhead;
   output wire [QUIET_WINDOWS-1:0] shadow_quiet_enable;
@@ -136,7 +145,10 @@ module dsc_regs_shadow #(
   reg [FH_ALLOCS*WORD_W-1:0] shadow_fh_fixed_words_reg;
   reg [FH_ALLOCS*REGRANT_W-1:0] shadow_fh_regrant_bound_reg;
   reg [ONUS-1:0] shadow_onu_active_reg;
-  reg [ONUS*WORD_W-1:0] shadow_onu_eqd_reg;
+  reg [ONUS-1:0] shadow_onu_ranged0_reg;
+  reg [ONUS-1:0] shadow_onu_ranged1_reg;
+  reg [ONUS*WORD_W-1:0] shadow_onu_eqd0_reg;
+  reg [ONUS*WORD_W-1:0] shadow_onu_eqd1_reg;
   reg [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_guard_reg;
   reg [PROFILES*GUARD_W-1:0] shadow_profile_preamble_reg;
@@ -147,7 +159,6 @@ module dsc_regs_shadow #(
   reg [QUIET_WINDOWS*WORD_W-1:0] shadow_quiet_length_reg;
   reg [QUIET_WINDOWS*ALLOC_ID_W-1:0] shadow_quiet_alloc_id_reg;
   reg [QUIET_WINDOWS*WAVELENGTH_W-1:0] shadow_quiet_wavelength_reg;
-  reg [FH_ALLOCS-1:0] shadow_fh_eligible_reg;
   reg [FH_ALLOCS*WAVELENGTH_W-1:0] shadow_fh_wavelength_reg;
 
   // ADDRESS DECODE
@@ -161,6 +172,7 @@ module dsc_regs_shadow #(
 
   wire fh_hit = (address[15:10] == FH_REGION) && ({26'd0, fh_index} < FH_ALLOCS);
   wire onu_hit = (address[15:9] == ONU_REGION) && ({25'd0, onu_index} < ONUS);
+  wire port1_hit = (address[15:9] == PORT1_REGION) && ({25'd0, onu_index} < ONUS);
   wire profile_hit = address[15:4] == PROFILE_REGION;
   wire quiet_hit = address[15:5] == QUIET_REGION;
 
@@ -170,6 +182,7 @@ module dsc_regs_shadow #(
   reg [DATA_W-1:0] scalar_data;
   reg [DATA_W-1:0] fh_data;
   reg [DATA_W-1:0] onu_data;
+  reg [DATA_W-1:0] port1_data;
   reg [DATA_W-1:0] profile_data;
   reg [DATA_W-1:0] quiet_data;
 
@@ -228,14 +241,20 @@ module dsc_regs_shadow #(
   end
 
   always @* begin
-    onu_data = 32'd0;
+    onu_data   = 32'd0;
+    port1_data = 32'd0;
     for (i = 0; i < ONUS; i = i + 1) begin
       onu_selected = {25'd0, onu_index} == i;
       onu_data = onu_data | ({DATA_W{onu_selected}} & {
         shadow_onu_active_reg[i],
-        13'd0,
+        shadow_onu_ranged1_reg[i],
+        shadow_onu_ranged0_reg[i],
+        11'd0,
         shadow_onu_wavelength_reg[i*WAVELENGTH_W+:WAVELENGTH_W],
-        shadow_onu_eqd_reg[i*WORD_W+:WORD_W]
+        shadow_onu_eqd0_reg[i*WORD_W+:WORD_W]
+      });
+      port1_data = port1_data | ({DATA_W{onu_selected}} & {
+        16'd0, shadow_onu_eqd1_reg[i*WORD_W+:WORD_W]
       });
     end
     profile_data = {
@@ -269,6 +288,8 @@ module dsc_regs_shadow #(
       read_data = fh_data;
     end else if (onu_hit) begin
       read_data = onu_data;
+    end else if (port1_hit) begin
+      read_data = port1_data;
     end else if (profile_hit) begin
       read_data = profile_data;
     end else if (quiet_hit) begin
@@ -289,6 +310,7 @@ module dsc_regs_shadow #(
 
   wire write_fh_hit = (write_address[15:10] == FH_REGION) && ({26'd0, write_fh_index} < FH_ALLOCS);
   wire write_onu_hit = (write_address[15:9] == ONU_REGION) && ({25'd0, write_onu_index} < ONUS);
+  wire write_port1_hit = (write_address[15:9] == PORT1_REGION) && ({25'd0, write_onu_index} < ONUS);
   wire write_profile_hit = write_address[15:4] == PROFILE_REGION;
   wire write_quiet_hit = write_address[15:5] == QUIET_REGION;
 
@@ -296,6 +318,8 @@ module dsc_regs_shadow #(
   wire [FH_ALLOCS-1:0] fh_select = {{(FH_ALLOCS - 1) {1'b0}}, write_enable & write_fh_hit} <<
       write_fh_index;
   wire [ONUS-1:0] onu_select = {{(ONUS - 1) {1'b0}}, write_enable & write_onu_hit} <<
+      write_onu_index;
+  wire [ONUS-1:0] port1_select = {{(ONUS - 1) {1'b0}}, write_enable & write_port1_hit} <<
       write_onu_index;
   wire [PROFILES-1:0] profile_select = {{(PROFILES - 1) {1'b0}}, write_enable & write_profile_hit} <<
       write_profile_index;
@@ -438,18 +462,34 @@ module dsc_regs_shadow #(
       always @(posedge clk) begin
         if (!rst_n) begin
           shadow_onu_active_reg[g] <= 1'b0;
+          shadow_onu_ranged0_reg[g] <= 1'b0;
+          shadow_onu_ranged1_reg[g] <= 1'b0;
           shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
-          shadow_onu_eqd_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          shadow_onu_eqd0_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
         end else if (onu_select[g]) begin
           if (onu_write_strobe[3]) begin
-            shadow_onu_active_reg[g] <= onu_write_data[31];
+            shadow_onu_active_reg[g]  <= onu_write_data[31];
+            shadow_onu_ranged1_reg[g] <= onu_write_data[30];
+            shadow_onu_ranged0_reg[g] <= onu_write_data[29];
           end
           if (onu_write_strobe[2]) begin
             shadow_onu_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= onu_write_data[17:16];
           end
           for (lane = 0; lane < WORD_W / 8; lane = lane + 1) begin
             if (onu_write_strobe[lane]) begin
-              shadow_onu_eqd_reg[g*WORD_W+lane*8+:8] <= onu_write_data[lane*8+:8];
+              shadow_onu_eqd0_reg[g*WORD_W+lane*8+:8] <= onu_write_data[lane*8+:8];
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_onu_eqd1_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+        end else if (port1_select[g]) begin
+          for (lane = 0; lane < WORD_W / 8; lane = lane + 1) begin
+            if (port_write_strobe[lane]) begin
+              shadow_onu_eqd1_reg[g*WORD_W+lane*8+:8] <= port_write_data[lane*8+:8];
             end
           end
         end
@@ -521,25 +561,21 @@ module dsc_regs_shadow #(
     end
   endgenerate
 
-  // ELIGIBLE ENTRIES
+  // ENTRY WAVELENGTHS
   // Registered from the shadow copy, which is frozen for at least two cycles
-  // before any switch, so the switch takes a settled value.
-  // The entry's wavelength is taken the same way, so no ONU select sits on the
-  // splitter's path. An ONU number past the table gives wavelength 0.
-  wire [ONU_IDS-1:0] shadow_onu_active_wide = {{(ONU_IDS - ONUS) {1'b0}}, shadow_onu_active_reg};
+  // before any switch, so the switch takes a settled value and no ONU select
+  // sits on the splitter's path. An ONU number past the table gives
+  // wavelength 0.
   wire [ONU_IDS*WAVELENGTH_W-1:0] shadow_onu_wavelength_wide = {
     {((ONU_IDS - ONUS) * WAVELENGTH_W) {1'b0}}, shadow_onu_wavelength_reg
   };
 
   generate
-    for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_eligible
+    for (g = 0; g < FH_ALLOCS; g = g + 1) begin : fh_wavelength
       always @(posedge clk) begin
         if (!rst_n) begin
-          shadow_fh_eligible_reg[g] <= 1'b0;
           shadow_fh_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <= {WAVELENGTH_W{1'b0}};
         end else begin
-          shadow_fh_eligible_reg[g] <= shadow_fh_enable_reg[g] &
-              shadow_onu_active_wide[shadow_fh_onu_reg[g*ONU_W+:ONU_W]];
           shadow_fh_wavelength_reg[g*WAVELENGTH_W+:WAVELENGTH_W] <=
               shadow_onu_wavelength_wide[shadow_fh_onu_reg[g*ONU_W+:ONU_W]*WAVELENGTH_W+:WAVELENGTH_W];
         end
@@ -559,7 +595,6 @@ module dsc_regs_shadow #(
   assign shadow_poll_interval = shadow_poll_interval_reg;
   assign shadow_wait_bin = shadow_wait_bin_reg;
   assign shadow_fh_enable = shadow_fh_enable_reg;
-  assign shadow_fh_eligible = shadow_fh_eligible_reg;
   assign shadow_fh_alloc_id = shadow_fh_alloc_id_reg;
   assign shadow_fh_onu = shadow_fh_onu_reg;
   assign shadow_fh_phase = shadow_fh_phase_reg;
@@ -570,7 +605,10 @@ module dsc_regs_shadow #(
   assign shadow_fh_regrant_bound = shadow_fh_regrant_bound_reg;
   assign shadow_fh_wavelength = shadow_fh_wavelength_reg;
   assign shadow_onu_active = shadow_onu_active_reg;
-  assign shadow_onu_eqd = shadow_onu_eqd_reg;
+  assign shadow_onu_ranged0 = shadow_onu_ranged0_reg;
+  assign shadow_onu_ranged1 = shadow_onu_ranged1_reg;
+  assign shadow_onu_eqd0 = shadow_onu_eqd0_reg;
+  assign shadow_onu_eqd1 = shadow_onu_eqd1_reg;
   assign shadow_onu_wavelength = shadow_onu_wavelength_reg;
   assign shadow_profile_overhead = shadow_profile_overhead_reg;
   assign shadow_quiet_enable = shadow_quiet_enable_reg;

@@ -1,4 +1,4 @@
-// Commit status and the commit switch handshake with the time base.
+// Commit status and the switch handshake with the time base and the switch control.
 
 `include "dsc_widths.vh"
 
@@ -12,6 +12,7 @@ module dsc_regs_switch #(
     switch_frame,
     switch_grant,
     commit_hold,
+    force_hold,
     commit_checked,
     commit_value,
     check_reasons,
@@ -22,13 +23,18 @@ module dsc_regs_switch #(
     reasons,
     refused_event,
     epoch,
-    prepare,
     copy_start,
     apply_next,
-    switch_apply,
     serving_request,
     grant_without_switch,
-    latest_build_frame
+    latest_build_frame,
+    latest_build_valid,
+    decide,
+    decide_frame,
+    switch_port,
+    commit_switch,
+    commit_apply,
+    apply_switch
 );
 
   `include "dsc_defs.vh"
@@ -51,8 +57,9 @@ module dsc_regs_switch #(
   input wire [FRAME_W-1:0] switch_frame;
   output wire switch_grant;
 
-  // COMMIT access and its checks
+  // COMMIT and FORCE accesses, and the commit checks
   input wire commit_hold;
+  input wire force_hold;
   input wire commit_checked;
   input wire [FRAME_W-1:0] commit_value;
   input wire [REASONS-1:0] check_reasons;
@@ -67,13 +74,20 @@ module dsc_regs_switch #(
 
   // Switch steps
   input wire copy_done;
-  output wire prepare;
   output wire copy_start;
   output wire apply_next;  // high in the cycle before the switch cycle
-  output wire switch_apply;
   output wire serving_request;  // the switch answers a build's request
   output wire grant_without_switch;
   output wire [FRAME_W-1:0] latest_build_frame;
+  output wire latest_build_valid;  // a build has started since the block began running
+
+  // Port decision
+  output wire decide;
+  output wire [FRAME_W-1:0] decide_frame;
+  input wire switch_port;  // valid in the cycle after decide
+  output wire commit_switch;  // the switch in progress copies a commit
+  output wire commit_apply;  // switch cycle of a commit
+  output wire apply_switch;  // switch cycle of a port change
 
   // STATE
   reg [FRAME_W-1:0] commit_frame_reg;  // last C written
@@ -88,6 +102,8 @@ module dsc_regs_switch #(
   reg [FRAME_W-1:0] switch_frame_reg;
   reg [WORD_W:0] switch_low_reg;  // low half of frame - C, with its borrow
   reg serving_request_reg;
+  reg commit_switch_reg;
+  reg port_switch_reg;
   reg switch_grant_reg;
   reg [FRAME_W-1:0] latest_build_frame_reg;
   reg latest_build_valid_reg;
@@ -122,22 +138,32 @@ module dsc_regs_switch #(
         pending_reg <= ~|commit_reasons;
         immediate_reg <= ~|commit_reasons & ~running;
       end
-      if (switch_apply_reg) begin
-        pending_reg <= 1'b0;
+      // A port switch alone leaves a commit accepted during its steps pending
+      if (switch_apply_reg & commit_switch_reg) begin
+        pending_reg   <= 1'b0;
         immediate_reg <= 1'b0;
+      end
+      if (switch_apply_reg) begin
         epoch_reg <= epoch_reg + 1'b1;
       end
     end
   end
 
   // SWITCH HANDSHAKE
+  // The build starts in SW_LOW, where it takes its port decision and becomes the
+  // latest started build. A COMMIT or FORCE access that begins later is checked
+  // against it, so the steps after SW_LOW never wait for one.
+  wire start_hold = commit_hold | force_hold;
+  assign decide = (switch_state_reg == SW_LOW) & ~start_hold;
+
   // frame >= C, wrap-safe, from the sign of frame - C taken in two halves
   wire [WORD_W-1:0] switch_high = switch_frame_reg[FRAME_W-1:WORD_W] -
       commit_frame_reg[FRAME_W-1:WORD_W] - {{(WORD_W - 1) {1'b0}}, switch_low_reg[WORD_W]};
   wire switch_due = pending_reg & (immediate_reg | ~switch_high[WORD_W-1]);
   // A grant with nothing switched ends the moves of the previous build
-  assign grant_without_switch = (switch_state_reg == SW_COMPARE) & ~commit_hold & ~switch_due;
-  assign apply_next = (switch_state_reg == SW_COPY) & copy_done;
+  assign grant_without_switch = (switch_state_reg == SW_COMPARE) & ~switch_due & ~switch_port;
+  // A port switch alone copies no Alloc-ID entry
+  assign apply_next = (switch_state_reg == SW_COPY) & (copy_done | ~commit_switch_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -145,6 +171,8 @@ module dsc_regs_switch #(
       switch_frame_reg <= {FRAME_W{1'b0}};
       switch_low_reg <= {(WORD_W + 1) {1'b0}};
       serving_request_reg <= 1'b0;
+      commit_switch_reg <= 1'b0;
+      port_switch_reg <= 1'b0;
       switch_grant_reg <= 1'b0;
       latest_build_frame_reg <= {FRAME_W{1'b0}};
       latest_build_valid_reg <= 1'b0;
@@ -161,43 +189,46 @@ module dsc_regs_switch #(
           if (pending_reg & (immediate_reg | ~running)) begin
             switch_state_reg <= SW_PREPARE;
             serving_request_reg <= 1'b0;
-          end else if (switch_request & ~switch_grant_reg & ~commit_hold) begin
+            commit_switch_reg <= 1'b1;
+            port_switch_reg <= 1'b0;
+          end else if (switch_request & ~switch_grant_reg & ~start_hold) begin
             switch_state_reg <= SW_LOW;
             switch_frame_reg <= switch_frame;
           end
         end
         SW_LOW: begin
-          switch_state_reg <= commit_hold ? SW_IDLE : SW_COMPARE;
+          switch_state_reg <= start_hold ? SW_IDLE : SW_COMPARE;
           switch_low_reg <= {1'b0, switch_frame_reg[WORD_W-1:0]} -
               {1'b0, commit_frame_reg[WORD_W-1:0]};
+          if (!start_hold) begin
+            latest_build_frame_reg <= switch_frame_reg;
+            latest_build_valid_reg <= 1'b1;
+          end
         end
         SW_COMPARE: begin
-          if (commit_hold) begin
-            switch_state_reg <= SW_IDLE;
-          end else if (switch_due) begin
+          if (switch_due | switch_port) begin
             switch_state_reg <= SW_PREPARE;
             serving_request_reg <= 1'b1;
+            commit_switch_reg <= switch_due;
+            port_switch_reg <= switch_port;
           end else begin
             switch_state_reg <= SW_IDLE;
             switch_grant_reg <= 1'b1;
-            latest_build_frame_reg <= switch_frame_reg;
-            latest_build_valid_reg <= 1'b1;
           end
         end
         SW_PREPARE: switch_state_reg <= SW_PREPARE_SECOND;
         SW_PREPARE_SECOND: switch_state_reg <= SW_COPY;
         SW_COPY: begin
-          if (copy_done) begin
+          if (apply_next) begin
             switch_state_reg <= SW_APPLY;
           end
         end
         default: begin
-          // A request that arrives during an immediate switch is answered with it
+          // A request that arrives during an immediate switch waits for it and
+          // then starts as usual, with its own port decision
           switch_state_reg <= SW_IDLE;
-          if (serving_request_reg | switch_request) begin
+          if (serving_request_reg) begin
             switch_grant_reg <= 1'b1;
-            latest_build_frame_reg <= serving_request_reg ? switch_frame_reg : switch_frame;
-            latest_build_valid_reg <= 1'b1;
           end
         end
       endcase
@@ -212,10 +243,13 @@ module dsc_regs_switch #(
   assign reasons = reasons_reg;
   assign refused_event = refused_event_reg;
   assign epoch = epoch_reg;
-  assign prepare = switch_state_reg == SW_PREPARE;
-  assign copy_start = switch_state_reg == SW_PREPARE_SECOND;
-  assign switch_apply = switch_apply_reg;
+  assign copy_start = (switch_state_reg == SW_PREPARE_SECOND) & commit_switch_reg;
   assign serving_request = serving_request_reg;
   assign latest_build_frame = latest_build_frame_reg;
+  assign latest_build_valid = latest_build_valid_reg;
+  assign decide_frame = switch_frame_reg;
+  assign commit_switch = commit_switch_reg;
+  assign commit_apply = switch_apply_reg & commit_switch_reg;
+  assign apply_switch = switch_apply_reg & port_switch_reg;
 
 endmodule

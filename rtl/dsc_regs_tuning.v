@@ -1,4 +1,4 @@
-// ONU tuning table and the moves that each commit switch hands to the build.
+// ONU tuning table and the blackouts that each switch hands to the build.
 
 `include "dsc_widths.vh"
 
@@ -17,10 +17,13 @@ module dsc_regs_tuning #(
     apply_next,
     apply_moves,
     clear_moves,
-    shadow_onu_eqd,
+    commit_switch,
+    shadow_frame_length,
+    active_frame_length,
     shadow_onu_wavelength,
-    active_onu_eqd,
     active_onu_wavelength,
+    onu_eqd_next,
+    onu_eqd_now,
     shadow_onu_tune_words,
     cfg_onu_moving,
     cfg_onu_tune_need
@@ -53,19 +56,22 @@ module dsc_regs_tuning #(
 
   // Switch steps
   input wire apply_next;  // high in the cycle before the switch cycle
-  input wire apply_moves;  // the switch serves a build, so changed wavelengths are moves
+  input wire apply_moves;  // the switch serves a build, so changes are moves and rises
   input wire clear_moves;  // a grant with no switch
+  input wire commit_switch;  // the switch copies the shadow copy
 
-  // ONU table, both copies
-  input wire [ONUS*WORD_W-1:0] shadow_onu_eqd;
+  // Both copies, and the delays before and after the switch
+  input wire [WORD_W-1:0] shadow_frame_length;
+  input wire [WORD_W-1:0] active_frame_length;
   input wire [ONUS*WAVELENGTH_W-1:0] shadow_onu_wavelength;
-  input wire [ONUS*WORD_W-1:0] active_onu_eqd;
   input wire [ONUS*WAVELENGTH_W-1:0] active_onu_wavelength;
+  input wire [ONUS*WORD_W-1:0] onu_eqd_next;
+  input wire [ONUS*WORD_W-1:0] onu_eqd_now;
 
   // Shadow copy for the commit checks
   output wire [ONUS*WORD_W-1:0] shadow_onu_tune_words;
 
-  // Moves of the build that the switch starts
+  // Blackouts of the build that the switch starts
   output wire [ONUS-1:0] cfg_onu_moving;
   output wire [ONUS*WORD_W-1:0] cfg_onu_tune_need;
 
@@ -114,27 +120,54 @@ module dsc_regs_tuning #(
     end
   endgenerate
 
-  // MOVES AND TUNING NEED
-  // Taken at the switch edge from the shadow copy and the active copy it replaces.
-  // The need is the only active form of TUNE_WORDS, so the table has no active copy
-  // of its own. The sum is taken modulo 2**17, which is exact for every ONU that
-  // moves because the commit check keeps TUNE_WORDS plus any rise of EQD within FL.
-  wire [ONUS-1:0] wavelength_changed;
-  wire [ONUS*WORD_W-1:0] tune_need_next;
+  // BLACKOUTS AND TUNING NEED
+  // Taken at the switch from the copy and port that the build uses and the delay
+  // presented before it, in two steps ahead of the switch: the move, its
+  // TUNE_WORDS and FL(Y), then T + E_Y - E_{Y-1} in one three-input add. The
+  // need is clamped to FL(Y) as it is loaded. The need is the only active form
+  // of TUNE_WORDS, so the table has no active copy of its own.
+  localparam integer SUM_W = WORD_W + 2;
+
+  (* keep *) reg [COPIES-1:0] source_reg;  // from the shadow copy
+  reg [ONUS-1:0] moving_next_reg;
+  reg [ONUS*WORD_W-1:0] tune_next_reg;
+  reg [WORD_W-1:0] frame_length_next_reg;
+  reg [ONUS*SUM_W-1:0] sum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      source_reg <= {COPIES{1'b0}};
+      frame_length_next_reg <= {WORD_W{1'b0}};
+    end else begin
+      source_reg <= {COPIES{commit_switch}};
+      frame_length_next_reg <= commit_switch ? shadow_frame_length : active_frame_length;
+    end
+  end
 
   generate
-    for (g = 0; g < ONUS; g = g + 1) begin : onu_move
-      wire [WORD_W:0] need = {1'b0, shadow_tune_words_reg[g*WORD_W+:WORD_W]} +
-          {1'b0, shadow_onu_eqd[g*WORD_W+:WORD_W]} - {1'b0, active_onu_eqd[g*WORD_W+:WORD_W]};
-      assign wavelength_changed[g] = shadow_onu_wavelength[g*WAVELENGTH_W+:WAVELENGTH_W] !=
+    for (g = 0; g < ONUS; g = g + 1) begin : onu_rise
+      wire wavelength_changed = shadow_onu_wavelength[g*WAVELENGTH_W+:WAVELENGTH_W] !=
           active_onu_wavelength[g*WAVELENGTH_W+:WAVELENGTH_W];
-      assign tune_need_next[g*WORD_W+:WORD_W] =
-          (need[WORD_W] || !wavelength_changed[g]) ? {WORD_W{1'b0}} : need[WORD_W-1:0];
+      wire moving = source_reg[g/ONU_GROUP] & wavelength_changed;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          moving_next_reg[g] <= 1'b0;
+          tune_next_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          sum_reg[g*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+        end else begin
+          moving_next_reg[g] <= moving;
+          tune_next_reg[g*WORD_W+:WORD_W] <= moving ? shadow_tune_words_reg[g*WORD_W+:WORD_W] :
+              {WORD_W{1'b0}};
+          sum_reg[g*SUM_W+:SUM_W] <= {2'b00, tune_next_reg[g*WORD_W+:WORD_W]} +
+              {2'b00, onu_eqd_next[g*WORD_W+:WORD_W]} - {2'b00, onu_eqd_now[g*WORD_W+:WORD_W]};
+        end
+      end
     end
   endgenerate
 
-  // The moves load with the active copy, through copies of the switch flop. A
-  // switch that serves no build and a grant with nothing switched both clear
+  // The blackouts load with the active copy, through copies of the switch flop.
+  // A switch that serves no build and a grant with nothing switched both clear
   // them, and both reach only the valid flags: the grant decision is late in
   // its cycle and would otherwise load every flop of the table.
   (* keep *)reg [COPIES-1:0] apply_reg;
@@ -160,13 +193,24 @@ module dsc_regs_tuning #(
 
   generate
     for (g = 0; g < ONUS; g = g + 1) begin : onu_need
+      wire [SUM_W-1:0] sum = sum_reg[g*SUM_W+:SUM_W];
+      wire rise = ~sum[SUM_W-1] & (sum != {SUM_W{1'b0}});
+      wire clamped = sum[SUM_W-2:0] > {1'b0, frame_length_next_reg};
+
       always @(posedge clk) begin
         if (!rst_n) begin
           moving_reg[g] <= 1'b0;
           tune_need_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
         end else if (apply_reg[g/ONU_GROUP]) begin
-          moving_reg[g] <= wavelength_changed[g];
-          tune_need_reg[g*WORD_W+:WORD_W] <= tune_need_next[g*WORD_W+:WORD_W];
+          // A move with no positive sum is still blacked out, with a need of 0
+          moving_reg[g] <= moving_next_reg[g] | rise;
+          if (!rise) begin
+            tune_need_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
+          end else if (clamped) begin
+            tune_need_reg[g*WORD_W+:WORD_W] <= frame_length_next_reg;
+          end else begin
+            tune_need_reg[g*WORD_W+:WORD_W] <= sum[WORD_W-1:0];
+          end
         end
       end
 
