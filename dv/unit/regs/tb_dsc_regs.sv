@@ -35,6 +35,11 @@ module tb_dsc_regs;
   localparam logic [15:0] A_IRQ_STATUS = 16'h0030;
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
   localparam logic [15:0] A_PARAM3 = 16'h0038;
+  localparam logic [15:0] A_PROTECT_CTRL = 16'h0070;
+  localparam logic [15:0] A_FORCE_FRAME = 16'h0074;
+  localparam logic [15:0] A_FORCE = 16'h0078;
+  localparam logic [15:0] A_PROTECT_STATUS = 16'h007C;
+  localparam logic [15:0] A_SWITCH_FRAME = 16'h0080;
   localparam logic [15:0] A_FRAME_LENGTH = 16'h0040;
   localparam logic [15:0] A_RATIO_NUM = 16'h0044;
   localparam logic [15:0] A_RATIO_DEN = 16'h0048;
@@ -54,6 +59,7 @@ module tb_dsc_regs;
   localparam logic [15:0] A_TUNE = 16'h1000;
   localparam logic [15:0] A_LOAD = 16'h1200;
   localparam logic [15:0] A_LOAD_FRAME = 16'h1240;
+  localparam logic [15:0] A_PORT1 = 16'h1400;
   localparam logic [15:0] A_ALLOC = 16'h2000;
   localparam logic [15:0] A_STATISTICS = 16'h8000;
 
@@ -78,6 +84,11 @@ module tb_dsc_regs;
     K_IRQ_STATUS,
     K_IRQ_ENABLE,
     K_SHADOW,
+    K_PROTECT_CTRL,
+    K_FORCE_FRAME,
+    K_FORCE,
+    K_PROTECT_STATUS,
+    K_SWITCH_FRAME,
     K_ALLOC,
     K_STATS,
     K_LEDGER
@@ -111,6 +122,10 @@ module tb_dsc_regs;
   logic switch_request = 1'b0;
   logic [31:0] switch_frame = '0;
   logic switch_grant;
+  logic [1:0] port_fault_sync = 2'b00;
+  logic strobe_event = 1'b0;
+  logic [31:0] strobe_frame = '0;
+  logic active_port;
   logic readout_request;
   logic [15:0] readout_address;
   logic stats_readout_ack = 1'b0;
@@ -134,6 +149,7 @@ module tb_dsc_regs;
   logic [31:0] cfg_tod_threshold;
   logic [EPOCH_W-1:0] cfg_epoch;
   logic [FH_ALLOCS-1:0] cfg_fh_enable;
+  logic [FH_ALLOCS-1:0] cfg_fh_eligible;
   logic [FH_ALLOCS*ALLOC_ID_W-1:0] cfg_fh_alloc_id;
   logic [FH_ALLOCS*ONU_W-1:0] cfg_fh_onu;
   logic [FH_ALLOCS*WORD_W-1:0] cfg_fh_phase;
@@ -198,6 +214,10 @@ module tb_dsc_regs;
       .switch_request(switch_request),
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
+      .port_fault_sync(port_fault_sync),
+      .strobe_event(strobe_event),
+      .strobe_frame(strobe_frame),
+      .active_port(active_port),
       .readout_request(readout_request),
       .readout_address(readout_address),
       .stats_readout_ack(stats_readout_ack),
@@ -221,6 +241,7 @@ module tb_dsc_regs;
       .cfg_tod_threshold(cfg_tod_threshold),
       .cfg_epoch(cfg_epoch),
       .cfg_fh_enable(cfg_fh_enable),
+      .cfg_fh_eligible(cfg_fh_eligible),
       .cfg_fh_alloc_id(cfg_fh_alloc_id),
       .cfg_fh_onu(cfg_fh_onu),
       .cfg_fh_phase(cfg_fh_phase),
@@ -263,9 +284,9 @@ module tb_dsc_regs;
   logic [FH_ALLOCS-1:0] flush_expected;
   logic ctrl_enable_model;
   logic [31:0] tod_threshold_model;
-  logic [12:0] irq_status_model;
-  logic [12:0] irq_enable_model;
-  logic [12:0] irq_read_snapshot;
+  logic [13:0] irq_status_model;
+  logic [13:0] irq_enable_model;
+  logic [13:0] irq_read_snapshot;
   logic [31:0] commit_frame_model;
   logic pending_model;
   logic immediate_model;  // accepted while not running
@@ -282,6 +303,39 @@ module tb_dsc_regs;
   int refused_events_expected;
   int refused_events_seen;
   int switches_seen = 0;
+  int port_switches_seen = 0;
+
+  // Protection switching. The port of the latest build started moves at its
+  // decision, and the presented port with the configuration at the switch.
+  logic port_model;
+  logic present_port_model;
+  logic auto_enable_model;
+  logic [7:0] hold_off_model;
+  logic [31:0] force_frame_reg_model;  // FORCE_FRAME
+  logic force_reg_port_model;  // FORCE.PORT read back
+  logic force_pending_model;
+  logic force_port_model;  // port of the last accepted command
+  logic [31:0] force_s_model;  // S of the pending command
+  logic force_refused_model;
+  logic [1:0] last_cause_model;
+  logic [31:0] switch_frame_model;
+  int fault_count_model[2];
+  logic auto_request_model;
+  int switch_events_seen = 0;
+  int forced_refusals = 0;
+  logic [31:0] protect_read_snapshot;
+  logic [31:0] switch_frame_read_snapshot;
+
+  // The switch that the latest decided build asked for
+  bit switch_in_progress;
+  bit switch_commit;
+  bit switch_port_change;
+  logic [1:0] switch_cause;
+  logic [31:0] switch_build_frame;
+  bit grant_expected_plain;  // a decided build with nothing to switch
+  int decisions = 0;
+  int port_only_switches = 0;
+  int combined_switches = 0;
   int readout_salt;
   bit monitor_live = 1'b0;
   int cycle = 0;
@@ -313,6 +367,28 @@ module tb_dsc_regs;
     latest_build_valid_model = 1'b0;
     refused_events_expected = 0;
     refused_events_seen = 0;
+    port_model = 1'b0;
+    present_port_model = 1'b0;
+    auto_enable_model = 1'b0;
+    hold_off_model = '0;
+    force_frame_reg_model = '0;
+    force_reg_port_model = 1'b0;
+    force_pending_model = 1'b0;
+    force_port_model = 1'b0;
+    force_s_model = '0;
+    force_refused_model = 1'b0;
+    last_cause_model = '0;
+    switch_frame_model = '0;
+    fault_count_model = '{0, 0};
+    auto_request_model = 1'b0;
+    protect_read_snapshot = '0;
+    switch_frame_read_snapshot = '0;
+    switch_in_progress = 1'b0;
+    switch_commit = 1'b0;
+    switch_port_change = 1'b0;
+    switch_cause = '0;
+    switch_build_frame = '0;
+    grant_expected_plain = 1'b0;
   endtask
 
   function automatic logic [31:0] shadow_word(input logic [15:0] address);
@@ -350,6 +426,10 @@ module tb_dsc_regs;
     return A_TUNE + 16'(4 * o);
   endfunction
 
+  function automatic logic [15:0] port1_address(input int o);
+    return A_PORT1 + 16'(4 * o);
+  endfunction
+
   function automatic logic [15:0] quiet_address(input int q, input int word);
     return A_QUIET + 16'(8 * q + 4 * word);
   endfunction
@@ -372,6 +452,11 @@ module tb_dsc_regs;
       A_TOD_THRESHOLD: return K_TOD_THRESHOLD;
       A_IRQ_STATUS: return K_IRQ_STATUS;
       A_IRQ_ENABLE: return K_IRQ_ENABLE;
+      A_PROTECT_CTRL: return K_PROTECT_CTRL;
+      A_FORCE_FRAME: return K_FORCE_FRAME;
+      A_FORCE: return K_FORCE;
+      A_PROTECT_STATUS: return K_PROTECT_STATUS;
+      A_SWITCH_FRAME: return K_SWITCH_FRAME;
       default: ;
     endcase
     if (a >= A_FRAME_LENGTH && a <= A_WAIT_BIN) return K_SHADOW;
@@ -383,6 +468,7 @@ module tb_dsc_regs;
     if (a >= A_LEDGER && a < A_LEDGER + 16 * FH_ALLOCS) return K_LEDGER;
     if (a >= A_HISTOGRAM && a < A_HISTOGRAM + 4 * HIST_BINS) return K_STATS;
     if (a >= A_TUNE && a < A_TUNE + 4 * ONUS) return K_SHADOW;
+    if (a >= A_PORT1 && a < A_PORT1 + 4 * ONUS) return K_SHADOW;
     if (a >= A_LOAD && a < A_LOAD + 16 * WAVELENGTHS) return K_STATS;
     if (a >= A_ALLOC && 32'(a) < 32'(A_ALLOC) + 16 * ALLOCS) begin
       offset = (a - A_ALLOC) % 16;
@@ -412,8 +498,9 @@ module tb_dsc_regs;
         default: return 32'h00FF_FFFF;
       endcase
     end
-    if (a >= A_ONU && a < A_ONU + 4 * ONUS) return 32'h8003_FFFF;
+    if (a >= A_ONU && a < A_ONU + 4 * ONUS) return 32'hE003_FFFF;
     if (a >= A_TUNE && a < A_TUNE + 4 * ONUS) return 32'h0000_FFFF;
+    if (a >= A_PORT1 && a < A_PORT1 + 4 * ONUS) return 32'h0000_FFFF;
     if (a >= A_PROFILE && a < A_PROFILE + 4 * PROFILES) return 32'h00FF_FFFF;
     if (a >= A_QUIET && a < A_QUIET + 8 * QUIET_WINDOWS)
       return a[2] ? 32'h8003_3FFF : 32'hFFFF_FFFF;
@@ -456,12 +543,44 @@ module tb_dsc_regs;
       K_COMMIT: return commit_frame_model;
       K_COMMIT_STATUS: return {epoch_model, reasons_model, 6'd0, refused_model, pending_model};
       K_TOD_THRESHOLD: return tod_threshold_model;
-      K_IRQ_STATUS: return {19'd0, irq_read_snapshot};
-      K_IRQ_ENABLE: return {19'd0, irq_enable_model};
+      K_IRQ_STATUS: return {18'd0, irq_read_snapshot};
+      K_IRQ_ENABLE: return {18'd0, irq_enable_model};
+      K_PROTECT_CTRL: return {16'd0, hold_off_model, 7'd0, auto_enable_model};
+      K_FORCE_FRAME: return force_frame_reg_model;
+      K_FORCE: return {31'd0, force_reg_port_model};
+      K_PROTECT_STATUS: return protect_read_snapshot;
+      K_SWITCH_FRAME: return switch_frame_read_snapshot;
       K_SHADOW, K_ALLOC: return shadow_word(a);
       K_STATS, K_LEDGER: return readout_value(a);
       default: return 32'd0;
     endcase
+  endfunction
+
+  // PORTS OF AN ONU
+  function automatic bit served_in(input logic [31:0] onu_word, input bit port);
+    return onu_word[31] && (port ? onu_word[30] : onu_word[29]);
+  endfunction
+
+  function automatic int eqd_in(input logic [31:0] onu_word, input logic [31:0] port1_word,
+                                input bit port);
+    return port ? int'(port1_word[15:0]) : int'(onu_word[15:0]);
+  endfunction
+
+  // The largest shadow delay over the shadow ranged ports less the smallest
+  // active delay over the active ranged ports, 0 if negative or a side has none
+  function automatic int tuning_rise(input int o);
+    logic [31:0] w = shadow_word(onu_address(o));
+    logic [31:0] w1 = shadow_word(port1_address(o));
+    logic [31:0] v = active_word(onu_address(o));
+    logic [31:0] v1 = active_word(port1_address(o));
+    int high = -1;
+    int low = -1;
+    if (w[29]) high = w[15:0];
+    if (w[30] && int'(w1[15:0]) > high) high = w1[15:0];
+    if (v[29]) low = v[15:0];
+    if (v[30] && (low < 0 || int'(v1[15:0]) < low)) low = v1[15:0];
+    if (high < 0 || low < 0 || high <= low) return 0;
+    return high - low;
   endfunction
 
   // COMMIT CHECK MODEL
@@ -505,12 +624,12 @@ module tb_dsc_regs;
     tune_limit = (int'(word[15:0]) < fl) ? int'(word[15:0]) : fl;
     for (int o = 0; o < ONUS; o++) begin
       logic [31:0] w = shadow_word(onu_address(o));
+      logic [31:0] w1 = shadow_word(port1_address(o));
       logic [31:0] v = active_word(onu_address(o));
       logic [31:0] t = shadow_word(tune_address(o));
-      int rise = int'(w[15:0]) - int'(v[15:0]);
-      if (w[31] && int'(w[15:0]) > fl) r[R_ONU] = 1'b1;
+      if (w[31] && (int'(w[15:0]) > fl || int'(w1[15:0]) > fl)) r[R_ONU] = 1'b1;
       if (int'(w[17:16]) >= WAVELENGTHS) r[R_ONU] = 1'b1;
-      if (running && w[17:16] != v[17:16] && int'(t[15:0]) + (rise > 0 ? rise : 0) > tune_limit)
+      if (running && w[17:16] != v[17:16] && int'(t[15:0]) + tuning_rise(o) > tune_limit)
         r[R_TUNING] = 1'b1;
     end
     for (int q = 0; q < QUIET_WINDOWS; q++) begin
@@ -559,44 +678,68 @@ module tb_dsc_regs;
   endfunction
 
   // SWITCH MODEL
-  // A switch that serves a build moves every ONU whose wavelength it changes
-  task automatic model_moves(input bit serves_build);
+  // Blackouts of a switch, from the active copy and the presented port before it
+  // to the copy and port after it. Only a switch at a build start has any.
+  task automatic model_moves(input bit serves_build, input bit commit, input bit new_port);
+    logic [31:0] fl_word = commit ? shadow_word(A_FRAME_LENGTH) : active_word(A_FRAME_LENGTH);
+    int fl = fl_word[15:0];
     for (int o = 0; o < ONUS; o++) begin
       logic [31:0] old_word = active_word(onu_address(o));
-      logic [31:0] new_word = shadow_word(onu_address(o));
+      logic [31:0] old_port1 = active_word(port1_address(o));
+      logic [31:0] new_word = commit ? shadow_word(onu_address(o)) : old_word;
+      logic [31:0] new_port1 = commit ? shadow_word(port1_address(o)) : old_port1;
       logic [31:0] tune = shadow_word(tune_address(o));
-      int need = int'(tune[15:0]) + int'(new_word[15:0]) - int'(old_word[15:0]);
-      moving_model[o] = serves_build && old_word[17:16] != new_word[17:16];
-      tune_need_model[o] = (moving_model[o] && need > 0) ? WORD_W'(need) : '0;
+      int old_eqd = eqd_in(old_word, old_port1, present_port_model);
+      int new_eqd = eqd_in(new_word, new_port1, new_port);
+      bit moves = serves_build && commit && old_word[17:16] != new_word[17:16];
+      int need = (moves ? int'(tune[15:0]) : 0) + new_eqd - old_eqd;
+      moving_model[o] = serves_build && (moves || new_eqd > old_eqd);
+      if (!serves_build || need < 0) need = 0;
+      if (need > fl) need = fl;
+      tune_need_model[o] = WORD_W'(need);
     end
   endtask
 
-  task automatic model_switch();
+  task automatic model_switch(input bit commit, input bit new_port);
     logic [FH_ALLOCS-1:0] bump = '0;
     for (int i = 0; i < FH_ALLOCS; i++) begin
       logic [31:0] old0 = active_word(fh_address(i, 0));
-      logic [31:0] new0 = shadow_word(fh_address(i, 0));
-      logic [31:0] old_onu;
-      logic [31:0] new_onu;
+      logic [31:0] new0 = commit ? shadow_word(fh_address(i, 0)) : old0;
       int onu = new0[23:16];
       bump[i] = (old0[31] != new0[31]) || (old0[13:0] != new0[13:0]) ||
           (old0[23:16] != new0[23:16]);
       if (onu < ONUS) begin
-        old_onu = active_word(onu_address(onu));
-        new_onu = shadow_word(onu_address(onu));
-        if (old_onu[31] != new_onu[31]) bump[i] = 1'b1;
+        logic [31:0] old_onu = active_word(onu_address(onu));
+        logic [31:0] new_onu = commit ? shadow_word(onu_address(onu)) : old_onu;
+        if (served_in(old_onu, present_port_model) != served_in(new_onu, new_port)) bump[i] = 1'b1;
       end
       if (bump[i]) generation_model[i] = generation_model[i] + 1'b1;
     end
     flush_expected = bump;
-    active_model = shadow_model;
-    // TUNING compares against the active copy, which has just changed
+    if (commit) begin
+      active_model = shadow_model;
+      pending_model = 1'b0;
+      immediate_model = 1'b0;
+      stopped_model = 1'b0;
+    end
+    present_port_model = new_port;
+    // TUNING compares against the active copy, which may have just changed
     shadow_reasons_model = shadow_reasons();
     epoch_model = epoch_model + 1'b1;
-    pending_model = 1'b0;
-    immediate_model = 1'b0;
-    stopped_model = 1'b0;
   endtask
+
+  function automatic logic [31:0] protect_status_model();
+    return {
+      22'd0,
+      last_cause_model,
+      2'd0,
+      port_fault_sync,
+      force_refused_model,
+      force_port_model,
+      force_pending_model,
+      port_model
+    };
+  endfunction
 
   function automatic void check_config();
     logic [31:0] w0, w1, w2, w3;
@@ -640,15 +783,21 @@ module tb_dsc_regs;
     end
     for (int o = 0; o < ONUS; o++) begin
       w0 = active_word(onu_address(o));
-      if (cfg_onu_active[o] !== w0[31] || cfg_onu_eqd[o*WORD_W+:WORD_W] !== w0[15:0] ||
-          cfg_onu_wavelength[o*WAVELENGTH_W+:WAVELENGTH_W] !== w0[17:16])
-        fail($sformatf("cfg ONU %0d", o));
+      w1 = active_word(port1_address(o));
+      if (cfg_onu_active[o] !== served_in(
+              w0, present_port_model
+          ) || cfg_onu_eqd[o*WORD_W+:WORD_W] !== WORD_W'(eqd_in(
+              w0, w1, present_port_model
+          )) || cfg_onu_wavelength[o*WAVELENGTH_W+:WAVELENGTH_W] !== w0[17:16])
+        fail($sformatf("cfg ONU %0d on port %0d", o, present_port_model));
     end
     for (int i = 0; i < FH_ALLOCS; i++) begin
       int onu;
       w0  = active_word(fh_address(i, 0));
       onu = w0[23:16];
       w1  = (onu < ONUS) ? active_word(onu_address(onu)) : 32'd0;
+      if (cfg_fh_eligible[i] !== (w0[31] && served_in(w1, present_port_model)))
+        fail($sformatf("cfg_fh_eligible %0d", i));
       if (cfg_fh_wavelength[i*WAVELENGTH_W+:WAVELENGTH_W] !== w1[17:16])
         fail($sformatf(
              "cfg_fh_wavelength %0d: %0d, expected %0d",
@@ -683,13 +832,13 @@ module tb_dsc_regs;
   endfunction
 
   // IRQ MAPPING
-  function automatic logic [12:0] irq_bits_of_events(input logic [EVENT_COUNT-1:0] e);
-    logic [12:0] bits = '0;
+  function automatic logic [13:0] irq_bits_of_events(input logic [EVENT_COUNT-1:0] e);
+    logic [13:0] bits = '0;
     bits[0] = e[EV_ADV_MALFORMED] | e[EV_ADV_UNKNOWN] | e[EV_ADV_ONU_MISMATCH] |
         e[EV_ADV_ONU_INACTIVE] | e[EV_ADV_OUT_OF_WINDOW] | e[EV_ADV_BANK_FULL];
     bits[1] = e[EV_ADV_LATE];
     bits[2] = e[EV_STS_MALFORMED] | e[EV_STS_UNKNOWN] | e[EV_STS_STALE] | e[EV_OUT_DUPLICATE] |
-        e[EV_OUT_STALE] | e[EV_OUT_UNKNOWN] | e[EV_OUT_TIMEOUT];
+        e[EV_OUT_STALE] | e[EV_OUT_UNKNOWN] | e[EV_OUT_TIMEOUT] | e[EV_STS_WRONG_PORT];
     bits[3] = e[EV_COLLISION];
     bits[4] = e[EV_DEADLINE_MISS];
     bits[5] = e[EV_RECORD_CAP];
@@ -699,11 +848,14 @@ module tb_dsc_regs;
     bits[10] = e[EV_STROBE_EARLY];
     bits[11] = e[EV_IDLE_DROP];
     bits[12] = e[EV_BLACKOUT_DROP];
+    bits[13] = e[EV_SWITCH];
     return bits;
   endfunction
 
   // MONITOR
-  // Runs on every rising edge with the values of the cycle that ends there.
+  // Runs on every rising edge with the values of the cycle that ends there. A
+  // build's decision is seen on the register unit's own decide pulse, because
+  // the build counts as started there, some cycles before its grant.
   logic [EPOCH_W-1:0] last_epoch = '0;
   logic clear_expected = 1'b0;
   int cycles_in_reset = 0;
@@ -712,6 +864,7 @@ module tb_dsc_regs;
   int commit_wait_cycles = 0;
   int held_grants = 0;
   bit config_check_requested = 1'b0;
+  int fault_change_cycle = 0;
 
   // The monitor compares the active copy at its next edge
   task automatic check_config_now();
@@ -719,10 +872,90 @@ module tb_dsc_regs;
     @(negedge clk);
   endtask
 
+  // A switch seen by its epoch step, in the cycle of its grant unless it is a
+  // commit switched in with no build to serve
+  task automatic monitor_switch();
+    bit serves;
+    bit commit;
+    bit new_port;
+    switches_seen++;
+    if (switch_in_progress) begin
+      serves   = 1'b1;
+      commit   = switch_commit;
+      new_port = present_port_model ^ switch_port_change;
+      if (switch_grant !== 1'b1) fail("switch of a build without its grant");
+      if (new_port !== port_model) fail("switch to a port other than the build's");
+    end else begin
+      serves   = 1'b0;
+      commit   = 1'b1;
+      new_port = present_port_model;
+      if (!pending_model || !(immediate_model || stopped_model || !running))
+        fail("switch with no commit due and no build");
+    end
+    if (event_regs[EV_SWITCH] !== (serves && switch_port_change))
+      fail($sformatf(
+           "SWITCH event %b at a switch, expected %b",
+           event_regs[EV_SWITCH],
+           serves && switch_port_change
+           ));
+    model_moves(serves, commit, new_port);
+    model_switch(commit, new_port);
+    if (cfg_fh_flush !== flush_expected)
+      fail($sformatf("cfg_fh_flush %h, expected %h", cfg_fh_flush, flush_expected));
+    if (commit) irq_status_model[9] = 1'b1;  // set by the switch edge, before this edge's clears
+    if (serves && switch_port_change) begin
+      port_switches_seen++;
+      if (commit) combined_switches++;
+      else port_only_switches++;
+      last_cause_model   = switch_cause;
+      switch_frame_model = switch_build_frame;
+    end
+    switch_in_progress = 1'b0;
+    config_check_requested = 1'b1;
+  endtask
+
+  // The port decision of a build start, from the rules of the switch control
+  task automatic monitor_decision();
+    logic [31:0] frame = dut.decide_frame;
+    bit forced_due = force_pending_model && frame_at_or_after(frame, force_s_model);
+    bit forced_switch = forced_due && force_port_model != port_model;
+    decisions++;
+    if (switch_in_progress || grant_expected_plain) fail("build decided while another starts");
+    if (frame !== switch_frame) fail("decided frame differs from the request");
+    latest_build_model = frame;
+    latest_build_valid_model = 1'b1;
+    switch_commit = pending_model &&
+        (immediate_model || frame_at_or_after(frame, commit_frame_model));
+    switch_port_change = forced_switch || auto_request_model;
+    switch_cause = {forced_switch, auto_request_model};
+    switch_build_frame = frame;
+    if (forced_due) force_pending_model = 1'b0;
+    auto_request_model = 1'b0;
+    if (switch_port_change) port_model = !port_model;
+    switch_in_progress   = switch_commit || switch_port_change;
+    grant_expected_plain = !switch_in_progress;
+  endtask
+
+  // An accepted strobe counts the faults and replaces the automatic request.
+  // The levels are held still around every strobe, so the sampling delay of
+  // the switch control does not matter here.
+  task automatic monitor_strobe();
+    if (cycle - fault_change_cycle < 8) fail("fault level changed too close to a strobe");
+    for (int p = 0; p < 2; p++) begin
+      if (port_fault_sync[p]) begin
+        if (fault_count_model[p] < 511) fault_count_model[p]++;
+      end else begin
+        fault_count_model[p] = 0;
+      end
+    end
+    auto_request_model = auto_enable_model && fault_count_model[port_model] >= hold_off_model + 1 &&
+        !port_fault_sync[!port_model];
+  endtask
+
   always @(posedge clk) begin
     logic completion;
-    logic [12:0] clear_now;
-    logic [12:0] set_now;
+    logic [13:0] clear_now;
+    logic [13:0] set_now;
     logic [31:0] mask;
     if (!rst_n) begin
       cycles_in_reset++;
@@ -737,34 +970,19 @@ module tb_dsc_regs;
 
       if (monitor_live && pending_model && !running) stopped_model = 1'b1;
 
-      // Switches, seen by their epoch step
+      // State during this cycle: switches and grants
       if (monitor_live && cfg_epoch !== last_epoch) begin
-        switches_seen++;
-        if (!pending_model) begin
-          fail("switch with no commit pending");
-        end else if (!immediate_model && !stopped_model && !(switch_grant && frame_at_or_after(
-                switch_frame, commit_frame_model
-            ))) begin
-          fail($sformatf("switch at frame %0d, C %0d", switch_frame, commit_frame_model));
-        end
-        model_moves(switch_grant && !immediate_model && !stopped_model);
-        model_switch();
-        if (cfg_fh_flush !== flush_expected)
-          fail($sformatf("cfg_fh_flush %h, expected %h", cfg_fh_flush, flush_expected));
-        config_check_requested = 1'b1;
-        irq_status_model[9] = 1'b1;  // set by the switch edge, before this edge's clears
+        monitor_switch();
       end else if (monitor_live) begin
         if (cfg_fh_flush !== '0) fail("cfg_fh_flush outside a switch");
-        if (switch_grant && pending_model && (immediate_model || frame_at_or_after(
-                switch_frame, commit_frame_model
-            )))
-          fail(
-              $sformatf(
-              "grant of frame %0d without the due switch to C %0d", switch_frame, commit_frame_model
-              ));
+        if (switch_grant) begin
+          if (switch_in_progress) fail("grant before the switch of its build");
+          else if (!grant_expected_plain) fail("grant with no decision");
+          // A grant with no switch ends the blackouts of the build before
+          model_moves(1'b0, 1'b0, present_port_model);
+        end
       end
-      // A grant with no switch ends the moves of the build before
-      if (monitor_live && switch_grant && cfg_epoch === last_epoch) model_moves(1'b0);
+      if (switch_grant) grant_expected_plain = 1'b0;
       if (monitor_live) begin
         if (cfg_onu_moving !== moving_model)
           fail($sformatf("cfg_onu_moving %h, expected %h", cfg_onu_moving, moving_model));
@@ -778,11 +996,28 @@ module tb_dsc_regs;
                  ));
         end
         if (cfg_onu_moving != '0) moving_cycles++;
+        if (active_port !== port_model)
+          fail($sformatf("active_port %b, expected %b", active_port, port_model));
       end
       last_epoch <= cfg_epoch;
       if (config_check_requested) begin
         check_config();
         config_check_requested = 1'b0;
+      end
+
+      // Status read in this cycle's setup phase
+      if (psel && !penable) begin
+        protect_read_snapshot = protect_status_model();
+        switch_frame_read_snapshot = switch_frame_model;
+      end
+
+      // Changes at this edge: build decisions, then strobes
+      if (monitor_live && dut.decide === 1'b1) monitor_decision();
+      if (monitor_live && strobe_event) begin
+        monitor_strobe();
+      end else if (monitor_live && !running) begin
+        fault_count_model  = '{0, 0};
+        auto_request_model = 1'b0;
       end
 
       // Switch handshake
@@ -791,20 +1026,20 @@ module tb_dsc_regs;
         if (!switch_request) fail("switch_grant without request");
         if (request_cycles > switch_latency_max) switch_latency_max = request_cycles;
         request_cycles = 0;
-        latest_build_model = switch_frame;
-        latest_build_valid_model = 1'b1;
       end else if (!running) begin
         latest_build_valid_model = 1'b0;
       end
       if (psel && penable && !pready && pwrite && paddr[15:2] == A_COMMIT[15:2]) begin
         commit_wait_cycles++;
         if (switch_request) held_grants++;
-        if (switch_grant) fail("switch_grant inside COMMIT wait states");
+        if (dut.decide === 1'b1) fail("build decided inside COMMIT wait states");
       end
 
       // Own events
       if (event_regs[EV_COMMIT_REFUSED]) refused_events_seen++;
-      if ((event_regs & ~(EVENT_COUNT'(1) << EV_COMMIT_REFUSED)) !== '0)
+      if (event_regs[EV_SWITCH]) switch_events_seen++;
+      if ((event_regs & ~((EVENT_COUNT'(1) << EV_COMMIT_REFUSED) |
+                          (EVENT_COUNT'(1) << EV_SWITCH))) !== '0)
         fail("event_regs drives other bits");
 
       // Interrupt status
@@ -814,11 +1049,12 @@ module tb_dsc_regs;
         if (psel && !penable) irq_read_snapshot = irq_status_model;
         clear_now = '0;
         if (completion && pwrite && !pslverr && paddr[15:2] == A_IRQ_STATUS[15:2])
-          clear_now = pwdata[12:0] & mask[12:0];
+          clear_now = pwdata[13:0] & mask[13:0];
         if (completion && pwrite && !pslverr && paddr[15:2] == A_IRQ_ENABLE[15:2])
-          irq_enable_model = (irq_enable_model & ~mask[12:0]) | (pwdata[12:0] & mask[12:0]);
+          irq_enable_model = (irq_enable_model & ~mask[13:0]) | (pwdata[13:0] & mask[13:0]);
         set_now = irq_bits_of_events(event_pulse);
         if (event_regs[EV_COMMIT_REFUSED]) set_now[6] = 1'b1;
+        if (event_regs[EV_SWITCH]) set_now[13] = 1'b1;
         irq_status_model = (irq_status_model & ~clear_now) | set_now;
       end
 
@@ -923,11 +1159,13 @@ module tb_dsc_regs;
     // The expectation is formed after the setup edge, where the unit decides the access
     apb_begin(write, address, data, strobe);
     expect_error = (kind == K_UNMAPPED) ||
-        (write && (kind inside {K_CONST, K_INPUT, K_COMMIT_STATUS, K_STATS, K_LEDGER})) ||
+        (write && (kind inside {K_CONST, K_INPUT, K_COMMIT_STATUS, K_STATS, K_LEDGER,
+                                K_PROTECT_STATUS, K_SWITCH_FRAME})) ||
         (write && (kind inside {K_SHADOW, K_ALLOC, K_COMMIT}) && pending_model);
     zero_wait = expect_error ||
         (kind inside {K_CONST, K_INPUT, K_CTRL, K_COMMIT_STATUS, K_TOD_THRESHOLD, K_IRQ_STATUS,
-                      K_IRQ_ENABLE, K_SHADOW}) || (kind == K_COMMIT && !write);
+                      K_IRQ_ENABLE, K_SHADOW, K_PROTECT_CTRL, K_FORCE_FRAME, K_FORCE,
+                      K_PROTECT_STATUS, K_SWITCH_FRAME}) || (kind == K_COMMIT && !write);
     commit_value = merge(commit_frame_model, data, strobe);
     reasons = expected_reasons(commit_value);
     expected = expected_read(word_address);
@@ -938,7 +1176,7 @@ module tb_dsc_regs;
            "%s %h: PSLVERR %b, expected %b", write ? "write" : "read", address, error, expect_error
            ));
     if (!write && !error) begin
-      if (kind == K_IRQ_STATUS) expected = {19'd0, irq_read_snapshot};
+      if (kind == K_IRQ_STATUS) expected = {18'd0, irq_read_snapshot};
       if (read_data !== expected)
         fail($sformatf("read %h: %h, expected %h", address, read_data, expected));
     end
@@ -958,6 +1196,12 @@ module tb_dsc_regs;
       case (kind)
         K_CTRL: ctrl_enable_model = data[0] & strobe[0] | ctrl_enable_model & !strobe[0];
         K_TOD_THRESHOLD: tod_threshold_model = merge(tod_threshold_model, data, strobe);
+        K_PROTECT_CTRL: begin
+          if (strobe[0]) auto_enable_model = data[0];
+          if (strobe[1]) hold_off_model = data[15:8];
+        end
+        K_FORCE_FRAME: force_frame_reg_model = merge(force_frame_reg_model, data, strobe);
+        K_FORCE: model_force(strobe[0] ? data[0] : force_reg_port_model);
         K_SHADOW, K_ALLOC: begin
           shadow_model[word_address] = merge(shadow_word(word_address), data, strobe) &
               field_mask(word_address);
@@ -983,6 +1227,25 @@ module tb_dsc_regs;
         end
         default: ;
       endcase
+    end
+  endtask
+
+  // A FORCE write issues a command, refused as late by the PASSED rule of a commit
+  task automatic model_force(input bit port);
+    logic [31:0] s = force_frame_reg_model;
+    bit late = running && latest_build_valid_model && !(frame_at_or_after(
+        s, latest_build_model
+    ) && s != latest_build_model);
+    force_reg_port_model = port;
+    if (late) begin
+      force_refused_model = 1'b1;
+      refused_events_expected++;
+      forced_refusals++;
+    end else begin
+      force_pending_model = 1'b1;
+      force_port_model = port;
+      force_s_model = s;
+      force_refused_model = 1'b0;
     end
   endtask
 
@@ -1069,6 +1332,8 @@ module tb_dsc_regs;
   endtask
 
   // A build start: the monitor judges whether the grant had to switch
+  int build_latency;
+
   task automatic build(input logic [31:0] frame);
     int latency = 0;
     switch_frame   = frame;
@@ -1079,11 +1344,37 @@ module tb_dsc_regs;
       if (latency > SWITCH_BOUND + WAIT_LIMIT + 40)
         $fatal(1, "no switch_grant for frame %0d", frame);
     end while (switch_grant !== 1'b1);
+    build_latency = latency;
     // Held through the grant cycle and dropped at its end, as a registered source does
     @(posedge clk);
     #1;
     switch_request = 1'b0;
     @(negedge clk);
+  endtask
+
+  // An accepted strobe, with the fault levels held still on both sides
+  task automatic strobe(input logic [31:0] frame);
+    while (cycle - fault_change_cycle < 8) @(negedge clk);
+    strobe_event = 1'b1;
+    strobe_frame = frame;
+    @(negedge clk);
+    strobe_event = 1'b0;
+    strobe_frame = $urandom;
+    idle(8);
+  endtask
+
+  task automatic set_faults(input logic [1:0] levels);
+    if (levels !== port_fault_sync) begin
+      port_fault_sync = levels;
+      fault_change_cycle = cycle;
+    end
+    idle(1);
+  endtask
+
+  // The strobe of a frame and the build of the next, as the time base runs them
+  task automatic frame_step(input logic [31:0] frame);
+    strobe(frame);
+    build(frame + 1);
   endtask
 
   task automatic pulse_events(input logic [EVENT_COUNT-1:0] events);
@@ -1205,22 +1496,29 @@ module tb_dsc_regs;
                  16'($urandom), 6'($urandom), 2'(profile), 3'($urandom), 5'(splits)});
       write_word(fh_address(i, 3), $urandom);
     end
-    // A moved ONU gets a tuning time that fits the smaller FL with its EQD rise
+    // A moved ONU gets a tuning time that fits the smaller FL with the rise of
+    // its delay over the ranged ports
     word = active_word(A_FRAME_LENGTH);
     tune_limit = (int'(word[15:0]) < frame_length) ? int'(word[15:0]) : frame_length;
     for (int o = 0; o < ONUS; o++) begin
       bit active = $urandom_range(0, 99) < 70;
-      int eqd = active ? $urandom_range(0, frame_length) : $urandom_range(0, 65535);
+      logic [1:0] ranged = 2'($urandom);
+      int eqd0 = active ? $urandom_range(0, frame_length) : $urandom_range(0, 65535);
+      int eqd1 = active ? $urandom_range(0, frame_length) : $urandom_range(0, 65535);
       int wavelength = $urandom_range(0, WAVELENGTHS - 1);
       int tune = $urandom_range(0, 65535);
       logic [31:0] old = active_word(onu_address(o));
-      int rise = eqd - int'(old[15:0]);
-      if (rise < 0) rise = 0;
+      int rise;
+      write_word(port1_address(o), {16'($urandom), 16'(eqd1)});
+      write_word(onu_address(o), {active, ranged, 11'($urandom), 2'(wavelength), 16'(eqd0)});
+      rise = tuning_rise(o);
       if (wavelength != int'(old[17:16])) begin
-        if (rise > tune_limit) wavelength = old[17:16];
-        else tune = $urandom_range(0, tune_limit - rise);
+        if (rise > tune_limit) begin
+          write_word(onu_address(o), {active, ranged, 11'($urandom), old[17:16], 16'(eqd0)});
+        end else begin
+          tune = $urandom_range(0, tune_limit - rise);
+        end
       end
-      write_word(onu_address(o), {active, 13'($urandom), 2'(wavelength), 16'(eqd)});
       write_word(tune_address(o), {16'($urandom), 16'(tune)});
     end
     // Windows of one wavelength in order, and free to overlap another's
@@ -1266,14 +1564,25 @@ module tb_dsc_regs;
   endtask
 
   // TESTS
+  // Deactivates every ONU with a delay past FL on either port
+  task automatic fit_onus(input int fl);
+    for (int o = 0; o < ONUS; o++) begin
+      logic [31:0] word = shadow_word(onu_address(o));
+      logic [31:0] port1 = shadow_word(port1_address(o));
+      if (word[31] && (int'(word[15:0]) > fl || int'(port1[15:0]) > fl))
+        write_word(onu_address(o), word & 32'h7FFF_FFFF);
+    end
+  endtask
+
   task automatic test_reset_values();
     check_config_now();
-    for (int a = 0; a < 16'h0070; a += 4) read_word(16'(a));
+    for (int a = 0; a < 16'h0088; a += 4) read_word(16'(a));
     for (int a = 0; a < 16 * FH_ALLOCS; a += 4) read_word(A_FRONTHAUL + 16'(a));
     for (int o = 0; o < ONUS; o++) read_word(onu_address(o));
     for (int p = 0; p < PROFILES; p++) read_word(A_PROFILE + 16'(4 * p));
     for (int q = 0; q < 2 * QUIET_WINDOWS; q++) read_word(A_QUIET + 16'(4 * q));
     for (int o = 0; o < ONUS; o++) read_word(tune_address(o));
+    for (int o = 0; o < ONUS; o++) read_word(port1_address(o));
     for (int a = 0; a < 16 * WAVELENGTHS; a += 4) read_word(A_LOAD + 16'(a));
     read_word(A_LOAD_FRAME);
     for (int a = 0; a < ALLOCS; a++) begin
@@ -1291,6 +1600,9 @@ module tb_dsc_regs;
     for (int a = 0; a < 16 * FH_ALLOCS; a += 4) writable.push_back(A_FRONTHAUL + 16'(a));
     for (int o = 0; o < ONUS; o++) writable.push_back(onu_address(o));
     for (int o = 0; o < ONUS; o++) writable.push_back(tune_address(o));
+    for (int o = 0; o < ONUS; o++) writable.push_back(port1_address(o));
+    writable.push_back(A_PROTECT_CTRL);
+    writable.push_back(A_FORCE_FRAME);
     for (int p = 0; p < PROFILES; p++) writable.push_back(A_PROFILE + 16'(4 * p));
     for (int q = 0; q < 2 * QUIET_WINDOWS; q++) writable.push_back(A_QUIET + 16'(4 * q));
     for (int round = 0; round < 3; round++) begin
@@ -1326,6 +1638,8 @@ module tb_dsc_regs;
     probes = '{
         16'h003C,
         16'h0064,
+        16'h006C,
+        16'h0084,
         16'h00FC,
         16'h0100 + 16'(4 * EVENT_COUNT),
         16'h01FC,
@@ -1348,7 +1662,8 @@ module tb_dsc_regs;
         16'h1200 + 16'(16 * WAVELENGTHS),
         16'h123C + 16'(16 * (WAVELENGTHS - 4)),
         16'h1244,
-        16'h1400,
+        16'h1400 + 16'(4 * ONUS),
+        16'h17FC,
         16'h1FFC,
         16'h200C,
         alloc_address(ALLOCS - 1, 3),
@@ -1369,6 +1684,8 @@ module tb_dsc_regs;
         A_LOAD,
         A_LOAD + 16'(16 * WAVELENGTHS - 4),
         A_LOAD_FRAME,
+        A_PROTECT_STATUS,
+        A_SWITCH_FRAME,
         A_ERRORS + 16'h5C,
         A_STATUS,
         A_COMMIT_STATUS,
@@ -1398,9 +1715,10 @@ module tb_dsc_regs;
     for (int n = 0; n < 400; n++) begin
       logic [15:0] address = 16'($urandom);
       apb_check(1'b0, address, 32'd0, 4'd0);
-      if (!(address_kind(address) inside {K_CTRL, K_COMMIT, K_IRQ_STATUS}))
+      if (!(address_kind(address) inside {K_CTRL, K_COMMIT, K_IRQ_STATUS, K_FORCE}))
         apb_check(1'b1, address, $urandom, 4'($urandom));
     end
+    apb_check(1'b1, A_PROTECT_CTRL, 32'd0, 4'hF);
   endtask
 
   task automatic test_readout();
@@ -1435,16 +1753,16 @@ module tb_dsc_regs;
   endtask
 
   task automatic test_irq();
-    apb_check(1'b1, A_IRQ_ENABLE, 32'h1FFF, 4'hF);
-    apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'hF);
+    apb_check(1'b1, A_IRQ_ENABLE, 32'h3FFF, 4'hF);
+    apb_check(1'b1, A_IRQ_STATUS, 32'h3FFF, 4'hF);
     read_word(A_IRQ_STATUS);
     // Each event alone on a clear status, so every mapping is seen by itself
     for (int k = 0; k < EVENT_COUNT; k++) begin
       pulse_events(EVENT_COUNT'(1) << k);
       read_word(A_IRQ_STATUS);
-      apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'($urandom));
+      apb_check(1'b1, A_IRQ_STATUS, 32'h3FFF, 4'($urandom));
       read_word(A_IRQ_STATUS);
-      apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'hF);
+      apb_check(1'b1, A_IRQ_STATUS, 32'h3FFF, 4'hF);
     end
     // A clear and a new event of the same bit on the completing edge
     for (int n = 0; n < 24; n++) begin
@@ -1453,7 +1771,7 @@ module tb_dsc_regs;
       psel   = 1'b1;
       pwrite = 1'b1;
       paddr  = A_IRQ_STATUS;
-      pwdata = 32'h1FFF;
+      pwdata = 32'h3FFF;
       pstrb  = 4'hF;
       @(negedge clk);
       penable = 1'b1;
@@ -1520,8 +1838,20 @@ module tb_dsc_regs;
         else write_word(A_WAIT_BIN, 32'hFFFF_0000);
       end
       R_ONU: begin
-        write_word(onu_address($urandom_range(0, ONUS - 1)), {
-                   1'b1, 15'd0, 16'(frame_length + 1 + $urandom_range(0, 10))});
+        int o = $urandom_range(0, ONUS - 1);
+        logic [31:0] w = shadow_word(onu_address(o));
+        case (variant % 3)
+          0:
+          write_word(onu_address(o), {1'b1, 15'd0, 16'(frame_length + 1 + $urandom_range(0, 10))});
+          1: begin  // EQD1 past FL, whatever the RANGED bits
+            write_word(onu_address(o), {1'b1, 2'($urandom), w[28:0]} & 32'hE003_FFFF);
+            write_word(port1_address(o), 32'(frame_length + 1 + $urandom_range(0, 10)));
+          end
+          default: begin  // both past FL
+            write_word(onu_address(o), {1'b1, 2'($urandom), 11'd0, w[17:16], 16'hFFFF});
+            write_word(port1_address(o), 32'h0000_FFFF);
+          end
+        endcase
       end
       R_QUIET: begin
         write_word(A_QUIET + 4, 32'h8000_0000);
@@ -1639,13 +1969,15 @@ module tb_dsc_regs;
     for (int variant = 0; variant < 5; variant++) break_and_check(R_QUIET, variant);
     for (int variant = 0; variant < 24; variant++) break_and_check(R_FRONTHAUL, variant);
 
-    // An active ONU at exactly FL and an inactive ONU past FL are accepted, both
-    // left on their wavelengths
+    // An active ONU at exactly FL on both ports and an inactive ONU past FL on
+    // both are accepted, both left on their wavelengths
     word = active_word(onu_address(0));
-    write_word(onu_address(0), {1'b1, 13'd0, word[17:16], 16'(frame_length)});
+    write_word(onu_address(0), {1'b1, 2'b11, 11'd0, word[17:16], 16'(frame_length)});
+    write_word(port1_address(0), 32'(frame_length));
     if (ONUS > 1) begin
       word = active_word(onu_address(1));
-      write_word(onu_address(1), {1'b0, 13'd0, word[17:16], 16'hFFFF});
+      write_word(onu_address(1), {1'b0, 2'b11, 11'd0, word[17:16], 16'hFFFF});
+      write_word(port1_address(1), 32'h0000_FFFF);
     end
     commit_and_expect(32'd9, 8'd0);
     wait_commit_done();
@@ -1661,7 +1993,9 @@ module tb_dsc_regs;
             0, 3
         ))
           0: address = A_FRONTHAUL + 16'(4 * $urandom_range(0, 4 * FH_ALLOCS - 1));
-          1: address = onu_address($urandom_range(0, ONUS - 1));
+          1:
+          address = $urandom_range(0, 1) ? onu_address($urandom_range(0, ONUS - 1)) :
+              port1_address($urandom_range(0, ONUS - 1));
           2: address = A_QUIET + 16'(4 * $urandom_range(0, 2 * QUIET_WINDOWS - 1));
           default: address = A_FRAME_LENGTH + 16'(4 * $urandom_range(0, 8));
         endcase
@@ -1682,6 +2016,8 @@ module tb_dsc_regs;
         onu_address(ONUS - 1),
         tune_address(0),
         tune_address(ONUS - 1),
+        port1_address(0),
+        port1_address(ONUS - 1),
         A_PROFILE + 12,
         A_QUIET + 4,
         alloc_address(0, 1),
@@ -1696,7 +2032,14 @@ module tb_dsc_regs;
     // Unshadowed registers still take writes
     apb_check(1'b1, A_TOD_THRESHOLD, $urandom, 4'hF);
     apb_check(1'b1, A_IRQ_ENABLE, $urandom, 4'hF);
-    apb_check(1'b1, A_IRQ_STATUS, 32'h1FFF, 4'hF);
+    apb_check(1'b1, A_IRQ_STATUS, 32'h3FFF, 4'hF);
+    // So do the protection registers, and a forced command for the active port,
+    // which the next build takes and drops
+    apb_check(1'b1, A_PROTECT_CTRL, $urandom & 32'hFFFF_FFFE, 4'hF);
+    read_word(A_PROTECT_CTRL);
+    apb_check(1'b1, A_FORCE_FRAME, latest_build_model + 1, 4'hF);
+    apb_check(1'b1, A_FORCE, {31'($urandom), port_model}, 4'hF);
+    read_word(A_PROTECT_STATUS);
     read_word(A_COMMIT_STATUS);
     check_config_now();
   endtask
@@ -1801,10 +2144,7 @@ module tb_dsc_regs;
         w0 = shadow_word(fh_address(i, 0));
         w0[31] = 1'b0;
         write_word(fh_address(i, 0), w0);
-        for (int r = 0; r < ONUS; r++) begin
-          logic [31:0] w = shadow_word(onu_address(r));
-          if (w[31] && int'(w[15:0]) > frame_length) write_word(onu_address(r), w & 32'h0003_FFFF);
-        end
+        fit_onus(frame_length);
       end
       if (step % 2) begin
         commit_and_expect($urandom, 8'd0);
@@ -1901,6 +2241,7 @@ module tb_dsc_regs;
 
   task automatic test_random();
     logic [31:0] frame = $urandom;
+    int switches_before = port_switches_seen;
     for (int n = 0; n < 800; n++) begin
       int choice = $urandom_range(0, 99);
       if (choice < 30) begin
@@ -1911,42 +2252,64 @@ module tb_dsc_regs;
             0, 4
         ))
           0: address = A_FRONTHAUL + 16'(4 * $urandom_range(0, 4 * FH_ALLOCS - 1));
-          1:
-          address = $urandom_range(0, 1) ? onu_address($urandom_range(0, ONUS - 1)) :
-              tune_address($urandom_range(0, ONUS - 1));
+          1: begin
+            case ($urandom_range(
+                0, 2
+            ))
+              0: address = onu_address($urandom_range(0, ONUS - 1));
+              1: address = port1_address($urandom_range(0, ONUS - 1));
+              default: address = tune_address($urandom_range(0, ONUS - 1));
+            endcase
+          end
           2: address = A_ALLOC + 16'(4 * $urandom_range(0, 4 * ALLOCS - 1));
           3: address = A_FRAME_LENGTH + 16'(4 * $urandom_range(0, 8));
           default: address = 16'($urandom);
         endcase
-        if (!(address_kind(address) inside {K_COMMIT, K_CTRL}))
+        if (!(address_kind(address) inside {K_COMMIT, K_CTRL, K_PROTECT_CTRL}))
           apb_check(1'b1, address, $urandom, 4'($urandom));
-      end else if (choice < 65) begin
+      end else if (choice < 60) begin
         pulse_events(EVENT_COUNT'($urandom) & EVENT_COUNT'($urandom) & EVENT_COUNT'($urandom));
       end else if (choice < 75) begin
         if (!pending_model) begin
           if (expected_reasons(frame + 2) != 0 && $urandom_range(0, 3) != 0) write_valid_config();
           apb_check(1'b1, A_COMMIT, frame + 32'($urandom_range(0, 3)), 4'($urandom));
         end
-      end else if (choice < 90) begin
+      end else if (choice < 84) begin
         if (running) begin
+          if ($urandom_range(0, 3) != 0) strobe(frame);
           frame = frame + (($urandom_range(0, 9) == 0) ? 32'($urandom_range(2, 20)) : 32'd1);
           build(frame);
         end else begin
           set_running(1'b1);
         end
-      end else if (choice < 93) begin
+      end else if (choice < 86) begin
         set_running(1'b0);
+      end else if (choice < 89) begin
+        set_faults(($urandom_range(0, 2) == 0) ? 2'($urandom) : 2'b00);
+      end else if (choice < 94) begin
+        // Forced commands around the current frame, some of them late
+        if ($urandom_range(0, 1))
+          apb_check(1'b1, A_FORCE_FRAME, frame + 32'($urandom_range(0, 5)) - 1, 4'hF);
+        apb_check(1'b1, A_FORCE, $urandom, 4'($urandom));
+        if ($urandom_range(0, 3) == 0)
+          apb_check(1'b1, A_PROTECT_CTRL, {16'd0, 8'($urandom_range(0, 3)), 7'd0, 1'($urandom)},
+                    4'($urandom));
+      end else if (choice < 96) begin
+        read_word(A_PROTECT_STATUS);
+        read_word(A_SWITCH_FRAME);
       end else begin
         apb_check(1'b1, A_IRQ_STATUS, $urandom, 4'($urandom));
       end
     end
     set_running(1'b0);
+    set_faults(2'b00);
     wait_commit_done();
     check_active_alloc_table();
+    if (port_switches_seen == switches_before) fail("random run made no port switch");
   endtask
 
   task automatic test_reset_values_quick();
-    for (int a = 0; a < 16'h0070; a += 4) read_word(16'(a));
+    for (int a = 0; a < 16'h0088; a += 4) read_word(16'(a));
     for (int n = 0; n < 20; n++) read_word(A_ALLOC + 16'(4 * $urandom_range(0, 4 * ALLOCS - 1)));
     check_config_now();
   endtask
@@ -2029,10 +2392,7 @@ module tb_dsc_regs;
       logic [31:0] word = shadow_word(fh_address(i, 0));
       if (word[31]) write_word(fh_address(i, 0), word & 32'h7FFF_FFFF);
     end
-    for (int o = 0; o < ONUS; o++) begin
-      logic [31:0] word = shadow_word(onu_address(o));
-      if (word[31] && int'(word[15:0]) > fl) write_word(onu_address(o), word & 32'h7FFF_FFFF);
-    end
+    fit_onus(fl);
   endtask
 
   task automatic test_wavelength_checks();
@@ -2104,20 +2464,29 @@ module tb_dsc_regs;
     expect_after("no quiet window", 8'd0);
 
     // Tuning time of a moving ONU, at the limit and one above, checked only
-    // while running
+    // while running. The ONU is ranged on port 0 alone in both copies, so the
+    // rise is that of EQD0 and EQD1 does not count.
     if (WAVELENGTHS > 1) begin
       set_running(1'b1);
       build(commit_frame_model);
       for (int variant = 0; variant < 8; variant++) begin
         int o = $urandom_range(0, ONUS - 1);
         logic [31:0] old = active_word(onu_address(o));
-        logic [31:0] fl_word = active_word(A_FRAME_LENGTH);
-        int active_fl = fl_word[15:0];
-        int shadow_fl = active_fl;
+        logic [31:0] fl_word;
+        int active_fl;
+        int shadow_fl;
         int limit;
-        int eqd = old[15:0];
+        int eqd;
         int rise;
         logic [31:0] word;
+        write_word(onu_address(o), {1'b0, 2'b01, 11'd0, old[17:16], old[15:0]});
+        write_word(tune_address(o), 32'd0);
+        expect_after("ranged on port 0 alone", 8'd0);
+        old = active_word(onu_address(o));
+        fl_word = active_word(A_FRAME_LENGTH);
+        active_fl = fl_word[15:0];
+        shadow_fl = active_fl;
+        eqd = old[15:0];
         case (variant % 4)
           0: ;  // EQD unchanged
           1: eqd = old[15:0] + $urandom_range(1, 300);  // a rise is charged
@@ -2136,12 +2505,14 @@ module tb_dsc_regs;
         if (rise < 0) rise = 0;
         word = {
           1'($urandom),
-          13'd0,
+          2'b01,
+          11'd0,
           2'((int'(old[17:16]) + $urandom_range(1, WAVELENGTHS - 1)) % WAVELENGTHS),
           16'(eqd)
         };
         if (word[31] && eqd > shadow_fl) word[31] = 1'b0;
         write_word(onu_address(o), word);
+        write_word(port1_address(o), word[31] ? 32'($urandom_range(0, shadow_fl)) : 32'hFFFF);
         write_word(tune_address(o), {16'($urandom), 16'(limit - rise + 1)});
         expect_after($sformatf("tuning one above the limit, variant %0d", variant),
                      8'd1 << R_TUNING);
@@ -2192,6 +2563,7 @@ module tb_dsc_regs;
                  2'((int'(old[17:16]) + $urandom_range(1, WAVELENGTHS - 1)) % WAVELENGTHS),
                  16'(eqd)
                  });
+      write_word(port1_address(o), 32'($urandom_range(0, limit)));
       write_word(tune_address(o), {16'd0, 16'($urandom_range(0, limit - rise))});
     end
   endtask
@@ -2245,6 +2617,447 @@ module tb_dsc_regs;
     set_running(1'b0);
   endtask
 
+  // PROTECTION SWITCHING
+  task automatic force_port(input bit port, input logic [31:0] first_frame);
+    apb_check(1'b1, A_FORCE_FRAME, first_frame, 4'hF);
+    apb_check(1'b1, A_FORCE, {31'd0, port}, 4'hF);
+  endtask
+
+  // A configuration committed at once, with every ONU's fields as given
+  task automatic commit_now();
+    set_running(1'b0);
+    commit_and_expect(commit_frame_model + 1, 8'd0);
+    wait_commit_done();
+  endtask
+
+  task automatic test_protect_registers();
+    logic [31:0] base = $urandom;
+    int seen;
+    set_running(1'b0);
+    for (int n = 0; n < 24; n++) begin
+      apb_check(1'b1, A_PROTECT_CTRL, $urandom & 32'hFFFF_FFFE, 4'($urandom));
+      read_word(A_PROTECT_CTRL);
+      apb_check(1'b1, A_FORCE_FRAME, $urandom, 4'($urandom));
+      read_word(A_FORCE_FRAME);
+    end
+    // FORCE reads back the last PORT written, and a write with lane 0 off
+    // issues that port again. Commands are accepted while not running.
+    for (int n = 0; n < 8; n++) begin
+      apb_check(1'b1, A_FORCE, $urandom, 4'($urandom));
+      read_word(A_FORCE);
+      read_word(A_PROTECT_STATUS);
+    end
+    apb_check(1'b1, A_PROTECT_STATUS, $urandom, 4'hF);
+    apb_check(1'b1, A_SWITCH_FRAME, $urandom, 4'hF);
+    read_word(A_SWITCH_FRAME);
+    for (int f = 0; f < 4; f++) begin
+      set_faults(2'(f));
+      read_word(A_PROTECT_STATUS);
+    end
+    set_faults(2'b00);
+    apb_check(1'b1, A_PROTECT_CTRL, 32'd0, 4'hF);
+
+    // While a commit is pending, and a late command refused like a late commit.
+    // A command for the active port replaces the random ones first.
+    force_port(port_model, base);
+    write_valid_config();
+    set_running(1'b1);
+    build(base);
+    seen = port_switches_seen;
+    commit_and_expect(base + 4, 8'd0);
+    apb_check(1'b1, A_PROTECT_CTRL, 32'h0000_0500, 4'hF);
+    read_word(A_PROTECT_CTRL);
+    force_port(port_model, base + 2);
+    read_word(A_PROTECT_STATUS);
+    if (!force_pending_model) fail("forced command for base + 2 not pending");
+    force_port(!port_model, base);
+    idle(2);
+    read_word(A_PROTECT_STATUS);
+    if (!force_refused_model || force_port_model != port_model || force_s_model != base + 2)
+      fail("late forced command changed the pending one");
+    read_word(A_COMMIT_STATUS);
+    apb_check(1'b1, A_PROTECT_CTRL, 32'd0, 4'hF);
+    // The command for the active port is taken and does nothing
+    build(base + 1);
+    build(base + 2);
+    if (force_pending_model || port_switches_seen != seen)
+      fail("forced command for the active port");
+    read_word(A_PROTECT_STATUS);
+    build(base + 4);
+    if (pending_model) fail("commit not switched at its frame");
+    set_running(1'b0);
+    if (refused_events_seen != refused_events_expected)
+      fail($sformatf(
+           "%0d COMMIT_REFUSED events, expected %0d", refused_events_seen, refused_events_expected
+           ));
+  endtask
+
+  // Served bits, delays, eligible entries and generations follow the port. The
+  // monitor checks every bus at each switch.
+  task automatic test_served_ports();
+    logic [31:0] base = $urandom;
+    int seen;
+    bit first;
+    write_valid_config(100);
+    commit_now();
+    set_running(1'b1);
+    build(base);
+    seen  = port_switches_seen;
+    first = port_model;
+    force_port(!first, base + 2);
+    build(base + 1);
+    if (port_switches_seen != seen) fail("forced switch before its frame");
+    build(base + 2);
+    if (port_switches_seen != seen + 1 || present_port_model != !first)
+      fail("forced switch to the other port not taken at its frame");
+    check_config_now();
+    read_word(A_PROTECT_STATUS);
+    read_word(A_SWITCH_FRAME);
+    read_word(A_COMMIT_STATUS);
+    // Back with a commit at the same build, changing served bits and delays of
+    // both ports
+    write_valid_config(100);
+    commit_and_expect(base + 4, 8'd0);
+    force_port(first, base + 4);
+    build(base + 3);
+    build(base + 4);
+    if (pending_model || present_port_model != first || port_switches_seen != seen + 2)
+      fail("commit and port switch at one build");
+    check_config_now();
+    read_word(A_COMMIT_STATUS);
+    read_word(A_PROTECT_STATUS);
+    // A commit after the switch keeps the port
+    write_valid_config(100);
+    commit_and_expect(base + 6, 8'd0);
+    build(base + 5);
+    build(base + 6);
+    if (present_port_model != first) fail("commit changed the port");
+    set_running(1'b0);
+  endtask
+
+  // A port switch alone: no Alloc-ID copy, no more build time than a commit
+  // switch, EPOCH once, and COMMIT_DONE and PENDING left to the commit
+  task automatic test_port_only_switch();
+    logic [31:0] base = $urandom;
+    int commit_latency;
+    int port_latency;
+    int plain_latency;
+    write_valid_config(100);
+    commit_now();
+    set_running(1'b1);
+    build(base);
+    plain_latency = build_latency;
+    write_valid_config(100);
+    commit_and_expect(base + 1, 8'd0);
+    build(base + 1);
+    commit_latency = build_latency;
+
+    write_valid_config(100);
+    write_alloc_entries(8);
+    commit_and_expect(base + 6, 8'd0);
+    force_port(!port_model, base + 2);
+    apb_check(1'b1, A_IRQ_STATUS, 32'h3FFF, 4'hF);
+    build(base + 2);
+    port_latency = build_latency;
+    if (!pending_model) fail("port switch took the commit of a later frame");
+    read_word(A_COMMIT_STATUS);
+    read_word(A_IRQ_STATUS);
+    if (irq_read_snapshot[9] || !irq_read_snapshot[13])
+      fail($sformatf("IRQ_STATUS %h after a port switch alone", irq_read_snapshot));
+    if (port_latency > commit_latency)
+      fail($sformatf(
+           "port switch took %0d cycles, a commit switch %0d", port_latency, commit_latency));
+    $display("build start: %0d cycles plain, %0d with a commit switch, %0d with a port switch",
+             plain_latency, commit_latency, port_latency);
+    // Both at one build: one EPOCH step, both status bits
+    force_port(!port_model, base + 6);
+    build(base + 3);
+    apb_check(1'b1, A_IRQ_STATUS, 32'h3FFF, 4'hF);
+    build(base + 6);
+    read_word(A_COMMIT_STATUS);
+    read_word(A_IRQ_STATUS);
+    if (!irq_read_snapshot[9] || !irq_read_snapshot[13])
+      fail($sformatf("IRQ_STATUS %h after a commit and a port switch", irq_read_snapshot));
+    check_active_alloc_table();
+    set_running(1'b0);
+  endtask
+
+  // Delay rises at a port switch, the exact need and its clamp to FL
+  task automatic test_rise_need();
+    logic [31:0] base = $urandom;
+    int fl = 3000;
+    int o_clamp = 0;
+    int o_rise = (ONUS > 1) ? 1 : 0;
+    int o_fall = (ONUS > 2) ? 2 : 0;
+    int o_move = (ONUS > 3) ? 3 : 0;
+    logic [31:0] word;
+    write_valid_config(0);
+    write_word(A_FRAME_LENGTH, 32'(fl));
+    fit_onus(fl);
+    clear_quiet_windows();
+    // Not served anywhere, a rise far past FL on port 1
+    word = shadow_word(onu_address(o_clamp));
+    write_word(onu_address(o_clamp), {1'b0, 2'b00, 11'd0, word[17:16], 16'd10});
+    write_word(port1_address(o_clamp), 32'h0000_FFF0);
+    // Served on both, a rise of 1,800
+    word = shadow_word(onu_address(o_rise));
+    write_word(onu_address(o_rise), {1'b1, 2'b11, 11'd0, word[17:16], 16'd100});
+    write_word(port1_address(o_rise), 32'd1900);
+    // A fall
+    word = shadow_word(onu_address(o_fall));
+    write_word(onu_address(o_fall), {1'b1, 2'b11, 11'd0, word[17:16], 16'd1500});
+    write_word(port1_address(o_fall), 32'd200);
+    commit_now();
+    set_running(1'b1);
+    if (port_model != 1'b0) begin
+      force_port(1'b0, base - 1);
+      build(base - 1);
+    end
+    build(base);
+    force_port(1'b1, base + 1);
+    build(base + 1);
+    if (cfg_onu_tune_need[o_clamp*WORD_W+:WORD_W] !== 16'(fl) || !cfg_onu_moving[o_clamp])
+      fail("need of a rise past FL not clamped to FL");
+    if (ONUS > 2) begin
+      if (cfg_onu_tune_need[o_rise*WORD_W+:WORD_W] !== 16'd1800 || !cfg_onu_moving[o_rise])
+        fail("need of a rise of 1800");
+      if (cfg_onu_tune_need[o_fall*WORD_W+:WORD_W] !== 16'd0 || cfg_onu_moving[o_fall])
+        fail("a fall blacked out");
+    end
+    build(base + 2);
+    if (cfg_onu_moving != '0) fail("blackouts not cleared by the next build");
+    // A move with a rise at the same build as a commit: T + rise, and a move
+    // that is not ranged anywhere, clamped
+    if (WAVELENGTHS > 1 && ONUS > 3) begin
+      word = shadow_word(onu_address(o_move));
+      write_word(onu_address(o_move), {1'b0, 2'b10, 11'd0, word[17:16], 16'd40});
+      write_word(port1_address(o_move), 32'd300);
+      write_word(tune_address(o_move), 32'd0);
+      write_word(port1_address(o_clamp), 32'd10);
+      commit_and_expect(base + 4, 8'd0);
+      build(base + 3);
+      build(base + 4);
+      // Port 1 in both copies: rise 500 - 300 = 200, T = 700. The ONU that is
+      // ranged nowhere rises from 10 to 65,535 with T = 100.
+      write_word(onu_address(o_move), {
+                 1'b0, 2'b10, 11'd0, 2'((word[17:16] + 1) % WAVELENGTHS), 16'd40});
+      write_word(port1_address(o_move), 32'd500);
+      write_word(tune_address(o_move), 32'd700);
+      word = shadow_word(onu_address(o_clamp));
+      write_word(onu_address(o_clamp), {
+                 1'b0, 2'b00, 11'd0, 2'((word[17:16] + 1) % WAVELENGTHS), 16'd10});
+      write_word(port1_address(o_clamp), 32'h0000_FFFF);
+      write_word(tune_address(o_clamp), 32'd100);
+      commit_and_expect(base + 6, 8'd0);
+      build(base + 5);
+      build(base + 6);
+      if (cfg_onu_tune_need[o_move*WORD_W+:WORD_W] !== 16'd900 || !cfg_onu_moving[o_move])
+        fail("need of a move with a rise");
+      if (cfg_onu_tune_need[o_clamp*WORD_W+:WORD_W] !== 16'(fl) || !cfg_onu_moving[o_clamp])
+        fail("need of a move not ranged anywhere not clamped");
+    end
+    set_running(1'b0);
+  endtask
+
+  // ONU and TUNING checks with two ports
+  task automatic test_port_checks();
+    int o = $urandom_range(0, ONUS - 1);
+    logic [31:0] word;
+    logic [31:0] old;
+    write_valid_config();
+    commit_now();
+    // EQD1 above FL refuses an active ONU, whatever RANGED1, and not an inactive one
+    word = shadow_word(onu_address(o));
+    write_word(onu_address(o), {1'b1, 2'b01, 11'd0, word[17:16], 16'd0});
+    write_word(port1_address(o), 32'(frame_length + 1));
+    expect_after("active ONU with EQD1 one past FL", 8'd1 << R_ONU);
+    write_word(port1_address(o), 32'(frame_length));
+    expect_after("active ONU with EQD1 at FL", 8'd0);
+    write_word(onu_address(o), {1'b0, 2'b11, 11'd0, word[17:16], 16'hFFFF});
+    write_word(port1_address(o), 32'hFFFF);
+    expect_after("inactive ONU with both delays past FL", 8'd0);
+    if (WAVELENGTHS > 1) begin
+      logic [31:0] fl_word = active_word(A_FRAME_LENGTH);
+      int limit = fl_word[15:0];
+      set_running(1'b1);
+      build(commit_frame_model);
+      // Ranged on port 0 alone at 100 in both copies, EQD1 large and unused
+      write_word(onu_address(o), {1'b0, 2'b01, 11'd0, word[17:16], 16'd100});
+      write_word(port1_address(o), 32'hFFFF);
+      write_word(tune_address(o), 32'd0);
+      expect_after("ranged on port 0 alone", 8'd0);
+      old = active_word(onu_address(o));
+      // A move with EQD0 up by 50: accepted at the limit, EQD1 does not count
+      write_word(onu_address(o), {1'b0, 2'b01, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'd150});
+      write_word(tune_address(o), 32'(limit - 50));
+      expect_after("move ranged on one port with a large delay on the other", 8'd0);
+      // The same move ranged on port 1 too: EQD1 is now the largest delay
+      old = active_word(onu_address(o));
+      write_word(onu_address(o), {1'b0, 2'b11, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'd150});
+      write_word(port1_address(o), 32'd160);
+      write_word(tune_address(o), 32'(limit - 9));
+      expect_after("move ranged on both ports, one above the limit", 8'd1 << R_TUNING);
+      write_word(tune_address(o), 32'(limit - 10));
+      expect_after("move ranged on both ports, at the limit", 8'd0);
+      // The smallest active delay of the ranged ports: 150 on port 0 of the
+      // active copy, so a shadow EQD1 of 400 rises by 250
+      old = active_word(onu_address(o));
+      write_word(onu_address(o), {1'b0, 2'b10, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'd0});
+      write_word(port1_address(o), 32'd400);
+      write_word(tune_address(o), 32'(limit - 249));
+      expect_after("rise from the smaller active delay, one above", 8'd1 << R_TUNING);
+      write_word(tune_address(o), 32'(limit - 250));
+      expect_after("rise from the smaller active delay, at the limit", 8'd0);
+      // No ranged port in the shadow copy: no rise at all
+      old = active_word(onu_address(o));
+      write_word(onu_address(o), {1'b0, 2'b00, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'hFFFF
+                 });
+      write_word(tune_address(o), 32'(limit));
+      expect_after("move ranged nowhere", 8'd0);
+      set_running(1'b0);
+    end
+  endtask
+
+  // The setup phase of a FORCE write is swept over the cycles around the
+  // decision of a build for S. A build decided first refuses the command as
+  // late, and one held by the write switches at S.
+  task automatic test_force_at_decision();
+    int accepted = 0;
+    int refused = 0;
+    write_valid_config();
+    commit_now();
+    set_running(1'b1);
+    for (int offset = 0; offset < 8; offset++) begin
+      logic [31:0] base = $urandom;
+      int switches = port_switches_seen;
+      int refusals = forced_refusals;
+      build(base);
+      apb_check(1'b1, A_FORCE_FRAME, base + 1, 4'hF);
+      fork
+        build(base + 1);
+        begin
+          idle(offset);
+          apb_check(1'b1, A_FORCE, {31'd0, !port_model}, 4'hF);
+        end
+      join
+      idle(4);
+      if (forced_refusals != refusals) begin
+        refused++;
+        if (port_switches_seen != switches) fail("refused command switched");
+      end else begin
+        accepted++;
+        if (port_switches_seen != switches + 1) fail("accepted command for S did not switch at S");
+      end
+    end
+    if (accepted == 0 || refused == 0)
+      fail($sformatf("FORCE sweep: %0d accepted, %0d refused", accepted, refused));
+    set_running(1'b0);
+  endtask
+
+  // Automatic switches from the fault levels: hold-off, both faults, recovery,
+  // a fault shorter than the hold-off, and a stop
+  task automatic test_auto_switch();
+    logic [31:0] frame = $urandom;
+    int seen;
+    bit active;
+    write_valid_config();
+    commit_now();
+    set_running(1'b1);
+    build(frame);
+    apb_check(1'b1, A_PROTECT_CTRL, {16'd0, 8'd2, 7'd0, 1'b1}, 4'hF);
+    // Three faulted strobes with a hold-off of 2, then the switch
+    active = port_model;
+    seen   = port_switches_seen;
+    set_faults(2'b01 << active);
+    for (int n = 0; n < 2; n++) begin
+      frame_step(frame);
+      frame++;
+    end
+    if (port_switches_seen != seen) fail("automatic switch before the hold-off");
+    frame_step(frame);
+    frame++;
+    if (port_switches_seen != seen + 1 || port_model == active)
+      fail("no automatic switch after the hold-off");
+    read_word(A_PROTECT_STATUS);
+    // The old port stays faulted: nothing more
+    for (int n = 0; n < 4; n++) begin
+      frame_step(frame);
+      frame++;
+    end
+    // Both faulted: no switch
+    set_faults(2'b11);
+    for (int n = 0; n < 5; n++) begin
+      frame_step(frame);
+      frame++;
+    end
+    if (port_switches_seen != seen + 1) fail("switch with both ports faulted");
+    // The old port recovers: a fault of the new port brings the block back
+    set_faults(2'b01 << !active);
+    for (int n = 0; n < 3; n++) begin
+      frame_step(frame);
+      frame++;
+    end
+    if (port_switches_seen != seen + 2 || port_model != active)
+      fail("no switch back after the old port recovered");
+    // A fault shorter than the hold-off
+    set_faults(2'b00);
+    frame_step(frame);
+    frame++;
+    set_faults(2'b01 << active);
+    frame_step(frame);
+    frame++;
+    frame_step(frame);
+    frame++;
+    set_faults(2'b00);
+    frame_step(frame);
+    frame++;
+    if (port_switches_seen != seen + 2) fail("switch after a fault shorter than the hold-off");
+    // A forced command for the active port while the automatic rule switches
+    set_faults(2'b01 << active);
+    frame_step(frame);
+    frame++;
+    frame_step(frame);
+    frame++;
+    force_port(active, frame + 1);
+    frame_step(frame);
+    frame++;
+    if (port_switches_seen != seen + 3 || last_cause_model != 2'd1)
+      fail("automatic switch with a forced command for the active port");
+    read_word(A_PROTECT_STATUS);
+    // A stop clears the counts and the request
+    set_faults(2'b01 << !active);
+    frame_step(frame);
+    frame++;
+    frame_step(frame);
+    frame++;
+    strobe(frame);
+    set_running(1'b0);
+    idle(4);
+    set_running(1'b1);
+    build(frame + 1);
+    frame++;
+    if (port_switches_seen != seen + 3) fail("request taken across a stop");
+    // Disabled: no switch
+    apb_check(1'b1, A_PROTECT_CTRL, {16'd0, 8'd0, 7'd0, 1'b0}, 4'hF);
+    for (int n = 0; n < 3; n++) begin
+      frame_step(frame);
+      frame++;
+    end
+    if (port_switches_seen != seen + 3) fail("automatic switch while disabled");
+    // Forced and automatic together: cause 3
+    apb_check(1'b1, A_PROTECT_CTRL, {16'd0, 8'd0, 7'd0, 1'b1}, 4'hF);
+    force_port(!port_model, frame + 1);
+    frame_step(frame);
+    frame++;
+    if (port_switches_seen != seen + 4 || last_cause_model != 2'd3)
+      fail("forced and automatic switch at one build");
+    read_word(A_PROTECT_STATUS);
+    read_word(A_SWITCH_FRAME);
+    apb_check(1'b1, A_PROTECT_CTRL, 32'd0, 4'hF);
+    set_faults(2'b00);
+    set_running(1'b0);
+  endtask
+
   // SEQUENCE
   initial begin
     readout_salt = $urandom;
@@ -2283,6 +3096,20 @@ module tb_dsc_regs;
     test_wavelength_checks();
     $display("moves at switch_grant");
     test_moves();
+    $display("protection registers");
+    test_protect_registers();
+    $display("served bits and delays by port");
+    test_served_ports();
+    $display("port switch alone");
+    test_port_only_switch();
+    $display("delay rises and their need");
+    test_rise_need();
+    $display("ONU and tuning checks with two ports");
+    test_port_checks();
+    $display("FORCE setup at the build decision");
+    test_force_at_decision();
+    $display("automatic switches");
+    test_auto_switch();
     $display("random");
     test_random();
     $display("reset in mid-access");
@@ -2294,8 +3121,13 @@ module tb_dsc_regs;
            "%0d COMMIT_REFUSED events, expected %0d", refused_events_seen, refused_events_expected
            ));
     if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (switch_events_seen != port_switches_seen)
+      fail($sformatf("%0d SWITCH events, %0d port switches", switch_events_seen, port_switches_seen
+           ));
     $display("%0d accesses, %0d switches, %0d readouts, %0d cycles with moves", access_count,
              switches_seen, readouts, moving_cycles);
+    $display("%0d build decisions, %0d port switches (%0d alone, %0d with a commit)", decisions,
+             port_switches_seen, port_only_switches, combined_switches);
     $display("longest switch handshake %0d cycles, initialization walk %0d cycles",
              switch_latency_max, init_cycles_max);
     $display("most wait states: Alloc-ID %0d, COMMIT %0d, readout %0d", wait_max_alloc,
