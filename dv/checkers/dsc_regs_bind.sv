@@ -27,7 +27,12 @@ bind dsc_regs dsc_regs_checker #(
     .switch_prepare(u_switch.switch_state_reg == u_switch.SW_PREPARE),
     .switch_apply(u_switch.switch_state_reg == u_switch.SW_APPLY),
     .unrequested_apply(u_switch.switch_state_reg == u_switch.SW_APPLY &&
-                       !u_switch.serving_request_reg && !switch_request),
+                       !u_switch.serving_request_reg),
+    .decide(decide),
+    .start_hold(commit_hold || force_hold),
+    .active_port(active_port),
+    .epoch(cfg_epoch),
+    .frame_length(cfg_frame_length),
     .pending(u_switch.pending_reg),
     .refused(u_switch.refused_reg),
     .active_config({

@@ -30,6 +30,11 @@ module dsc_regs_checker #(
     input logic                                            switch_prepare,
     input logic                                            switch_apply,
     input logic                                            unrequested_apply,
+    input logic                                            decide,
+    input logic                                            start_hold,
+    input logic                                            active_port,
+    input logic [                        `DSC_EPOCH_W-1:0] epoch,
+    input logic [                         `DSC_WORD_W-1:0] frame_length,
     input logic                                            pending,
     input logic                                            refused,
     input logic [                            CONFIG_W-1:0] active_config,
@@ -89,10 +94,35 @@ module dsc_regs_checker #(
   assert property (switch_grant |=> !switch_grant)
   else $error("regs switch_grant longer than one cycle");
 
-  assert_no_grant_in_commit_wait :
+  // A build starts at its port decision, never inside a COMMIT or FORCE access
+  assert_no_decide_in_commit_wait :
   assert property (s_apb_psel && s_apb_penable && !s_apb_pready && s_apb_pwrite &&
-                   ({s_apb_paddr[15:2], 2'b00} == COMMIT_ADDRESS) |-> !switch_grant)
-  else $error("regs switch_grant inside the wait states of a COMMIT access");
+                   ({s_apb_paddr[15:2], 2'b00} == COMMIT_ADDRESS) |-> !decide)
+  else $error("regs build decided inside the wait states of a COMMIT access");
+
+  assert_no_decide_in_hold :
+  assert property (decide |-> !start_hold)
+  else $error("regs build decided while a COMMIT or FORCE access holds it");
+
+  // Reset clears EPOCH at the edge that samples it, which the guard leaves out
+  assert_epoch_once_per_switch :
+  assert property ($past(
+      rst_n
+  ) && epoch != $past(
+      epoch
+  ) |-> $past(
+      switch_apply
+  ) && epoch == $past(
+      epoch
+  ) + 1'b1)
+  else $error("regs EPOCH moved other than by one at a switch");
+
+  // PORT
+  // The port of the latest build started moves only in the cycle after a build's
+  // decision, while running.
+  assert_port_with_decide :
+  assert property (running && $past(running) && active_port != $past(active_port) |-> $past(decide))
+  else $error("regs active_port changed without a build decision");
 
   assert_switch_bound :
   assert property (switch_prepare |-> ##[1:SWITCH_BOUND] switch_apply)
@@ -126,6 +156,10 @@ module dsc_regs_checker #(
   genvar onu_index;
   generate
     for (onu_index = 0; onu_index < ONUS; onu_index = onu_index + 1) begin : onu_lane
+      assert_need_within_frame :
+      assert property (onu_tune_need[onu_index*`DSC_WORD_W+:`DSC_WORD_W] <= frame_length)
+      else $error("regs tuning need of ONU %0d above FL", onu_index);
+
       assert_need_only_when_moving :
       assert property (!onu_moving[onu_index] |->
                        onu_tune_need[onu_index*`DSC_WORD_W+:`DSC_WORD_W] == '0)
