@@ -112,6 +112,41 @@
 #define DSC_IRQ_IDLE_DROP_MASK              0x00000800u
 #define DSC_IRQ_BLACKOUT_DROP_SHIFT         12
 #define DSC_IRQ_BLACKOUT_DROP_MASK          0x00001000u
+#define DSC_IRQ_SWITCH_SHIFT                13
+#define DSC_IRQ_SWITCH_MASK                 0x00002000u
+
+/* PROTECTION SWITCHING, not shadowed */
+#define DSC_PROTECT_CTRL                    0x0070u
+#define DSC_PROTECT_CTRL_AUTO_ENABLE_SHIFT  0
+#define DSC_PROTECT_CTRL_AUTO_ENABLE_MASK   0x00000001u
+#define DSC_PROTECT_CTRL_HOLD_OFF_SHIFT     8
+#define DSC_PROTECT_CTRL_HOLD_OFF_MASK      0x0000FF00u
+
+#define DSC_FORCE_FRAME                     0x0074u
+
+#define DSC_FORCE                           0x0078u
+#define DSC_FORCE_PORT_SHIFT                0
+#define DSC_FORCE_PORT_MASK                 0x00000001u
+
+#define DSC_PROTECT_STATUS                  0x007Cu
+#define DSC_PROTECT_STATUS_ACTIVE_PORT_SHIFT    0
+#define DSC_PROTECT_STATUS_ACTIVE_PORT_MASK     0x00000001u
+#define DSC_PROTECT_STATUS_FORCE_PENDING_SHIFT  1
+#define DSC_PROTECT_STATUS_FORCE_PENDING_MASK   0x00000002u
+#define DSC_PROTECT_STATUS_FORCE_PORT_SHIFT     2
+#define DSC_PROTECT_STATUS_FORCE_PORT_MASK      0x00000004u
+#define DSC_PROTECT_STATUS_FORCE_REFUSED_SHIFT  3
+#define DSC_PROTECT_STATUS_FORCE_REFUSED_MASK   0x00000008u
+#define DSC_PROTECT_STATUS_FAULT_SHIFT          4
+#define DSC_PROTECT_STATUS_FAULT_MASK           0x00000030u
+#define DSC_PROTECT_STATUS_LAST_CAUSE_SHIFT     8
+#define DSC_PROTECT_STATUS_LAST_CAUSE_MASK      0x00000300u
+#define DSC_LAST_CAUSE_NONE                 0
+#define DSC_LAST_CAUSE_AUTOMATIC            1
+#define DSC_LAST_CAUSE_FORCED               2
+#define DSC_LAST_CAUSE_BOTH                 3
+
+#define DSC_SWITCH_FRAME                    0x0080u
 
 /* SCALARS */
 #define DSC_FRAME_LENGTH                    0x0040u
@@ -173,7 +208,9 @@
 #define DSC_CNT_STROBE_EARLY                21
 #define DSC_CNT_FLUSHED_REPORTS             22
 #define DSC_CNT_BLACKOUT_DROP               23
-#define DSC_CNT_COUNT                       24
+#define DSC_CNT_STS_WRONG_PORT              24
+#define DSC_CNT_SWITCH                      25
+#define DSC_CNT_COUNT                       26
 
 /* FRONTHAUL TABLE, entries 0 to FH_ALLOCS - 1 */
 #define DSC_FH_BASE                         0x0400u
@@ -210,10 +247,14 @@
 #define DSC_ONU_BASE                        0x0800u
 #define DSC_ONU_STRIDE                      4u
 #define DSC_ONU_ENTRY(o)                    (DSC_ONU_BASE + DSC_ONU_STRIDE * (o))
-#define DSC_ONU_EQD_SHIFT                   0
-#define DSC_ONU_EQD_MASK                    0x0000FFFFu
+#define DSC_ONU_EQD0_SHIFT                  0
+#define DSC_ONU_EQD0_MASK                   0x0000FFFFu
 #define DSC_ONU_WAVELENGTH_SHIFT            16
 #define DSC_ONU_WAVELENGTH_MASK             0x00030000u
+#define DSC_ONU_RANGED0_SHIFT               29
+#define DSC_ONU_RANGED0_MASK                0x20000000u
+#define DSC_ONU_RANGED1_SHIFT               30
+#define DSC_ONU_RANGED1_MASK                0x40000000u
 #define DSC_ONU_ACTIVE_SHIFT                31
 #define DSC_ONU_ACTIVE_MASK                 0x80000000u
 
@@ -270,6 +311,13 @@
 #define DSC_TUNE_ENTRY(o)                   (DSC_TUNE_BASE + DSC_TUNE_STRIDE * (o))
 #define DSC_TUNE_WORDS_SHIFT                0
 #define DSC_TUNE_WORDS_MASK                 0x0000FFFFu
+
+/* ONU PORT 1 TABLE, entries 0 to ONUS - 1 */
+#define DSC_PORT1_BASE                      0x1400u
+#define DSC_PORT1_STRIDE                    4u
+#define DSC_PORT1_ENTRY(o)                  (DSC_PORT1_BASE + DSC_PORT1_STRIDE * (o))
+#define DSC_PORT1_EQD1_SHIFT                0
+#define DSC_PORT1_EQD1_MASK                 0x0000FFFFu
 
 /* LOAD REPORT, read only, wavelengths 0 to WAVELENGTHS - 1 */
 #define DSC_LOAD_BASE                       0x1200u
