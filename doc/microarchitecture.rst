@@ -27,8 +27,9 @@ General rules
   beat carries no data. A build with no items sends only the end beat.
 * Every array of 64 or more entries sits behind a RAM wrapper, except the
   tables that must be read in parallel, switched or cleared in one cycle. These
-  stay flops: the ONU table's shadow and active copies (equalization delay,
-  wavelength and active bit, 128 entries each, switched at once at a commit),
+  stay flops: the ONU table's shadow and active copies (the delay and ranged
+  bit of each port, wavelength and active bit, 128 entries each, switched at
+  once at a commit) with the served bits and delays of the active port,
   the shadow tuning table (``TUNE_WORDS``, 2,048 bits) with the active tuning
   need derived from it at each switch, the register
   unit's changed-ONU and dirty-entry bits, which are scanned many at a time,
@@ -44,14 +45,19 @@ raises ``switch_grant``, so in the cycle where ``switch_grant`` is high they
 already hold the new values. ``cfg_profile_overhead`` is guard plus preamble
 plus delimiter of each profile. ``cfg_fh_flush`` is a pulse vector in the
 ``switch_grant`` cycle, with a bit set for every fronthaul entry whose
-generation was incremented by that switch.
+generation was incremented by that switch. ``cfg_onu_active`` is the served
+bit (``ACTIVE`` and ``RANGEDp``) and ``cfg_onu_eqd`` the delay ``EQDp`` of the
+port p of the build, both registers of their own that load at the switch
+edge, so no port select sits in front of their readers.
 
 The register unit is split by job. ``dsc_regs`` only wires the parts:
 
 * ``dsc_regs_apb`` decodes and answers APB accesses and holds the control
   registers and the interrupt status;
 * ``dsc_regs_switch`` holds the commit status and the switch handshake with
-  the time base;
+  the time base and ``dsc_regs_protect``;
+* ``dsc_regs_protect`` holds the fault counts, the automatic request, the
+  forced command and the port (see `Port switch`_);
 * ``dsc_regs_shadow`` holds the shadow copy with its read view, and
   ``dsc_regs_config`` the active copy and the generations;
 * ``dsc_regs_tuning``, ``dsc_regs_check`` and ``dsc_regs_alloc`` are described
@@ -68,46 +74,66 @@ Commit switch
 -------------
 
 The time base raises ``switch_request`` with ``switch_frame`` (the frame of the
-build about to start) and holds both until ``switch_grant``. The register unit
-answers with a ``switch_grant`` pulse once it has either switched the pending
-commit (when ``switch_frame >= C``, or immediately when nothing is due) and
-finished the Alloc-ID table copy. It records ``switch_frame`` as the latest
-started build for the ``PASSED`` check. A switch made while the block is not
-running changes the ``cfg_*`` buses and pulses ``cfg_fh_flush`` with no
-``switch_grant``; a ``switch_request`` that arrives during it is granted with
-it. ``cfg_fh_eligible`` marks the enabled entries whose ONU is active; the
-predictor walks only those. ``cfg_epoch`` moves on at every switch, with or
-without ``switch_grant``, and the predictor rebuilds its slot-start table and
-the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
-``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
+build about to start) and holds both until ``switch_grant``. The build starts
+in ``SW_LOW``, the cycle after the request is taken: ``dsc_regs_switch`` records
+``switch_frame`` as the latest started build for the ``PASSED`` check and the
+forced command's late check, and pulses ``decide`` to ``dsc_regs_protect``,
+whose ``switch_port`` answers in the next cycle (``SW_COMPARE``). There the
+unit either grants at once, when neither a commit (``switch_frame >= C``) nor a
+port change is due, or runs the switch steps and grants at their end. No build
+is decided while a ``COMMIT`` access is in its setup phase or wait states, or
+while a ``FORCE`` write is in its setup or access phase or in the two cycles
+after it, so the late checks of both always compare against a build that
+started before the access. An access that begins after the decision can see
+the grant in its wait states.
+
+A switch made while the block is not running changes the ``cfg_*`` buses and
+pulses ``cfg_fh_flush`` with no ``switch_grant``. A ``switch_request`` that
+arrives during it waits for it and then starts with its own port decision.
+``cfg_fh_eligible`` marks the enabled entries whose ONU is served; the
+predictor walks only those. ``cfg_epoch`` moves on once at every switch, a
+commit, a port change or both, with or without ``switch_grant``, and the
+predictor rebuilds its slot-start table and the multiples of ``WAIT_BIN`` only
+when the epoch has changed.
 
 The switch cycle (``SW_APPLY``) is flagged one cycle ahead, and the flag is
 registered into copies of the switch enable. ``dsc_regs_config`` has one for
 the scalars, one for the profiles and quiet windows, one for every two
-fronthaul entries and one for every eight ONUs, and ``dsc_regs_tuning`` one
-for every eight ONUs. All copies load from the same condition in the same
-edge, so the whole active copy still changes in one edge, while no enable
-drives more than about 240 flops. ``switch_apply_reg`` in ``dsc_regs_switch``
-is one more copy and drives only the commit status, ``cfg_epoch`` and the
-``COMMIT_DONE`` interrupt bit.
+fronthaul entries and one for every eight ONUs, each in two kinds: the copy of
+the shadow copy, which loads only when a commit is switched in, and the
+presented served bits, delays, eligible entries and generations, which load
+at every switch. ``dsc_regs_tuning`` has one for every eight ONUs. All copies
+load from the same condition in the same edge, so the whole active copy still
+changes in one edge, while no enable drives more than about 300 flops.
+``switch_apply_reg`` in ``dsc_regs_switch`` is one more copy and drives only
+the commit status, ``cfg_epoch``, ``apply_switch`` and the ``COMMIT_DONE``
+interrupt bit, which a port change alone leaves alone, as it leaves
+``PENDING``.
 
-The moves of a build are taken in the same edge as the switch, from the shadow
-copy and the active copy that it replaces (``dsc_regs_tuning``):
+Everything a switch loads is prepared in two steps from the copy that the
+build will use (the shadow copy at a commit, the active one otherwise) and
+from its port. The selects are registered per group of ONUs and entries in
+``SW_PREPARE``. At the end of ``SW_PREPARE_SECOND`` each ONU's next served bit
+and delay are registered, with each entry's next ``ENABLE`` and ``ONU`` and
+whether a commit changes its fields. One step later the generation bumps (a
+field change, or a served bit of the entry's ONU that differs from the
+presented one) and the eligible entries are registered. The blackouts of the
+build are taken from the same steps (``dsc_regs_tuning``):
 
-* ``cfg_onu_moving`` is the set of ONUs whose ``WAVELENGTH`` differs between
-  the two copies, but only when the switch answers a build's
-  ``switch_request`` after comparing its frame with C. A switch made while not
-  running clears it, also when a request that arrived during it is granted
-  with it, and so does a ``switch_grant`` with nothing switched.
-  The set and the need are loaded at every switch, and each group of eight
-  ONUs has a valid flag that masks its outputs. Only the flags are cleared,
-  because the grant decision comes late in its cycle and would otherwise
-  reach every flop of both tables. The buses still change in the edge that
-  raises ``switch_grant``.
-* ``cfg_onu_tune_need`` is ``TUNE_WORDS + EQD_shadow - EQD_active`` in one
-  18-bit three-input add, with negative sums and ONUs that do not move at 0.
-  It is the only active form of ``TUNE_WORDS``, so the tuning table has no
-  active copy.
+* ``cfg_onu_moving`` is set for every ONU that moves (its ``WAVELENGTH``
+  differs between the copies at a commit) or whose delay rises (the next
+  delay is above the presented one), but only when the switch answers a
+  build's ``switch_request``. A switch made while not running clears it, and
+  so does a ``switch_grant`` with nothing switched. The set and the need are
+  loaded at every switch, and each group of eight ONUs has a valid flag that
+  masks its outputs. Only the flags are cleared, because the grant decision
+  comes late in its cycle and would otherwise reach every flop of both tables.
+  The buses still change in the edge that raises ``switch_grant``.
+* ``cfg_onu_tune_need`` is ``T + E_Y - E_{Y-1}`` in one 18-bit three-input add
+  (``T`` the shadow ``TUNE_WORDS`` of a moving ONU, else 0), registered a step
+  ahead, then set to 0 when not positive and to ``FL(Y)`` when above it as it
+  loads. It is the only active form of ``TUNE_WORDS``, so the tuning table has
+  no active copy.
 * ``cfg_fh_wavelength``, like ``cfg_fh_eligible``, is registered every cycle
   from the shadow copy through one ONU select per fronthaul entry and copied at
   the switch. The shadow copy is frozen for many cycles before any switch, so
@@ -120,13 +146,40 @@ Commit checks
 ``ceil(ONUS / 32)`` ONUs per step, in as many steps as the larger of
 ``FH_ALLOCS`` and the number of groups (32 steps in the default build). Each fronthaul entry's
 last slot start is formed by five shifted adds, one per stage. Each ONU is
-checked for ``EQD`` and ``WAVELENGTH`` in the stage after its select, and a
-moving ONU's tuning time in three stages of one add or compare each: the rise
-of ``EQD`` (negative rises count as 0), ``TUNE_WORDS`` plus the rise, and the
-compare with the smaller of the active and shadow ``FL``, which is taken at
-the start. The quiet-window pairs (order and overlap within one wavelength) and
+checked for ``EQD0``, ``EQD1`` and ``WAVELENGTH`` in the stage after its
+select, and a moving ONU's tuning time in four stages of one add or compare
+each: the largest shadow delay of the shadow ranged ports and the smallest
+active delay of the active ranged ports, their rise (0 when negative or when a
+side has no ranged port), ``TUNE_WORDS`` plus the rise, and the compare with
+the smaller of the active and shadow ``FL``, which is taken at the start. The
+tuning stages end before the last slot start, so they add no wait state. The quiet-window pairs (order and overlap within one wavelength) and
 the scalars are decided in the first two cycles. A ``COMMIT`` write completes
 after 41 wait states in the default build, against the specification's 64.
+
+Port switch
+-----------
+
+The switch state lives in two places. ``dsc_regs_protect`` keeps the fault
+counts, the automatic request, the forced command, ``active_port`` (toggled
+by ``apply_switch`` in the switch edge) and the cause and frame of the last
+switch. Its ``build_port`` is the port of the latest build started, which
+moves in the cycle after a ``decide`` that switches, and leaves the register
+unit as ``active_port`` for the ingest and the emitter, so a strobe that comes
+during the switch steps already gets the new port. ``dsc_regs_switch`` keeps
+whether the switch in progress copies a commit and whether it changes the
+port, and ``dsc_regs_config`` the presented served bits and delays.
+
+A port change alone takes the same steps as a commit switch but starts no
+Alloc-ID copy, so ``SW_COPY`` lasts one cycle. From the request, a build start
+with nothing to switch is granted in 3 cycles, one with a port change alone in
+7 and one with a commit (no Alloc-ID entry written) in 8, as measured by the
+unit testbench. A commit and a port change at one build cost the same as the
+commit alone.
+
+The register checker asserts that no build is decided in a ``COMMIT`` access's
+wait states or while an access holds the start, that ``EPOCH`` steps by one
+and only at a switch, that ``active_port`` changes only in the cycle after a
+decision while running, and that no tuning need is above ``FL``.
 
 Alloc-ID table port
 -------------------
@@ -161,7 +214,7 @@ Every counter has one source:
    * - unit
      - events
    * - registers
-     - ``COMMIT_REFUSED``
+     - ``COMMIT_REFUSED`` (refused commits and forced commands), ``SWITCH``
    * - time base
      - ``RESYNC``, ``TOD_ALARM``, ``STROBE_EARLY``
    * - ingest
@@ -203,14 +256,14 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
      - ``QUIET_WINDOWS x WAVELENGTH_W``, active ``WAVELENGTH`` of each window
    * - ``cfg_onu_moving``
      - registers, packer and DBA
-     - ``ONUS`` bits, set at a ``switch_grant`` for every ONU whose
-       ``WAVELENGTH`` that switch changed, and cleared at every other
+     - ``ONUS`` bits, set at a ``switch_grant`` for every ONU that the switch
+       blacks out (it moves or its delay rises), and cleared at every other
        ``switch_grant`` and at a switch made while the block is not running;
        so it holds for the whole build that the switch started
    * - ``cfg_onu_tune_need``
      - registers, packer
-     - ``ONUS x WORD_W``, ``max(0, TUNE_WORDS + E_Y - E_{Y-1})`` of each ONU,
-       valid where ``cfg_onu_moving`` is set and with the same timing
+     - ``ONUS x WORD_W``, ``NEED_Y`` of each ONU (0 where
+       ``cfg_onu_moving`` is clear), with the same timing
    * - ``m_pin_wavelength``
      - splitter, packer
      - the item's wavelength, the most significant part of the merge key
