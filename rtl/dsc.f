@@ -24,6 +24,7 @@ rtl/dsc_timebase_frame.v
 rtl/dsc_timebase_sequencer.v
 rtl/dsc_timebase.v
 rtl/dsc_ingest_adv.v
+rtl/dsc_ingest_port.v
 rtl/dsc_ingest_sts.v
 rtl/dsc_ingest.v
 rtl/dsc_predictor_store.v

@@ -6,6 +6,7 @@ module dsc_ingest #(
     parameter integer ONUS = 128,
     parameter integer ALLOCS = 512,
     parameter integer FH_ALLOCS = 32,
+    parameter integer OUTCOME_FRAMES = 4,
     parameter integer IDLE_PENDING_W = 16
 ) (
     input wire clk,
@@ -29,6 +30,11 @@ module dsc_ingest #(
     input  wire adv_hold,
     input  wire sts_hold,
     output wire ingest_drained,
+
+    // Accepted strobes and the active port
+    input wire                    strobe_event,
+    input wire [`DSC_FRAME_W-1:0] strobe_frame,
+    input wire                    active_port,
 
     // Active configuration
     input wire [                  FH_ALLOCS-1:0] cfg_fh_enable,
@@ -89,6 +95,7 @@ module dsc_ingest #(
   wire adv_late;
   wire sts_idle_drop;
   wire sts_malformed_drop;
+  wire sts_wrong_port_drop;
 
   // ADVANCE REPORTS
   dsc_ingest_adv #(
@@ -136,7 +143,9 @@ module dsc_ingest #(
   );
 
   // STATUS REPORTS AND OUTCOMES
-  dsc_ingest_sts u_sts (
+  dsc_ingest_sts #(
+      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+  ) u_sts (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_sts_tvalid),
@@ -146,6 +155,9 @@ module dsc_ingest #(
       .init_done(init_done),
       .running(running),
       .sts_hold(sts_hold),
+      .strobe_event(strobe_event),
+      .strobe_frame(strobe_frame),
+      .active_port(active_port),
       .status_valid(status_valid),
       .status_index(status_index),
       .status_frame(status_frame),
@@ -158,7 +170,8 @@ module dsc_ingest #(
       .outcome_granted(outcome_granted),
       .outcome_used(outcome_used),
       .idle_drop(sts_idle_drop),
-      .malformed_drop(sts_malformed_drop)
+      .malformed_drop(sts_malformed_drop),
+      .wrong_port_drop(sts_wrong_port_drop)
   );
 
   // IDLE DROPS
@@ -214,6 +227,7 @@ module dsc_ingest #(
     events[EV_ADV_OUT_OF_WINDOW] = adv_window_drop;
     events[EV_ADV_LATE]          = adv_late;
     events[EV_STS_MALFORMED]     = sts_malformed_drop;
+    events[EV_STS_WRONG_PORT]    = sts_wrong_port_drop;
     events[EV_IDLE_DROP]         = idle_event_reg;
   end
 

@@ -2,7 +2,9 @@
 
 `include "dsc_widths.vh"
 
-module dsc_ingest_sts (
+module dsc_ingest_sts #(
+    parameter integer OUTCOME_FRAMES = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -16,6 +18,11 @@ module dsc_ingest_sts (
     input wire init_done,
     input wire running,
     input wire sts_hold,
+
+    // Accepted strobes and the port of each
+    input wire                    strobe_event,
+    input wire [`DSC_FRAME_W-1:0] strobe_frame,
+    input wire                    active_port,
 
     // Status reports to the DBA
     output wire                        status_valid,
@@ -34,7 +41,8 @@ module dsc_ingest_sts (
 
     // Drop pulses
     output wire idle_drop,
-    output wire malformed_drop
+    output wire malformed_drop,
+    output wire wrong_port_drop
 );
 
   `include "dsc_defs.vh"
@@ -46,7 +54,7 @@ module dsc_ingest_sts (
   localparam integer TYPE_LSB = 60;
   localparam integer TAG_LSB = 32;
   localparam integer FRAME_LSB = 0;
-  localparam [BEAT_W-1:0] HEADER_RESERVED_MASK = 64'h0FFF_0000_0000_0000;
+  localparam [BEAT_W-1:0] HEADER_RESERVED_MASK = 64'h0FFE_0000_0000_0000;
 
   // BEAT 1 FIELDS
   localparam integer OCCUPANCY_LSB = 0;
@@ -87,11 +95,32 @@ module dsc_ingest_sts (
     end
   end
 
+  wire header_load = accept & (beats_reg == BEATS_NONE);
+
   always @(posedge clk) begin
-    if (accept && beats_reg == BEATS_NONE) begin
+    if (header_load) begin
       header_reg <= s_axis_tdata;
     end
   end
+
+  // PORT RECORDS
+  wire wrong_port;
+
+  dsc_ingest_port #(
+      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .strobe_event(strobe_event),
+      .strobe_frame(strobe_frame),
+      .active_port(active_port),
+      .header_load(header_load),
+      .load_frame(s_axis_tdata[FRAME_LSB+:FRAME_W]),
+      .header_frame(header_reg[FRAME_LSB+:FRAME_W]),
+      .header_port(header_reg[STS_PORT_BIT]),
+      .wrong_port(wrong_port)
+  );
 
   // CHECKS
   // The message is checked in the cycle its last beat is accepted, so that an
@@ -113,14 +142,16 @@ module dsc_ingest_sts (
 
   wire message_idle = message_end & ~running;
   wire message_malformed = message_end & running & ~well_formed;
-  wire message_status = message_end & running & well_formed & is_status;
-  wire message_outcome = message_end & running & well_formed & is_outcome;
+  wire message_wrong_port = message_end & running & well_formed & wrong_port;
+  wire message_status = message_end & running & well_formed & ~wrong_port & is_status;
+  wire message_outcome = message_end & running & well_formed & ~wrong_port & is_outcome;
 
   // OUTPUT REGISTERS
   reg status_valid_reg;
   reg outcome_valid_reg;
   reg idle_drop_reg;
   reg malformed_drop_reg;
+  reg wrong_port_drop_reg;
   reg [TAG_W-1:0] tag_reg;
   reg [FRAME_W-1:0] frame_reg;
   reg [OCCUPANCY_W-1:0] occupancy_reg;
@@ -130,15 +161,17 @@ module dsc_ingest_sts (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      status_valid_reg   <= 1'b0;
-      outcome_valid_reg  <= 1'b0;
-      idle_drop_reg      <= 1'b0;
-      malformed_drop_reg <= 1'b0;
+      status_valid_reg    <= 1'b0;
+      outcome_valid_reg   <= 1'b0;
+      idle_drop_reg       <= 1'b0;
+      malformed_drop_reg  <= 1'b0;
+      wrong_port_drop_reg <= 1'b0;
     end else begin
-      status_valid_reg   <= message_status;
-      outcome_valid_reg  <= message_outcome;
-      idle_drop_reg      <= message_idle;
-      malformed_drop_reg <= message_malformed;
+      status_valid_reg    <= message_status;
+      outcome_valid_reg   <= message_outcome;
+      idle_drop_reg       <= message_idle;
+      malformed_drop_reg  <= message_malformed;
+      wrong_port_drop_reg <= message_wrong_port;
     end
   end
 
@@ -170,5 +203,6 @@ module dsc_ingest_sts (
 
   assign idle_drop        = idle_drop_reg;
   assign malformed_drop   = malformed_drop_reg;
+  assign wrong_port_drop  = wrong_port_drop_reg;
 
 endmodule

@@ -1,6 +1,7 @@
 bind dsc_ingest dsc_ingest_checker #(
     .IN_FLIGHT_W(8),
-    .IDLE_PENDING_W(IDLE_PENDING_W)
+    .IDLE_PENDING_W(IDLE_PENDING_W),
+    .OUTCOME_FRAMES(OUTCOME_FRAMES)
 ) ingest_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -12,6 +13,12 @@ bind dsc_ingest dsc_ingest_checker #(
     .adv_tlast        (s_axis_adv_tlast),
     .sts_tvalid       (s_axis_sts_tvalid),
     .sts_tready       (s_axis_sts_tready),
+    .sts_tdata        (s_axis_sts_tdata),
+    .sts_tlast        (s_axis_sts_tlast),
+    .running          (running),
+    .strobe_event     (strobe_event),
+    .strobe_frame     (strobe_frame),
+    .active_port      (active_port),
     .ingest_drained   (ingest_drained),
     .conv_in_valid    (conv_in_valid),
     .conv_out_valid   (conv_out_valid),

@@ -3,7 +3,8 @@
 
 module dsc_ingest_checker #(
     parameter int IN_FLIGHT_W = 8,
-    parameter int IDLE_PENDING_W = 16
+    parameter int IDLE_PENDING_W = 16,
+    parameter int OUTCOME_FRAMES = 4
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -15,6 +16,12 @@ module dsc_ingest_checker #(
     input logic                        adv_tlast,
     input logic                        sts_tvalid,
     input logic                        sts_tready,
+    input logic [     `DSC_AXIS_W-1:0] sts_tdata,
+    input logic                        sts_tlast,
+    input logic                        running,
+    input logic                        strobe_event,
+    input logic [    `DSC_FRAME_W-1:0] strobe_frame,
+    input logic                        active_port,
     input logic                        ingest_drained,
     input logic                        conv_in_valid,
     input logic                        conv_out_valid,
@@ -76,6 +83,76 @@ module dsc_ingest_checker #(
       {ingest_drained, conv_in_valid, store_write_valid, status_valid, outcome_valid, event_ingest}
   ))
   else $error("ingest control output unknown");
+
+  // PORT RECORDS
+  // Frame and port of the last OUTCOME_FRAMES + 1 strobes, newest first. A
+  // message ending with strobe_event is checked with that strobe's record.
+  localparam int RECORDS = OUTCOME_FRAMES + 1;
+  localparam int EV_STS_WRONG_PORT = 24;
+
+  logic [`DSC_FRAME_W-1:0] record_frame [RECORDS];
+  logic                    record_port  [RECORDS];
+  logic [     RECORDS-1:0] record_valid;
+  logic [             1:0] sts_beats;
+  logic [ `DSC_AXIS_W-1:0] sts_header;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= '0;
+      sts_beats <= 2'd0;
+    end else begin
+      if (strobe_event) begin
+        record_valid <= {record_valid[RECORDS-2:0], 1'b1};
+        record_frame[0] <= strobe_frame;
+        record_port[0] <= active_port;
+        for (int k = 1; k < RECORDS; k++) begin
+          record_frame[k] <= record_frame[k-1];
+          record_port[k]  <= record_port[k-1];
+        end
+      end else if (!running) begin
+        record_valid <= '0;
+      end
+      if (sts_tvalid && sts_tready) begin
+        if (sts_beats == 2'd0) sts_header <= sts_tdata;
+        sts_beats <= sts_tlast ? 2'd0 : (sts_beats == 2'd3 ? 2'd3 : sts_beats + 2'd1);
+      end
+    end
+  end
+
+  logic sts_wrong_port;
+
+  always_comb begin
+    logic found;
+    logic [`DSC_FRAME_W-1:0] frame;
+    found = 1'b0;
+    sts_wrong_port = 1'b0;
+    frame = sts_header[`DSC_FRAME_W-1:0];
+    if (strobe_event && strobe_frame == frame) begin
+      found = 1'b1;
+      sts_wrong_port = active_port != sts_header[48];
+    end
+    for (int k = 0; k < RECORDS - int'(strobe_event); k++) begin
+      if (!found && record_valid[k] && record_frame[k] == frame) begin
+        found = 1'b1;
+        sts_wrong_port = record_port[k] != sts_header[48];
+      end
+    end
+  end
+
+  wire sts_two_beat_end = sts_tvalid && sts_tready && sts_tlast && sts_beats == 2'd1;
+
+  assert_wrong_port_dropped :
+  assert property (sts_two_beat_end && sts_wrong_port |=> !status_valid && !outcome_valid)
+  else $error("message naming the wrong port for frame %0d passed", $past(sts_header[31:0]));
+
+  assert_wrong_port_counted :
+  assert property (event_ingest[EV_STS_WRONG_PORT] |-> $past(
+      sts_two_beat_end && sts_wrong_port && running
+  ))
+  else $error("STS_WRONG_PORT without a wrong-port message");
+
+  cover_wrong_port_with_strobe :
+  cover property (sts_two_beat_end && sts_wrong_port && strobe_event);
 
   // LEDGER HAND-OFF
   // An outcome is a two-beat message, so the ledger takes one every other

@@ -4,11 +4,13 @@ module tb_dsc_ingest;
   parameter int ONUS = 128;
   parameter int FH_ALLOCS = 32;
   parameter int CONV_LATENCY = 9;
+  parameter int OUTCOME_FRAMES = 4;
   parameter int MESSAGES = 6000;
 
   localparam int CYCLE_LIMIT = 400000;
   localparam int DRAIN_LIMIT = CONV_LATENCY + 12;
-  localparam int EVENTS = 23;
+  localparam int EVENTS = 26;
+  localparam int PORT_RECORDS = OUTCOME_FRAMES + 1;
 
   localparam int EV_ADV_MALFORMED = 0;
   localparam int EV_ADV_UNKNOWN = 1;
@@ -18,6 +20,7 @@ module tb_dsc_ingest;
   localparam int EV_ADV_LATE = 5;
   localparam int EV_STS_MALFORMED = 7;
   localparam int EV_IDLE_DROP = 20;
+  localparam int EV_STS_WRONG_PORT = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,6 +41,9 @@ module tb_dsc_ingest;
   logic                    adv_hold = 1'b0;
   logic                    sts_hold = 1'b0;
   logic                    ingest_drained;
+  logic                    strobe_event = 1'b0;
+  logic [            31:0] strobe_frame = '0;
+  logic                    active_port = 1'b0;
   logic [   FH_ALLOCS-1:0] cfg_fh_enable = '0;
   logic [FH_ALLOCS*14-1:0] cfg_fh_alloc_id = '0;
   logic [ FH_ALLOCS*8-1:0] cfg_fh_onu = '0;
@@ -75,7 +81,8 @@ module tb_dsc_ingest;
   dsc_ingest #(
       .ONUS(ONUS),
       .ALLOCS(512),
-      .FH_ALLOCS(FH_ALLOCS)
+      .FH_ALLOCS(FH_ALLOCS),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -92,6 +99,9 @@ module tb_dsc_ingest;
       .adv_hold(adv_hold),
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
+      .strobe_event(strobe_event),
+      .strobe_frame(strobe_frame),
+      .active_port(active_port),
       .cfg_fh_enable(cfg_fh_enable),
       .cfg_fh_alloc_id(cfg_fh_alloc_id),
       .cfg_fh_onu(cfg_fh_onu),
@@ -197,7 +207,8 @@ module tb_dsc_ingest;
   typedef enum int {
     STS_STATUS,
     STS_OUTCOME,
-    STS_MALFORMED_MESSAGE
+    STS_MALFORMED_MESSAGE,
+    STS_WRONG_PORT_MESSAGE
   } sts_kind_e;
 
   typedef struct {
@@ -223,6 +234,43 @@ module tb_dsc_ingest;
   int converted = 0;
   int statuses = 0;
   int outcomes = 0;
+  int wrong_ports = 0;
+  int port_checked = 0;
+
+  // PORT RECORDS
+  // The frame and port of the last OUTCOME_FRAMES + 1 accepted strobes,
+  // newest first, forgotten while the block is not running. A message is
+  // checked against the strobes whose strobe_event came no later than its
+  // last beat, since strobe_event follows the strobe by one cycle.
+  typedef struct {
+    logic [31:0] frame;
+    logic        port;
+  } port_record_t;
+
+  port_record_t port_records[$];
+
+  task automatic record_strobe(logic [31:0] frame, logic port);
+    port_record_t entry;
+    entry.frame = frame;
+    entry.port  = port;
+    port_records.push_front(entry);
+    if (port_records.size() > PORT_RECORDS) void'(port_records.pop_back());
+  endtask
+
+  // 1: recorded with the other port, 0: recorded with this port or not recorded
+  function automatic bit port_wrong(logic [31:0] frame, logic port);
+    foreach (port_records[k]) begin
+      if (port_records[k].frame == frame) return port_records[k].port != port;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit port_recorded(logic [31:0] frame);
+    foreach (port_records[k]) begin
+      if (port_records[k].frame == frame) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic fail(string text);
     errors++;
@@ -278,7 +326,7 @@ module tb_dsc_ingest;
     if (beats.size() != 2) return result;
     header = beats[0];
     body   = beats[1];
-    if (header[59:48] != 0) return result;
+    if (header[59:49] != 0) return result;
     result.tag   = header[47:32];
     result.frame = header[31:0];
     if (header[63:60] == 4'd2) begin
@@ -293,6 +341,10 @@ module tb_dsc_ingest;
       if (result.used > result.granted) return result;
       if (!result.received && result.used != 0) return result;
       result.kind = STS_OUTCOME;
+    end
+    if (result.kind != STS_MALFORMED_MESSAGE) begin
+      if (port_recorded(result.frame)) port_checked++;
+      if (port_wrong(result.frame, header[48])) result.kind = STS_WRONG_PORT_MESSAGE;
     end
     return result;
   endfunction
@@ -312,6 +364,7 @@ module tb_dsc_ingest;
       adv_queue.delete();
       store_queue.delete();
       sts_queue.delete();
+      port_records.delete();
       idle_expected = idle_observed;
       if (adv_tready !== 1'b0 || sts_tready !== 1'b0) fail("TREADY high in reset");
     end else begin
@@ -408,9 +461,11 @@ module tb_dsc_ingest;
       end
 
       // Status stream outcomes
-      if (status_valid + outcome_valid + event_ingest[EV_STS_MALFORMED] > 1)
+      if (status_valid + outcome_valid + event_ingest[EV_STS_MALFORMED] +
+          event_ingest[EV_STS_WRONG_PORT] > 1)
         fail("two status outcomes in one cycle");
-      if (status_valid || outcome_valid || event_ingest[EV_STS_MALFORMED]) begin
+      if (status_valid || outcome_valid || event_ingest[EV_STS_MALFORMED] ||
+          event_ingest[EV_STS_WRONG_PORT]) begin
         if (sts_queue.size() == 0) begin
           fail("status outcome with no message pending");
         end else begin
@@ -430,6 +485,11 @@ module tb_dsc_ingest;
                   outcome_used !== sts_head.used)
                 fail("outcome mismatch");
             end
+            STS_WRONG_PORT_MESSAGE: begin
+              wrong_ports++;
+              if (!event_ingest[EV_STS_WRONG_PORT])
+                fail($sformatf("expected STS_WRONG_PORT for frame %0d", sts_head.frame));
+            end
             default: if (!event_ingest[EV_STS_MALFORMED]) fail("expected STS_MALFORMED");
           endcase
         end
@@ -439,6 +499,10 @@ module tb_dsc_ingest;
       if (ingest_drained === 1'b1 && (adv_queue.size() != 0 || store_queue.size() != 0))
         fail($sformatf("drained with %0d reports pending", adv_queue.size() + store_queue.size()));
       if ($isunknown(ingest_drained)) fail("drained unknown");
+
+      // Port records, ahead of the message whose last beat meets strobe_event
+      if (strobe_event) record_strobe(strobe_frame, active_port);
+      else if (!running) port_records.delete();
 
       // Acceptance
       if (adv_tvalid && adv_tready) begin
@@ -469,6 +533,7 @@ module tb_dsc_ingest;
             sts_head = check_status(sts_beats);
             sts_queue.push_back(sts_head);
             if (sts_head.kind == STS_MALFORMED_MESSAGE) count_expected[EV_STS_MALFORMED]++;
+            if (sts_head.kind == STS_WRONG_PORT_MESSAGE) count_expected[EV_STS_WRONG_PORT]++;
           end
           sts_beats.delete();
         end
@@ -565,12 +630,17 @@ module tb_dsc_ingest;
     endcase
   endtask
 
+  // Frames of recent strobes, which status messages name half of the time
+  logic [31:0] recent_frames[$];
+
   task automatic make_status(output logic [63:0] beats[$]);
     logic [63:0] header;
     logic [63:0] body;
     beats.delete();
     header = {$urandom, $urandom};
-    header[59:48] = '0;
+    header[59:49] = '0;
+    if (recent_frames.size() != 0 && $urandom_range(0, 1) == 0)
+      header[31:0] = recent_frames[$urandom_range(0, recent_frames.size()-1)];
     header[63:60] = ($urandom_range(0, 1) == 0) ? 4'd2 : 4'd3;
     body = '0;
     if (header[63:60] == 4'd2) begin
@@ -593,7 +663,7 @@ module tb_dsc_ingest;
       0:
       header[63:60] = ($urandom_range(0, 1) == 0) ? 4'($urandom_range(0, 1)) :
           4'($urandom_range(4, 15));
-      1: header[48+$urandom_range(0, 11)] = 1'b1;
+      1: header[49+$urandom_range(0, 10)] = 1'b1;
       2: body[33+$urandom_range(0, 30)] = 1'b1;
       3: if (header[63:60] == 4'd2) body[24+$urandom_range(0, 8)] = 1'b1;
       4:
@@ -659,13 +729,58 @@ module tb_dsc_ingest;
     sts_sent++;
   endtask
 
-  // Holds come and go as at strobes. The table changes only while the
-  // advance stream is held and the pipeline is drained, as at a switch.
+  // STROBES
+  // A strobe takes the next frame number, now and then a resync or a
+  // repeated one, and the port toggles at a few of them.
+  logic [31:0] next_strobe_frame = 32'd1000;
+
+  task automatic pulse_strobe(logic [31:0] frame, logic port);
+    strobe_event = 1'b1;
+    strobe_frame = frame;
+    active_port  = port;
+    recent_frames.push_front(frame);
+    if (recent_frames.size() > PORT_RECORDS + 3) void'(recent_frames.pop_back());
+    @(negedge clk);
+    strobe_event = 1'b0;
+    active_port  = 1'($urandom);
+  endtask
+
+  logic strobe_frame_port = 1'b0;
+
+  task automatic random_strobe();
+    logic [31:0] frame;
+    logic port;
+    case ($urandom_range(
+        0, 9
+    ))
+      0: frame = next_strobe_frame + 32'($urandom_range(1, 20));
+      1: frame = next_strobe_frame - 32'($urandom_range(1, 3));
+      default: frame = next_strobe_frame;
+    endcase
+    next_strobe_frame = frame + 32'd1;
+    port = ($urandom_range(0, 3) == 0) ? ~strobe_frame_port : strobe_frame_port;
+    strobe_frame_port = port;
+    pulse_strobe(frame, port);
+  endtask
+
+  // Strobes at no particular cycle, to meet message ends and first beats
+  task automatic drive_free_strobes();
+    forever begin
+      repeat ($urandom_range(1, 60)) @(negedge clk);
+      if (quiet || !running) continue;
+      random_strobe();
+    end
+  endtask
+
+  // Holds come and go as at strobes, each hold opened by a strobe. The table
+  // changes only while the advance stream is held and the pipeline is
+  // drained, as at a switch.
   task automatic drive_frame_state();
     int hold_length;
     forever begin
       repeat ($urandom_range(20, 300)) @(negedge clk);
       if (quiet) continue;
+      if (running) random_strobe();
       adv_hold = 1'b1;
       sts_hold = 1'b1;
       hold_length = $urandom_range(1, 40);
@@ -733,6 +848,106 @@ module tb_dsc_ingest;
     for (int k = 0; k < EVENTS; k++) count_expected[k] = count_observed[k];
   endtask
 
+  // PORT CHECK CASES
+  // One message at full rate: beat 0 in the first cycle and the last beat
+  // in the next. A strobe, if any, has its strobe_event in the cycle at
+  // strobe_offset from the last beat's (+1 puts the last beat in the strobe's
+  // own cycle, before strobe_event).
+  task automatic send_port_message(logic [31:0] frame, logic port, bit outcome, int strobe_offset,
+                                   logic [31:0] strobe_at_frame, logic strobe_port);
+    logic [63:0] header;
+    logic [63:0] body;
+    header = '0;
+    header[63:60] = outcome ? 4'd3 : 4'd2;
+    header[48] = port;
+    header[47:32] = 16'($urandom);
+    header[31:0] = frame;
+    body = outcome ? {31'd0, 1'b1, 16'd8, 16'd5} : {40'd0, 24'($urandom)};
+    for (int k = -1; k <= 2; k++) begin
+      sts_tvalid = (k == 0 || k == 1);
+      sts_tdata = (k == 0) ? header : body;
+      sts_tlast = (k == 1);
+      strobe_event = (k == 1 + strobe_offset);
+      if (strobe_event) begin
+        strobe_frame = strobe_at_frame;
+        active_port  = strobe_port;
+      end
+      @(negedge clk);
+    end
+    strobe_event = 1'b0;
+    sts_tvalid = 1'b0;
+    sts_tlast = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic expect_port(string name, logic [31:0] frame, logic port, bit wrong,
+                             bit outcome = 1'b0, int strobe_offset = 9,
+                             logic [31:0] strobe_at_frame = '0, logic strobe_port = 1'b0);
+    int drops_before = count_observed[EV_STS_WRONG_PORT];
+    int passed_before = statuses + outcomes;
+    send_port_message(frame, port, outcome, strobe_offset, strobe_at_frame, strobe_port);
+    if (count_observed[EV_STS_WRONG_PORT] - drops_before != int'(wrong) ||
+        statuses + outcomes - passed_before != int'(!wrong))
+      fail($sformatf(
+           "%s: frame %0d port %0d %s", name, frame, port, wrong ? "not dropped" : "not passed"));
+  endtask
+
+  task automatic port_cases();
+    quiet = 1'b1;
+    running = 1'b1;
+    adv_hold = 1'b0;
+    sts_hold = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // Frames 10 onwards, the last two on port 1; frame 10 is the oldest record
+    for (int k = 0; k < PORT_RECORDS; k++) pulse_strobe(32'd10 + k, k >= PORT_RECORDS - 2);
+    expect_port("right port", 32'd9 + PORT_RECORDS, 1'b1, 1'b0);
+    expect_port("wrong port", 32'd9 + PORT_RECORDS, 1'b0, 1'b1);
+    expect_port("wrong port, outcome", 32'd9 + PORT_RECORDS, 1'b0, 1'b1, 1'b1);
+    expect_port("right port, outcome", 32'd10, 1'b0, 1'b0, 1'b1);
+    expect_port("oldest recorded frame", 32'd10, 1'b1, 1'b1);
+    pulse_strobe(32'd10 + PORT_RECORDS, 1'b0);
+    expect_port("frame out of the records", 32'd10, 1'b1, 1'b0);
+    expect_port("frame never recorded", 32'd999, 1'b1, 1'b0);
+
+    // A repeated number: the newest record of the frame decides
+    pulse_strobe(32'd9 + PORT_RECORDS, 1'b0);
+    expect_port("newest record, right port", 32'd9 + PORT_RECORDS, 1'b0, 1'b0);
+    expect_port("newest record, wrong port", 32'd9 + PORT_RECORDS, 1'b1, 1'b1);
+
+    // A stop forgets every record, and so does a reset
+    running = 1'b0;
+    repeat (3) @(negedge clk);
+    running = 1'b1;
+    expect_port("after a stop", 32'd9 + PORT_RECORDS, 1'b1, 1'b0);
+    pulse_strobe(32'd50, 1'b1);
+    expect_port("recorded after the stop", 32'd50, 1'b0, 1'b1);
+    reset_dut(2);
+    init_done = 1'b1;
+    repeat (2) @(negedge clk);
+    expect_port("after a reset", 32'd50, 1'b0, 1'b0);
+
+    // Last beat in the strobe's own cycle: checked without that strobe
+    expect_port("last beat in the strobe's cycle", 32'd20, 1'b0, 1'b0, 1'b0, 1, 32'd20, 1'b1);
+    expect_port("the strobe after it", 32'd20, 1'b0, 1'b1);
+
+    // Last beat with strobe_event, first beat with it, and before the message
+    expect_port("last beat with strobe_event", 32'd21, 1'b0, 1'b1, 1'b1, 0, 32'd21, 1'b1);
+    expect_port("first beat with strobe_event", 32'd22, 1'b0, 1'b1, 1'b0, -1, 32'd22, 1'b1);
+    expect_port("strobe before the message", 32'd23, 1'b1, 1'b0, 1'b0, -2, 32'd23, 1'b1);
+
+    // A strobe with the last beat that pushes the frame's only record out
+    running = 1'b0;
+    @(negedge clk);
+    running = 1'b1;
+    pulse_strobe(32'd60, 1'b1);
+    for (int k = 1; k < PORT_RECORDS; k++) pulse_strobe(32'd60 + k, 1'b0);
+    expect_port("oldest record, still held", 32'd60, 1'b0, 1'b1);
+    expect_port("oldest record leaving with the last beat", 32'd60, 1'b0, 1'b0, 1'b0, 0, 32'd70,
+                1'b0);
+    quiet = 1'b0;
+  endtask
+
   // WATCHDOG
   int cycle = 0;
   always @(posedge clk) begin
@@ -762,6 +977,11 @@ module tb_dsc_ingest;
     wait_quiet();
     check_counts("first messages");
 
+    // Port records, directed
+    port_cases();
+    wait_quiet();
+    check_counts("port cases");
+
     // Idle drops, both streams at once
     running = 1'b0;
     adv_gap = 0;
@@ -781,12 +1001,16 @@ module tb_dsc_ingest;
       begin : frame_state
         drive_frame_state();
       end
+      begin : free_strobes
+        drive_free_strobes();
+      end
       begin
         fork
           repeat (MESSAGES) send_advance();
           repeat (MESSAGES / 2) send_status();
         join
         disable frame_state;
+        disable free_strobes;
       end
     join
     wait_quiet();
@@ -816,6 +1040,9 @@ module tb_dsc_ingest;
 
     $display("advance %0d, converted %0d, stored %0d, status %0d, outcomes %0d, idle %0d",
              adv_sent, converted, stored, statuses, outcomes, idle_observed);
+    $display("messages naming a recorded frame %0d, dropped for the wrong port %0d", port_checked,
+             wrong_ports);
+    if (wrong_ports < 20 || port_checked < 100) fail("too few port checks in the random traffic");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -11,4 +11,4 @@ ingest_default_PARAMS := ONUS=128 FH_ALLOCS=32 CONV_LATENCY=9
 ingest_small_TOP := tb_dsc_ingest
 ingest_small_FILES := $(INGEST_FILES)
 ingest_small_SEEDS := 1 2
-ingest_small_PARAMS := ONUS=8 FH_ALLOCS=1 CONV_LATENCY=23
+ingest_small_PARAMS := ONUS=8 FH_ALLOCS=1 CONV_LATENCY=23 OUTCOME_FRAMES=2
