@@ -91,9 +91,13 @@ module dsc_regs_protect_checker (
   else $error("refused command without FORCE_REFUSED");
 
   assert_refused_keeps_pending :
-  assert property (force_refused |->
-      force_pending == $past(force_pending) &&
-      force_pending_port == $past(force_pending_port) && pending_frame == $past(pending_frame))
+  assert property (force_refused |-> force_pending == $past(
+      force_pending
+  ) && force_pending_port == $past(
+      force_pending_port
+  ) && pending_frame == $past(
+      pending_frame
+  ))
   else $error("refused command changed the pending one");
 
   assert_accepted_pending :
@@ -107,8 +111,16 @@ module dsc_regs_protect_checker (
   // OUTPUTS
   assert_known_outputs :
   assert property (!$isunknown(
-      {switch_port, active_port, build_port, force_refused, switch_event, force_pending,
-       force_refused_status, last_cause}
+      {
+        switch_port,
+        active_port,
+        build_port,
+        force_refused,
+        switch_event,
+        force_pending,
+        force_refused_status,
+        last_cause
+      }
   ))
   else $error("switch control output unknown");
 

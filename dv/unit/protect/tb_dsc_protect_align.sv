@@ -154,12 +154,20 @@ module tb_dsc_protect_align;
     expect0 = (k == SYNC_DEPTH);
     expect1 = falling ? (k <= SYNC_DEPTH) : (k >= SYNC_DEPTH);
     if (u_protect.fault_count_reg[8:0] !== 9'(expect0))
-      fail($sformatf("port 0 high in cycle t - %0d alone: count %0d, expected %0d", k,
-                     u_protect.fault_count_reg[8:0], expect0));
+      fail($sformatf(
+           "port 0 high in cycle t - %0d alone: count %0d, expected %0d",
+           k,
+           u_protect.fault_count_reg[8:0],
+           expect0
+           ));
     if (u_protect.fault_count_reg[17:9] !== 9'(expect1))
-      fail($sformatf("port 1 %s at cycle t - %0d: count %0d, expected %0d",
-                     falling ? "high up to" : "rising", k, u_protect.fault_count_reg[17:9],
-                     expect1));
+      fail($sformatf(
+           "port 1 %s at cycle t - %0d: count %0d, expected %0d",
+           falling ? "high up to" : "rising",
+           k,
+           u_protect.fault_count_reg[17:9],
+           expect1
+           ));
   endtask
 
   int strobes = 0;
@@ -174,8 +182,8 @@ module tb_dsc_protect_align;
       trial(k, 1'b0);
       trial(k, 1'b1);
     end
-    if (strobes != 4 * OFFSETS) fail($sformatf("%0d strobes accepted, expected %0d", strobes,
-                                               4 * OFFSETS));
+    if (strobes != 4 * OFFSETS)
+      fail($sformatf("%0d strobes accepted, expected %0d", strobes, 4 * OFFSETS));
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

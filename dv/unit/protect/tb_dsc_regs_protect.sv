@@ -81,32 +81,32 @@ module tb_dsc_regs_protect;
   // one switch per build to the port that is not active. The active port is
   // the port of the latest build started (started_port), which the
   // configuration follows at the build's switch edge (active).
-  int unsigned count[2];
-  bit          auto_request;
-  bit          pending;
-  bit          pending_port;
-  logic [31:0] pending_frame;
-  bit          refused_status;
-  bit          active;
-  bit          started_port;
-  bit    [1:0] cause;
-  logic [31:0] last_switch_frame;
-  bit          decided;  // the latest build asked for a switch, not yet applied
-  bit    [1:0] decided_cause;
-  logic [31:0] decided_frame;
-  bit          refused_pulse;
-  bit          switch_pulse;
-  bit          check_switch_port;
-  logic  [1:0] fault_history[$];
+  int unsigned        count                                                            [2];
+  bit                 auto_request;
+  bit                 pending;
+  bit                 pending_port;
+  logic        [31:0] pending_frame;
+  bit                 refused_status;
+  bit                 active;
+  bit                 started_port;
+  bit          [ 1:0] cause;
+  logic        [31:0] last_switch_frame;
+  bit                 decided;  // the latest build asked for a switch, not yet applied
+  bit          [ 1:0] decided_cause;
+  logic        [31:0] decided_frame;
+  bit                 refused_pulse;
+  bit                 switch_pulse;
+  bit                 check_switch_port;
+  logic        [ 1:0] fault_history                                                    [$];
 
-  int errors = 0;
-  int switches = 0;
-  int refusals = 0;
-  int accepted = 0;
-  int strobes = 0;
-  int strobes_with_decide = 0;
-  int strobes_in_switch = 0;
-  int causes[4];
+  int                 errors = 0;
+  int                 switches = 0;
+  int                 refusals = 0;
+  int                 accepted = 0;
+  int                 strobes = 0;
+  int                 strobes_with_decide = 0;
+  int                 strobes_in_switch = 0;
+  int                 causes                                                           [4];
 
   task automatic fail(string text);
     errors++;
@@ -187,8 +187,7 @@ module tb_dsc_regs_protect;
         if (!sample[p]) count[p] = 0;
         else if (count[p] < COUNT_FULL) count[p]++;
       end
-      auto_request = auto_enable && count[started_port] >= hold_off + 1 &&
-          !sample[!started_port];
+      auto_request = auto_enable && count[started_port] >= hold_off + 1 && !sample[!started_port];
     end else if (!running) begin
       count = '{0, 0};
       auto_request = 1'b0;
@@ -199,7 +198,7 @@ module tb_dsc_regs_protect;
       late = running && build_seen && !frame_after(force_frame, latest_build_frame);
       if (late) begin
         refused_status = 1'b1;
-        refused_pulse = 1'b1;
+        refused_pulse  = 1'b1;
         refusals++;
       end else begin
         pending = 1'b1;
@@ -225,16 +224,17 @@ module tb_dsc_regs_protect;
       fault_history.delete();
       model_live <= 1'b1;
     end else if (model_live) begin
-      if (active_port !== active) fail($sformatf("active_port %b, expected %b", active_port, active));
+      if (active_port !== active)
+        fail($sformatf("active_port %b, expected %b", active_port, active));
       if (build_port !== started_port)
         fail($sformatf("build_port %b, expected %b", build_port, started_port));
-      if (force_pending !== pending) fail($sformatf("force_pending %b, expected %b", force_pending,
-                                                    pending));
+      if (force_pending !== pending)
+        fail($sformatf("force_pending %b, expected %b", force_pending, pending));
       if (pending && force_pending_port !== pending_port)
         fail($sformatf("force_pending_port %b, expected %b", force_pending_port, pending_port));
       if (force_refused_status !== refused_status)
-        fail($sformatf("force_refused_status %b, expected %b", force_refused_status,
-                       refused_status));
+        fail($sformatf("force_refused_status %b, expected %b", force_refused_status, refused_status
+             ));
       if (last_cause !== cause) fail($sformatf("last_cause %0d, expected %0d", last_cause, cause));
       if (switch_frame !== last_switch_frame)
         fail($sformatf("switch_frame %0d, expected %0d", switch_frame, last_switch_frame));
@@ -248,8 +248,13 @@ module tb_dsc_regs_protect;
 
       // The counts are not visible at the ports, so they are read inside.
       if (dut.fault_count_reg[8:0] !== count[0] || dut.fault_count_reg[17:9] !== count[1])
-        fail($sformatf("fault counts %0d %0d, expected %0d %0d", dut.fault_count_reg[8:0],
-                       dut.fault_count_reg[17:9], count[0], count[1]));
+        fail($sformatf(
+             "fault counts %0d %0d, expected %0d %0d",
+             dut.fault_count_reg[8:0],
+             dut.fault_count_reg[17:9],
+             count[0],
+             count[1]
+             ));
 
       model_edge();
     end
@@ -296,11 +301,11 @@ module tb_dsc_regs_protect;
 
   task automatic command(bit port, logic [31:0] frame);
     force_write = 1'b1;
-    force_port = port;
+    force_port  = port;
     force_frame = frame;
     @(negedge clk);
     force_write = 1'b0;
-    force_port = 1'($urandom);
+    force_port  = 1'($urandom);
     idle(1);
   endtask
 
@@ -338,8 +343,8 @@ module tb_dsc_regs_protect;
   endtask
 
   task automatic expect_port(bit port, string where);
-    if (active_port !== port) fail($sformatf("%s: active port %b, expected %b", where, active_port,
-                                             port));
+    if (active_port !== port)
+      fail($sformatf("%s: active port %b, expected %b", where, active_port, port));
   endtask
 
   // DIRECTED CASES
@@ -540,9 +545,11 @@ module tb_dsc_regs_protect;
     restart();
     for (int step = 0; step < RANDOM_STEPS; step++) begin
       strobe_event = ($urandom_range(0, 5) == 0);
-      force_write = ($urandom_range(0, 19) == 0);
-      force_port = 1'($urandom);
-      case ($urandom_range(0, 3))
+      force_write  = ($urandom_range(0, 19) == 0);
+      force_port   = 1'($urandom);
+      case ($urandom_range(
+          0, 3
+      ))
         0: force_frame = latest_build_frame + 32'($urandom_range(0, 3)) - 32'd1;
         1: force_frame = next_frame + 32'($urandom_range(0, 6));
         2: force_frame = {$urandom};
@@ -562,10 +569,12 @@ module tb_dsc_regs_protect;
         apply_in--;
         if (apply_in == 0) begin
           apply_switch = APPLY_ALWAYS ? 1'b1 : switch_port;
-          build_open = 1'b0;
+          build_open   = 1'b0;
         end
       end else if (running && !force_write && $urandom_range(0, 3) == 0) begin
-        case ($urandom_range(0, 9))
+        case ($urandom_range(
+            0, 9
+        ))
           0: build_frame = next_frame + 32'($urandom_range(2, 40));
           1: build_frame = next_frame - 32'($urandom_range(1, 40));
           default: build_frame = next_frame;
