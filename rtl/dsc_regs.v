@@ -106,6 +106,7 @@ module dsc_regs #(
   // COMMIT REASONS AND INTERRUPTS
   localparam integer REASONS = 8;
   localparam integer IRQ_BITS = 14;
+  localparam [EVENT_COUNT-1:0] EVENT_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -684,15 +685,9 @@ module dsc_regs #(
   // OUTPUTS
   // A refused COMMIT and a refused FORCE are APB accesses apart, so they never
   // share a cycle
-  reg [EVENT_COUNT-1:0] own_events;
-
-  always @* begin
-    own_events = {EVENT_COUNT{1'b0}};
-    own_events[EV_COMMIT_REFUSED] = refused_event | force_refused;
-    own_events[EV_SWITCH] = switch_event;
-  end
-
-  assign event_regs = own_events;
+  assign event_regs = ({EVENT_COUNT{refused_event | force_refused}} &
+                       (EVENT_ONE << EV_COMMIT_REFUSED)) |
+      ({EVENT_COUNT{switch_event}} & (EVENT_ONE << EV_SWITCH));
 
   // Accepted and ignored: PPROT, the byte offset, PENABLE, the flushed-report
   // event and the strobe's frame. The port that follows the configuration
