@@ -77,9 +77,13 @@ module dsc_ingest_port #(
   // PORT CHECK
   // A message that ends with strobe_event belongs after that strobe, so the
   // strobe's own frame and port are checked ahead of the records, and the
-  // oldest record is already out of the window.
+  // oldest record is already out of the window. The last beat of a two-beat
+  // message never loads the header, so the check reads the held matches and
+  // keeps header_load, and the input handshake behind it, off its path.
+  wire strobe_header_match = (strobe_frame == header_frame);
   wire [RECORDS:0] hit = {
-    valid_reg & held_match & {~strobe_event, {(RECORDS - 1) {1'b1}}}, strobe_event & strobe_match
+    valid_reg & match_reg & {~strobe_event, {(RECORDS - 1) {1'b1}}},
+    strobe_event & strobe_header_match
   };
   wire [RECORDS:0] hit_port = {port_reg, active_port};
 
