@@ -324,7 +324,7 @@ SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_DEEP_TIMEOUT ?= 10800
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
-FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice
+FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice ingest_port.prove
 FORMAL_DEEP := ledger.reach packer.reach packer.deep ledger.deep packer.wavelengths
 
 # $(call sby_option,file,task,option) reads "task: option value" or "option value"

@@ -120,6 +120,15 @@ seconds.
      - bounded to depth 22 (cycle 22, with the repeat case, gave no answer in
        8 minutes)
      - 78 s
+   * - ``ingest_port.prove``
+     - ``dsc_ingest_sts`` with its port records: a two-beat status report or
+       outcome whose ``PORT`` differs from the port of the newest of the last
+       ``OUTCOME_FRAMES + 1`` strobes of its frame never raises
+       ``status_valid`` or ``outcome_valid`` and is counted as a drop
+     - ``OUTCOME_FRAMES`` 4
+     - smtbmc bitwuzla
+     - proved (k-induction, depth 3)
+     - 4 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
 that instantiates the unit:
@@ -142,6 +151,8 @@ that instantiates the unit:
    * - ``packer.bmc``
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
+   * - ``ingest_port.prove``
+     - ``assert_wrong_port_dropped``, ``assert_wrong_port_counted`` (ingest)
    * - ``packer.wavelengths``
      - ``assert_record_apart``, ``assert_group_order``,
        ``assert_blackout_kept`` (against the unit's own blackout ends) and
@@ -189,6 +200,10 @@ wavelength packer) 856 s.
    * - emitter: the end of the first list, the second record of a list
      - 9, 8
      - ``emitter.bmc``
+   * - ingest: a wrong-port drop, and one of a frame whose record is the
+       oldest held (``ingest_port.reach``, depth 24, a few seconds)
+     - 4, 7
+     - ``ingest_port.prove``
 
 Ledger
 ------
@@ -479,6 +494,18 @@ Emitter
      - scope: the wait for the ledger's queue is left out of the proof
      - ``assert_one_report_owed`` (emitter)
 
+Ingest port check
+-----------------
+
+The harness leaves every input of the status path free: beats, holds,
+``running``, reset, and strobes in any cycle, also in the cycles of a
+message's own beats. It has no assumption. It watches one frame chosen by the
+solver and keeps, for the newest strobe of that frame, its port and the number
+of strobes since, so the window of ``OUTCOME_FRAMES + 1`` strobes is a
+counter. A message ending with ``strobe_event`` is checked with that strobe
+counted, as the specification's rule gives for a message whose last beat comes
+after the strobe's own cycle.
+
 Internal signals
 ================
 
@@ -498,6 +525,20 @@ The ledger harness reads inside its unit in the block ``LEDGER INTERNALS`` of
   ``bank_flush_select_reg``, ``bank_flush_bytes_reg``,
   ``scheduled_select_reg`` and ``scheduled_bytes_reg``, and ``free_found`` of
   the build contexts.
+
+The ingest harness reads, in its block ``INGEST INTERNALS``, the records
+(``valid_reg``, ``frame_reg``, ``port_reg``) and the header matches
+(``match_reg``) of ``dsc_ingest_port``, and ``header_reg`` and ``beats_reg``
+of ``dsc_ingest_sts``. Its invariants tie them to its own state: the unit's
+beat count and header equal the harness's, each match bit equals the compare
+of its record with the header, the watched frame's newest record sits at the
+harness's count and no newer record holds that frame, and the valid records
+are contiguous from the newest. With the tie of a held beat to a seen header
+left out, induction failed on a state that no run reaches, and abc pdr with
+no invariant had not finished after about two minutes. With the invariants,
+yices closed the induction in 54 s on a lightly loaded machine and in 14
+minutes at a load average of 45, where bitwuzla took 4 s, so the proof runs
+on bitwuzla.
 
 The credit check also depends on the outcome pipeline's latency of 4 cycles to
 the drop events and 5 to ``DELIVERED`` (``MATCH_LATENCY`` in the harness and in
@@ -530,5 +571,6 @@ before any walk read it.
 Not covered
 ===========
 
-Only the FIFO, the register slice, the two ledger control guarantees and the
+Only the FIFO, the register slice, the ingest port check, the two ledger
+control guarantees and the
 DBA wavelength guarantee are proved unbounded. The block as a whole has no proof.
