@@ -181,6 +181,56 @@ wait states or while an access holds the start, that ``EPOCH`` steps by one
 and only at a switch, that ``active_port`` changes only in the cycle after a
 decision while running, and that no tuning need is above ``FL``.
 
+Switch control
+--------------
+
+``port_fault`` passes through ``u_fault_sync`` in ``dsc_top`` (``dsc_sync``,
+two flops) and reaches ``dsc_regs_protect`` as ``fault_sync``.
+``PROTECT_STATUS.FAULT`` shows these levels as they are. The time base raises
+``strobe_event`` one cycle after ``frame_start``, so the unit delays the
+levels by two more flops, and the sample that a strobe counts is the input
+level of the third cycle before its ``frame_start``. The delay is
+``SYNC_DEPTH + STROBE_LATENCY - 2`` flops, and ``STROBE_LATENCY`` must be
+raised if ``strobe_event`` ever reaches the unit later.
+
+At each ``strobe_event`` both counts are updated and the automatic request is
+worked out for either port as the active one. The port of the latest build
+started picks the answer last, with a build decided in the same cycle already
+counted, so the strobe and the build's decision meet on a short path. A
+``decide`` in the strobe's cycle takes the request from before the strobe,
+since its build started first, and the strobe's own request is left for the
+next build.
+
+The forced command's late check is one 32-bit subtraction in the cycle of
+the ``FORCE`` write, and the check that a pending command is due (the build's
+frame at or after S) one subtraction in the ``decide`` cycle. The decision,
+its cause and the build's frame are held until ``apply_switch``, which loads
+``LAST_CAUSE`` and ``SWITCH_FRAME`` in the edge that toggles ``active_port``.
+``switch_port`` is cleared by ``apply_switch`` and while the block is not
+running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - ``frame_start``
+     - ``strobe_event`` (time base)
+     - 1
+   * - ``frame_start``
+     - fault counts and automatic request of that strobe
+     - 2
+   * - ``decide``
+     - ``switch_port``, ``build_port``, pending command cleared
+     - 1
+   * - ``apply_switch``
+     - ``active_port``, ``LAST_CAUSE``, ``SWITCH_FRAME``, ``switch_event``
+     - 1
+   * - ``force_write``
+     - ``force_refused``, ``FORCE_PENDING``, ``FORCE_REFUSED``
+     - 1
+
 Alloc-ID table port
 -------------------
 
@@ -415,6 +465,24 @@ is in progress.
 
 The check and reduce stages of the advance path load in every cycle, and
 their fields hold meaning only with the valid flag of their stage.
+
+Port records
+------------
+
+``dsc_ingest_port``, inside the status path, keeps the frame and port of the
+last ``OUTCOME_FRAMES + 1`` strobes as a shift register with the newest
+first. Each ``strobe_event`` shifts in ``strobe_frame`` and ``active_port``,
+and the valid bits clear while ``running`` is low and at reset. The header's
+frame is compared with every record when beat 0 is accepted, and each later
+strobe adds one compare of its own frame, so a match bit per record shifts
+along with it. The last beat then only picks the newest valid match, compares
+its port with ``PORT`` (beat 0 bit 48) and turns a well-formed message of the
+other port into an ``STS_WRONG_PORT`` pulse instead of ``status_valid`` or
+``outcome_valid``, with the latency that those have. A message whose last beat
+comes with ``strobe_event`` is checked against that strobe too, and the oldest
+record is then out of the window. One whose last beat comes in the
+``frame_start`` cycle is checked without it. At the top level the holds keep
+every last beat out of the ``strobe_event`` cycle.
 
 Front-end latencies
 ===================
