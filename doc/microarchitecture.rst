@@ -152,9 +152,10 @@ each: the largest shadow delay of the shadow ranged ports and the smallest
 active delay of the active ranged ports, their rise (0 when negative or when a
 side has no ranged port), ``TUNE_WORDS`` plus the rise, and the compare with
 the smaller of the active and shadow ``FL``, which is taken at the start. The
-tuning stages end before the last slot start, so they add no wait state. The quiet-window pairs (order and overlap within one wavelength) and
-the scalars are decided in the first two cycles. A ``COMMIT`` write completes
-after 41 wait states in the default build, against the specification's 64.
+tuning stages end before the last slot start, so they add no wait state. The
+quiet-window pairs (order and overlap within one wavelength) and the scalars
+are decided in the first two cycles. A ``COMMIT`` write completes after 41
+wait states in the default build, against the specification's 64.
 
 Port switch
 -----------
