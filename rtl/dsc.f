@@ -56,7 +56,11 @@ rtl/dsc_dba_list.v
 rtl/dsc_dba_load.v
 rtl/dsc_dba_control.v
 rtl/dsc_dba.v
+rtl/dsc_emitter_buffers.v
+rtl/dsc_emitter_list.v
+rtl/dsc_emitter_records.v
 rtl/dsc_emitter_stream.v
+rtl/dsc_emitter_reports.v
 rtl/dsc_emitter.v
 rtl/dsc_ledger_queue.v
 rtl/dsc_ledger_lookup.v

@@ -5,7 +5,7 @@ bind dsc_emitter dsc_emitter_checker emitter_checker (
     .running           (running),
     .build_start       (build_start),
     .build_done        (build_done),
-    .building          (building_reg),
+    .building          (u_buffers.building_reg),
     .record_write_valid(record_write_valid),
     .m_axis_rec_tvalid (m_axis_rec_tvalid),
     .m_axis_rec_tready (m_axis_rec_tready),
@@ -27,7 +27,7 @@ bind dsc_emitter dsc_emitter_checker emitter_checker (
     .list_choice_frame (list_choice_frame),
     .list_choice_source(list_choice_source),
     .event_emitter     (event_emitter),
-    .list_active       (list_active_reg),
+    .list_active       (u_list.list_active_reg),
     .queue_push        (queue_push),
     .queue_ready       (stream.unused_queue_ready)
 );
