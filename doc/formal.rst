@@ -87,11 +87,13 @@ seconds.
    * - ``emitter.bmc``
      - ``dsc_emitter``: the records of a list leave in increasing start word;
        a begun list never waits 8 cycles for its next beat, and with
-       ``TREADY`` low for at most 2 cycles in a row it ends within 40 cycles
+       ``TREADY`` low for at most 2 cycles in a row it ends within 40 cycles;
+       a begun list keeps its ``m_axis_rec_tdest`` to its last beat while
+       ``active_port`` changes freely
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
      - bounded to depth 20
-     - 177 s
+     - 160 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -146,8 +148,9 @@ that instantiates the unit:
    * - ``ledger.credit``
      - ``assert_credit_once``
    * - ``emitter.bmc``
-     - ``assert_start_order``, ``assert_list_progress``; the list bound
-       rests on the fairness assumption and is checked in the proof only
+     - ``assert_start_order``, ``assert_list_progress``,
+       ``assert_tdest_held``; the list bound rests on the fairness assumption
+       and is checked in the proof only
    * - ``packer.bmc``
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
@@ -197,8 +200,9 @@ wavelength packer) 856 s.
    * - packer: the first record of a second build
      - 39
      - none yet; ``packer.deep`` is set to reach it
-   * - emitter: the end of the first list, the second record of a list
-     - 9, 8
+   * - emitter: the end of the first list, the second record of a list, the
+       end of a list on port 1 (``emitter.reach``, depth 40, 21 s)
+     - 9, 8, 9
      - ``emitter.bmc``
    * - ingest: a wrong-port drop, and one of a frame whose record is the
        oldest held (``ingest_port.reach``, depth 24, a few seconds)
@@ -493,6 +497,9 @@ Emitter
    * - ``sent_ready`` is high
      - scope: the wait for the ledger's queue is left out of the proof
      - ``assert_one_report_owed`` (emitter)
+
+``active_port`` has no assumption and may change in any cycle, also inside a
+list.
 
 Ingest port check
 -----------------

@@ -14,6 +14,7 @@ module dsc_emitter #(
     // Frame sequence and configuration
     input wire                          running,
     input wire [      `DSC_EPOCH_W-1:0] cfg_epoch,
+    input wire                          active_port,
     input wire                          strobe_event,
     input wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
     input wire [      `DSC_FRAME_W-1:0] strobe_frame,
@@ -32,6 +33,7 @@ module dsc_emitter #(
     input  wire                   m_axis_rec_tready,
     output wire [`DSC_AXIS_W-1:0] m_axis_rec_tdata,
     output wire                   m_axis_rec_tlast,
+    output wire                   m_axis_rec_tdest,
 
     // Lists sent and builds discarded
     output wire                          sent_valid,
@@ -178,6 +180,7 @@ module dsc_emitter #(
       .running          (running),
       .cfg_epoch        (cfg_epoch),
       .strobe_accept    (strobe_accept),
+      .active_port      (active_port),
       .strobe_kind      (strobe_kind),
       .strobe_frame     (strobe_frame),
       .strobe_deadline  (strobe_deadline),
@@ -202,6 +205,7 @@ module dsc_emitter #(
       .list_buffer_next (list_buffer_next),
       .list_frame       (current_list_frame),
       .list_flags       (list_flags),
+      .list_port        (m_axis_rec_tdest),
       .list_end         (list_end),
       .queue_count      (queue_count),
       .pipe1_valid      (pipe1_valid),

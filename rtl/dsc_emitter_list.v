@@ -14,6 +14,7 @@ module dsc_emitter_list #(
     input wire                          running,
     input wire [      `DSC_EPOCH_W-1:0] cfg_epoch,
     input wire                          strobe_accept,
+    input wire                          active_port,
     input wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
     input wire [      `DSC_FRAME_W-1:0] strobe_frame,
     input wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
@@ -46,6 +47,7 @@ module dsc_emitter_list #(
     output reg                     list_buffer_next,
     output wire [`DSC_FRAME_W-1:0] list_frame,
     output wire [`DSC_FLAGS_W-1:0] list_flags,
+    output wire                    list_port,         // port of the strobe whose list it is
     input  wire                    list_end,
 
     // Reads into the record stream
@@ -84,11 +86,13 @@ module dsc_emitter_list #(
   reg request_valid_reg;
   reg [1:0] request_kind_reg;
   reg [FRAME_W-1:0] request_frame_reg;
+  reg request_port_reg;
   reg [DEADLINE_W-1:0] deadline_count_reg;
   reg deadline_expired_reg;
   reg request_valid_next;
   reg [1:0] request_kind_next;
   reg [FRAME_W-1:0] request_frame_next;
+  reg request_port_next;
   reg [DEADLINE_W-1:0] deadline_count_next;
   reg deadline_expired_next;
 
@@ -97,11 +101,13 @@ module dsc_emitter_list #(
   reg [1:0] list_read_reg;
   reg list_buffer_reg;
   reg [FRAME_W-1:0] list_frame_reg;
+  reg list_port_reg;
   reg [FLAGS_W-1:0] list_flags_reg;
   reg [COUNT_W-1:0] reads_left_reg;
   reg [ADDRESS_W-1:0] read_address_reg;
   reg list_active_next;
   reg [FRAME_W-1:0] list_frame_next;
+  reg list_port_next;
   reg [FLAGS_W-1:0] list_flags_next;
   reg [COUNT_W-1:0] reads_left_next;
   reg [ADDRESS_W-1:0] read_address_next;
@@ -156,6 +162,7 @@ module dsc_emitter_list #(
     request_valid_next    = request_valid_reg;
     request_kind_next     = request_kind_reg;
     request_frame_next    = request_frame_reg;
+    request_port_next     = request_port_reg;
     deadline_count_next   = deadline_count_reg;
     deadline_expired_next = deadline_expired_reg;
 
@@ -175,6 +182,7 @@ module dsc_emitter_list #(
       request_valid_next = 1'b1;
       request_kind_next = strobe_kind;
       request_frame_next = strobe_frame;
+      request_port_next = active_port;
       deadline_expired_next = (strobe_deadline <= DEADLINE_ONE);
       deadline_count_next   = (strobe_deadline <= DEADLINE_ONE) ? {DEADLINE_W{1'b0}} :
           strobe_deadline - DEADLINE_TWO;
@@ -192,6 +200,7 @@ module dsc_emitter_list #(
     list_read_next    = list_read_reg;
     list_buffer_next  = list_buffer_reg;
     list_frame_next   = list_frame_reg;
+    list_port_next    = list_port_reg;
     list_flags_next   = list_flags_reg;
     reads_left_next   = reads_left_reg;
     read_address_next = read_address_reg;
@@ -220,6 +229,7 @@ module dsc_emitter_list #(
       list_active_next  = 1'b1;
       list_buffer_next  = begin_buffer;
       list_frame_next   = request_frame_reg;
+      list_port_next    = request_port_reg;
       read_address_next = {ADDRESS_W{1'b0}};
       copy_written_next = {COPY_COUNT_W{1'b0}};
       reads_left_next   = ONE_RECORD;
@@ -255,6 +265,7 @@ module dsc_emitter_list #(
       request_valid_reg    <= 1'b0;
       request_kind_reg     <= STROBE_START;
       request_frame_reg    <= {FRAME_W{1'b0}};
+      request_port_reg     <= 1'b0;
       deadline_count_reg   <= {DEADLINE_W{1'b0}};
       deadline_expired_reg <= 1'b0;
       list_active_reg      <= 1'b0;
@@ -262,6 +273,7 @@ module dsc_emitter_list #(
       list_read_reg        <= READ_NONE;
       list_buffer_reg      <= 1'b0;
       list_frame_reg       <= {FRAME_W{1'b0}};
+      list_port_reg        <= 1'b0;
       list_flags_reg       <= 8'd0;
       reads_left_reg       <= {COUNT_W{1'b0}};
       read_address_reg     <= {ADDRESS_W{1'b0}};
@@ -272,6 +284,7 @@ module dsc_emitter_list #(
       request_valid_reg    <= request_valid_next;
       request_kind_reg     <= request_kind_next;
       request_frame_reg    <= request_frame_next;
+      request_port_reg     <= request_port_next;
       deadline_count_reg   <= deadline_count_next;
       deadline_expired_reg <= deadline_expired_next;
       list_active_reg      <= list_active_next;
@@ -279,6 +292,7 @@ module dsc_emitter_list #(
       list_read_reg        <= list_read_next;
       list_buffer_reg      <= list_buffer_next;
       list_frame_reg       <= list_frame_next;
+      list_port_reg        <= list_port_next;
       list_flags_reg       <= list_flags_next;
       reads_left_reg       <= reads_left_next;
       read_address_reg     <= read_address_next;
@@ -298,6 +312,7 @@ module dsc_emitter_list #(
   assign list_buffer      = list_buffer_reg;
   assign list_frame       = list_frame_reg;
   assign list_flags       = list_flags_reg;
+  assign list_port        = list_port_reg;
 
   assign read_last        = (reads_left_reg == ONE_RECORD);
   assign read_address     = read_address_reg;

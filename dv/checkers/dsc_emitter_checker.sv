@@ -14,6 +14,7 @@ module dsc_emitter_checker (
     input logic                        m_axis_rec_tready,
     input logic [     `DSC_AXIS_W-1:0] m_axis_rec_tdata,
     input logic                        m_axis_rec_tlast,
+    input logic                        m_axis_rec_tdest,
     input logic                        sent_valid,
     input logic [    `DSC_FRAME_W-1:0] sent_frame,
     input logic [      `DSC_TAG_W-1:0] sent_tag,
@@ -86,6 +87,10 @@ module dsc_emitter_checker (
   assert property (!$isunknown({m_axis_rec_tvalid, sent_valid, list_done, build_discard}))
   else $error("emitter control output unknown");
 
+  assert_known_tdest :
+  assert property (m_axis_rec_tvalid |-> !$isunknown(m_axis_rec_tdest))
+  else $error("record TDEST unknown with TVALID");
+
   // LIST ORDER AND PROGRESS
   // A list runs from its first valid beat to its last beat. Its records come
   // in wavelength groups, each wavelength in one group and each group in
@@ -143,6 +148,14 @@ module dsc_emitter_checker (
   assert_list_progress :
   assert property (stall_cycles < STALL_LIMIT)
   else $error("begun list without a beat for %0d cycles", stall_cycles);
+
+  // PORT OF A LIST
+  // From the first beat of a list to the beat with TLAST, TVALID low
+  // included, TDEST keeps the port of the list's strobe.
+  assert_tdest_held :
+  assert property ((list_open || m_axis_rec_tvalid) && !(beat_move && m_axis_rec_tlast) |=>
+                   $stable(m_axis_rec_tdest))
+  else $error("record TDEST changed inside a list");
 
   // LIST EVENTS
   // Every record sent owes one report and every list end one list_done, each
@@ -240,8 +253,10 @@ module dsc_emitter_checker (
   assert property (!(list_done && build_discard))
   else $error("list_done and build_discard in one cycle");
 
+  localparam logic [`DSC_EVENT_COUNT-1:0] OWN_EVENTS = `DSC_EVENT_COUNT'(1) << DEADLINE_MISS_BIT;
+
   assert_events :
-  assert property ((event_emitter & ~(23'd1 << DEADLINE_MISS_BIT)) == 23'd0)
+  assert property ((event_emitter & ~OWN_EVENTS) == '0)
   else $error("emitter event outside DEADLINE_MISS");
 
   // QUEUE
@@ -280,6 +295,9 @@ module dsc_emitter_checker (
 
   cover_choice_drop :
   cover property (list_choice_valid && list_choice_source == 2'd2 && !list_active);
+
+  cover_list_on_port1 :
+  cover property (beat_move && m_axis_rec_tlast && m_axis_rec_tdest);
 
   // LISTS AND STROBES
   // Every list the ledger takes answers one accepted strobe, in strobe order,

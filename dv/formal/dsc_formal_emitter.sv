@@ -19,13 +19,15 @@ module dsc_formal_emitter #(
     input logic         record_write_valid,
     input logic [127:0] record_write_data,
     input logic         record_write_pinned,
-    input logic         m_axis_rec_tready
+    input logic         m_axis_rec_tready,
+    input logic         active_port
 );
 
   logic        init_done_emitter;
   logic        m_axis_rec_tvalid;
   logic [63:0] m_axis_rec_tdata;
   logic        m_axis_rec_tlast;
+  logic        m_axis_rec_tdest;
   logic        sent_valid;
   logic [31:0] sent_frame;
   logic [15:0] sent_tag;
@@ -38,7 +40,7 @@ module dsc_formal_emitter #(
   logic        list_choice_valid;
   logic [31:0] list_choice_frame;
   logic [ 1:0] list_choice_source;
-  logic [22:0] event_emitter;
+  logic [25:0] event_emitter;
 
   dsc_emitter #(
       .MAX_RECORDS (MAX_RECORDS),
@@ -49,6 +51,7 @@ module dsc_formal_emitter #(
       .init_done_emitter (init_done_emitter),
       .running           (running),
       .cfg_epoch         (cfg_epoch),
+      .active_port       (active_port),
       .strobe_event      (strobe_event),
       .strobe_kind       (strobe_kind),
       .strobe_frame      (strobe_frame),
@@ -63,6 +66,7 @@ module dsc_formal_emitter #(
       .m_axis_rec_tready (m_axis_rec_tready),
       .m_axis_rec_tdata  (m_axis_rec_tdata),
       .m_axis_rec_tlast  (m_axis_rec_tlast),
+      .m_axis_rec_tdest  (m_axis_rec_tdest),
       .sent_valid        (sent_valid),
       .sent_frame        (sent_frame),
       .sent_tag          (sent_tag),
@@ -151,6 +155,7 @@ module dsc_formal_emitter #(
   logic [15:0] list_start_reg;
   logic [ 7:0] list_age_reg;
   logic [ 7:0] stall_reg;
+  logic        list_tdest_reg;
 
   wire beat_move = m_axis_rec_tvalid && m_axis_rec_tready;
   wire [15:0] beat_start = m_axis_rec_tdata[31:16];
@@ -169,6 +174,7 @@ module dsc_formal_emitter #(
         list_open_reg   <= 1'b1;
         list_record_reg <= 1'b0;
         list_age_reg    <= '0;
+        list_tdest_reg  <= m_axis_rec_tdest;
       end else if (list_open_reg) begin
         list_age_reg <= list_age_reg + 8'd1;
       end
@@ -190,6 +196,9 @@ module dsc_formal_emitter #(
       // fair backpressure it ends within LIST_BOUND cycles
       assert (stall_reg < STALL_LIMIT);
       if (list_open_reg) assert (list_age_reg < LIST_BOUND);
+
+      // a begun list keeps its TDEST to its last beat, whatever active_port does
+      if (list_open_reg) assert (m_axis_rec_tdest == list_tdest_reg);
     end
   end
 
@@ -198,6 +207,7 @@ module dsc_formal_emitter #(
     if (active) begin
       cover (beat_move && m_axis_rec_tlast);
       cover (beat_move && !second_beat_reg && list_record_reg);
+      cover (beat_move && m_axis_rec_tlast && m_axis_rec_tdest);
     end
   end
 

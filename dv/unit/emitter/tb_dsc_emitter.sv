@@ -44,6 +44,7 @@ module tb_dsc_emitter;
   logic         rst_n = 1'b0;
   logic         running = 1'b0;
   logic [ 15:0] cfg_epoch = '0;
+  logic         active_port = 1'b0;
   logic         strobe_event = 1'b0;
   logic [  1:0] strobe_kind = K_START;
   logic [ 31:0] strobe_frame = '0;
@@ -61,6 +62,7 @@ module tb_dsc_emitter;
   wire          tvalid;
   wire  [ 63:0] tdata;
   wire          tlast;
+  wire          tdest;
   wire          sent_valid;
   wire  [ 31:0] sent_frame;
   wire  [ 15:0] sent_tag;
@@ -73,7 +75,7 @@ module tb_dsc_emitter;
   wire          list_choice_valid;
   wire  [ 31:0] list_choice_frame;
   wire  [  1:0] list_choice_source;
-  wire  [ 22:0] event_emitter;
+  wire  [ 25:0] event_emitter;
 
   always #5 clk = ~clk;
 
@@ -86,6 +88,7 @@ module tb_dsc_emitter;
       .init_done_emitter  (init_done_emitter),
       .running            (running),
       .cfg_epoch          (cfg_epoch),
+      .active_port        (active_port),
       .strobe_event       (strobe_event),
       .strobe_kind        (strobe_kind),
       .strobe_frame       (strobe_frame),
@@ -100,6 +103,7 @@ module tb_dsc_emitter;
       .m_axis_rec_tready  (tready),
       .m_axis_rec_tdata   (tdata),
       .m_axis_rec_tlast   (tlast),
+      .m_axis_rec_tdest   (tdest),
       .sent_valid         (sent_valid),
       .sent_frame         (sent_frame),
       .sent_tag           (sent_tag),
@@ -136,6 +140,7 @@ module tb_dsc_emitter;
   bit                   p_valid = 1'b0;
   logic          [ 1:0] p_kind;
   logic          [31:0] p_frame;
+  bit                   p_port;
   int                   p_strobe_cycle;
   int                   p_deadline;
   int                   p_latency_reference;
@@ -149,6 +154,7 @@ module tb_dsc_emitter;
   logic          [31:0] expected_frame            [$];
   int                   expected_source           [$];
   int                   expected_reference        [$];
+  bit                   expected_port             [$];
 
   int                   expected_discards         [logic [31:0]];
   logic          [31:0] choice_frame_expected     [$];
@@ -174,6 +180,8 @@ module tb_dsc_emitter;
   int                   last_list_first_cycle = 0;
   int                   last_list_end_cycle = 0;
   int                   source_count              [3];
+  int                   port_count                [2];
+  bit                   port_moved = 1'b0;
   int                   last_source = -1;
 
   int                   ready_mode = READY_ALWAYS;
@@ -203,6 +211,7 @@ module tb_dsc_emitter;
     expected_frame.delete();
     expected_source.delete();
     expected_reference.delete();
+    expected_port.delete();
     expected_discards.delete();
     expected_misses = 0;
     observed_misses = 0;
@@ -247,6 +256,7 @@ module tb_dsc_emitter;
     expected_frame.push_back(frame);
     expected_source.push_back(source);
     expected_reference.push_back(reference);
+    expected_port.push_back(p_port);
   endfunction
 
   // A list decision in cycle t sees the state left by cycle t - 1.
@@ -370,6 +380,7 @@ module tb_dsc_emitter;
       p_valid = 1'b1;
       p_kind = strobe_kind;
       p_frame = strobe_frame;
+      p_port = active_port;
       p_strobe_cycle = cycle;
       p_deadline = strobe_deadline;
       p_latency_reference = -1;
@@ -423,6 +434,13 @@ module tb_dsc_emitter;
       end
     end
 
+    // every beat of a list carries the port of its strobe
+    if (tvalid && expected_port.size() != 0 && tdest !== expected_port[0]) begin
+      fail($sformatf("TDEST %b on a list of frame %0d, expected %0b", tdest, expected_frame[0],
+                     expected_port[0]));
+    end
+    if (in_list && expected_port.size() != 0 && active_port != expected_port[0]) port_moved = 1'b1;
+
     if (tvalid && tready) begin
       if (!second_beat) begin
         first_half = tdata;
@@ -453,11 +471,13 @@ module tb_dsc_emitter;
           done_frame.push_back(expected_frame[0]);
           done_source.push_back(expected_source[0]);
           source_count[expected_source[0]]++;
+          port_count[expected_port[0]]++;
           last_source = expected_source[0];
           void'(expected_count.pop_front());
           void'(expected_frame.pop_front());
           void'(expected_source.pop_front());
           void'(expected_reference.pop_front());
+          void'(expected_port.pop_front());
           list_records_seen = 0;
           in_list = 1'b0;
           lists_finished++;
@@ -530,7 +550,7 @@ module tb_dsc_emitter;
     if (choice_frame_seen.size() > 1) fail("list choice with no strobe waiting for one");
 
     if (event_emitter[15]) observed_misses++;
-    if ((event_emitter & ~(23'd1 << 15)) != 0) fail("event outside DEADLINE_MISS");
+    if ((event_emitter & ~(26'd1 << 15)) != 0) fail("event outside DEADLINE_MISS");
   endfunction
 
   // CLOCKED MODEL, MONITOR AND WATCHDOG
@@ -1076,6 +1096,59 @@ module tb_dsc_emitter;
     check_bookkeeping("wavelength field");
   endtask
 
+  // A list goes to the active port at its strobe, also when the port changes
+  // while the list waits for its build or streams, and a replaced strobe's
+  // port is not used.
+  task automatic test_port();
+    int first;
+    first = lists_finished;
+    ready_mode = READY_RANDOM;
+    ready_percent = 30;
+
+    active_port <= 1'b1;
+    tick();
+    strobe(K_RESYNC, 1000, 100);
+    wait_lists(first + 1);
+    expect_source(SRC_EMPTY, "empty record on port 1");
+
+    build(1001, 100, 40, 0, 1);
+    active_port <= 1'b0;
+    tick();
+    strobe(K_NORMAL, 1001, 1000);
+    repeat (6) begin
+      tick(15);
+      active_port <= !active_port;
+    end
+    wait_lists(first + 2);
+    expect_source(SRC_BUILD, "list on port 0 with the port changing");
+
+    active_port <= 1'b1;
+    build_begin(1002);
+    strobe(K_NORMAL, 1002, 800);
+    active_port <= 1'b0;
+    build_records(1002, 10, 60, 0);
+    tick(50);
+    build_end();
+    wait_lists(first + 3);
+    expect_source(SRC_BUILD, "late build on the port of its strobe");
+
+    build_begin(1003);
+    strobe(K_NORMAL, 1003, 3000);
+    tick(10);
+    active_port <= 1'b1;
+    tick();
+    strobe(K_NORMAL, 1004, 5);
+    build_records(1003, 5, 50, 0);
+    tick(30);
+    build_end();
+    wait_lists(first + 4);
+    settle();
+    check_bookkeeping("port of a list");
+    if (port_count[0] == 0 || port_count[1] == 0)
+      fail($sformatf("lists by port %0d and %0d", port_count[0], port_count[1]));
+    if (!port_moved) fail("the active port never changed during a list");
+  endtask
+
   // The ledger takes reports slowly, around list ends and discards
   task automatic test_ledger_wait();
     int waited;
@@ -1086,6 +1159,10 @@ module tb_dsc_emitter;
     sent_ready_percent = 100;
     if (reports_waited == waited) fail("no report waited for sent_ready");
   endtask
+
+  // The port changes at random, also in strobe cycles and inside lists
+  bit port_random = 1'b0;
+  always @(posedge clk) if (port_random && $urandom_range(299) == 0) active_port <= !active_port;
 
   // RANDOM TEST
   // A small time base: a strobe comes once the previous list has begun, each
@@ -1149,10 +1226,12 @@ module tb_dsc_emitter;
     random_frame  = $urandom;
     strobes_sent  = lists_started;
     random_active = 1'b1;
+    port_random   = 1'b1;
     fork
       random_strobes(RANDOM_FRAMES);
       random_builds();
     join
+    port_random = 1'b0;
     tick(10);
     strobe(K_RESYNC, random_frame + 100, 100);
     wait_lists(lists_finished + 1);
@@ -1160,6 +1239,7 @@ module tb_dsc_emitter;
     check_bookkeeping("random");
     $display("random: lists by source build %0d, repeat %0d, empty %0d", source_count[SRC_BUILD],
              source_count[SRC_REPEAT], source_count[SRC_EMPTY]);
+    $display("random: lists by port %0d and %0d", port_count[0], port_count[1]);
   endtask
 
   initial begin
@@ -1177,6 +1257,7 @@ module tb_dsc_emitter;
     test_throughput(READY_ALTERNATE, "throughput at alternate-cycle ready");
     test_reset_mid_list();
     test_wavelength();
+    test_port();
     test_ledger_wait();
     test_random();
     $display("first beat after a strobe with its build ended: at most %0d cycles", max_latency);
