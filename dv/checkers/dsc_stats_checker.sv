@@ -2,7 +2,7 @@
 `include "dsc_widths.vh"
 
 module dsc_stats_checker #(
-    parameter int EVENT_COUNT = 24,
+    parameter int EVENT_COUNT = 26,
     parameter int LOAD_W      = 32,
     parameter int UNSERVED_W  = 32,
     parameter int WAVELENGTHS = 4

@@ -4,7 +4,7 @@ module tb_dsc_stats;
   parameter int ALLOCS = 512;
   parameter int WAVELENGTHS = 4;
 
-  localparam int EVENT_COUNT = 24;
+  localparam int EVENT_COUNT = 26;
   localparam int HIST_BINS = 16;
   localparam int CYCLE_LIMIT = 2_000_000;
   localparam int READOUT_LIMIT = 64;
@@ -516,6 +516,37 @@ module tb_dsc_stats;
     report("error counters");
   endtask
 
+  // The two protection counters, STS_WRONG_PORT (24) at 0x0160 and SWITCH
+  // (25) at 0x0164, each with its own number of events, and the first word
+  // past the last counter
+  task automatic test_port_counters();
+    ctrl_clear_counters <= 1'b1;
+    tick();
+    ctrl_clear_counters <= 1'b0;
+    tick(2);
+    repeat (3) begin
+      event_direct <= EVENT_COUNT'(1) << 24;
+      tick();
+    end
+    repeat (5) begin
+      event_direct <= EVENT_COUNT'(1) << 25;
+      tick();
+      event_direct <= '0;
+      tick();
+    end
+    event_direct <= '0;
+    tick(3);
+    readout(16'h0160);
+    if (readout_data != 3) fail($sformatf("STS_WRONG_PORT reads %0d, expected 3", readout_data));
+    readout(16'h0164);
+    if (readout_data != 5) fail($sformatf("SWITCH reads %0d, expected 5", readout_data));
+    readout(16'h015C);
+    if (readout_data != 0) fail($sformatf("BLACKOUT_DROP reads %0d, expected 0", readout_data));
+    readout(16'h0168);
+    if (readout_data != 0) fail($sformatf("word after SWITCH reads %0d, expected 0", readout_data));
+    report("counters 24 and 25");
+  endtask
+
   task automatic test_histogram();
     histogram_on = 1'b1;
     tick(500);
@@ -749,6 +780,7 @@ module tb_dsc_stats;
     do_reset(4);
     test_first_cycle();
     test_counters();
+    test_port_counters();
     test_histogram();
     test_load(LOAD_HALF, 400, "updates every other cycle");
     idle_percent = 6;
