@@ -159,13 +159,13 @@ module dsc_emitter_reports (
       end
 
       // list choices
+      // The frame and source load in every cycle and are read only with
+      // choice_valid_reg, which keeps the list decision off their enables.
       choice_valid_reg <= begin_list | choice_drop;
-      if (begin_list | choice_drop) begin
-        choice_frame_reg  <= request_frame;
-        choice_source_reg <= begin_list ? list_source_next : SOURCE_EMPTY;
-      end
+      choice_frame_reg <= request_frame;
+      choice_source_reg <= begin_list ? list_source_next : SOURCE_EMPTY;
 
-      deadline_miss_reg   <= begin_miss | request_drop;
+      deadline_miss_reg <= begin_miss | request_drop;
       discard_pending_reg <= discard_pending_next;
       for (index = 0; index < 3; index = index + 1) begin
         discard_frame_reg[index] <= discard_frame_next[index];
