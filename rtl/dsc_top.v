@@ -45,12 +45,16 @@ module dsc_top #(
     input  wire                   m_axis_rec_tready,
     output wire [`DSC_AXIS_W-1:0] m_axis_rec_tdata,
     output wire                   m_axis_rec_tlast,
+    output wire                   m_axis_rec_tdest,
 
     // Framer and timing
     input wire                       frame_start,
     input wire [   `DSC_FRAME_W-1:0] frame_number,
     input wire [`DSC_DEADLINE_W-1:0] record_deadline,
     input wire [    `DSC_TIME_W-1:0] tod,
+
+    // Port faults, asynchronous
+    input wire [1:0] port_fault,
 
     output wire irq
 );
@@ -168,6 +172,10 @@ module dsc_top #(
   wire [                        15:0] build_cycles_max;
   wire                                flush_request;
   wire                                flush_done;
+
+  // Protection switching
+  wire [                         1:0] port_fault_sync;
+  wire                                active_port;
 
   // Exact time conversion
   wire                                conv_in_valid;
@@ -312,6 +320,16 @@ module dsc_top #(
   // The statistics count each report once, when the ledger takes it
   assign sent_taken = sent_valid & sent_ready;
 
+  // FAULT SYNCHRONIZER
+  dsc_sync #(
+      .WIDTH(2)
+  ) u_fault_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (port_fault),
+      .q    (port_fault_sync)
+  );
+
   // REGISTERS
   dsc_regs #(
       .ONUS(ONUS),
@@ -350,6 +368,10 @@ module dsc_top #(
       .switch_request(switch_request),
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
+      .port_fault_sync(port_fault_sync),
+      .strobe_event(strobe_event),
+      .strobe_frame(strobe_frame),
+      .active_port(active_port),
       .readout_request(readout_request),
       .readout_address(readout_address),
       .stats_readout_ack(stats_readout_ack),
@@ -475,6 +497,9 @@ module dsc_top #(
       .adv_hold(adv_hold),
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
+      .strobe_event(strobe_event),
+      .strobe_frame(strobe_frame),
+      .active_port(active_port),
       .cfg_fh_enable(cfg_fh_enable),
       .cfg_fh_alloc_id(cfg_fh_alloc_id),
       .cfg_fh_onu(cfg_fh_onu),
@@ -745,6 +770,7 @@ module dsc_top #(
       .init_done_emitter(init_done_emitter),
       .running(running[3]),
       .cfg_epoch(cfg_epoch),
+      .active_port(active_port),
       .strobe_event(strobe_event),
       .strobe_kind(strobe_kind),
       .strobe_frame(strobe_frame),
@@ -759,6 +785,7 @@ module dsc_top #(
       .m_axis_rec_tready(m_axis_rec_tready),
       .m_axis_rec_tdata(m_axis_rec_tdata),
       .m_axis_rec_tlast(m_axis_rec_tlast),
+      .m_axis_rec_tdest(m_axis_rec_tdest),
       .sent_valid(sent_valid),
       .sent_frame(sent_frame),
       .sent_tag(sent_tag),

@@ -19,6 +19,10 @@ set_input_delay -min [expr {$clock_period * $io_min_share}] -clock clk $data_inp
 set_output_delay -max [expr {$clock_period * $io_max_share}] -clock clk $data_outputs
 set_output_delay -min [expr {-$clock_period * $io_min_share}] -clock clk $data_outputs
 
+# The port fault levels are asynchronous and feed only the first flop of
+# their synchronizer, which meets the data input delays above with no
+# timing exception, so port_fault keeps them like every other input.
+
 # PORT ELECTRICALS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs

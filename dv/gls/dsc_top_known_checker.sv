@@ -8,23 +8,25 @@ module dsc_top_known_checker (
     input wire s_axis_sts_tready,
     input wire m_axis_rec_tvalid,
     input wire m_axis_rec_tlast,
+    input wire m_axis_rec_tdest,
     input wire irq
 );
 
-  wire [6:0] controls = {
+  wire [7:0] controls = {
     s_apb_pready,
     s_apb_pslverr,
     s_axis_adv_tready,
     s_axis_sts_tready,
     m_axis_rec_tvalid,
     m_axis_rec_tlast,
+    m_axis_rec_tdest,
     irq
   };
 
   // Held from the first edge after reset on, X and Z alike
   known_after_reset :
   assert property (@(posedge clk) rst_n |-> !$isunknown(controls))
-  else $error("control output unknown after reset: pready,pslverr,adv_tready,sts_tready,rec_tvalid,rec_tlast,irq = %b", controls);
+  else $error("control output unknown after reset: pready,pslverr,adv_tready,sts_tready,rec_tvalid,rec_tlast,rec_tdest,irq = %b", controls);
 
 endmodule
 
@@ -37,5 +39,6 @@ bind dsc_top dsc_top_known_checker known_checker (
     .s_axis_sts_tready(s_axis_sts_tready),
     .m_axis_rec_tvalid(m_axis_rec_tvalid),
     .m_axis_rec_tlast (m_axis_rec_tlast),
+    .m_axis_rec_tdest (m_axis_rec_tdest),
     .irq              (irq)
 );
