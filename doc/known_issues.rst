@@ -148,8 +148,8 @@ Timing and fan-out
   operand ahead of its flops, would shorten it with no change of latency.
 * Every unit was synthesized alone at its default parameters. A unit alone
   is timed against the port delays of the constraints, so its paths from
-  ports (the emitter's ``running``, the packer's ``cfg_fh_fixed_words``) start
-  at registers in the whole block.
+  ports (the emitter's ``strobe_frame``, the packer's ``cfg_fh_fixed_words``)
+  start at registers in the whole block.
 
   .. list-table::
      :header-rows: 1
@@ -200,10 +200,10 @@ Timing and fan-out
        - -6.2 ps
        - ``walk.share_mult_low.partial_reg``
      * - ``make synth-dsc_emitter``
-       - 6,394
-       - 211 ps
-       - -41.1 ps
-       - ``choice_frame_reg`` from the port ``running``
+       - 6,356
+       - 388 ps
+       - 166.9 ps
+       - ``u_reports.discard_frame_reg`` from the port ``strobe_frame``
      * - ``make synth-dsc_stats``
        - 15,585
        - 204 ps

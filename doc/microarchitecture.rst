@@ -11,6 +11,11 @@ pulse with a fixed latency, given below with what each signal means and when
 it is valid. Shared widths are in ``rtl/dsc_widths.vh``, and field positions
 and event numbers in ``rtl/dsc_defs.vh``.
 
+Beside the ten units, ``dsc_top`` holds one instance of its own,
+``u_fault_sync``, the two-flop synchronizer wrapper (``dsc_sync``) that takes
+the asynchronous ``port_fault`` levels to the register unit as
+``port_fault_sync``. No other input crosses from another clock.
+
 General rules
 =============
 
@@ -986,12 +991,45 @@ The unit testbench measures the list from ``dba_start`` to the end beat:
 Emitter and ledger
 ==================
 
-The emitter keeps its build buffers, the last pinned schedule and the list
-engine, and its record stream (``dsc_emitter_stream``) holds the prefetch
-queue, the two beats of each record and the sent-record report. The emitter
-raises ``sent_valid`` for each record sent, from the cycle after its second
-beat moves, with its frame, tag, size and flags, and ``list_done`` with the
-``sent_valid`` of the last record of each list, with its frame and
+The emitter is split by job into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``dsc_emitter``
+     - strobe arrival, ``init_done_emitter`` and the wiring of the others
+   * - ``dsc_emitter_buffers``
+     - state of the two build buffers and of the build being written, and
+       whether a build is kept or discarded at its end
+   * - ``dsc_emitter_list``
+     - the waiting strobe with its deadline and port, the list decision, the
+       list in progress with its read issue, and the count and ``EPOCH`` of
+       the last pinned schedule
+   * - ``dsc_emitter_records``
+     - the two buffer RAMs and the copy RAM, the record at the RAM outputs and
+       the two-stage read pipeline
+   * - ``dsc_emitter_stream``
+     - the prefetch queue, the two beats of each record and the sent-record
+       report
+   * - ``dsc_emitter_reports``
+     - list ends and discards for the ledger, list choices for the packer and
+       ``DEADLINE_MISS``
+
+The list engine samples ``active_port`` with every accepted strobe into the
+waiting strobe's register, beside its frame, and copies it into
+``list_port_reg`` when that strobe's list begins. ``m_axis_rec_tdest`` is that
+register. The first beat of a list leaves at least three cycles after the
+list begins, and the next list begins only after the beat with TLAST has
+moved, so TDEST holds one value from the first beat of a list to its last,
+while ``active_port`` may change at any time. A strobe replaced before its
+list begins takes its port with it, and a start, resync or missed-deadline
+list carries the port of its own strobe like a built one.
+
+The emitter raises ``sent_valid`` for each record sent, from the cycle after
+its second beat moves, with its frame, tag, size and flags, and ``list_done``
+with the ``sent_valid`` of the last record of each list, with its frame and
 ``list_source`` (0 build, 1 repeat, 2 empty record). It raises
 ``build_discard`` when a build is discarded, only after that build has ended,
 with the discarded frame on ``list_frame``. ``build_frame`` may already belong
@@ -1019,7 +1057,9 @@ their own:
 
 The emitter pulses ``list_choice_valid`` once for each accepted strobe when
 it begins that strobe's list, when a later strobe passes it, or when
-``running`` falls before its list begins.
+``running`` falls before its list begins. ``list_choice_frame`` and
+``list_choice_source`` are valid only with that pulse, since they load in
+every cycle to keep the list decision off their enables.
 
 The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB
