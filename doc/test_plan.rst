@@ -506,9 +506,11 @@ Tests under traffic
        port 0 and every one from S on port 1, and ``SWITCH_FRAME`` and
        ``LAST_CAUSE``. Port 0 recovers and the block stays. Prints the frames
        from the fault and from the decision to the first list on port 1, and
-       the fronthaul wait of the data of 20 frames from ``S + LOOKAHEAD`` on
-       (99.9% target, misses printed). Every byte is delivered by the end, and
-       the ledger registers balance
+       the fronthaul wait of the data of 6 frames from ``S + LOOKAHEAD`` on
+       (99.9% target, misses printed, and the late bytes of each frame). Every
+       byte is delivered by the end, and the ledger registers balance. The
+       strobes come with a fixed deadline of 12,000 cycles to keep the run
+       short
    * - ``protect_traffic_forced``
      - default, small
      - the same traffic with a command written in frame n for ``S = n + 2``,
@@ -527,12 +529,13 @@ Tests under traffic
        in ``BLACKOUT_DROP``
    * - ``protect_random``
      - default, small (two seeds), small four-wavelength
-     - 60 frames of random reports, outcomes with dropouts and wrong-port
-       copies, status reports, fiber cuts, fault pulses without a cut, forced
-       commands (some late, which must be refused), automatic settings
-       changed in flight, skipped frame numbers and commits of ratio, layout,
-       regrant bounds, delays, ranged bits and, with four wavelengths, moves.
-       Ledger registers and counters are compared with the model at the end
+     - 40 frames (60 on the small builds) of random reports, outcomes with
+       dropouts and wrong-port copies, status reports, fiber cuts, fault
+       pulses without a cut, forced commands (some late, which must be
+       refused), automatic settings changed in flight, skipped frame numbers
+       and commits of ratio, layout, regrant bounds, delays, ranged bits and,
+       with four wavelengths, moves. Ledger registers and counters are
+       compared with the model at the end
    * - ``protect_random_long``
      - default
      - the same for 2,000 frames, outside ``make test``

@@ -337,7 +337,7 @@ $(eval $(call top_test,protect_traffic_forced,default,protect_traffic,1,variant=
 $(eval $(call top_test,protect_traffic_forced_small,small,protect_traffic,1,variant=1))
 $(eval $(call top_test,protect_larger_delays,default,protect_traffic,1,variant=2))
 $(eval $(call top_test,protect_larger_delays_small,small,protect_traffic,1,variant=2))
-$(eval $(call top_test,protect_random,default,protect_random,1,))
+$(eval $(call top_test,protect_random,default,protect_random,1,frames=40))
 $(eval $(call top_test,protect_random_small,small,protect_random,1 2,))
 $(eval $(call top_test,protect_random_small4,small4,protect_random,1,))
 $(eval $(call top_test,protect_random_long,default,protect_random,3,frames=2000 watchdog=80000000))

@@ -33,6 +33,8 @@ module dsc_onu_model #(
   int          wait_limit[FH_ALLOCS];
   longint      wait_bytes;
   longint      wait_late_bytes;
+  longint      frame_wait_bytes[bit [31:0]];  // the same by the frame of the data
+  longint      frame_late_bytes[bit [31:0]];
   int unsigned wait_misses_printed;
 
   // Wavelength of each ONU. Times are ONU times in words from the start of
@@ -83,6 +85,8 @@ module dsc_onu_model #(
     wait_frame_length = 0;
     wait_bytes = 0;
     wait_late_bytes = 0;
+    frame_wait_bytes.delete();
+    frame_late_bytes.delete();
     wait_misses_printed = 0;
     have_origin = 0;
     foreach (known[o]) known[o] = 0;
@@ -260,15 +264,22 @@ module dsc_onu_model #(
     port = frame_port;
     capacity = 4 * longint'(size);
     burst = 0;
-    while (capacity > 0 && chunks[entry].size() != 0 &&
-           !later(at_olt(chunks[entry][0], eqd, port), frame, start)) begin
+    // Chunks queue in the order of their reported words. Across a port switch
+    // an older chunk can reach the OLT after a newer one, so every chunk that
+    // has arrived is sent, in queue order, past any that has not.
+    for (int c = 0; c < chunks[entry].size() && capacity > 0; c++) begin
       longint take;
-      take = chunks[entry][0].bytes;
+      chunk_t arrived;
+      arrived = at_olt(chunks[entry][c], eqd, port);
+      if (later(arrived, frame, start)) continue;
+      take = chunks[entry][c].bytes;
       if (take > capacity) take = capacity;
-      if (measure_wait && chunks[entry][0].timely)
-        record_wait(entry, at_olt(chunks[entry][0], eqd, port), frame, start, take);
-      chunks[entry][0].bytes -= int'(take);
-      if (chunks[entry][0].bytes == 0) void'(chunks[entry].pop_front());
+      if (measure_wait && chunks[entry][c].timely) record_wait(entry, arrived, frame, start, take);
+      chunks[entry][c].bytes -= int'(take);
+      if (chunks[entry][c].bytes == 0) begin
+        chunks[entry].delete(c);
+        c--;
+      end
       capacity -= take;
       burst += take;
     end
@@ -281,8 +292,14 @@ module dsc_onu_model #(
     longint wait_words;
     wait_words = longint'(frame_diff(frame, chunk.frame)) * wait_frame_length + start - chunk.word;
     wait_bytes += bytes;
+    if (!frame_wait_bytes.exists(chunk.frame)) begin
+      frame_wait_bytes[chunk.frame] = 0;
+      frame_late_bytes[chunk.frame] = 0;
+    end
+    frame_wait_bytes[chunk.frame] += bytes;
     if (wait_words > wait_limit[entry]) begin
       wait_late_bytes += bytes;
+      frame_late_bytes[chunk.frame] += bytes;
       if (wait_misses_printed < 20) begin
         $display("fronthaul wait miss: entry %0d, %0d bytes at frame %0d word %0d granted at frame %0d word %0d, wait %0d words, limit %0d",
                  entry, bytes, chunk.frame, chunk.word, frame, start, wait_words,

@@ -36,8 +36,7 @@ module test_protect_random;
     for (int i = 0; i < entries; i++) tb_dsc_top.cfg.fh_regrant[i] = 24'($urandom_range(3000));
   endfunction
 
-  task automatic commit_in_flight(int n);
-    bit [31:0] first;
+  task automatic commit_in_flight(output bit [31:0] first);
     tb_config_t previous;
     tb_dsc_top.wait_reports_sent();
     first = tb_dsc_top.current_frame + $urandom_range(tb_dsc_top.LOOKAHEAD, 2);
@@ -75,15 +74,15 @@ module test_protect_random;
     int choice, port;
     choice = $urandom_range(99);
     port = $urandom_range(1);
-    if (choice < 5 && cut_until[port] < 0 && pulse_until[port] < 0) begin
+    if (choice < 8 && cut_until[port] < 0 && pulse_until[port] < 0) begin
       tb_dsc_top.cut_fiber(port[0]);
       cut_until[port] = n + $urandom_range(16, 3);
       cuts++;
-    end else if (choice < 9 && cut_until[port] < 0 && pulse_until[port] < 0) begin
+    end else if (choice < 14 && cut_until[port] < 0 && pulse_until[port] < 0) begin
       tb_dsc_top.set_fault(port[0], 1);
       pulse_until[port] = n + $urandom_range(5, 1);
       fault_pulses++;
-    end else if (choice < 14) begin
+    end else if (choice < 24) begin
       if ($urandom_range(9) == 0) begin
         tb_dsc_top.force_switch(port[0], tb_dsc_top.current_frame + $urandom_range(1), 1);
         late_commands++;
@@ -92,7 +91,7 @@ module test_protect_random;
                                 $urandom_range(tb_dsc_top.LOOKAHEAD + 1, 2));
         commands++;
       end
-    end else if (choice < 17) begin
+    end else if (choice < 28) begin
       auto_on = $urandom_range(3) != 0;
       tb_dsc_top.set_auto_switch(auto_on, $urandom_range(4));
     end
@@ -177,9 +176,11 @@ module test_protect_random;
       if ($urandom_range(9) == 0) tb_dsc_top.framer.ready_percent = $urandom_range(100, 40);
       end_faults(n);
       if (n > 2 && n + 8 < frames) protection_event(n);
+      // The next commit follows the switch of this one
       if (n == next_commit && n + tb_dsc_top.LOOKAHEAD + 2 < frames) begin
-        commit_in_flight(n);
-        next_commit = n + $urandom_range(tb_dsc_top.LOOKAHEAD + 6, 2);
+        bit [31:0] first;
+        commit_in_flight(first);
+        next_commit = n + frame_diff(first, tb_dsc_top.current_frame) + $urandom_range(6, 1);
       end
       if (n % 10 == 9) tb_dsc_top.check_protect();
     end

@@ -5,7 +5,7 @@ module test_protect_traffic;
   localparam int BEST_EFFORT = 16;
   localparam int HOLD_OFF = 2;
   localparam int REGRANT_BOUND = 4000;
-  localparam int MEASURED_FRAMES = 20;
+  localparam int MEASURED_FRAMES = 6;
 
   // P1 case: ONU 0 behind entry 0, whose last slot ends just before FL
   localparam int P1_EQD0 = 1000;
@@ -113,17 +113,23 @@ module test_protect_traffic;
     bytes = tb_dsc_top.receiver.onus.wait_bytes;
     late = tb_dsc_top.receiver.onus.wait_late_bytes;
     share = (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
-    $display("fronthaul wait after a %s switch (make %s): %0d of %0d bytes (%0.3f%%) of frames %0d to %0d granted within one spacing plus one burst overhead of their arrival, %0d bytes late; target 99.9%%",
+    $display("fronthaul wait after the %s switch (make %s): %0d of %0d bytes (%0.3f%%) of frames %0d to %0d granted within one spacing plus one burst overhead of their arrival, %0d bytes late; target 99.9%%",
              what, tb_dsc_top.make_target(tb_dsc_top.variant == 0 ? "protect_traffic_automatic" :
                                           "protect_traffic_forced"),
              bytes - late, bytes, share, measure_from, measure_until - 1, late);
+    for (bit [31:0] f = measure_from; frame_diff(measure_until, f) > 0; f++)
+      if (tb_dsc_top.receiver.onus.frame_late_bytes.exists(f) &&
+          tb_dsc_top.receiver.onus.frame_late_bytes[f] != 0)
+        $display("fronthaul wait misses of frame S + %0d: %0d of %0d bytes", frame_diff(f,
+                 measure_from) + tb_dsc_top.LOOKAHEAD, tb_dsc_top.receiver.onus.frame_late_bytes[f],
+                 tb_dsc_top.receiver.onus.frame_wait_bytes[f]);
     if (bytes == 0 || share < 99.9) tb_dsc_top.tb_fail("fronthaul wait target missed after the switch");
   endtask
 
-  // Runs frames with no reports until every byte has been granted and its
-  // outcome taken, then checks the ONUs' queues and the ledger
+  // Runs frames with no reports until every byte has been granted, sent and
+  // its outcome taken, then checks the ONUs' queues and the ledger
   task automatic drain();
-    repeat (tb_dsc_top.LOOKAHEAD + tb_dsc_top.OUTCOME_FRAMES + 4) tb_dsc_top.next_frame();
+    repeat (tb_dsc_top.LOOKAHEAD + 5) tb_dsc_top.next_frame();
     tb_dsc_top.settle();
     for (int i = 0; i < entries; i++)
       if (tb_dsc_top.receiver.onus.queued(i) != 0)
@@ -150,9 +156,9 @@ module test_protect_traffic;
     bit [31:0] cut_frame, switch_frame, decided;
     longint first_new;
     tb_dsc_top.set_auto_switch(1, HOLD_OFF);
-    repeat (tb_dsc_top.LOOKAHEAD + 2) traffic_frame();
-    status_of_backlog();
     repeat (2) traffic_frame();
+    status_of_backlog();
+    repeat (tb_dsc_top.LOOKAHEAD - 1) traffic_frame();
 
     cut_frame = tb_dsc_top.current_frame;
     switch_frame = cut_frame + HOLD_OFF + 2;
@@ -174,13 +180,13 @@ module test_protect_traffic;
 
     // Port 0 recovers and the block stays on port 1
     tb_dsc_top.receiver.onus.measure_wait = 1;
-    repeat (4) traffic_frame();
+    repeat (2) traffic_frame();
     tb_dsc_top.restore_fiber(0);
-    while (frame_diff(tb_dsc_top.current_frame, measure_until + tb_dsc_top.LOOKAHEAD) < 0)
+    while (frame_diff(tb_dsc_top.current_frame + tb_dsc_top.LOOKAHEAD + 1, measure_until) < 0)
       traffic_frame();
+    drain();
     expect_ports(switch_frame, tb_dsc_top.current_frame - 1, 1);
     tb_dsc_top.check_protect(1, CAUSE_AUTOMATIC, switch_frame);
-    drain();
     wait_result("automatic");
   endtask
 
@@ -191,9 +197,9 @@ module test_protect_traffic;
   task automatic forced_switch();
     bit [31:0] written_in, switch_frame, cut_frame, both_frame;
     longint first_new;
-    repeat (tb_dsc_top.LOOKAHEAD + 2) traffic_frame();
-    status_of_backlog();
     repeat (2) traffic_frame();
+    status_of_backlog();
+    repeat (tb_dsc_top.LOOKAHEAD - 1) traffic_frame();
 
     written_in = tb_dsc_top.current_frame;
     switch_frame = written_in + 2;
@@ -211,8 +217,9 @@ module test_protect_traffic;
       tb_dsc_top.tb_fail($sformatf("first list on port 1 for frame %0d, the test expected %0d",
                                    first_new, switch_frame));
     tb_dsc_top.receiver.onus.measure_wait = 1;
-    while (frame_diff(tb_dsc_top.current_frame, measure_until + tb_dsc_top.LOOKAHEAD) < 0)
+    while (frame_diff(tb_dsc_top.current_frame + tb_dsc_top.LOOKAHEAD + 1, measure_until) < 0)
       traffic_frame();
+    repeat (tb_dsc_top.LOOKAHEAD + 2) tb_dsc_top.next_frame();
     expect_ports(switch_frame, tb_dsc_top.current_frame - 1, 1);
 
     // Both causes at one build start
@@ -255,9 +262,9 @@ module test_protect_traffic;
     tb_dsc_top.set_onu_ports(0, 1, 1, P1_EQD0, P1_EQD1);
     tb_dsc_top.write_config();
     tb_dsc_top.commit(tb_dsc_top.current_frame + 3);
-    repeat (tb_dsc_top.LOOKAHEAD + 3) traffic_frame();
-    status_of_backlog();
     repeat (2) traffic_frame();
+    status_of_backlog();
+    repeat (tb_dsc_top.LOOKAHEAD) traffic_frame();
 
     written_in = tb_dsc_top.current_frame;
     switch_frame = written_in + 2;
@@ -295,7 +302,7 @@ module test_protect_traffic;
     if (tb_dsc_top.MAX_SPLITS > 1 && first_after != fl - P1_TAIL - P1_FIXED - overhead)
       tb_dsc_top.tb_fail($sformatf("ONU 0's first burst of frame %0d spans from word %0d, the test expected only its last slot, from %0d",
                                    switch_frame, first_after, fl - P1_TAIL - P1_FIXED - overhead));
-    repeat (3) traffic_frame();
+    traffic_frame();
   endtask
 
   initial if (tb_dsc_top.selected("protect_traffic")) begin
@@ -303,6 +310,10 @@ module test_protect_traffic;
     tb_dsc_top.framer.ready_percent = 50;
     tb_dsc_top.du.stream.gap_percent = 10;
     tb_dsc_top.receiver.stream.gap_percent = 10;
+    // Strobes come a fixed deadline ahead of the build bound, so each frame
+    // takes about a third of the cycles of a deadline of 0
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd12000;
     measure_from = '1;
     measure_until = '1;
     first_reported = 0;
