@@ -11,6 +11,11 @@ pulse with a fixed latency, given below with what each signal means and when
 it is valid. Shared widths are in ``rtl/dsc_widths.vh``, and field positions
 and event numbers in ``rtl/dsc_defs.vh``.
 
+Beside the ten units, ``dsc_top`` holds one instance of its own,
+``u_fault_sync``, the two-flop synchronizer wrapper (``dsc_sync``) that takes
+the asynchronous ``port_fault`` levels to the register unit as
+``port_fault_sync``. No other input crosses from another clock.
+
 General rules
 =============
 
@@ -27,8 +32,9 @@ General rules
   beat carries no data. A build with no items sends only the end beat.
 * Every array of 64 or more entries sits behind a RAM wrapper, except the
   tables that must be read in parallel, switched or cleared in one cycle. These
-  stay flops: the ONU table's shadow and active copies (equalization delay,
-  wavelength and active bit, 128 entries each, switched at once at a commit),
+  stay flops: the ONU table's shadow and active copies (the delay and ranged
+  bit of each port, wavelength and active bit, 128 entries each, switched at
+  once at a commit) with the served bits and delays of the active port,
   the shadow tuning table (``TUNE_WORDS``, 2,048 bits) with the active tuning
   need derived from it at each switch, the register
   unit's changed-ONU and dirty-entry bits, which are scanned many at a time,
@@ -44,14 +50,19 @@ raises ``switch_grant``, so in the cycle where ``switch_grant`` is high they
 already hold the new values. ``cfg_profile_overhead`` is guard plus preamble
 plus delimiter of each profile. ``cfg_fh_flush`` is a pulse vector in the
 ``switch_grant`` cycle, with a bit set for every fronthaul entry whose
-generation was incremented by that switch.
+generation was incremented by that switch. ``cfg_onu_active`` is the served
+bit (``ACTIVE`` and ``RANGEDp``) and ``cfg_onu_eqd`` the delay ``EQDp`` of the
+port p of the build, both registers of their own that load at the switch
+edge, so no port select sits in front of their readers.
 
 The register unit is split by job. ``dsc_regs`` only wires the parts:
 
 * ``dsc_regs_apb`` decodes and answers APB accesses and holds the control
   registers and the interrupt status;
 * ``dsc_regs_switch`` holds the commit status and the switch handshake with
-  the time base;
+  the time base and ``dsc_regs_protect``;
+* ``dsc_regs_protect`` holds the fault counts, the automatic request, the
+  forced command and the port (see `Port switch`_);
 * ``dsc_regs_shadow`` holds the shadow copy with its read view, and
   ``dsc_regs_config`` the active copy and the generations;
 * ``dsc_regs_tuning``, ``dsc_regs_check`` and ``dsc_regs_alloc`` are described
@@ -68,46 +79,66 @@ Commit switch
 -------------
 
 The time base raises ``switch_request`` with ``switch_frame`` (the frame of the
-build about to start) and holds both until ``switch_grant``. The register unit
-answers with a ``switch_grant`` pulse once it has either switched the pending
-commit (when ``switch_frame >= C``, or immediately when nothing is due) and
-finished the Alloc-ID table copy. It records ``switch_frame`` as the latest
-started build for the ``PASSED`` check. A switch made while the block is not
-running changes the ``cfg_*`` buses and pulses ``cfg_fh_flush`` with no
-``switch_grant``; a ``switch_request`` that arrives during it is granted with
-it. ``cfg_fh_eligible`` marks the enabled entries whose ONU is active; the
-predictor walks only those. ``cfg_epoch`` moves on at every switch, with or
-without ``switch_grant``, and the predictor rebuilds its slot-start table and
-the multiples of ``WAIT_BIN`` only when the epoch has changed. While a
-``COMMIT`` access is in its wait states, ``switch_grant`` is not given.
+build about to start) and holds both until ``switch_grant``. The build starts
+in ``SW_LOW``, the cycle after the request is taken: ``dsc_regs_switch`` records
+``switch_frame`` as the latest started build for the ``PASSED`` check and the
+forced command's late check, and pulses ``decide`` to ``dsc_regs_protect``,
+whose ``switch_port`` answers in the next cycle (``SW_COMPARE``). There the
+unit either grants at once, when neither a commit (``switch_frame >= C``) nor a
+port change is due, or runs the switch steps and grants at their end. No build
+is decided while a ``COMMIT`` access is in its setup phase or wait states, or
+while a ``FORCE`` write is in its setup or access phase or in the two cycles
+after it, so the late checks of both always compare against a build that
+started before the access. An access that begins after the decision can see
+the grant in its wait states.
+
+A switch made while the block is not running changes the ``cfg_*`` buses and
+pulses ``cfg_fh_flush`` with no ``switch_grant``. A ``switch_request`` that
+arrives during it waits for it and then starts with its own port decision.
+``cfg_fh_eligible`` marks the enabled entries whose ONU is served; the
+predictor walks only those. ``cfg_epoch`` moves on once at every switch, a
+commit, a port change or both, with or without ``switch_grant``, and the
+predictor rebuilds its slot-start table and the multiples of ``WAIT_BIN`` only
+when the epoch has changed.
 
 The switch cycle (``SW_APPLY``) is flagged one cycle ahead, and the flag is
 registered into copies of the switch enable. ``dsc_regs_config`` has one for
 the scalars, one for the profiles and quiet windows, one for every two
-fronthaul entries and one for every eight ONUs, and ``dsc_regs_tuning`` one
-for every eight ONUs. All copies load from the same condition in the same
-edge, so the whole active copy still changes in one edge, while no enable
-drives more than about 240 flops. ``switch_apply_reg`` in ``dsc_regs_switch``
-is one more copy and drives only the commit status, ``cfg_epoch`` and the
-``COMMIT_DONE`` interrupt bit.
+fronthaul entries and one for every eight ONUs, each in two kinds: the copy of
+the shadow copy, which loads only when a commit is switched in, and the
+presented served bits, delays, eligible entries and generations, which load
+at every switch. ``dsc_regs_tuning`` has one for every eight ONUs. All copies
+load from the same condition in the same edge, so the whole active copy still
+changes in one edge, while no enable drives more than about 300 flops.
+``switch_apply_reg`` in ``dsc_regs_switch`` is one more copy and drives only
+the commit status, ``cfg_epoch``, ``apply_switch`` and the ``COMMIT_DONE``
+interrupt bit, which a port change alone leaves alone, as it leaves
+``PENDING``.
 
-The moves of a build are taken in the same edge as the switch, from the shadow
-copy and the active copy that it replaces (``dsc_regs_tuning``):
+Everything a switch loads is prepared in two steps from the copy that the
+build will use (the shadow copy at a commit, the active one otherwise) and
+from its port. The selects are registered per group of ONUs and entries in
+``SW_PREPARE``. At the end of ``SW_PREPARE_SECOND`` each ONU's next served bit
+and delay are registered, with each entry's next ``ENABLE`` and ``ONU`` and
+whether a commit changes its fields. One step later the generation bumps (a
+field change, or a served bit of the entry's ONU that differs from the
+presented one) and the eligible entries are registered. The blackouts of the
+build are taken from the same steps (``dsc_regs_tuning``):
 
-* ``cfg_onu_moving`` is the set of ONUs whose ``WAVELENGTH`` differs between
-  the two copies, but only when the switch answers a build's
-  ``switch_request`` after comparing its frame with C. A switch made while not
-  running clears it, also when a request that arrived during it is granted
-  with it, and so does a ``switch_grant`` with nothing switched.
-  The set and the need are loaded at every switch, and each group of eight
-  ONUs has a valid flag that masks its outputs. Only the flags are cleared,
-  because the grant decision comes late in its cycle and would otherwise
-  reach every flop of both tables. The buses still change in the edge that
-  raises ``switch_grant``.
-* ``cfg_onu_tune_need`` is ``TUNE_WORDS + EQD_shadow - EQD_active`` in one
-  18-bit three-input add, with negative sums and ONUs that do not move at 0.
-  It is the only active form of ``TUNE_WORDS``, so the tuning table has no
-  active copy.
+* ``cfg_onu_moving`` is set for every ONU that moves (its ``WAVELENGTH``
+  differs between the copies at a commit) or whose delay rises (the next
+  delay is above the presented one), but only when the switch answers a
+  build's ``switch_request``. A switch made while not running clears it, and
+  so does a ``switch_grant`` with nothing switched. The set and the need are
+  loaded at every switch, and each group of eight ONUs has a valid flag that
+  masks its outputs. Only the flags are cleared, because the grant decision
+  comes late in its cycle and would otherwise reach every flop of both tables.
+  The buses still change in the edge that raises ``switch_grant``.
+* ``cfg_onu_tune_need`` is ``T + E_Y - E_{Y-1}`` in one 18-bit three-input add
+  (``T`` the shadow ``TUNE_WORDS`` of a moving ONU, else 0), registered a step
+  ahead, then set to 0 when not positive and to ``FL(Y)`` when above it as it
+  loads. It is the only active form of ``TUNE_WORDS``, so the tuning table has
+  no active copy.
 * ``cfg_fh_wavelength``, like ``cfg_fh_eligible``, is registered every cycle
   from the shadow copy through one ONU select per fronthaul entry and copied at
   the switch. The shadow copy is frozen for many cycles before any switch, so
@@ -120,13 +151,91 @@ Commit checks
 ``ceil(ONUS / 32)`` ONUs per step, in as many steps as the larger of
 ``FH_ALLOCS`` and the number of groups (32 steps in the default build). Each fronthaul entry's
 last slot start is formed by five shifted adds, one per stage. Each ONU is
-checked for ``EQD`` and ``WAVELENGTH`` in the stage after its select, and a
-moving ONU's tuning time in three stages of one add or compare each: the rise
-of ``EQD`` (negative rises count as 0), ``TUNE_WORDS`` plus the rise, and the
-compare with the smaller of the active and shadow ``FL``, which is taken at
-the start. The quiet-window pairs (order and overlap within one wavelength) and
-the scalars are decided in the first two cycles. A ``COMMIT`` write completes
-after 41 wait states in the default build, against the specification's 64.
+checked for ``EQD0``, ``EQD1`` and ``WAVELENGTH`` in the stage after its
+select, and a moving ONU's tuning time in four stages of one add or compare
+each: the largest shadow delay of the shadow ranged ports and the smallest
+active delay of the active ranged ports, their rise (0 when negative or when a
+side has no ranged port), ``TUNE_WORDS`` plus the rise, and the compare with
+the smaller of the active and shadow ``FL``, which is taken at the start. The
+tuning stages end before the last slot start, so they add no wait state. The
+quiet-window pairs (order and overlap within one wavelength) and the scalars
+are decided in the first two cycles. A ``COMMIT`` write completes after 41
+wait states in the default build, against the specification's 64.
+
+Port switch
+-----------
+
+The switch state lives in two places. ``dsc_regs_protect`` keeps the fault
+counts, the automatic request, the forced command, ``active_port`` (toggled
+by ``apply_switch`` in the switch edge) and the cause and frame of the last
+switch. Its ``build_port`` is the port of the latest build started, which
+moves in the cycle after a ``decide`` that switches, and leaves the register
+unit as ``active_port`` for the ingest and the emitter, so a strobe that comes
+during the switch steps already gets the new port. ``dsc_regs_switch`` keeps
+whether the switch in progress copies a commit and whether it changes the
+port, and ``dsc_regs_config`` the presented served bits and delays.
+
+A port change alone takes the same steps as a commit switch but starts no
+Alloc-ID copy, so ``SW_COPY`` lasts one cycle. From the request, a build start
+with nothing to switch is granted in 3 cycles, one with a port change alone in
+7 and one with a commit (no Alloc-ID entry written) in 8, as measured by the
+unit testbench. A commit and a port change at one build cost the same as the
+commit alone.
+
+The register checker asserts that no build is decided in a ``COMMIT`` access's
+wait states or while an access holds the start, that ``EPOCH`` steps by one
+and only at a switch, that ``active_port`` changes only in the cycle after a
+decision while running, and that no tuning need is above ``FL``.
+
+Switch control
+--------------
+
+``port_fault`` passes through ``u_fault_sync`` in ``dsc_top`` (``dsc_sync``,
+two flops) and reaches ``dsc_regs_protect`` as ``fault_sync``.
+``PROTECT_STATUS.FAULT`` shows these levels as they are. The time base raises
+``strobe_event`` one cycle after ``frame_start``, so the unit delays the
+levels by two more flops, and the sample that a strobe counts is the input
+level of the third cycle before its ``frame_start``. The delay is
+``SYNC_DEPTH + STROBE_LATENCY - 2`` flops, and ``STROBE_LATENCY`` must be
+raised if ``strobe_event`` ever reaches the unit later.
+
+At each ``strobe_event`` both counts are updated and the automatic request is
+worked out for either port as the active one. The port of the latest build
+started picks the answer last, with a build decided in the same cycle already
+counted, so the strobe and the build's decision meet on a short path. A
+``decide`` in the strobe's cycle takes the request from before the strobe,
+since its build started first, and the strobe's own request is left for the
+next build.
+
+The forced command's late check is one 32-bit subtraction in the cycle of
+the ``FORCE`` write, and the check that a pending command is due (the build's
+frame at or after S) one subtraction in the ``decide`` cycle. The decision,
+its cause and the build's frame are held until ``apply_switch``, which loads
+``LAST_CAUSE`` and ``SWITCH_FRAME`` in the edge that toggles ``active_port``.
+``switch_port`` is cleared by ``apply_switch`` and while the block is not
+running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - ``frame_start``
+     - ``strobe_event`` (time base)
+     - 1
+   * - ``frame_start``
+     - fault counts and automatic request of that strobe
+     - 2
+   * - ``decide``
+     - ``switch_port``, ``build_port``, pending command cleared
+     - 1
+   * - ``apply_switch``
+     - ``active_port``, ``LAST_CAUSE``, ``SWITCH_FRAME``, ``switch_event``
+     - 1
+   * - ``force_write``
+     - ``force_refused``, ``FORCE_PENDING``, ``FORCE_REFUSED``
+     - 1
 
 Alloc-ID table port
 -------------------
@@ -161,7 +270,7 @@ Every counter has one source:
    * - unit
      - events
    * - registers
-     - ``COMMIT_REFUSED``
+     - ``COMMIT_REFUSED`` (refused commits and forced commands), ``SWITCH``
    * - time base
      - ``RESYNC``, ``TOD_ALARM``, ``STROBE_EARLY``
    * - ingest
@@ -203,14 +312,14 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
      - ``QUIET_WINDOWS x WAVELENGTH_W``, active ``WAVELENGTH`` of each window
    * - ``cfg_onu_moving``
      - registers, packer and DBA
-     - ``ONUS`` bits, set at a ``switch_grant`` for every ONU whose
-       ``WAVELENGTH`` that switch changed, and cleared at every other
+     - ``ONUS`` bits, set at a ``switch_grant`` for every ONU that the switch
+       blacks out (it moves or its delay rises), and cleared at every other
        ``switch_grant`` and at a switch made while the block is not running;
        so it holds for the whole build that the switch started
    * - ``cfg_onu_tune_need``
      - registers, packer
-     - ``ONUS x WORD_W``, ``max(0, TUNE_WORDS + E_Y - E_{Y-1})`` of each ONU,
-       valid where ``cfg_onu_moving`` is set and with the same timing
+     - ``ONUS x WORD_W``, ``NEED_Y`` of each ONU (0 where
+       ``cfg_onu_moving`` is clear), with the same timing
    * - ``m_pin_wavelength``
      - splitter, packer
      - the item's wavelength, the most significant part of the merge key
@@ -362,6 +471,24 @@ is in progress.
 
 The check and reduce stages of the advance path load in every cycle, and
 their fields hold meaning only with the valid flag of their stage.
+
+Port records
+------------
+
+``dsc_ingest_port``, inside the status path, keeps the frame and port of the
+last ``OUTCOME_FRAMES + 1`` strobes as a shift register with the newest
+first. Each ``strobe_event`` shifts in ``strobe_frame`` and ``active_port``,
+and the valid bits clear while ``running`` is low and at reset. The header's
+frame is compared with every record when beat 0 is accepted, and each later
+strobe adds one compare of its own frame, so a match bit per record shifts
+along with it. The last beat then only picks the newest valid match, compares
+its port with ``PORT`` (beat 0 bit 48) and turns a well-formed message of the
+other port into an ``STS_WRONG_PORT`` pulse instead of ``status_valid`` or
+``outcome_valid``, with the latency that those have. A message whose last beat
+comes with ``strobe_event`` is checked against that strobe too, and the oldest
+record is then out of the window. One whose last beat comes in the
+``frame_start`` cycle is checked without it. At the top level the holds keep
+every last beat out of the ``strobe_event`` cycle.
 
 Front-end latencies
 ===================
@@ -864,12 +991,45 @@ The unit testbench measures the list from ``dba_start`` to the end beat:
 Emitter and ledger
 ==================
 
-The emitter keeps its build buffers, the last pinned schedule and the list
-engine, and its record stream (``dsc_emitter_stream``) holds the prefetch
-queue, the two beats of each record and the sent-record report. The emitter
-raises ``sent_valid`` for each record sent, from the cycle after its second
-beat moves, with its frame, tag, size and flags, and ``list_done`` with the
-``sent_valid`` of the last record of each list, with its frame and
+The emitter is split by job into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``dsc_emitter``
+     - strobe arrival, ``init_done_emitter`` and the wiring of the others
+   * - ``dsc_emitter_buffers``
+     - state of the two build buffers and of the build being written, and
+       whether a build is kept or discarded at its end
+   * - ``dsc_emitter_list``
+     - the waiting strobe with its deadline and port, the list decision, the
+       list in progress with its read issue, and the count and ``EPOCH`` of
+       the last pinned schedule
+   * - ``dsc_emitter_records``
+     - the two buffer RAMs and the copy RAM, the record at the RAM outputs and
+       the two-stage read pipeline
+   * - ``dsc_emitter_stream``
+     - the prefetch queue, the two beats of each record and the sent-record
+       report
+   * - ``dsc_emitter_reports``
+     - list ends and discards for the ledger, list choices for the packer and
+       ``DEADLINE_MISS``
+
+The list engine samples ``active_port`` with every accepted strobe into the
+waiting strobe's register, beside its frame, and copies it into
+``list_port_reg`` when that strobe's list begins. ``m_axis_rec_tdest`` is that
+register. The first beat of a list leaves at least three cycles after the
+list begins, and the next list begins only after the beat with TLAST has
+moved, so TDEST holds one value from the first beat of a list to its last,
+while ``active_port`` may change at any time. A strobe replaced before its
+list begins takes its port with it, and a start, resync or missed-deadline
+list carries the port of its own strobe like a built one.
+
+The emitter raises ``sent_valid`` for each record sent, from the cycle after
+its second beat moves, with its frame, tag, size and flags, and ``list_done``
+with the ``sent_valid`` of the last record of each list, with its frame and
 ``list_source`` (0 build, 1 repeat, 2 empty record). It raises
 ``build_discard`` when a build is discarded, only after that build has ended,
 with the discarded frame on ``list_frame``. ``build_frame`` may already belong
@@ -897,7 +1057,9 @@ their own:
 
 The emitter pulses ``list_choice_valid`` once for each accepted strobe when
 it begins that strobe's list, when a later strobe passes it, or when
-``running`` falls before its list begins.
+``running`` falls before its list begins. ``list_choice_frame`` and
+``list_choice_source`` are valid only with that pulse, since they load in
+every cycle to keep the list decision off their enables.
 
 The statistics readout borrows an update slot when it must: each counter RAM
 sees at most one update every two cycles from the two-beat streams, so an APB

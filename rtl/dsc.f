@@ -7,6 +7,7 @@ rtl/dsc_ram_1r1w_tiles.v
 rtl/dsc_ram_1r1w.v
 rtl/dsc_fifo.v
 rtl/dsc_reg_slice.v
+rtl/dsc_sync.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
 rtl/dsc_regs_shadow.v
@@ -16,12 +17,14 @@ rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
 rtl/dsc_regs_apb.v
 rtl/dsc_regs_switch.v
+rtl/dsc_regs_protect.v
 rtl/dsc_regs.v
 rtl/dsc_timebase_convert.v
 rtl/dsc_timebase_frame.v
 rtl/dsc_timebase_sequencer.v
 rtl/dsc_timebase.v
 rtl/dsc_ingest_adv.v
+rtl/dsc_ingest_port.v
 rtl/dsc_ingest_sts.v
 rtl/dsc_ingest.v
 rtl/dsc_predictor_store.v
@@ -53,7 +56,11 @@ rtl/dsc_dba_list.v
 rtl/dsc_dba_load.v
 rtl/dsc_dba_control.v
 rtl/dsc_dba.v
+rtl/dsc_emitter_buffers.v
+rtl/dsc_emitter_list.v
+rtl/dsc_emitter_records.v
 rtl/dsc_emitter_stream.v
+rtl/dsc_emitter_reports.v
 rtl/dsc_emitter.v
 rtl/dsc_ledger_queue.v
 rtl/dsc_ledger_lookup.v
