@@ -93,7 +93,7 @@ seconds.
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
      - bounded to depth 20
-     - 160 s
+     - 210 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -201,7 +201,7 @@ wavelength packer) 856 s.
      - 39
      - none yet; ``packer.deep`` is set to reach it
    * - emitter: the end of the first list, the second record of a list, the
-       end of a list on port 1 (``emitter.reach``, depth 40, 21 s)
+       end of a list on port 1 (``emitter.reach``, depth 40, 24 s)
      - 9, 8, 9
      - ``emitter.bmc``
    * - ingest: a wrong-port drop, and one of a frame whose record is the
