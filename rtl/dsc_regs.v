@@ -103,6 +103,13 @@ module dsc_regs #(
   localparam integer REASONS = 8;
   localparam integer IRQ_BITS = 13;
 
+  // TABLE READ VIEWS
+  // Each table port adds one source, with its hit decoded from the port address
+  // and its view of the registered read address.
+  localparam integer READ_SOURCES = 2;
+  localparam integer SOURCE_SHADOW = 0;
+  localparam integer SOURCE_TUNING = 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -214,6 +221,9 @@ module dsc_regs #(
   wire [1:0] tune_write_strobe;
   wire [WORD_W-1:0] tune_write_data;
   wire alloc_request;
+  wire [ADDR_W-1:2] read_address;
+  wire [READ_SOURCES-1:0] source_hit;
+  wire [READ_SOURCES*DATA_W-1:0] source_data;
   wire config_hit;
   wire [DATA_W-1:0] config_read_data;
   wire tune_hit;
@@ -273,7 +283,8 @@ module dsc_regs #(
       .OUTCOME_FRAMES(OUTCOME_FRAMES),
       .WAVELENGTHS(WAVELENGTHS),
       .REASONS(REASONS),
-      .IRQ_BITS(IRQ_BITS)
+      .IRQ_BITS(IRQ_BITS),
+      .READ_SOURCES(READ_SOURCES)
   ) u_apb (
       .clk(clk),
       .rst_n(rst_n),
@@ -306,8 +317,9 @@ module dsc_regs #(
       .check_done(check_done),
       .commit_value(commit_value),
       .commit_checked(commit_checked),
-      .shadow_hit(config_hit | tune_hit),
-      .shadow_read_data(config_hit ? config_read_data : tune_read_data),
+      .read_address(read_address),
+      .source_hit(source_hit),
+      .source_data(source_data),
       .config_write(config_write),
       .write_address(write_address),
       .write_strobe(write_strobe),
@@ -329,6 +341,11 @@ module dsc_regs #(
       .ctrl_clear_counters(ctrl_clear_counters),
       .cfg_tod_threshold(cfg_tod_threshold)
   );
+
+  assign source_hit[SOURCE_SHADOW] = config_hit;
+  assign source_data[SOURCE_SHADOW*DATA_W+:DATA_W] = config_read_data;
+  assign source_hit[SOURCE_TUNING] = tune_hit;
+  assign source_data[SOURCE_TUNING*DATA_W+:DATA_W] = tune_read_data;
 
   // COMMIT STATUS AND SWITCH
   dsc_regs_switch #(
@@ -368,6 +385,7 @@ module dsc_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .address(word_address),
+      .read_address(read_address),
       .write_address(write_address),
       .hit(config_hit),
       .read_data(config_read_data),
@@ -485,6 +503,7 @@ module dsc_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .address(word_address),
+      .read_address(read_address),
       .write_address(write_address),
       .hit(tune_hit),
       .read_data(tune_read_data),

@@ -13,7 +13,8 @@ module dsc_regs_apb #(
     parameter integer OUTCOME_FRAMES = 4,
     parameter integer WAVELENGTHS = 4,
     parameter integer REASONS = 8,
-    parameter integer IRQ_BITS = 13
+    parameter integer IRQ_BITS = 13,
+    parameter integer READ_SOURCES = 2  // tables with a read view, besides the control registers
 ) (
     clk,
     rst_n,
@@ -46,8 +47,9 @@ module dsc_regs_apb #(
     check_done,
     commit_value,
     commit_checked,
-    shadow_hit,
-    shadow_read_data,
+    read_address,
+    source_hit,
+    source_data,
     config_write,
     write_address,
     write_strobe,
@@ -98,6 +100,11 @@ module dsc_regs_apb #(
   localparam [3:0] REG_IRQ_ENABLE = 4'd13;
   localparam [3:0] REG_PARAM3 = 4'd14;
 
+  // Mapped and writable control offsets, one bit per offset
+  localparam [15:0] CONTROL_MAPPED = 16'h7FFF;
+  localparam [15:0] CONTROL_WRITABLE = (16'd1 << REG_CTRL) | (16'd1 << REG_COMMIT) |
+      (16'd1 << REG_TOD_THRESHOLD) | (16'd1 << REG_IRQ_STATUS) | (16'd1 << REG_IRQ_ENABLE);
+
   localparam [DATA_W-1:0] ID_VALUE = 32'h4453_4331;
   localparam [DATA_W-1:0] PARAM0_VALUE = ALLOCS * 65536 + ONUS;
   localparam [DATA_W-1:0] PARAM1_VALUE = OUTCOME_FRAMES * 16777216 + LOOKAHEAD * 65536 +
@@ -126,6 +133,11 @@ module dsc_regs_apb #(
   localparam [2:0] AP_ALLOC = 3'd2;
   localparam [2:0] AP_READOUT = 3'd3;
   localparam [2:0] AP_CHECK = 3'd4;
+  localparam [2:0] AP_READ = 3'd5;
+
+  // READ SOURCES
+  // Source 0 is the control registers and source s + 1 is table port s.
+  localparam integer SOURCES = READ_SOURCES + 1;
 
   input wire clk;
   input wire rst_n;
@@ -167,9 +179,10 @@ module dsc_regs_apb #(
   output wire [FRAME_W-1:0] commit_value;
   output wire commit_checked;
 
-  // Shadow tables
-  input wire shadow_hit;
-  input wire [DATA_W-1:0] shadow_read_data;
+  // Table read views and shadow writes
+  output wire [ADDR_W-1:2] read_address;  // registered word address of a read
+  input wire [READ_SOURCES-1:0] source_hit;  // decoded from the port address
+  input wire [READ_SOURCES*DATA_W-1:0] source_data;  // read views at read_address
   output wire config_write;
   output wire [ADDR_W-1:2] write_address;
   output wire [STRB_W-1:0] write_strobe;
@@ -210,6 +223,8 @@ module dsc_regs_apb #(
   reg control_write_reg;
   reg config_write_reg;
   reg [ADDR_W-1:2] write_address_reg;  // word address of the write in progress
+  reg [ADDR_W-1:2] read_address_reg;
+  reg [SOURCES-1:0] read_select_reg;
   reg [STRB_W-1:0] write_strobe_reg;
 
   // The ONU and tuning tables take the write word and strobes from copies of
@@ -250,72 +265,81 @@ module dsc_regs_apb #(
       load_mapped;
   wire alloc_mapped = alloc_region && ({23'd0, address[12:4]} < ALLOCS) && (address[3:2] != 2'd3);
 
-  reg control_mapped;
-  reg control_writable;
+  wire control_mapped = control_region & CONTROL_MAPPED[control_offset];
+  wire control_writable = CONTROL_WRITABLE[control_offset];
+
+  // CONTROL READ VIEW
+  wire [3:0] read_offset = read_address_reg[5:2];
   reg [DATA_W-1:0] control_data;
 
   always @* begin
-    control_mapped   = control_region;
-    control_writable = 1'b0;
-    control_data     = 32'd0;
-    case (control_offset)
+    case (read_offset)
       REG_ID: control_data = ID_VALUE;
       REG_PARAM0: control_data = PARAM0_VALUE;
       REG_PARAM1: control_data = PARAM1_VALUE;
       REG_PARAM2: control_data = PARAM2_VALUE;
-      REG_CTRL: begin
-        control_writable = 1'b1;
-        control_data = {31'd0, ctrl_enable_reg};
-      end
+      REG_CTRL: control_data = {31'd0, ctrl_enable_reg};
       REG_STATUS: control_data = {29'd0, build_busy, running, init_done};
-      REG_COMMIT: begin
-        control_writable = 1'b1;
-        control_data = commit_frame;
-      end
+      REG_COMMIT: control_data = commit_frame;
       REG_COMMIT_STATUS: control_data = {epoch, reasons, 6'd0, refused, pending};
       REG_CURRENT_FRAME: control_data = current_frame;
       REG_TOD_OFFSET: control_data = tod_offset;
-      REG_TOD_THRESHOLD: begin
-        control_writable = 1'b1;
-        control_data = tod_threshold_reg;
-      end
+      REG_TOD_THRESHOLD: control_data = tod_threshold_reg;
       REG_BUILD_CYCLES: control_data = {build_cycles_max, build_cycles_last};
-      REG_IRQ_STATUS: begin
-        control_writable = 1'b1;
-        control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
-      end
-      REG_IRQ_ENABLE: begin
-        control_writable = 1'b1;
-        control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
-      end
+      REG_IRQ_STATUS: control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
+      REG_IRQ_ENABLE: control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
       REG_PARAM3: control_data = PARAM3_VALUE;
-      default: control_mapped = 1'b0;
+      default: control_data = 32'd0;
     endcase
+  end
+
+  // READ MULTIPLEXER
+  // The address and the one-hot source select are registered in the setup
+  // cycle, so no table multiplexer starts at the port. An empty select is an
+  // unmapped read.
+  wire [SOURCES-1:0] read_hit = {source_hit, control_mapped};
+  wire [SOURCES*DATA_W-1:0] read_views = {source_data, control_data};
+
+  integer source;
+  reg [DATA_W-1:0] read_view;
+
+  always @* begin
+    read_view = 32'd0;
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      read_view = read_view | (read_views[source*DATA_W+:DATA_W] &
+          {DATA_W{read_select_reg[source]}});
+    end
   end
 
   // ACCESS DISPATCH
   // Every access is decided in the first cycle it is seen, which is the setup phase
-  // except after a reset in mid-access. Register and flop-table accesses then finish
-  // in the next cycle with no wait state, and their writes take effect at that edge.
+  // except after a reset in mid-access. A register or flop-table write then finishes
+  // in the next cycle with no wait state and takes effect at that edge. A register,
+  // flop-table or unmapped read takes one wait state, in which its source is read.
   wire access_start = (apb_state_reg == AP_IDLE) & s_apb_psel & init_done;
   wire commit_write = control_mapped & (control_offset == REG_COMMIT) & s_apb_pwrite;
+  wire table_hit = |source_hit;
 
   reg [2:0] dispatch_state;
   reg dispatch_error;
-  reg [DATA_W-1:0] dispatch_data;
   reg dispatch_control_write;
   reg dispatch_config_write;
 
   always @* begin
     dispatch_state = AP_DONE;
     dispatch_error = 1'b0;
-    dispatch_data = 32'd0;
     dispatch_control_write = 1'b0;
     dispatch_config_write = 1'b0;
-    if (control_mapped) begin
-      if (!s_apb_pwrite) begin
-        dispatch_data = control_data;
-      end else if (!control_writable) begin
+    if (!s_apb_pwrite) begin
+      if (alloc_mapped) begin
+        dispatch_state = AP_ALLOC;
+      end else if (counter_mapped) begin
+        dispatch_state = AP_READOUT;
+      end else begin
+        dispatch_state = AP_READ;
+      end
+    end else if (control_mapped) begin
+      if (!control_writable) begin
         dispatch_error = 1'b1;
       end else if (control_offset == REG_COMMIT) begin
         if (pending) begin
@@ -326,27 +350,20 @@ module dsc_regs_apb #(
       end else begin
         dispatch_control_write = 1'b1;
       end
-    end else if (shadow_hit) begin
-      if (!s_apb_pwrite) begin
-        dispatch_data = shadow_read_data;
-      end else if (pending) begin
+    end else if (table_hit) begin
+      if (pending) begin
         dispatch_error = 1'b1;
       end else begin
         dispatch_config_write = 1'b1;
       end
     end else if (alloc_mapped) begin
-      if (s_apb_pwrite && pending) begin
+      if (pending) begin
         dispatch_error = 1'b1;
       end else begin
         dispatch_state = AP_ALLOC;
       end
-    end else if (counter_mapped) begin
-      if (s_apb_pwrite) begin
-        dispatch_error = 1'b1;
-      end else begin
-        dispatch_state = AP_READOUT;
-      end
     end else begin
+      // Counters are read-only
       dispatch_error = 1'b1;
     end
   end
@@ -373,6 +390,8 @@ module dsc_regs_apb #(
       control_write_reg <= 1'b0;
       config_write_reg <= 1'b0;
       write_address_reg <= {(ADDR_W - 2) {1'b0}};
+      read_address_reg <= {(ADDR_W - 2) {1'b0}};
+      read_select_reg <= {SOURCES{1'b0}};
       write_strobe_reg <= {STRB_W{1'b0}};
       write_data_reg <= 32'd0;
       onu_write_strobe_reg <= {STRB_W{1'b0}};
@@ -392,7 +411,7 @@ module dsc_regs_apb #(
             apb_state_reg <= dispatch_state;
             pready_reg <= dispatch_state == AP_DONE;
             pslverr_reg <= dispatch_error;
-            prdata_reg <= dispatch_data;
+            prdata_reg <= 32'd0;
             readout_request_reg <= dispatch_state == AP_READOUT;
             readout_address_reg <= address;
             readout_ledger_reg <= ledger_region;
@@ -407,7 +426,19 @@ module dsc_regs_apb #(
             onu_write_data_reg <= s_apb_pwdata;
             tune_write_strobe_reg <= s_apb_pstrb[1:0];
             tune_write_data_reg <= s_apb_pwdata[WORD_W-1:0];
+            // Loaded by reads alone, so the read views and the write selects are
+            // driven by flops of their own
+            if (!s_apb_pwrite) begin
+              read_address_reg <= address[ADDR_W-1:2];
+              read_select_reg  <= read_hit;
+            end
           end
+        end
+        AP_READ: begin
+          apb_state_reg <= AP_DONE;
+          pready_reg <= 1'b1;
+          pslverr_reg <= ~|read_select_reg;
+          prdata_reg <= read_view;
         end
         AP_ALLOC: begin
           if (alloc_done) begin
@@ -517,6 +548,7 @@ module dsc_regs_apb #(
   assign s_apb_pready = rst_n & pready_reg;
   assign s_apb_pslverr = rst_n & pslverr_reg;
   assign irq = |(irq_status_reg & irq_enable_reg);
+  assign read_address = read_address_reg;
   assign readout_request = readout_request_reg;
   assign readout_address = readout_address_reg;
   assign check_start = check_start_reg;

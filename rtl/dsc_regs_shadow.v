@@ -9,6 +9,7 @@ module dsc_regs_shadow #(
     clk,
     rst_n,
     address,
+    read_address,
     write_address,
     hit,
     read_data,
@@ -75,9 +76,10 @@ module dsc_regs_shadow #(
   input wire rst_n;
 
   // APB side
-  input wire [ADDR_W-1:2] address;  // word address
+  input wire [ADDR_W-1:2] address;  // word address at the port
+  input wire [ADDR_W-1:2] read_address;  // registered word address of a read
   input wire [ADDR_W-1:2] write_address;  // registered word address of a write
-  output reg hit;
+  output wire hit;
   output reg [DATA_W-1:0] read_data;
   input wire write_enable;
   input wire [STRB_W-1:0] write_strobe;
@@ -150,34 +152,55 @@ module dsc_regs_shadow #(
   reg [FH_ALLOCS-1:0] shadow_fh_eligible_reg;
   reg [FH_ALLOCS*WAVELENGTH_W-1:0] shadow_fh_wavelength_reg;
 
-  // ADDRESS DECODE
-  wire [ADDR_W-3:0] word_address = address[ADDR_W-1:2];
-  wire [5:0] fh_index = address[9:4];
-  wire [1:0] fh_word = address[3:2];
-  wire [6:0] onu_index = address[8:2];
-  wire [1:0] profile_index = address[3:2];
-  wire [1:0] quiet_index = address[4:3];
-  wire quiet_word = address[2];
+  // REGION DECODE
+  // One bit per region, in the order of REGION_* below
+  localparam integer REGIONS = 5;
+  localparam integer REGION_SCALAR = 0;
+  localparam integer REGION_FH = 1;
+  localparam integer REGION_ONU = 2;
+  localparam integer REGION_PROFILE = 3;
+  localparam integer REGION_QUIET = 4;
 
-  wire fh_hit = (address[15:10] == FH_REGION) && ({26'd0, fh_index} < FH_ALLOCS);
-  wire onu_hit = (address[15:9] == ONU_REGION) && ({25'd0, onu_index} < ONUS);
-  wire profile_hit = address[15:4] == PROFILE_REGION;
-  wire quiet_hit = address[15:5] == QUIET_REGION;
+  function automatic [REGIONS-1:0] region_of;
+    input [ADDR_W-1:2] word;
+    reg [ADDR_W-1:0] byte_address;
+    begin
+      byte_address = {word, 2'b00};
+      region_of = {REGIONS{1'b0}};
+      region_of[REGION_SCALAR] = (byte_address >= ADDR_FRAME_LENGTH) &&
+          (byte_address <= ADDR_WAIT_BIN);
+      region_of[REGION_FH] = (byte_address[15:10] == FH_REGION) &&
+          ({26'd0, byte_address[9:4]} < FH_ALLOCS);
+      region_of[REGION_ONU] = (byte_address[15:9] == ONU_REGION) &&
+          ({25'd0, byte_address[8:2]} < ONUS);
+      region_of[REGION_PROFILE] = byte_address[15:4] == PROFILE_REGION;
+      region_of[REGION_QUIET] = byte_address[15:5] == QUIET_REGION;
+    end
+  endfunction
+
+  assign hit = |region_of(address);
+
+  // READ VIEW
+  // Taken from the registered read address, one cycle after the hit
+  wire [REGIONS-1:0] read_region = region_of(read_address);
+  wire [ADDR_W-3:0] read_word = read_address[ADDR_W-1:2];
+  wire [5:0] fh_index = read_address[9:4];
+  wire [1:0] fh_word = read_address[3:2];
+  wire [6:0] onu_index = read_address[8:2];
+  wire [1:0] profile_index = read_address[3:2];
+  wire [1:0] quiet_index = read_address[4:3];
+  wire quiet_word = read_address[2];
 
   integer i;
 
-  reg scalar_hit;
   reg [DATA_W-1:0] scalar_data;
   reg [DATA_W-1:0] fh_data;
   reg [DATA_W-1:0] onu_data;
   reg [DATA_W-1:0] profile_data;
   reg [DATA_W-1:0] quiet_data;
 
-  // READ VIEW
   always @* begin
-    scalar_hit  = 1'b1;
-    scalar_data = 32'd0;
-    case (word_address)
+    case (read_word)
       ADDR_FRAME_LENGTH[ADDR_W-1:2]: scalar_data = {16'd0, shadow_frame_length_reg};
       ADDR_RATIO_NUM[ADDR_W-1:2]: scalar_data = {8'd0, shadow_ratio_num_reg};
       ADDR_RATIO_DEN[ADDR_W-1:2]: scalar_data = {8'd0, shadow_ratio_den_reg};
@@ -187,7 +210,7 @@ module dsc_regs_shadow #(
       ADDR_MIN_GRANT[ADDR_W-1:2]: scalar_data = {16'd0, shadow_min_grant_reg};
       ADDR_POLL[ADDR_W-1:2]: scalar_data = {shadow_poll_interval_reg, shadow_poll_words_reg};
       ADDR_WAIT_BIN[ADDR_W-1:2]: scalar_data = {16'd0, shadow_wait_bin_reg};
-      default: scalar_hit = 1'b0;
+      default: scalar_data = 32'd0;
     endcase
   end
 
@@ -261,21 +284,11 @@ module dsc_regs_shadow #(
   end
 
   always @* begin
-    hit = 1'b1;
-    read_data = 32'd0;
-    if (scalar_hit) begin
-      read_data = scalar_data;
-    end else if (fh_hit) begin
-      read_data = fh_data;
-    end else if (onu_hit) begin
-      read_data = onu_data;
-    end else if (profile_hit) begin
-      read_data = profile_data;
-    end else if (quiet_hit) begin
-      read_data = quiet_data;
-    end else begin
-      hit = 1'b0;
-    end
+    read_data = ({DATA_W{read_region[REGION_SCALAR]}} & scalar_data) |
+        ({DATA_W{read_region[REGION_FH]}} & fh_data) |
+        ({DATA_W{read_region[REGION_ONU]}} & onu_data) |
+        ({DATA_W{read_region[REGION_PROFILE]}} & profile_data) |
+        ({DATA_W{read_region[REGION_QUIET]}} & quiet_data);
   end
 
   // WRITE SELECTS

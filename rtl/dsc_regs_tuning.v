@@ -8,6 +8,7 @@ module dsc_regs_tuning #(
     clk,
     rst_n,
     address,
+    read_address,
     write_address,
     hit,
     read_data,
@@ -43,7 +44,8 @@ module dsc_regs_tuning #(
   input wire rst_n;
 
   // APB side
-  input wire [ADDR_W-1:2] address;  // word address
+  input wire [ADDR_W-1:2] address;  // word address at the port
+  input wire [ADDR_W-1:2] read_address;  // registered word address of a read
   input wire [ADDR_W-1:2] write_address;  // registered word address of a write
   output wire hit;
   output reg [DATA_W-1:0] read_data;
@@ -78,6 +80,7 @@ module dsc_regs_tuning #(
 
   // READ VIEW
   wire [6:0] onu_index = address[8:2];
+  wire [6:0] read_onu_index = read_address[8:2];
   reg onu_selected;
 
   assign hit = (address[15:9] == TUNE_REGION) && ({25'd0, onu_index} < ONUS);
@@ -85,7 +88,7 @@ module dsc_regs_tuning #(
   always @* begin
     read_data = 32'd0;
     for (i = 0; i < ONUS; i = i + 1) begin
-      onu_selected = {25'd0, onu_index} == i;
+      onu_selected = {25'd0, read_onu_index} == i;
       read_data = read_data | ({DATA_W{onu_selected}} & {
         16'd0, shadow_tune_words_reg[i*WORD_W+:WORD_W]
       });
@@ -178,5 +181,8 @@ module dsc_regs_tuning #(
 
   // OUTPUTS
   assign shadow_onu_tune_words = shadow_tune_words_reg;
+
+  // The register unit selects this view only on a hit, so the region bits are not read
+  wire unused_read_region = &{1'b0, read_address[ADDR_W-1:9]};
 
 endmodule

@@ -67,6 +67,11 @@ module dsc_regs_checker #(
   assert property (s_apb_pready |=> !s_apb_pready)
   else $error("regs PREADY held for two cycles");
 
+  // A read is sampled in its first access-phase cycle, so PREADY is low there
+  assert_read_wait_state :
+  assert property (s_apb_psel && !s_apb_penable && !s_apb_pwrite |=> !s_apb_pready)
+  else $error("regs read completed without a wait state");
+
   // The master counts wait states from its first access-phase cycle.
   assert_wait_bound :
   assert property ($rose(

@@ -811,7 +811,8 @@ module tb_dsc_regs;
       if (monitor_live) begin
         if (irq !== |(irq_status_model & irq_enable_model))
           fail($sformatf("irq %b, status %h enable %h", irq, irq_status_model, irq_enable_model));
-        if (psel && !penable) irq_read_snapshot = irq_status_model;
+        // A register read samples in its first access cycle, its only wait state
+        if (psel && penable && !pready && !pwrite) irq_read_snapshot = irq_status_model;
         clear_now = '0;
         if (completion && pwrite && !pslverr && paddr[15:2] == A_IRQ_STATUS[15:2])
           clear_now = pwdata[12:0] & mask[12:0];
@@ -889,13 +890,17 @@ module tb_dsc_regs;
     penable = 1'b1;
   endtask
 
-  task automatic apb_finish(output logic [31:0] read_data, output logic error, output int waits);
+  // Returns at the falling edge of the cycle with PREADY high
+  task automatic apb_wait(output int waits);
     waits = 0;
     while (pready !== 1'b1) begin
       @(negedge clk);
       waits++;
       if (waits > INIT_BOUND + 400) $fatal(1, "APB access to %h never completed", paddr);
     end
+  endtask
+
+  task automatic apb_end(output logic [31:0] read_data, output logic error);
     read_data = prdata;
     error = pslverr;
     @(posedge clk);
@@ -908,6 +913,11 @@ module tb_dsc_regs;
     access_count++;
   endtask
 
+  task automatic apb_finish(output logic [31:0] read_data, output logic error, output int waits);
+    apb_wait(waits);
+    apb_end(read_data, error);
+  endtask
+
   task automatic serve_checked(input bit write, input logic [15:0] address, input logic [31:0] data,
                                input logic [3:0] strobe);
     logic [15:0] word_address = {address[15:2], 2'b00};
@@ -916,7 +926,8 @@ module tb_dsc_regs;
     logic error;
     int waits;
     bit expect_error;
-    bit zero_wait;
+    bit register_access;
+    int expected_waits;
     logic [31:0] expected;
     logic [7:0] reasons;
     logic [31:0] commit_value;
@@ -925,13 +936,22 @@ module tb_dsc_regs;
     expect_error = (kind == K_UNMAPPED) ||
         (write && (kind inside {K_CONST, K_INPUT, K_COMMIT_STATUS, K_STATS, K_LEDGER})) ||
         (write && (kind inside {K_SHADOW, K_ALLOC, K_COMMIT}) && pending_model);
-    zero_wait = expect_error ||
-        (kind inside {K_CONST, K_INPUT, K_CTRL, K_COMMIT_STATUS, K_TOD_THRESHOLD, K_IRQ_STATUS,
-                      K_IRQ_ENABLE, K_SHADOW}) || (kind == K_COMMIT && !write);
+    // Registers and flop tables: writes and refused writes take no wait state,
+    // reads and unmapped reads exactly one
+    register_access = kind inside {K_CONST, K_INPUT, K_CTRL, K_COMMIT_STATUS, K_TOD_THRESHOLD,
+                                   K_IRQ_STATUS, K_IRQ_ENABLE, K_SHADOW, K_UNMAPPED} ||
+        (kind == K_COMMIT && !write);
+    expected_waits = -1;
+    if (write && (expect_error || register_access)) expected_waits = 0;
+    if (!write && register_access) expected_waits = 1;
     commit_value = merge(commit_frame_model, data, strobe);
     reasons = expected_reasons(commit_value);
+    // Inputs are held through a read. The model follows the unit one edge late,
+    // so its state is read once it has taken the edge that sampled the read.
     expected = expected_read(word_address);
-    apb_finish(read_data, error, waits);
+    apb_wait(waits);
+    if (kind != K_INPUT) expected = expected_read(word_address);
+    apb_end(read_data, error);
 
     if (error !== expect_error)
       fail($sformatf(
@@ -942,8 +962,14 @@ module tb_dsc_regs;
       if (read_data !== expected)
         fail($sformatf("read %h: %h, expected %h", address, read_data, expected));
     end
-    if (zero_wait && waits != 0)
-      fail($sformatf("access to %h took %0d wait states, expected none", address, waits));
+    if (expected_waits >= 0 && waits != expected_waits)
+      fail($sformatf(
+           "%s %h took %0d wait states, expected %0d",
+           write ? "write" : "read",
+           address,
+           waits,
+           expected_waits
+           ));
     if (waits > WAIT_LIMIT) fail($sformatf("access to %h took %0d wait states", address, waits));
     if (error) return;
 
