@@ -211,3 +211,22 @@ with a case, and the fixes landed with the four-wavelength work.
      - minor
      - One decode of the chosen action drives the stack, spill and occupancy in both states.
      - ``packer`` unit tests, ``packer.bmc``, mutants ``m19`` to ``m21``
+
+Code review of release 1.1
+==========================
+
+The RTL and the synthesis results of release 1.1 were read once more after
+the release. Each finding was shown with a case or a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A register or flop-table read was answered with no wait state, so the path ran from the port ``s_apb_paddr`` through the address decode and every table multiplexer into ``prdata_reg``. With ideal clocks ``make synth`` missed the clock by 144.4 ps on its 27 worst endpoints, all on this path.
+     - minor
+     - Reads take one wait state. The word address and a one-hot select of the read source are registered in the setup cycle, and the selected view is loaded into ``prdata_reg`` in the first access cycle. Writes keep no wait state.
+     - ``regs`` unit tests (exactly one wait state on every register, flop-table and unmapped read, none on their writes; the regs checker asserts PREADY low in the first access cycle of a read); ``make synth-dsc_regs``

@@ -1304,9 +1304,13 @@ another counter returns the live value and leaves the latch alone.
 APB
 ---
 
-Register and flop-table accesses complete with no wait state. Accesses to the
-Alloc-ID table, the counter ranges (error counters, ledger, wait histogram,
-load report and statistics) and writes to ``COMMIT`` add wait states, at most 64. A write takes
+A write to a register or a flop table completes with no wait state, and so
+does a refused write. A read of a register or a flop table, or of an unmapped
+address, completes after exactly one wait state. It returns the value held in
+the first access cycle, which includes every update made at or before the
+clock edge that ends the setup cycle. Accesses to the Alloc-ID table, the
+counter ranges (error counters, ledger, wait histogram, load report and
+statistics) and writes to ``COMMIT`` add wait states, at most 64. A write takes
 effect at the clock edge that completes the access, and "the same cycle" below
 means that edge. An access still held by the master when a reset ends is served
 from its start once the initialization walk ends. PSLVERR is returned,

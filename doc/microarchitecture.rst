@@ -64,6 +64,45 @@ entry, so the read multiplexer is not on the write path. The ONU table and the
 tuning table take the word and the strobes from copies of their own
 (``keep``), which keeps each of these nets near 150 loads.
 
+APB read path
+-------------
+
+A read of a register or a flop table takes one wait state, so that no table
+multiplexer starts at the port:
+
+* In the setup cycle ``dsc_regs_apb`` registers the word address in
+  ``read_address_reg`` and a one-hot select of the read source in
+  ``read_select_reg``. Both are loaded by reads only, so the read views and
+  the write selects are driven by different flops.
+* In the first access cycle every source forms its view of
+  ``read_address``, and one AND-OR under the registered select loads
+  ``prdata_reg``. PREADY is raised at the same edge, so the access completes
+  in the next cycle.
+* An empty select is an unmapped read and returns PSLVERR after the same
+  wait state.
+
+Source 0 is the control registers of ``dsc_regs_apb``. Each table module is
+one more source with two outputs: ``hit``, decoded from the port address in
+the setup cycle, and ``read_data``, formed from ``read_address`` alone. The
+hits also decide writes, which stay without wait states. Today the sources
+are ``dsc_regs_shadow`` (scalars, fronthaul, ONU, profile and quiet window
+tables) and ``dsc_regs_tuning``. Alloc-ID and counter reads keep their own
+states (``AP_ALLOC``, ``AP_READOUT``) and load ``prdata_reg`` when their owner
+answers.
+
+A new table joins the read path in ``dsc_regs`` as follows:
+
+* its module takes ``address`` and ``read_address`` and drives ``hit`` and
+  ``read_data`` as above;
+* ``READ_SOURCES`` grows by one, and the table gets its own ``SOURCE_*``
+  index into ``source_hit`` and ``source_data``;
+* a write to it is taken with ``config_write``, ``write_address`` and the
+  registered write word, like the other shadow tables.
+
+A new control register sets its bit in ``CONTROL_MAPPED``, and in
+``CONTROL_WRITABLE`` if it can be written, and gets an item in the control
+read view, which decodes ``read_address_reg``.
+
 Commit switch
 -------------
 
