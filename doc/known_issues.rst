@@ -130,22 +130,23 @@ Timing and fan-out
 
 * ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
   layout estimate leaves less than 187 ps free on a path. The default build
-  meets this with 190 ps free. The same estimate of the RTL before the timing
+  meets this with 215 ps free. The same estimate of the RTL before the timing
   rework also met that aim, with 192 ps, because its paths near the clock
   were adders that synthesis had kept small while it aimed at the whole
   period. The rework was therefore steered by the slack with ideal clocks and
   by the loads of nets, as below.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
-  -144.4 ps (-365.6 ps before the rework). The 27 worst endpoints are the APB
-  read from the port ``s_apb_paddr`` into ``u_regs.u_apb.prdata_reg``. The
-  specification allows no wait state on a read, so the address decode cannot
-  move behind a register, and the port's input delay counts from the ideal
-  clock edge. The worst paths between registers are the time base's 16x16
-  partial products (-58.5 ps, ``u_convert.u_estimate.b_reg`` to
-  ``partial_reg``), although every partial product now has its own copy of
-  its operand digits. This is listed as a miss after two attempts. Moving
-  part of the array into the operand cycle, for example a recoding of the B
-  operand ahead of its flops, would shorten it with no change of latency.
+  -99.0 ps (-144.4 ps while APB reads had no wait state, -365.6 ps before the
+  rework). The three worst endpoints are
+  ``u_timebase.u_sequencer.next_frame_reg[31:29]`` (-99.0 to -13.8 ps), from
+  the port ``frame_number`` through an increment that synthesis built as a
+  ripple chain. The port's input delay counts from the ideal clock edge.
+  The worst paths between registers run from the ledger's event queue head
+  (``u_ledger.u_control.u_queue.head_valid_reg``) into the exposure's
+  ``remaining_reg`` (-29.2 ps). The run of release 1.1 put the time base's
+  16x16 partial products at -58.5 ps (``u_convert.u_estimate.b_reg``
+  to ``partial_reg``), and this run does not list them among its 50 worst
+  endpoints. None of these has been reworked.
 * Every unit was synthesized alone at its default parameters. A unit alone
   is timed against the port delays of the constraints, so its paths from
   ports (the emitter's ``running``, the packer's ``cfg_fh_fixed_words``) start
@@ -160,10 +161,11 @@ Timing and fan-out
        - slack with ideal clocks
        - worst endpoint with ideal clocks
      * - ``make synth-dsc_regs``
-       - 89,910
-       - 190 ps
-       - 70.7 ps
-       - ``u_apb.prdata_reg`` from the port ``s_apb_paddr``
+       - 89,401
+       - 213 ps
+       - 230.8 ps
+       - ``u_switch.switch_frame_reg`` from the port ``s_apb_paddr`` (a
+         ``COMMIT`` write in its setup cycle)
      * - ``make synth-dsc_timebase``
        - 28,895
        - 188 ps
