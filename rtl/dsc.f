@@ -59,7 +59,12 @@ rtl/dsc_ledger_queue.v
 rtl/dsc_ledger_lookup.v
 rtl/dsc_ledger_builds.v
 rtl/dsc_ledger_exposure.v
+rtl/dsc_ledger_intake.v
 rtl/dsc_ledger_control.v
+rtl/dsc_ledger_copy.v
+rtl/dsc_ledger_timeouts.v
+rtl/dsc_ledger_accounts.v
+rtl/dsc_ledger_readout.v
 rtl/dsc_ledger.v
 rtl/dsc_stats_bank.v
 rtl/dsc_stats.v

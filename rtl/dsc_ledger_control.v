@@ -1,31 +1,32 @@
-// Ledger list sequencing: sent records, list ends, discards and strobe closures in arrival order.
+// Ledger list sequencing: the phases of each queued event, in arrival order.
 
 `include "dsc_widths.vh"
 `include "dsc_ledger_widths.vh"
 
 module dsc_ledger_control #(
     parameter integer FH_ALLOCS = 32,
-    parameter integer MAX_SPLITS = 16,
     parameter integer OUTCOME_FRAMES = 4,
-    parameter integer CONTEXTS = 6,
-    parameter integer QUEUE_DEPTH = 16  // a power of two
+    parameter integer CONTEXTS = 6
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Lists sent, discards and strobes
-    input  wire                          sent_valid,
-    input  wire [      `DSC_FRAME_W-1:0] sent_frame,
-    input  wire [        `DSC_TAG_W-1:0] sent_tag,
-    input  wire [      `DSC_FLAGS_W-1:0] sent_flags,
-    input  wire                          list_done,
-    input  wire [      `DSC_FRAME_W-1:0] list_frame,
-    input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
-    input  wire                          build_discard,
-    output wire                          sent_ready,
-    input  wire                          strobe_event,
-    input  wire [      `DSC_FRAME_W-1:0] strobe_frame,
-    input  wire                          running,
+    // Head event of the intake queue
+    input  wire                          head_valid,
+    output wire                          head_pop,
+    input  wire                          head_sent,
+    input  wire                          head_repeat,
+    input  wire [   `DSC_FH_INDEX_W-1:0] head_index,
+    input  wire [         FH_ALLOCS-1:0] head_entry,
+    input  wire [       `DSC_SLOT_W-1:0] head_tag,
+    input  wire [      `DSC_FRAME_W-1:0] head_sent_frame,
+    input  wire                          head_done,
+    input  wire                          head_discard,
+    input  wire [`DSC_LIST_SOURCE_W-1:0] head_source,
+    input  wire [      `DSC_FRAME_W-1:0] head_list_frame,
+    input  wire                          head_strobe,
+    input  wire [      `DSC_FRAME_W-1:0] head_strobe_frame,
+    input  wire                          head_stop,
 
     // High in a cycle where the accounts take a generation flush or a regrant
     input wire accounts_busy,
@@ -62,7 +63,6 @@ module dsc_ledger_control #(
     output wire [                   $clog2(CONTEXTS)-1:0] read_context,
     output wire [                    `DSC_FH_INDEX_W-1:0] read_index,
     output wire [                        `DSC_SLOT_W-1:0] read_slot,
-    input  wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] read_data,
     output wire                                           keep_enable,
     output wire                                           last_clear,
 
@@ -75,7 +75,6 @@ module dsc_ledger_control #(
     input  wire                                           commit_valid,
     input  wire [           $clog2(OUTCOME_FRAMES+1)-1:0] commit_slot,
     input  wire [                          FH_ALLOCS-1:0] commit_select,
-    input  wire [                          FH_ALLOCS-1:0] timeout_mask,
     output wire                                           list_open,
     output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] list_slot,
     output wire                                           allocate_valid,
@@ -88,11 +87,6 @@ module dsc_ledger_control #(
     output wire [                          FH_ALLOCS-1:0] first_select,
     output wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] first_bytes,
     output wire                                           first_stale,
-    output wire                                           copy_valid,
-    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] copy_slot,
-    output wire [                    `DSC_FH_INDEX_W-1:0] copy_index,
-    output wire [                        `DSC_SLOT_W-1:0] copy_tag,
-    output wire [          `DSC_LEDGER_FRAME_BYTES_W-1:0] copy_bytes,
     output wire                                           add_valid,
     output wire [       (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] add_select,
     output wire                                           add_live,
@@ -103,13 +97,16 @@ module dsc_ledger_control #(
     output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
     output wire                                           close_valid,
     output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
+    output wire                                           close_quiet,
+
+    // Record copies into the exposure, for a record of a list with a slot
+    output wire copy_record,
+    output wire copy_source_valid,
+    input  wire copy_busy,
 
     // Released bytes that no exposure takes
     output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_backlog,
-    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_flush,
-
-    output wire event_timeout,
-    output wire queue_overflow
+    output reg [FH_ALLOCS*`DSC_LEDGER_FRAME_BYTES_W-1:0] move_flush
 );
 
   `include "dsc_defs.vh"
@@ -122,12 +119,6 @@ module dsc_ledger_control #(
   localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer SOURCE_W = 2;
-  localparam integer TIMEOUT_COUNT_W = $clog2(SLOTS * FH_ALLOCS + 1) + 1;
-  localparam integer POP_W = $clog2(FH_ALLOCS + 1);
-  localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
-  localparam [TAG_SUB_W-1:0] TAG_LIMIT = MAX_SPLITS[TAG_SUB_W-1:0];
-  localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
-  localparam integer QUEUE_RESERVE = 2;  // a strobe and a stop
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
   localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
@@ -135,22 +126,6 @@ module dsc_ledger_control #(
 
   // LIST SOURCES
   localparam [SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
-
-  // QUEUE ENTRY
-  localparam integer E_SENT = 0;
-  localparam integer E_REPEAT = 1;
-  localparam integer E_INDEX_LSB = 2;  // 5 bits
-  localparam integer E_TAG_LSB = 7;  // 4 bits
-  localparam integer E_SENT_FRAME_LSB = 11;
-  localparam integer E_DONE = 43;
-  localparam integer E_DISCARD = 44;
-  localparam integer E_SOURCE_LSB = 45;  // 2 bits
-  localparam integer E_LIST_FRAME_LSB = 47;
-  localparam integer E_STROBE = 79;
-  localparam integer E_STROBE_FRAME_LSB = 80;
-  localparam integer E_STOP = 112;
-  localparam integer E_ENTRY_LSB = 113;  // the index again, one-hot
-  localparam integer ENTRY_BITS = E_ENTRY_LSB + FH_ALLOCS;
 
   // PHASES OF A QUEUE ENTRY, AS BIT POSITIONS
   localparam integer PHASES = 10;
@@ -169,121 +144,48 @@ module dsc_ledger_control #(
   localparam integer STOP_STEPS = SLOTS + CONTEXTS + 1;
   localparam integer STOP_W = $clog2(STOP_STEPS);
 
-  integer s;
-  integer c;
-  integer i;
-
-  // EVENT QUEUE
-  // The emitter's reports wait for room, while strobes and stops cannot wait
-  // and take the entries kept back for them. Strobes are at least
-  // MIN_STROBE_SPACING cycles apart and a stop comes once per run, so two
-  // entries cover them. A list still ending after a stop has had its bytes
-  // flushed, so its records are left out.
-  reg running_reg;
-  wire stop = running_reg & ~running;
-  wire queue_room;
-  wire list_taken = list_done & queue_room;
-  wire discard_taken = build_discard & queue_room;
-  wire sent_relevant = sent_valid && queue_room && running && sent_flags[FLAG_PINNED] &&
-      (sent_tag[TAG_W-1:TAG_SUB_W] < ENTRY_LIMIT) && (sent_tag[TAG_SUB_W-1:0] < TAG_LIMIT);
-  wire queue_push = sent_relevant | list_taken | discard_taken | strobe_event | stop;
-
-  // The entry index is decoded here and rides along, so that no decode of
-  // the head follows the head register.
-  wire [FH_ALLOCS-1:0] sent_entry = sent_relevant ?
-      (ONE_ENTRY << sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W]) : {FH_ALLOCS{1'b0}};
-
-  wire [ENTRY_BITS-1:0] queue_in = {
-    sent_entry,
-    stop,
-    strobe_frame,
-    strobe_event,
-    list_frame,
-    list_source,
-    discard_taken,
-    list_taken,
-    sent_frame,
-    sent_tag[SLOT_W-1:0],
-    sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W],
-    sent_flags[FLAG_REPEAT],
-    sent_relevant
-  };
-
-  wire head_valid;
-  wire [ENTRY_BITS-1:0] head_reg;
-  wire head_pop;
-  wire queue_lost;
-
-  dsc_ledger_queue #(
-      .WIDTH  (ENTRY_BITS),
-      .DEPTH  (QUEUE_DEPTH),
-      .RESERVE(QUEUE_RESERVE)
-  ) u_queue (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_valid (queue_push),
-      .s_data  (queue_in),
-      .s_room  (queue_room),
-      .m_valid (head_valid),
-      .m_ready (head_pop),
-      .m_data  (head_reg),
-      .overflow(queue_lost)
-  );
-
-  assign sent_ready = queue_room;
-
-  wire                     e_sent = head_valid & head_reg[E_SENT];
-  wire                     e_repeat = head_reg[E_REPEAT];
-  wire [   FH_INDEX_W-1:0] e_index = head_reg[E_INDEX_LSB+:FH_INDEX_W];
-  wire [    FH_ALLOCS-1:0] e_entry = head_reg[E_ENTRY_LSB+:FH_ALLOCS];
-  wire [       SLOT_W-1:0] e_tag = head_reg[E_TAG_LSB+:SLOT_W];
-  wire [      FRAME_W-1:0] e_sent_frame = head_reg[E_SENT_FRAME_LSB+:FRAME_W];
-  wire                     e_done = head_valid & head_reg[E_DONE];
-  wire                     e_discard = head_valid & head_reg[E_DISCARD];
-  wire [     SOURCE_W-1:0] e_source = head_reg[E_SOURCE_LSB+:SOURCE_W];
-  wire [      FRAME_W-1:0] e_list_frame = head_reg[E_LIST_FRAME_LSB+:FRAME_W];
-  wire                     e_strobe = head_valid & head_reg[E_STROBE];
-  wire [      FRAME_W-1:0] e_strobe_frame = head_reg[E_STROBE_FRAME_LSB+:FRAME_W];
-  wire                     e_stop = head_valid & head_reg[E_STOP];
+  integer                     s;
+  integer                     c;
+  integer                     i;
 
   // LIST STATE
-  reg                      list_open_reg;
-  reg  [      FRAME_W-1:0] list_frame_reg;
-  reg                      list_repeat_reg;
-  reg                      list_slot_valid_reg;
-  reg  [ SLOT_INDEX_W-1:0] list_slot_reg;
-  reg                      list_context_valid_reg;
-  reg  [    CONTEXT_W-1:0] list_context_reg;
-  reg  [    FH_ALLOCS-1:0] seen_reg;
+  reg                         list_open_reg;
+  reg     [      FRAME_W-1:0] list_frame_reg;
+  reg                         list_repeat_reg;
+  reg                         list_slot_valid_reg;
+  reg     [ SLOT_INDEX_W-1:0] list_slot_reg;
+  reg                         list_context_valid_reg;
+  reg     [    CONTEXT_W-1:0] list_context_reg;
+  reg     [    FH_ALLOCS-1:0] seen_reg;
 
-  reg  [      FRAME_W-1:0] current_reg;
-  reg                      pending_reg;  // the list of the current frame has not ended
-  reg  [        SLOTS-1:0] close_flags_reg;
-  reg  [       PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
+  reg     [      FRAME_W-1:0] current_reg;
+  reg                         pending_reg;  // the list of the current frame has not ended
+  reg     [        SLOTS-1:0] close_flags_reg;
+  reg     [       PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
 
   // build of the frame of each of the last two strobes, which a repeated list
   // of that frame takes even after a resync has started a newer build of it
-  reg  [              1:0] bind_valid_reg;
-  reg  [      FRAME_W-1:0] bind_frame_reg                                              [0:1];
-  reg  [    CONTEXT_W-1:0] bind_context_reg                                            [0:1];
+  reg     [              1:0] bind_valid_reg;
+  reg     [      FRAME_W-1:0] bind_frame_reg                                              [0:1];
+  reg     [    CONTEXT_W-1:0] bind_context_reg                                            [0:1];
 
-  reg  [       STOP_W-1:0] stop_step_reg;
+  reg     [       STOP_W-1:0] stop_step_reg;
 
   // frames after the current one, given up when a new frame needs a slot
-  reg                      evict_aged_reg;
-  reg                      evict_looked_reg;
-  reg  [        SLOTS-1:0] evict_flags_reg;
+  reg                         evict_aged_reg;
+  reg                         evict_looked_reg;
+  reg     [        SLOTS-1:0] evict_flags_reg;
 
   // build bound to the list that has just ended, at its first pinned record
-  reg                      end_context_valid_reg;
-  reg  [    CONTEXT_W-1:0] end_context_reg;
+  reg                         end_context_valid_reg;
+  reg     [    CONTEXT_W-1:0] end_context_reg;
 
   // result of the lookup cycle of a context phase
-  reg                      looked_reg;
-  reg                      found_reg;
-  reg  [    CONTEXT_W-1:0] target_reg;
-  reg                      defer_reg;
-  reg                      live_reg;
+  reg                         looked_reg;
+  reg                         found_reg;
+  reg     [    CONTEXT_W-1:0] target_reg;
+  reg                         defer_reg;
+  reg                         live_reg;
 
   // SLOT FRAME AGES
   // The strobe age of every slot frame and its lead over the current frame
@@ -291,8 +193,8 @@ module dsc_ledger_control #(
   // and the high halves follow in the next cycle. A strobe spends its age
   // phase and a give-up its first cycle on the low halves, and neither the
   // slots nor the frames change in that cycle.
-  wire [SLOTS*FRAME_W-1:0] strobe_age_flat;
-  wire [SLOTS*FRAME_W-1:0] ahead_flat;
+  wire    [SLOTS*FRAME_W-1:0] strobe_age_flat;
+  wire    [SLOTS*FRAME_W-1:0] ahead_flat;
 
   genvar gs;
   generate
@@ -303,11 +205,11 @@ module dsc_ledger_control #(
       reg [HALF_W:0] ahead_low_reg;
 
       always @(posedge clk) begin
-        strobe_low_reg <= {1'b0, e_strobe_frame[HALF_W-1:0]} - {1'b0, frame[HALF_W-1:0]};
+        strobe_low_reg <= {1'b0, head_strobe_frame[HALF_W-1:0]} - {1'b0, frame[HALF_W-1:0]};
         ahead_low_reg  <= {1'b0, frame[HALF_W-1:0]} - {1'b0, current_reg[HALF_W-1:0]};
       end
 
-      wire [HALF_W-1:0] strobe_high = e_strobe_frame[FRAME_W-1:HALF_W] - frame[FRAME_W-1:HALF_W] -
+      wire [HALF_W-1:0] strobe_high = head_strobe_frame[FRAME_W-1:HALF_W] - frame[FRAME_W-1:HALF_W] -
           {{(HALF_W - 1) {1'b0}}, strobe_low_reg[HALF_W]};
       wire [HALF_W-1:0] ahead_high = frame[FRAME_W-1:HALF_W] - current_reg[FRAME_W-1:HALF_W] -
           {{(HALF_W - 1) {1'b0}}, ahead_low_reg[HALF_W]};
@@ -352,9 +254,9 @@ module dsc_ledger_control #(
       .slot_valid      (slot_valid),
       .slot_frame      (slot_frame),
       .slot_closing    (slot_closing),
-      .sent_frame      (e_sent_frame),
-      .list_frame      (e_list_frame),
-      .strobe_frame    (e_strobe_frame),
+      .sent_frame      (head_sent_frame),
+      .list_frame      (head_list_frame),
+      .strobe_frame    (head_strobe_frame),
       .strobe_age      (strobe_age_flat),
       .ahead           (ahead_flat),
       .list_open       (list_open_reg),
@@ -389,37 +291,21 @@ module dsc_ledger_control #(
       .evict_target    (evict_target)
   );
 
-  // COPY PIPE
-  // A sent tag is marked two cycles after its record, when its bytes arrive
-  // from the build context, so an outcome never sees the mark before the bytes.
-  reg                     copy1_valid_reg;
-  reg                     copy1_zero_reg;
-  reg  [SLOT_INDEX_W-1:0] copy1_slot_reg;
-  reg  [  FH_INDEX_W-1:0] copy1_index_reg;
-  reg  [      SLOT_W-1:0] copy1_tag_reg;
-  reg                     copy2_valid_reg;
-  reg                     copy2_zero_reg;
-  reg  [SLOT_INDEX_W-1:0] copy2_slot_reg;
-  reg  [  FH_INDEX_W-1:0] copy2_index_reg;
-  reg  [      SLOT_W-1:0] copy2_tag_reg;
-
-  wire                    copy_busy = copy1_valid_reg | copy2_valid_reg;
-
   // PHASE SELECTION
-  wire                    first_tag = ~|(seen_reg & e_entry);
-  wire                    list_live = list_open_reg & list_slot_valid_reg;
+  wire              first_tag = ~|(seen_reg & head_entry);
+  wire              list_live = list_open_reg & list_slot_valid_reg;
 
-  wire [      PHASES-1:0] fixed_phases;
-  assign fixed_phases[P_OPEN]    = e_sent & ~list_open_reg;
-  assign fixed_phases[P_RECORD]  = e_sent;
-  assign fixed_phases[P_CHECK]   = e_done;
-  assign fixed_phases[P_CONTEXT] = e_done;
-  assign fixed_phases[P_DISCARD] = e_discard;
-  assign fixed_phases[P_AGE]     = e_strobe;
-  assign fixed_phases[P_STROBE]  = e_strobe;
-  assign fixed_phases[P_RELEASE] = e_strobe;
-  assign fixed_phases[P_CLOSE]   = e_strobe & close_found;
-  assign fixed_phases[P_STOP]    = e_stop;
+  wire [PHASES-1:0] fixed_phases;
+  assign fixed_phases[P_OPEN]    = head_sent & ~list_open_reg;
+  assign fixed_phases[P_RECORD]  = head_sent;
+  assign fixed_phases[P_CHECK]   = head_done;
+  assign fixed_phases[P_CONTEXT] = head_done;
+  assign fixed_phases[P_DISCARD] = head_discard;
+  assign fixed_phases[P_AGE]     = head_strobe;
+  assign fixed_phases[P_STROBE]  = head_strobe;
+  assign fixed_phases[P_RELEASE] = head_strobe;
+  assign fixed_phases[P_CLOSE]   = head_strobe & close_found;
+  assign fixed_phases[P_STOP]    = head_stop;
 
   wire [PHASES-1:0] phases_left = fixed_phases & ~phase_done_reg;
   wire [PHASES-1:0] phase = phases_left & (~phases_left + 1'b1);
@@ -475,7 +361,7 @@ module dsc_ledger_control #(
   wire                 in_lookup_phase = in_context | in_discard | in_release;
   wire                 lookup = in_lookup_phase & ~looked_reg;
   wire                 act = in_lookup_phase & looked_reg;
-  wire                 context_build = e_source == SOURCE_BUILD;
+  wire                 context_build = head_source == SOURCE_BUILD;
 
   reg                  lookup_found;
   reg  [CONTEXT_W-1:0] lookup_target;
@@ -548,7 +434,7 @@ module dsc_ledger_control #(
   ));
 
   // BLOCKING
-  wire record_entry_busy = commit_valid && commit_slot == list_slot_reg && |(commit_select & e_entry);
+  wire record_entry_busy = commit_valid && commit_slot == list_slot_reg && |(commit_select & head_entry);
   wire record_go = ~(list_slot_valid_reg & first_tag) | (~record_entry_busy & accounts_free);
   wire check_go = ~list_live | (~copy_busy & ~list_slot_busy & accounts_free);
   wire close_here = list_live && list_slot_reg == close_target;
@@ -586,24 +472,24 @@ module dsc_ledger_control #(
   // The entry leaves with its last fixed phase. A strobe entry leaves in the
   // cycle after its close loop ends, when no phase is left.
   wire [PHASES-1:0] fixed_after = fixed_phases & ~(phase | (phase - 1'b1));
-  wire leave_with_step = step && !e_strobe && !(|fixed_after);
+  wire leave_with_step = step && !head_strobe && !(|fixed_after);
   wire stop_step_go = go & in_stop;
   assign head_pop = head_valid & (~phase_found | leave_with_step);
 
   // COMMANDS
   wire record_step = go & in_record;
   wire record_first = record_step & first_tag & list_slot_valid_reg;
-  wire copy_source_valid = list_repeat_reg ? last_valid : list_context_valid_reg;
+  assign copy_source_valid = list_repeat_reg ? last_valid : list_context_valid_reg;
 
   assign take_valid = record_first & list_context_valid_reg;
   assign take_context = list_context_reg;
-  assign take_select = e_entry;
+  assign take_select = head_entry;
   assign take_link = list_repeat_reg;
   assign take_exposure = list_slot_reg;
 
   assign first_valid = record_first;
   assign first_slot = list_slot_reg;
-  assign first_select = e_entry;
+  assign first_select = head_entry;
   assign first_bytes = list_context_valid_reg ? take_bytes : {FRAME_BYTES_W{1'b0}};
   assign first_stale = list_context_valid_reg & take_stale;
 
@@ -612,12 +498,12 @@ module dsc_ledger_control #(
   assign read_enable = record_step & copy_source_valid;
   assign read_last = list_repeat_reg;
   assign read_context = list_context_reg;
-  assign read_index = e_index;
-  assign read_slot = e_tag;
+  assign read_index = head_index;
+  assign read_slot = head_tag;
 
   assign allocate_valid = step & in_open & ~slot_match_found & slot_free_found;
   assign allocate_slot = slot_free;
-  assign allocate_frame = e_sent_frame;
+  assign allocate_frame = head_sent_frame;
 
   assign check_valid = go & in_check & list_live & ~list_slot_closing;
   assign check_slot = list_slot_reg;
@@ -631,7 +517,7 @@ module dsc_ledger_control #(
   wire close_evicted = go & evict_act;
   wire close_stopped = stop_step_go & stop_in_slots & stop_slot_valid;
   assign close_valid = close_at_end | close_at_strobe | close_evicted | close_stopped;
-  wire close_quiet = close_evicted | close_stopped;  // no timeout is counted
+  assign close_quiet = close_evicted | close_stopped;  // no timeout is counted
   assign close_slot = close_at_end ? list_slot_reg :
       (close_evicted ? evict_target : (close_stopped ? stop_slot : close_target));
   assign backlog_flush = stop_step_go & stop_at_end;
@@ -667,11 +553,7 @@ module dsc_ledger_control #(
   assign add_bytes = release_bytes;
   assign add_stale = release_stale;
 
-  assign copy_valid = copy2_valid_reg;
-  assign copy_slot = copy2_slot_reg;
-  assign copy_index = copy2_index_reg;
-  assign copy_tag = copy2_tag_reg;
-  assign copy_bytes = copy2_zero_reg ? {FRAME_BYTES_W{1'b0}} : read_data;
+  assign copy_record = record_step & list_slot_valid_reg;
 
   assign list_open = list_live;
   assign list_slot = list_slot_reg;
@@ -713,7 +595,6 @@ module dsc_ledger_control #(
       live_reg               <= 1'b0;
       bind_valid_reg         <= 2'b00;
       end_context_valid_reg  <= 1'b0;
-      running_reg            <= 1'b0;
       stop_step_reg          <= {STOP_W{1'b0}};
       evict_aged_reg         <= 1'b0;
       evict_looked_reg       <= 1'b0;
@@ -729,8 +610,6 @@ module dsc_ledger_control #(
       end else if (step) begin
         phase_done_reg <= phase_done_reg | phase | (phase - 1'b1);
       end
-
-      running_reg <= running;
 
       if (go && evict_age) begin
         evict_aged_reg <= 1'b1;
@@ -754,43 +633,43 @@ module dsc_ledger_control #(
       if (go && lookup && (lookup_found || !in_release)) begin
         looked_reg <= 1'b1;
         found_reg  <= lookup_found;
-        defer_reg  <= in_discard && e_list_frame == current_reg && pending_reg;
+        defer_reg  <= in_discard && head_list_frame == current_reg && pending_reg;
       end else if (go && act) begin
         looked_reg <= 1'b0;
       end
 
       if (step && in_open) begin
         list_open_reg          <= 1'b1;
-        list_frame_reg         <= e_sent_frame;
-        list_repeat_reg        <= e_repeat;
+        list_frame_reg         <= head_sent_frame;
+        list_repeat_reg        <= head_repeat;
         list_slot_valid_reg    <= slot_match_found | slot_free_found;
         list_slot_reg          <= slot_match_found ? slot_match : slot_free;
-        list_context_valid_reg <= e_repeat ? repeat_context_found : open_context_found;
-        list_context_reg       <= e_repeat ? bind_context : open_context;
+        list_context_valid_reg <= head_repeat ? repeat_context_found : open_context_found;
+        list_context_reg       <= head_repeat ? bind_context : open_context;
         seen_reg               <= {FH_ALLOCS{1'b0}};
       end
 
       if (record_step) begin
-        seen_reg <= seen_reg | e_entry;
+        seen_reg <= seen_reg | head_entry;
       end
 
       if (go && in_check) begin
         list_open_reg <= 1'b0;
         end_context_valid_reg <= list_open_reg && list_context_valid_reg && !list_repeat_reg &&
-            list_frame_reg == e_list_frame;
+            list_frame_reg == head_list_frame;
         end_context_reg <= list_context_reg;
       end
 
-      if (go && act && in_context && e_list_frame == current_reg) begin
+      if (go && act && in_context && head_list_frame == current_reg) begin
         pending_reg <= 1'b0;
       end
 
       if (go && in_strobe) begin
-        current_reg         <= e_strobe_frame;
+        current_reg         <= head_strobe_frame;
         pending_reg         <= 1'b1;
         close_flags_reg     <= close_flags_next;
         bind_valid_reg      <= {bind_valid_reg[0], strobe_context_found};
-        bind_frame_reg[0]   <= e_strobe_frame;
+        bind_frame_reg[0]   <= head_strobe_frame;
         bind_frame_reg[1]   <= bind_frame_reg[0];
         bind_context_reg[0] <= strobe_context;
         bind_context_reg[1] <= bind_context_reg[0];
@@ -810,70 +689,5 @@ module dsc_ledger_control #(
       end
     end
   end
-
-  // COPY PIPE REGISTERS
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      copy1_valid_reg <= 1'b0;
-      copy2_valid_reg <= 1'b0;
-    end else begin
-      copy1_valid_reg <= record_step & list_slot_valid_reg;
-      copy2_valid_reg <= copy1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    copy1_zero_reg  <= ~copy_source_valid;
-    copy1_slot_reg  <= list_slot_reg;
-    copy1_index_reg <= e_index;
-    copy1_tag_reg   <= e_tag;
-    copy2_zero_reg  <= copy1_zero_reg;
-    copy2_slot_reg  <= copy1_slot_reg;
-    copy2_index_reg <= copy1_index_reg;
-    copy2_tag_reg   <= copy1_tag_reg;
-  end
-
-  // TIMEOUT EVENTS
-  // Every entry closed with tags outstanding counts once, one pulse a cycle.
-  function [POP_W-1:0] ones;
-    input [FH_ALLOCS-1:0] bits;
-    integer b;
-    begin
-      ones = {POP_W{1'b0}};
-      for (b = 0; b < FH_ALLOCS; b = b + 1) begin
-        ones = ones + {{(POP_W - 1) {1'b0}}, bits[b]};
-      end
-    end
-  endfunction
-
-  reg  [      FH_ALLOCS-1:0] timeout_bits_reg;
-  reg  [          POP_W-1:0] timeout_ones_reg;
-  reg  [TIMEOUT_COUNT_W-1:0] timeout_count_reg;
-  reg                        timeout_pulse_reg;
-  reg                        overflow_reg;
-
-  wire                       timeout_any = (timeout_count_reg != {TIMEOUT_COUNT_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      timeout_bits_reg  <= {FH_ALLOCS{1'b0}};
-      timeout_ones_reg  <= {POP_W{1'b0}};
-      timeout_count_reg <= {TIMEOUT_COUNT_W{1'b0}};
-      timeout_pulse_reg <= 1'b0;
-      overflow_reg      <= 1'b0;
-    end else begin
-      timeout_bits_reg <= (close_valid && !close_quiet) ? timeout_mask : {FH_ALLOCS{1'b0}};
-      timeout_ones_reg <= ones(timeout_bits_reg);
-      timeout_count_reg <= timeout_count_reg + {{(TIMEOUT_COUNT_W - POP_W) {1'b0}}, timeout_ones_reg} -
-          {{(TIMEOUT_COUNT_W - 1) {1'b0}}, timeout_any};
-      timeout_pulse_reg <= timeout_any;
-      if (queue_lost) begin
-        overflow_reg <= 1'b1;
-      end
-    end
-  end
-
-  assign event_timeout  = timeout_pulse_reg;
-  assign queue_overflow = overflow_reg;
 
 endmodule

@@ -164,17 +164,17 @@ bind dsc_ledger m14_control #(
     .list_slot_valid  (u_control.list_slot_valid_reg),
     .list_slot        (u_control.list_slot_reg),
     .seen             (u_control.seen_reg),
-    .copy_early_valid (u_control.copy1_valid_reg),
-    .copy_early_slot  (u_control.copy1_slot_reg),
-    .copy_early_index (u_control.copy1_index_reg),
+    .copy_early_valid (u_copy.copy1_valid_reg),
+    .copy_early_slot  (u_copy.copy1_slot_reg),
+    .copy_early_index (u_copy.copy1_index_reg),
     .stop_step        (u_control.stop_step_reg),
     .in_stop          (u_control.in_stop),
     .phase_done       (u_control.phase_done_reg),
-    .queue_storage    (u_control.u_queue.storage),
-    .queue_read_pointer(u_control.u_queue.read_pointer_reg),
-    .queue_write_pointer(u_control.u_queue.write_pointer_reg),
-    .queue_count      (u_control.u_queue.count_reg),
-    .queue_head_valid (u_control.u_queue.head_valid_reg),
-    .queue_head       (u_control.u_queue.head_reg)
+    .queue_storage    (u_intake.u_queue.storage),
+    .queue_read_pointer(u_intake.u_queue.read_pointer_reg),
+    .queue_write_pointer(u_intake.u_queue.write_pointer_reg),
+    .queue_count      (u_intake.u_queue.count_reg),
+    .queue_head_valid (u_intake.u_queue.head_valid_reg),
+    .queue_head       (u_intake.u_queue.head_reg)
 );
 

@@ -13,8 +13,8 @@ module test_ledger_queue_peak;
   always @(posedge tb_dsc_top.clk) begin
     int held;
     if (watching) begin
-      held = int'(tb_dsc_top.dut.u_ledger.u_control.u_queue.count_reg) +
-          int'(tb_dsc_top.dut.u_ledger.u_control.u_queue.head_valid_reg);
+      held = int'(tb_dsc_top.dut.u_ledger.u_intake.u_queue.count_reg) +
+          int'(tb_dsc_top.dut.u_ledger.u_intake.u_queue.head_valid_reg);
       if (held > peak) begin
         peak = held;
         peak_frame_cycle = int'(tb_dsc_top.now() - tb_dsc_top.last_strobe_cycle);

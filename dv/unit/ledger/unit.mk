@@ -1,7 +1,9 @@
 # Regrant ledger: byte places, outcome matching and regrant against a ledger model
 LEDGER_RTL := $(filter-out $(shell cat rtl/dsc.f 2>/dev/null),rtl/dsc_ledger_builds.v \
   rtl/dsc_ledger_exposure.v rtl/dsc_ledger_queue.v rtl/dsc_ledger_lookup.v \
-  rtl/dsc_ledger_control.v rtl/dsc_ledger.v)
+  rtl/dsc_ledger_intake.v rtl/dsc_ledger_control.v rtl/dsc_ledger_copy.v \
+  rtl/dsc_ledger_timeouts.v rtl/dsc_ledger_accounts.v rtl/dsc_ledger_readout.v \
+  rtl/dsc_ledger.v)
 LEDGER_FILES := $(COMMON_FILES) $(LEDGER_RTL) \
   dv/checkers/dsc_ledger_checker.sv dv/checkers/dsc_ledger_bind.sv \
   +incdir+dv/unit/ledger dv/unit/ledger/tb_dsc_ledger.sv
