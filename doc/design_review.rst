@@ -230,3 +230,7 @@ the release. Each finding was shown with a case or a run.
      - minor
      - Reads take one wait state. The word address and a one-hot select of the read source are registered in the setup cycle, and the selected view is loaded into ``prdata_reg`` in the first access cycle. Writes keep no wait state.
      - ``regs`` unit tests (exactly one wait state on every register, flop-table and unmapped read, none on their writes; the regs checker asserts PREADY low in the first access cycle of a read); ``make synth-dsc_regs``
+   * - ``dsc_ledger`` held 748 lines of logic and ``dsc_ledger_control`` 707, past the requirements' guide of about 600 for one file.
+     - minor
+     - Both are split by job, with no change of behaviour: the event intake, the record copy, the timeout count, the accounts and the counter readout are modules of their own.
+     - ``ledger`` unit tests and top tests ``ledger_regrant``, ``ledger_slot_credit``, ``ledger_queue_peak``, ``miss_backlog`` and ``outcome_drops`` in both simulators; ``make formal`` (ledger proofs); ledger rows of ``make mutants``; ``make mutant-proofs``

@@ -501,8 +501,9 @@ The ledger harness reads inside its unit in the block ``LEDGER INTERNALS`` of
 
 The credit check also depends on the outcome pipeline's latency of 4 cycles to
 the drop events and 5 to ``DELIVERED`` (``MATCH_LATENCY`` in the harness and in
-the checker). The control guarantees of ``m14`` read the list state, the copy
-pipe, the phase flags and the event queue of ``dsc_ledger_control``.
+the checker). The control guarantees of ``m14`` read the list state and the
+phase flags of ``dsc_ledger_control``, the copy pipe of ``dsc_ledger_copy`` and
+the event queue of ``dsc_ledger_intake``.
 
 DBA wavelengths
 ===============

@@ -142,7 +142,7 @@ Timing and fan-out
   the port ``frame_number`` through an increment that synthesis built as a
   ripple chain. The port's input delay counts from the ideal clock edge.
   The worst paths between registers run from the ledger's event queue head
-  (``u_ledger.u_control.u_queue.head_valid_reg``) into the exposure's
+  (``u_ledger.u_intake.u_queue.head_valid_reg``) into the exposure's
   ``remaining_reg`` (-29.2 ps). The run of release 1.1 put the time base's
   16x16 partial products at -58.5 ps (``u_convert.u_estimate.b_reg``
   to ``partial_reg``), and this run does not list them among its 50 worst
@@ -185,7 +185,7 @@ Timing and fan-out
        - 130,940
        - 188 ps
        - 28.9 ps
-       - ``account[5].flushed_own_reg``
+       - ``u_accounts.account[5].flushed_own_reg``
      * - ``make synth-dsc_splitter``
        - 18,331
        - 194 ps
@@ -307,11 +307,6 @@ Weaknesses
   build's start, while the block latches it at the build's end. The
   testbench reads the load report only after the builds have settled, and a
   test that reads it during a build will see a mismatch.
-
-* Two RTL files are past the 600-line guide: ``dsc_ledger_control`` (879
-  lines) and ``dsc_ledger`` (870). About half of each is port lists,
-  declarations and reset values. The counter readout of ``dsc_ledger`` is a
-  clean cut into a module of its own, which has not been made.
 
 * The packer's spill entry copies and the fragment marks, cleared one cycle
   after the fill start, rest on invariants that the packer checker asserts

@@ -967,6 +967,37 @@ the bound checker asserts it. ``scheduled_bytes`` and an
 entry's total scheduled bytes per frame stay below ``2**18``, because a slot
 never carries more than four bytes per word of its cap.
 
+Ledger modules
+--------------
+
+``dsc_ledger`` wires the ledger's parts and holds the input registers of the
+byte pulses and the event bits. The parts are modules of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``dsc_ledger_intake``
+     - the event queue (``dsc_ledger_queue``) in arrival order, the room
+       kept for strobes and stops, and the fields of the head event
+   * - ``dsc_ledger_control``
+     - the phases of the head event, the list state, the context lookups
+       (``dsc_ledger_lookup``), the stop walk and the commands to the build
+       contexts and the exposure
+   * - ``dsc_ledger_copy``
+     - the two-cycle copy of a sent record's bytes into its exposure slot
+   * - ``dsc_ledger_builds``
+     - the build contexts and the store of the last list's tag bytes
+   * - ``dsc_ledger_exposure``
+     - the exposure slots and the outcome pipeline
+   * - ``dsc_ledger_accounts``
+     - the counts and the backlog of every entry, and the regrant
+   * - ``dsc_ledger_timeouts``
+     - the ``OUT_TIMEOUT`` pulses, one per entry closed with tags outstanding
+   * - ``dsc_ledger_readout``
+     - the counter readout of the ledger range
+
 Ledger timing
 -------------
 
