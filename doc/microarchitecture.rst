@@ -84,9 +84,10 @@ multiplexer starts at the port:
 Source 0 is the control registers of ``dsc_regs_apb``. Each table module is
 one more source with two outputs: ``hit``, decoded from the port address in
 the setup cycle, and ``read_data``, formed from ``read_address`` alone. The
-hits also decide writes, which stay without wait states. Today the sources
-are ``dsc_regs_shadow`` (scalars, fronthaul, ONU, profile and quiet window
-tables) and ``dsc_regs_tuning``. Alloc-ID and counter reads keep their own
+hits also decide writes, which stay without wait states. The hits of the
+sources must never overlap, because their views are ORed. The sources are
+``dsc_regs_shadow`` (scalars, fronthaul, ONU, profile and quiet window tables)
+and ``dsc_regs_tuning``. Alloc-ID and counter reads keep their own
 states (``AP_ALLOC``, ``AP_READOUT``) and load ``prdata_reg`` when their owner
 answers.
 
@@ -98,6 +99,9 @@ A new table joins the read path in ``dsc_regs`` as follows:
   index into ``source_hit`` and ``source_data``;
 * a write to it is taken with ``config_write``, ``write_address`` and the
   registered write word, like the other shadow tables.
+
+The dispatch treats every table hit as a shadow write, so a read-only table
+also needs its writes refused there.
 
 A new control register sets its bit in ``CONTROL_MAPPED``, and in
 ``CONTROL_WRITABLE`` if it can be written, and gets an item in the control
