@@ -108,6 +108,13 @@ module dsc_regs #(
   localparam integer IRQ_BITS = 14;
   localparam [EVENT_COUNT-1:0] EVENT_ONE = 1;
 
+  // TABLE READ VIEWS
+  // Each table port adds one source, with its hit decoded from the port address
+  // and its view of the registered read address.
+  localparam integer READ_SOURCES = 2;
+  localparam integer SOURCE_SHADOW = 0;
+  localparam integer SOURCE_TUNING = 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -226,6 +233,9 @@ module dsc_regs #(
   wire [1:0] port_write_strobe;
   wire [WORD_W-1:0] port_write_data;
   wire alloc_request;
+  wire [ADDR_W-1:2] read_address;
+  wire [READ_SOURCES-1:0] source_hit;
+  wire [READ_SOURCES*DATA_W-1:0] source_data;
   wire config_hit;
   wire [DATA_W-1:0] config_read_data;
   wire tune_hit;
@@ -313,7 +323,8 @@ module dsc_regs #(
       .OUTCOME_FRAMES(OUTCOME_FRAMES),
       .WAVELENGTHS(WAVELENGTHS),
       .REASONS(REASONS),
-      .IRQ_BITS(IRQ_BITS)
+      .IRQ_BITS(IRQ_BITS),
+      .READ_SOURCES(READ_SOURCES)
   ) u_apb (
       .clk(clk),
       .rst_n(rst_n),
@@ -348,8 +359,9 @@ module dsc_regs #(
       .check_done(check_done),
       .commit_value(commit_value),
       .commit_checked(commit_checked),
-      .shadow_hit(config_hit | tune_hit),
-      .shadow_read_data(config_hit ? config_read_data : tune_read_data),
+      .read_address(read_address),
+      .source_hit(source_hit),
+      .source_data(source_data),
       .config_write(config_write),
       .write_address(write_address),
       .write_strobe(write_strobe),
@@ -389,6 +401,11 @@ module dsc_regs #(
       .force_port(force_port),
       .force_frame(force_frame)
   );
+
+  assign source_hit[SOURCE_SHADOW] = config_hit;
+  assign source_data[SOURCE_SHADOW*DATA_W+:DATA_W] = config_read_data;
+  assign source_hit[SOURCE_TUNING] = tune_hit;
+  assign source_data[SOURCE_TUNING*DATA_W+:DATA_W] = tune_read_data;
 
   // COMMIT STATUS AND SWITCH
   dsc_regs_switch #(
@@ -464,6 +481,7 @@ module dsc_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .address(word_address),
+      .read_address(read_address),
       .write_address(write_address),
       .hit(config_hit),
       .read_data(config_read_data),
@@ -593,6 +611,7 @@ module dsc_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .address(word_address),
+      .read_address(read_address),
       .write_address(write_address),
       .hit(tune_hit),
       .read_data(tune_read_data),
