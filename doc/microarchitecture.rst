@@ -75,6 +75,49 @@ entry, so the read multiplexer is not on the write path. The ONU table and the
 tuning table take the word and the strobes from copies of their own
 (``keep``), which keeps each of these nets near 150 loads.
 
+APB read path
+-------------
+
+A read of a register or a flop table takes one wait state, so that no table
+multiplexer starts at the port:
+
+* In the setup cycle ``dsc_regs_apb`` registers the word address in
+  ``read_address_reg`` and a one-hot select of the read source in
+  ``read_select_reg``. Both are loaded by reads only, so the read views and
+  the write selects are driven by different flops.
+* In the first access cycle every source forms its view of
+  ``read_address``, and one AND-OR under the registered select loads
+  ``prdata_reg``. PREADY is raised at the same edge, so the access completes
+  in the next cycle.
+* An empty select is an unmapped read and returns PSLVERR after the same
+  wait state.
+
+Source 0 is the control registers of ``dsc_regs_apb``. Each table module is
+one more source with two outputs: ``hit``, decoded from the port address in
+the setup cycle, and ``read_data``, formed from ``read_address`` alone. The
+hits also decide writes, which stay without wait states. The hits of the
+sources must never overlap, because their views are ORed. The sources are
+``dsc_regs_shadow`` (scalars, fronthaul, ONU, profile and quiet window tables)
+and ``dsc_regs_tuning``. Alloc-ID and counter reads keep their own
+states (``AP_ALLOC``, ``AP_READOUT``) and load ``prdata_reg`` when their owner
+answers.
+
+A new table joins the read path in ``dsc_regs`` as follows:
+
+* its module takes ``address`` and ``read_address`` and drives ``hit`` and
+  ``read_data`` as above;
+* ``READ_SOURCES`` grows by one, and the table gets its own ``SOURCE_*``
+  index into ``source_hit`` and ``source_data``;
+* a write to it is taken with ``config_write``, ``write_address`` and the
+  registered write word, like the other shadow tables.
+
+The dispatch treats every table hit as a shadow write, so a read-only table
+also needs its writes refused there.
+
+A new control register sets its bit in ``CONTROL_MAPPED``, and in
+``CONTROL_WRITABLE`` if it can be written, and gets an item in the control
+read view, which decodes ``read_address_reg``.
+
 Commit switch
 -------------
 
@@ -1089,6 +1132,37 @@ buses change only with ``switch_grant``, a cycle ahead of ``build_start``, and
 the bound checker asserts it. ``scheduled_bytes`` and an
 entry's total scheduled bytes per frame stay below ``2**18``, because a slot
 never carries more than four bytes per word of its cap.
+
+Ledger modules
+--------------
+
+``dsc_ledger`` wires the ledger's parts and holds the input registers of the
+byte pulses and the event bits. The parts are modules of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - content
+   * - ``dsc_ledger_intake``
+     - the event queue (``dsc_ledger_queue``) in arrival order, the room
+       kept for strobes and stops, and the fields of the head event
+   * - ``dsc_ledger_control``
+     - the phases of the head event, the list state, the context lookups
+       (``dsc_ledger_lookup``), the stop walk and the commands to the build
+       contexts and the exposure
+   * - ``dsc_ledger_copy``
+     - the two-cycle copy of a sent record's bytes into its exposure slot
+   * - ``dsc_ledger_builds``
+     - the build contexts and the store of the last list's tag bytes
+   * - ``dsc_ledger_exposure``
+     - the exposure slots and the outcome pipeline
+   * - ``dsc_ledger_accounts``
+     - the counts and the backlog of every entry, and the regrant
+   * - ``dsc_ledger_timeouts``
+     - the ``OUT_TIMEOUT`` pulses, one per entry closed with tags outstanding
+   * - ``dsc_ledger_readout``
+     - the counter readout of the ledger range
 
 Ledger timing
 -------------
