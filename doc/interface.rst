@@ -1086,13 +1086,16 @@ Walks
 
 Each wavelength w has its own capacity ``C_w``, the total length of its gaps.
 An entry's wavelength ``w(a)`` is that of its ONU. The list is built in passes
-over the best-effort entries, each grant appended in the order made. A grant
-costs its words plus ``OH`` of its profile when its ONU differs from the ONU of
-the grant before it in the list on the same wavelength (the first grant of each
-wavelength always pays it), and ``C_w(a)`` falls by that cost. A grant is
-limited to ``C_w(a)`` less the overhead it would pay, and to ``MAXIMUM_a`` less
-the words already listed for entry a in this build. A grant of 0 words is not
-listed. Every grant is subtracted from the demand when listed. An entry of an
+over the best-effort entries and holds at most one item per entry. The first
+grant of an entry in a build appends the entry's item to the list. A later
+grant of the same entry adds its words to that item, which keeps its place in
+the list. The first grant costs its words plus ``OH`` of its profile when its
+ONU differs from the ONU of the item before it in the list on the same
+wavelength (the first item of each wavelength always pays it), and a later
+grant costs its words only. ``C_w(a)`` falls by the cost. A grant is limited to
+``C_w(a)`` less the overhead it would pay, and to ``MAXIMUM_a`` less the words
+already listed for entry a in this build. A grant of 0 words appends no item and
+adds nothing. Every grant is subtracted from the demand when it is made. An entry of an
 ONU that is blacked out at this frame takes part in no walk (see `Blackout`_).
 
 #. Assured: in index order, each entry with demand gets
@@ -1118,12 +1121,20 @@ The rotating start index is ``FH_ALLOCS`` after reset and moves on by one entry
 every build, wrapping from ``ALLOCS - 1`` to ``FH_ALLOCS``. The list items carry
 the entry index, ``ALLOC_ID``, ONU, profile, wavelength, words and the
 status-request flag.
-Every fragment of a poll grant carries ``STATUS_REQUEST``.
+An item that a poll appended carries ``STATUS_REQUEST``, also when class
+grants add to it, and every fragment of it carries the flag. The list is
+complete when the last class walk ends, so the items may be streamed to the
+packer after the walks.
 
-Words of a list item that the packer does not place return to where the item
-took them: to the demand, up to the words the item took from it, and for an
-item of the first class walk to the deficit. At each list item's return the
-deficit saturates at ``MAXIMUM_a``, also when no word returns. They are not part of its placed words for the frame. An
+An item is made of parts, one per grant that built it (at most an assured or
+poll part, a part of the first class walk and a part of the second). The
+packer places an item's words in order, so the words it does not place are the
+last words of the item. They return part by part, from the latest part back to
+the first, each part taking back at most its own words: to the demand, up to
+the words that part took from the demand, and for a part of the first class
+walk to the deficit as well. At each list item's return the deficit saturates
+at ``MAXIMUM_a``, also when no word returns. Returned words are not part of the
+entry's placed words for the frame. An
 Alloc-ID table entry whose ``ONU`` is not below ``ONUS`` is not a best-effort
 Alloc-ID. A disable does not move the rotating start index.
 
