@@ -81,6 +81,8 @@ module dsc_dba #(
   localparam integer SLOT_INDEX_W = `DSC_DBA_SLOT_W;
   localparam integer COUNT_W = $clog2(ALLOCS + 1);
   localparam integer TAKEN_W = TAKEN_WORD_W;
+  localparam integer REGION_W = $clog2(ENTRIES + 1);
+  localparam integer LIST_ADDRESS_W = $clog2(ENTRIES);
 
   // SUBMODULE WIRES
   wire prep_busy;
@@ -100,13 +102,12 @@ module dsc_dba #(
   wire walk_empty;
   wire [WAVELENGTHS*CAPACITY_W-1:0] capacity_left;
   wire [4*WAVELENGTHS*WEIGHT_SUM_W-1:0] weight_sums;
-  wire end_room;
-  wire item_push;
-  wire item_stream;
-  wire [WAVELENGTH_W-1:0] stream_wavelength;
+  wire [WAVELENGTHS*REGION_W-1:0] region_base;
+  wire [WAVELENGTHS*REGION_W-1:0] region_end;
+  wire item_write;
+  wire [LIST_ADDRESS_W-1:0] item_address;
   wire [ITEM_W-2:0] item_fields;
   wire list_ready;
-  wire [$clog2(LIST_DEPTH+1)-1:0] list_count;
   wire readout_busy;
   wire taken_write_enable;
   wire [INDEX_W-1:0] taken_write_index;
@@ -196,7 +197,7 @@ module dsc_dba #(
       .placed_busy      (placed_busy),
       .walk_issuing     (walk_issuing),
       .walk_empty       (walk_empty),
-      .end_room         (end_room),
+      .list_ready       (list_ready),
       .readout_busy     (readout_busy),
       .capacity_left    (capacity_left),
       .weight_sums      (weight_sums),
@@ -266,7 +267,6 @@ module dsc_dba #(
       .ALLOCS      (ALLOCS),
       .FH_ALLOCS   (FH_ALLOCS),
       .WEIGHT_SUM_W(WEIGHT_SUM_W),
-      .LIST_DEPTH  (LIST_DEPTH),
       .WAVELENGTHS (WAVELENGTHS)
   ) walk (
       .clk                 (clk),
@@ -284,7 +284,6 @@ module dsc_dba #(
       .walk_empty          (walk_empty),
       .capacity_left       (capacity_left),
       .weight_sums         (weight_sums),
-      .end_room            (end_room),
       .cfg_onu_active      (cfg_onu_active),
       .cfg_poll_words      (cfg_poll_words),
       .cfg_poll_interval   (cfg_poll_interval),
@@ -308,12 +307,11 @@ module dsc_dba #(
       .taken_write_index   (taken_write_index),
       .taken_write_data    (taken_write_data),
       .taken_words         (taken_words),
-      .stream_wavelength   (stream_wavelength),
-      .item_push           (item_push),
-      .item_stream         (item_stream),
-      .item_fields         (item_fields),
-      .list_ready          (list_ready),
-      .list_count          (list_count)
+      .region_base         (region_base),
+      .region_end          (region_end),
+      .item_write          (item_write),
+      .item_address        (item_address),
+      .item_fields         (item_fields)
   );
 
   // LIST OUTPUT
@@ -329,15 +327,15 @@ module dsc_dba #(
       .list_begin         (list_begin),
       .group_first        (frame[WAVELENGTH_W-1:0]),
       .entry_counts       (entry_counts),
-      .item_push          (item_push),
-      .item_stream        (item_stream),
+      .region_base        (region_base),
+      .region_end         (region_end),
+      .item_write         (item_write),
+      .item_address       (item_address),
       .item_fields        (item_fields),
-      .stream_wavelength  (stream_wavelength),
-      .list_ready         (list_ready),
-      .list_count         (list_count),
       .readout_start      (readout_start),
       .readout_busy       (readout_busy),
       .end_push           (end_push),
+      .list_ready         (list_ready),
       .m_be_valid         (m_be_valid),
       .m_be_ready         (m_be_ready),
       .m_be_end           (m_be_end),

@@ -28,7 +28,7 @@ module dsc_dba_control #(
     input wire                                       placed_busy,
     input wire                                       walk_issuing,
     input wire                                       walk_empty,
-    input wire                                       end_room,
+    input wire                                       list_ready,
     input wire                                       readout_busy,
     input wire [WAVELENGTHS*`DSC_DBA_CAPACITY_W-1:0] capacity_left,
     input wire [     4*WAVELENGTHS*WEIGHT_SUM_W-1:0] weight_sums,
@@ -302,19 +302,17 @@ module dsc_dba_control #(
         end
       end
 
-      // The stored groups follow the streamed one, then the end beat.
+      // The list is read out once the last item write has landed, then the
+      // end beat follows.
       ST_END: begin
-        if (walk_empty && WAVELENGTHS > 1) begin
+        if (walk_empty) begin
           readout_go = 1'b1;
           state_next = ST_GROUPS;
-        end else if (walk_empty && end_room) begin
-          end_go     = 1'b1;
-          state_next = ST_IDLE;
         end
       end
 
       ST_GROUPS: begin
-        if (!readout_busy && end_room) begin
+        if (!readout_busy && list_ready) begin
           end_go     = 1'b1;
           state_next = ST_IDLE;
         end

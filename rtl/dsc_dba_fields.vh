@@ -23,10 +23,14 @@ localparam integer DEMAND_FRESH_BIT = 24;
 localparam integer DEMAND_WORD_W = `DSC_DBA_DEMAND_WORD_W;
 
 // STATE WORD
-// LISTED, TAKEN, SHARED and REST hold words of the current build: all words
-// listed, words taken from demand, words of the first and of the second class
-// walk. They are cleared by the preparation walk, which also writes the
-// wavelength and the moving mark of the entry's ONU for the build.
+// LISTED, TAKEN, SHARED and REST hold words of the entry's list item in the
+// current build: all its words, its words taken from demand, and the parts
+// of the first and of the second class walk. The assured or poll part is
+// what is left, and only a poll part can take fewer words from demand than
+// it lists. ITEM is the list RAM address of the item and POLLED marks an
+// item that a poll appended; both mean something only while LISTED is not
+// 0. The preparation walk clears them and writes the wavelength and the
+// moving mark of the entry's ONU for the build.
 localparam integer STATE_DEFICIT_LSB = 0;
 localparam integer STATE_LISTED_LSB = 16;
 localparam integer STATE_TAKEN_LSB = 32;
@@ -35,6 +39,8 @@ localparam integer STATE_REST_LSB = 64;
 localparam integer STATE_SINCE_LSB = 80;
 localparam integer STATE_WAVELENGTH_LSB = 96;
 localparam integer STATE_MOVING_BIT = 98;
+localparam integer STATE_ITEM_LSB = 99;
+localparam integer STATE_POLLED_BIT = 108;
 localparam integer STATE_WORD_W = `DSC_DBA_STATE_W;
 
 // TAKEN WORD

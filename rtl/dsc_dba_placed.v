@@ -225,9 +225,8 @@ module dsc_dba_placed #(
   // An entry gets back min(U, T) of its demand, U its unplaced count and T
   // its words taken from demand, so a result adds min(U + n, T) - min(U, T)
   // for its n words. The first stage compares T with U and the second with
-  // U + n. T read while the walks still grant the entry can be short, but
-  // then every item of the entry took all its words from demand and U stays
-  // below T either way.
+  // U + n. Results come only once the list is read out after the walks, so
+  // T is final when it is read.
   wire [WORD_W-1:0] taken_now = taken_read_data[WORD_W-1:0];
   wire [WAVELENGTH_W-1:0] taken_wavelength = taken_read_data[TAKEN_WAVELENGTH_LSB+:WAVELENGTH_W];
 

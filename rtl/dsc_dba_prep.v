@@ -188,8 +188,12 @@ module dsc_dba_prep #(
     end
   end
 
-  // Unplaced words are the tail of the entry's grants in list order: first the
-  // second class walk's, then the first's, then the assured or poll grant.
+  // Unplaced words leave the item's parts from the latest back: the second
+  // class walk's, then the first's, then the assured or poll part. The two
+  // class parts took every word from demand and the first part took the rest
+  // of TAKEN, so the parts give back min(U, TAKEN) of demand together, and
+  // the first class walk's part gives back what U has beyond REST, up to
+  // SHARED, to the deficit.
   wire [WORD_W-1:0] demand_return = (unplaced_read_data < read_taken) ? unplaced_read_data :
       read_taken;
   wire [WORD_W:0] beyond_rest = {1'b0, unplaced_read_data} - {1'b0, read_rest};
@@ -348,6 +352,7 @@ module dsc_dba_prep #(
     state_read_data[STATE_LISTED_LSB+:WORD_W],
     state_read_data[STATE_WAVELENGTH_LSB+:WAVELENGTH_W],
     state_read_data[STATE_MOVING_BIT],
+    state_read_data[STATE_WORD_W-1:STATE_ITEM_LSB],
     alloc_rd_data
   };
 
@@ -363,6 +368,7 @@ module dsc_dba_prep #(
   assign write_index = clearing_reg ? index_reg : p4_index_reg;
   assign demand_write_data = clearing_reg ? {DEMAND_WORD_W{1'b0}} : {1'b0, p4_demand_reg};
   assign state_write_data = clearing_reg ? {STATE_WORD_W{1'b0}} : {
+    {(STATE_WORD_W - STATE_ITEM_LSB) {1'b0}},
     p4_moving_reg,
     p4_wavelength_reg,
     p4_since_reg,

@@ -8,7 +8,6 @@ module dsc_dba_walk #(
     parameter integer ALLOCS       = 512,
     parameter integer FH_ALLOCS    = 32,
     parameter integer WEIGHT_SUM_W = 17,
-    parameter integer LIST_DEPTH   = 16,
     parameter integer WAVELENGTHS  = 4
 ) (
     input wire clk,
@@ -28,7 +27,6 @@ module dsc_dba_walk #(
     output wire                                       walk_empty,
     output wire [WAVELENGTHS*`DSC_DBA_CAPACITY_W-1:0] capacity_left,
     output wire [     4*WAVELENGTHS*WEIGHT_SUM_W-1:0] weight_sums,
-    output wire                                       end_room,
 
     // Configuration
     input wire [ONUS-1:0] cfg_onu_active,
@@ -63,13 +61,12 @@ module dsc_dba_walk #(
     // Words taken from demand, per grant
     output wire [WAVELENGTHS*`DSC_WORD_W-1:0] taken_words,  // zero on every other wavelength
 
-    // List items in the order made
-    input  wire [   `DSC_WAVELENGTH_W-1:0] stream_wavelength,
-    output wire                            item_push,
-    output wire                            item_stream,
-    output wire [     `DSC_DBA_ITEM_W-2:0] item_fields,
-    input  wire                            list_ready,
-    input  wire [$clog2(LIST_DEPTH+1)-1:0] list_count
+    // List regions and item writes
+    input  wire [WAVELENGTHS*$clog2(ALLOCS-FH_ALLOCS+1)-1:0] region_base,
+    output wire [WAVELENGTHS*$clog2(ALLOCS-FH_ALLOCS+1)-1:0] region_end,
+    output wire                                             item_write,
+    output wire [              $clog2(ALLOCS-FH_ALLOCS)-1:0] item_address,
+    output wire [                     `DSC_DBA_ITEM_W-2:0] item_fields
 );
 
   `include "dsc_defs.vh"
@@ -82,12 +79,12 @@ module dsc_dba_walk #(
   localparam integer NIBBLE_W = WEIGHT_W / 2;
   localparam integer PART_W = SHARE_W + NIBBLE_W;
   localparam integer SUM_W = PRODUCT_W + 1;
-  localparam integer WRITE_STAGE = 9;  // stage of the RAM write and the list push
+  localparam integer WRITE_STAGE = 9;  // stage of the RAM writes and the item place
   localparam integer ONU_SPACE = 1 << ONU_W;
   localparam integer ENTRIES = ALLOCS - FH_ALLOCS;
-  localparam integer LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
   localparam integer FLIGHT_W = $clog2(WRITE_STAGE + 1);
-  localparam integer ROOM_W = (LIST_COUNT_W > FLIGHT_W) ? LIST_COUNT_W + 1 : FLIGHT_W + 1;
+  localparam integer REGION_W = $clog2(ENTRIES + 1);
+  localparam integer ADDRESS_W = $clog2(ENTRIES);
 
   localparam integer FIRST_VALUE = FH_ALLOCS;
   localparam integer LAST_VALUE = ALLOCS - 1;
@@ -95,7 +92,6 @@ module dsc_dba_walk #(
   localparam [INDEX_W-1:0] FIRST_INDEX = FIRST_VALUE[INDEX_W-1:0];
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_VALUE[INDEX_W-1:0];
   localparam [INDEX_W-1:0] LEFT_ALL = LEFT_VALUE[INDEX_W-1:0];
-  localparam [ROOM_W-1:0] LIST_LIMIT = LIST_DEPTH[ROOM_W-1:0];
   localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
   localparam integer WAVELENGTH_SPACE = 1 << WAVELENGTH_W;
   localparam integer SUMS = 4 * WAVELENGTHS;
@@ -113,11 +109,11 @@ module dsc_dba_walk #(
   endgenerate
 
   // CAPACITY AND LIST STATE
-  // One capacity and one last listed ONU per wavelength, padded to every
+  // One capacity and the ONU of the last item per wavelength, padded to every
   // wavelength value so that a select never passes the end.
   reg [CAPACITY_W-1:0] capacity_reg[0:WAVELENGTH_SPACE-1];
   reg [ONU_W-1:0] last_onu_reg[0:WAVELENGTH_SPACE-1];
-  reg [WAVELENGTH_SPACE-1:0] last_valid_reg;  // a grant is listed already
+  reg [WAVELENGTH_SPACE-1:0] last_valid_reg;  // an item is listed already
   reg [WAVELENGTH_SPACE-1:0] used_reg;  // some entry walks on the wavelength
 
   reg [WAVELENGTH_SPACE-1:0] capacity_zero;
@@ -158,10 +154,7 @@ module dsc_dba_walk #(
   // walks as long as with one wavelength.
   wire capacity_spent = &(capacity_zero | ~used_reg);
   wire stop_early = (issue_kind_reg != WALK_SHARE) & capacity_spent;
-  wire [ROOM_W-1:0] reserved = {{(ROOM_W - FLIGHT_W) {1'b0}}, flight_reg} +
-      {{(ROOM_W - LIST_COUNT_W) {1'b0}}, list_count};
-  wire list_room = reserved < LIST_LIMIT;
-  wire issue = issue_active_reg & ~stop_early & ~(|hazard) & list_room;
+  wire issue = issue_active_reg & ~stop_early & ~(|hazard);
   wire issue_last = issue_left_reg == {INDEX_W{1'b0}};
   wire leave = flow_valid_reg[WRITE_STAGE];
 
@@ -241,6 +234,7 @@ module dsc_dba_walk #(
 
   wire [DEMAND_W-1:0] read_demand = demand_read_data[DEMAND_W-1:0];
   wire [WORD_W-1:0] read_listed = state_read_data[STATE_LISTED_LSB+:WORD_W];
+  wire read_has_item = read_listed != {WORD_W{1'b0}};
   wire [WORD_W-1:0] read_since = state_read_data[STATE_SINCE_LSB+:WORD_W];
   wire [WAVELENGTH_W-1:0] read_wavelength = state_read_data[STATE_WAVELENGTH_LSB+:WAVELENGTH_W];
   wire read_moving = state_read_data[STATE_MOVING_BIT];
@@ -253,7 +247,7 @@ module dsc_dba_walk #(
   wire has_demand = read_demand != {DEMAND_W{1'b0}};
   wire in_class = entry_class == flow_class_reg[2];
   wire poll_due = (cfg_poll_interval != {WORD_W{1'b0}}) & (read_since >= cfg_poll_interval) &
-      (read_listed == {WORD_W{1'b0}});
+      ~read_has_item;
 
   reg decode_eligible;
   reg [DEMAND_W-1:0] decode_base;
@@ -336,7 +330,8 @@ module dsc_dba_walk #(
   localparam integer RIDE_ONU_LSB = RIDE_PROFILE_LSB + PROFILE_W;
   localparam integer RIDE_ALLOC_ID_LSB = RIDE_ONU_LSB + ONU_W;
   localparam integer RIDE_ELIGIBLE_BIT = RIDE_ALLOC_ID_LSB + ALLOC_ID_W;
-  localparam integer RIDE_W = RIDE_ELIGIBLE_BIT + 1;
+  localparam integer RIDE_LISTED_BIT = RIDE_ELIGIBLE_BIT + 1;  // the entry has its item
+  localparam integer RIDE_W = RIDE_LISTED_BIT + 1;
 
   reg [RIDE_W-1:0] ride_reg[3:WRITE_STAGE];
 
@@ -345,6 +340,7 @@ module dsc_dba_walk #(
 
   always @(posedge clk) begin
     ride_reg[3] <= {
+      read_has_item,
       decode_eligible,
       entry_alloc_id,
       entry_onu,
@@ -439,8 +435,11 @@ module dsc_dba_walk #(
   end
 
   // STAGE 7: COST OF OPENING A BURST, AND THE ONU COMPARES FOR THE LOOP
-  // The ONU listed last when this entry reaches the loop is the ONU of the
-  // entry ahead if that one is granted, else the one listed last now.
+  // A grant joins the burst before it, paying no overhead, when its entry has
+  // its item already, or when its ONU is that of the last item of its
+  // wavelength. That ONU is the one of the entry ahead if that one appends an
+  // item on the same wavelength, else the one of the last item now.
+  wire s7_listed = ride_reg[7][RIDE_LISTED_BIT];
   wire [ONU_W-1:0] s7_onu = ride_reg[7][RIDE_ONU_LSB+:ONU_W];
   wire [ONU_W-1:0] s8_onu = ride_reg[8][RIDE_ONU_LSB+:ONU_W];
   wire [WAVELENGTH_W-1:0] s7_wavelength =
@@ -457,11 +456,12 @@ module dsc_dba_walk #(
       (s7_want_reg != {WORD_W{1'b0}});
 
   reg s8_candidate_reg;
-  reg s8_as_ahead_reg;
+  reg s8_listed_reg;
+  reg s8_join_ahead_reg;
+  reg s8_join_last_reg;
   reg s8_ahead_same_wavelength_reg;
   reg [WAVELENGTH_SPACE-1:0] s8_select_reg;  // one-hot wavelength
   (* keep *) reg [WAVELENGTH_SPACE-1:0] s8_update_reg;  // copy for the lane write enables
-  reg s8_as_last_reg;
   reg [WORD_W-1:0] s8_want_reg;
   reg [WORD_W:0] s8_first_cost_reg;
   reg [OVERHEAD_W-1:0] s8_overhead_reg;
@@ -476,13 +476,14 @@ module dsc_dba_walk #(
   end
 
   always @(posedge clk) begin
-    s8_as_ahead_reg              <= onu_as_ahead;
+    s8_listed_reg                <= s7_listed;
+    s8_join_ahead_reg            <= s7_listed | onu_as_ahead;
+    s8_join_last_reg             <= s7_listed | onu_as_last;
     s8_ahead_same_wavelength_reg <= wavelength_as_ahead;
     for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
       s8_select_reg[wavelength] <= s7_wavelength == wavelength[WAVELENGTH_W-1:0];
       s8_update_reg[wavelength] <= s7_wavelength == wavelength[WAVELENGTH_W-1:0];
     end
-    s8_as_last_reg    <= onu_as_last;
     s8_want_reg       <= s7_want_reg;
     s8_first_cost_reg <= first_cost;
     s8_overhead_reg   <= overhead_reg[7];
@@ -493,14 +494,14 @@ module dsc_dba_walk #(
   // The capacity of the entry's wavelength is the only state carried from one
   // entry to the next. Every difference is formed in parallel, so the loop
   // holds the wavelength select, one 18-bit subtraction and the selects
-  // around it. The entry ahead decides the ONU listed last only when it was
-  // granted on the same wavelength.
+  // around it. The entry ahead decides the ONU of the last item only when it
+  // appended its item on the same wavelength.
   localparam integer DIFF_W = CAPACITY_W + 1;
 
-  reg s9_granted_reg;
+  reg s9_appended_reg;
   reg [WORD_W-1:0] s9_grant_reg;
-  wire same_onu = (s9_granted_reg & s8_ahead_same_wavelength_reg) ? s8_as_ahead_reg :
-      s8_as_last_reg;
+  wire joins = (s9_appended_reg & s8_ahead_same_wavelength_reg) ? s8_join_ahead_reg :
+      s8_join_last_reg;
   reg [CAPACITY_W-1:0] capacity_now;
   always @* begin
     capacity_now = {CAPACITY_W{1'b0}};
@@ -514,7 +515,7 @@ module dsc_dba_walk #(
   wire capacity_now_spent = |(capacity_zero & s8_select_reg);
   wire [DIFF_W-1:0] capacity_wide = {1'b0, capacity_now};
   // Both differences are kept apart, so that synthesis does not share one
-  // subtractor behind the late same-ONU select of the loop.
+  // subtractor behind the late join select of the loop.
   (* keep *)
   wire [DIFF_W-1:0] after_join = capacity_wide - {{(DIFF_W - WORD_W) {1'b0}}, s8_want_reg};
   (* keep *)
@@ -523,15 +524,16 @@ module dsc_dba_walk #(
       {{(WORD_W - OVERHEAD_W) {1'b0}}, s8_overhead_reg};
   wire [DIFF_W-1:0] open_check = capacity_wide - {{(DIFF_W - OVERHEAD_W - 1) {1'b0}}, s8_overhead1_reg};
 
-  wire fits = same_onu ? ~after_join[CAPACITY_W] : ~after_open[CAPACITY_W];
-  wire above_overhead = same_onu ? ~capacity_now_spent : ~open_check[CAPACITY_W];
+  wire fits = joins ? ~after_join[CAPACITY_W] : ~after_open[CAPACITY_W];
+  wire above_overhead = joins ? ~capacity_now_spent : ~open_check[CAPACITY_W];
   // A partial grant is below the want, so 16 bits hold it.
-  wire [WORD_W-1:0] partial_grant = same_onu ? capacity_now[WORD_W-1:0] : open_left;
-  wire [CAPACITY_W-1:0] fit_left = same_onu ? after_join[CAPACITY_W-1:0] :
+  wire [WORD_W-1:0] partial_grant = joins ? capacity_now[WORD_W-1:0] : open_left;
+  wire [CAPACITY_W-1:0] fit_left = joins ? after_join[CAPACITY_W-1:0] :
       after_open[CAPACITY_W-1:0];
   wire granted = s8_candidate_reg & (fits | above_overhead);
   wire [WORD_W-1:0] grant = fits ? s8_want_reg : partial_grant;
 
+  // Only the first grant of an entry appends an item and moves the last ONU.
   always @(posedge clk) begin
     for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
       if (!rst_n) begin
@@ -545,24 +547,26 @@ module dsc_dba_walk #(
         last_valid_reg[wavelength] <= 1'b0;
         used_reg[wavelength] <= (wavelength < WAVELENGTHS) ? list_used[wavelength] : 1'b0;
       end else if (granted && s8_update_reg[wavelength]) begin
-        capacity_reg[wavelength]   <= fits ? fit_left : {CAPACITY_W{1'b0}};
-        last_onu_reg[wavelength]   <= s8_onu;
-        last_valid_reg[wavelength] <= 1'b1;
+        capacity_reg[wavelength] <= fits ? fit_left : {CAPACITY_W{1'b0}};
+        if (!s8_listed_reg) begin
+          last_onu_reg[wavelength]   <= s8_onu;
+          last_valid_reg[wavelength] <= 1'b1;
+        end
       end
     end
   end
 
+  reg s9_granted_reg;
+  reg [WAVELENGTH_SPACE-1:0] s9_select_reg;
+
   always @(posedge clk) begin
-    s9_granted_reg <= granted;
-    s9_grant_reg   <= granted ? grant : {WORD_W{1'b0}};
+    s9_granted_reg  <= granted;
+    s9_appended_reg <= granted & ~s8_listed_reg;
+    s9_grant_reg    <= granted ? grant : {WORD_W{1'b0}};
+    s9_select_reg   <= s8_select_reg;
   end
 
-  reg s9_stream_reg;  // the item goes to the streamed group
-  always @(posedge clk) begin
-    s9_stream_reg <= s8_wavelength == stream_wavelength;
-  end
-
-  // STAGE 9: WRITE BACK AND LIST PUSH
+  // STAGE 9: WRITE BACK AND ITEM WRITE
   // A poll may take more words than the demand holds; it takes the demand to
   // 0 and counts only what it took as taken from demand.
   wire [RIDE_W-1:0] s9_ride = ride_reg[WRITE_STAGE];
@@ -583,6 +587,8 @@ module dsc_dba_walk #(
   wire [WORD_W-1:0] s9_shared = s9_state[STATE_SHARED_LSB+:WORD_W];
   wire [WORD_W-1:0] s9_rest = s9_state[STATE_REST_LSB+:WORD_W];
   wire [WORD_W-1:0] s9_since = s9_state[STATE_SINCE_LSB+:WORD_W];
+  wire [INDEX_W-1:0] s9_item = s9_state[STATE_ITEM_LSB+:INDEX_W];
+  wire s9_polled = s9_state[STATE_POLLED_BIT];
 
   wire [WORD_W-1:0] taken_after = (write_kind != WALK_POLL) ? s9_taken + s9_grant_reg :
       demand_short ? s9_demand[WORD_W-1:0] : s9_grant_reg;
@@ -597,34 +603,97 @@ module dsc_dba_walk #(
   wire [WORD_W-1:0] shared_after = (write_kind == WALK_SHARE) ? s9_grant_reg : s9_shared;
   wire [WORD_W-1:0] rest_after = (write_kind == WALK_REST) ? s9_grant_reg : s9_rest;
 
+  // ITEM PLACE
+  // Each region fills from its base in the order of the first grants. A later
+  // grant writes the whole item again at the address kept in the state word,
+  // with its words summed, so the list RAM is never read during the walks.
+  reg [REGION_W-1:0] next_reg[0:WAVELENGTH_SPACE-1];  // next free address per region
+  reg [REGION_W-1:0] append_address;
+  always @* begin
+    append_address = {REGION_W{1'b0}};
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      if (s9_select_reg[wavelength]) begin
+        append_address = append_address | next_reg[wavelength];
+      end
+    end
+  end
+
+  wire [INDEX_W-1:0] append_item;
+  generate
+    if (ADDRESS_W < INDEX_W) begin : item_pad
+      assign append_item = {{(INDEX_W - ADDRESS_W) {1'b0}}, append_address[ADDRESS_W-1:0]};
+    end else begin : item_full
+      assign append_item = append_address[INDEX_W-1:0];
+    end
+  endgenerate
+
+  wire append = flow_valid_reg[WRITE_STAGE] & s9_appended_reg;
+  wire [INDEX_W-1:0] item_after = append ? append_item : s9_item;
+  wire polled_after = append ? (write_kind == WALK_POLL) : s9_polled;
+
+  always @(posedge clk) begin
+    for (wavelength = 0; wavelength < WAVELENGTH_SPACE; wavelength = wavelength + 1) begin
+      if (!rst_n) begin
+        next_reg[wavelength] <= {REGION_W{1'b0}};
+      end else if (list_begin) begin
+        next_reg[wavelength] <= (wavelength < WAVELENGTHS) ?
+            region_base[wavelength*REGION_W+:REGION_W] : {REGION_W{1'b0}};
+      end else if (append && s9_select_reg[wavelength]) begin
+        next_reg[wavelength] <= next_reg[wavelength] + 1'b1;
+      end
+    end
+  end
+
   assign demand_write_enable = write_valid;
   assign demand_write_index  = flow_index_reg[WRITE_STAGE];
   assign demand_write_data   = {s9_demand_word[DEMAND_FRESH_BIT], demand_after};
   assign state_write_enable  = write_valid;
   assign state_write_index   = flow_index_reg[WRITE_STAGE];
-  wire [STATE_WORD_W-STATE_WAVELENGTH_LSB-1:0] s9_placement =
-      s9_state[STATE_WORD_W-1:STATE_WAVELENGTH_LSB];
+  wire [STATE_ITEM_LSB-STATE_WAVELENGTH_LSB-1:0] s9_placement =
+      s9_state[STATE_ITEM_LSB-1:STATE_WAVELENGTH_LSB];
   wire [WAVELENGTH_W-1:0] s9_wavelength = s9_state[STATE_WAVELENGTH_LSB+:WAVELENGTH_W];
 
   assign state_write_data = {
-    s9_placement, s9_since, rest_after, shared_after, taken_after, listed_after, deficit_after
+    polled_after,
+    item_after,
+    s9_placement,
+    s9_since,
+    rest_after,
+    shared_after,
+    taken_after,
+    listed_after,
+    deficit_after
   };
 
   assign taken_write_enable = write_valid;
   assign taken_write_index = flow_index_reg[WRITE_STAGE];
   assign taken_write_data = {s9_wavelength, taken_after};
 
-  assign item_push = flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
-  assign item_stream = s9_stream_reg;
-  assign item_fields = {
-    s9_wavelength,
-    flow_index_reg[WRITE_STAGE],
-    s9_ride[RIDE_ALLOC_ID_LSB+:ALLOC_ID_W],
-    s9_ride[RIDE_ONU_LSB+:ONU_W],
-    s9_ride[RIDE_PROFILE_LSB+:PROFILE_W],
-    s9_grant_reg,
-    write_kind == WALK_POLL
-  };
+  // The item write is registered, away from the stage's RAM write data.
+  reg item_write_reg;
+  reg [ADDRESS_W-1:0] item_address_reg;
+  reg [ITEM_W-2:0] item_fields_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      item_write_reg <= 1'b0;
+    end else begin
+      item_write_reg <= flow_valid_reg[WRITE_STAGE] & s9_granted_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    item_address_reg <= item_after[ADDRESS_W-1:0];
+    item_fields_reg <= {
+      s9_wavelength,
+      flow_index_reg[WRITE_STAGE],
+      s9_ride[RIDE_ALLOC_ID_LSB+:ALLOC_ID_W],
+      s9_ride[RIDE_ONU_LSB+:ONU_W],
+      s9_ride[RIDE_PROFILE_LSB+:PROFILE_W],
+      listed_after,
+      polled_after
+    };
+  end
 
   // STAGE 10: CLASS WEIGHT SUMS AND WORDS TAKEN
   // The assured walk sums the weight of every entry left with demand, per
@@ -633,7 +702,6 @@ module dsc_dba_walk #(
   reg [CLASS_W-1:0] s10_class_reg;
   reg [WAVELENGTH_W-1:0] s10_wavelength_reg;
   reg [WEIGHT_W-1:0] s10_weight_reg;
-  reg s10_taken_reg;
   reg [WORD_W-1:0] s10_taken_words_reg[0:WAVELENGTHS-1];
 
   wire demand_left = s9_demand != {{(DEMAND_W - WORD_W) {1'b0}}, s9_grant_reg};
@@ -643,14 +711,6 @@ module dsc_dba_walk #(
       s10_add_reg <= 1'b0;
     end else begin
       s10_add_reg <= write_valid & (write_kind == WALK_ASSURED) & demand_left;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s10_taken_reg <= 1'b0;
-    end else begin
-      s10_taken_reg <= write_valid & s9_granted_reg;
     end
   end
 
@@ -705,17 +765,20 @@ module dsc_dba_walk #(
   // OUTPUTS
   assign walk_issuing = issue_active_reg | walk_start;
   assign walk_empty = ~issue_active_reg & (flight_reg == {FLIGHT_W{1'b0}}) & ~s10_add_reg &
-      ~s10_taken_reg;
-  assign end_room = list_ready & (flight_reg == {FLIGHT_W{1'b0}});
-
+      ~item_write_reg;
 
   genvar lane;
   generate
     for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
       assign capacity_left[lane*CAPACITY_W+:CAPACITY_W] = capacity_reg[lane];
       assign taken_words[lane*WORD_W+:WORD_W] = s10_taken_words_reg[lane];
+      assign region_end[lane*REGION_W+:REGION_W] = next_reg[lane];
     end
   endgenerate
+
+  assign item_write = item_write_reg;
+  assign item_address = item_address_reg;
+  assign item_fields = item_fields_reg;
 
   assign alloc_rd_enable = issue;
   assign alloc_rd_index = issue_index_reg;
@@ -724,6 +787,6 @@ module dsc_dba_walk #(
   assign state_read_enable = issue;
   assign state_read_index = issue_index_reg;
 
-  wire unused = &{1'b0, product_valid, product_high_valid, product_tags};
+  wire unused = &{1'b0, product_valid, product_high_valid, product_tags, append_address};
 
 endmodule
