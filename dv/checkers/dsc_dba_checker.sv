@@ -13,7 +13,8 @@ module dsc_dba_checker #(
     parameter int CAPACITY_W     = 17,
     parameter int HISTORY_SLOT_W = 3,
     parameter int WAVELENGTHS    = 4,
-    parameter int COUNT_W        = 10
+    parameter int COUNT_W        = 10,
+    parameter int REGION_W       = 9
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -23,6 +24,8 @@ module dsc_dba_checker #(
     input logic                              status_valid,
     input logic                              placed_valid,
     input logic                              unplaced_valid,
+    input logic [          `DSC_INDEX_W-1:0] unplaced_index,
+    input logic [           `DSC_WORD_W-1:0] unplaced_words,
     input logic                              m_be_valid,
     input logic                              m_be_ready,
     input logic                              m_be_end,
@@ -45,6 +48,7 @@ module dsc_dba_checker #(
     input logic                              divide_start,
     input logic                              divide_busy,
     input logic                              end_push,
+    input logic                              stored_push,
     // Port users
     input logic                              prep_read,
     input logic                              prep_write,
@@ -61,7 +65,6 @@ module dsc_dba_checker #(
     input logic [          `DSC_INDEX_W-1:0] issue_index,
     input logic                              state_write,
     input logic [          `DSC_INDEX_W-1:0] state_write_index,
-    input logic                              item_push,
     input logic                              list_ready,
     input logic [          LIST_COUNT_W-1:0] list_count,
     input logic [WAVELENGTHS*CAPACITY_W-1:0] capacity,
@@ -74,12 +77,30 @@ module dsc_dba_checker #(
     input logic [           `DSC_WORD_W-1:0] prep_deficit_return,
     // Status history ring
     input logic [        HISTORY_SLOT_W-1:0] newest_slot,
+    // Grants and items of the walks
+    input logic                              grant_valid,
+    input logic [                       1:0] grant_kind,
+    input logic [          `DSC_INDEX_W-1:0] grant_index,
+    input logic [           `DSC_WORD_W-1:0] grant_words,
+    input logic                              append,
+    input logic [                       1:0] append_wavelength,
+    input logic [              REGION_W-1:0] append_address,
+    input logic                              item_write,
+    input logic [                      15:0] item_address,
+    input logic [           LIST_DATA_W-2:0] item_fields,
     // List regions
     input logic [   WAVELENGTHS*COUNT_W-1:0] entry_counts,
-    input logic                              region_write,
-    input logic [                       1:0] region_wavelength,
-    input logic [                      15:0] region_offset,
+    input logic [  WAVELENGTHS*REGION_W-1:0] region_base,
     input logic                              readout_busy,
+    // Returns in the preparation walk
+    input logic                              prep_returns,
+    input logic [           `DSC_WORD_W-1:0] prep_unplaced,
+    input logic [           `DSC_WORD_W-1:0] prep_listed,
+    input logic [           `DSC_WORD_W-1:0] prep_taken,
+    input logic [           `DSC_WORD_W-1:0] prep_shared,
+    input logic [           `DSC_WORD_W-1:0] prep_rest,
+    input logic [           `DSC_WORD_W-1:0] prep_demand_return,
+    input logic [           `DSC_WORD_W-1:0] prep_share_return,
     // Load report
     input logic                              taken_valid,
     input logic                              returned_valid,
@@ -89,6 +110,11 @@ module dsc_dba_checker #(
   localparam logic [3:0] ST_IDLE = 4'd1;
   localparam logic [3:0] ST_ASSURED = 4'd5;
   localparam logic [3:0] ST_END = 4'd12;
+  localparam logic [1:0] WALK_POLL = 2'd1;
+  localparam logic [1:0] WALK_SHARE = 2'd2;
+  localparam logic [1:0] WALK_REST = 2'd3;
+  localparam int WORDS_LSB = 1;
+  localparam int INDEX_LSB = 41;
 
   `include "dsc_checker_reset.svh"
 
@@ -150,7 +176,7 @@ module dsc_dba_checker #(
   else $error("dba divider started while busy");
 
   assert_end_alone :
-  assert property (end_push |-> !item_push && list_ready)
+  assert property (end_push |-> !stored_push && list_ready)
   else $error("dba end beat pushed beside an item or into a full list");
 
   // PORT SHARING
@@ -217,7 +243,7 @@ module dsc_dba_checker #(
   else $error("dba state entry %0d written while a walk holds it", state_write_index);
 
   assert_push_room :
-  assert property (item_push |-> list_ready)
+  assert property (stored_push |-> list_ready)
   else $error("dba list item pushed into a full FIFO");
 
   assert_list_count :
@@ -262,15 +288,170 @@ module dsc_dba_checker #(
   assert property (m_be_valid && !m_be_end |-> !cfg_onu_moving[m_be_onu])
   else $error("dba list item for moving ONU %0d", m_be_onu);
 
-  // Every region holds three items per entry of its wavelength.
+  // Region w starts after the walking entries of the wavelengths below it
+  // and holds one item per walking entry of w. The bases have settled when
+  // the walks load them.
+  function automatic int count_of(int lane);
+    return 32'(entry_counts[lane*COUNT_W+:COUNT_W]);
+  endfunction
+
+  function automatic int base_of(int lane);
+    int base = 0;
+    for (int below = 0; below < lane; below++) base += count_of(below);
+    return base;
+  endfunction
+
+  for (genvar lane = 0; lane < WAVELENGTHS; lane++) begin : region_lanes
+    assert_base_settled :
+    assert property (list_begin |-> 32'(region_base[lane*REGION_W+:REGION_W]) == base_of(lane))
+    else $error("dba region base of wavelength %0d not settled at the list start", lane);
+  end
+
   assert_region_room :
-  assert property (region_write |->
-      32'(region_offset) < 3 * 32'(entry_counts[region_wavelength*COUNT_W+:COUNT_W]))
-  else $error("dba list region of wavelength %0d full at %0d", region_wavelength, region_offset);
+  assert property (append |->
+      32'(append_address) >= 32'(region_base[append_wavelength*REGION_W+:REGION_W]) &&
+      32'(append_address) < 32'(region_base[append_wavelength*REGION_W+:REGION_W]) +
+      count_of(32'(append_wavelength)))
+  else $error("dba list region of wavelength %0d full at %0d", append_wavelength, append_address);
 
   assert_readout_after_walks :
-  assert property (readout_busy |-> !issue && !item_push && !region_write)
-  else $error("dba stored groups read while the walks still list");
+  assert property (readout_busy |-> !issue && !item_write && !grant_valid)
+  else $error("dba list read out while the walks still list");
+
+  // ONE ITEM PER ENTRY
+  // The checker keeps the parts of each entry's item from the grants it
+  // sees: the assured or poll part, and the parts of the two class walks.
+  // Each entry appends at most one item per build, later grants write it
+  // again in place, and the item always holds the sum of its parts.
+  logic [ALLOCS-1:0] appended;
+  logic [ALLOCS-1:0] streamed;
+  logic [ALLOCS-1:0] polled;
+  int first_part[ALLOCS];
+  int share_part[ALLOCS];
+  int rest_part[ALLOCS];
+  int unplaced_sum[ALLOCS];
+  int item_place[ALLOCS];
+
+  function automatic int item_words(int index);
+    return first_part[index] + share_part[index] + rest_part[index];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || list_begin) begin
+      appended <= '0;
+    end else if (append) begin
+      appended[grant_index] <= 1'b1;
+      item_place[grant_index] <= 32'(append_address);
+    end
+    if (!rst_n || dba_start) begin
+      streamed <= '0;
+    end else if (m_be_valid && m_be_ready && !m_be_end) begin
+      streamed[m_be_index] <= 1'b1;
+    end
+    if (rst_n && grant_valid) begin
+      if (append) begin
+        first_part[grant_index] <= (grant_kind < WALK_SHARE) ? 32'(grant_words) : 0;
+        share_part[grant_index] <= (grant_kind == WALK_SHARE) ? 32'(grant_words) : 0;
+        rest_part[grant_index] <= (grant_kind == WALK_REST) ? 32'(grant_words) : 0;
+        polled[grant_index] <= grant_kind == WALK_POLL;
+        unplaced_sum[grant_index] <= 0;
+      end else if (grant_kind == WALK_SHARE) begin
+        share_part[grant_index] <= 32'(grant_words);
+      end else if (grant_kind == WALK_REST) begin
+        rest_part[grant_index] <= 32'(grant_words);
+      end else begin
+        first_part[grant_index] <= 32'(grant_words);
+      end
+    end
+    if (rst_n && unplaced_valid && unplaced_index < ALLOCS) begin
+      unplaced_sum[unplaced_index] <= unplaced_sum[unplaced_index] + 32'(unplaced_words);
+    end
+  end
+
+  assert_one_item :
+  assert property (append |-> !appended[grant_index])
+  else $error("dba entry %0d appends a second item in one build", grant_index);
+
+  assert_grant_has_item :
+  assert property (grant_valid && !append |-> appended[grant_index])
+  else $error("dba entry %0d adds to an item it has not appended", grant_index);
+
+  // A later grant of a walk is the only one of its part.
+  assert_part_once :
+  assert property (grant_valid && !append |->
+      (grant_kind == WALK_SHARE) ? share_part[grant_index] == 0 :
+      (grant_kind == WALK_REST) ? rest_part[grant_index] == 0 : 1'b0)
+  else $error("dba entry %0d granted twice for one part (walk kind %0d)", grant_index, grant_kind);
+
+  assert_item_in_place :
+  assert property (grant_valid && !append |=> item_write &&
+      32'(item_address) == item_place[32'(item_fields[INDEX_LSB+:9])])
+  else $error("dba later grant not written at its item's address");
+
+  assert_item_sum :
+  assert property (item_write |->
+      32'(item_fields[WORDS_LSB+:16]) == item_words(32'(item_fields[INDEX_LSB+:9])))
+  else $error("dba item of entry %0d holds %0d words, its parts %0d",
+              item_fields[INDEX_LSB+:9], item_fields[WORDS_LSB+:16],
+              item_words(32'(item_fields[INDEX_LSB+:9])));
+
+  assert_stream_once :
+  assert property (m_be_valid && !m_be_end |-> !streamed[m_be_index])
+  else $error("dba list holds entry %0d twice", m_be_index);
+
+  assert_stream_sum :
+  assert property (m_be_valid && !m_be_end |->
+      32'(m_be_words) == item_words(32'(m_be_index)) &&
+      m_be_data[0] == polled[m_be_index])
+  else $error("dba list item of entry %0d: %0d words and request %0b, its parts %0d and %0b",
+              m_be_index, m_be_words, m_be_data[0], item_words(32'(m_be_index)),
+              polled[m_be_index]);
+
+  // Unplaced words come from the words of the item.
+  assert_unplaced_within :
+  assert property (unplaced_valid && unplaced_index < ALLOCS |->
+      unplaced_sum[unplaced_index] + 32'(unplaced_words) <= item_words(32'(unplaced_index)))
+  else $error("dba entry %0d gets back more words than its item holds", unplaced_index);
+
+  // RETURNS
+  // Unplaced words go back part by part from the latest: the second class
+  // walk's part, the first class walk's, then the assured or poll part. Each
+  // part takes back at most its own words, to demand at most what it took
+  // from demand, and the first class walk's part to the deficit as well.
+  int rest_back;
+  int share_back;
+  int first_back;
+  int first_words;
+  int first_taken;
+  int demand_back;
+
+  always_comb begin
+    rest_back = (prep_unplaced < prep_rest) ? 32'(prep_unplaced) : 32'(prep_rest);
+    share_back = (32'(prep_unplaced) - rest_back < 32'(prep_shared)) ?
+        32'(prep_unplaced) - rest_back : 32'(prep_shared);
+    first_back = 32'(prep_unplaced) - rest_back - share_back;
+    first_words = 32'(prep_listed) - 32'(prep_shared) - 32'(prep_rest);
+    first_taken = 32'(prep_taken) - 32'(prep_shared) - 32'(prep_rest);
+    demand_back = rest_back + share_back + ((first_back < first_taken) ? first_back : first_taken);
+  end
+
+  assert_parts_taken :
+  assert property (prep_returns |-> first_taken >= 0 && first_taken <= first_words)
+  else $error("dba parts took %0d words from demand, the first part holds %0d", first_taken,
+              first_words);
+
+  assert_return_within_parts :
+  assert property (prep_returns |-> first_back <= first_words)
+  else $error("dba return of %0d words exceeds the item's parts", prep_unplaced);
+
+  assert_demand_return :
+  assert property (prep_returns |-> 32'(prep_demand_return) == demand_back)
+  else $error("dba demand return %0d, parts give %0d", prep_demand_return, demand_back);
+
+  assert_deficit_return :
+  assert property (prep_returns |=> 32'(prep_share_return) == $past(share_back))
+  else $error("dba deficit return %0d, the first class walk's part gives %0d",
+              prep_share_return, $past(share_back));
 
   // The demand left moves only with a grant, a return or the start of a list.
   assert_load_held :
@@ -311,7 +492,15 @@ module dsc_dba_checker #(
   cover_idle_status :
   cover property (status_valid && state == ST_IDLE);
   cover_region_write :
-  cover property (region_write);
+  cover property (append && append_wavelength != 2'd0);
+  cover_item_again :
+  cover property (grant_valid && !append && grant_kind == WALK_REST);
+  cover_poll_with_share :
+  cover property (grant_valid && !append && grant_kind == WALK_SHARE && polled[grant_index]);
+  cover_return_two_parts :
+  cover property (prep_returns && rest_back > 0 && share_back > 0);
+  cover_return_first_part :
+  cover property (prep_returns && first_back > 0 && (share_back > 0 || rest_back > 0));
   cover_group_change :
   cover property (m_be_valid && m_be_ready && !m_be_end && item_rank > group_rank_reg);
 
