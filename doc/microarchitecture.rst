@@ -716,8 +716,9 @@ The preparation walk (``dsc_dba_prep``) runs from ``build_start`` while the
 splitter and the packer place the pinned items, and the list walks
 (``dsc_dba_walk``) run from ``dba_start``. ``dsc_dba_control`` holds the
 build and list states, the class share divider and the pulses that start each
-walk. The list leaves through ``dsc_dba_list``, the placement results are
-counted in ``dsc_dba_placed`` and the load report is kept in
+walk. The walks build the list in the list RAM of ``dsc_dba_list``, which
+reads it out to the packer once the last walk has ended. The placement
+results are counted in ``dsc_dba_placed`` and the load report is kept in
 ``dsc_dba_load``. ``dsc_dba`` wires these together and shares the state RAMs
 among them.
 
@@ -743,16 +744,38 @@ The preparation walk also keeps two figures per wavelength for the list:
 The demand sum adds its low 16 bits in stage 4 and its high 16 bits with the
 carry in stage 5, so the walk ends one cycle after the last entry's stage 4.
 
+The returns of the last build are applied here, from the entry's unplaced
+count ``U`` and the parts of its item in the state word. ``LISTED`` holds all
+the item's words, ``TAKEN`` its words taken from demand, and ``SHARED`` and
+``REST`` the parts of the first and the second class walk. The assured or
+poll part is ``LISTED - SHARED - REST``. The class parts take every word
+from demand, and only a poll part can take fewer, so:
+
+* the second class walk's part gives back ``min(U, REST)``;
+* the first class walk's part gives back ``min(max(U - REST, 0), SHARED)``
+  to the demand and to the deficit;
+* the assured or poll part gives back the rest, and to the demand at most
+  ``TAKEN - SHARED - REST``.
+
+The demand return of the three parts together is ``min(U, TAKEN)``, which
+is what stage 2 computes. The checker works the parts out one by one and
+asserts both returns against them. The deficit needs no saturation here.
+Every grant leaves it at most the build's ``MAXIMUM``, and the first class
+walk's part returns no more than that walk took from it.
+
 Walks
 -----
 
-The walks keep one capacity and one last listed ONU per wavelength. The grant
-stage selects the entry's wavelength ahead of the one 18-bit subtraction of
-its loop. The ONU granted one stage ahead decides the burst membership only
-when it was granted on the same wavelength, and otherwise the last listed ONU
-of the entry's own wavelength does. An entry of a moving ONU is not eligible in
-any walk, so it writes nothing back, adds nothing to the weight sums and
-lists nothing.
+The walks keep one capacity per wavelength and the ONU of the last item
+appended on it. The grant stage selects the entry's wavelength ahead of the
+one 18-bit subtraction of its loop. A grant pays no overhead when its entry
+has its item already (``LISTED`` is not 0) or when its ONU is that of the
+last item. That ONU is the one of the entry one stage ahead when that entry
+appended its item on the same wavelength, and otherwise the one held for the
+entry's own wavelength. Stage 7 folds the listed bit into both ONU compares,
+so the loop selects between two registers as before. Only an appending grant
+moves the last ONU. An entry of a moving ONU is not eligible in any walk, so
+it writes nothing back, adds nothing to the weight sums and lists nothing.
 
 A walk other than the first class walk stops early once no wavelength that
 has a walking entry has capacity left. Capacity offered on a wavelength with
@@ -771,30 +794,34 @@ the walks end when no used wavelength has capacity, as with one wavelength.
 List storage
 ------------
 
-The list leaves through a 16-entry FIFO, and the groups follow the order of
-the frame from wavelength ``build_frame mod WAVELENGTHS``.
+Every item is held in the list RAM (``dsc_ram_1r1w``, one word per
+best-effort entry, 480 x 52 in the default build), one region per
+wavelength. Region w starts at the count of walking entries of the
+wavelengths below w, and an entry appends at most one item per build, so no
+region overflows, which the checker asserts. The bases are registered sums
+of the counts and settle in the cycle after the preparation walk, before the
+list starts.
 
-* The first group in that order whose wavelength has a walking entry streams:
-  its items enter the FIFO as they are made, and the walks hold their reads
-  while the FIFO has no room for every entry in flight, as with one
-  wavelength. The groups before it have no entry and stay empty.
-* Items of the other wavelengths go to the list RAM (``dsc_ram_1r1w``, three
-  words per best-effort entry, 1,440 x 52 in the default build), one region
-  per wavelength. Region w starts at three words per walking entry of the
-  wavelengths below w, so the regions need no worst case of their own. An
-  entry gives at most three items per build (assured or poll, and one in each
-  of its class's two walks), so no region overflows, which the checker
-  asserts. The bases follow the counts with one add per stage and settle four
-  cycles after the preparation walk, well before the first item is written.
-  A stored item is registered before its region is chosen, because the
-  wavelength bits of the walk's last stage fan out widely, and the walk
-  decides one stage ahead whether an item streams.
-* After the walks the stored groups are read in order, one word per cycle
-  while the FIFO has room for every read in flight, and then the end beat is
-  pushed. Each group costs one cycle more to pass.
+* The walks keep the next free address of each region, loaded from the
+  bases when the list starts. The first grant of an entry appends its item
+  at that address and writes the address into the entry's state word
+  (``ITEM``), with ``POLLED`` when a poll made the grant.
+* A later grant of the entry finds the address in the state word it reads
+  anyway, and writes the whole item again there with ``LISTED`` plus the
+  grant as its words and the kept ``POLLED`` flag. The item's other fields
+  come from the Alloc-ID table and the ONU, which do not change within a
+  build. So the list RAM is only written during the walks, with no read,
+  search or forwarding. The walk interlock already keeps an entry's state
+  read behind its write.
+* Item writes are registered once after stage 9 and reach the RAM one cycle
+  later. The walks report empty only once the last of them has landed.
+* After the walks the groups are read in the order of the frame, from
+  wavelength ``build_frame mod WAVELENGTHS``, each from its base to the next
+  free address the walks reached. A read goes out while the 16-entry FIFO has
+  room for every read in flight, and the end beat follows the last group.
+  Each group costs one cycle more to pass.
 
-With ``WAVELENGTHS = 1`` the list RAM and the readout are not built, every item
-streams and the list and its timing are those of one wavelength.
+With ``WAVELENGTHS = 1`` the same path serves one region.
 
 Load report
 -----------
@@ -814,9 +841,8 @@ and ``T`` its words taken from demand. A result of ``n`` words therefore adds
 ``min(U + n, T) - min(U, T)``, where ``U`` comes from the unplaced count with
 its forwarding. ``T`` and the entry's wavelength come from a copy of ``TAKEN``
 (a 1R1W RAM of ``ALLOCS`` x 18) that the walks write and each unplaced result
-reads. The copy needs no forwarding: a result can meet a later grant of its
-entry only when every item of the entry took all its words from demand, and
-``U`` then stays below ``T`` whichever value is read.
+reads. The copy needs no forwarding, because results come only after the
+list is read out, when the walks have ended.
 
 The placed and unplaced counts forward the three writes still behind their
 RAM read. The source of each read is decided one stage before the read data
@@ -836,13 +862,13 @@ Latencies
      - ``ALLOCS - FH_ALLOCS`` plus 8
    * - divider run, one class and wavelength
      - 18 from start to ``done``, plus 1 to the next run or walk
-   * - stored item, push to list RAM write
-     - 2
-   * - stored item, read decision to FIFO
+   * - grant in stage 9 to its item written in the list RAM
+     - 1
+   * - readout, read decision to FIFO
      - 3
-   * - end of the walks to the end beat, over one wavelength
-     - one per stored item while the FIFO has room, plus about
-       ``WAVELENGTHS + 2``
+   * - end of the walks to the end beat
+     - one per item while the FIFO has room, plus about
+       ``WAVELENGTHS + 5``
    * - unplaced result in cycle t to ``load_unserved``
      - final in t + 5
 
@@ -1042,11 +1068,11 @@ clock cycles from the input event.
      - event
      - latency
    * - DBA walk
-     - read of an Alloc-ID entry to its demand and state write and list push
+     - read of an Alloc-ID entry to its demand, state and item writes
      - 9 cycles, one entry per cycle
-   * - DBA walk
-     - list push of the streamed group to the beat on ``m_be_*``
-     - 1 cycle
+   * - DBA list
+     - readout decision to the beat on ``m_be_*``
+     - 4 cycles, one item per cycle
    * - emitter
      - second beat of a record moves to ``sent_valid``
      - 1 cycle, then held until ``sent_ready``
