@@ -22,10 +22,8 @@ module harness #(
     input wire [39:0] cfg_profile_overhead,
     input wire [71:0] alloc_rd_data,
     input wire [24:0] demand_read_data,
-    input wire [98:0] state_read_data,
-    input wire [1:0] stream_wavelength,
-    input wire list_ready,
-    input wire [4:0] list_count
+    input wire [108:0] state_read_data,
+    input wire [WAVELENGTHS*$clog2(ALLOCS-FH_ALLOCS+1)-1:0] region_base
 );
   wire [3:0] used_gold, used_gate, capacity_zero;
 
@@ -36,8 +34,7 @@ module harness #(
       .walk_first(walk_first), .cfg_onu_active(cfg_onu_active), .cfg_poll_words(cfg_poll_words),
       .cfg_poll_interval(cfg_poll_interval), .cfg_profile_overhead(cfg_profile_overhead),
       .alloc_rd_data(alloc_rd_data), .demand_read_data(demand_read_data),
-      .state_read_data(state_read_data), .stream_wavelength(stream_wavelength),
-      .list_ready(list_ready), .list_count(list_count),
+      .state_read_data(state_read_data), .region_base(region_base),
       .\used_reg_gold (used_gold), .\used_reg_gate (used_gate),
       .\capacity_zero_gold (capacity_zero)
   );

@@ -5,7 +5,7 @@ module m37_wavelength #(
     parameter integer ALLOCS = 8,
     parameter integer WAVELENGTHS = 2,
     parameter integer RIDE_W = `DSC_DBA_STATE_W + `DSC_DBA_DEMAND_WORD_W + `DSC_WORD_W +
-        `DSC_WEIGHT_W + `DSC_CLASS_W + `DSC_PROFILE_W + `DSC_ONU_W + `DSC_ALLOC_ID_W + 1
+        `DSC_WEIGHT_W + `DSC_CLASS_W + `DSC_PROFILE_W + `DSC_ONU_W + `DSC_ALLOC_ID_W + 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,9 +27,9 @@ module m37_wavelength #(
     input wire [3:0] s8_update,
     input wire [16:0] capacity[0:3],
     input wire read_pending,
-    input wire [98:0] array_data,
-    input wire [98:0] read_data,
-    input wire [98:0] memory[0:ALLOCS-1]
+    input wire [`DSC_DBA_STATE_W-1:0] array_data,
+    input wire [`DSC_DBA_STATE_W-1:0] read_data,
+    input wire [`DSC_DBA_STATE_W-1:0] memory[0:ALLOCS-1]
 );
   localparam [3:0] ST_INIT = 4'd0;
   localparam integer WAVELENGTH_LSB = 96;
