@@ -154,9 +154,11 @@ class dsc_model;
                                     input int blackout[]);
   extern function void find_gaps(dsc_config config_used, ref span_t placed[$], ref gap_t gaps[$]);
   extern function longint list_grant(dsc_config config_used, int index, longint wanted,
-                                     bit status_request, bit from_deficit,
+                                     bit status_request, int part,
                                      ref longint capacity[MAX_WAVELENGTHS], ref int listed[],
-                                     ref int last_onu[MAX_WAVELENGTHS], ref list_item_t items[$]);
+                                     ref int last_onu[MAX_WAVELENGTHS], ref int item_of[],
+                                     ref list_item_t items[$]);
+  extern function void return_unplaced(dsc_config config_used, list_item_t item, int remaining);
   extern function void build_list(dsc_config config_used, longint capacity[MAX_WAVELENGTHS],
                                   ref list_item_t items[$]);
   extern function void fill_gaps(dsc_config config_used, int wavelength, ref int records,

@@ -1,18 +1,21 @@
 // ONE LIST GRANT
-// Limited by what the capacity of the entry's wavelength can pay for,
-// overhead included when the ONU changes on that wavelength, and by the
-// entry's maximum less what it already has in the list.
+// The first grant of an entry appends its item and pays the overhead when its
+// ONU differs from the last item appended on the wavelength. A later grant
+// adds a part to that item at no overhead and leaves the last ONU alone.
 function longint dsc_model::list_grant(
-    dsc_config config_used, int index, longint wanted, bit status_request, bit from_deficit,
+    dsc_config config_used, int index, longint wanted, bit status_request, int part,
     ref longint capacity[MAX_WAVELENGTHS], ref int listed[], ref int last_onu[MAX_WAVELENGTHS],
-    ref list_item_t items[$]);
+    ref int item_of[], ref list_item_t items[$]);
   list_item_t item;
   longint overhead;
   longint words;
+  int taken;
   int w;
+  bit appends;
   if (wanted <= 0) return 0;
   w = config_used.wavelength(config_used.al_onu[index]);
-  overhead = (last_onu[w] == config_used.al_onu[index]) ? 0 :
+  appends = (item_of[index] < 0);
+  overhead = (!appends || last_onu[w] == config_used.al_onu[index]) ? 0 :
       config_used.profile_overhead[config_used.al_profile[index]];
   words = min2(wanted, capacity[w] - overhead);
   words = min2(words, longint'(config_used.al_maximum[index]) - listed[index]);
@@ -20,17 +23,23 @@ function longint dsc_model::list_grant(
 
   capacity[w] -= words + overhead;
   listed[index] += int'(words);
-  last_onu[w] = config_used.al_onu[index];
-  item.index = index;
-  item.onu = config_used.al_onu[index];
-  item.profile = config_used.al_profile[index];
-  item.wavelength = w;
-  item.words = int'(words);
-  item.status_request = status_request;
-  item.from_demand = int'(min2(words, demand[index]));
-  item.from_deficit = from_deficit ? int'(words) : 0;
-  demand[index] -= item.from_demand;
-  items.push_back(item);
+  taken = int'(min2(words, demand[index]));
+  demand[index] -= taken;
+
+  if (appends) begin
+    item = '{default: 0};
+    item.index = index;
+    item.onu = config_used.al_onu[index];
+    item.profile = config_used.al_profile[index];
+    item.wavelength = w;
+    item.status_request = status_request;
+    item_of[index] = items.size();
+    items.push_back(item);
+    last_onu[w] = config_used.al_onu[index];
+  end
+  items[item_of[index]].words += int'(words);
+  items[item_of[index]].part_words[part] += int'(words);
+  items[item_of[index]].part_from_demand[part] += taken;
   return words;
 endfunction
 
@@ -39,6 +48,7 @@ endfunction
 function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX_WAVELENGTHS],
                                     ref list_item_t items[$]);
   int listed[];
+  int item_of[];
   int last_onu[MAX_WAVELENGTHS];
   longint weight_sum[4][MAX_WAVELENGTHS];
   longint share[MAX_WAVELENGTHS];
@@ -49,7 +59,9 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX
   bit walks[];
   items.delete();
   listed = new[allocs];
+  item_of = new[allocs];
   walks = new[allocs];
+  foreach (item_of[a]) item_of[a] = -1;
   foreach (last_onu[k]) last_onu[k] = -1;
   foreach (weight_sum[c, k]) weight_sum[c][k] = 0;
   entries = allocs - fh_allocs;
@@ -60,19 +72,8 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX
   // Assured
   for (int a = fh_allocs; a < allocs; a++) begin
     if (!walks[a] || demand[a] <= 0) continue;
-    void'(list_grant(
-        config_used,
-        a,
-        min2(
-            demand[a], config_used.al_assured[a]
-        ),
-        1'b0,
-        1'b0,
-        capacity,
-        listed,
-        last_onu,
-        items
-    ));
+    void'(list_grant(config_used, a, min2(demand[a], config_used.al_assured[a]), 1'b0,
+                     PART_FIRST, capacity, listed, last_onu, item_of, items));
     w = config_used.wavelength(config_used.al_onu[a]);
     if (demand[a] > 0) weight_sum[config_used.al_class[a]][w] += config_used.al_weight[a];
   end
@@ -81,9 +82,8 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX
   if (config_used.poll_interval != 0)
     for (int a = fh_allocs; a < allocs; a++)
     if (walks[a] && since_placed[a] >= config_used.poll_interval && listed[a] == 0)
-      void'(list_grant(
-          config_used, a, config_used.poll_words, 1'b1, 1'b0, capacity, listed, last_onu, items
-      ));
+      void'(list_grant(config_used, a, config_used.poll_words, 1'b1, PART_FIRST, capacity, listed,
+                       last_onu, item_of, items));
 
   // Classes, with r taken per wavelength at the start of each class
   for (int c = 0; c < 4; c++) begin
@@ -97,19 +97,8 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX
       if (share[w] == 0) continue;
       deficit[index] = min2(deficit[index] + share[w] * config_used.al_weight[index],
                             config_used.al_maximum[index]);
-      granted = list_grant(
-          config_used,
-          index,
-          min2(
-              deficit[index], demand[index]
-          ),
-          1'b0,
-          1'b1,
-          capacity,
-          listed,
-          last_onu,
-          items
-      );
+      granted = list_grant(config_used, index, min2(deficit[index], demand[index]), 1'b0,
+                           PART_SHARE, capacity, listed, last_onu, item_of, items);
       deficit[index] -= granted;
     end
     for (int k = 0; k < entries; k++) begin
@@ -117,9 +106,8 @@ function void dsc_model::build_list(dsc_config config_used, longint capacity[MAX
       if (!walks[index] || config_used.al_class[index] != c || demand[index] <= 0) continue;
       w = config_used.wavelength(config_used.al_onu[index]);
       if (share[w] == 0) continue;
-      void'(list_grant(
-          config_used, index, demand[index], 1'b0, 1'b0, capacity, listed, last_onu, items
-      ));
+      void'(list_grant(config_used, index, demand[index], 1'b0, PART_REST, capacity, listed,
+                       last_onu, item_of, items));
     end
   end
 
@@ -141,7 +129,6 @@ function void dsc_model::fill_gaps(dsc_config config_used, int wavelength, ref i
   int overhead;
   int words;
   int stop_word;
-  int returned;
   bit joined;
   fragments.delete();
   gap_index = 0;
@@ -205,13 +192,24 @@ function void dsc_model::fill_gaps(dsc_config config_used, int wavelength, ref i
       end
     end
 
-    // Unplaced words go back where they were taken from
-    returned = (remaining < items[k].from_demand) ? remaining : items[k].from_demand;
-    demand[items[k].index] += returned;
-    returned = (remaining < items[k].from_deficit) ? remaining : items[k].from_deficit;
-    deficit[items[k].index] =
-        min2(deficit[items[k].index] + returned, config_used.al_maximum[items[k].index]);
+    return_unplaced(config_used, items[k], remaining);
   end
+endfunction
+
+// RETURN OF UNPLACED WORDS
+// The unplaced words are the last words of the item, so they come back from
+// the latest part first.
+function void dsc_model::return_unplaced(dsc_config config_used, list_item_t item,
+                                         int remaining);
+  int back;
+  for (int part = PARTS - 1; part >= 0; part--) begin
+    back = (remaining < item.part_words[part]) ? remaining : item.part_words[part];
+    remaining -= back;
+    demand[item.index] += (back < item.part_from_demand[part]) ? back :
+        item.part_from_demand[part];
+    if (part == PART_SHARE) deficit[item.index] += back;
+  end
+  deficit[item.index] = min2(deficit[item.index], config_used.al_maximum[item.index]);
 endfunction
 
 // GRANTED HISTORY

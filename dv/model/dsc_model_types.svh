@@ -34,6 +34,12 @@ typedef struct {
 } span_t;
 
 // BEST-EFFORT LIST ITEM
+// One per entry and build. Each walk that grants the entry adds a part.
+localparam int PART_FIRST = 0;  // assured or poll
+localparam int PART_SHARE = 1;  // first class walk
+localparam int PART_REST = 2;  // second class walk
+localparam int PARTS = 3;
+
 typedef struct {
   int index;
   int onu;
@@ -41,8 +47,8 @@ typedef struct {
   int wavelength;
   int words;
   bit status_request;
-  int from_demand;
-  int from_deficit;
+  int part_words[PARTS];
+  int part_from_demand[PARTS];
 } list_item_t;
 
 // GAP

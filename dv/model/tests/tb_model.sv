@@ -2,13 +2,14 @@ module tb_model;
   import dsc_model_pkg::*;
 
   localparam string CASE_DIR = "dv/model/tests/cases/";
-  localparam int CASE_COUNT = 8;
+  localparam int CASE_COUNT = 9;
   localparam string CASE_NAMES[CASE_COUNT] = '{
       "fronthaul_one",
       "fronthaul_many",
       "pinned_placement",
       "miss_resync_commit",
       "best_effort_fill",
+      "best_effort_items",
       "exact_time",
       "registers",
       "wavelengths"
