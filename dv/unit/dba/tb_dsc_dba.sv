@@ -23,6 +23,12 @@ module tb_dsc_dba #(
   localparam int KIND_SHARE = 2;
   localparam int KIND_REST = 3;
 
+  // Parts of a list item, in the order the walks add them
+  localparam int PART_FIRST = 0;  // assured or poll
+  localparam int PART_SHARE = 1;
+  localparam int PART_REST = 2;
+  localparam int PARTS = 3;
+
   // Status outcomes of the model
   localparam int STATUS_APPLIED = 0;
   localparam int STATUS_UNKNOWN = 1;
@@ -192,12 +198,10 @@ module tb_dsc_dba #(
   endtask
 
   // MODEL
-  // Written from the Best-effort DBA section of the interface specification:
-  // the list is built in passes, each grant charged to the capacity of its
-  // wavelength, with its overhead when its ONU differs from the grant before
-  // it on that wavelength; the list is sent grouped by wavelength from
-  // wavelength frame mod WAVELENGTHS; unplaced words go back where the item
-  // took them.
+  // The list holds one item per entry. The first grant of an entry appends
+  // it and pays the overhead when its ONU differs from the last item appended
+  // on its wavelength. Later grants add parts to it at no overhead. Unplaced
+  // words go back part by part, the latest part first.
   typedef struct {
     int index;
     int alloc_id;
@@ -206,9 +210,8 @@ module tb_dsc_dba #(
     int words;
     bit poll;
     int wavelength;
-    int kind;
-    int from_demand;
-    int from_deficit;
+    int part_words[PARTS];
+    int part_from_demand[PARTS];
     int placed;
     int unplaced;
   } item_t;
@@ -217,7 +220,9 @@ module tb_dsc_dba #(
   item_t received[$];
 
   // Tallies for the closing summary
-  int items_by_kind[4] = '{0, 0, 0, 0};
+  int parts_by_kind[4] = '{0, 0, 0, 0};
+  int items_merged = 0;
+  int returns_spanning = 0;
   int items_split = 0;
   int items_unplaced = 0;
   int statuses_applied = 0;
@@ -233,7 +238,8 @@ module tb_dsc_dba #(
   longint list_capacity[WAVELENGTHS];
   int list_last_onu[WAVELENGTHS];
   int list_listed[ALLOCS];
-  item_t made[$];  // grants in the order made
+  int list_item_of[ALLOCS];
+  item_t made[$];  // items in the order appended
 
   function automatic bit frame_after(bit [31:0] a, bit [31:0] b);
     bit [31:0] difference;
@@ -267,31 +273,44 @@ module tb_dsc_dba #(
   function automatic int model_grant(int a, longint wanted, int kind);
     longint charge;
     longint words;
+    int     taken;
+    int     part;
     item_t  item;
     int     w;
+    bit     appends;
     if (wanted <= 0) return 0;
     w = wavelength_of(a);
-    charge = (list_last_onu[w] == al_onu[a]) ? 0 : overhead[al_profile[a]];
+    appends = (list_item_of[a] < 0);
+    charge = (!appends || list_last_onu[w] == al_onu[a]) ? 0 : overhead[al_profile[a]];
     words = wanted;
     if (words > list_capacity[w] - charge) words = list_capacity[w] - charge;
     if (words > al_maximum[a] - list_listed[a]) words = al_maximum[a] - list_listed[a];
     if (words <= 0) return 0;
     list_capacity[w] -= words + charge;
     list_listed[a] += int'(words);
-    list_last_onu[w] = al_onu[a];
-    item = '{default: 0};
-    item.index = a;
-    item.alloc_id = al_alloc_id[a];
-    item.onu = al_onu[a];
-    item.profile = al_profile[a];
-    item.words = int'(words);
-    item.poll = (kind == KIND_POLL);
-    item.wavelength = w;
-    item.kind = kind;
-    item.from_demand = int'((words < model_demand[a]) ? words : model_demand[a]);
-    item.from_deficit = (kind == KIND_SHARE) ? int'(words) : 0;
-    model_demand[a] -= item.from_demand;
-    made.push_back(item);
+    taken = int'((words < model_demand[a]) ? words : model_demand[a]);
+    model_demand[a] -= taken;
+
+    if (appends) begin
+      item = '{default: 0};
+      item.index = a;
+      item.alloc_id = al_alloc_id[a];
+      item.onu = al_onu[a];
+      item.profile = al_profile[a];
+      item.poll = (kind == KIND_POLL);
+      item.wavelength = w;
+      list_item_of[a] = made.size();
+      made.push_back(item);
+      list_last_onu[w] = al_onu[a];
+    end
+    case (kind)
+      KIND_SHARE: part = PART_SHARE;
+      KIND_REST: part = PART_REST;
+      default: part = PART_FIRST;
+    endcase
+    made[list_item_of[a]].words += int'(words);
+    made[list_item_of[a]].part_words[part] += int'(words);
+    made[list_item_of[a]].part_from_demand[part] += taken;
     return int'(words);
   endfunction
 
@@ -314,6 +333,7 @@ module tb_dsc_dba #(
       list_last_onu[v] = -1;
     end
     foreach (list_listed[i]) list_listed[i] = 0;
+    foreach (list_item_of[i]) list_item_of[i] = -1;
     foreach (class_weight[c, v]) class_weight[c][v] = 0;
 
     for (a = FH_ALLOCS; a < ALLOCS; a++) begin
@@ -360,7 +380,7 @@ module tb_dsc_dba #(
       end
     end
 
-    // Groups from wavelength frame mod WAVELENGTHS on, each in the order made
+    // Groups from wavelength frame mod WAVELENGTHS on, each in the order appended
     for (int g = 0; g < WAVELENGTHS; g++) begin
       w = int'((frame + g) % WAVELENGTHS);
       foreach (made[k]) if (made[k].wavelength == w) expected.push_back(made[k]);
@@ -371,23 +391,35 @@ module tb_dsc_dba #(
 
   bit [31:0] unserved_model[WAVELENGTHS];
 
+  // Unplaced words of an item, the latest part first
+  function automatic void model_return(item_t item);
+    int left;
+    int back;
+    int parts_hit;
+    left = item.unplaced;
+    parts_hit = 0;
+    for (int part = PARTS - 1; part >= 0; part--) begin
+      back = (left < item.part_words[part]) ? left : item.part_words[part];
+      left -= back;
+      if (back > 0) parts_hit++;
+      model_demand[item.index] +=
+          (back < item.part_from_demand[part]) ? back : item.part_from_demand[part];
+      if (part == PART_SHARE) model_deficit[item.index] += back;
+    end
+    if (model_deficit[item.index] > al_maximum[item.index]) begin
+      model_deficit[item.index] = al_maximum[item.index];
+    end
+    if (parts_hit > 1) returns_spanning++;
+  endfunction
+
   // After the fill: returns, the granted history, the poll counts and the
   // demand left on each wavelength
   function automatic void model_finish(bit [31:0] frame);
     int placed[ALLOCS];
-    int back;
     foreach (placed[a]) placed[a] = 0;
     foreach (expected[k]) begin
       placed[expected[k].index] += expected[k].placed;
-      back = (expected[k].unplaced < expected[k].from_demand) ? expected[k].unplaced :
-          expected[k].from_demand;
-      model_demand[expected[k].index] += back;
-      back = (expected[k].unplaced < expected[k].from_deficit) ? expected[k].unplaced :
-          expected[k].from_deficit;
-      model_deficit[expected[k].index] += back;
-      if (model_deficit[expected[k].index] > al_maximum[expected[k].index]) begin
-        model_deficit[expected[k].index] = al_maximum[expected[k].index];
-      end
+      model_return(expected[k]);
     end
     if (history_count == SLOTS) begin
       for (int h = 1; h < SLOTS; h++) begin
@@ -450,11 +482,27 @@ module tb_dsc_dba #(
   longint list_start_cycle;
   longint list_end_cycle;
   int list_reads;
+  int list_stalls;  // cycles with a beat offered and not taken
   bit list_counting = 1'b0;
 
   always @(posedge clk) begin
     if (list_counting && alloc_rd_enable) list_reads <= list_reads + 1;
   end
+
+  function automatic void count_parts(item_t item);
+    int parts;
+    parts = 0;
+    for (int part = 0; part < PARTS; part++) begin
+      if (item.part_words[part] == 0) continue;
+      parts++;
+      case (part)
+        PART_SHARE: parts_by_kind[KIND_SHARE]++;
+        PART_REST: parts_by_kind[KIND_REST]++;
+        default: parts_by_kind[item.poll ? KIND_POLL : KIND_ASSURED]++;
+      endcase
+    end
+    if (parts > 1) items_merged++;
+  endfunction
 
   function automatic string item_text(int index, int alloc_id, int onu, int profile, int words,
                                       bit poll, int wavelength);
@@ -476,6 +524,7 @@ module tb_dsc_dba #(
     pulse_t pulse;
     ready = ($urandom_range(99) < ready_percent);
     m_be_ready = ready;
+    if (rst_n && list_open && m_be_valid && !ready) list_stalls++;
     if (!rst_n) begin
       m_be_ready = 1'b0;
     end else if (m_be_valid && ready) begin
@@ -535,7 +584,7 @@ module tb_dsc_dba #(
         item.placed = int'((budget_left[item.wavelength] < item.words) ?
                            budget_left[item.wavelength] : item.words);
         item.unplaced = item.words - item.placed;
-        items_by_kind[item.kind]++;
+        count_parts(item);
         if (item.placed > 0 && item.unplaced > 0) items_split++;
         if (item.unplaced > 0) items_unplaced++;
         budget_left[item.wavelength] -= item.placed;
@@ -686,6 +735,13 @@ module tb_dsc_dba #(
     end
   end
 
+  // The list is read out of the list RAM once the walks end, one item a
+  // cycle while the sink takes them, and the end beat follows a few cycles
+  // per wavelength later.
+  function automatic int readout_cycles();
+    return received.size() + list_stalls + WAVELENGTHS + 5;
+  endfunction
+
   // Runs the list of the build begun last with next_capacity and next_budget
   // and waits for every result pulse.
   task automatic run_list_now(int ready, int delay, output int cycles);
@@ -698,6 +754,7 @@ module tb_dsc_dba #(
     ready_percent = ready;
     list_open = 1'b1;
     list_reads = 0;
+    list_stalls = 0;
     list_counting = 1'b1;
     load_held = 1'b0;
     dba_start = 1'b1;
@@ -931,7 +988,7 @@ module tb_dsc_dba #(
       fail($sformatf(
            "walk count: %0d table reads, expected %0d", list_reads, ENTRIES * (2 + 2 * classes)));
     end
-    bound = 10 * (ENTRIES + 16) + 4 * 40;
+    bound = 10 * (ENTRIES + 16) + 4 * 40 + readout_cycles();
     $display("DBA list cycles, every walk in full over %0d entries: %0d (bound %0d)", ENTRIES,
              cycles, bound);
     if (cycles > bound) fail($sformatf("full walks took %0d cycles", cycles));
@@ -959,7 +1016,9 @@ module tb_dsc_dba #(
       build(f, 2000, 64'h7fffffff, 100, 5);
       if (words_of(a) != 5) fail($sformatf("saturation case frame %0d: %0d words", f, words_of(a)));
     end
-    // The deficit left is 20 - 5. With r = 2 it grows to 17, not past it.
+    // The deficit left is 20 - 5. With r = 2 it grows to 17, not past it. The
+    // second walk then adds the capacity left to the same item, 512 less two
+    // overheads and the one word of b.
     al_weight[a]  = 1;
     al_maximum[a] = 1000;
     al_enable[b]  = 1'b1;
@@ -970,6 +1029,12 @@ module tb_dsc_dba #(
     build(32'd405, 2 * 256, 64'h7fffffff, 100, 5);
     first = -1;
     foreach (received[k]) if (received[k].index == a && first < 0) first = received[k].words;
+    if (first != 2 * 256 - 2 * overhead[0] - 1) begin
+      fail($sformatf("saturation case: item of a %0d words, not %0d", first,
+                     2 * 256 - 2 * overhead[0] - 1));
+    end
+    first = -1;
+    foreach (expected[k]) if (expected[k].index == a) first = expected[k].part_words[PART_SHARE];
     if (first != 17) fail($sformatf("saturation case: first share grant %0d, not 17", first));
     check_events("saturation case");
   endtask
@@ -1077,11 +1142,10 @@ module tb_dsc_dba #(
     check_events("dropped reports case");
   endtask
 
-  // Results for one entry on consecutive cycles meet its writes in flight.
-  // Entry a gets an assured grant and a grant in each class walk. Between its
-  // two class walk grants sit one to three small entries, set per build, so
-  // its results come back one to four cycles apart. Results wait for the end
-  // beat and then come back one per cycle.
+  // Results back to back after the end beat, one per cycle. Entry a gets an
+  // assured grant and a grant in each class walk, all in its one item, and
+  // one to three small entries follow it in the list. The fill budget cuts
+  // a's item at random, so its returns cross from part to part.
   task automatic case_result_forwarding();
     int a;
     int between;
@@ -1153,7 +1217,7 @@ module tb_dsc_dba #(
           ENTRIES, ready, f, cycles, received.size());
       // Every ONU is on wavelength 0, whatever the group order: the capacity
       // runs out in the first class walk, so the list takes three walks.
-      if (ENTRIES >= 64 && cycles > 3 * (ENTRIES + 16) + 64) begin
+      if (ENTRIES >= 64 && cycles > 3 * (ENTRIES + 16) + 64 + readout_cycles()) begin
         fail($sformatf("backlogged case frame %0d: list took %0d cycles", f, cycles));
       end
     end
@@ -1344,6 +1408,100 @@ module tb_dsc_dba #(
     check_events("moving case");
   endtask
 
+  // Moves the rotating start off entry(1), so that the next two builds walk
+  // entries 0 to 2 in index order.
+  task automatic rotate_past_entry_one();
+    while (model_start == entry(1)) build(current_frame + 1, 100, 64'h7fffffff, 100, 5);
+  endtask
+
+  // Entry b gets an assured grant and a grant in both class walks, one item
+  // of three parts behind the item of a, which later grants of a join at no
+  // overhead. With capacity 838 and overhead 4, r is 400: a takes 10 + 380
+  // and keeps a deficit of 20, b takes 20 + 400 + 20. The fill budget leaves
+  // 30 words of b unplaced, 20 of its rest part and 10 of its share part, so
+  // b's demand grows by 30 and its deficit by 10. In the next build b and c
+  // share 800 words, r is 400 again, and b's share grant of 410 shows the
+  // returned deficit.
+  task automatic case_item_parts();
+    int a, b, c;
+    $display("case: one item of three parts, returned over two");
+    if (ENTRIES < 4 || ONUS < 4) return;
+    disable_enable($urandom_range(1));
+    table_off();
+    a = entry(0);
+    b = entry(1);
+    c = entry(2);
+    foreach (al_enable[i]) al_enable[i] = (i == a || i == b || i == c);
+    al_onu[a] = 1;
+    al_onu[b] = 2;
+    al_onu[c] = 3;
+    al_assured[a] = 10;
+    al_assured[b] = 20;
+    apply_config();
+    build(current_frame + 1, 100, 64'h7fffffff, 100, 5);
+    rotate_past_entry_one();
+
+    send_status(a, current_frame, 390);
+    send_status(b, current_frame, 440);
+    build(current_frame + 1, 838, 800, 100, 5);
+    if (received.size() != 2 || received[0].index != a || received[0].words != 390 ||
+        received[1].index != b || received[1].words != 440) begin
+      fail($sformatf("parts case: %0d items, a %0d words, b %0d words, not 390 and 440",
+                     received.size(), words_of(a), words_of(b)));
+    end
+    if (model_demand[b] != 30 || model_deficit[b] != 10 || model_deficit[a] != 20) begin
+      fail($sformatf("parts case: b demand %0d deficit %0d, a deficit %0d, not 30, 10 and 20",
+                     model_demand[b], model_deficit[b], model_deficit[a]));
+    end
+
+    send_status(b, current_frame, 5000);
+    send_status(c, current_frame, 5000);
+    build(current_frame + 1, 824, 64'h7fffffff, 100, 5);
+    if (words_of(b) != 430 || words_of(c) != 386) begin
+      fail($sformatf("parts case: b %0d and c %0d words after the return, not 430 and 386",
+                     words_of(b), words_of(c)));
+    end
+    check_events("parts case");
+  endtask
+
+  // An entry due for a poll with a backlog gets the poll and then a share
+  // grant in one item, which keeps STATUS_REQUEST. A budget of 5 returns the
+  // share part whole and 3 words of the poll part.
+  task automatic case_poll_then_class();
+    int p;
+    $display("case: poll and class grant in one item");
+    if (ENTRIES < 1 || ONUS < 2) return;
+    disable_enable(1'b1);
+    table_off();
+    p = entry(0);
+    foreach (al_enable[i]) al_enable[i] = (i == p);
+    al_onu[p] = 1;
+    poll_words = 8;
+    poll_interval = 2;
+    apply_config();
+    build(current_frame + 1, 1000, 64'h7fffffff, 100, 5);
+    build(current_frame + 1, 1000, 64'h7fffffff, 100, 5);
+    if (received.size() != 0) fail("poll class case: item before the poll is due");
+
+    send_status(p, current_frame, 300);
+    build(current_frame + 1, 1000, 5, 100, 5);
+    if (received.size() != 1 || !received[0].poll || received[0].words != 300) begin
+      fail($sformatf("poll class case: %0d items, %0d words, not one polled item of 300",
+                     received.size(), words_of(p)));
+    end
+    if (model_demand[p] != 295) begin
+      fail($sformatf("poll class case: demand %0d after the return, not 295", model_demand[p]));
+    end
+
+    // Placed words restart the poll count, so the next item has no poll part.
+    build(current_frame + 1, 1000, 64'h7fffffff, 100, 5);
+    if (received.size() != 1 || received[0].poll || received[0].words != 295) begin
+      fail($sformatf("poll class case: next list %0d items, %0d words, not 295 without poll",
+                     received.size(), words_of(p)));
+    end
+    check_events("poll class case");
+  endtask
+
   // RANDOM BUILDS
   task automatic random_builds(int builds, bit with_reset);
     int reset_at;
@@ -1504,15 +1662,19 @@ module tb_dsc_dba #(
     case_wavelength_capacity();
     case_overhead_per_wavelength();
     case_moving();
+    case_item_parts();
+    case_poll_then_class();
     random_builds(RANDOM_BUILDS, 1'b1);
 
     repeat (20) @(negedge clk);
-    $display("items checked: %0d assured, %0d poll, %0d first class walk, %0d second class walk",
-             items_by_kind[KIND_ASSURED], items_by_kind[KIND_POLL], items_by_kind[KIND_SHARE],
-             items_by_kind[KIND_REST]);
     $display(
-        "items unplaced: %0d, of them %0d split; status reports: %0d applied, %0d unknown, %0d stale",
-        items_unplaced, items_split, statuses_applied, unknown_expected, stale_expected);
+        "item parts checked: %0d assured, %0d poll, %0d first class walk, %0d second class walk; %0d items of two or more parts",
+        parts_by_kind[KIND_ASSURED], parts_by_kind[KIND_POLL], parts_by_kind[KIND_SHARE],
+        parts_by_kind[KIND_REST], items_merged);
+    $display(
+        "items unplaced: %0d, of them %0d split, %0d returned over two or more parts; status reports: %0d applied, %0d unknown, %0d stale",
+        items_unplaced, items_split, returns_spanning, statuses_applied, unknown_expected,
+        stale_expected);
     $display("load reports checked: %0d", loads_checked);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
