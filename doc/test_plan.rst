@@ -121,9 +121,13 @@ level:
 * Placement runs one stack per wavelength in (wavelength, start word) order.
   The blackout test follows the zero-word skip and sends the item's bytes to
   the spill with ``BLACKOUT_DROP``.
-* The DBA keeps the capacity, the ONU of the last grant and the class weight
-  sums per wavelength and takes r per class and wavelength. Entries of a
-  moving ONU take part in no walk.
+* The DBA keeps the capacity, the ONU of the last item appended and the
+  class weight sums per wavelength and takes r per class and wavelength.
+  Entries of a moving ONU take part in no walk.
+* Each entry has at most one list item per build. The item records its parts
+  (assured or poll, first class walk, second class walk) with the words each
+  took from the demand, and the fill returns unplaced words from the last
+  part back to the first.
 * The fill runs group by group from ``g0 = FRAME mod WAVELENGTHS`` with one
   record count, so a cap stops the fill in one group and the later groups.
   The records are listed in the same group order.
@@ -440,7 +444,9 @@ Unit tests
      - status demand, assured walk, polls, class walks, deficits, capacity and
        overhead per wavelength, moving ONUs, group order and the demand left
        per wavelength, with one wavelength (``dba_one``, ``dba_small``), two
-       and four
+       and four. Every list item is compared with the testbench's model,
+       which merges an entry's grants into one item and returns unplaced
+       words part by part
    * - ``ledger``, ``ledger_small``
      - byte places, outcome matching by frame and tag, regrant, timeouts
    * - ``ledger_short_queue``
@@ -463,6 +469,44 @@ Unit tests
        (one of them with four wavelengths, moves, blackouts and the load
        report) and its own invariants, the last with four wavelengths and
        moves committed in flight
+
+DBA list items
+--------------
+
+An entry's grants of one build form one item, so most of what can go wrong
+shows only in the words of a later frame. We work these cases by hand:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - where
+     - what is worked
+   * - assured and both class walks in one item
+     - ``best_effort_items.case`` (frame 12), ``dba_*`` (``case_item_parts``)
+     - the item keeps the place of the assured grant, later grants pay no
+       overhead, and the next item of another ONU pays one
+   * - a return that spans two parts
+     - ``best_effort_items.case`` (frames 12 and 13), ``dba_*``
+       (``case_item_parts``)
+     - the unplaced words come back from the second class walk's part first
+       and the rest from the first class walk's part, so only those reach the
+       deficit. The next build's share grant shows the deficit, and the load
+       report shows the demand
+   * - a poll followed by a class grant
+     - ``best_effort_items.case`` (frame 14), ``dba_*``
+       (``case_poll_then_class``)
+     - one item with ``STATUS_REQUEST`` holding both grants. The unit case
+       also returns the share part whole and part of the poll part
+   * - items merged in a frame with a quiet window
+     - ``best_effort_fill.case``
+     - a class grant joins the assured item of its entry, and an item of the
+       ONU of the item before it joins that burst in the fill
+
+The DBA unit test bounds the list time, from ``dba_start`` to the end beat,
+by the walks plus the readout of the list RAM. The readout takes one cycle
+per item and per cycle in which the sink held a beat back, and
+``WAVELENGTHS + 5`` more.
 
 Targets of the requirements
 ===========================
