@@ -872,20 +872,26 @@ Latencies
    * - unplaced result in cycle t to ``load_unserved``
      - final in t + 5
 
-The unit testbench measures the list from ``dba_start`` to the end beat:
+The unit testbench measures the list from ``dba_start`` to the end beat. The
+readout of the items after the walks adds about one cycle per item to the
+times of the streamed list that the walks gave before (4,950 and 1,489 with
+one wavelength).
 
 .. list-table::
    :header-rows: 1
 
    * - case
+     - items
      - one wavelength
      - four wavelengths
    * - every walk in full over 480 entries
-     - 4,950
-     - 4,956
+     - 480
+     - 5,435
+     - 5,438
    * - 480 backlogged entries on one wavelength, 38,000 words
-     - 1,489
-     - 1,495
+     - 225
+     - 1,719
+     - 1,722
 
 Emitter and ledger
 ==================
