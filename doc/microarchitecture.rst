@@ -850,6 +850,29 @@ arrives, from the index compares, and registered once per user (each history
 slot, the unplaced count and the returned demand), so no compare sits in front
 of the adds.
 
+Build time
+----------
+
+The list costs the walks and then the readout, and the packer's fill runs
+behind the readout. We count the longest list of the default build as:
+
+* at most ten walks (assured, poll and two per class), each of
+  ``ALLOCS - FH_ALLOCS`` entries plus about 16 cycles of start and drain,
+  which is 4,960;
+* one divider run of 19 cycles per class and dividing wavelength, 304 with
+  four classes on four wavelengths;
+* the readout, one cycle per item and at most 480 items, plus about
+  ``WAVELENGTHS + 5``.
+
+That is about 5,750 cycles from ``dba_start`` to the end beat (5,438
+measured with every walk in full). The fill places one record per cycle, so
+it ends about 1,050 cycles after the first item for 1,024 records, and it
+no longer overlaps the walks. Before ``dba_start`` the build drains the bank
+and places the pinned items. The longest builds measured at the top level
+are 7,557 cycles with every ONU on one wavelength (``worst_case_build``) and
+6,256 with the ONUs on four (``wavelength_build``), against the
+specification's ``BUILD_BOUND`` of 16,384.
+
 Latencies
 ---------
 
