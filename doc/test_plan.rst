@@ -498,6 +498,10 @@ shows only in the words of a later frame. We work these cases by hand:
        (``case_poll_then_class``)
      - one item with ``STATUS_REQUEST`` holding both grants. The unit case
        also returns the share part whole and part of the poll part
+   * - a deficit above a lowered maximum
+     - ``dba_*`` (``case_deficit_above_maximum``)
+     - an item's return saturates the deficit at the build's maximum also
+       when no word returns, which a later, higher maximum shows
    * - items merged in a frame with a quiet window
      - ``best_effort_fill.case``
      - a class grant joins the assured item of its entry, and an item of the

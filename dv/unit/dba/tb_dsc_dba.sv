@@ -1502,6 +1502,56 @@ module tb_dsc_dba #(
     check_events("poll class case");
   endtask
 
+  // A lowered maximum meets a deficit above it. Entry a keeps a deficit of
+  // 995 under a maximum of 1000, then gets an assured item alone under a
+  // maximum of 100, whose return saturates the deficit at 100. Under a
+  // maximum of 2000 again, b's weight of 255 makes r 10, so a's share grant
+  // is 110 and b takes the rest of the 2560 words.
+  task automatic case_deficit_above_maximum();
+    int a, b;
+    $display("case: deficit above a lowered maximum");
+    if (ENTRIES < 4 || ONUS < 3) return;
+    disable_enable($urandom_range(1));
+    table_off();
+    a = entry(0);
+    b = entry(1);
+    foreach (al_enable[i]) al_enable[i] = (i == a);
+    al_onu[a] = 1;
+    al_onu[b] = 2;
+    apply_config();
+    build(current_frame + 1, 100, 64'h7fffffff, 100, 5);
+    send_status(a, current_frame, 5);
+    build(current_frame + 1, 2000, 64'h7fffffff, 100, 5);
+    if (words_of(a) != 5 || model_deficit[a] != 995) begin
+      fail($sformatf("deficit above maximum: %0d words, deficit %0d, not 5 and 995",
+                     words_of(a), model_deficit[a]));
+    end
+
+    al_maximum[a] = 100;
+    al_assured[a] = 50;
+    send_status(a, current_frame, 30);
+    build(current_frame + 1, 2000, 64'h7fffffff, 100, 5);
+    if (words_of(a) != 30 || model_deficit[a] != 100) begin
+      fail($sformatf("deficit above maximum: %0d words, deficit %0d, not 30 and 100",
+                     words_of(a), model_deficit[a]));
+    end
+
+    al_maximum[a] = 2000;
+    al_assured[a] = 0;
+    al_enable[b] = 1'b1;
+    al_weight[b] = 255;
+    al_maximum[b] = 65535;
+    rotate_past_entry_one();
+    send_status(a, current_frame, 5000);
+    send_status(b, current_frame, 100000);
+    build(current_frame + 1, 2560, 64'h7fffffff, 100, 5);
+    if (words_of(a) != 110 || words_of(b) != 2560 - 2 * overhead[0] - 110) begin
+      fail($sformatf("deficit above maximum: a %0d and b %0d words, not 110 and %0d",
+                     words_of(a), words_of(b), 2560 - 2 * overhead[0] - 110));
+    end
+    check_events("deficit above maximum case");
+  endtask
+
   // RANDOM BUILDS
   task automatic random_builds(int builds, bit with_reset);
     int reset_at;
@@ -1664,6 +1714,7 @@ module tb_dsc_dba #(
     case_moving();
     case_item_parts();
     case_poll_then_class();
+    case_deficit_above_maximum();
     random_builds(RANDOM_BUILDS, 1'b1);
 
     repeat (20) @(negedge clk);
