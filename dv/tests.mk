@@ -304,10 +304,6 @@ $(eval $(call top_test,wavelength_commit_checks_small4,small4,wavelengths,1,vari
 $(eval $(call top_test,load_report,default,wavelengths,1,variant=3))
 $(eval $(call top_test,load_report_small4,small4,wavelengths,1,variant=3))
 
-# The model's own lists reach MAX_RECORDS, shared by the wavelengths, and miss
-# the efficiency target in those frames.
-KNOWN_FAILING += wavelength_efficiency
-
 # Long runs, outside make test
 LONG_TESTS += random_long wavelength_random_moves_long
 include dv/tests_protect.mk
