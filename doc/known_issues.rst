@@ -16,9 +16,6 @@ Failing tests
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
 
-* ``wavelength_efficiency`` (in ``KNOWN_FAILING``) misses the upstream
-  efficiency target on the four-wavelength default build (see Missed targets).
-
 Surviving mutants
 =================
 
@@ -107,23 +104,6 @@ Missed targets and budgets
   worst-case build measured at the top level is 6,653 cycles with every ONU on
   one wavelength and 6,014 with the ONUs spread over four, well inside
   ``BUILD_BOUND``, and the record deadline is met.
-
-* The upstream efficiency target is missed on the four-wavelength default
-  build. With 32 fronthaul entries split eight ways, every other Alloc-ID
-  backlogged with 8 assured words, and the ONUs spread over four wavelengths,
-  the lists reach ``MAX_RECORDS`` in three of the six measured frames, because
-  four timelines have four times the gaps, every backlogged Alloc-ID takes an
-  assured and a class grant, and the 1,024 records are shared by the
-  wavelengths. The fill then stops in the last group of the rotation. In
-  ``wavelength_efficiency`` (seed 1) the worst frame grants 95.67% against
-  97%, and its worst wavelength 82.93%; the block's lists match the model's
-  word for word. With one wavelength the same test reaches 99.06%
-  (``upstream_efficiency``), and on four wavelengths with no assured words,
-  where each backlogged Alloc-ID takes one list item, 99.97% with no frame at
-  the cap (``wavelength_efficiency_unassured``). Meeting it with assured words
-  would take fewer records per granted
-  Alloc-ID, for example one list item per Alloc-ID and build, which changes
-  the list order of the specification.
 
 Timing and fan-out
 ==================
