@@ -375,7 +375,7 @@ $(BUILD_DIR)/vcov/%/result: $$(BUILD_DIR)/vcov-build/$$(call binary_of,$$(call s
 SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_DEEP_TIMEOUT ?= 10800
-FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice ingest_port.prove
 FORMAL_DEEP := ledger.reach packer.reach packer.deep ledger.deep packer.wavelengths
 
