@@ -480,7 +480,8 @@ module dsc_top #(
   dsc_ingest #(
       .ONUS(ONUS),
       .ALLOCS(ALLOCS),
-      .FH_ALLOCS(FH_ALLOCS)
+      .FH_ALLOCS(FH_ALLOCS),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES)
   ) u_ingest (
       .clk(clk),
       .rst_n(rst_n),
