@@ -417,6 +417,7 @@ module dsc_regs #(
       .switch_request(switch_request),
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
+      .strobe_event(strobe_event),
       .commit_hold(commit_hold),
       .force_hold(force_hold),
       .commit_checked(commit_checked),

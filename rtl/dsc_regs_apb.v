@@ -280,6 +280,7 @@ module dsc_regs_apb #(
   reg [FRAME_W-1:0] force_frame_reg;
   reg force_port_reg;  // last PORT written to FORCE
   reg [1:0] force_tail_reg;
+  reg commit_tail_reg;  // completion cycle of a checked COMMIT write
 
   // ADDRESS DECODE
   wire [ADDR_W-1:0] address = {word_address, 2'b00};
@@ -668,10 +669,21 @@ module dsc_regs_apb #(
 
   // SWITCH HANDSHAKE
   // A COMMIT write is seen from its setup phase, so the switch decision and the
-  // grant never fall inside its wait states.
-  assign commit_hold = (apb_state_reg == AP_CHECK) |
-      ((apb_state_reg == AP_IDLE) & s_apb_psel & commit_write);
+  // grant never fall inside its wait states. The hold also covers the cycle that
+  // completes the write, so a build decided next to it always follows the
+  // status that the write leaves.
   assign commit_checked = (apb_state_reg == AP_CHECK) & check_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_tail_reg <= 1'b0;
+    end else begin
+      commit_tail_reg <= commit_checked;
+    end
+  end
+
+  assign commit_hold = (apb_state_reg == AP_CHECK) | commit_tail_reg |
+      ((apb_state_reg == AP_IDLE) & s_apb_psel & commit_write);
   assign alloc_request = apb_state_reg == AP_ALLOC;
 
   // OUTPUTS

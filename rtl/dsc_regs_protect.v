@@ -160,6 +160,9 @@ module dsc_regs_protect #(
   end
 
   // SWITCH DECISION
+  // A decided switch is kept until its switch edge, also across a stop, because
+  // the register unit runs the steps of a started build to their end and the
+  // served bits and delays must switch with the port.
   wire forced_switch = force_due & (force_port_reg != started_port);
   wire switch_now = forced_switch | auto_request_reg;
 
@@ -172,7 +175,7 @@ module dsc_regs_protect #(
       switch_port_reg   <= switch_now;
       decided_cause_reg <= {forced_switch, auto_request_reg};
       decided_frame_reg <= decide_frame;
-    end else if (apply_switch || !running) begin
+    end else if (apply_switch) begin
       switch_port_reg <= 1'b0;
     end
   end

@@ -11,6 +11,7 @@ module dsc_regs_switch #(
     switch_request,
     switch_frame,
     switch_grant,
+    strobe_event,
     commit_hold,
     force_hold,
     commit_checked,
@@ -56,6 +57,7 @@ module dsc_regs_switch #(
   input wire switch_request;
   input wire [FRAME_W-1:0] switch_frame;
   output wire switch_grant;
+  input wire strobe_event;
 
   // COMMIT and FORCE accesses, and the commit checks
   input wire commit_hold;
@@ -150,11 +152,15 @@ module dsc_regs_switch #(
   end
 
   // SWITCH HANDSHAKE
-  // The build starts in SW_LOW, where it takes its port decision and becomes the
-  // latest started build. A COMMIT or FORCE access that begins later is checked
-  // against it, so the steps after SW_LOW never wait for one.
+  // The build starts in the cycle its request is taken, where it takes its port
+  // decision and becomes the latest started build. A COMMIT or FORCE access that
+  // begins later is checked against it, so the steps after that never wait for
+  // one. A request is not taken in a strobe_event cycle, because the strobe came
+  // first and its port is sampled in that cycle.
   wire start_hold = commit_hold | force_hold;
-  assign decide = (switch_state_reg == SW_LOW) & ~start_hold;
+  wire idle_commit = pending_reg & (immediate_reg | ~running);
+  assign decide = (switch_state_reg == SW_IDLE) & ~idle_commit & switch_request &
+      ~switch_grant_reg & ~start_hold & ~strobe_event;
 
   // frame >= C, wrap-safe, from the sign of frame - C taken in two halves
   wire [WORD_W-1:0] switch_high = switch_frame_reg[FRAME_W-1:WORD_W] -
@@ -186,24 +192,22 @@ module dsc_regs_switch #(
       case (switch_state_reg)
         SW_IDLE: begin
           // Nothing reads the configuration while the block is not running
-          if (pending_reg & (immediate_reg | ~running)) begin
+          if (idle_commit) begin
             switch_state_reg <= SW_PREPARE;
             serving_request_reg <= 1'b0;
             commit_switch_reg <= 1'b1;
             port_switch_reg <= 1'b0;
-          end else if (switch_request & ~switch_grant_reg & ~start_hold) begin
+          end else if (decide) begin
             switch_state_reg <= SW_LOW;
             switch_frame_reg <= switch_frame;
+            latest_build_frame_reg <= switch_frame;
+            latest_build_valid_reg <= 1'b1;
           end
         end
         SW_LOW: begin
-          switch_state_reg <= start_hold ? SW_IDLE : SW_COMPARE;
+          switch_state_reg <= SW_COMPARE;
           switch_low_reg <= {1'b0, switch_frame_reg[WORD_W-1:0]} -
               {1'b0, commit_frame_reg[WORD_W-1:0]};
-          if (!start_hold) begin
-            latest_build_frame_reg <= switch_frame_reg;
-            latest_build_valid_reg <= 1'b1;
-          end
         end
         SW_COMPARE: begin
           if (switch_due | switch_port) begin
@@ -247,7 +251,7 @@ module dsc_regs_switch #(
   assign serving_request = serving_request_reg;
   assign latest_build_frame = latest_build_frame_reg;
   assign latest_build_valid = latest_build_valid_reg;
-  assign decide_frame = switch_frame_reg;
+  assign decide_frame = switch_frame;
   assign commit_switch = commit_switch_reg;
   assign commit_apply = switch_apply_reg & commit_switch_reg;
   assign apply_switch = switch_apply_reg & port_switch_reg;

@@ -106,6 +106,7 @@ module tb_dsc_regs_protect;
   int                 strobes = 0;
   int                 strobes_with_decide = 0;
   int                 strobes_in_switch = 0;
+  int                 stops_in_switch = 0;
   int                 causes                                                           [4];
 
   task automatic fail(string text);
@@ -535,6 +536,35 @@ module tb_dsc_regs_protect;
     expect_port(1, "256 faulted strobes with a hold-off of 255");
   endtask
 
+  // A stop between a build's decision and its switch edge, in every cycle
+  // between them. The started build keeps its switch, which then moves the
+  // active port at apply_switch.
+  task automatic stop_in_switch_case();
+    for (int stop_at = 0; stop_at < 4; stop_at++) begin
+      bit old_port;
+      restart();
+      build(32'd10);
+      old_port = active_port;
+      command(!old_port, 32'd11);
+      decide = 1'b1;
+      decide_frame = 32'd11;
+      @(negedge clk);
+      decide = 1'b0;
+      idle(stop_at);
+      running = 1'b0;
+      build_seen = 1'b0;
+      idle(4 - stop_at);
+      if (build_port !== !old_port) fail($sformatf("stop %0d cycles after a decide undid it", stop_at));
+      apply_switch = APPLY_ALWAYS ? 1'b1 : switch_port;
+      @(negedge clk);
+      apply_switch = 1'b0;
+      expect_port(!old_port, $sformatf("switch edge with a stop %0d cycles after its decide", stop_at));
+      idle(2);
+      running = 1'b1;
+      idle(2);
+    end
+  endtask
+
   // RANDOM SEQUENCES
   // Every input moves at random, with decide, apply and strobes in any
   // order that the register unit and the time base can give.
@@ -558,8 +588,9 @@ module tb_dsc_regs_protect;
       if ($urandom_range(0, 29) == 0) fault_sync = 2'($urandom);
       if ($urandom_range(0, 99) == 0) auto_enable = ~auto_enable;
       if ($urandom_range(0, 99) == 0) hold_off = 8'($urandom_range(0, 4));
-      // The time base keeps running high until a requested build's switch is done
-      if (!build_open && $urandom_range(0, 299) == 0) begin
+      // A stop may also fall between a decide and its apply_switch
+      if ($urandom_range(0, 299) == 0) begin
+        if (running && build_open) stops_in_switch++;
         running = ~running;
         if (!running) build_seen = 1'b0;
       end
@@ -621,6 +652,7 @@ module tb_dsc_regs_protect;
     stop_case();
     wrap_case();
     saturation_case();
+    stop_in_switch_case();
     for (int round = 0; round < 4; round++) random_case();
 
     $display("strobes %0d, switches %0d (automatic %0d, forced %0d, both %0d)", strobes, switches,
@@ -628,6 +660,7 @@ module tb_dsc_regs_protect;
     $display("commands accepted %0d, refused %0d", accepted, refusals);
     $display("strobes with a decide %0d, between a switching decide and its apply %0d",
              strobes_with_decide, strobes_in_switch);
+    $display("stops between a decide and its apply %0d", stops_in_switch);
     if (causes[1] == 0 || causes[2] == 0 || causes[3] == 0 || refusals == 0 ||
         strobes_with_decide == 0 || strobes_in_switch == 0)
       fail("a kind of switch, a refusal or a strobe case never happened");

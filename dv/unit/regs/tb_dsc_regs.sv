@@ -865,6 +865,7 @@ module tb_dsc_regs;
   int held_grants = 0;
   bit config_check_requested = 1'b0;
   int fault_change_cycle = 0;
+  logic strobe_port_seen;
 
   // The monitor compares the active copy at its next edge
   task automatic check_config_now();
@@ -1010,6 +1011,9 @@ module tb_dsc_regs;
         protect_read_snapshot = protect_status_model();
         switch_frame_read_snapshot = switch_frame_model;
       end
+
+      // The port that the ingest and the emitter take for this strobe
+      if (strobe_event) strobe_port_seen = active_port;
 
       // Changes at this edge: build decisions, then strobes
       if (monitor_live && dut.decide === 1'b1) monitor_decision();
@@ -3084,6 +3088,113 @@ module tb_dsc_regs;
     set_running(1'b0);
   endtask
 
+  // A strobe next to a build start. The time base raises a request in the
+  // cycle after it decides on the build, and a strobe_event one cycle after
+  // its frame_start. A build whose request is seen from the cycle of a
+  // frame_start has started before that strobe, so strobe_event carries the
+  // new port. A strobe_event in the first cycle of the request comes from an
+  // earlier frame_start and carries the old port, and its automatic request
+  // goes to this build.
+  task automatic strobe_next_to_build(input logic [31:0] frame, input int offset);
+    fork
+      begin
+        if (offset < 0) idle(-offset);
+        build(frame);
+      end
+      begin
+        if (offset > 0) idle(offset);
+        strobe(frame - 1);
+      end
+    join
+  endtask
+
+  task automatic test_strobe_at_build_start();
+    write_valid_config();
+    commit_now();
+    set_running(1'b1);
+    // Forced switches: the port of the strobe
+    for (int offset = -2; offset <= 3; offset++) begin
+      logic [31:0] base = $urandom;
+      bit old_port;
+      bit expected;
+      build(base);
+      old_port = port_model;
+      force_port(!old_port, base + 1);
+      idle(4);
+      strobe_next_to_build(base + 1, offset);
+      expected = (offset >= 1) ? !old_port : old_port;
+      if (port_model != !old_port) fail($sformatf("forced switch not taken (offset %0d)", offset));
+      if (strobe_port_seen !== expected)
+        fail($sformatf(
+             "strobe %0d cycles from the request took port %b, expected %b",
+             offset,
+             strobe_port_seen,
+             expected
+             ));
+    end
+    // Automatic requests: which build takes the strobe's request
+    for (int offset = -2; offset <= 3; offset++) begin
+      logic [31:0] base = $urandom;
+      bit old_port;
+      int seen;
+      build(base);
+      old_port = port_model;
+      apb_check(1'b1, A_PROTECT_CTRL, {16'd0, 8'd0, 7'd0, 1'b1}, 4'hF);
+      set_faults(2'b01 << old_port);
+      idle(8);
+      seen = port_switches_seen;
+      strobe_next_to_build(base + 1, offset);
+      if (offset <= 0) begin
+        if (port_switches_seen != seen + 1 || strobe_port_seen !== old_port)
+          fail($sformatf("request of a strobe %0d cycles from the build not taken", offset));
+      end else begin
+        if (port_switches_seen != seen || strobe_port_seen !== old_port)
+          fail($sformatf("build took the request of a later strobe (offset %0d)", offset));
+        build(base + 2);
+        if (port_switches_seen != seen + 1) fail("request left by the build not taken by the next");
+      end
+      apb_check(1'b1, A_PROTECT_CTRL, 32'd0, 4'hF);
+      set_faults(2'b00);
+      strobe(base + 2);
+    end
+    set_running(1'b0);
+  endtask
+
+  // A stop in every cycle of a port switch. The started build keeps its
+  // decision, so the active port, the served bits and the delays all move
+  // at its switch edge.
+  task automatic test_stop_in_switch();
+    write_valid_config(100);
+    commit_now();
+    for (int offset = 1; offset <= 10; offset++) begin
+      logic [31:0] base = $urandom;
+      bit old_port;
+      set_running(1'b1);
+      build(base);
+      old_port = port_model;
+      if (offset % 2 == 0) begin
+        write_valid_config(100);
+        commit_and_expect(base + 1, 8'd0);
+      end
+      force_port(!old_port, base + 1);
+      idle(4);
+      fork
+        build(base + 1);
+        begin
+          idle(offset);
+          running = 1'b0;
+          idle(3);
+        end
+      join
+      idle(4);
+      if (active_port !== !old_port || present_port_model !== !old_port)
+        fail($sformatf("stop %0d cycles into a port switch: active port %b, expected %b", offset,
+                       active_port, !old_port));
+      check_config_now();
+      set_running(1'b0);
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     readout_salt = $urandom;
@@ -3136,6 +3247,10 @@ module tb_dsc_regs;
     test_force_at_decision();
     $display("automatic switches");
     test_auto_switch();
+    $display("strobes next to a build start");
+    test_strobe_at_build_start();
+    $display("stops during a port switch");
+    test_stop_in_switch();
     $display("random");
     test_random();
     $display("reset in mid-access");
