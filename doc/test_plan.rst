@@ -565,8 +565,9 @@ review of the protection section (see *Design review*) that the test covers.
      - default, small
      - a fault of ``HOLD_OFF`` strobes and two such faults one clear strobe
        apart do not switch, ``HOLD_OFF + 1`` strobes switch at the next frame,
-       and with ``HOLD_OFF`` 0 one faulted strobe does; prints the frames from
-       the first faulted strobe to the first list on the new port
+       and with ``HOLD_OFF`` 0 one faulted strobe does; a normal strobe, a
+       resync and a repeated number count alike; prints the frames from the
+       first faulted strobe to the first list on the new port
      - P2, P8
    * - ``protect_both_faulted``
      - default, small

@@ -167,6 +167,21 @@ module test_protect_rules;
     expect_switch_at(first + 1, CAUSE_AUTOMATIC);
     $display("short fault: with HOLD_OFF 0 one faulted strobe at frame %0d switched back at frame %0d",
              first, switch_frame);
+
+    // A resync and a repeated number count as any strobe
+    tb_dsc_top.set_auto_switch(1, 2);
+    step();
+    first = tb_dsc_top.current_frame + 1;
+    tb_dsc_top.set_fault(0, 1);
+    step();
+    tb_dsc_top.strobe_frame(first + 4);
+    tb_dsc_top.settle();
+    expect_switches();
+    tb_dsc_top.strobe_frame(first + 4);
+    tb_dsc_top.set_fault(0, 0);
+    expect_switch_at(first + 5, CAUSE_AUTOMATIC);
+    $display("short fault: a normal strobe, a resync and a repeated number, all faulted, switched at frame %0d",
+             switch_frame);
   endtask
 
   // The standby port is faulted first, then the active one for long past the
