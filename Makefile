@@ -265,7 +265,7 @@ pnr-equiv-%: FORCE
 # The synthesized netlist of each laid-out build runs one top-level test from
 # unknown, with a checker that every control output is known after reset.
 GLS_TEST_small := fronthaul_path_small
-GLS_TEST_small4 := wavelength_moves_small4
+GLS_TEST_small4 := protect_random_small4
 GLS_TEST_default := fronthaul_path
 GLS_FILES := -f dv/models/models.f -f dv/tb/tb.f dv/gls/dsc_top_known_checker.sv
 
