@@ -4,7 +4,11 @@
 TOOLS_REQUIRED := poppy gatesyn
 
 SIM_THREADS ?= 1
-SIM_BUILD_THREADS ?= 2
+# With two build threads every run of a cached model spent about as much CPU
+# time in its second thread as in the simulation, and a run on a busy machine
+# marked the fast form of a model slow for all later runs (a .slow file
+# beside the model in the cache). One build thread did neither.
+SIM_BUILD_THREADS ?= 1
 ELAB_THREADS ?= 2
 # Poppy keeps each compiled model in SIM_CACHE, keyed by its sources, tops,
 # parameters and options, so the runs of one configuration compile it once.
