@@ -194,10 +194,12 @@ seeds-%: FORCE
 # Each row of dv/mutants/mutants.tsv is applied to a copy of the tree, which
 # must pass build-check of its unit, and run against its test, seed by seed
 # up to the first seed that kills it; the table's header says more.
+# MUTANT_IDS=m43,m44 runs only those rows.
 MUTANT_JOBS ?= 2
 
 mutants: FORCE
-	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutants
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutants \
+	  $(if $(MUTANT_IDS),--only $(MUTANT_IDS))
 
 # Survivors taken to a proof. Each joins the original and the mutated unit and
 # proves them equal by k-induction. A proof that does not close fails.

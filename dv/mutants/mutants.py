@@ -17,6 +17,7 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test
 # Each unit's files and the test that runs against its faults. A file pattern
 # listed ahead of the unit's own takes its test.
 UNITS = [
+    ("regs", r"dsc_regs_protect\.v", "protect"),
     ("regs", r"dsc_regs.*\.v", "regs"),
     ("timebase", r"dsc_timebase_convert\.v", "timebase_convert"),
     ("timebase", r"dsc_timebase.*\.v", "timebase_sequencer"),
@@ -218,6 +219,28 @@ def changed_lines(commit):
     return changed
 
 
+def blamed_lines(commits):
+    """Lines of rtl/ that git blame puts on one of the commits, by their number in the current tree."""
+    wanted = set()
+    for commit in commits:
+        wanted.add(subprocess.run(["git", "-C", ROOT, "rev-parse", "--verify", commit + "^{commit}"],
+                                  capture_output=True, text=True, check=True).stdout.strip())
+    blamed = set()
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if unit_of(name)[0] is None:
+            continue
+        path = os.path.join("rtl", name)
+        # Moved and copied lines keep their commit, so a line of a file split
+        # off later still counts for the commit that wrote it.
+        porcelain = subprocess.run(["git", "-C", ROOT, "blame", "--porcelain", "-w", "-M", "-C",
+                                    "--", path], capture_output=True, text=True, check=True).stdout
+        for line in porcelain.split("\n"):
+            header = re.match(r"^([0-9a-f]{40}) \d+ (\d+)(?: (\d+))?$", line)
+            if header and header.group(1) in wanted:
+                blamed.add((path, int(header.group(2))))
+    return blamed
+
+
 def draw(arguments):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -225,11 +248,16 @@ def draw(arguments):
     if arguments.since:
         changed = changed_lines(arguments.since)
         pool = [entry for entry in pool if (entry[2], entry[3]) in changed]
+    if arguments.commits:
+        blamed = blamed_lines(arguments.commits.split(","))
+        pool = [entry for entry in pool if (entry[2], entry[3]) in blamed]
+    restricted = bool(arguments.since or arguments.commits)
 
-    # The count is spread evenly over all ten units, or with --since over the
-    # units with a changed line, also when --units draws only some of them.
+    # The count is spread evenly over all ten units, or with --since or
+    # --commits over the units with a line in the pool, also when --units
+    # draws only some of them.
     units = [unit for unit in UNIT_ORDER
-             if not arguments.since or any(entry[0] == unit for entry in pool)]
+             if not restricted or any(entry[0] == unit for entry in pool)]
     per_unit = arguments.count // len(units)
     if per_unit * len(units) != arguments.count:
         sys.exit("mutants: the count must be a multiple of %d units" % len(units))
@@ -239,12 +267,12 @@ def draw(arguments):
             if arguments.units and unit not in arguments.units.split(","):
                 continue
             # Control and data lines alternate between units, so half are control.
-            # With --since, a slot whose unit has no line of its kind left goes
-            # to the first unit in order that has one.
+            # With --since or --commits, a slot whose unit has no line of its
+            # kind left goes to the first unit in order that has one.
             for slot in range(per_unit):
                 kind = "control" if (index * per_unit + slot) % 2 == 0 else "data"
                 used = {(entry[2], entry[3]) for entry in drawn}
-                for owner in [unit] + (units if arguments.since else []):
+                for owner in [unit] + (units if restricted else []):
                     lines = ["%s:%d" % (e[2], e[3]) for e in pool
                              if e[0] == owner and e[1] == kind and (e[2], e[3]) not in used]
                     if lines:
@@ -413,11 +441,14 @@ def main():
     drawing.add_argument("--seed", type=int, required=True)
     drawing.add_argument("--units", default="", help="comma-separated units, all by default")
     drawing.add_argument("--since", default="", help="draw only lines changed since this commit")
+    drawing.add_argument("--commits", default="",
+                         help="comma-separated commits; draw only lines that git blame, following "
+                              "moved and copied lines, puts on one of them")
     running = commands.add_parser("run")
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=600)
-    running.add_argument("--only", default="")
+    running.add_argument("--only", default="", help="comma-separated row ids, every row by default")
     listing = commands.add_parser("candidates")
     arguments = parser.parse_args()
     if arguments.command == "draw":
