@@ -2938,6 +2938,29 @@ module tb_dsc_regs;
       expect_after("rise from the smaller active delay, one above", 8'd1 << R_TUNING);
       write_word(tune_address(o), 32'(limit - 250));
       expect_after("rise from the smaller active delay, at the limit", 8'd0);
+      // Active copy ranged on port 1 alone at 400, so a shadow EQD1 of 700
+      // rises by 300
+      old = active_word(onu_address(o));
+      write_word(onu_address(o), {1'b0, 2'b10, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'd0});
+      write_word(port1_address(o), 32'd700);
+      write_word(tune_address(o), 32'(limit - 299));
+      expect_after("rise from active EQD1 alone, one above", 8'd1 << R_TUNING);
+      write_word(tune_address(o), 32'(limit - 300));
+      expect_after("rise from active EQD1 alone, at the limit", 8'd0);
+      // Active copy ranged on both ports with EQD1 below EQD0: 600 on port 1
+      // against 900 on port 0, so a shadow EQD0 of 1,000 rises by 400
+      old = active_word(onu_address(o));
+      write_word(onu_address(o), {1'b0, 2'b11, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'd900});
+      write_word(port1_address(o), 32'd600);
+      write_word(tune_address(o), 32'(limit - 200));
+      expect_after("both ports ranged, EQD1 below EQD0", 8'd0);
+      old = active_word(onu_address(o));
+      write_word(onu_address(o), {1'b0, 2'b01, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'd1000
+                 });
+      write_word(tune_address(o), 32'(limit - 399));
+      expect_after("rise from the smaller active EQD1, one above", 8'd1 << R_TUNING);
+      write_word(tune_address(o), 32'(limit - 400));
+      expect_after("rise from the smaller active EQD1, at the limit", 8'd0);
       // No ranged port in the shadow copy: no rise at all
       old = active_word(onu_address(o));
       write_word(onu_address(o), {1'b0, 2'b00, 11'd0, 2'((old[17:16] + 1) % WAVELENGTHS), 16'hFFFF
