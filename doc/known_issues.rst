@@ -19,9 +19,10 @@ Failing tests
 Surviving mutants
 =================
 
-The mutant table holds 42 deliberate test bugs. The first 30 were drawn across
-the ten units, and 12 more (``m31`` to ``m42``) were drawn from the lines
-changed for the four wavelengths.
+The mutant table holds 54 deliberate test bugs. The first 30 were drawn across
+the ten units, 12 more (``m31`` to ``m42``) were drawn from the lines changed
+for the four wavelengths, and 12 (``m43`` to ``m54``) from the lines written
+for protection switching.
 
 * ``m01`` to ``m30``: ``make mutants`` kills 26, and ``make mutant-proofs``
   proves two survivors equivalent to the design by k-induction (``m20``,
@@ -41,6 +42,17 @@ changed for the four wavelengths.
   k-induction on the whole DBA at 4 ONUs, 8 Alloc-IDs and 1 and 2
   wavelengths, not at the default sizes. The fault is dead code with four
   wavelengths.
+* ``m43`` to ``m54``: six rows in the register unit and six in the ingest,
+  the only units with a mutable line that git blame puts on the protection
+  commits. The unit tests kill all 12. ``m44`` (commit check, the active EQD1
+  of the tuning rise) survived its first run, because no test moved an ONU
+  whose smallest active delay was on port 1. The register unit test now has
+  two such moves, ranged on port 1 alone and on both ports with EQD1 below
+  EQD0, and kills it.
+* The lines changed for the review fixes made beside protection switching
+  (registered APB read, one best-effort list item per Alloc-ID, the ledger and
+  emitter splits) have no rows of their own. Earlier rows whose lines moved
+  in those changes were run again at their new lines.
 
 Not built or not run
 ====================

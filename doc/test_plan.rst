@@ -734,7 +734,8 @@ Unit tests
        and the empty record
    * - ``regs``, ``regs_small``, ``regs_small4``, ``regs_two``, ``regs_header``
      - register map, commit checks and switch, moves and tuning need at
-       ``switch_grant``, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
+       ``switch_grant``, tuning rises from the smallest active delay on
+       either port, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
    * - ``stats``, ``stats_small``
      - per-Alloc-ID words, histogram, load report latches, readout under load
    * - ``model_directed``, ``model_random``, ``model_random_wavelengths``

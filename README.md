@@ -121,6 +121,7 @@ the requirements.
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
+| mutants m43 to m54, lines written for protection switching | 12 of 12 killed | every survivor killed or proved | `make mutants` |
 
 `make synth` aims at 90% of the period, so a met clock leaves every path at
 least 187 ps free by the synthesis tool's estimate of the layout. The figure
