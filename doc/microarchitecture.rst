@@ -57,8 +57,9 @@ edge, so no port select sits in front of their readers.
 
 The register unit is split by job. ``dsc_regs`` only wires the parts:
 
-* ``dsc_regs_apb`` decodes and answers APB accesses and holds the control
-  registers and the interrupt status;
+* ``dsc_regs_apb`` decodes and answers APB accesses, and its
+  ``dsc_regs_control`` holds the control and protection registers, their
+  read views and the interrupt status;
 * ``dsc_regs_switch`` holds the commit status and the switch handshake with
   the time base and ``dsc_regs_protect``;
 * ``dsc_regs_protect`` holds the fault counts, the automatic request, the
@@ -92,15 +93,15 @@ multiplexer starts at the port:
 * An empty select is an unmapped read and returns PSLVERR after the same
   wait state.
 
-Source 0 is the control registers of ``dsc_regs_apb``. Each table module is
-one more source with two outputs: ``hit``, decoded from the port address in
-the setup cycle, and ``read_data``, formed from ``read_address`` alone. The
-hits also decide writes, which stay without wait states. The hits of the
-sources must never overlap, because their views are ORed. The sources are
-``dsc_regs_shadow`` (scalars, fronthaul, ONU, profile and quiet window tables)
-and ``dsc_regs_tuning``. Alloc-ID and counter reads keep their own
-states (``AP_ALLOC``, ``AP_READOUT``) and load ``prdata_reg`` when their owner
-answers.
+Sources 0 and 1 are the control and the protection registers of
+``dsc_regs_control``. Each table module is one more source with two outputs:
+``hit``, decoded from the port address in the setup cycle, and ``read_data``,
+formed from ``read_address`` alone. The hits also decide writes, which stay
+without wait states. The hits of the sources must never overlap, because their
+views are ORed. The table sources are ``dsc_regs_shadow`` (scalars, fronthaul,
+ONU, profile and quiet window tables) and ``dsc_regs_tuning``. Alloc-ID and
+counter reads keep their own states (``AP_ALLOC``, ``AP_READOUT``) and load
+``prdata_reg`` when their owner answers.
 
 A new table joins the read path in ``dsc_regs`` as follows:
 

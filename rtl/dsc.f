@@ -15,6 +15,7 @@ rtl/dsc_regs_config.v
 rtl/dsc_regs_tuning.v
 rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
+rtl/dsc_regs_control.v
 rtl/dsc_regs_apb.v
 rtl/dsc_regs_switch.v
 rtl/dsc_regs_protect.v

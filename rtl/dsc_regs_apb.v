@@ -1,4 +1,4 @@
-// APB access sequence, control registers and interrupt status of the register unit.
+// APB access sequence and read multiplexer of the register unit, with the commit and force holds.
 
 `include "dsc_widths.vh"
 
@@ -84,6 +84,7 @@ module dsc_regs_apb #(
 );
 
   `include "dsc_defs.vh"
+  `include "dsc_regs_map.vh"
 
   // APB BUS
   localparam integer ADDR_W = `DSC_APB_ADDR_W;
@@ -94,56 +95,10 @@ module dsc_regs_apb #(
   localparam integer TOD_W = `DSC_TOD_OFFSET_W;
   localparam integer CYCLES_W = `DSC_CYCLES_W;
 
-  // CONTROL REGISTER OFFSETS (word index)
-  localparam [3:0] REG_ID = 4'd0;
-  localparam [3:0] REG_PARAM0 = 4'd1;
-  localparam [3:0] REG_PARAM1 = 4'd2;
-  localparam [3:0] REG_PARAM2 = 4'd3;
-  localparam [3:0] REG_CTRL = 4'd4;
-  localparam [3:0] REG_STATUS = 4'd5;
-  localparam [3:0] REG_COMMIT = 4'd6;
-  localparam [3:0] REG_COMMIT_STATUS = 4'd7;
-  localparam [3:0] REG_CURRENT_FRAME = 4'd8;
-  localparam [3:0] REG_TOD_OFFSET = 4'd9;
-  localparam [3:0] REG_TOD_THRESHOLD = 4'd10;
-  localparam [3:0] REG_BUILD_CYCLES = 4'd11;
-  localparam [3:0] REG_IRQ_STATUS = 4'd12;
-  localparam [3:0] REG_IRQ_ENABLE = 4'd13;
-  localparam [3:0] REG_PARAM3 = 4'd14;
-
-  // PROTECTION REGISTER OFFSETS (word index from 0x0070)
-  localparam [1:0] REG_PROTECT_CTRL = 2'd0;
-  localparam [1:0] REG_FORCE_FRAME = 2'd1;
-  localparam [1:0] REG_FORCE = 2'd2;
-  localparam [1:0] REG_PROTECT_STATUS = 2'd3;
-
   // Mapped and writable control offsets, one bit per offset
   localparam [15:0] CONTROL_MAPPED = 16'h7FFF;
   localparam [15:0] CONTROL_WRITABLE = (16'd1 << REG_CTRL) | (16'd1 << REG_COMMIT) |
       (16'd1 << REG_TOD_THRESHOLD) | (16'd1 << REG_IRQ_STATUS) | (16'd1 << REG_IRQ_ENABLE);
-
-  localparam [DATA_W-1:0] ID_VALUE = 32'h4453_4331;
-  localparam [DATA_W-1:0] PARAM0_VALUE = ALLOCS * 65536 + ONUS;
-  localparam [DATA_W-1:0] PARAM1_VALUE = OUTCOME_FRAMES * 16777216 + LOOKAHEAD * 65536 +
-      MAX_SPLITS * 256 + FH_ALLOCS;
-  localparam [DATA_W-1:0] PARAM2_VALUE = REPORT_DEPTH * 65536 + MAX_RECORDS;
-  localparam [DATA_W-1:0] PARAM3_VALUE = WAVELENGTHS;
-
-  // IRQ STATUS BITS
-  localparam integer IRQ_ADV_DROP = 0;
-  localparam integer IRQ_ADV_LATE = 1;
-  localparam integer IRQ_STS_DROP = 2;
-  localparam integer IRQ_COLLISION = 3;
-  localparam integer IRQ_DEADLINE_MISS = 4;
-  localparam integer IRQ_RECORD_CAP = 5;
-  localparam integer IRQ_COMMIT_REFUSED = 6;
-  localparam integer IRQ_RESYNC = 7;
-  localparam integer IRQ_TOD_ALARM = 8;
-  localparam integer IRQ_COMMIT_DONE = 9;
-  localparam integer IRQ_STROBE_EARLY = 10;
-  localparam integer IRQ_IDLE_DROP = 11;
-  localparam integer IRQ_BLACKOUT_DROP = 12;
-  localparam integer IRQ_SWITCH = 13;
 
   // APB STATES
   localparam [2:0] AP_IDLE = 3'd0;
@@ -270,15 +225,6 @@ module dsc_regs_apb #(
   (* keep *) reg [1:0] port_write_strobe_reg;
   (* keep *) reg [WORD_W-1:0] port_write_data_reg;
 
-  reg ctrl_enable_reg;
-  reg clear_counters_reg;
-  reg [TOD_W-1:0] tod_threshold_reg;
-  reg [IRQ_BITS-1:0] irq_status_reg;
-  reg [IRQ_BITS-1:0] irq_enable_reg;
-  reg auto_enable_reg;
-  reg [HOLD_OFF_W-1:0] hold_off_reg;
-  reg [FRAME_W-1:0] force_frame_reg;
-  reg force_port_reg;  // last PORT written to FORCE
   reg [1:0] force_tail_reg;
   reg commit_tail_reg;  // completion cycle of a checked COMMIT write
 
@@ -311,49 +257,64 @@ module dsc_regs_apb #(
   wire control_mapped = control_region & CONTROL_MAPPED[control_offset];
   wire control_writable = CONTROL_WRITABLE[control_offset];
 
-  // CONTROL READ VIEW
-  wire [3:0] read_offset = read_address_reg[5:2];
-  reg [DATA_W-1:0] control_data;
-
-  always @* begin
-    case (read_offset)
-      REG_ID: control_data = ID_VALUE;
-      REG_PARAM0: control_data = PARAM0_VALUE;
-      REG_PARAM1: control_data = PARAM1_VALUE;
-      REG_PARAM2: control_data = PARAM2_VALUE;
-      REG_CTRL: control_data = {31'd0, ctrl_enable_reg};
-      REG_STATUS: control_data = {29'd0, build_busy, running, init_done};
-      REG_COMMIT: control_data = commit_frame;
-      REG_COMMIT_STATUS: control_data = {epoch, reasons, 6'd0, refused, pending};
-      REG_CURRENT_FRAME: control_data = current_frame;
-      REG_TOD_OFFSET: control_data = tod_offset;
-      REG_TOD_THRESHOLD: control_data = tod_threshold_reg;
-      REG_BUILD_CYCLES: control_data = {build_cycles_max, build_cycles_last};
-      REG_IRQ_STATUS: control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
-      REG_IRQ_ENABLE: control_data = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
-      REG_PARAM3: control_data = PARAM3_VALUE;
-      default: control_data = 32'd0;
-    endcase
-  end
-
-  // PROTECTION READ VIEW
+  // CONTROL AND PROTECTION REGISTERS
   wire protect_mapped = protect_region | switch_frame_address;
   wire protect_writable = protect_region & (address[3:2] != REG_PROTECT_STATUS);
-  wire read_switch_frame = read_address_reg[7];  // 0x0080, the only protection word with bit 7 set
-  reg [DATA_W-1:0] protect_data;
+  wire [DATA_W-1:0] control_data;
+  wire [DATA_W-1:0] protect_data;
 
-  always @* begin
-    if (read_switch_frame) begin
-      protect_data = protect_switch_frame;
-    end else begin
-      case (read_address_reg[3:2])
-        REG_PROTECT_CTRL: protect_data = {16'd0, hold_off_reg, 7'd0, auto_enable_reg};
-        REG_FORCE_FRAME: protect_data = force_frame_reg;
-        REG_FORCE: protect_data = {31'd0, force_port_reg};
-        default: protect_data = protect_status;
-      endcase
-    end
-  end
+  dsc_regs_control #(
+      .ONUS(ONUS),
+      .ALLOCS(ALLOCS),
+      .FH_ALLOCS(FH_ALLOCS),
+      .MAX_SPLITS(MAX_SPLITS),
+      .LOOKAHEAD(LOOKAHEAD),
+      .MAX_RECORDS(MAX_RECORDS),
+      .REPORT_DEPTH(REPORT_DEPTH),
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .WAVELENGTHS(WAVELENGTHS),
+      .REASONS(REASONS),
+      .IRQ_BITS(IRQ_BITS)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_bits(s_apb_pwdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]),
+      .irq(irq),
+      .init_done(init_done),
+      .running(running),
+      .build_busy(build_busy),
+      .current_frame(current_frame),
+      .tod_offset(tod_offset),
+      .build_cycles_last(build_cycles_last),
+      .build_cycles_max(build_cycles_max),
+      .event_pulse(event_pulse),
+      .commit_frame(commit_frame),
+      .pending(pending),
+      .refused(refused),
+      .reasons(reasons),
+      .epoch(epoch),
+      .commit_refused(commit_refused),
+      .switch_apply(switch_apply),
+      .switch_event(switch_event),
+      .read_address(read_address_reg),
+      .control_data(control_data),
+      .protect_data(protect_data),
+      .control_write(control_write_reg),
+      .protect_write(protect_write_reg),
+      .write_address(write_address_reg),
+      .write_strobe(write_strobe_reg),
+      .write_data(write_data_reg),
+      .ctrl_enable(ctrl_enable),
+      .ctrl_clear_counters(ctrl_clear_counters),
+      .cfg_tod_threshold(cfg_tod_threshold),
+      .protect_status(protect_status),
+      .protect_switch_frame(protect_switch_frame),
+      .auto_enable(auto_enable),
+      .hold_off(hold_off),
+      .force_write(force_write),
+      .force_port(force_port),
+      .force_frame(force_frame)
+  );
 
   // READ MULTIPLEXER
   // The address and the one-hot source select are registered in the setup
@@ -441,7 +402,6 @@ module dsc_regs_apb #(
   // The write word and its strobes are kept apart, and each table applies the
   // strobes to its own entry. The write path then holds no read multiplexer.
   wire [DATA_W-1:0] commit_merged = (commit_frame & ~byte_mask) | (s_apb_pwdata & byte_mask);
-  wire [3:0] write_offset = write_address_reg[5:2];
   wire readout_ack = readout_ledger_reg ? ledger_readout_ack : stats_readout_ack;
   wire [DATA_W-1:0] readout_data = readout_ledger_reg ? ledger_readout_data : stats_readout_data;
 
@@ -542,117 +502,6 @@ module dsc_regs_apb #(
     end
   end
 
-  // CONTROL REGISTERS
-  reg [IRQ_BITS-1:0] irq_set;
-  wire [IRQ_BITS-1:0] irq_clear = (control_write_reg && write_offset == REG_IRQ_STATUS) ?
-      (s_apb_pwdata[IRQ_BITS-1:0] & byte_mask[IRQ_BITS-1:0]) : {IRQ_BITS{1'b0}};
-
-  always @* begin
-    irq_set = {IRQ_BITS{1'b0}};
-    irq_set[IRQ_ADV_DROP] = event_pulse[EV_ADV_MALFORMED] | event_pulse[EV_ADV_UNKNOWN] |
-        event_pulse[EV_ADV_ONU_MISMATCH] | event_pulse[EV_ADV_ONU_INACTIVE] |
-        event_pulse[EV_ADV_OUT_OF_WINDOW] | event_pulse[EV_ADV_BANK_FULL];
-    irq_set[IRQ_ADV_LATE] = event_pulse[EV_ADV_LATE];
-    irq_set[IRQ_STS_DROP] = event_pulse[EV_STS_MALFORMED] | event_pulse[EV_STS_UNKNOWN] |
-        event_pulse[EV_STS_STALE] | event_pulse[EV_OUT_DUPLICATE] | event_pulse[EV_OUT_STALE] |
-        event_pulse[EV_OUT_UNKNOWN] | event_pulse[EV_OUT_TIMEOUT] | event_pulse[EV_STS_WRONG_PORT];
-    irq_set[IRQ_COLLISION] = event_pulse[EV_COLLISION];
-    irq_set[IRQ_DEADLINE_MISS] = event_pulse[EV_DEADLINE_MISS];
-    irq_set[IRQ_RECORD_CAP] = event_pulse[EV_RECORD_CAP];
-    irq_set[IRQ_COMMIT_REFUSED] = event_pulse[EV_COMMIT_REFUSED] | commit_refused;
-    irq_set[IRQ_RESYNC] = event_pulse[EV_RESYNC];
-    irq_set[IRQ_TOD_ALARM] = event_pulse[EV_TOD_ALARM];
-    irq_set[IRQ_COMMIT_DONE] = switch_apply;
-    irq_set[IRQ_STROBE_EARLY] = event_pulse[EV_STROBE_EARLY];
-    irq_set[IRQ_IDLE_DROP] = event_pulse[EV_IDLE_DROP];
-    irq_set[IRQ_BLACKOUT_DROP] = event_pulse[EV_BLACKOUT_DROP];
-    irq_set[IRQ_SWITCH] = event_pulse[EV_SWITCH] | switch_event;
-  end
-
-  integer lane;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctrl_enable_reg <= 1'b0;
-      clear_counters_reg <= 1'b0;
-      tod_threshold_reg <= 32'd0;
-      irq_status_reg <= {IRQ_BITS{1'b0}};
-      irq_enable_reg <= {IRQ_BITS{1'b0}};
-    end else begin
-      clear_counters_reg <= 1'b0;
-      // A new event in the cycle of a write-one-to-clear keeps its bit set
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
-      if (control_write_reg) begin
-        case (write_offset)
-          REG_CTRL: begin
-            if (write_strobe_reg[0]) begin
-              ctrl_enable_reg <= write_data_reg[0];
-              clear_counters_reg <= write_data_reg[1];
-            end
-          end
-          REG_TOD_THRESHOLD: begin
-            for (lane = 0; lane < STRB_W; lane = lane + 1) begin
-              if (write_strobe_reg[lane]) begin
-                tod_threshold_reg[lane*8+:8] <= write_data_reg[lane*8+:8];
-              end
-            end
-          end
-          REG_IRQ_ENABLE: begin
-            if (write_strobe_reg[0]) begin
-              irq_enable_reg[7:0] <= write_data_reg[7:0];
-            end
-            if (write_strobe_reg[1]) begin
-              irq_enable_reg[IRQ_BITS-1:8] <= write_data_reg[IRQ_BITS-1:8];
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // PROTECTION REGISTERS
-  wire [1:0] protect_offset = write_address_reg[3:2];
-  integer force_lane;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      auto_enable_reg <= 1'b0;
-      hold_off_reg <= {HOLD_OFF_W{1'b0}};
-      force_frame_reg <= {FRAME_W{1'b0}};
-      force_port_reg <= 1'b0;
-    end else if (protect_write_reg) begin
-      case (protect_offset)
-        REG_PROTECT_CTRL: begin
-          if (write_strobe_reg[0]) begin
-            auto_enable_reg <= write_data_reg[0];
-          end
-          if (write_strobe_reg[1]) begin
-            hold_off_reg <= write_data_reg[15:8];
-          end
-        end
-        REG_FORCE_FRAME: begin
-          for (force_lane = 0; force_lane < STRB_W; force_lane = force_lane + 1) begin
-            if (write_strobe_reg[force_lane]) begin
-              force_frame_reg[force_lane*8+:8] <= write_data_reg[force_lane*8+:8];
-            end
-          end
-        end
-        REG_FORCE: begin
-          if (write_strobe_reg[0]) begin
-            force_port_reg <= write_data_reg[0];
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // The command carries PORT as merged by this write, so a write with lane 0
-  // off issues the last port again.
-  assign force_write = protect_write_reg & (protect_offset == REG_FORCE);
-  assign force_port  = write_strobe_reg[0] ? write_data_reg[0] : force_port_reg;
-
   // A build start also waits two cycles past a FORCE write, so the switch
   // control has applied the command before it takes a decision.
   always @(posedge clk) begin
@@ -692,7 +541,6 @@ module dsc_regs_apb #(
   // of the first reset cycle.
   assign s_apb_pready = rst_n & pready_reg;
   assign s_apb_pslverr = rst_n & pslverr_reg;
-  assign irq = |(irq_status_reg & irq_enable_reg);
   assign read_address = read_address_reg;
   assign readout_request = readout_request_reg;
   assign readout_address = readout_address_reg;
@@ -708,11 +556,5 @@ module dsc_regs_apb #(
   assign tune_write_data = tune_write_data_reg;
   assign port_write_strobe = port_write_strobe_reg;
   assign port_write_data = port_write_data_reg;
-  assign ctrl_enable = ctrl_enable_reg;
-  assign ctrl_clear_counters = clear_counters_reg;
-  assign cfg_tod_threshold = tod_threshold_reg;
-  assign auto_enable = auto_enable_reg;
-  assign hold_off = hold_off_reg;
-  assign force_frame = force_frame_reg;
 
 endmodule

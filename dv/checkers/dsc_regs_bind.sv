@@ -69,8 +69,8 @@ bind dsc_regs dsc_regs_checker #(
       cfg_onu_tune_need,
       cfg_fh_wavelength
     }),
-    .irq_set(u_apb.irq_set),
-    .irq_status(u_apb.irq_status_reg),
+    .irq_set(u_apb.u_control.irq_set),
+    .irq_status(u_apb.u_control.irq_status_reg),
     .onu_wavelength(cfg_onu_wavelength),
     .onu_moving(cfg_onu_moving),
     .onu_tune_need(cfg_onu_tune_need),
