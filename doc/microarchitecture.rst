@@ -885,10 +885,12 @@ Best-effort DBA
 The DBA is a set of walks over the best-effort entries at one entry per cycle.
 The preparation walk (``dsc_dba_prep``) runs from ``build_start`` while the
 splitter and the packer place the pinned items, and the list walks
-(``dsc_dba_walk``) run from ``dba_start``. ``dsc_dba_control`` holds the
-build and list states, the class share divider and the pulses that start each
-walk. The walks build the list in the list RAM of ``dsc_dba_list``, which
-reads it out to the packer once the last walk has ended. The placement
+(``dsc_dba_walk``) run from ``dba_start``. The walk pipeline keeps the deficit
+share arithmetic of stages 2 to 6 in ``dsc_dba_share`` and the class weight
+sums and words taken of stage 10 in ``dsc_dba_sums``. ``dsc_dba_control``
+holds the build and list states, the class share divider and the pulses that
+start each walk. The walks build the list in the list RAM of ``dsc_dba_list``,
+which reads it out to the packer once the last walk has ended. The placement
 results are counted in ``dsc_dba_placed`` and the load report is kept in
 ``dsc_dba_load``. ``dsc_dba`` wires these together and shares the state RAMs
 among them.

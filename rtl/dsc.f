@@ -49,6 +49,8 @@ rtl/dsc_packer_records.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v
+rtl/dsc_dba_share.v
+rtl/dsc_dba_sums.v
 rtl/dsc_dba_walk.v
 rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v

@@ -64,9 +64,9 @@ module dsc_dba_walk #(
     // List regions and item writes
     input  wire [WAVELENGTHS*$clog2(ALLOCS-FH_ALLOCS+1)-1:0] region_base,
     output wire [WAVELENGTHS*$clog2(ALLOCS-FH_ALLOCS+1)-1:0] region_end,
-    output wire                                             item_write,
+    output wire                                              item_write,
     output wire [              $clog2(ALLOCS-FH_ALLOCS)-1:0] item_address,
-    output wire [                     `DSC_DBA_ITEM_W-2:0] item_fields
+    output wire [                       `DSC_DBA_ITEM_W-2:0] item_fields
 );
 
   `include "dsc_defs.vh"
@@ -75,10 +75,6 @@ module dsc_dba_walk #(
   // SIZES
   localparam integer CAPACITY_W = `DSC_DBA_CAPACITY_W;
   localparam integer SHARE_W = `DSC_DBA_SHARE_W;
-  localparam integer PRODUCT_W = SHARE_W + WEIGHT_W;
-  localparam integer NIBBLE_W = WEIGHT_W / 2;
-  localparam integer PART_W = SHARE_W + NIBBLE_W;
-  localparam integer SUM_W = PRODUCT_W + 1;
   localparam integer WRITE_STAGE = 9;  // stage of the RAM writes and the item place
   localparam integer ONU_SPACE = 1 << ONU_W;
   localparam integer ENTRIES = ALLOCS - FH_ALLOCS;
@@ -94,7 +90,6 @@ module dsc_dba_walk #(
   localparam [INDEX_W-1:0] LEFT_ALL = LEFT_VALUE[INDEX_W-1:0];
   localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
   localparam integer WAVELENGTH_SPACE = 1 << WAVELENGTH_W;
-  localparam integer SUMS = 4 * WAVELENGTHS;
 
   integer stage;
   integer wavelength;
@@ -275,48 +270,7 @@ module dsc_dba_walk #(
       room_difference[WORD_W-1:0];
   wire [OVERHEAD_W-1:0] decode_overhead = cfg_profile_overhead[entry_profile*OVERHEAD_W+:OVERHEAD_W];
 
-  // Deficit share r * WEIGHT, ready in stage 5
-  // The weight is split in two nibbles, each multiplied on its own, because
-  // a whole 16x8 partial product with its operand fan-out does not fit one
-  // cycle. Stage 5 adds the two parts with the deficit.
-  wire product_valid;
-  wire [PART_W-1:0] product_low;
-  wire [PART_W-1:0] product_high;
-  wire [1:0] product_tags;
-  wire product_high_valid;
   wire share_entry = flow_valid_reg[2] & (decode_kind == WALK_SHARE);
-
-  dsc_mult #(
-      .A_WIDTH  (SHARE_W),
-      .B_WIDTH  (NIBBLE_W),
-      .TAG_WIDTH(1)
-  ) share_mult_low (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (share_entry),
-      .in_a       (share_reg[read_wavelength]),
-      .in_b       (entry_weight[NIBBLE_W-1:0]),
-      .in_tag     (1'b0),
-      .out_valid  (product_valid),
-      .out_product(product_low),
-      .out_tag    (product_tags[0])
-  );
-
-  dsc_mult #(
-      .A_WIDTH  (SHARE_W),
-      .B_WIDTH  (WEIGHT_W - NIBBLE_W),
-      .TAG_WIDTH(1)
-  ) share_mult_high (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (share_entry),
-      .in_a       (share_reg[read_wavelength]),
-      .in_b       (entry_weight[WEIGHT_W-1:NIBBLE_W]),
-      .in_tag     (1'b0),
-      .out_valid  (product_high_valid),
-      .out_product(product_high),
-      .out_tag    (product_tags[1])
-  );
 
   // RIDING FIELDS
   // The entry fields and the demand and state words ride from stage 3 to the
@@ -392,42 +346,23 @@ module dsc_dba_walk #(
     end
   end
 
-  // STAGE 5: DEFICIT PLUS ITS SHARE, NOT YET SATURATED
-  wire [WORD_W-1:0] s5_deficit = ride_reg[5][RIDE_STATE_LSB+STATE_DEFICIT_LSB+:WORD_W];
-  wire s5_share = flow_kind_reg[5] == WALK_SHARE;
-  wire [SUM_W-1:0] s5_low = s5_share ? {{(SUM_W - PART_W) {1'b0}}, product_low} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] s5_high = s5_share ?
-      {{(SUM_W - PART_W - NIBBLE_W) {1'b0}}, product_high, {NIBBLE_W{1'b0}}} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] deficit_sum = {{(SUM_W - WORD_W) {1'b0}}, s5_deficit} + s5_low + s5_high;
+  // STAGES 5 AND 6: DEFICIT SHARE
+  wire [WORD_W-1:0] share_want;
 
-  reg [SUM_W-1:0] s6_sum_reg;
-  always @(posedge clk) begin
-    s6_sum_reg <= deficit_sum;
-  end
-
-  // STAGE 6: SATURATED DEFICIT AND THE FIRST CLASS WALK'S WANT
-  // The room is at most the maximum, so the want takes the unsaturated sum
-  // and the three compares run side by side.
-  wire [DEMAND_W-1:0] s6_demand = ride_reg[6][RIDE_DEMAND_LSB+:DEMAND_W];
-  wire [WORD_W-1:0] s6_maximum = ride_reg[6][RIDE_MAXIMUM_LSB+:WORD_W];
-  wire [SUM_W-1:0] s6_demand_wide = {{(SUM_W - DEMAND_W) {1'b0}}, s6_demand};
-  wire [SUM_W-1:0] s6_room_wide = {{(SUM_W - WORD_W) {1'b0}}, room_reg[6]};
-  wire [SUM_W-1:0] s6_maximum_wide = {{(SUM_W - WORD_W) {1'b0}}, s6_maximum};
-  wire sum_below_demand = s6_sum_reg < s6_demand_wide;
-  wire sum_below_room = s6_sum_reg < s6_room_wide;
-  wire demand_below_room = s6_demand_wide < s6_room_wide;
-  assign deficit_full = (s6_sum_reg > s6_maximum_wide) ? s6_maximum : s6_sum_reg[WORD_W-1:0];
-
-  reg [WORD_W-1:0] share_want;
-  always @* begin
-    if (sum_below_demand && sum_below_room) begin
-      share_want = s6_sum_reg[WORD_W-1:0];
-    end else if (demand_below_room) begin
-      share_want = s6_demand[WORD_W-1:0];
-    end else begin
-      share_want = room_reg[6];
-    end
-  end
+  dsc_dba_share share (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .share_entry (share_entry),
+      .per_weight  (share_reg[read_wavelength]),
+      .weight      (entry_weight),
+      .share_sum   (flow_kind_reg[5] == WALK_SHARE),
+      .deficit     (ride_reg[5][RIDE_STATE_LSB+STATE_DEFICIT_LSB+:WORD_W]),
+      .demand      (ride_reg[6][RIDE_DEMAND_LSB+:DEMAND_W]),
+      .maximum     (ride_reg[6][RIDE_MAXIMUM_LSB+:WORD_W]),
+      .room        (room_reg[6]),
+      .deficit_full(deficit_full),
+      .share_want  (share_want)
+  );
 
   reg [WORD_W-1:0] s7_want_reg;
   always @(posedge clk) begin
@@ -528,8 +463,7 @@ module dsc_dba_walk #(
   wire above_overhead = joins ? ~capacity_now_spent : ~open_check[CAPACITY_W];
   // A partial grant is below the want, so 16 bits hold it.
   wire [WORD_W-1:0] partial_grant = joins ? capacity_now[WORD_W-1:0] : open_left;
-  wire [CAPACITY_W-1:0] fit_left = joins ? after_join[CAPACITY_W-1:0] :
-      after_open[CAPACITY_W-1:0];
+  wire [CAPACITY_W-1:0] fit_left = joins ? after_join[CAPACITY_W-1:0] : after_open[CAPACITY_W-1:0];
   wire granted = s8_candidate_reg & (fits | above_overhead);
   wire [WORD_W-1:0] grant = fits ? s8_want_reg : partial_grant;
 
@@ -696,82 +630,39 @@ module dsc_dba_walk #(
   end
 
   // STAGE 10: CLASS WEIGHT SUMS AND WORDS TAKEN
-  // The assured walk sums the weight of every entry left with demand, per
-  // class and wavelength. Sum k is class k / WAVELENGTHS.
-  reg s10_add_reg;
-  reg [CLASS_W-1:0] s10_class_reg;
-  reg [WAVELENGTH_W-1:0] s10_wavelength_reg;
-  reg [WEIGHT_W-1:0] s10_weight_reg;
-  reg [WORD_W-1:0] s10_taken_words_reg[0:WAVELENGTHS-1];
-
   wire demand_left = s9_demand != {{(DEMAND_W - WORD_W) {1'b0}}, s9_grant_reg};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s10_add_reg <= 1'b0;
-    end else begin
-      s10_add_reg <= write_valid & (write_kind == WALK_ASSURED) & demand_left;
-    end
-  end
-
-  always @(posedge clk) begin
-    s10_class_reg      <= s9_ride[RIDE_CLASS_LSB+:CLASS_W];
-    s10_wavelength_reg <= s9_wavelength;
-    s10_weight_reg     <= s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W];
-  end
-
-  // The words taken leave in one lane per wavelength, zero in the others, so
-  // the load report adds them with no select of its own.
   wire [WORD_W-1:0] taken_now = demand_short ? s9_demand[WORD_W-1:0] : s9_grant_reg;
+  wire sums_adding;
 
-  always @(posedge clk) begin
-    for (wavelength = 0; wavelength < WAVELENGTHS; wavelength = wavelength + 1) begin
-      if (!rst_n) begin
-        s10_taken_words_reg[wavelength] <= {WORD_W{1'b0}};
-      end else if (write_valid && s9_granted_reg &&
-                   s9_wavelength == wavelength[WAVELENGTH_W-1:0]) begin
-        s10_taken_words_reg[wavelength] <= taken_now;
-      end else begin
-        s10_taken_words_reg[wavelength] <= {WORD_W{1'b0}};
-      end
-    end
-  end
-
-  genvar sum_index;
-  generate
-    for (sum_index = 0; sum_index < SUMS; sum_index = sum_index + 1) begin : class_sums
-      localparam integer SUM_CLASS = sum_index / WAVELENGTHS;
-      localparam integer SUM_WAVELENGTH = sum_index % WAVELENGTHS;
-      localparam [CLASS_W-1:0] CLASS_VALUE = SUM_CLASS[CLASS_W-1:0];
-      localparam [WAVELENGTH_W-1:0] WAVELENGTH_VALUE = SUM_WAVELENGTH[WAVELENGTH_W-1:0];
-
-      reg [WEIGHT_SUM_W-1:0] sum_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          sum_reg <= {WEIGHT_SUM_W{1'b0}};
-        end else if (list_begin) begin
-          sum_reg <= {WEIGHT_SUM_W{1'b0}};
-        end else if (s10_add_reg && s10_class_reg == CLASS_VALUE &&
-                     s10_wavelength_reg == WAVELENGTH_VALUE) begin
-          sum_reg <= sum_reg + {{(WEIGHT_SUM_W - WEIGHT_W) {1'b0}}, s10_weight_reg};
-        end
-      end
-
-      assign weight_sums[sum_index*WEIGHT_SUM_W+:WEIGHT_SUM_W] = sum_reg;
-    end
-  endgenerate
+  dsc_dba_sums #(
+      .WEIGHT_SUM_W(WEIGHT_SUM_W),
+      .WAVELENGTHS (WAVELENGTHS)
+  ) sums (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .list_begin      (list_begin),
+      .write_valid     (write_valid),
+      .write_kind      (write_kind),
+      .granted         (s9_granted_reg),
+      .demand_left     (demand_left),
+      .write_class     (s9_ride[RIDE_CLASS_LSB+:CLASS_W]),
+      .write_wavelength(s9_wavelength),
+      .write_weight    (s9_ride[RIDE_WEIGHT_LSB+:WEIGHT_W]),
+      .taken_now       (taken_now),
+      .adding          (sums_adding),
+      .weight_sums     (weight_sums),
+      .taken_words     (taken_words)
+  );
 
   // OUTPUTS
   assign walk_issuing = issue_active_reg | walk_start;
-  assign walk_empty = ~issue_active_reg & (flight_reg == {FLIGHT_W{1'b0}}) & ~s10_add_reg &
+  assign walk_empty = ~issue_active_reg & (flight_reg == {FLIGHT_W{1'b0}}) & ~sums_adding &
       ~item_write_reg;
 
   genvar lane;
   generate
     for (lane = 0; lane < WAVELENGTHS; lane = lane + 1) begin : lanes
       assign capacity_left[lane*CAPACITY_W+:CAPACITY_W] = capacity_reg[lane];
-      assign taken_words[lane*WORD_W+:WORD_W] = s10_taken_words_reg[lane];
       assign region_end[lane*REGION_W+:REGION_W] = next_reg[lane];
     end
   endgenerate
@@ -787,6 +678,6 @@ module dsc_dba_walk #(
   assign state_read_enable = issue;
   assign state_read_index = issue_index_reg;
 
-  wire unused = &{1'b0, product_valid, product_high_valid, product_tags, append_address};
+  wire unused = &{1'b0, append_address};
 
 endmodule

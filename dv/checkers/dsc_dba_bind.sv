@@ -59,7 +59,7 @@ bind dsc_dba dsc_dba_checker #(
     .list_count(5'(list.list_count)),
     .capacity(capacity_left),
     .list_begin(control.list_begin_reg),
-    .product_valid(walk.product_valid),
+    .product_valid(walk.share.product_valid),
     .share_at_product(walk.flow_valid_reg[5] && walk.flow_kind_reg[5] == 2'd2),
     .prep_deficit_write(prep.p4_valid_reg),
     .prep_deficit(prep.p4_deficit_reg),

@@ -30,8 +30,9 @@ PACKER = ["dsc_fifo.v", "dsc_packer_head.v", "dsc_packer_spill.v", "dsc_packer_c
 LEDGER_SIZES = {"FH_ALLOCS": 4, "MAX_SPLITS": 4, "OUTCOME_FRAMES": 4}
 
 DBA = ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v", "dsc_fifo.v", "dsc_mult.v",
-       "dsc_divider.v", "dsc_dba_walk.v", "dsc_dba_prep.v", "dsc_dba_status.v", "dsc_dba_placed.v",
-       "dsc_dba_list.v", "dsc_dba_load.v", "dsc_dba_control.v", "dsc_dba.v"]
+       "dsc_divider.v", "dsc_dba_share.v", "dsc_dba_sums.v", "dsc_dba_walk.v", "dsc_dba_prep.v",
+       "dsc_dba_status.v", "dsc_dba_placed.v", "dsc_dba_list.v", "dsc_dba_load.v",
+       "dsc_dba_control.v", "dsc_dba.v"]
 DBA_SIZES = {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "OUTCOME_FRAMES": 2}
 
 PROOFS = {
@@ -84,7 +85,7 @@ PROOFS = {
     },
     "m37": {
         "top": "dsc_dba_walk",
-        "sources": ["dsc_mult.v", "dsc_dba_walk.v"],
+        "sources": ["dsc_mult.v", "dsc_dba_share.v", "dsc_dba_sums.v", "dsc_dba_walk.v"],
         "parameters": {"ONUS": 4, "ALLOCS": 8, "FH_ALLOCS": 2, "WEIGHT_SUM_W": 11},
         "variants": [{"WAVELENGTHS": 1}, {"WAVELENGTHS": 2}],
         "differ": ["used_reg"],

@@ -5,6 +5,8 @@ rtl/dsc_ram_1r1w.v
 rtl/dsc_fifo.v
 rtl/dsc_mult.v
 rtl/dsc_divider.v
+rtl/dsc_dba_share.v
+rtl/dsc_dba_sums.v
 rtl/dsc_dba_walk.v
 rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v
