@@ -15,6 +15,7 @@ rtl/dsc_regs_config.v
 rtl/dsc_regs_tuning.v
 rtl/dsc_regs_check.v
 rtl/dsc_regs_alloc.v
+rtl/dsc_regs_control.v
 rtl/dsc_regs_apb.v
 rtl/dsc_regs_switch.v
 rtl/dsc_regs_protect.v
@@ -48,6 +49,8 @@ rtl/dsc_packer_records.v
 rtl/dsc_packer_fill.v
 rtl/dsc_packer_blackout.v
 rtl/dsc_packer.v
+rtl/dsc_dba_share.v
+rtl/dsc_dba_sums.v
 rtl/dsc_dba_walk.v
 rtl/dsc_dba_prep.v
 rtl/dsc_dba_status.v
