@@ -17,6 +17,9 @@ module dsc_formal_ingest_port #(
   localparam int RECORDS = OUTCOME_FRAMES + 1;
   localparam int AGE_W = $clog2(RECORDS + 1);
 
+  localparam logic [3:0] TYPE_STATUS = 4'd2;
+  localparam logic [3:0] TYPE_OUTCOME = 4'd3;
+
   logic        s_axis_tready;
   logic        status_valid;
   logic [ 8:0] status_index;
@@ -120,6 +123,8 @@ module dsc_formal_ingest_port #(
   logic        header_seen_reg;
   logic [31:0] header_frame_reg;
   logic        header_port_reg;
+  logic [ 3:0] header_type_reg;
+  logic        header_reserved_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -131,21 +136,42 @@ module dsc_formal_ingest_port #(
       if (beats_reg == 2'd0) header_seen_reg <= 1'b1;
     end
     if (accept && beats_reg == 2'd0) begin
-      header_frame_reg <= s_axis_tdata[31:0];
-      header_port_reg  <= s_axis_tdata[48];
+      header_frame_reg    <= s_axis_tdata[31:0];
+      header_port_reg     <= s_axis_tdata[48];
+      header_type_reg     <= s_axis_tdata[63:60];
+      header_reserved_reg <= |s_axis_tdata[59:49];
     end
   end
 
-  // A two-beat message naming the watched frame with the other port
+  // Message format rules, on the last beat of a two-beat message
+  wire [15:0] beat_granted = s_axis_tdata[31:16];
+  wire [15:0] beat_used = s_axis_tdata[15:0];
+  wire beat_received = s_axis_tdata[32];
+  wire status_formed = header_type_reg == TYPE_STATUS && s_axis_tdata[63:24] == '0;
+  wire outcome_formed = header_type_reg == TYPE_OUTCOME && s_axis_tdata[63:33] == '0 &&
+      beat_used <= beat_granted && (beat_received || beat_used == '0);
+  wire two_beat_end = accept && s_axis_tlast && beats_reg == 2'd1;
+  wire wrong_now = header_frame_reg == watch_frame_reg && seen_now &&
+      seen_port_now != header_port_reg;
+
+  // A two-beat message that ended in the cycle before, and whether it named
+  // the watched frame with the other port or with its own
+  logic ended_reg;
   logic wrong_reg;
+  logic right_reg;
+  logic counted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      ended_reg <= 1'b0;
       wrong_reg <= 1'b0;
+      right_reg <= 1'b0;
     end else begin
-      wrong_reg <= accept && s_axis_tlast && beats_reg == 2'd1 &&
-          header_frame_reg == watch_frame_reg && seen_now && seen_port_now != header_port_reg;
+      ended_reg <= two_beat_end && running;
+      wrong_reg <= two_beat_end && wrong_now;
+      right_reg <= two_beat_end && header_frame_reg == watch_frame_reg && seen_now && !wrong_now;
     end
+    counted_reg <= running && !header_reserved_reg && (status_formed || outcome_formed);
   end
 
   // PROPERTY
@@ -162,8 +188,10 @@ module dsc_formal_ingest_port #(
       if (wrong_reg) begin
         assert (!status_valid);
         assert (!outcome_valid);
+        assert (wrong_port_drop == counted_reg);
         assert (wrong_port_drop || idle_drop || malformed_drop);
       end
+      if (status_valid || outcome_valid) assert (ended_reg);
     end
   end
 
@@ -186,6 +214,8 @@ module dsc_formal_ingest_port #(
       if (header_seen_reg) begin
         assert (unit_header[31:0] == header_frame_reg);
         assert (unit_header[48] == header_port_reg);
+        assert (unit_header[63:60] == header_type_reg);
+        assert ((|unit_header[59:49]) == header_reserved_reg);
         for (int k = 0; k < RECORDS; k++) begin
           assert (record_match[k] == (record_frame[k*32+:32] == header_frame_reg));
         end
@@ -208,8 +238,12 @@ module dsc_formal_ingest_port #(
   // REACH
   always @(posedge clk) begin
     if (reset_seen_reg && rst_n) begin
-      cover (wrong_reg && wrong_port_drop);
+      cover (wrong_reg && wrong_port_drop && !seen_port_reg);
+      cover (wrong_reg && wrong_port_drop && seen_port_reg);
       cover (wrong_reg && wrong_port_drop && age_reg == AGE_W'(RECORDS - 1));
+      cover (right_reg && status_valid && seen_port_reg);
+      cover (right_reg && outcome_valid && seen_port_reg);
+      cover (right_reg && outcome_valid && !seen_port_reg);
     end
   end
 

@@ -4,7 +4,7 @@ reach
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 8
 reach: mode cover
 reach: depth 24
 
