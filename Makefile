@@ -376,8 +376,8 @@ SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_DEEP_TIMEOUT ?= 10800
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
-FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice ingest_port.prove
-FORMAL_DEEP := ledger.reach packer.reach packer.deep ledger.deep packer.wavelengths
+FORMAL_PROOFS := packer.bmc ledger.credit emitter.bmc ledger.conservation fifo.depth3 fifo.depth4 reg_slice ingest_port.prove ingest_port.reach emitter_port.prove emitter_port.reach
+FORMAL_DEEP := ledger.reach packer.reach packer.deep ledger.deep packer.wavelengths emitter.reach
 
 # $(call sby_option,file,task,option) reads "task: option value" or "option value"
 sby_option = $$( { sed -n "s/^$(2): *$(3)  *//p" $(1); sed -n "s/^$(3)  *//p" $(1); } 2>/dev/null | head -n 1)
