@@ -97,12 +97,14 @@ module dsc_formal_emitter_port #(
   wire  active = reset_seen_reg && rst_n;
 
   // OPEN LIST
-  // A list is open from the cycle after its first valid beat to the cycle
-  // after its TLAST beat moves, and keeps the TDEST of that first beat.
+  // A list is open from the cycle after its first valid beat up to the cycle
+  // in which its TLAST beat moves, and keeps the TDEST of that first beat.
   logic list_open_reg;
   logic list_tdest_reg;
   logic list_stalled_reg;
   logic list_port_moved_reg;
+  logic list_long_reg;  // more than one record
+  logic list_beat_reg;
 
   wire  beat_move = m_axis_rec_tvalid && m_axis_rec_tready;
   wire  list_first = m_axis_rec_tvalid && !list_open_reg;
@@ -121,6 +123,11 @@ module dsc_formal_emitter_port #(
         list_tdest_reg      <= m_axis_rec_tdest;
         list_stalled_reg    <= 1'b0;
         list_port_moved_reg <= 1'b0;
+        list_long_reg       <= 1'b0;
+        list_beat_reg       <= beat_move;
+      end else if (beat_move) begin
+        list_beat_reg <= !list_beat_reg;
+        if (list_beat_reg && !m_axis_rec_tlast) list_long_reg <= 1'b1;
       end
       if (m_axis_rec_tvalid && !m_axis_rec_tready) list_stalled_reg <= 1'b1;
       if (active_port != list_tdest_now) list_port_moved_reg <= 1'b1;
@@ -134,11 +141,13 @@ module dsc_formal_emitter_port #(
 
   // REACH
   // Each kind of list ends on its port after a stall and a change of
-  // active_port inside it, and a list on port 1 follows one on port 0. The
-  // kind is read from list_source in the cycle after the TLAST beat.
+  // active_port inside it, a built one with more than one record, and a list
+  // on port 1 follows one on port 0. The kind is read from list_source in the
+  // cycle after the TLAST beat.
   logic ended_reg;
   logic ended_tdest_reg;
   logic tested_end_reg;
+  logic tested_long_reg;
 
   wire  list_end = active && beat_move && m_axis_rec_tlast;
 
@@ -147,7 +156,8 @@ module dsc_formal_emitter_port #(
       ended_reg      <= 1'b0;
       tested_end_reg <= 1'b0;
     end else begin
-      tested_end_reg <= list_end && list_stalled_reg && list_port_moved_reg;
+      tested_end_reg  <= list_end && list_stalled_reg && list_port_moved_reg;
+      tested_long_reg <= list_long_reg;
       if (list_end) begin
         ended_reg       <= 1'b1;
         ended_tdest_reg <= m_axis_rec_tdest;
@@ -157,7 +167,7 @@ module dsc_formal_emitter_port #(
 
   always @(posedge clk) begin
     if (active) begin
-      cover (tested_end_reg && list_source == SOURCE_BUILD);
+      cover (tested_end_reg && tested_long_reg && list_source == SOURCE_BUILD);
       cover (tested_end_reg && list_source == SOURCE_REPEAT);
       cover (tested_end_reg && list_source == SOURCE_EMPTY);
       cover (list_end && m_axis_rec_tdest && ended_reg && !ended_tdest_reg);
