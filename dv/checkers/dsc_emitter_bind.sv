@@ -12,6 +12,7 @@ bind dsc_emitter dsc_emitter_checker emitter_checker (
     .m_axis_rec_tdata  (m_axis_rec_tdata),
     .m_axis_rec_tlast  (m_axis_rec_tlast),
     .m_axis_rec_tdest  (m_axis_rec_tdest),
+    .active_port       (active_port),
     .sent_valid        (sent_valid),
     .sent_frame        (sent_frame),
     .sent_tag          (sent_tag),

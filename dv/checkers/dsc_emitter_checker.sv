@@ -15,6 +15,7 @@ module dsc_emitter_checker (
     input logic [     `DSC_AXIS_W-1:0] m_axis_rec_tdata,
     input logic                        m_axis_rec_tlast,
     input logic                        m_axis_rec_tdest,
+    input logic                        active_port,
     input logic                        sent_valid,
     input logic [    `DSC_FRAME_W-1:0] sent_frame,
     input logic [      `DSC_TAG_W-1:0] sent_tag,
@@ -156,6 +157,31 @@ module dsc_emitter_checker (
   assert property ((list_open || m_axis_rec_tvalid) && !(beat_move && m_axis_rec_tlast) |=>
                    $stable(m_axis_rec_tdest))
   else $error("record TDEST changed inside a list");
+
+  logic list_port_moved;
+  logic ended_any;
+  logic ended_tdest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_port_moved <= 1'b0;
+      ended_any       <= 1'b0;
+    end else begin
+      if (beat_move && m_axis_rec_tlast) begin
+        list_port_moved <= 1'b0;
+        ended_any       <= 1'b1;
+        ended_tdest     <= m_axis_rec_tdest;
+      end else if ((list_open || m_axis_rec_tvalid) && active_port != m_axis_rec_tdest) begin
+        list_port_moved <= 1'b1;
+      end
+    end
+  end
+
+  cover_list_across_switch :
+  cover property (beat_move && m_axis_rec_tlast && list_port_moved);
+
+  cover_port1_after_port0 :
+  cover property (beat_move && m_axis_rec_tlast && m_axis_rec_tdest && ended_any && !ended_tdest);
 
   // LIST EVENTS
   // Every record sent owes one report and every list end one list_done, each

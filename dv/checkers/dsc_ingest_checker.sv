@@ -88,6 +88,7 @@ module dsc_ingest_checker #(
   // Frame and port of the last OUTCOME_FRAMES + 1 strobes, newest first. A
   // message ending with strobe_event is checked with that strobe's record.
   localparam int RECORDS = OUTCOME_FRAMES + 1;
+  localparam int EV_STS_MALFORMED = 7;
   localparam int EV_STS_WRONG_PORT = 24;
 
   logic [`DSC_FRAME_W-1:0] record_frame [RECORDS];
@@ -119,25 +120,34 @@ module dsc_ingest_checker #(
     end
   end
 
+  logic sts_port_found;
   logic sts_wrong_port;
 
   always_comb begin
-    logic found;
     logic [`DSC_FRAME_W-1:0] frame;
-    found = 1'b0;
+    sts_port_found = 1'b0;
     sts_wrong_port = 1'b0;
     frame = sts_header[`DSC_FRAME_W-1:0];
     if (strobe_event && strobe_frame == frame) begin
-      found = 1'b1;
+      sts_port_found = 1'b1;
       sts_wrong_port = active_port != sts_header[48];
     end
     for (int k = 0; k < RECORDS - int'(strobe_event); k++) begin
-      if (!found && record_valid[k] && record_frame[k] == frame) begin
-        found = 1'b1;
+      if (!sts_port_found && record_valid[k] && record_frame[k] == frame) begin
+        sts_port_found = 1'b1;
         sts_wrong_port = record_port[k] != sts_header[48];
       end
     end
   end
+
+  // Format rules of a two-beat message, read on its last beat
+  wire [15:0] sts_granted = sts_tdata[31:16];
+  wire [15:0] sts_used = sts_tdata[15:0];
+  wire sts_header_clean = sts_header[59:49] == '0;
+  wire sts_status_formed = sts_header[63:60] == 4'd2 && sts_tdata[63:24] == '0;
+  wire sts_outcome_formed = sts_header[63:60] == 4'd3 && sts_tdata[63:33] == '0 &&
+      sts_used <= sts_granted && (sts_tdata[32] || sts_used == '0);
+  wire sts_formed = sts_header_clean && (sts_status_formed || sts_outcome_formed);
 
   wire sts_two_beat_end = sts_tvalid && sts_tready && sts_tlast && sts_beats == 2'd1;
 
@@ -145,14 +155,39 @@ module dsc_ingest_checker #(
   assert property (sts_two_beat_end && sts_wrong_port |=> !status_valid && !outcome_valid)
   else $error("message naming the wrong port for frame %0d passed", $past(sts_header[31:0]));
 
+  // The malformed check comes first, so a malformed message is counted as
+  // such whatever its port.
   assert_wrong_port_counted :
+  assert property (sts_two_beat_end && sts_wrong_port && running && sts_formed |=>
+                   event_ingest[EV_STS_WRONG_PORT] && !event_ingest[EV_STS_MALFORMED])
+  else $error("wrong-port message for frame %0d not counted", $past(sts_header[31:0]));
+
+  assert_wrong_port_malformed :
+  assert property (sts_two_beat_end && sts_wrong_port && running && !sts_formed |=>
+                   event_ingest[EV_STS_MALFORMED] && !event_ingest[EV_STS_WRONG_PORT])
+  else $error("malformed message for frame %0d not counted as malformed", $past(sts_header[31:0]));
+
+  assert_wrong_port_cause :
   assert property (event_ingest[EV_STS_WRONG_PORT] |-> $past(
       sts_two_beat_end && sts_wrong_port && running
   ))
   else $error("STS_WRONG_PORT without a wrong-port message");
 
+  // A status report or outcome leaves only in the cycle after the last beat
+  // of its own message, so no part of a dropped one can follow later.
+  assert_output_after_message :
+  assert property (status_valid || outcome_valid |-> $past(sts_two_beat_end && running))
+  else $error("status or outcome output without a message ending in the cycle before");
+
   cover_wrong_port_with_strobe :
   cover property (sts_two_beat_end && sts_wrong_port && strobe_event);
+
+  cover_wrong_port_dropped :
+  cover property (sts_two_beat_end && sts_wrong_port && running && sts_formed);
+
+  cover_right_port_passed :
+  cover property (sts_two_beat_end && sts_port_found && !sts_wrong_port && running && sts_formed
+                  ##1 (status_valid || outcome_valid));
 
   // LEDGER HAND-OFF
   // An outcome is a two-beat message, so the ledger takes one every other
