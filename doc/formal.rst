@@ -26,13 +26,17 @@ one with its check.
 Results
 =======
 
-``make formal`` runs the proofs that CI runs. ``make formal-deep`` runs the
-covers that show what each bound reaches, the deeper bounded runs and the
-wavelength proof of the packer. The times below were taken with one or two
-proofs at a time on the 8-core machine, shared with other jobs at a load
-average of 30 to 80, so they are upper figures. At a load of 60 to 80 the
-packer proof and the credit proof both ran past the target's time-out of 900
-seconds.
+``make formal`` runs the proofs that CI runs, with the cover tasks of the two
+port proofs, so that a port proof that could pass vacuously fails there.
+``make formal-deep`` runs the other covers that show what each bound
+reaches, the deeper bounded runs and the wavelength proof of the packer.
+
+The times of the proofs in ``make formal`` are from one run of ``make -j3
+formal`` on the 8-core machine, shared with other jobs at a load average of
+about 40, which took 345 s in all. The times of the other runs were taken
+with one or two proofs at a time at a load average of 30 to 80. All are
+upper figures. At a load of 60 to 80 the packer proof and the credit proof
+both ran past the target's time-out of 900 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -49,13 +53,13 @@ seconds.
      - ``WIDTH`` 4, ``DEPTH`` 3
      - abc pdr
      - proved
-     - 3 s
+     - 4 s
    * - ``fifo.depth4``
      - the same
      - ``WIDTH`` 4, ``DEPTH`` 4
      - abc pdr
      - proved
-     - 4 s
+     - 6 s
    * - ``reg_slice``
      - ``dsc_reg_slice``: the same, with at most two words held
      - ``WIDTH`` 4
@@ -69,7 +73,7 @@ seconds.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 8
-     - 137 s
+     - 30 s
    * - ``ledger.deep``
      - the same, outside CI
      - the same
@@ -83,17 +87,33 @@ seconds.
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
      - bounded to depth 22
-     - 250 s
+     - 189 s
    * - ``emitter.bmc``
      - ``dsc_emitter``: the records of a list leave in increasing start word;
        a begun list never waits 8 cycles for its next beat, and with
        ``TREADY`` low for at most 2 cycles in a row it ends within 40 cycles;
        a begun list keeps its ``m_axis_rec_tdest`` to its last beat while
-       ``active_port`` changes freely
+       ``active_port`` changes freely (proved unbounded by
+       ``emitter_port.prove``)
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - smtbmc yices
      - bounded to depth 20
-     - 210 s
+     - 65 s
+   * - ``emitter_port.prove``
+     - ``dsc_emitter``: from the first valid beat of a list to its beat with
+       TLAST, ``m_axis_rec_tdest`` keeps one value, for a built list, a
+       repeat and an empty record alike, under any back-pressure and with
+       ``active_port`` changing in any cycle
+     - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
+     - abc pdr
+     - proved
+     - 24 s
+   * - ``emitter_port.reach``
+     - the covers of the harness above (`What the bounds reach`_)
+     - the same
+     - smtbmc yices
+     - every cover reached within depth 40
+     - 14 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -104,7 +124,7 @@ seconds.
        2, ``WAVELENGTHS`` 1, ``FL`` at most 32, no moving ONU
      - smtbmc yices
      - bounded to depth 23
-     - 821 s
+     - 345 s
    * - ``packer.deep``
      - the same, outside CI
      - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``MAX_RECORDS`` 4, ``CACHE_DEPTH``
@@ -126,10 +146,20 @@ seconds.
      - ``dsc_ingest_sts`` with its port records: a two-beat status report or
        outcome whose ``PORT`` differs from the port of the newest of the last
        ``OUTCOME_FRAMES + 1`` strobes of its frame never raises
-       ``status_valid`` or ``outcome_valid`` and is counted as a drop
+       ``status_valid`` or ``outcome_valid``; it is counted as
+       ``STS_WRONG_PORT`` when it is well formed and the block is running,
+       and as malformed or idle otherwise; ``status_valid`` and
+       ``outcome_valid`` rise only in the cycle after the last beat of a
+       two-beat message
      - ``OUTCOME_FRAMES`` 4
      - smtbmc bitwuzla
-     - proved (k-induction, depth 3)
+     - proved (k-induction, depth 8)
+     - 69 s
+   * - ``ingest_port.reach``
+     - the covers of the harness above (`What the bounds reach`_)
+     - the same
+     - smtbmc yices
+     - every cover reached within depth 24
      - 4 s
 
 Each proof has its counterpart in a bound checker, which runs in every test
@@ -154,8 +184,14 @@ that instantiates the unit:
    * - ``packer.bmc``
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
+   * - ``emitter_port.prove``
+     - ``assert_tdest_held``, with the cover points
+       ``cover_list_across_switch`` and ``cover_port1_after_port0``
    * - ``ingest_port.prove``
-     - ``assert_wrong_port_dropped``, ``assert_wrong_port_counted`` (ingest)
+     - ``assert_wrong_port_dropped``, ``assert_wrong_port_counted``,
+       ``assert_wrong_port_malformed``, ``assert_wrong_port_cause`` and
+       ``assert_output_after_message`` (ingest), with the cover points
+       ``cover_wrong_port_dropped`` and ``cover_right_port_passed``
    * - ``packer.wavelengths``
      - ``assert_record_apart``, ``assert_group_order``,
        ``assert_blackout_kept`` (against the unit's own blackout ends) and
@@ -166,8 +202,9 @@ What the bounds reach
 =====================
 
 A bounded proof of depth N checks every input sequence of N cycles from reset.
-The cover tasks of the same harnesses (``ledger.reach``, ``packer.reach``)
-find the shortest traces to the events below. A cover task fails if one of
+The cover tasks of the same harnesses (``ledger.reach``, ``packer.reach``,
+``emitter.reach``, ``emitter_port.reach``, ``ingest_port.reach``) find the
+shortest traces to the events below. A cover task fails if one of
 its covers is not reached within its depth. ``ledger.reach`` (depth 20) took
 52 s and ``packer.reach`` (depth 40, at the sizes of ``packer.deep``, on the
 wavelength packer) 856 s.
@@ -201,12 +238,23 @@ wavelength packer) 856 s.
      - 39
      - none yet; ``packer.deep`` is set to reach it
    * - emitter: the end of the first list, the second record of a list, the
-       end of a list on port 1 (``emitter.reach``, depth 40, 24 s)
+       end of a list on port 1 (``emitter.reach``, depth 40, 3 s)
      - 9, 8, 9
      - ``emitter.bmc``
-   * - ingest: a wrong-port drop, and one of a frame whose record is the
-       oldest held (``ingest_port.reach``, depth 24, a few seconds)
-     - 4, 7
+   * - emitter: a built list of more than one record, a repeat and an empty
+       record, each ending after a TREADY stall and a change of
+       ``active_port`` inside it; a list on port 1 that follows one on port 0
+       (``emitter_port.reach``)
+     - 15, 19, 11, 16
+     - ``emitter_port.prove``
+   * - ingest: a wrong-port drop of a frame sent on port 0 and of one sent on
+       port 1, and one of a frame whose record is the oldest held
+       (``ingest_port.reach``)
+     - 4, 4, 7
+     - ``ingest_port.prove``
+   * - ingest: a status report and an outcome of a frame sent on port 1, and
+       an outcome of a frame sent on port 0, each passed with its right port
+     - 4, 4, 4
      - ``ingest_port.prove``
 
 Ledger
@@ -501,6 +549,19 @@ Emitter
 ``active_port`` has no assumption and may change in any cycle, also inside a
 list.
 
+Emitter port check
+------------------
+
+``emitter_port.prove`` has no assumption and reads nothing inside the
+emitter. Every input is free: strobes of any kind in any cycle, builds and
+record writes with no contract, ``running``, reset, ``TREADY``,
+``sent_ready`` and ``active_port``. The harness keeps the TDEST of the first
+beat of the open list and compares it with every later cycle up to the beat
+with TLAST. abc pdr finds the inductive invariant itself, so the harness
+states no invariant of the list engine or the stream pipeline and needs no
+change when lines move inside them. The covers tell the three kinds of list apart by
+``list_source`` in the cycle after the TLAST beat.
+
 Ingest port check
 -----------------
 
@@ -512,6 +573,32 @@ of strobes since, so the window of ``OUTCOME_FRAMES + 1`` strobes is a
 counter. A message ending with ``strobe_event`` is checked with that strobe
 counted, as the specification's rule gives for a message whose last beat comes
 after the strobe's own cycle.
+
+Whether a wrong-port message must be counted as ``STS_WRONG_PORT`` is worked
+out in the harness from the message formats of the specification (``TYPE`` 2
+or 3, reserved bits 0, and for an outcome ``USED`` at most ``GRANTED`` and 0
+when missing), not taken from the unit's own check. Messages of one beat or
+of three or more are malformed and are not checked for their port.
+
+Each port proof was run once against a copy of the RTL with a planted fault,
+and failed as it should:
+
+* the list engine taking ``active_port`` into ``list_port_reg`` once the last
+  read of a list has issued (``emitter_port.prove``, at cycle 13);
+* the status path passing a wrong-port status report to the DBA, counting a
+  wrong-port message as malformed, and the port check taking the oldest
+  matching record instead of the newest (``ingest_port.prove``, each at
+  cycle 4).
+
+In the simulator the first fault also fired ``assert_tdest_held`` in the emitter
+unit test (``emitter_small``, seed 4), and the wrong-port message counted as
+malformed fired ``assert_wrong_port_counted`` in the ingest unit test
+(``ingest_small``, seed 1).
+
+With the proof depth at 3, the first two ingest faults ended as UNKNOWN
+rather than as a failure with a trace, because a wrong-port drop first comes
+at cycle 4. The depth is now 8, so the base case reaches every cover of the
+harness.
 
 Internal signals
 ================
@@ -537,7 +624,8 @@ The ingest harness reads, in its block ``INGEST INTERNALS``, the records
 (``valid_reg``, ``frame_reg``, ``port_reg``) and the header matches
 (``match_reg``) of ``dsc_ingest_port``, and ``header_reg`` and ``beats_reg``
 of ``dsc_ingest_sts``. Its invariants tie them to its own state: the unit's
-beat count and header equal the harness's, each match bit equals the compare
+beat count and the header's frame, port, type and reserved bits equal the
+harness's, each match bit equals the compare
 of its record with the header, the watched frame's newest record sits at the
 harness's count and no newer record holds that frame, and the valid records
 are contiguous from the newest. With the tie of a held beat to a seen header
@@ -579,6 +667,13 @@ before any walk read it.
 Not covered
 ===========
 
-Only the FIFO, the register slice, the ingest port check, the two ledger
-control guarantees and the
-DBA wavelength guarantee are proved unbounded. The block as a whole has no proof.
+Only the FIFO, the register slice, the emitter's TDEST property, the ingest
+port check, the two ledger control guarantees and the DBA wavelength
+guarantee are proved unbounded. The block as a whole has no proof.
+
+The TDEST proof shows that a list keeps one TDEST, not that this TDEST is the
+port of the list's strobe. That rule is checked in simulation only, by the
+emitter unit test and by the top-level tests against the reference model.
+The emitter proof runs with ``MAX_RECORDS`` 4 and ``COPY_RECORDS`` 2, far
+below the builds' sizes. The ingest proof runs at ``OUTCOME_FRAMES`` 4, the
+value of every build.

@@ -118,7 +118,7 @@ the requirements.
 | gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
 | line and branch coverage | 99.7% of lines (5,980 of 5,996), 99.3% of branches (2,411 of 2,427); 84 of 84 cover points hit | 90% | `make coverage` |
-| formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
+| formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 
