@@ -287,7 +287,7 @@ test: $(call run_results,sim,$(ORDERED_TESTS))
 test-%: $$(call run_results,sim,$$*)
 	@$(if $(filter $*,$(ALL_TESTS) $(LONG_TESTS)),,echo "unknown test $*"; exit 1;) $(call summarize,$^)
 
-# Poppy keeps one compiled model per configuration in its cache, and its
+# The simulator keeps one compiled model per configuration in its cache, and its
 # first run also compiles the model's fast form, which it writes back at the
 # end. Runs of one model that start together each write it back, and a run
 # whose fast form is rewritten under it leaves the model marked slow for all

@@ -4,7 +4,7 @@
 # Every test file dv/tests/test_<file>.sv holds the module test_<file>, whose
 # initial block runs only under +test=<file>. The test files that the tests of
 # a build name are compiled together, so each build has one model in each
-# simulator (top_<build>): Verilator builds one binary, Poppy keeps one
+# simulator (top_<build>): Verilator builds one binary, the simulator keeps one
 # compiled model in its cache, and the test, its variant, frame count and
 # watchdog are chosen at run time. A build compiles no test file that none of
 # its tests names.
