@@ -12,8 +12,7 @@ module test_record_deadline_full;
     tb_dsc_top.wait_init();
 
     // A pinned grant of fixed words in every slot, with a gap after each
-    // that the best-effort entries fill in small grants, so the list reaches
-    // MAX_RECORDS
+    // that the best-effort entries fill
     tb_dsc_top.default_config(entries, splits, $urandom());
     fl = int'(tb_dsc_top.cfg.timing.fl);
     width = (fl / splits) / entries;
@@ -23,9 +22,15 @@ module test_record_deadline_full;
       tb_dsc_top.cfg.fh_fixed[i] = 16'(width / 4);
     end
     tb_dsc_top.write_config(1);
+
+    // Best-effort grants of 16 to 47 words
+    // The DBA lists each of the 480 entries once, too few for the 512 fill
+    // records below MAX_RECORDS. The sizes do not tile the gaps of 43 and 73
+    // words, so most gap ends break a grant into two fragments and the list
+    // reaches the cap.
     for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
       tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd2, 1,
-                             16'd4, 16'd12, 8'($urandom_range(8, 1)));
+                             16'd4, 16'(16 + a % 32), 8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
