@@ -837,6 +837,17 @@ output is ready exactly every other cycle. ``worst_case_build`` gives every
 strobe deadline 0, which puts it after the bound by which its build has ended,
 so the figure is the list alone.
 
+The DBA lists each best-effort Alloc-ID at most once per build, so the 480
+best-effort entries of the default build give at most 480 fill items beside
+the 512 pinned records. A list reaches ``MAX_RECORDS`` only when gap ends split
+fill grants into fragments. ``record_deadline_full`` gives every slot a pinned
+grant of fixed words followed by gaps of 43 and 73 words, and grants each
+best-effort entry at most 16 to 47 words. These sizes do not tile the gaps, so
+most gaps end inside a grant and the fill stops at the cap in every measured
+frame. The four-wavelength tests (``wavelength_deadline``,
+``wavelength_build``, ``wavelength_record_cap``) allow up to 2,000 words per
+entry, more than any gap, so their grants are split at nearly every gap end.
+
 Cover points
 ============
 
