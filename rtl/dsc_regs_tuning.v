@@ -131,19 +131,23 @@ module dsc_regs_tuning #(
   // of TUNE_WORDS, so the table has no active copy of its own.
   localparam integer SUM_W = WORD_W + 2;
 
+  // FL(Y) is copied per group of ONUs, because one register would drive the
+  // clamp compare and select of every ONU (384 loads a bit).
   (* keep *) reg [COPIES-1:0] source_reg;  // from the shadow copy
+  (* keep *) reg [COPIES*WORD_W-1:0] frame_length_next_reg;
   reg [ONUS-1:0] moving_next_reg;
   reg [ONUS*WORD_W-1:0] tune_next_reg;
-  reg [WORD_W-1:0] frame_length_next_reg;
   reg [ONUS*SUM_W-1:0] sum_reg;
+
+  wire [WORD_W-1:0] frame_length_next = commit_switch ? shadow_frame_length : active_frame_length;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       source_reg <= {COPIES{1'b0}};
-      frame_length_next_reg <= {WORD_W{1'b0}};
+      frame_length_next_reg <= {(COPIES * WORD_W) {1'b0}};
     end else begin
       source_reg <= {COPIES{commit_switch}};
-      frame_length_next_reg <= commit_switch ? shadow_frame_length : active_frame_length;
+      frame_length_next_reg <= {COPIES{frame_length_next}};
     end
   end
 
@@ -197,8 +201,9 @@ module dsc_regs_tuning #(
   generate
     for (g = 0; g < ONUS; g = g + 1) begin : onu_need
       wire [SUM_W-1:0] sum = sum_reg[g*SUM_W+:SUM_W];
+      wire [WORD_W-1:0] frame_length = frame_length_next_reg[(g/ONU_GROUP)*WORD_W+:WORD_W];
       wire rise = ~sum[SUM_W-1] & (sum != {SUM_W{1'b0}});
-      wire clamped = sum[SUM_W-2:0] > {1'b0, frame_length_next_reg};
+      wire clamped = sum[SUM_W-2:0] > {1'b0, frame_length};
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -210,7 +215,7 @@ module dsc_regs_tuning #(
           if (!rise) begin
             tune_need_reg[g*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
           end else if (clamped) begin
-            tune_need_reg[g*WORD_W+:WORD_W] <= frame_length_next_reg;
+            tune_need_reg[g*WORD_W+:WORD_W] <= frame_length;
           end else begin
             tune_need_reg[g*WORD_W+:WORD_W] <= sum[WORD_W-1:0];
           end
