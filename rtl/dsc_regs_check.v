@@ -110,19 +110,31 @@ module dsc_regs_check #(
   integer j;
 
   // STEP ISSUE
+  // The table selects decode their own copies of the step, one for the entry
+  // table and one per ONU lane, because a decode of a single step register
+  // reached every field of an entry and of four ONUs (412 loads).
+  localparam integer SELECT_COPIES = ONU_LANES + 1;
+  localparam integer ENTRY_COPY = ONU_LANES;
+
   reg issuing_reg;
   reg [STEP_W-1:0] step_reg;
+  (* keep *) reg [SELECT_COPIES*STEP_W-1:0] select_step_reg;
+
+  wire [STEP_W-1:0] step_next = start ? {STEP_W{1'b0}} : step_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       issuing_reg <= 1'b0;
       step_reg <= {STEP_W{1'b0}};
-    end else if (start) begin
-      issuing_reg <= 1'b1;
-      step_reg <= {STEP_W{1'b0}};
-    end else if (issuing_reg) begin
-      step_reg <= step_reg + 1'b1;
-      if ({{(32 - STEP_W) {1'b0}}, step_reg} == STEPS - 1) begin
+      select_step_reg <= {(SELECT_COPIES * STEP_W) {1'b0}};
+    end else begin
+      if (start || issuing_reg) begin
+        step_reg <= step_next;
+        select_step_reg <= {SELECT_COPIES{step_next}};
+      end
+      if (start) begin
+        issuing_reg <= 1'b1;
+      end else if (issuing_reg && ({{(32 - STEP_W) {1'b0}}, step_reg} == STEPS - 1)) begin
         issuing_reg <= 1'b0;
       end
     end
@@ -183,7 +195,7 @@ module dsc_regs_check #(
     step_splits = {SPLITS_W{1'b0}};
     step_profile = {PROFILE_W{1'b0}};
     for (i = 0; i < FH_ALLOCS; i = i + 1) begin
-      step_selected = {{(32 - STEP_W) {1'b0}}, step_reg} == i;
+      step_selected = {{(32 - STEP_W) {1'b0}}, select_step_reg[ENTRY_COPY*STEP_W+:STEP_W]} == i;
       step_enable = step_enable | (step_selected & shadow_fh_enable[i]);
       step_alloc_id = step_alloc_id |
           ({ALLOC_ID_W{step_selected}} & shadow_fh_alloc_id[i*ALLOC_ID_W+:ALLOC_ID_W]);
@@ -206,8 +218,8 @@ module dsc_regs_check #(
     step_onu_wavelength = {(ONU_LANES * WAVELENGTH_W) {1'b0}};
     step_onu_active_wavelength = {(ONU_LANES * WAVELENGTH_W) {1'b0}};
     for (i = 0; i < ONU_GROUPS; i = i + 1) begin
-      step_selected = {{(32 - STEP_W) {1'b0}}, step_reg} == i;
       for (j = 0; j < ONU_LANES; j = j + 1) begin
+        step_selected = {{(32 - STEP_W) {1'b0}}, select_step_reg[j*STEP_W+:STEP_W]} == i;
         if (i * ONU_LANES + j < ONUS) begin
           step_onu_active[j] = step_onu_active[j] |
               (step_selected & shadow_onu_active[i*ONU_LANES+j]);
