@@ -31,21 +31,25 @@ module dsc_ingest_port #(
   // RECORDS
   // Entry 0 is the newest strobe. A strobe shifts every entry by one and
   // the oldest falls out.
-  reg     [        RECORDS-1:0] valid_reg;
-  reg     [RECORDS*FRAME_W-1:0] frame_reg;
-  reg     [        RECORDS-1:0] port_reg;
+  reg [RECORDS-1:0] valid_reg;
+  reg [RECORDS*FRAME_W-1:0] frame_reg;
+  reg [RECORDS-1:0] port_reg;
 
   // The frame of every record is compared with the header as beat 0 arrives,
   // and each later strobe adds one compare for its own frame, so the last
   // beat only picks the newest match.
-  reg     [        RECORDS-1:0] match_reg;
+  reg [RECORDS-1:0] match_reg;
 
   // HEADER MATCHES
-  wire    [        FRAME_W-1:0] compare_frame = header_load ? load_frame : header_frame;
-  wire                          strobe_match = (strobe_frame == compare_frame);
+  // Both frames are compared and header_load only picks a result. The load
+  // comes from the input handshake and the reset, and where it selected the
+  // frame ahead of one compare the path left 82 ps with ideal clocks.
+  wire strobe_load_match = (strobe_frame == load_frame);
+  wire strobe_header_match = (strobe_frame == header_frame);
+  wire strobe_match = header_load ? strobe_load_match : strobe_header_match;
 
-  reg     [        RECORDS-1:0] held_match;
-  integer                       record;
+  reg [RECORDS-1:0] held_match;
+  integer record;
 
   always @* begin
     for (record = 0; record < RECORDS; record = record + 1) begin
@@ -80,7 +84,6 @@ module dsc_ingest_port #(
   // oldest record is already out of the window. The last beat of a two-beat
   // message never loads the header, so the check reads the held matches and
   // keeps header_load, and the input handshake behind it, off its path.
-  wire strobe_header_match = (strobe_frame == header_frame);
   wire [RECORDS:0] hit = {
     valid_reg & match_reg & {~strobe_event, {(RECORDS - 1) {1'b1}}},
     strobe_event & strobe_header_match
