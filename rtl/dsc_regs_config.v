@@ -83,8 +83,10 @@ module dsc_regs_config #(
   `include "dsc_defs.vh"
 
   // SWITCH COPIES
+  // An ONU holds 37 active bits with the delays and ranged bits of both ports,
+  // so a copy serves four ONUs. At eight, one enable reached 296 flops.
   localparam integer FH_GROUP = 2;  // fronthaul entries per copy of the switch enable
-  localparam integer ONU_GROUP = 8;  // ONUs per copy
+  localparam integer ONU_GROUP = 4;  // ONUs per copy
   localparam integer FH_COPIES = (FH_ALLOCS + FH_GROUP - 1) / FH_GROUP;
   localparam integer ONU_COPIES = (ONUS + ONU_GROUP - 1) / ONU_GROUP;
   localparam integer ONU_IDS = 1 << ONU_W;
