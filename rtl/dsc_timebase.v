@@ -45,6 +45,7 @@ module dsc_timebase #(
 
     // Strobe announcement
     output wire                          strobe_event,
+    output wire                          ingest_strobe,
     output wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
     output wire [      `DSC_FRAME_W-1:0] strobe_frame,
     output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
@@ -127,6 +128,7 @@ module dsc_timebase #(
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
       .strobe_event(strobe_event),
+      .ingest_strobe(ingest_strobe),
       .strobe_kind(strobe_kind),
       .strobe_deadline(strobe_deadline),
       .resync_event(resync_event),

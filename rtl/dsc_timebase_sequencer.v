@@ -36,6 +36,7 @@ module dsc_timebase_sequencer #(
 
     // Strobe announcement
     output wire                          strobe_event,
+    output wire                          ingest_strobe,    // copy for the ingest port records
     output wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
     output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
     output wire                          resync_event,
@@ -106,6 +107,7 @@ module dsc_timebase_sequencer #(
   // the enables of the whole block
   (* keep *)reg  [  RUN_COPIES-1:0] running_copy_reg;
   (* keep *)reg  [START_COPIES-1:0] build_start_copy_reg;
+  (* keep *)reg                     ingest_strobe_reg;
 
   // STROBE ACCEPTANCE
   wire                    spacing_met = (spacing_reg == SPACING_FULL);
@@ -213,6 +215,7 @@ module dsc_timebase_sequencer #(
       adv_hold_reg <= 1'b0;
       sts_hold_reg <= 1'b0;
       strobe_event_reg <= 1'b0;
+      ingest_strobe_reg <= 1'b0;
       resync_event_reg <= 1'b0;
       early_event_reg <= 1'b0;
       switch_request_reg <= 1'b0;
@@ -231,6 +234,7 @@ module dsc_timebase_sequencer #(
       adv_hold_reg <= adv_hold_next;
       sts_hold_reg <= sts_hold_next;
       strobe_event_reg <= strobe_accept;
+      ingest_strobe_reg <= strobe_accept;
       resync_event_reg <= strobe_accept & (kind == STROBE_RESYNC);
       early_event_reg <= strobe_early;
       build_start_reg <= launch;
@@ -334,6 +338,7 @@ module dsc_timebase_sequencer #(
   assign switch_request    = switch_request_reg;
   assign switch_frame      = switch_frame_reg;
   assign strobe_event      = strobe_event_reg;
+  assign ingest_strobe     = ingest_strobe_reg;
   assign strobe_kind       = strobe_kind_reg;
   assign strobe_deadline   = strobe_deadline_reg;
   assign resync_event      = resync_event_reg;

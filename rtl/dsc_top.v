@@ -159,6 +159,7 @@ module dsc_top #(
   wire                                ingest_drained;
   wire                                store_ready;
   wire                                strobe_event;
+  wire                                ingest_strobe;
   wire [                         1:0] strobe_kind;
   wire [                 FRAME_W-1:0] strobe_frame;
   wire [              DEADLINE_W-1:0] strobe_deadline;
@@ -452,6 +453,7 @@ module dsc_top #(
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
       .strobe_event(strobe_event),
+      .ingest_strobe(ingest_strobe),
       .strobe_kind(strobe_kind),
       .strobe_frame(strobe_frame),
       .strobe_deadline(strobe_deadline),
@@ -498,7 +500,7 @@ module dsc_top #(
       .adv_hold(adv_hold),
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
-      .strobe_event(strobe_event),
+      .strobe_event(ingest_strobe),
       .strobe_frame(strobe_frame),
       .active_port(active_port),
       .cfg_fh_enable(cfg_fh_enable),
