@@ -414,9 +414,9 @@ The time base owns the frame sequence.
   number.
 * ``strobe_event`` pulses one cycle after each accepted ``frame_start`` while
   running, with ``strobe_kind`` (start, normal, resync), ``strobe_frame`` and
-  ``strobe_deadline`` held until the next one. The ingest takes a register
-  copy of it (``ingest_strobe``), because its port records alone load 160
-  flops from the pulse.
+  ``strobe_deadline`` held until the next one. The ingest's port records
+  shift on register copies of it (``ingest_strobe``, one per record), because
+  their frames alone load 160 flops from the pulse.
 * ``adv_hold`` and ``sts_hold`` are flop outputs, high from the cycle after an
   accepted ``frame_start``. The ingest ANDs them into TREADY with no register in
   between, so no beat is accepted in the cycle after the strobe.

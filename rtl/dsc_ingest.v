@@ -7,6 +7,7 @@ module dsc_ingest #(
     parameter integer ALLOCS = 512,
     parameter integer FH_ALLOCS = 32,
     parameter integer OUTCOME_FRAMES = 4,
+    parameter integer STROBE_COPIES = 1,  // copies of strobe_event for the port records
     parameter integer IDLE_PENDING_W = 16
 ) (
     input wire clk,
@@ -32,9 +33,10 @@ module dsc_ingest #(
     output wire ingest_drained,
 
     // Accepted strobes and the active port
-    input wire                    strobe_event,
-    input wire [`DSC_FRAME_W-1:0] strobe_frame,
-    input wire                    active_port,
+    input wire                     strobe_event,
+    input wire [STROBE_COPIES-1:0] strobe_copies,
+    input wire [ `DSC_FRAME_W-1:0] strobe_frame,
+    input wire                     active_port,
 
     // Active configuration
     input wire [                  FH_ALLOCS-1:0] cfg_fh_enable,
@@ -144,7 +146,8 @@ module dsc_ingest #(
 
   // STATUS REPORTS AND OUTCOMES
   dsc_ingest_sts #(
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .STROBE_COPIES (STROBE_COPIES)
   ) u_sts (
       .clk(clk),
       .rst_n(rst_n),
@@ -156,6 +159,7 @@ module dsc_ingest #(
       .running(running),
       .sts_hold(sts_hold),
       .strobe_event(strobe_event),
+      .strobe_copies(strobe_copies),
       .strobe_frame(strobe_frame),
       .active_port(active_port),
       .status_valid(status_valid),

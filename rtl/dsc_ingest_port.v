@@ -3,16 +3,18 @@
 `include "dsc_widths.vh"
 
 module dsc_ingest_port #(
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer STROBE_COPIES  = 1
 ) (
     input wire clk,
     input wire rst_n,
     input wire running,
 
     // Accepted strobes
-    input wire                    strobe_event,
-    input wire [`DSC_FRAME_W-1:0] strobe_frame,
-    input wire                    active_port,
+    input wire                     strobe_event,
+    input wire [STROBE_COPIES-1:0] strobe_copies,  // register copies of strobe_event
+    input wire [ `DSC_FRAME_W-1:0] strobe_frame,
+    input wire                     active_port,
 
     // Message header
     input wire                    header_load,   // beat 0 accepted
@@ -68,9 +70,30 @@ module dsc_ingest_port #(
     end
   end
 
+  // The frames shift on the copies, spread over the records, so that the
+  // 160 enables of the default build stay off the strobe's own net.
+  genvar entry;
+  generate
+    for (entry = 0; entry < RECORDS; entry = entry + 1) begin : g_frame
+      wire shift = strobe_copies[entry*STROBE_COPIES/RECORDS];
+      wire [FRAME_W-1:0] shift_in;
+
+      if (entry == 0) begin : g_newest
+        assign shift_in = strobe_frame;
+      end else begin : g_older
+        assign shift_in = frame_reg[(entry-1)*FRAME_W+:FRAME_W];
+      end
+
+      always @(posedge clk) begin
+        if (shift) begin
+          frame_reg[entry*FRAME_W+:FRAME_W] <= shift_in;
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (strobe_event) begin
-      frame_reg <= {frame_reg[(RECORDS-1)*FRAME_W-1:0], strobe_frame};
       port_reg  <= {port_reg[RECORDS-2:0], active_port};
       match_reg <= {held_match[RECORDS-2:0], strobe_match};
     end else begin

@@ -3,7 +3,8 @@
 `include "dsc_widths.vh"
 
 module dsc_ingest_sts #(
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer STROBE_COPIES  = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,9 +21,10 @@ module dsc_ingest_sts #(
     input wire sts_hold,
 
     // Accepted strobes and the port of each
-    input wire                    strobe_event,
-    input wire [`DSC_FRAME_W-1:0] strobe_frame,
-    input wire                    active_port,
+    input wire                     strobe_event,
+    input wire [STROBE_COPIES-1:0] strobe_copies,
+    input wire [ `DSC_FRAME_W-1:0] strobe_frame,
+    input wire                     active_port,
 
     // Status reports to the DBA
     output wire                        status_valid,
@@ -107,12 +109,14 @@ module dsc_ingest_sts #(
   wire wrong_port;
 
   dsc_ingest_port #(
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .STROBE_COPIES (STROBE_COPIES)
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
       .running(running),
       .strobe_event(strobe_event),
+      .strobe_copies(strobe_copies),
       .strobe_frame(strobe_frame),
       .active_port(active_port),
       .header_load(header_load),

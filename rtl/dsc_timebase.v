@@ -8,7 +8,8 @@ module dsc_timebase #(
     parameter integer MIN_STROBE_SPACING = 2048,
     parameter integer SETTLE_CYCLES = 4,
     parameter integer RUN_COPIES = 5,  // copies of running, a share of its loads each
-    parameter integer START_COPIES = 5  // copies of build_start
+    parameter integer START_COPIES = 5,  // copies of build_start
+    parameter integer EVENT_COPIES = 5  // copies of strobe_event for the ingest
 ) (
     input wire clk,
     input wire rst_n,
@@ -45,7 +46,7 @@ module dsc_timebase #(
 
     // Strobe announcement
     output wire                          strobe_event,
-    output wire                          ingest_strobe,
+    output wire [      EVENT_COPIES-1:0] ingest_strobe,
     output wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
     output wire [      `DSC_FRAME_W-1:0] strobe_frame,
     output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
@@ -108,7 +109,8 @@ module dsc_timebase #(
       .MIN_STROBE_SPACING(MIN_STROBE_SPACING),
       .SETTLE_CYCLES(SETTLE_CYCLES),
       .RUN_COPIES(RUN_COPIES),
-      .START_COPIES(START_COPIES)
+      .START_COPIES(START_COPIES),
+      .EVENT_COPIES(EVENT_COPIES)
   ) u_sequencer (
       .clk(clk),
       .rst_n(rst_n),

@@ -6,7 +6,8 @@ module dsc_timebase_sequencer #(
     parameter integer MIN_STROBE_SPACING = 2048,
     parameter integer SETTLE_CYCLES = 4,
     parameter integer RUN_COPIES = 5,
-    parameter integer START_COPIES = 5
+    parameter integer START_COPIES = 5,
+    parameter integer EVENT_COPIES = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -36,7 +37,7 @@ module dsc_timebase_sequencer #(
 
     // Strobe announcement
     output wire                          strobe_event,
-    output wire                          ingest_strobe,    // copy for the ingest port records
+    output wire [      EVENT_COPIES-1:0] ingest_strobe,    // copies for the ingest port records
     output wire [`DSC_STROBE_KIND_W-1:0] strobe_kind,
     output wire [   `DSC_DEADLINE_W-1:0] strobe_deadline,
     output wire                          resync_event,
@@ -107,7 +108,7 @@ module dsc_timebase_sequencer #(
   // the enables of the whole block
   (* keep *)reg  [  RUN_COPIES-1:0] running_copy_reg;
   (* keep *)reg  [START_COPIES-1:0] build_start_copy_reg;
-  (* keep *)reg                     ingest_strobe_reg;
+  (* keep *)reg  [EVENT_COPIES-1:0] ingest_strobe_reg;
 
   // STROBE ACCEPTANCE
   wire                    spacing_met = (spacing_reg == SPACING_FULL);
@@ -215,7 +216,7 @@ module dsc_timebase_sequencer #(
       adv_hold_reg <= 1'b0;
       sts_hold_reg <= 1'b0;
       strobe_event_reg <= 1'b0;
-      ingest_strobe_reg <= 1'b0;
+      ingest_strobe_reg <= {EVENT_COPIES{1'b0}};
       resync_event_reg <= 1'b0;
       early_event_reg <= 1'b0;
       switch_request_reg <= 1'b0;
@@ -234,7 +235,7 @@ module dsc_timebase_sequencer #(
       adv_hold_reg <= adv_hold_next;
       sts_hold_reg <= sts_hold_next;
       strobe_event_reg <= strobe_accept;
-      ingest_strobe_reg <= strobe_accept;
+      ingest_strobe_reg <= {EVENT_COPIES{strobe_accept}};
       resync_event_reg <= strobe_accept & (kind == STROBE_RESYNC);
       early_event_reg <= strobe_early;
       build_start_reg <= launch;

@@ -148,6 +148,7 @@ module dsc_top #(
   localparam integer PACKER_SPILL_COPIES = (FH_ALLOCS < 4) ? 1 : 4;
   localparam integer PACKER_START_COPIES = WAVELENGTHS + PACKER_SPILL_COPIES + 5;
   localparam integer RUN_COPIES = 4 + LEDGER_RUN_COPIES;
+  localparam integer INGEST_STROBE_COPIES = OUTCOME_FRAMES + 1;  // one per port record
   localparam integer LEDGER_START_LSB = 3;
   localparam integer PACKER_START_LSB = LEDGER_START_LSB + LEDGER_START_COPIES;
   localparam integer START_COPIES = PACKER_START_LSB + PACKER_START_COPIES;
@@ -159,7 +160,7 @@ module dsc_top #(
   wire                                ingest_drained;
   wire                                store_ready;
   wire                                strobe_event;
-  wire                                ingest_strobe;
+  wire [    INGEST_STROBE_COPIES-1:0] ingest_strobe;
   wire [                         1:0] strobe_kind;
   wire [                 FRAME_W-1:0] strobe_frame;
   wire [              DEADLINE_W-1:0] strobe_deadline;
@@ -426,7 +427,8 @@ module dsc_top #(
       .ONUS(ONUS),
       .LOOKAHEAD(LOOKAHEAD),
       .RUN_COPIES(RUN_COPIES),
-      .START_COPIES(START_COPIES)
+      .START_COPIES(START_COPIES),
+      .EVENT_COPIES(INGEST_STROBE_COPIES)
   ) u_timebase (
       .clk(clk),
       .rst_n(rst_n),
@@ -483,7 +485,8 @@ module dsc_top #(
       .ONUS(ONUS),
       .ALLOCS(ALLOCS),
       .FH_ALLOCS(FH_ALLOCS),
-      .OUTCOME_FRAMES(OUTCOME_FRAMES)
+      .OUTCOME_FRAMES(OUTCOME_FRAMES),
+      .STROBE_COPIES(INGEST_STROBE_COPIES)
   ) u_ingest (
       .clk(clk),
       .rst_n(rst_n),
@@ -500,7 +503,8 @@ module dsc_top #(
       .adv_hold(adv_hold),
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
-      .strobe_event(ingest_strobe),
+      .strobe_event(strobe_event),
+      .strobe_copies(ingest_strobe),
       .strobe_frame(strobe_frame),
       .active_port(active_port),
       .cfg_fh_enable(cfg_fh_enable),

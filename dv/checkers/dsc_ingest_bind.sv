@@ -1,7 +1,8 @@
 bind dsc_ingest dsc_ingest_checker #(
     .IN_FLIGHT_W(8),
     .IDLE_PENDING_W(IDLE_PENDING_W),
-    .OUTCOME_FRAMES(OUTCOME_FRAMES)
+    .OUTCOME_FRAMES(OUTCOME_FRAMES),
+    .STROBE_COPIES(STROBE_COPIES)
 ) ingest_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -17,6 +18,7 @@ bind dsc_ingest dsc_ingest_checker #(
     .sts_tlast        (s_axis_sts_tlast),
     .running          (running),
     .strobe_event     (strobe_event),
+    .strobe_copies    (strobe_copies),
     .strobe_frame     (strobe_frame),
     .active_port      (active_port),
     .ingest_drained   (ingest_drained),

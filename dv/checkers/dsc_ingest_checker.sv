@@ -4,7 +4,8 @@
 module dsc_ingest_checker #(
     parameter int IN_FLIGHT_W = 8,
     parameter int IDLE_PENDING_W = 16,
-    parameter int OUTCOME_FRAMES = 4
+    parameter int OUTCOME_FRAMES = 4,
+    parameter int STROBE_COPIES = 1
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -20,6 +21,7 @@ module dsc_ingest_checker #(
     input logic                        sts_tlast,
     input logic                        running,
     input logic                        strobe_event,
+    input logic [   STROBE_COPIES-1:0] strobe_copies,
     input logic [    `DSC_FRAME_W-1:0] strobe_frame,
     input logic                        active_port,
     input logic                        ingest_drained,
@@ -52,6 +54,12 @@ module dsc_ingest_checker #(
   assert_ready_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !adv_tready && !sts_tready)
   else $error("TREADY high in reset");
+
+  // STROBE COPIES
+  // The port records shift on the copies and the checks use strobe_event.
+  assert_strobe_copies :
+  assert property (strobe_copies == {STROBE_COPIES{strobe_event}})
+  else $error("strobe copies %b with strobe_event %0b", strobe_copies, strobe_event);
 
   // PIPELINE
   assert_drain_low_after_report :

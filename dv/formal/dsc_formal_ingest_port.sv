@@ -46,6 +46,7 @@ module dsc_formal_ingest_port #(
       .running(running),
       .sts_hold(sts_hold),
       .strobe_event(strobe_event),
+      .strobe_copies(strobe_event),
       .strobe_frame(strobe_frame),
       .active_port(active_port),
       .status_valid(status_valid),

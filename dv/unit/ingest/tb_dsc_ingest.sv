@@ -100,6 +100,7 @@ module tb_dsc_ingest;
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
       .strobe_event(strobe_event),
+      .strobe_copies(strobe_event),
       .strobe_frame(strobe_frame),
       .active_port(active_port),
       .cfg_fh_enable(cfg_fh_enable),
