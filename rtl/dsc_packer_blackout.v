@@ -185,8 +185,8 @@ module dsc_packer_blackout #(
   reg [WORD_W-1:0] busy_reg[0:ONUS-1];
 
   // WALK
-  // Four stages, one add each: read, END by the choice, END + need, and the
-  // blackout end written back.
+  // Four stages: read, END by the choice, END + need - FL(X) in one
+  // three-input add, and the blackout end written back.
   reg [ONU_INDEX_W-1:0] walk1_onu_reg;
   reg walk1_moving_reg;
   reg [WORD_W-1:0] walk1_need_reg;
@@ -197,8 +197,8 @@ module dsc_packer_blackout #(
   reg [WORD_W-1:0] walk2_need_reg;
   reg [WORD_W-1:0] walk2_end_reg;
   reg [ONU_INDEX_W-1:0] walk3_onu_reg;
-  reg walk3_moving_reg;
-  reg [WORD_W:0] walk3_sum_reg;  // END + need
+  reg walk3_take_reg;  // moving, with a positive excess
+  reg [WORD_W-1:0] walk3_excess_reg;
 
   reg [WORD_W-1:0] walk_end_word;
 
@@ -213,10 +213,15 @@ module dsc_packer_blackout #(
   end
 
   // B = max(0, need - (FL(X) - END)) = max(0, END + need - FL(X))
-  wire [WORD_W+1:0] walk_excess = {1'b0, walk3_sum_reg} - {2'b00, choice_length_reg};
+  // The excess and its sign are registered in the third stage, because the
+  // written value reaches the rows of every ONU and a subtract ahead of that
+  // broadcast left 101 ps with ideal clocks. FL(X) is read one stage earlier
+  // than before, which is safe because the next choice comes with the next
+  // strobe, long after the walk has ended.
+  wire [WORD_W+1:0] walk_excess = {2'b00, walk2_end_reg} + {2'b00, walk2_need_reg} -
+      {2'b00, choice_length_reg};
   wire walk_positive = ~walk_excess[WORD_W+1] & (walk_excess[WORD_W:0] != {(WORD_W + 1) {1'b0}});
-  wire [WORD_W-1:0] walk_blackout = (walk3_moving_reg & walk_positive) ? walk_excess[WORD_W-1:0] :
-      {WORD_W{1'b0}};
+  wire [WORD_W-1:0] walk_blackout = walk3_take_reg ? walk3_excess_reg : {WORD_W{1'b0}};
 
   always @(posedge clk) begin
     walk1_onu_reg      <= walk_onu_reg;
@@ -229,8 +234,8 @@ module dsc_packer_blackout #(
     walk2_need_reg     <= walk1_need_reg;
     walk2_end_reg      <= walk_end_word;
     walk3_onu_reg      <= walk2_onu_reg;
-    walk3_moving_reg   <= walk2_moving_reg;
-    walk3_sum_reg      <= {1'b0, walk2_end_reg} + {1'b0, walk2_need_reg};
+    walk3_take_reg     <= walk2_moving_reg & walk_positive;
+    walk3_excess_reg   <= walk_excess[WORD_W-1:0];
   end
 
   // BUSY ENDS
