@@ -110,27 +110,92 @@ Timing and fan-out
 
 * ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
   layout estimate leaves less than 187 ps free on a path. The default build
-  meets this with 215 ps free. The same estimate of the RTL before the timing
-  rework also met that aim, with 192 ps, because its paths near the clock
-  were adders that synthesis had kept small while it aimed at the whole
-  period. The rework was therefore steered by the slack with ideal clocks and
-  by the loads of nets, as below.
+  with protection switching meets this with 190 ps free. Its latest path by
+  the estimate runs from ``u_predictor.u_slots.walk1_carry_reg[0]`` to
+  ``walk2_extra_reg[31]``, a plain adder that synthesis kept small. Release
+  1.1 met the aim with 215 ps, and the runs before and during the rework
+  below gave 190 to 216 ps.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
-  -99.0 ps (-144.4 ps while APB reads had no wait state, -365.6 ps before the
-  rework). The three worst endpoints are
-  ``u_timebase.u_sequencer.next_frame_reg[31:29]`` (-99.0 to -13.8 ps), from
-  the port ``frame_number`` through an increment that synthesis built as a
-  ripple chain. The port's input delay counts from the ideal clock edge.
-  The worst paths between registers run from the ledger's event queue head
-  (``u_ledger.u_intake.u_queue.head_valid_reg``) into the exposure's
-  ``remaining_reg`` (-29.2 ps). The run of release 1.1 put the time base's
-  16x16 partial products at -58.5 ps (``u_convert.u_estimate.b_reg``
-  to ``partial_reg``), and this run does not list them among its 50 worst
-  endpoints. None of these has been reworked.
-* Every unit was synthesized alone at its default parameters. A unit alone
-  is timed against the port delays of the constraints, so its paths from
-  ports (the emitter's ``strobe_frame``, the packer's ``cfg_fh_fixed_words``)
-  start at registers in the whole block.
+  -198.4 ps. All 50 worst endpoints of that run start at the port ``rst_n``,
+  whose net synthesis leaves unbuffered for layout. The worst is the address
+  of the emitter's record copy RAM
+  (``u_emitter.u_records.u_copy``, ``addr_in``), which a select reached by
+  the reset drives. With the reset taken out of the report, the worst path
+  runs from ``u_splitter.nodes[26].merge.output_fifo.read_pointer_reg`` to
+  ``u_splitter.nodes[27].merge.output_fifo.m_valid_reg`` (-84.2 ps), the
+  merge FIFO head read through a multiplexer that is listed under
+  Weaknesses. The time base frame engine's ``magnitude_reg[62]`` (-42.1 ps)
+  and conversion partial products (-40.0 ps) follow. This figure moves
+  between such paths from run to run of nearly the same RTL: the run before
+  the rework and the three during it gave -89.9, -155.5, -58.8 and -198.4
+  ps, and release 1.1 gave -99.0 ps at the time base's next frame number. None of these paths is
+  new with protection switching, and none has been reworked.
+* Every path added for protection switching keeps more than the 187 ps with
+  ideal clocks in the default build, but for the ingest port check below.
+  The figures are the worst endpoint into or out of each group. They were
+  taken by hand, with the synthesis tool's timer on the netlist that ``make
+  synth`` wrote before and after the rework, and no make target repeats
+  these queries. The same holds for the path with the reset left out above.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - logic
+       - instances
+       - before
+       - after
+     * - switch control
+       - ``u_regs.u_protect``, ``u_regs.u_switch``
+       - 288.0 ps
+       - 215.4 ps, from ``s_apb_paddr``
+     * - served bits and delays per port
+       - ``u_regs.u_config``
+       - 415.9 ps, from ``rst_n``
+       - 398.4 ps, from ``rst_n``
+     * - blackouts for delay rises
+       - ``u_regs.u_tuning``
+       - 256.1 ps, from ``frame_length_next_reg``
+       - 408.7 ps
+     * - commit check of rises
+       - ``u_regs.u_check``
+       - 518.9 ps
+       - 481.5 ps, from ``rst_n``
+     * - port records and wrong-port check
+       - ``u_ingest.u_sts.u_port``
+       - 81.9 ps, from ``rst_n`` through ``header_load``
+       - 125.7 ps, from ``rst_n``
+     * - TDEST
+       - ``u_emitter.u_list.list_port_reg``
+       - 959.1 ps, from ``rst_n``
+       - 838.2 ps, from ``rst_n``
+     * - packer blackout walk
+       - ``u_packer.blackout``
+       - 265.6 ps (101.2 ps in a later run, from ``choice_length_reg``)
+       - 265.5 ps
+     * - moving ONUs in the DBA preparation
+       - ``u_dba.prep``
+       - 443.6 ps
+       - 374.8 ps
+     * - new error counters (``STS_WRONG_PORT``, ``SWITCH``)
+       - ``u_stats.error_count_reg[24]``, ``[25]``
+       - 247.7 ps
+       - 280.9 ps
+
+  The ingest port check is the one path that stays within the aim. Before
+  the rework ``header_load``, which follows the input handshake and with it
+  the reset, selected the frame ahead of a 32-bit compare. It now only picks
+  one of two compare results, and the path gave 656 ps in two runs. In the
+  last run it gave 125.7 ps, because ``header_load`` still enables the 64
+  header flops, and that run left its 73 loads on one weak gate behind the
+  unbuffered reset. Loading the header in every cycle in which no message is
+  in progress would take those enables off ``header_load``. That has not
+  been done.
+* Every unit that changed for protection switching was synthesized alone at
+  its default parameters, after the rework. A unit alone is timed against the
+  port delays of the constraints, so its paths from ports (the emitter's
+  ``strobe_frame``, the packer's ``cfg_fh_fixed_words``) start at registers
+  in the whole block. The predictor and the splitter did not change and were
+  not run again. Their rows are those of release 1.1.
 
   .. list-table::
      :header-rows: 1
@@ -139,62 +204,108 @@ Timing and fan-out
        - cells
        - slack by the estimate (187 ps kept free)
        - slack with ideal clocks
-       - worst endpoint with ideal clocks
+       - worst endpoint with ideal clocks, from
      * - ``make synth-dsc_regs``
-       - 89,401
-       - 213 ps
-       - 230.8 ps
-       - ``u_switch.switch_frame_reg`` from the port ``s_apb_paddr`` (a
-         ``COMMIT`` write in its setup cycle)
+       - 141,976
+       - 191 ps
+       - 274.5 ps
+       - ``u_alloc.dirty_reg[0]``, from ``u_alloc.walk_index_reg[2]``
      * - ``make synth-dsc_timebase``
-       - 28,895
-       - 188 ps
-       - 43.7 ps
-       - ``u_convert.u_estimate.partial_reg``
+       - 28,993
+       - 190 ps
+       - 34.1 ps
+       - ``u_sequencer.next_frame_reg[31]``, from the port ``frame_number[0]``
      * - ``make synth-dsc_ingest``
-       - 3,520
-       - 370 ps
-       - 391.4 ps
-       - ``idle_pending_reg``
-     * - ``make synth-dsc_predictor``
+       - 4,356
+       - 344 ps
+       - 244.1 ps
+       - ``u_sts.status_valid_reg``, from the port ``s_axis_sts_tdata[2]``
+     * - ``make synth-dsc_predictor`` (release 1.1)
        - 31,583
        - 206 ps
        - 98.0 ps
        - ``u_carry.sum_a_reg``, a plain adder
      * - ``make synth-dsc_ledger``
-       - 130,940
+       - 130,942
        - 188 ps
        - 28.9 ps
-       - ``u_accounts.account[5].flushed_own_reg``
-     * - ``make synth-dsc_splitter``
+       - ``u_accounts.account[5].flushed_own_reg[31]``, from
+         ``u_accounts.account[5].flush_own_act_reg[0]``
+     * - ``make synth-dsc_splitter`` (release 1.1)
        - 18,331
        - 194 ps
        - 148.9 ps
        - a merge node FIFO's ``m_valid_reg``
      * - ``make synth-dsc_packer``
-       - 63,175
-       - 250 ps
-       - 102.2 ps
-       - ``pinned.cache.cache_fixed_start_reg`` from the port ``cfg_fh_fixed_words``
+       - 63,157
+       - 252 ps
+       - 78.4 ps
+       - ``pinned.cache.cache_fixed_start_reg[0][13]``, from the port
+         ``cfg_fh_fixed_words[32]``
      * - ``make synth-dsc_dba``
-       - 21,527
-       - 201 ps
-       - -6.2 ps
-       - ``walk.share_mult_low.partial_reg``
+       - 20,624
+       - 205 ps
+       - 46.1 ps
+       - ``walk.share_mult_low.partial_reg[19]``, from
+         ``walk.share_mult_low.b_reg[2]``
      * - ``make synth-dsc_emitter``
        - 6,356
        - 388 ps
        - 166.9 ps
-       - ``u_reports.discard_frame_reg`` from the port ``strobe_frame``
+       - ``u_reports.discard_frame_reg[0][26]``, from the port
+         ``strobe_frame[10]``
      * - ``make synth-dsc_stats``
-       - 15,585
-       - 204 ps
-       - 187.2 ps
-       - ``histogram_reg``
+       - 16,001
+       - 197 ps
+       - 135.4 ps
+       - ``histogram_reg[4][0]``, from ``wait_bytes_reg[0]``
 
-* These registers drove the most loads before the rework. Each is now
-  copied per group of its loads, all copies loaded in the same cycle from
-  the same condition, or replaced by a registered decode. The counts are
+  Before the rework the register unit gave 199 ps by the estimate and 212.1
+  ps with ideal clocks (``u_protect.auto_request_reg`` from the port
+  ``switch_frame``), the ingest 367 ps and 239.0 ps, the time base 188 ps and
+  43.7 ps and the packer 250 ps and 102.2 ps. The register unit's latest path
+  by the estimate is now new: from ``rst_n`` through the reset gate of a
+  ``u_tuning.apply_reg`` copy to ``tune_need_reg``, 4 ps above the 187 ps.
+* The protection logic added these nets of many loads, each now cut as
+  below. The counts are taken in the netlists of ``make synth`` (the time
+  base and the packer) and ``make synth-dsc_regs``, through the buffers and
+  inverters of synthesis.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - net
+       - unit
+       - loads before
+       - loads after
+     * - ``u_tuning.frame_length_next_reg``, each bit, into the clamp of
+         every ONU's tuning need
+       - registers
+       - 384 (459 in the whole block)
+       - 33 at most, one copy per eight ONUs
+     * - decode of ``u_check.step_reg``, the commit check's table selects
+       - registers
+       - 412 to 414
+       - under 40, one copy of the step for the entry table and one per
+         ONU lane
+     * - ``u_config.onu_apply_reg``, gated with the reset, into both ports'
+         delays and ranged bits
+       - registers
+       - 296
+       - 151 at most, one copy per four ONUs
+     * - ``u_sequencer.strobe_event_reg``, with the ingest's port records
+       - time base
+       - 441
+       - 158, and 64 for each of the five copies that shift the records
+     * - the packer blackout walk's written value, behind the subtract of
+         ``FL(X)``
+       - packer
+       - a subtract ahead of the write to 128 rows
+       - a register ahead of the write
+
+* The rework of release 1.1 cut these registers, which drove the most loads
+  then. Each is copied per group of its loads, all copies loaded in the same
+  cycle from the same condition, or replaced by a registered decode. The counts are
   taken in the netlists of ``make synth`` and of the units alone, through
   the buffers and inverters of synthesis. Layout builds the trees again.
 
@@ -254,17 +365,17 @@ Timing and fan-out
        - 131
        - 36 at most
 
-  In the netlist of ``make synth`` no register now drives more than 267
-  loads (``u_splitter.s0_valid_reg``, the valid of the splitter's first
-  stage), followed by the ledger's ``scheduled_bytes_reg`` bits (200 to 248,
-  into the six context adders). The largest gate outputs are decodes that
-  enable the rows of flop tables: the packer's blackout table clear and
-  write (544, 515 and 428 loads, decoded from the blackout walk and the
-  moves of the register unit), the packer fill's state decode (389), the
-  predictor store's rotation (321), the ledger queue's row writes (about 290
-  each) and the register unit's check walk (about 270 each). A row enable
-  reaches every flop of its row, and every path through these keeps the
-  187 ps free by the estimate, so they have not been cut further.
+  In the netlist of ``make synth`` no register now drives more than 306
+  loads (``u_emitter.stream.sent_tag_reg[11]``, into the storage of the
+  ledger's event queue), followed by the ledger's ``scheduled_bytes_reg``
+  bits (up to 283, into the six context adders) and ``u_splitter.s0_valid_reg``
+  (258). The tag bit was below the 267 loads of release 1.1, and it has not
+  been reworked because it is not part of protection switching. The largest
+  gate outputs enable the stages and rows of flop tables: the packer's
+  pinned head stage (433), the packer's load report (391), the predictor
+  store's distances (316) and the ledger queue's row writes (about 290 each).
+  A row enable reaches every flop of its row, and every path through these
+  keeps the 187 ps free by the estimate, so they have not been cut further.
 * The constraints' 5% minimum input delay counts from the ideal clock edge,
   while the capturing registers sit about 320 ps down the clock tree, so
   layout pads every short path from a port with hold buffers. This matters

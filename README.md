@@ -108,8 +108,8 @@ the requirements.
 | upstream efficiency, every ONU on one wavelength | 99.06% | 97% | `make test-upstream_efficiency` |
 | upstream efficiency, small build, output ready 70% and 50% of the time | 99.97% and 99.97% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
 | ledger event queue, 512 pinned records per list, framer always ready | peak 2 of 17 entries (queue and head) | no event lost | `make test-ledger_queue_peak` |
-| synthesis, default build (four wavelengths), slow corner | met with 215 ps free by the layout estimate, against the 187 ps (10% of the period) that synthesis keeps free on every path; about 530 ps for a build for speed; -99.0 ps with ideal clocks, before layout buffers the nets; 407,298 cells, 93,226 registers, 135,467 um2 | 1,876 ps, no path within 10% of it | `make synth` |
-| synthesis of every unit alone, default parameters, slow corner | slack by the layout estimate (187 ps kept free), slack with ideal clocks and cells: registers 213 ps (+230.8 ps), 89,401; time base 188 ps (+43.7 ps), 28,895; ingest 370 ps (+391.4 ps), 3,520; predictor 206 ps (+98.0 ps), 31,583; ledger 188 ps (+28.9 ps), 130,940; splitter 194 ps (+148.9 ps), 18,331; packer 250 ps (+102.2 ps), 63,175; DBA 201 ps (-6.2 ps), 21,527; emitter 388 ps (+166.9 ps), 6,356; statistics 204 ps (+187.2 ps), 15,585 | 1,876 ps, no path within 10% of it | `make synth-dsc_regs` and the like |
+| synthesis, default build (four wavelengths, protection switching), slow corner | met with 190 ps free by the layout estimate, against the 187 ps (10% of the period) that synthesis keeps free on every path; about 527 ps for a build for speed; -198.4 ps with ideal clocks, before layout buffers the nets, on paths from the unbuffered reset; 457,306 cells, 108,002 registers, 140,974 um2 | 1,876 ps, no path within 10% of it | `make synth` |
+| synthesis of every unit alone, default parameters, slow corner | slack by the layout estimate (187 ps kept free), slack with ideal clocks and cells: registers 191 ps (+274.5 ps), 141,976; time base 190 ps (+34.1 ps), 28,993; ingest 344 ps (+244.1 ps), 4,356; predictor 206 ps (+98.0 ps), 31,583 (release 1.1, unchanged); ledger 188 ps (+28.9 ps), 130,942; splitter 194 ps (+148.9 ps), 18,331 (release 1.1, unchanged); packer 252 ps (+78.4 ps), 63,157; DBA 205 ps (+46.1 ps), 20,624; emitter 388 ps (+166.9 ps), 6,356; statistics 197 ps (+135.4 ps), 16,001 | 1,876 ps, no path within 10% of it | `make synth-dsc_regs` and the like |
 | layout, small four-wavelength build whole | WC setup +106.6 ps, hold +38.1 ps; BC setup +483.0 ps, hold +19.2 ps; 199,874 cells and 90 RAM macros, 65,272 um2 with the macros, die 457.4 um square, 211,069 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
 | layout, `dsc_predictor` alone, default parameters | WC setup +96.4 ps, hold +47.0 ps; BC setup +509.7 ps, hold +16.6 ps; 47,474 cells and 46 RAM macros, 33,038 um2 with the macros, die 328.9 um square, 52,653 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
 | layout, `dsc_ledger` alone, default parameters | WC setup +244.8 ps, hold +44.2 ps; BC setup +845.0 ps, hold +20.1 ps; 177,429 cells and 48 RAM macros, 36,762 um2 with the macros, die 334.4 um square, 185,971 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
@@ -124,10 +124,11 @@ the requirements.
 
 `make synth` aims at 90% of the period, so a met clock leaves every path at
 least 187 ps free by the synthesis tool's estimate of the layout. The figure
-with ideal clocks is taken before layout buffers the nets, and its worst
-path is the time base's next frame number from the port `frame_number` (see
-the known issues). The default build is about
-400,000 cells, so layout, equivalence and gate-level simulation run on the
+with ideal clocks is taken before layout buffers the nets. Its worst path
+runs from the port `rst_n` to the address of the emitter's record copy RAM.
+It is older than protection switching, and the worst path moves between
+such paths from run to run (see the known issues). The default build is about
+460,000 cells, so layout, equivalence and gate-level simulation run on the
 small four-wavelength build whole (8 ONUs, 1 fronthaul Alloc-ID, 1 split,
 lookahead 2, 4 wavelengths), and the predictor, ledger, splitter and packer,
 which that build shrinks most, are laid out alone at default parameters. All
