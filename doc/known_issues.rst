@@ -296,7 +296,7 @@ Timing and fan-out
      * - ``u_sequencer.strobe_event_reg``, with the ingest's port records
        - time base
        - 441
-       - 158, and 64 for each of the five copies that shift the records
+       - 162, and 64 for each of the five copies that shift the records
      * - the packer blackout walk's written value, behind the subtract of
          ``FL(X)``
        - packer
