@@ -3,16 +3,18 @@
 `include "dsc_widths.vh"
 
 module dsc_ingest_port #(
-    parameter integer OUTCOME_FRAMES = 4
+    parameter integer OUTCOME_FRAMES = 4,
+    parameter integer STROBE_COPIES  = 1
 ) (
     input wire clk,
     input wire rst_n,
     input wire running,
 
     // Accepted strobes
-    input wire                    strobe_event,
-    input wire [`DSC_FRAME_W-1:0] strobe_frame,
-    input wire                    active_port,
+    input wire                     strobe_event,
+    input wire [STROBE_COPIES-1:0] strobe_copies,  // register copies of strobe_event
+    input wire [ `DSC_FRAME_W-1:0] strobe_frame,
+    input wire                     active_port,
 
     // Message header
     input wire                    header_load,   // beat 0 accepted
@@ -31,21 +33,25 @@ module dsc_ingest_port #(
   // RECORDS
   // Entry 0 is the newest strobe. A strobe shifts every entry by one and
   // the oldest falls out.
-  reg     [        RECORDS-1:0] valid_reg;
-  reg     [RECORDS*FRAME_W-1:0] frame_reg;
-  reg     [        RECORDS-1:0] port_reg;
+  reg [RECORDS-1:0] valid_reg;
+  reg [RECORDS*FRAME_W-1:0] frame_reg;
+  reg [RECORDS-1:0] port_reg;
 
   // The frame of every record is compared with the header as beat 0 arrives,
   // and each later strobe adds one compare for its own frame, so the last
   // beat only picks the newest match.
-  reg     [        RECORDS-1:0] match_reg;
+  reg [RECORDS-1:0] match_reg;
 
   // HEADER MATCHES
-  wire    [        FRAME_W-1:0] compare_frame = header_load ? load_frame : header_frame;
-  wire                          strobe_match = (strobe_frame == compare_frame);
+  // Both frames are compared and header_load only picks a result. The load
+  // comes from the input handshake and the reset, and where it selected the
+  // frame ahead of one compare the path left 82 ps with ideal clocks.
+  wire strobe_load_match = (strobe_frame == load_frame);
+  wire strobe_header_match = (strobe_frame == header_frame);
+  wire strobe_match = header_load ? strobe_load_match : strobe_header_match;
 
-  reg     [        RECORDS-1:0] held_match;
-  integer                       record;
+  reg [RECORDS-1:0] held_match;
+  integer record;
 
   always @* begin
     for (record = 0; record < RECORDS; record = record + 1) begin
@@ -64,9 +70,30 @@ module dsc_ingest_port #(
     end
   end
 
+  // The frames shift on the copies, spread over the records, so that the
+  // 160 enables of the default build stay off the strobe's own net.
+  genvar entry;
+  generate
+    for (entry = 0; entry < RECORDS; entry = entry + 1) begin : g_frame
+      wire shift = strobe_copies[entry*STROBE_COPIES/RECORDS];
+      wire [FRAME_W-1:0] shift_in;
+
+      if (entry == 0) begin : g_newest
+        assign shift_in = strobe_frame;
+      end else begin : g_older
+        assign shift_in = frame_reg[(entry-1)*FRAME_W+:FRAME_W];
+      end
+
+      always @(posedge clk) begin
+        if (shift) begin
+          frame_reg[entry*FRAME_W+:FRAME_W] <= shift_in;
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (strobe_event) begin
-      frame_reg <= {frame_reg[(RECORDS-1)*FRAME_W-1:0], strobe_frame};
       port_reg  <= {port_reg[RECORDS-2:0], active_port};
       match_reg <= {held_match[RECORDS-2:0], strobe_match};
     end else begin
@@ -80,7 +107,6 @@ module dsc_ingest_port #(
   // oldest record is already out of the window. The last beat of a two-beat
   // message never loads the header, so the check reads the held matches and
   // keeps header_load, and the input handshake behind it, off its path.
-  wire strobe_header_match = (strobe_frame == header_frame);
   wire [RECORDS:0] hit = {
     valid_reg & match_reg & {~strobe_event, {(RECORDS - 1) {1'b1}}},
     strobe_event & strobe_header_match
