@@ -433,6 +433,64 @@ def run(arguments):
     return 1 if failures else 0
 
 
+def relocate(arguments):
+    """Give every row the place of its line in the working tree, followed from a commit."""
+    rows = read_table()
+    moved = 0
+    lost = 0
+    for row in rows:
+        number = int(row["line"])
+        # Follow the line through the hunks of git diff, which keeps a line that
+        # only moved apart from other lines of the same text
+        diff = subprocess.run(["git", "diff", "-U0", arguments.since, "--", row["file"]], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+        shift = 0
+        followed = number
+        for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            old_start, old_count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            new_count = int(hunk.group(4) or 1)
+            old_end = old_start + old_count - 1 if old_count else old_start
+            if old_count and old_start <= number <= old_end:
+                followed = None
+                break
+            if (old_count and old_end < number) or (not old_count and old_start < number):
+                shift += new_count - old_count
+        path = os.path.join(ROOT, row["file"])
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        if followed is not None:
+            followed += shift
+            if not (0 < followed <= len(lines) and lines[followed - 1].strip() == row["old"]):
+                followed = None
+        if followed is not None:
+            place = (row["file"], followed)
+        else:
+            found, _, found_number = locate(row, ROOT)
+            if found is None:
+                print("mutants: %s: line gone" % row["id"])
+                lost += 1
+                continue
+            place = (os.path.relpath(found, ROOT), found_number)
+            print("mutants: %s: line changed since %s, found by its text at %s:%d"
+                  % (row["id"], arguments.since, place[0], place[1]))
+        if place != (row["file"], number):
+            print("mutants: %s: %s:%d is now %s:%d" % (row["id"], row["file"], number, place[0], place[1]))
+            row["file"], row["line"] = place[0], str(place[1])
+            moved += 1
+    # Rewrite the rows in place and keep every comment line where it is
+    output = []
+    by_id = {row["id"]: row for row in rows}
+    with open(TABLE) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if not line.startswith("#") and fields[0] in by_id:
+                line = "\t".join(by_id[fields[0]][column] for column in COLUMNS) + "\n"
+            output.append(line)
+    with open(TABLE, "w") as handle:
+        handle.write("".join(output))
+    print("mutants: %d rows moved, %d lines gone" % (moved, lost))
+    return 1 if lost else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -450,9 +508,14 @@ def main():
     running.add_argument("--timeout", type=int, default=600)
     running.add_argument("--only", default="", help="comma-separated row ids, every row by default")
     listing = commands.add_parser("candidates")
+    relocating = commands.add_parser("relocate")
+    relocating.add_argument("--since", required=True,
+                            help="the commit at which every row's file and line were last right")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)
+    elif arguments.command == "relocate":
+        sys.exit(relocate(arguments))
     elif arguments.command == "candidates":
         for unit, kind, path, number, text in candidates():
             print("%s\t%s\t%s:%d\t%s\t%s" % (unit, kind, path, number, ",".join(applicable(text, kind)),
