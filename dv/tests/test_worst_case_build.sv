@@ -2,23 +2,24 @@ module test_worst_case_build;
 
   import dsc_tb_pkg::*;
 
-  localparam int STEP = 20;   // words between the slots of neighbouring entries
+  localparam int STEP = 20;   // words between the two slots of a pair
   localparam int FIXED = 40;  // fixed words of every slot, more than STEP
 
-  // A full bank of every entry but 0. Their items are cut to STEP - OH words
-  // whatever their demand, and entry 0, which is never cut, keeps its fixed
-  // size and so stays clear of the next slot's staircase.
+  // A full bank of the odd entries. Their items are cut to STEP - OH words
+  // whatever their demand, and the even entries, which are never cut, keep
+  // their fixed size and so stay clear of the next pair.
   function automatic void bank_entries(output int bank[$]);
     bank.delete();
     for (int r = 0; r < tb_dsc_top.REPORT_DEPTH; r++)
-      bank.push_back(1 + r % (tb_dsc_top.FH_ALLOCS - 1));
+      bank.push_back(1 + 2 * (r % (tb_dsc_top.FH_ALLOCS / 2)));
   endfunction
 
   initial if (tb_dsc_top.selected("worst_case_build")) begin
-    int entries, splits, overhead;
+    int entries, splits, overhead, pairs, pair_step;
     int bank[$];
     entries = tb_dsc_top.FH_ALLOCS;
     splits = tb_dsc_top.MAX_SPLITS;
+    pairs = entries / 2;
     tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_ALTERNATE;
 
     // Deadline 0 puts every strobe after the bound by which its build has
@@ -30,24 +31,31 @@ module test_worst_case_build;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
 
-    // Pinned items in a staircase
-    // Entry i starts STEP words after entry i + 1 in every slot and has FIXED
-    // words, so each item overlaps the next one, which has the lower index and
-    // cuts it to STEP - OH words. Every one of the 512 items collides.
+    // Colliding pairs of pinned items
+    // In every slot entry 2k starts STEP words after entry 2k + 1 and has
+    // FIXED words, so it cuts entry 2k + 1 to STEP - OH words and both
+    // collide. The pairs are spread evenly over the spacing and leave 256
+    // short gaps. The DBA lists each of the 480 best-effort entries once, too
+    // few for the 512 fill records below MAX_RECORDS, so the list reaches the
+    // cap only through grants that the gap ends break into fragments.
     tb_dsc_top.default_config(entries, splits, $urandom());
     overhead = profile_overhead(tb_dsc_top.cfg, 0);
+    pair_step = int'(tb_dsc_top.cfg.fh_spacing[0]) / pairs;
     for (int i = 0; i < entries; i++) begin
       tb_dsc_top.cfg.fh_onu[i] = 8'(i);
       tb_dsc_top.cfg.fh_profile[i] = 2'd0;
-      tb_dsc_top.cfg.fh_phase[i] = 16'(overhead + 2 + (entries - 1 - i) * STEP);
+      tb_dsc_top.cfg.fh_phase[i] = 16'(overhead + 2 + (i / 2) * pair_step +
+                                       (i % 2 == 0 ? STEP : 0));
       tb_dsc_top.cfg.fh_fixed[i] = 16'(FIXED);
     end
     tb_dsc_top.write_config(1);
 
-    // Best-effort entries in small grants fill the gaps past MAX_RECORDS
+    // Best-effort grants of 16 to 47 words, which take nearly every word of
+    // the gaps and whose sizes do not tile a gap, so that most gap ends break
+    // a grant
     for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
       tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd2, 1,
-                             16'd4, 16'd12, 8'($urandom_range(8, 1)));
+                             16'd4, 16'(16 + a % 32), 8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
