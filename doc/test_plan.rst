@@ -329,8 +329,11 @@ lists that the block sent.
      - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready
    * - ``worst_case_build``
      - default
-     - a full bank, every pinned item colliding and a fill to ``MAX_RECORDS``
-       in every build
+     - a full bank, the 512 pinned items in colliding pairs spread evenly over
+       each spacing, and best-effort grants of 16 to 47 words that the 256
+       short gaps between the pairs break into fragments, so every build
+       reaches ``MAX_RECORDS``; prints the build cycles against
+       ``BUILD_BOUND``
    * - ``random_long``
      - default
      - the long random run, outside ``make test``
