@@ -15,6 +15,23 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
+* ``protect_traffic_automatic`` and ``protect_traffic_forced`` (in
+  ``KNOWN_FAILING``). The fronthaul wait after a switch, measured from frame
+  S + L on as the specification sets it, is 91.973% of 40,200 bytes after the
+  automatic switch and 92.929% of 39,827 bytes after the forced one, against
+  the 99.9% target (``make test-protect_traffic_automatic``, ``make
+  test-protect_traffic_forced``, seed 1). The misses lie in frames S + L and
+  S + L + 1, with 2 bytes in S + L + 2 after the automatic switch. Every list
+  matches the reference model. Reports for frames up to S + L - 1 were
+  converted with the old port's delays, so where an ONU's delay rises at the
+  switch their data reaches the OLT after its grants. It is sent in the first
+  grants of S + L, ahead of the data that those grants were sized for, until
+  the regrant of its missed bytes catches up. The same forced run with no
+  delay rising at the switch (``make test-protect_traffic_no_rise``) meets
+  the wait for every byte. Meeting the target after a rise needs a later
+  start of the measurement, or a rule for the data displaced by the rise, in
+  the specification. The small-build runs meet it (100% of 1,505 and 1,232
+  bytes).
 
 Surviving mutants
 =================

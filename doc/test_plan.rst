@@ -525,6 +525,14 @@ Tests under traffic
        then port 1's fiber is cut with the automatic rule on and a command
        back to port 0 names the frame at which the automatic rule switches, so
        that build switches once with ``LAST_CAUSE`` 3
+   * - ``protect_traffic_no_rise``
+     - default
+     - the forced run with every ``EQD1`` at or below the ONU's ``EQD0``, so
+       that no report converted with the old delays has its data reach the
+       OLT after its grant. The wait from ``S + LOOKAHEAD`` must meet the
+       99.9% target. The default runs of the two tests above miss it where
+       delays rise at the switch (see *Known issues*), and this run shows
+       that the misses come from the rises alone
    * - ``protect_larger_delays``
      - default, small
      - a forced switch from ``EQD0`` 1,000 to ``EQD1`` 5,000 for ONU 0, whose

@@ -18,6 +18,7 @@ module test_protect_traffic;
   int first_reported;       // entries below it send no reports
   bit [31:0] measure_from;  // first frame whose data is measured
   bit [31:0] measure_until;  // and the first one after
+  string test_name;          // the test's name in its make target
 
   // RECORD HELPERS
   function automatic bit is_grant(tb_record_t record);
@@ -86,12 +87,17 @@ module test_protect_traffic;
                                              24'(tb_dsc_top.receiver.onus.backlog[a]));
   endtask
 
-  // Every ONU ranged on both ports, port 1 with delays of its own
-  task automatic bring_up_both_ports();
+  // Every ONU ranged on both ports, port 1 with delays of its own, which
+  // with no_rise are never above those of port 0
+  task automatic bring_up_both_ports(bit no_rise = 0);
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
     tb_dsc_top.default_config(entries, splits, $urandom());
     tb_dsc_top.range_both_ports(0, 5000);
+    if (no_rise)
+      for (int o = 0; o < tb_dsc_top.ONUS; o++)
+        if (tb_dsc_top.cfg.onu_eqd1[o] > tb_dsc_top.cfg.onu_eqd[o])
+          tb_dsc_top.cfg.onu_eqd1[o] = 16'($urandom_range(tb_dsc_top.cfg.onu_eqd[o]));
     for (int i = 0; i < entries; i++) begin
       tb_dsc_top.cfg.fh_regrant[i] = 24'(REGRANT_BOUND);
       tb_dsc_top.receiver.onus.wait_limit[i] = int'(tb_dsc_top.cfg.fh_spacing[i]) +
@@ -114,8 +120,7 @@ module test_protect_traffic;
     late = tb_dsc_top.receiver.onus.wait_late_bytes;
     share = (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
     $display("fronthaul wait after the %s switch (make %s): %0d of %0d bytes (%0.3f%%) of frames %0d to %0d granted within one spacing plus one burst overhead of their arrival, %0d bytes late; target 99.9%%",
-             what, tb_dsc_top.make_target(tb_dsc_top.variant == 0 ? "protect_traffic_automatic" :
-                                          "protect_traffic_forced"),
+             what, tb_dsc_top.make_target(test_name),
              bytes - late, bytes, share, measure_from, measure_until - 1, late);
     for (bit [31:0] f = measure_from; frame_diff(measure_until, f) > 0; f++)
       if (tb_dsc_top.receiver.onus.frame_late_bytes.exists(f) &&
@@ -211,7 +216,7 @@ module test_protect_traffic;
     traffic_frame();
     first_new = tb_dsc_top.first_list_on(1, written_in, tb_dsc_top.current_frame);
     $display("forced switch (make %s): command written in frame %0d for S = %0d, first list on port 1 for strobe %0d: %0d frames after the command",
-             tb_dsc_top.make_target("protect_traffic_forced"), written_in, switch_frame,
+             tb_dsc_top.make_target(test_name), written_in, switch_frame,
              first_new, first_new - longint'(written_in));
     if (first_new != longint'(switch_frame))
       tb_dsc_top.tb_fail($sformatf("first list on port 1 for frame %0d, the test expected %0d",
@@ -233,7 +238,7 @@ module test_protect_traffic;
     traffic_frame();
     expect_ports(both_frame, tb_dsc_top.current_frame - 1, 0);
     $display("automatic and forced switch at one build (make %s): fault in frame %0d, command for S = %0d, LAST_CAUSE %0d",
-             tb_dsc_top.make_target("protect_traffic_forced"), cut_frame, both_frame, CAUSE_BOTH);
+             tb_dsc_top.make_target(test_name), cut_frame, both_frame, CAUSE_BOTH);
     tb_dsc_top.restore_fiber(1);
     drain();
     wait_result("forced");
@@ -319,13 +324,21 @@ module test_protect_traffic;
     first_reported = 0;
     case (tb_dsc_top.variant)
       0: begin
+        test_name = "protect_traffic_automatic";
         entries = tb_dsc_top.FH_ALLOCS;
         bring_up_both_ports();
         automatic_switch();
       end
       1: begin
+        test_name = "protect_traffic_forced";
         entries = tb_dsc_top.FH_ALLOCS;
         bring_up_both_ports();
+        forced_switch();
+      end
+      3: begin
+        test_name = "protect_traffic_no_rise";
+        entries = tb_dsc_top.FH_ALLOCS;
+        bring_up_both_ports(1);
         forced_switch();
       end
       default: begin
