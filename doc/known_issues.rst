@@ -24,9 +24,9 @@ Failing tests
   S + L + 1, with 2 bytes in S + L + 2 after the automatic switch. Every list
   matches the reference model. Reports for frames up to S + L - 1 were
   converted with the old port's delays, so where an ONU's delay rises at the
-  switch their data reaches the OLT after its grants. It is sent in the first
-  grants of S + L, ahead of the data that those grants were sized for, until
-  the regrant of its missed bytes catches up. The same forced run with no
+  switch their data reaches the OLT after its grants. The ONU then sends that
+  data in the first grants of S + L, ahead of the data that those grants were
+  sized for, until the regrant of the missed bytes catches up. The same forced run with no
   delay rising at the switch (``make test-protect_traffic_no_rise``) meets
   the wait for every byte. Meeting the target after a rise needs a later
   start of the measurement, or a rule for the data displaced by the rise, in
