@@ -553,8 +553,9 @@ Tests under traffic
        compared with the model at the end
    * - ``protect_random_long``
      - default
-     - the same for 2,000 frames, outside ``make test``
-       (``make test-protect_random_long``)
+     - the same for 2,000 frames, outside ``make test``. The run of seed 3
+       took 2,673 s on a loaded machine, past the default ``SIM_TIMEOUT``, so
+       it is started as ``make test-protect_random_long SIM_TIMEOUT=8400``
 
 Directed protection tests
 =========================
