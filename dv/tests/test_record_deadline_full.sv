@@ -12,8 +12,9 @@ module test_record_deadline_full;
     tb_dsc_top.wait_init();
 
     // A pinned grant of fixed words in every slot, with a gap after each
-    // that the best-effort entries fill in small grants, so the list reaches
-    // MAX_RECORDS
+    // that the best-effort entries fill. The DBA lists each of them once, so
+    // their grants of 16 to 47 words, which do not tile a gap, reach
+    // MAX_RECORDS only as the gap ends break them into fragments.
     tb_dsc_top.default_config(entries, splits, $urandom());
     fl = int'(tb_dsc_top.cfg.timing.fl);
     width = (fl / splits) / entries;
@@ -25,7 +26,7 @@ module test_record_deadline_full;
     tb_dsc_top.write_config(1);
     for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
       tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd2, 1,
-                             16'd4, 16'd12, 8'($urandom_range(8, 1)));
+                             16'd4, 16'(16 + a % 32), 8'($urandom_range(8, 1)));
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
