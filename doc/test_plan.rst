@@ -326,7 +326,10 @@ lists that the block sent.
        move back in the next frame, the load report
    * - ``record_deadline``, ``record_deadline_full``
      - default
-     - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready
+     - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready.
+       In ``record_deadline_full`` the gaps after the 512 pinned grants take
+       best-effort grants of 16 to 47 words, which the gap ends break into
+       fragments up to ``MAX_RECORDS``
    * - ``worst_case_build``
      - default
      - a full bank, the 512 pinned items in colliding pairs spread evenly over
