@@ -326,11 +326,17 @@ lists that the block sent.
        move back in the next frame, the load report
    * - ``record_deadline``, ``record_deadline_full``
      - default
-     - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready
+     - lists of every pinned slot and of ``MAX_RECORDS`` records at half ready.
+       In ``record_deadline_full`` the gaps after the 512 pinned grants take
+       best-effort grants of 16 to 47 words, which the gap ends break into
+       fragments up to ``MAX_RECORDS``
    * - ``worst_case_build``
      - default
-     - a full bank, every pinned item colliding and a fill to ``MAX_RECORDS``
-       in every build
+     - a full bank, the 512 pinned items in colliding pairs spread evenly over
+       each spacing, and best-effort grants of 16 to 47 words that the 256
+       short gaps between the pairs break into fragments, so every build
+       reaches ``MAX_RECORDS``; prints the build cycles against
+       ``BUILD_BOUND``
    * - ``random_long``
      - default
      - the long random run, outside ``make test``
@@ -522,6 +528,14 @@ Tests under traffic
        then port 1's fiber is cut with the automatic rule on and a command
        back to port 0 names the frame at which the automatic rule switches, so
        that build switches once with ``LAST_CAUSE`` 3
+   * - ``protect_traffic_no_rise``
+     - default
+     - the forced run with every ``EQD1`` at or below the ONU's ``EQD0``, so
+       that no report converted with the old delays has its data reach the
+       OLT after its grant. The wait from ``S + LOOKAHEAD`` must meet the
+       99.9% target. The default runs of the two tests above miss it where
+       delays rise at the switch (see *Known issues*), and this run shows
+       that the misses come from the rises alone
    * - ``protect_larger_delays``
      - default, small
      - a forced switch from ``EQD0`` 1,000 to ``EQD1`` 5,000 for ONU 0, whose
@@ -542,8 +556,9 @@ Tests under traffic
        compared with the model at the end
    * - ``protect_random_long``
      - default
-     - the same for 2,000 frames, outside ``make test``
-       (``make test-protect_random_long``)
+     - the same for 2,000 frames, outside ``make test``. The run of seed 3
+       took 2,673 s on a loaded machine, past the default ``SIM_TIMEOUT``, so
+       it is started as ``make test-protect_random_long SIM_TIMEOUT=8400``
 
 Directed protection tests
 =========================
