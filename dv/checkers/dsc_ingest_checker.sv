@@ -89,6 +89,8 @@ module dsc_ingest_checker #(
   // message ending with strobe_event is checked with that strobe's record.
   localparam int RECORDS = OUTCOME_FRAMES + 1;
   localparam int EV_STS_WRONG_PORT = 24;
+  localparam logic [3:0] TYPE_STATUS = 4'd2;
+  localparam logic [3:0] TYPE_OUTCOME = 4'd3;
 
   logic [`DSC_FRAME_W-1:0] record_frame [RECORDS];
   logic                    record_port  [RECORDS];
@@ -153,6 +155,13 @@ module dsc_ingest_checker #(
 
   cover_wrong_port_with_strobe :
   cover property (sts_two_beat_end && sts_wrong_port && strobe_event);
+
+  cp_ingest_wrong_port_status :
+  cover property (sts_two_beat_end && sts_wrong_port && running && sts_header[63:60] == TYPE_STATUS);
+
+  cp_ingest_wrong_port_outcome :
+  cover property (sts_two_beat_end && sts_wrong_port && running &&
+                  sts_header[63:60] == TYPE_OUTCOME);
 
   // LEDGER HAND-OFF
   // An outcome is a two-beat message, so the ledger takes one every other

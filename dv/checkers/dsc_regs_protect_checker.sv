@@ -125,11 +125,20 @@ module dsc_regs_protect_checker (
   else $error("switch control output unknown");
 
   // COVER
-  cover_switch_both :
+  cp_protect_switch_automatic :
+  cover property (switch_event && last_cause == 2'd1);
+
+  cp_protect_switch_forced :
+  cover property (switch_event && last_cause == 2'd2);
+
+  cp_protect_switch_both :
   cover property (switch_event && last_cause == 2'd3);
 
-  cover_refused :
+  cp_protect_force_refused :
   cover property (force_refused);
+
+  cp_protect_force_replaced :
+  cover property ($past(force_write && force_pending) && !force_refused);
 
   cover_strobe_during_switch :
   cover property (strobe_event && build_port != active_port);

@@ -138,7 +138,8 @@ module dsc_cover #(
     CP_FORCE_REFUSED,
     CP_FORCE_REPLACED,
     CP_FORCE_ACTIVE_PORT,
-    CP_RISE_BLACKOUT,
+    CP_RISE_BLACKOUT_SWITCH,
+    CP_RISE_BLACKOUT_COMMIT,
     CP_WRONG_PORT_STATUS,
     CP_WRONG_PORT_OUTCOME,
     CP_CUT_MISSING_OUTCOME,
@@ -591,7 +592,13 @@ module dsc_cover #(
         case (tb_dsc_top.scoreboard.model.last_cause)
           2'd1: seen[CP_SWITCH_AUTOMATIC] = 1;
           2'd2: seen[CP_SWITCH_FORCED] = 1;
-          2'd3: seen[CP_SWITCH_BOTH] = 1;
+          2'd3: begin
+            // Both causes at one start still make exactly one switch
+            if (tb_dsc_top.scoreboard.model.switches == switches_before + 1 &&
+                config_before != null &&
+                tb_dsc_top.scoreboard.model.active.port != config_before.port)
+              seen[CP_SWITCH_BOTH] = 1;
+          end
           default: ;
         endcase
         if (in_flight_before >= LOOKAHEAD) seen[CP_SWITCH_FRAMES_IN_FLIGHT] = 1;
@@ -608,8 +615,13 @@ module dsc_cover #(
           !tb_dsc_top.scoreboard.model.force_pending &&
           tb_dsc_top.scoreboard.model.last_cause == 2'd1)
         seen[CP_FORCE_ACTIVE_PORT] = 1;
-      if (tb_dsc_top.scoreboard.model.rise_blackouts != rise_blackouts_before)
-        seen[CP_RISE_BLACKOUT] = 1;
+      // A delay rise without a move, by the port switch or by a commit alone
+      if (tb_dsc_top.scoreboard.model.rise_blackouts != rise_blackouts_before) begin
+        if (tb_dsc_top.scoreboard.model.switches != switches_before)
+          seen[CP_RISE_BLACKOUT_SWITCH] = 1;
+        else if (tb_dsc_top.scoreboard.model.epoch != epoch_before)
+          seen[CP_RISE_BLACKOUT_COMMIT] = 1;
+      end
 
       take_snapshot();
 
@@ -785,7 +797,8 @@ module dsc_cover #(
   cp_force_refused: cover property (@(posedge clk) hit[CP_FORCE_REFUSED]);
   cp_force_replaced: cover property (@(posedge clk) hit[CP_FORCE_REPLACED]);
   cp_force_active_port: cover property (@(posedge clk) hit[CP_FORCE_ACTIVE_PORT]);
-  cp_rise_blackout: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT]);
+  cp_rise_blackout_switch: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT_SWITCH]);
+  cp_rise_blackout_commit: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT_COMMIT]);
   cp_wrong_port_status: cover property (@(posedge clk) hit[CP_WRONG_PORT_STATUS]);
   cp_wrong_port_outcome: cover property (@(posedge clk) hit[CP_WRONG_PORT_OUTCOME]);
   cp_cut_missing_outcome: cover property (@(posedge clk) hit[CP_CUT_MISSING_OUTCOME]);
