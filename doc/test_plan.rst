@@ -1039,14 +1039,14 @@ hit count after the verdict.
      - a build switches with ``LAST_CAUSE`` 2
      - ``protect_traffic_forced``
    * - ``cp_switch_both``
-     - a build switches with ``LAST_CAUSE`` 3
+     - a build switches with ``LAST_CAUSE`` 3, once, to the other port
      - ``protect_traffic_forced``
    * - ``cp_switch_frames_in_flight``
      - a switch finds reports in ``LOOKAHEAD`` frames from the built one on
      - ``protect_traffic_automatic``
    * - ``cp_force_refused``
      - a ``FORCE`` write is refused as late
-     - ``protect_random``
+     - ``protect_force_late``, ``protect_random``
    * - ``cp_force_replaced``
      - an accepted ``FORCE`` write finds a command pending
      - ``protect_force_replaced``
@@ -1054,9 +1054,13 @@ hit count after the verdict.
      - a pending command naming the active port is taken at a build that the
        automatic rule switches
      - ``protect_force_active_port``
-   * - ``cp_rise_blackout``
-     - an ONU is blacked out by a delay rise without a move
+   * - ``cp_rise_blackout_switch``
+     - an ONU is blacked out by a delay rise without a move, at a build that
+       switches the port
      - ``protect_larger_delays``
+   * - ``cp_rise_blackout_commit``
+     - as above, at a build that switches in a commit and not the port
+     - ``commit_in_flight``, ``protect_random``
    * - ``cp_wrong_port_status``, ``cp_wrong_port_outcome``
      - a status report or an outcome is dropped as ``STS_WRONG_PORT``
      - ``protect_random``
@@ -1067,12 +1071,45 @@ hit count after the verdict.
      - a list ends with TDEST 1
      - ``protect_traffic_forced``
 
+The checkers of the register unit's protection block and of the ingest carry
+cover points of their own for the protection rules. They watch the RTL's
+state, so they show that the design itself, and not only the model, went
+through each case. The coverage target requires them as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+     - hit by
+   * - ``cp_protect_switch_automatic``, ``cp_protect_switch_forced``,
+       ``cp_protect_switch_both``
+     - ``switch_event`` with ``last_cause`` 1, 2 or 3
+     - ``protect_traffic_automatic``, ``protect_traffic_forced`` (2 and 3)
+   * - ``cp_protect_force_refused``
+     - ``force_refused`` pulses after a late ``FORCE`` write
+     - ``protect_force_late``
+   * - ``cp_protect_force_replaced``
+     - a ``FORCE`` write accepted while a command was pending
+     - ``protect_force_replaced``
+   * - ``cp_ingest_wrong_port_status``, ``cp_ingest_wrong_port_outcome``
+     - the last beat of a status report, or an outcome, naming the wrong
+       port while the block runs
+     - ``protect_wrong_port``, ``protect_random``
+
 Limits
 ======
 
 * The hit table comes from runs in the simulator. The coverage target reads
   the hits from Verilator, whose random sequences differ. The tests named reach
   their points by directed steps, so the hits should not depend on the seed.
+* The protection rows, and the checkers' own points, were read from the
+  Verilator coverage runs of the small and small four-wavelength builds,
+  where each named test hits its point with two exceptions. There
+  ``protect_random`` refused no command, and ``cp_count_blackout_drop`` was
+  hit by the move tests of the small four-wavelength build and not by
+  ``protect_larger_delays``, whose dropped slot needs the default build. The
+  default build's runs were not measured (see the known issues).
 * ``record_deadline`` and ``record_deadline_full`` strobe with random
   deadlines. A large deadline lets a strobe come while its build still runs,
   and the measured time then includes the wait for the build. Only the first
