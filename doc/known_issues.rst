@@ -92,6 +92,20 @@ Not built or not run
   two hours CI allows. It has not been cut down.
 * ``random_long`` and ``wavelength_random_moves_long`` run only by name,
   outside CI.
+* ``make coverage`` has not passed whole for the protection release. On the
+  shared 8-core machine, at ``-j4`` and a load average of 30 to 48 from other
+  jobs, the Verilator coverage model of the default build had compiled 29 of
+  its 113 C++ files after 30 minutes, so it would have passed the 40-minute
+  build time-out, and it was stopped. No test of the default build ran with
+  coverage. The small build's compile was let run past the same time-out by
+  hand and finished 44 minutes after its Verilator step. The figures in the README therefore
+  cover the small and small four-wavelength builds and the unit tests, and the
+  16 cover points that no test of the small builds hits (deadline misses, the
+  record cap, eight frames in flight, an equalization change collision and
+  most move cases) are unhit there. That run took 93 minutes and failed on
+  the 84 runs of the default build and on those cover points. Of its other
+  171 runs, 170 passed under Verilator and ``ledger_no_context`` failed as
+  known.
 
 Missed targets and budgets
 ==========================

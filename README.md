@@ -117,7 +117,7 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +122.9 ps, hold +44.3 ps; BC setup +778.5 ps, hold +14.6 ps; 76,170 cells and 10 RAM macros, 13,208 um2 with the macros, die 204.5 um square, 81,251 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage | 99.7% of lines (5,980 of 5,996), 99.3% of branches (2,411 of 2,427); 84 of 84 cover points hit | 90% | `make coverage` |
+| line and branch coverage, without the default build's tests (its coverage model was not built in time, see the known issues) | 99.7% of lines (6,264 of 6,281), 99.3% of branches (2,521 of 2,539); 91 of 107 cover points hit, the 16 unhit ones hit by no test of the small builds; not passed | 90%, every cover point | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
