@@ -98,6 +98,8 @@ module dsc_ingest_checker #(
   localparam int RECORDS = OUTCOME_FRAMES + 1;
   localparam int EV_STS_MALFORMED = 7;
   localparam int EV_STS_WRONG_PORT = 24;
+  localparam logic [3:0] TYPE_STATUS = 4'd2;
+  localparam logic [3:0] TYPE_OUTCOME = 4'd3;
 
   logic [`DSC_FRAME_W-1:0] record_frame [RECORDS];
   logic                    record_port  [RECORDS];
@@ -196,6 +198,13 @@ module dsc_ingest_checker #(
   cover_right_port_passed :
   cover property (sts_two_beat_end && sts_port_found && !sts_wrong_port && running && sts_formed
                   ##1 (status_valid || outcome_valid));
+
+  cp_ingest_wrong_port_status :
+  cover property (sts_two_beat_end && sts_wrong_port && running && sts_header[63:60] == TYPE_STATUS);
+
+  cp_ingest_wrong_port_outcome :
+  cover property (sts_two_beat_end && sts_wrong_port && running &&
+                  sts_header[63:60] == TYPE_OUTCOME);
 
   // LEDGER HAND-OFF
   // An outcome is a two-beat message, so the ledger takes one every other
