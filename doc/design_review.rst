@@ -285,7 +285,16 @@ the release. Each finding was shown with a case or a run.
      - minor
      - Reads take one wait state. The word address and a one-hot select of the read source are registered in the setup cycle, and the selected view is loaded into ``prdata_reg`` in the first access cycle. Writes keep no wait state.
      - ``regs`` unit tests (exactly one wait state on every register, flop-table and unmapped read, none on their writes; the regs checker asserts PREADY low in the first access cycle of a read); ``make synth-dsc_regs``
-   * - ``dsc_ledger`` held 748 lines of logic and ``dsc_ledger_control`` 707, past the requirements' guide of about 600 for one file.
+   * - Each backlogged best-effort Alloc-ID gave up to three list items per build (assured or poll, and one in each class walk). With four timelines the lists reached ``MAX_RECORDS`` and the fill stopped in the last group of the rotation, so ``wavelength_efficiency`` granted 95.67% in its worst frame against the 97% target.
+     - serious
+     - The DBA lists each best-effort Alloc-ID at most once per build. Its assured or poll grant and its class grants are added into one item at the list position of its first grant, so a later grant costs its words and no burst overhead, and the status-request flag of a poll is kept. Words the packer cannot place are returned from the latest part of the item first.
+     - ``dba`` unit tests against their model; top tests ``wavelength_efficiency`` (99.95%), ``wavelength_efficiency_unassured``, ``upstream_efficiency``, ``upstream_efficiency_small``, ``best_effort_fill``; ``worst_case_build``, ``wavelength_build`` and ``record_deadline_full``, whose stimulus now reaches ``MAX_RECORDS`` through fill grants that gap ends break
+   * - ``dsc_ledger`` held 748 lines of logic, ``dsc_ledger_control`` 707 and ``dsc_emitter`` 611, past the requirements' guide of about 600 for one file. With protection switching ``dsc_regs_apb`` reached 607 and ``dsc_dba_walk`` 636.
      - minor
-     - Both are split by job, with no change of behaviour: the event intake, the record copy, the timeout count, the accounts and the counter readout are modules of their own.
-     - ``ledger`` unit tests and top tests ``ledger_regrant``, ``ledger_slot_credit``, ``ledger_queue_peak``, ``miss_backlog`` and ``outcome_drops`` in both simulators; ``make formal`` (ledger proofs); ledger rows of ``make mutants``; ``make mutant-proofs``
+     - Each is split by job, with no change of behaviour. The ledger's event intake, record copy, timeout count, accounts and counter readout, the emitter's buffers, list engine, record store and reports, the register unit's control and protection registers and the DBA's share arithmetic and weight sums are modules of their own.
+     - ``ledger``, ``emitter``, ``regs``, ``protect`` and ``dba`` unit tests; top tests ``ledger_regrant``, ``ledger_slot_credit``, ``ledger_queue_peak``, ``miss_backlog`` and ``outcome_drops`` in both simulators; ``make formal`` (ledger proofs); the moved rows of ``make mutants``; ``make mutant-proofs``. The register and DBA splits were also shown equivalent to the unsplit files by a sequential equivalence check that is not kept in the project
+   * - ``.ci/run`` took 72 minutes on 8 cores and had not been run on two, where it would not have fitted the two hours that CI allows.
+     - serious
+     - One simulator model per build shared by all tests of the build, Verilator models compiled through the job server with the test bodies unoptimized, the longest runs started first, each mutant stopped at its first killing seed and run against its own test, and the proofs and mutants run beside the tests.
+     - ``.ci/run`` timed on 8 cores and under ``taskset -c 0,1`` (README)
+
