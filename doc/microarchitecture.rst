@@ -246,18 +246,25 @@ raised if ``strobe_event`` ever reaches the unit later.
 At each ``strobe_event`` both counts are updated and the automatic request is
 worked out for either port as the active one. The port of the latest build
 started picks the answer last, with a build decided in the same cycle already
-counted, so the strobe and the build's decision meet on a short path. A
-``decide`` in the strobe's cycle takes the request from before the strobe,
-since its build started first, and the strobe's own request is left for the
-next build.
+counted, so the strobe and the build's decision meet on a short path. The
+register unit takes no build decision in a ``strobe_event`` cycle, because
+the ingest and the emitter sample the strobe's port in that cycle. A request
+seen then is decided one cycle later, with the strobe's own automatic
+request. ``dsc_regs_protect`` alone would give a ``decide`` in the strobe's
+cycle the request from before the strobe and leave the strobe's request for
+the next build, and its unit test drives that case.
 
 The forced command's late check is one 32-bit subtraction in the cycle of
 the ``FORCE`` write, and the check that a pending command is due (the build's
 frame at or after S) one subtraction in the ``decide`` cycle. The decision,
 its cause and the build's frame are held until ``apply_switch``, which loads
 ``LAST_CAUSE`` and ``SWITCH_FRAME`` in the edge that toggles ``active_port``.
-``switch_port`` is cleared by ``apply_switch`` and while the block is not
-running.
+``switch_port`` is cleared only by ``apply_switch``. A stop between a
+decision and its switch edge keeps it, because the register unit runs the
+steps of a started build to their end, and the served bits and delays must
+switch with the port. A ``COMMIT`` write holds build decisions from its setup
+phase through the cycle that completes it, so a build decided next to it
+always follows the status that the write leaves.
 
 .. list-table::
    :header-rows: 1
@@ -1044,7 +1051,7 @@ measured with every walk in full). The fill places one record per cycle, so
 it ends about 1,050 cycles after the first item for 1,024 records, and it
 no longer overlaps the walks. Before ``dba_start`` the build drains the bank
 and places the pinned items. The longest builds measured at the top level
-are 7,557 cycles with every ONU on one wavelength (``worst_case_build``) and
+are 7,585 cycles with every ONU on one wavelength (``worst_case_build``) and
 6,256 with the ONUs on four (``wavelength_build``), against the
 specification's ``BUILD_BOUND`` of 16,384.
 
