@@ -74,7 +74,7 @@ for protection switching.
 Not built or not run
 ====================
 
-* The default build, about 400,000 cells, is past what one layout here takes
+* The default build, about 460,000 cells, is past what one layout here takes
   in reasonable time, so it is synthesized and timed by ``make synth`` alone.
   ``make pnr`` lays out the small four-wavelength build whole and the
   predictor, ledger, splitter and packer alone at default parameters, from the
@@ -153,8 +153,8 @@ Missed targets and budgets
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's
   530-cycle budget. The splitter needs about 1,018 cycles from the first slot
   to its end beat for 512 slots, against a 530-cycle merge budget. The
-  worst-case build measured at the top level is 6,653 cycles with every ONU on
-  one wavelength and 6,014 with the ONUs spread over four, well inside
+  worst-case build measured at the top level is 7,585 cycles with every ONU on
+  one wavelength and 6,256 with the ONUs spread over four, well inside
   ``BUILD_BOUND``, and the record deadline is met.
 
 Timing and fan-out
@@ -544,3 +544,22 @@ Weaknesses
   frame after a strobe; with a large random deadline the strobe can come while
   the previous build still runs, and the measured time then includes that
   wait. Both pass on their seeds.
+* ``ledger_queue_peak`` reads the ledger queue's occupancy inside the block
+  to print its peak. The test's pass rests on the scoreboard and the bound
+  checker, and only the printed figure depends on the internal names.
+* The ingest port proof reads the port records and the status path's header
+  registers inside the ingest. A rework that renames them must change the
+  harness as well.
+* The old text of ``m01``, ``m07``, ``m25``, ``m33`` and ``m43`` also appears
+  on other lines of the same file. The mutant script follows a moved line
+  through the history (``mutants.py relocate``) and, failing that, takes the
+  match nearest the row's line, which for these rows could be a twin.
+* The emitter's TDEST lines are plain assignments with no operator of the
+  mutant list, so no mutant row lies on them. The TDEST rule is held by the
+  unbounded proof, the checker's assertion and the reference model.
+* ``dsc_regs.v`` and ``dsc_top.v`` count 658 and 805 lines without comments,
+  past the 600-line guide, but hold only instances, port wiring and
+  continuous assignments, so they were not split.
+* The register unit grew from about 89,000 cells in release 1.1 to about
+  142,000 with the second port's delay and ranged tables, their served-bit
+  and delay presentation and the switch control (``make synth-dsc_regs``).
