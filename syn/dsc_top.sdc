@@ -19,9 +19,12 @@ set_input_delay -min [expr {$clock_period * $io_min_share}] -clock clk $data_inp
 set_output_delay -max [expr {$clock_period * $io_max_share}] -clock clk $data_outputs
 set_output_delay -min [expr {-$clock_period * $io_min_share}] -clock clk $data_outputs
 
-# The port fault levels are asynchronous and feed only the first flop of
-# their synchronizer, which meets the data input delays above with no
-# timing exception, so port_fault keeps them like every other input.
+# The port fault levels are asynchronous to clk. Each bit feeds only the
+# reset gate and first flop of its own synchronizer, a path that meets the
+# data input delays above, so port_fault keeps them and takes no false path.
+# The synchronizer, not this timing, makes the capture safe. The two bits
+# need no skew bound, because a level that changes near a strobe may be
+# sampled either way.
 
 # PORT ELECTRICALS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
