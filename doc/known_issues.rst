@@ -52,12 +52,18 @@ Not built or not run
   same config and constraints. The other six units are laid out only inside
   the small four-wavelength build. A unit laid out alone is timed against the
   port delays of the constraints, not against its neighbours' real paths.
-* ``make gls`` runs one top-level test (``wavelength_moves_small4``, 16
-  moves over 17 frames) on the synthesized netlist of the small
-  four-wavelength build. The routed netlists are proved equal to the RTL but
-  not simulated. The small build runs ``fronthaul_path_small`` at gate level
-  only when named (``make gls-small``), and the default build does not run
-  at gate level.
+* Of the units laid out alone, only the ledger and the packer changed for
+  release 1.2, so the predictor and the splitter were not laid out again and
+  their figures are those of release 1.1.
+* ``make gls`` runs one top-level test (``protect_random_small4``, seed 1,
+  60 frames with 3 fiber cuts and 7 switches) on the synthesized netlist of
+  the small four-wavelength build. The routed netlists are proved equal to
+  the RTL but not simulated. The small build runs ``fronthaul_path_small`` at
+  gate level only when named (``make gls-small``), and the default build does
+  not run at gate level. The gate-level run of the small four-wavelength
+  build took 9 to 43 minutes on the shared 8-core machine, against the 60
+  minutes that ``GLS_TIMEOUT`` allows, so a more heavily loaded machine can
+  time it out.
 * The formal proofs of the ledger, the packer and the emitter are bounded (the
   note on formal proofs gives each depth and what it reaches). Ledger
   conservation reaches 8 cycles in CI, which includes a list sent but not an

@@ -110,13 +110,13 @@ the requirements.
 | ledger event queue, 512 pinned records per list, framer always ready | peak 2 of 17 entries (queue and head) | no event lost | `make test-ledger_queue_peak` |
 | synthesis, default build (four wavelengths), slow corner | met with 215 ps free by the layout estimate, against the 187 ps (10% of the period) that synthesis keeps free on every path; about 530 ps for a build for speed; -99.0 ps with ideal clocks, before layout buffers the nets; 407,298 cells, 93,226 registers, 135,467 um2 | 1,876 ps, no path within 10% of it | `make synth` |
 | synthesis of every unit alone, default parameters, slow corner | slack by the layout estimate (187 ps kept free), slack with ideal clocks and cells: registers 213 ps (+230.8 ps), 89,401; time base 188 ps (+43.7 ps), 28,895; ingest 370 ps (+391.4 ps), 3,520; predictor 206 ps (+98.0 ps), 31,583; ledger 188 ps (+28.9 ps), 130,940; splitter 194 ps (+148.9 ps), 18,331; packer 250 ps (+102.2 ps), 63,175; DBA 201 ps (-6.2 ps), 21,527; emitter 388 ps (+166.9 ps), 6,356; statistics 204 ps (+187.2 ps), 15,585 | 1,876 ps, no path within 10% of it | `make synth-dsc_regs` and the like |
-| layout, small four-wavelength build whole | WC setup +106.6 ps, hold +38.1 ps; BC setup +483.0 ps, hold +19.2 ps; 199,874 cells and 90 RAM macros, 65,272 um2 with the macros, die 457.4 um square, 211,069 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
-| layout, `dsc_predictor` alone, default parameters | WC setup +96.4 ps, hold +47.0 ps; BC setup +509.7 ps, hold +16.6 ps; 47,474 cells and 46 RAM macros, 33,038 um2 with the macros, die 328.9 um square, 52,653 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_predictor` |
-| layout, `dsc_ledger` alone, default parameters | WC setup +244.8 ps, hold +44.2 ps; BC setup +845.0 ps, hold +20.1 ps; 177,429 cells and 48 RAM macros, 36,762 um2 with the macros, die 334.4 um square, 185,971 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
-| layout, `dsc_splitter` alone, default parameters | WC setup +370.5 ps, hold +33.5 ps; BC setup +879.9 ps, hold +15.6 ps; 23,564 cells and 4 RAM macros, 4,179 um2 with the macros, die 115.9 um square, 26,533 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_splitter` |
-| layout, `dsc_packer` alone, default parameters | WC setup +122.9 ps, hold +44.3 ps; BC setup +778.5 ps, hold +14.6 ps; 76,170 cells and 10 RAM macros, 13,208 um2 with the macros, die 204.5 um square, 81,251 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
-| gate level, synthesized small four-wavelength build | `wavelength_moves_small4` passes, 16 moves over 17 frames; every control output known after reset from X | pass | `make gls` |
-| gate level, synthesized small build | `fronthaul_path_small` passes; every control output known after reset from X | pass | `make gls-small` |
+| layout, small four-wavelength build whole | WC setup +203.0 ps, hold +36.9 ps; BC setup +515.8 ps, hold +19.2 ps; 205,304 cells and 82 RAM macros, 63,579 um2 with the macros, die 451.8 um square, 216,031 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
+| layout, `dsc_predictor` alone, default parameters | WC setup +96.4 ps, hold +47.0 ps; BC setup +509.7 ps, hold +16.6 ps; 47,474 cells and 46 RAM macros, 33,038 um2 with the macros, die 328.9 um square, 52,653 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL (release 1.1, unit unchanged since) | the same | `make pnr-dsc_predictor` |
+| layout, `dsc_ledger` alone, default parameters | WC setup +241.8 ps, hold +50.3 ps; BC setup +847.5 ps, hold +20.0 ps; 173,520 cells and 48 RAM macros, 36,474 um2 with the macros, die 334.4 um square, 182,056 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
+| layout, `dsc_splitter` alone, default parameters | WC setup +370.5 ps, hold +33.5 ps; BC setup +879.9 ps, hold +15.6 ps; 23,564 cells and 4 RAM macros, 4,179 um2 with the macros, die 115.9 um square, 26,533 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL (release 1.1, unit unchanged since) | the same | `make pnr-dsc_splitter` |
+| layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
+| gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
+| gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
 | line and branch coverage | 99.7% of lines (5,980 of 5,996), 99.3% of branches (2,411 of 2,427); 84 of 84 cover points hit | 90% | `make coverage` |
 | formal proofs | 7 of 7 pass: FIFO and register slice proved; packer, emitter and ledger bounded (depths 8 to 23) | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
