@@ -1,6 +1,6 @@
 # Discus-DBA
 
-Discus-DBA is the upstream bandwidth scheduler of one 10-gigabit-class PON port
+Discus-DBA is the upstream bandwidth scheduler of a 10-gigabit-class PON
 that carries 5G fronthaul on up to four upstream wavelengths. It grants 32
 fronthaul Alloc-IDs from the distributed unit's advance reports before their
 data exists, in evenly spaced pinned sub-frame grants, and shares the rest of
@@ -9,9 +9,12 @@ up to 1,024 allocation records for the framer, grouped by wavelength and in
 start-word order within each. The RTL is Verilog-2005 for one 533 MHz clock on
 ASAP7.
 
-The current release is 1.1. It adds the joint scheduling of four upstream
-wavelengths, with the tuning time of ONUs that move between them, to release
-1.0, which scheduled one upstream wavelength. The known issues are listed in
+The current release is 1.2. It adds protection switching to release 1.1:
+the block hands its live schedule to a standby PON port (type B, two OLT
+ports on one splitter) when the active port's fiber fails or software
+commands it. Release 1.1 added the joint scheduling of four upstream
+wavelengths with the tuning time of ONUs that move between them, and 1.0
+scheduled one upstream wavelength. The known issues are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
@@ -73,6 +76,20 @@ wavelengths, with the tuning time of ONUs that move between them, to release
   Alloc-IDs of a moving ONU sitting out the frame of the move.
 - A load report per wavelength (pinned, best-effort and idle words, unserved
   demand) latched at every build end for software to balance the wavelengths.
+- Protection switching between two PON ports. Every list carries the port it
+  is for on `m_axis_rec_tdest`. Each port's fault level (`port_fault`) is
+  synchronized and sampled at every strobe, and a port faulted for more than
+  `HOLD_OFF` consecutive strobes while the other is not is left at the next
+  build. Software can force a switch for a chosen frame, refused as late like
+  a commit. Each ONU has a delay and a ranged bit per port, and an ONU whose
+  delay rises at a switch or a commit sits out a blackout at the start of the
+  frame, as a moving ONU does.
+- Status reports and outcomes carry the port they were received on. A message
+  whose port is not the port of the frame it names is dropped and counted
+  before the ledger and the DBA.
+- The DBA lists each best-effort Alloc-ID at most once per build, with its
+  assured or poll grant and its class grants added into one item.
+- APB reads take one wait state, writes none.
 
 The specification is [doc/interface.rst](doc/interface.rst) and the contract
 between units is [doc/microarchitecture.rst](doc/microarchitecture.rst). The
@@ -86,7 +103,8 @@ header is [sw/dsc_regs.h](sw/dsc_regs.h).
 | release | content |
 |---|---|
 | 1.0 | One upstream wavelength: the ten units, the register header, the reference model and the testbench, with the targets of the requirements measured on the default build. |
-| 1.1 | Four upstream wavelengths with ONU tuning time (the last four features below). The RTL is reworked so that synthesis keeps 10% of the period free on every path, and the registers that drove the most loads are copied per group of loads. |
+| 1.1 | Four upstream wavelengths with ONU tuning time (the four features above the protection ones). The RTL is reworked so that synthesis keeps 10% of the period free on every path, and the registers that drove the most loads are copied per group of loads. |
+| 1.2 | Protection switching to a standby port, with the port on every list and message (the first two features below the wavelength ones). The fixes of the release 1.1 code review: one DBA list item per Alloc-ID, which brings the four-wavelength efficiency to its target, a registered APB read, the largest files split by job, and CI cut to fit two cores. |
 
 ## Measured results
 
@@ -96,17 +114,27 @@ the requirements.
 | figure | result | target | measured by |
 |---|---|---|---|
 | records against the reference model, four-wavelength default build | 200,068 records of 2,000 random frames word for word, 237 commits in flight, 1,925 ONU moves, 378 tuning gaps checked at the ONU | every record | `make test-wavelength_random_moves_long SIM_TIMEOUT=6900` |
+| records against the reference model, default build with protection switching | 174,971 records of 2,006 lists over 2,000 random frames word for word, with 174 switches, 115 fiber cuts, 88 fault pulses, 289 forced commands (27 refused as late), 237 commits in flight and 1,048 ONU moves | every record | `make test-protect_random_long SIM_TIMEOUT=8400` |
 | radio slot boundary after one full period of the ratio | on the model's word | exact | `make test-radio_slot_boundary` |
-| fronthaul wait, ONUs spread over four wavelengths, none moving | 100.000% of 196,524 bytes | 99.9% | `make test-wavelength_wait` |
-| fronthaul wait, small four-wavelength build | 100.000% of 6,189 bytes | 99.9% | `make test-wavelength_wait_small4` |
-| fronthaul wait, small build (one wavelength) | 100.000% of 6,411 bytes | 99.9% | `make test-fronthaul_wait_small` |
+| fronthaul wait, ONUs spread over four wavelengths, none moving | 100.000% of 195,819 bytes | 99.9% | `make test-wavelength_wait` |
+| fronthaul wait, every ONU on one wavelength | 100.000% of 197,243 bytes | 99.9% | `make test-fronthaul_wait` |
+| fronthaul wait, small four-wavelength build | 100.000% of 5,888 bytes | 99.9% | `make test-wavelength_wait_small4` |
+| fronthaul wait, small build (one wavelength) | 100.000% of 6,632 bytes | 99.9% | `make test-fronthaul_wait_small` |
+| switch latency, automatic | first list on the new port for the strobe after the one that decides, 1 frame after the decision and 4 after the fault began with `HOLD_OFF` 2 | the build of frame n + 1 after a decision at strobe n | `make test-protect_traffic_automatic` |
+| switch latency, forced | command written in frame n for S = n + 2, first list on the new port for the strobe of S, 2 frames after the command | the build of S, for a command written by frame S - 2 | `make test-protect_traffic_forced` |
+| fronthaul wait from S + L after an automatic switch to a port with larger delays, eight predicted frames in flight | 91.973% of 40,200 bytes, misses in frames S + L and S + L + 1; missed, see the known issues | 99.9% | `make test-protect_traffic_automatic` |
+| fronthaul wait from S + L after a forced switch to a port with larger delays | 92.929% of 39,827 bytes, misses in frames S + L and S + L + 1; missed, see the known issues | 99.9% | `make test-protect_traffic_forced` |
+| fronthaul wait from S + L after a forced switch, no delay rising | 100.000% of 39,498 bytes | 99.9% | `make test-protect_traffic_no_rise` |
+| fronthaul wait from S + L after a switch, small build | 100.000% of 1,505 bytes (automatic) and of 1,232 bytes (forced) | 99.9% | `make test-protect_traffic_automatic_small test-protect_traffic_forced_small` |
+| switch to a port with larger delays, last burst of S - 1 at word 38,870 of 38,880 | blackout to word 3,990 of S, no two bursts of the ONU overlapping at the ONU | no overlap | `make test-protect_larger_delays` |
 | 1,024 records on four wavelengths, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-wavelength_deadline` |
-| longest build, four wavelengths, every pinned item colliding, 1,024 records | 6,014 cycles | 16,384 (`BUILD_BOUND`) | `make test-wavelength_build` |
-| longest build, every ONU on one wavelength | 6,653 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
-| upstream efficiency, 32 entries split eight ways, ONUs spread over four wavelengths, 8 assured words per best-effort Alloc-ID | 95.67% in the worst frame (82.93% on its worst wavelength); missed, see the known issues | 97% | `make test-wavelength_efficiency` |
-| upstream efficiency, as above with no assured words | 99.97% (99.91% on its worst wavelength), no frame at `MAX_RECORDS` | 97% | `make test-wavelength_efficiency_unassured` |
-| upstream efficiency, every ONU on one wavelength | 99.06% | 97% | `make test-upstream_efficiency` |
-| upstream efficiency, small build, output ready 70% and 50% of the time | 99.97% and 99.97% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
+| longest build, four wavelengths, every pinned item colliding, 1,024 records | 6,256 cycles | 16,384 (`BUILD_BOUND`) | `make test-wavelength_build` |
+| longest build, every ONU on one wavelength, every pinned item colliding, 1,024 records | 7,585 cycles | 16,384 (`BUILD_BOUND`) | `make test-worst_case_build` |
+| 1,024 records on one wavelength, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-record_deadline_full` |
+| upstream efficiency, 32 entries split eight ways, ONUs spread over four wavelengths, 8 assured words per best-effort Alloc-ID | 99.95% in the worst frame (99.90% on its worst wavelength), no frame at `MAX_RECORDS` | 97% | `make test-wavelength_efficiency` |
+| upstream efficiency, as above with no assured words | 99.94% (99.89% on its worst wavelength), no frame at `MAX_RECORDS` | 97% | `make test-wavelength_efficiency_unassured` |
+| upstream efficiency, every ONU on one wavelength | 99.37% | 97% | `make test-upstream_efficiency` |
+| upstream efficiency, small build, output ready 70% and 50% of the time | 99.93% and 99.93% | 97% | `make test-upstream_efficiency_small test-upstream_efficiency_small_half` |
 | ledger event queue, 512 pinned records per list, framer always ready | peak 2 of 17 entries (queue and head) | no event lost | `make test-ledger_queue_peak` |
 | synthesis, default build (four wavelengths, protection switching), slow corner | met with 190 ps free by the layout estimate, against the 187 ps (10% of the period) that synthesis keeps free on every path; about 527 ps for a build for speed; -198.4 ps with ideal clocks, before layout buffers the nets, on paths from the unbuffered reset; 457,306 cells, 108,002 registers, 140,974 um2 | 1,876 ps, no path within 10% of it | `make synth` |
 | synthesis of every unit alone, default parameters, slow corner | slack by the layout estimate (187 ps kept free), slack with ideal clocks and cells: registers 191 ps (+274.5 ps), 141,976; time base 190 ps (+34.1 ps), 28,993; ingest 344 ps (+244.1 ps), 4,356; predictor 206 ps (+98.0 ps), 31,583 (release 1.1, unchanged); ledger 188 ps (+28.9 ps), 130,942; splitter 194 ps (+148.9 ps), 18,331 (release 1.1, unchanged); packer 252 ps (+78.4 ps), 63,157; DBA 205 ps (+46.1 ps), 20,624; emitter 388 ps (+166.9 ps), 6,356; statistics 197 ps (+135.4 ps), 16,001 | 1,876 ps, no path within 10% of it | `make synth-dsc_regs` and the like |
