@@ -68,7 +68,7 @@ both ran past the target's time-out of 900 seconds.
      - 2 s
    * - ``ledger.conservation``
      - ``dsc_ledger``: ``REPORTED = DELIVERED + FLUSHED + OUTSTANDING`` at
-       every cycle, as four equations (`Ledger`_)
+       every cycle, as four equations (`What the bounds reach`_)
      - ``FH_ALLOCS`` 1, ``MAX_SPLITS`` 1, ``OUTCOME_FRAMES`` 1, ``CONTEXTS``
        2, ``QUEUE_DEPTH`` 2
      - smtbmc yices
