@@ -1031,7 +1031,9 @@ hit count after the verdict.
        carries bytes
      - ``move_wait``
    * - ``cp_move_list_streaming``
-     - the model builds a move while a list is still being sent at the port
+     - a move's build starts at a strobe while a list is still being sent at
+       the port (the model runs the build later, at the first message or
+       access after the strobe, so the list open at the strobe counts)
      - ``move_slow_list``
    * - ``cp_quiet_beside_grant``
      - a built list has a quiet window and a grant of another wavelength on

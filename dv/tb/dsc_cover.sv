@@ -177,6 +177,7 @@ module dsc_cover #(
   int capped_wavelength;
   int blackout_before[];                  // blackout ends of the build before the latest
   bit list_open;                          // a list has begun at the port and not ended
+  bit list_open_at_strobe;                // list_open when the model last took a strobe
   bit resync_since_build;
 
   // Messages moving at the next edge, which the model takes at that edge
@@ -221,6 +222,7 @@ module dsc_cover #(
     capped_wavelength = -1;
     blackout_before = new[ONUS];
     list_open = 0;
+    list_open_at_strobe = 0;
     resync_since_build = 0;
     adv_message_moving = 0;
     sts_message_moving = 0;
@@ -371,7 +373,10 @@ module dsc_cover #(
         if (c.active(o) && !old_config.active(o)) seen[CP_MOVE_REACTIVATE] = 1;
         if (!c.active(o) && old_config.active(o)) seen[CP_MOVE_DEACTIVATE] = 1;
       end
-      if (list_open) seen[CP_MOVE_LIST_STREAMING] = 1;
+      // The block starts the build at its strobe, while the model runs it at the
+      // first message or access after that strobe, so the list may have ended
+      // by then.
+      if (list_open || list_open_at_strobe) seen[CP_MOVE_LIST_STREAMING] = 1;
 
       // Slots of the ONU's entries against its blackout
       for (int i = 0; i < FH_ALLOCS; i++) begin
@@ -577,6 +582,7 @@ module dsc_cover #(
       if (tb_dsc_top.scoreboard.model.regrant_limits != limits_before) seen[CP_REGRANT_BOUND] = 1;
 
       // Lists given to the scoreboard
+      if (tb_dsc_top.scoreboard.model_strobes != strobes_before) list_open_at_strobe = list_open;
       if (tb_dsc_top.scoreboard.model_strobes != strobes_before && collision_after_delay_change())
         seen[CP_EQD_CHANGE_COLLISION] = 1;
       if (grown(CNT_RESYNC) > 0) resync_since_build = 1;
