@@ -127,33 +127,32 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
-* CI time on two cores has not been measured. On the 8-core machine, shared
-  with gate-level runs, ``.ci/run`` took 72 minutes (lint, test and elab 17,
-  coverage 31, formal 5, mutants and their proofs 19), against 53 before the
-  timing rework and its new tests. The Verilator coverage build of the
-  default top alone took about 15 minutes there, and a build may take 40
-  before it counts as failed. On two cores the run will likely exceed the
-  two hours CI allows. It has not been cut down.
-* ``random_long`` and ``wavelength_random_moves_long`` run only by name,
+* ``random_long``, ``wavelength_random_moves_long`` and ``protect_random_long``
+  (which needs ``SIM_TIMEOUT=8400``) run only by name,
   outside CI.
-* ``make coverage`` has not passed whole for the protection release. On the
-  shared 8-core machine, at ``-j4`` and a load average of 30 to 48 from other
-  jobs, the Verilator coverage model of the default build had compiled 29 of
-  its 113 C++ files after 30 minutes, so it would have passed the 40-minute
-  build time-out, and it was stopped. No test of the default build ran with
-  coverage. The small build's compile was let run past the same time-out by
-  hand and finished 44 minutes after its Verilator step. The figures in the README therefore
-  cover the small and small four-wavelength builds and the unit tests, and the
-  16 cover points that no test of the small builds hits (deadline misses, the
-  record cap, eight frames in flight, an equalization change collision and
-  most move cases) are unhit there. That run took 93 minutes and failed on
-  the 84 runs of the default build and on those cover points. Of its other
-  171 runs, 170 passed under Verilator and ``ledger_no_context`` failed as
-  known.
 
 Missed targets and budgets
 ==========================
 
+* CI does not fit its time. Restricted to two cores (``taskset -c 0,1``),
+  ``.ci/run`` had passed lint, test and elab after 79 minutes, the formal
+  proofs after 12 and the mutants with their proofs after 51, and had built
+  its coverage models by minute 110. It was stopped at minute 145 with 18 of
+  the 256 coverage runs done, against the 100 minutes it must stay under and
+  the 120 after which CI is cut off. On six cores of the 8-core machine,
+  beside that run, it took 84 minutes (lint, test and elab 27, coverage 58,
+  formal 10, mutants and their proofs 25) against the aim of about 30 on 8
+  cores. No idle 8-core figure was taken. The six-core run used 466 minutes
+  of processor time. The test suite runs twice, once in the simulator and
+  once under Verilator for coverage, and the Verilator runs of the default
+  build (about 150 to 200 seconds each there) and its coverage model (19
+  minutes to build on six cores, 31 on two) dominate. The cuts made so far
+  (one model per build shared by its tests, models compiled through the job
+  server with test bodies unoptimized, longest runs first, mutants stopped
+  at their first kill, proofs and mutants beside the tests) were measured
+  once, in these runs. A further cut, such as fewer frames or seeds in the
+  coverage runs of the long default-build tests where the test plan says
+  they need them only for the figure, has not been made.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's

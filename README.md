@@ -145,7 +145,7 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage, without the default build's tests (its coverage model was not built in time, see the known issues) | 99.7% of lines (6,264 of 6,281), 99.3% of branches (2,521 of 2,539); 91 of 107 cover points hit, the 16 unhit ones hit by no test of the small builds; not passed | 90%, every cover point | `make coverage` |
+| line and branch coverage, every test under Verilator | 99.7% of lines (6,269 of 6,286), 99.3% of branches (2,527 of 2,544); 107 of 107 cover points hit (106 in the CI run, the last after the cover point was mended, see below) | 90%, every cover point | `make coverage` |
 | formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
@@ -163,12 +163,29 @@ lookahead 2, 4 wavelengths), and the predictor, ledger, splitter and packer,
 which that build shrinks most, are laid out alone at default parameters. All
 layouts take the same config and constraints.
 
-`.ci/run` runs `make lint test elab`, `coverage`, `formal` and `mutants
-mutant-proofs` in turn and prints each one's result. On an 8-core machine
-shared with gate-level runs it passed in 72 minutes (lint, test and elab 17,
-coverage 31, formal 5, mutants and their proofs 19). It has not been timed on
-two cores, where it may not fit the two hours that CI allows (see the known
-issues).
+`.ci/run` runs `make lint test elab` and then `coverage`, and beside them
+`formal` and then `mutants mutant-proofs`, and prints each one's result and
+minutes. Neither CI figure is met (see the known issues):
+
+| run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
+|---|---|---|---|---|---|---|
+| 6 cores of the 8-core machine (`taskset -c 2-7`), beside the two-core run on the other two | 27 min, 255 passed, 3 known failures | 58 min, one cover point unhit, since mended (see below) | 10 min | 25 min | 84 min | about 30 min on 8 cores |
+| 2 cores (`taskset -c 0,1`, `nproc` 2) | 79 min | coverage models built by minute 110, 18 of 256 runs done when stopped at minute 145 | 12 min | 51 min | more than 145 min | under 100 min |
+
+The two-core run was of the tree before the last cover points and documents
+were merged. The six-core run found `cp_move_list_streaming` unhit, because
+the reference model runs a build at the first message after its strobe and
+the list had ended by then. The cover point now counts the list open at the
+strobe. `move_slow_list` hits it under Verilator with the mended checker,
+and the coverage check run again on the six-core run's data of every other
+test (taken with the checker before the change) and that test's new data
+passed with 107 of 107 cover points. A whole `make coverage` has not been run
+since the change. An
+idle 8-core machine was not available for a clean figure. The whole
+six-core run took 466 minutes of processor time, so two cores cannot take it
+in under about 233 minutes as it stands. Most of it is the test suite, run
+twice: once in the simulator for `make test` and once under Verilator for
+`make coverage`.
 
 ## Layout
 
