@@ -154,8 +154,8 @@ module dsc_ingest_checker #(
   wire [15:0] sts_granted = sts_tdata[31:16];
   wire [15:0] sts_used = sts_tdata[15:0];
   wire sts_header_clean = sts_header[59:49] == '0;
-  wire sts_status_formed = sts_header[63:60] == 4'd2 && sts_tdata[63:24] == '0;
-  wire sts_outcome_formed = sts_header[63:60] == 4'd3 && sts_tdata[63:33] == '0 &&
+  wire sts_status_formed = sts_header[63:60] == TYPE_STATUS && sts_tdata[63:24] == '0;
+  wire sts_outcome_formed = sts_header[63:60] == TYPE_OUTCOME && sts_tdata[63:33] == '0 &&
       sts_used <= sts_granted && (sts_tdata[32] || sts_used == '0);
   wire sts_formed = sts_header_clean && (sts_status_formed || sts_outcome_formed);
 
