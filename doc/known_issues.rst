@@ -20,18 +20,12 @@ Failing tests
   S + L on as the specification sets it, is 91.973% of 40,200 bytes after the
   automatic switch and 92.929% of 39,827 bytes after the forced one, against
   the 99.9% target (``make test-protect_traffic_automatic``, ``make
-  test-protect_traffic_forced``, seed 1). The misses lie in frames S + L and
-  S + L + 1, with 2 bytes in S + L + 2 after the automatic switch. Every list
-  matches the reference model. Reports for frames up to S + L - 1 were
-  converted with the old port's delays, so where an ONU's delay rises at the
-  switch their data reaches the OLT after its grants. The ONU then sends that
-  data in the first grants of S + L, ahead of the data that those grants were
-  sized for, until the regrant of the missed bytes catches up. The same forced run with no
-  delay rising at the switch (``make test-protect_traffic_no_rise``) meets
-  the wait for every byte. Meeting the target after a rise needs a later
-  start of the measurement, or a rule for the data displaced by the rise, in
-  the specification. The small-build runs meet it (100% of 1,505 and 1,232
-  bytes).
+  test-protect_traffic_forced``, seed 1). Every list matches the reference
+  model, so the block follows its specification and the rule is what falls
+  short. The same forced run with no delay rising at the switch (``make
+  test-protect_traffic_no_rise``) meets the wait for every byte, and so do
+  the small-build runs (100% of 1,505 and 1,232 bytes). The analysis and the
+  rule we tried are in `Fronthaul wait after a delay rise`_.
 
 Surviving mutants
 =================
@@ -130,6 +124,106 @@ Not built or not run
 * ``random_long``, ``wavelength_random_moves_long`` and ``protect_random_long``
   (which needs ``SIM_TIMEOUT=8400``) run only by name,
   outside CI.
+
+Fronthaul wait after a delay rise
+=================================
+
+In the forced run the 2,816 late bytes lie in S + L (2,061 of 6,648) and
+S + L + 1 (755 of 6,199), with L = 8. After the automatic switch the misses
+lie in the same two frames, with 2 bytes in S + L + 2. Every late byte is
+data of the measured frames, sent by its ONU in a grant after the one sized
+for it.
+
+The cause is the data of the frames before S + L:
+
+* Reports for frames S to S + L - 1 were converted with the old port's
+  delays. The tests range every ONU on port 1 with a random ``EQD1`` up to
+  5,000 words, against a spacing of 4,860 words. The data of an ONU whose
+  delay rises therefore reaches the OLT up to about a spacing later than its
+  word in the store.
+* The build bins such a report into a slot that starts before the data
+  arrives. The ONU sends only what it holds at the grant's start, so the
+  grant goes partly unused, and its bytes come back only as a regrant after
+  the frame's outcomes.
+* Meanwhile the ONU sends that older data in its next grants, ahead of the
+  data those grants were sized for. From S + L on the displaced bytes are
+  measured data, and they stay late until the regrant catches up.
+
+We tried two rules in the reference model alone. For this we served the ONU
+models and the burst receiver from the model's lists in place of the block's
+(a local change to the testbench that was not kept), so the RTL lists
+mismatch and only the wait figure and the model's own ledger checks count.
+The figures below are from ``make test-NAME`` runs with that change.
+Each stored report kept the port that converted it. In both rules a build on
+port p moves a report converted on the other port q by
+``EQDp(o) - EQDq(o)`` of its ONU o in the build's active copy, with a floor
+at word 0. Late reports keep word 0. The rules differ only for a moved word
+at or past ``FL``:
+
+* Rule 1 gives those bytes to the entry's carry, as for a report past the
+  last slot.
+* Rule 2 subtracts ``FL`` and bins the bytes into the first slot of the next
+  build at or after that word (with this build's slot starts). They join the
+  next build's slot demand as the carry does, and go to the carry when no
+  slot is at or after the word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run, seed 1 unless named
+     - current rule
+     - rule 1
+     - rule 2
+   * - ``protect_traffic_forced``
+     - 86.183% of 39,827 bytes
+     - 99.106%
+     - 100.000%
+   * - ``protect_traffic_automatic``
+     - 93.132% of 40,200 bytes
+     - 98.677%
+     - 100.000%
+   * - ``protect_traffic_forced``, seed 2
+     - 87.738% of 39,650 bytes
+     - 96.689%
+     - 100.000%
+   * - ``protect_traffic_no_rise``
+     - not run
+     - not run
+     - 100.000% of 39,498 bytes
+   * - ``protect_traffic_forced_small``
+     - not run
+     - not run
+     - 100.000% of 1,232 bytes, lists unchanged
+
+The current rule gives 86.183% and 93.132% here rather than 92.929% and
+91.973%, most likely because the testbench draws its dropouts and outcome
+delays in another order when the lists come from the model. Under rule 1 the
+data moved past the frame end can reach the OLT after slot 0 of the next
+frame, where its carry is granted, so the displacement happens once more in S
++ L. Rule 2 grants it in the slot at or after its arrival. Rule 2 meets the
+target in every run, and the model's ledger balanced after every list. The
+model change flushed deferred bytes of an entry that is not live in the next
+build, but not yet at a commit or a stop.
+
+Rule 2 is not in the block. Its RTL would change the grant predictor and the
+ingest:
+
+* One more bit per stored report (the converting port), carried through the
+  conversion metadata and the report store.
+* About three pipeline stages in front of the slot lookup of the drain: the
+  ONU of the entry, both delays of that ONU from the 128-entry delay buses,
+  an 18-bit add, then the compare with ``FL`` and its subtraction. That is
+  about 250 flops and two adders.
+* A second region of the 512-entry slot demand RAM (512 by 32 more bits),
+  written by the drain for the next build and read by its walk.
+* Rules, with their logic, for deferred bytes that the next build cannot
+  take (a commit between the two builds, a generation change, a stop of the
+  block). These bytes must be flushed through the flush lane by a walk of
+  the flagged entries to keep the ledger exact.
+
+With the specification, the model, the predictor unit test and the runs it
+needs, this did not fit in the time we had, so the tests stay known-failing
+and the specification keeps its rule.
 
 Missed targets and budgets
 ==========================
