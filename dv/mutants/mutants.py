@@ -251,6 +251,9 @@ def draw(arguments):
     if arguments.commits:
         blamed = blamed_lines(arguments.commits.split(","))
         pool = [entry for entry in pool if (entry[2], entry[3]) in blamed]
+    if arguments.exclude:
+        excluded = {os.path.join("rtl", name) for name in arguments.exclude.split(",")}
+        pool = [entry for entry in pool if entry[2] not in excluded]
     restricted = bool(arguments.since or arguments.commits)
 
     # The count is spread evenly over all ten units, or with --since or
@@ -502,6 +505,8 @@ def main():
     drawing.add_argument("--commits", default="",
                          help="comma-separated commits; draw only lines that git blame, following "
                               "moved and copied lines, puts on one of them")
+    drawing.add_argument("--exclude", default="",
+                         help="comma-separated files of rtl/ to draw no line from")
     running = commands.add_parser("run")
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("--jobs", type=int, default=2)
