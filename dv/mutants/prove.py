@@ -100,6 +100,21 @@ PROOFS = {
         },
         "depth": 2,
     },
+    "m56": {
+        "top": "dsc_regs_shadow",
+        "sources": ["dsc_regs_shadow.v"],
+        "parameters": {"ONUS": 8, "FH_ALLOCS": 2},
+        "differ": [],
+        "depth": 1,
+    },
+    "m59": {
+        "top": "dsc_dba_list",
+        "sources": ["dsc_ram_1r1w.v", "dsc_ram_1r1w_tiles.v", "dsc_ram_1r1w_macro.v", "dsc_fifo.v",
+                    "dsc_dba_list.v"],
+        "parameters": {"ALLOCS": 8, "FH_ALLOCS": 2},
+        "differ": [],
+        "depth": 2,
+    },
 }
 
 
