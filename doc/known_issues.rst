@@ -36,10 +36,11 @@ Failing tests
 Surviving mutants
 =================
 
-The mutant table holds 54 deliberate test bugs. The first 30 were drawn across
+The mutant table holds 62 deliberate test bugs. The first 30 were drawn across
 the ten units, 12 more (``m31`` to ``m42``) were drawn from the lines changed
-for the four wavelengths, and 12 (``m43`` to ``m54``) from the lines written
-for protection switching.
+for the four wavelengths, 12 (``m43`` to ``m54``) from the lines written for
+protection switching, and 8 (``m55`` to ``m62``) from the lines of the review
+fixes made beside protection switching and of TDEST.
 
 * ``m01`` to ``m30``: ``make mutants`` kills 26, and ``make mutant-proofs``
   proves two survivors equivalent to the design by k-induction (``m20``,
@@ -66,10 +67,23 @@ for protection switching.
   whose smallest active delay was on port 1. The register unit test now has
   two such moves, ranged on port 1 alone and on both ports with EQD1 below
   EQD0, and kills it.
-* The lines changed for the review fixes made beside protection switching
-  (registered APB read, one best-effort list item per Alloc-ID, the ledger and
-  emitter splits) have no rows of their own. Earlier rows whose lines moved
-  in those changes were run again at their new lines.
+* ``m55`` to ``m62``: two rows each in the register, ledger, DBA and emitter
+  units, on lines that git blame puts on the registered APB read, one
+  best-effort list item per Alloc-ID, the ledger and emitter splits and
+  TDEST. ``dsc_regs_control.v`` was left out of the draw while its lines were
+  being moved. The unit tests kill 6, ``m60`` (DBA walk, empty flag with the
+  item write inverted) by the DBA test's cycle watchdog on a list that never
+  ends. ``m56`` (register shadow, initial value of the region decode, which
+  every bit then overwrites) and ``m59`` (DBA list, ``<`` to ``<=`` against
+  ``WAVELENGTHS`` in the region base loop) are proved equivalent by the
+  equivalence passes of ``make mutant-proofs``.
+* The proof of ``m59`` is at 4 wavelengths, as in the default build, where the
+  loop never reaches ``WAVELENGTHS``. With 1 or 2 wavelengths the fault adds a
+  pass that reads past the end of the per-wavelength counts and region ends.
+  It feeds only the bases and ends above the last wavelength, which the
+  readout never selects, but this is argued from the RTL and not proved.
+* Earlier rows whose lines moved in the review fixes were run again at their
+  new lines.
 
 Not built or not run
 ====================
@@ -560,7 +574,8 @@ Weaknesses
   through the history (``mutants.py relocate``) and, failing that, takes the
   match nearest the row's line, which for these rows could be a twin.
 * The emitter's TDEST lines are plain assignments with no operator of the
-  mutant list, so no mutant row lies on them. The TDEST rule is held by the
+  mutant list, so no mutant row lies on them, although the draw of ``m55`` to
+  ``m62`` took in the TDEST commit. The TDEST rule is held by the
   unbounded proof, the checker's assertion and the reference model.
 * ``dsc_regs.v`` and ``dsc_top.v`` count 658 and 805 lines without comments,
   past the 600-line guide, but hold only instances, port wiring and
