@@ -82,6 +82,8 @@ fixes made beside protection switching and of TDEST.
   pass that reads past the end of the per-wavelength counts and region ends.
   It feeds only the bases and ends above the last wavelength, which the
   readout never selects, but this is argued from the RTL and not proved.
+  The mutated copy also passes ``dba_one`` (1 wavelength) and ``dba_tiny``
+  (2 wavelengths) on all their seeds, run by hand and not by ``make mutants``.
 * Earlier rows whose lines moved in the review fixes were run again at their
   new lines.
 
