@@ -150,7 +150,7 @@ the requirements.
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 | mutants m43 to m54, lines written for protection switching | 12 of 12 killed | every survivor killed or proved | `make mutants` |
-| mutants m55 to m62, lines of the review fixes beside protection switching and of TDEST | 6 of 8 killed, 2 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
+| mutants m55 to m62, lines of the review fixes beside protection switching | 6 of 8 killed, 2 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 
 `make synth` aims at 90% of the period, so a met clock leaves every path at
 least 187 ps free by the synthesis tool's estimate of the layout. The figure
