@@ -191,10 +191,11 @@ seeds-%: FORCE
 	@echo $(call seeds_of,$*)
 
 # MUTANTS
-# Each row of dv/mutants/mutants.tsv is applied to a copy of the tree, which
-# must pass build-check of its unit, and run against its test, seed by seed
-# up to the first seed that kills it; the table's header says more.
-# MUTANT_IDS=m43,m44 runs only those rows.
+# Each row of dv/mutants/mutants.tsv is applied to a copy of the sources and
+# testbench, which must pass build-check of its unit, and run against its
+# test, seed by seed up to the first seed that kills it; the table's header
+# says more. Rows run MUTANT_JOBS at a time, longest first by the seconds of
+# the last run (results.tsv). MUTANT_IDS=m43,m44 runs only those rows.
 MUTANT_JOBS ?= 2
 
 mutants: FORCE
@@ -202,9 +203,10 @@ mutants: FORCE
 	  $(if $(MUTANT_IDS),--only $(MUTANT_IDS))
 
 # Survivors taken to a proof. Each joins the original and the mutated unit and
-# proves them equal by k-induction. A proof that does not close fails.
+# proves them equal by k-induction. A proof that does not close fails. Each
+# proof is one solver process, MUTANT_JOBS at a time, the longest first.
 mutant-proofs: formal-tools
-	python3 dv/mutants/prove.py --build $(abspath $(BUILD_DIR))/mutant-proofs
+	python3 dv/mutants/prove.py --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutant-proofs
 
 # ELABORATION
 elab: $(foreach b,$(BUILDS),elab-$(b))

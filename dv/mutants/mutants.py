@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -32,6 +33,21 @@ UNITS = [
 ]
 UNIT_ORDER = ["regs", "timebase", "ingest", "predictor", "ledger",
               "splitter", "packer", "dba", "emitter", "stats"]
+
+# RUN ORDER
+# Rows start longest first, so that the pool does not end on one long row.
+# The estimate is the row's seconds in the last results.tsv of the build
+# folder, else the typical seconds of a row against its test on two shared
+# cores, else this default.
+TEST_SECONDS = {
+    "ledger": 110, "emitter": 60, "regs": 45, "dba_default": 30, "packer_default": 25,
+    "protect": 25, "stats": 15, "splitter_default": 13, "predictor_default": 13,
+}
+DEFAULT_SECONDS = 10
+
+# What a row's copy of the tree holds: the sources, the testbench and the
+# make files that build-check and test-NAME read.
+TREE = ["Makefile", "rtl", "dv", "tools"]
 
 CONTROL_NAME = re.compile(
     r"(valid|ready|state|enable|start|done|busy|last|end|flag|hold|grant|request|"
@@ -342,34 +358,64 @@ def unit_top(row):
     return "dsc_" + row["unit"]
 
 
+def copy_tree(tree):
+    os.makedirs(tree)
+    for name in TREE:
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(tree, name),
+                            ignore=shutil.ignore_patterns("build", "obj_dir", "__pycache__"))
+        else:
+            shutil.copy2(source, tree)
+
+
+def run_environment():
+    # grep reads a long log forty times slower in a UTF-8 locale, and the log
+    # of a killed unit test can reach a gigabyte (about 100 s against 3 s
+    # for the judge's last-line grep on the emitter).
+    environment = dict(os.environ)
+    environment["LC_ALL"] = "C"
+    return environment
+
+
 def run_one(row, arguments):
     folder = os.path.join(arguments.build, row["id"])
     tree = os.path.join(folder, "tree")
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "obj_dir"))
+    times = {}
+    began = time.time()
+    copy_tree(tree)
     problem = apply(row, tree)
+    times["copy"] = time.time() - began
     if problem:
-        return row, problem, ""
+        return row, problem, "", times
+    environment = run_environment()
     log = os.path.join(folder, "run.log")
     with open(log, "w") as handle:
         # The unit's files are elaborated alone at their default parameters,
         # which are those of the default build.
+        began = time.time()
         built = subprocess.run(["make", "-C", tree, "build-check-" + unit_top(row)], stdout=handle,
-                               stderr=subprocess.STDOUT)
+                               stderr=subprocess.STDOUT, env=environment)
+        times["check"] = time.time() - began
         if built.returncode != 0:
-            return row, "does not build", log
+            return row, "does not build", log, times
         seeds = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree,
-                                "seeds-" + row["test"]], capture_output=True, text=True).stdout.split()
+                                "seeds-" + row["test"]], capture_output=True, text=True,
+                               env=environment).stdout.split()
         # One seed at a time, in the table's order, up to the first that
         # kills: a failure other than a time-out.
         ran = None
+        times["seeds"] = []
         for seed in seeds or [""]:
             handle.flush()
+            began = time.time()
             ran = subprocess.run(["make", "-C", tree, "test-" + row["test"],
                                   "SIM_TIMEOUT=%d" % arguments.timeout] +
                                  (["SEED=" + seed] if seed else []),
-                                 stdout=handle, stderr=subprocess.STDOUT)
+                                 stdout=handle, stderr=subprocess.STDOUT, env=environment)
+            times["seeds"].append(time.time() - began)
             handle.flush()
             with open(log) as reading:
                 failed = [line for line in reading if re.match(r"^FAIL ", line)]
@@ -378,15 +424,42 @@ def run_one(row, arguments):
     with open(log) as handle:
         results = [line for line in handle if re.match(r"^(PASS|FAIL|KNOWN) ", line)]
     if not results:
-        return row, "no result", log
+        return row, "no result", log, times
     failed = [line for line in results if line.startswith("FAIL")]
     if any("time-out" not in line for line in failed):
-        return row, "killed", log
+        return row, "killed", log, times
     if failed:
-        return row, "survived (time-out only)", log
+        return row, "survived (time-out only)", log, times
     if ran.returncode != 0:
-        return row, "no result", log
-    return row, "survived", log
+        return row, "no result", log, times
+    return row, "survived", log, times
+
+
+def timing(times):
+    """Seconds spent on the copy, the build check and each seed's run."""
+    parts = ["copy %.0f" % times.get("copy", 0)]
+    if "check" in times:
+        parts.append("check %.0f" % times["check"])
+    if times.get("seeds"):
+        parts.append("seeds %s" % "+".join("%.0f" % seconds for seconds in times["seeds"]))
+    return ", ".join(parts)
+
+
+def total_seconds(times):
+    return times.get("copy", 0) + times.get("check", 0) + sum(times.get("seeds", []))
+
+
+def estimates(build):
+    """The seconds of each row in the last results.tsv of the build folder."""
+    found = {}
+    path = os.path.join(build, "results.tsv")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 8 and re.fullmatch(r"\d+", fields[6]):
+                    found[fields[0]] = int(fields[6])
+    return found
 
 
 def run(arguments):
@@ -396,14 +469,20 @@ def run(arguments):
     if arguments.only:
         rows = [row for row in rows if row["id"] in arguments.only.split(",")]
     os.makedirs(arguments.build, exist_ok=True)
+    last = estimates(arguments.build)
+    order = sorted(rows, key=lambda row: -last.get(
+        row["id"], TEST_SECONDS.get(row["test"], DEFAULT_SECONDS)))
+    began = time.time()
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, arguments), rows))
+        done = dict((outcome[0]["id"], outcome)
+                    for outcome in pool.map(lambda row: run_one(row, arguments), order))
+    outcomes = [done[row["id"]] for row in rows]
     failures = 0
     waived = 0
     known = 0
     summary = os.path.join(arguments.build, "results.tsv")
     with open(summary, "w") as handle:
-        for row, status, log in outcomes:
+        for row, status, log, times in outcomes:
             note = row["note"]
             verdict = "ok"
             if status != "killed":
@@ -420,11 +499,15 @@ def run(arguments):
                 else:
                     verdict = "FAIL"
                     failures += 1
-            line = "%s\t%s\t%s:%s\t%s\t%s\t%s" % (row["id"], row["test"], row["file"], row["line"],
-                                               row["operator"], status, verdict)
+            line = "%s\t%s\t%s:%s\t%s\t%s\t%s\t%.0f\t%s" % (
+                row["id"], row["test"], row["file"], row["line"], row["operator"], status, verdict,
+                total_seconds(times), timing(times))
             handle.write(line + "\n")
             print(line)
-    killed = sum(1 for _, status, _ in outcomes if status == "killed")
+    killed = sum(1 for _, status, _, _ in outcomes if status == "killed")
+    spent = [total_seconds(times) for _, _, _, times in outcomes]
+    print("mutants: %.0f s of row time in %.0f s on %d jobs, longest row %.0f s" %
+          (sum(spent), time.time() - began, arguments.jobs, max(spent)))
     print("mutants: %d of %d killed, %d waived, %d known survivors, %d failing" %
           (killed, len(outcomes), waived, known, failures))
     if waived > 2:

@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mutants  # noqa: E402
@@ -101,6 +102,12 @@ PROOFS = {
         "depth": 2,
     },
 }
+
+
+# Proofs start longest first (seconds on two shared cores: m20 830 to 1230,
+# m38 200 to 530, m14 320, m37 100 to 230, m35 10), so that the longest is
+# not left to run alone at the end.
+PROOF_ORDER = ["m20", "m38", "m14", "m37", "m35"]
 
 
 def prepare(row, folder):
@@ -237,15 +244,26 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", default=sorted(PROOFS))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutant-proofs"))
+    parser.add_argument("--jobs", type=int, default=1)
     arguments = parser.parse_args()
     rows = {row["id"]: row for row in mutants.read_table()}
+    build = os.path.abspath(arguments.build)
+
+    def attempt(name):
+        if name not in PROOFS or name not in rows:
+            return "FAIL (no proof)"
+        try:
+            return prove(rows[name], build)
+        except SystemExit as stop:
+            return "FAIL (%s)" % stop.code
+
+    order = sorted(arguments.ids, key=lambda name: (
+        PROOF_ORDER.index(name) if name in PROOF_ORDER else len(PROOF_ORDER), name))
+    with ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        statuses = dict(zip(order, pool.map(attempt, order)))
     failed = False
     for name in arguments.ids:
-        if name not in PROOFS or name not in rows:
-            print("FAIL %s (no proof)" % name)
-            failed = True
-            continue
-        status = prove(rows[name], os.path.abspath(arguments.build))
+        status = statuses[name]
         print("%s %s" % (status.split(" ", 1)[0], name), status.split(" ", 1)[1])
         failed |= not status.startswith("PASS")
     sys.exit(1 if failed else 0)
