@@ -32,6 +32,7 @@
 #   make coverage                 every test under Verilator with line, branch
 #                                 and cover point coverage, checked against
 #                                 dv/coverage/exclusions.txt
+#   make coverage-models          the Verilator coverage models alone
 #   make BUILD_DIR=build/x ...    another output folder
 #   make pnr gls                  the release flow, outside CI
 #
@@ -111,7 +112,7 @@ VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
 VCOV_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 PYTHON ?= python3
 
-.PHONY: all lint elab synth pnr pnr-units gls test vtest coverage mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
+.PHONY: all lint elab synth pnr pnr-units gls test vtest coverage coverage-models mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -361,7 +362,19 @@ coverage: $(call coverage_results,$(ORDERED_TESTS))
 	  --exclusions dv/coverage/exclusions.txt --no-data "$(NO_COVERAGE_TESTS)" $^ || status=1; \
 	exit $$status
 
-$(BUILD_DIR)/vcov-build/%/build.status: FORCE
+# The coverage models alone, in the order of ORDERED_TESTS, longest first.
+# They do not depend on make test, so CI builds them beside it and then runs
+# make coverage with COVERAGE_MODELS=built, which takes every model that has
+# a build.status as it is. A failed build keeps its status, so its runs fail.
+COVERAGE_MODELS ?=
+first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))
+coverage_binaries = $(call first_of_each,$(foreach t,$(ORDERED_TESTS),$(call binary_of,$(t))))
+
+coverage-models: $(foreach b,$(coverage_binaries),$(BUILD_DIR)/vcov-build/$(b)/build.status)
+	@failed=0; for status in $^; do [ "$$(cat $$status)" = 0 ] || failed=$$((failed + 1)); done; \
+	echo "coverage models: $(words $^), $$failed failed to build"; [ $$failed -eq 0 ]
+
+$(BUILD_DIR)/vcov-build/%/build.status: $(if $(filter built,$(COVERAGE_MODELS)),,FORCE)
 	@$(call verilator_build,$*,$(VSIM_FLAGS) $(VCOV_FLAGS))
 
 $(BUILD_DIR)/vcov/%/result: $$(BUILD_DIR)/vcov-build/$$(call binary_of,$$(call stem_test,$$*))/build.status FORCE
