@@ -369,6 +369,11 @@ def copy_tree(tree):
             shutil.copy2(source, tree)
 
 
+# The copy's own build folder, also when the make that started this script
+# was given another one, which its sub-makes would otherwise inherit and share.
+TREE_MAKE = ["make", "BUILD_DIR=build"]
+
+
 def run_environment():
     # grep reads a long log forty times slower in a UTF-8 locale, and the log
     # of a killed unit test can reach a gigabyte (about 100 s against 3 s
@@ -396,12 +401,12 @@ def run_one(row, arguments):
         # The unit's files are elaborated alone at their default parameters,
         # which are those of the default build.
         began = time.time()
-        built = subprocess.run(["make", "-C", tree, "build-check-" + unit_top(row)], stdout=handle,
+        built = subprocess.run(TREE_MAKE + ["-C", tree, "build-check-" + unit_top(row)], stdout=handle,
                                stderr=subprocess.STDOUT, env=environment)
         times["check"] = time.time() - began
         if built.returncode != 0:
             return row, "does not build", log, times
-        seeds = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree,
+        seeds = subprocess.run(TREE_MAKE + ["-s", "--no-print-directory", "-C", tree,
                                 "seeds-" + row["test"]], capture_output=True, text=True,
                                env=environment).stdout.split()
         # One seed at a time, in the table's order, up to the first that
@@ -411,7 +416,7 @@ def run_one(row, arguments):
         for seed in seeds or [""]:
             handle.flush()
             began = time.time()
-            ran = subprocess.run(["make", "-C", tree, "test-" + row["test"],
+            ran = subprocess.run(TREE_MAKE + ["-C", tree, "test-" + row["test"],
                                   "SIM_TIMEOUT=%d" % arguments.timeout] +
                                  (["SEED=" + seed] if seed else []),
                                  stdout=handle, stderr=subprocess.STDOUT, env=environment)
