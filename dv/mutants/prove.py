@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -251,11 +252,13 @@ def main():
 
     def attempt(name):
         if name not in PROOFS or name not in rows:
-            return "FAIL (no proof)"
+            return "FAIL (no proof)", 0
+        began = time.time()
         try:
-            return prove(rows[name], build)
+            status = prove(rows[name], build)
         except SystemExit as stop:
-            return "FAIL (%s)" % stop.code
+            status = "FAIL (%s)" % stop.code
+        return status, time.time() - began
 
     order = sorted(arguments.ids, key=lambda name: (
         PROOF_ORDER.index(name) if name in PROOF_ORDER else len(PROOF_ORDER), name))
@@ -263,8 +266,8 @@ def main():
         statuses = dict(zip(order, pool.map(attempt, order)))
     failed = False
     for name in arguments.ids:
-        status = statuses[name]
-        print("%s %s" % (status.split(" ", 1)[0], name), status.split(" ", 1)[1])
+        status, seconds = statuses[name]
+        print("%s %s %s %.0f s" % (status.split(" ", 1)[0], name, status.split(" ", 1)[1], seconds))
         failed |= not status.startswith("PASS")
     sys.exit(1 if failed else 0)
 
