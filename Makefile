@@ -368,7 +368,8 @@ coverage: $(call coverage_results,$(ORDERED_TESTS))
 # a build.status as it is. A failed build keeps its status, so its runs fail.
 COVERAGE_MODELS ?=
 first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))
-coverage_binaries = $(call first_of_each,$(foreach t,$(ORDERED_TESTS),$(call binary_of,$(t))))
+# A test without coverage data (NO_COVERAGE_TESTS) has no model to build.
+coverage_binaries = $(call first_of_each,$(foreach t,$(filter-out $(NO_COVERAGE_TESTS),$(ORDERED_TESTS)),$(call binary_of,$(t))))
 
 coverage-models: $(foreach b,$(coverage_binaries),$(BUILD_DIR)/vcov-build/$(b)/build.status)
 	@failed=0; for status in $^; do [ "$$(cat $$status)" = 0 ] || failed=$$((failed + 1)); done; \
