@@ -5,6 +5,8 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mutants  # noqa: E402
@@ -116,6 +118,12 @@ PROOFS = {
         "depth": 2,
     },
 }
+
+
+# Proofs start longest first (seconds on two shared cores: m20 830 to 1230,
+# m38 200 to 530, m14 320, m37 100 to 230, m35 10), so that the longest is
+# not left to run alone at the end.
+PROOF_ORDER = ["m20", "m38", "m14", "m37", "m35"]
 
 
 def prepare(row, folder):
@@ -252,16 +260,29 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", default=sorted(PROOFS))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutant-proofs"))
+    parser.add_argument("--jobs", type=int, default=1)
     arguments = parser.parse_args()
     rows = {row["id"]: row for row in mutants.read_table()}
+    build = os.path.abspath(arguments.build)
+
+    def attempt(name):
+        if name not in PROOFS or name not in rows:
+            return "FAIL (no proof)", 0
+        began = time.time()
+        try:
+            status = prove(rows[name], build)
+        except SystemExit as stop:
+            status = "FAIL (%s)" % stop.code
+        return status, time.time() - began
+
+    order = sorted(arguments.ids, key=lambda name: (
+        PROOF_ORDER.index(name) if name in PROOF_ORDER else len(PROOF_ORDER), name))
+    with ThreadPoolExecutor(max_workers=max(arguments.jobs, 1)) as pool:
+        statuses = dict(zip(order, pool.map(attempt, order)))
     failed = False
     for name in arguments.ids:
-        if name not in PROOFS or name not in rows:
-            print("FAIL %s (no proof)" % name)
-            failed = True
-            continue
-        status = prove(rows[name], os.path.abspath(arguments.build))
-        print("%s %s" % (status.split(" ", 1)[0], name), status.split(" ", 1)[1])
+        status, seconds = statuses[name]
+        print("%s %s %s %.0f s" % (status.split(" ", 1)[0], name, status.split(" ", 1)[1], seconds))
         failed |= not status.startswith("PASS")
     sys.exit(1 if failed else 0)
 
