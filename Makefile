@@ -204,7 +204,8 @@ mutants: FORCE
 	  $(if $(MUTANT_IDS),--only $(MUTANT_IDS))
 
 # Survivors taken to a proof. Each joins the original and the mutated unit and
-# proves them equal by k-induction. A proof that does not close fails. Each
+# proves them equal by k-induction. A proof that does not close, or that runs
+# past MUTANT_PROOF_TIMEOUT seconds (an hour by default), fails. Each
 # proof is one solver process, MUTANT_JOBS at a time, the longest first.
 mutant-proofs: formal-tools
 	python3 dv/mutants/prove.py --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutant-proofs

@@ -3,6 +3,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -175,6 +176,23 @@ def script(proof, folder):
     return "\n".join(lines) + "\n"
 
 
+# A proof that runs past this many seconds fails, as one without a verdict.
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "3600"))
+
+
+def run_limited(command, handle):
+    """Runs a tool in its own process group; None when it ran past the limit."""
+    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        handle.write("\ntime-out after %d s\n" % PROOF_TIMEOUT)
+        return None
+
+
 def run_sby(folder, name, depth, script_lines, files):
     """Runs one k-induction proof and returns its verdict and log."""
     path = os.path.join(folder, name + ".sby")
@@ -183,8 +201,9 @@ def run_sby(folder, name, depth, script_lines, files):
                      "[files]\n%s\n" % (depth, "\n".join(script_lines), "\n".join(files)))
     log = os.path.join(folder, name + ".log")
     with open(log, "w") as handle:
-        subprocess.run(["sby", "-f", "-d", os.path.join(folder, name), path],
-                       stdout=handle, stderr=subprocess.STDOUT)
+        finished = run_limited(["sby", "-f", "-d", os.path.join(folder, name), path], handle)
+    if finished is None:
+        return "time-out after %d s" % PROOF_TIMEOUT, log
     with open(log) as handle:
         verdicts = re.findall(r"DONE \(([A-Z]+), rc=", handle.read())
     return (verdicts[-1] if verdicts else "no verdict"), log
@@ -234,14 +253,15 @@ def prove_one(row, proof, folder):
 
     log = os.path.join(folder, "join.log")
     with open(log, "w") as handle:
-        joined = subprocess.run(["yosys", "-q", "-s", os.path.join(folder, "join.ys")],
-                                stdout=handle, stderr=subprocess.STDOUT)
+        joined = run_limited(["yosys", "-q", "-s", os.path.join(folder, "join.ys")], handle)
+    if joined is None:
+        return "FAIL (time-out after %d s, see %s)" % (PROOF_TIMEOUT, log)
     if "harness" not in proof:
-        if joined.returncode != 0:
+        if joined != 0:
             return "FAIL (equivalence not shown, see %s)" % log
         return "PASS (equivalent, every matched signal by equivalence induction over %d cycles)" % (
             proof["depth"])
-    if joined.returncode != 0:
+    if joined != 0:
         return "FAIL (the copies did not join, see %s)" % log
     verdict, log = run_sby(folder, "proof", proof["depth"],
                            ["read_rtlil proof.il", "prep -top harness"],
