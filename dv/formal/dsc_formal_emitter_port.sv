@@ -94,7 +94,30 @@ module dsc_formal_emitter_port #(
     if (!rst_n) reset_seen_reg <= 1'b1;
   end
 
-  wire  active = reset_seen_reg && rst_n;
+  wire active = reset_seen_reg && rst_n;
+
+  // PORT OF THE STROBE
+  // A list carries active_port as it was at the latest strobe accepted before
+  // the list began. Its first beat is valid FIRST_BEAT_LATENCY cycles after
+  // that begin, so the strobe port is delayed by as many cycles and compared
+  // at the first beat.
+  localparam int FIRST_BEAT_LATENCY = 5;
+
+  logic                          strobe_port_reg;
+  logic [FIRST_BEAT_LATENCY-1:0] strobe_port_delay_reg;
+
+  wire                           strobe_accept = strobe_event && running;
+  wire                           list_port_expected = strobe_port_delay_reg[FIRST_BEAT_LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_port_reg       <= 1'b0;
+      strobe_port_delay_reg <= '0;
+    end else begin
+      if (strobe_accept) strobe_port_reg <= active_port;
+      strobe_port_delay_reg <= {strobe_port_delay_reg[FIRST_BEAT_LATENCY-2:0], strobe_port_reg};
+    end
+  end
 
   // OPEN LIST
   // A list is open from the cycle after its first valid beat up to the cycle
@@ -134,30 +157,35 @@ module dsc_formal_emitter_port #(
     end
   end
 
-  // PROPERTY
+  // PROPERTIES
   always @(posedge clk) begin
+    if (active && list_first) assert (m_axis_rec_tdest == list_port_expected);
     if (active && list_open_reg) assert (m_axis_rec_tdest == list_tdest_reg);
   end
 
   // REACH
   // Each kind of list ends on its port after a stall and a change of
-  // active_port inside it, a built one with more than one record, and a list
-  // on port 1 follows one on port 0. The kind is read from list_source in the
-  // cycle after the TLAST beat.
+  // active_port inside it, a built one with more than one record. Each kind
+  // also ends on the other port than the list before it, and a list on port 1
+  // follows one on port 0. The kind is read from list_source in the cycle
+  // after the TLAST beat.
   logic ended_reg;
   logic ended_tdest_reg;
   logic tested_end_reg;
   logic tested_long_reg;
+  logic switched_end_reg;  // on the other port than the list before
 
   wire  list_end = active && beat_move && m_axis_rec_tlast;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ended_reg      <= 1'b0;
-      tested_end_reg <= 1'b0;
+      ended_reg        <= 1'b0;
+      tested_end_reg   <= 1'b0;
+      switched_end_reg <= 1'b0;
     end else begin
-      tested_end_reg  <= list_end && list_stalled_reg && list_port_moved_reg;
-      tested_long_reg <= list_long_reg;
+      tested_end_reg   <= list_end && list_stalled_reg && list_port_moved_reg;
+      switched_end_reg <= list_end && ended_reg && m_axis_rec_tdest != ended_tdest_reg;
+      tested_long_reg  <= list_long_reg;
       if (list_end) begin
         ended_reg       <= 1'b1;
         ended_tdest_reg <= m_axis_rec_tdest;
@@ -170,6 +198,9 @@ module dsc_formal_emitter_port #(
       cover (tested_end_reg && tested_long_reg && list_source == SOURCE_BUILD);
       cover (tested_end_reg && list_source == SOURCE_REPEAT);
       cover (tested_end_reg && list_source == SOURCE_EMPTY);
+      cover (switched_end_reg && list_source == SOURCE_BUILD);
+      cover (switched_end_reg && list_source == SOURCE_REPEAT);
+      cover (switched_end_reg && list_source == SOURCE_EMPTY);
       cover (list_end && m_axis_rec_tdest && ended_reg && !ended_tdest_reg);
     end
   end
