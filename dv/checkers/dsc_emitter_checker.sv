@@ -158,6 +158,28 @@ module dsc_emitter_checker (
                    $stable(m_axis_rec_tdest))
   else $error("record TDEST changed inside a list");
 
+  // The port is active_port at the latest strobe accepted before the list
+  // began, for a built, repeated or empty list alike. The begin is not seen
+  // here, but the first beat is valid exactly FIRST_BEAT_LATENCY cycles after
+  // it.
+  localparam int FIRST_BEAT_LATENCY = 5;
+
+  logic strobe_port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_port <= 1'b0;
+    end else if (strobe_event && running) begin
+      strobe_port <= active_port;
+    end
+  end
+
+  assert_tdest_of_strobe :
+  assert property (m_axis_rec_tvalid && !list_open |->
+                   m_axis_rec_tdest == $past(strobe_port, FIRST_BEAT_LATENCY))
+  else $error("list begins on port %0d, its strobe was on port %0d", m_axis_rec_tdest,
+              $past(strobe_port, FIRST_BEAT_LATENCY));
+
   logic list_port_moved;
   logic ended_any;
   logic ended_tdest;
