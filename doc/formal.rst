@@ -36,7 +36,9 @@ formal`` on the 8-core machine, shared with other jobs at a load average of
 about 40, which took 345 s in all. The times of the other runs were taken
 with one or two proofs at a time at a load average of 30 to 80. All are
 upper figures. At a load of 60 to 80 the packer proof and the credit proof
-both ran past the target's time-out of 900 seconds.
+both ran past the target's time-out of 900 seconds. The times of the two
+``emitter_port`` tasks are from a later run of ``make -j1 formal`` at a load
+average of 16 to 21, which passed all 11 proofs in 746 s.
 
 .. list-table::
    :header-rows: 1
@@ -100,20 +102,21 @@ both ran past the target's time-out of 900 seconds.
      - bounded to depth 20
      - 65 s
    * - ``emitter_port.prove``
-     - ``dsc_emitter``: from the first valid beat of a list to its beat with
-       TLAST, ``m_axis_rec_tdest`` keeps one value, for a built list, a
-       repeat and an empty record alike, under any back-pressure and with
-       ``active_port`` changing in any cycle
+     - ``dsc_emitter``: every beat of a list, from the first valid beat to the
+       beat with TLAST, carries on ``m_axis_rec_tdest`` the value that
+       ``active_port`` had at the latest accepted strobe before the list
+       began, for a built list, a repeat and an empty record alike, under any
+       back-pressure and with ``active_port`` changing in any cycle
      - ``MAX_RECORDS`` 4, ``COPY_RECORDS`` 2
      - abc pdr
      - proved
-     - 24 s
+     - 23 s
    * - ``emitter_port.reach``
      - the covers of the harness above (`What the bounds reach`_)
      - the same
      - smtbmc yices
      - every cover reached within depth 40
-     - 14 s
+     - 22 s
    * - ``packer.bmc``
      - ``dsc_packer``: every record has a size and lies with its overhead in
        ``[0, FL)``; each record's span starts at or after the end of the one
@@ -185,7 +188,7 @@ that instantiates the unit:
      - ``assert_record_in_frame``, ``assert_record_apart``,
        ``assert_burst_continues``, ``assert_pinned_start``
    * - ``emitter_port.prove``
-     - ``assert_tdest_held``, with the cover points
+     - ``assert_tdest_of_strobe``, ``assert_tdest_held``, with the cover points
        ``cover_list_across_switch`` and ``cover_port1_after_port0``
    * - ``ingest_port.prove``
      - ``assert_wrong_port_dropped``, ``assert_wrong_port_counted``,
@@ -243,9 +246,13 @@ wavelength packer) 856 s.
      - ``emitter.bmc``
    * - emitter: a built list of more than one record, a repeat and an empty
        record, each ending after a TREADY stall and a change of
-       ``active_port`` inside it; a list on port 1 that follows one on port 0
-       (``emitter_port.reach``)
-     - 15, 19, 11, 16
+       ``active_port`` inside it (``emitter_port.reach``)
+     - 15, 19, 11
+     - ``emitter_port.prove``
+   * - emitter: a built list, a repeat and an empty record, each ending on the
+       other port than the list before it, and a list on port 1 that follows
+       one on port 0
+     - 17, 18, 17, 16
      - ``emitter_port.prove``
    * - ingest: a wrong-port drop of a frame sent on port 0 and of one sent on
        port 1, and one of a frame whose record is the oldest held
@@ -555,12 +562,36 @@ Emitter port check
 ``emitter_port.prove`` has no assumption and reads nothing inside the
 emitter. Every input is free: strobes of any kind in any cycle, builds and
 record writes with no contract, ``running``, reset, ``TREADY``,
-``sent_ready`` and ``active_port``. The harness keeps the TDEST of the first
-beat of the open list and compares it with every later cycle up to the beat
-with TLAST. abc pdr finds the inductive invariant itself, so the harness
-states no invariant of the list engine or the stream pipeline and needs no
-change when lines move inside them. The covers tell the three kinds of list apart by
-``list_source`` in the cycle after the TLAST beat.
+``sent_ready`` and ``active_port``. The harness checks two things:
+
+* the first valid beat of a list carries the port of its strobe, which the
+  harness samples from ``active_port`` at every accepted strobe
+  (``strobe_event`` with ``running``);
+* every later cycle up to the beat with TLAST keeps the TDEST of the first
+  beat.
+
+The specification gives every list the port of its strobe, whether it is
+built, repeated or empty. A built list also goes to the port its build was
+started on, because at the top level the active port moves only with a
+build's decision (``assert_port_with_decide`` in the register checker). The
+harness leaves ``active_port`` free instead, so it checks the strobe rule
+alone and does not rely on that guarantee.
+
+The strobe of a list is the latest one accepted before the list begins, and
+the begin is not seen at the ports. The first beat is valid exactly 5 cycles
+after it (``FIRST_BEAT_LATENCY`` in the harness and in the checker): the read
+issue, two RAM stages, the prefetch queue and the output register. The harness
+therefore delays its copy of the strobe port by 5 cycles and compares the
+first beat with that. A strobe accepted within those 5 cycles waits for the
+next list. The latency is not assumed. With the constant set to 6, the proof
+fails at cycle 12 on a strobe that falls between the begin and the first beat,
+so a change of the pipeline must change the constant with it.
+
+abc pdr finds the inductive invariant itself, so the harness states no
+invariant of the list engine or the stream pipeline and needs no change when
+lines move inside them, as long as the first beat keeps its latency. The
+covers tell the three kinds of list apart by ``list_source`` in the cycle
+after the TLAST beat.
 
 Ingest port check
 -----------------
@@ -580,18 +611,26 @@ or 3, reserved bits 0, and for an outcome ``USED`` at most ``GRANTED`` and 0
 when missing), not taken from the unit's own check. Messages of one beat or
 of three or more are malformed and are not checked for their port.
 
-Each port proof was run once against a copy of the RTL with a planted fault,
-and failed as it should:
+Each port proof was run against copies of the RTL with a planted fault, and
+failed as it should:
 
 * the list engine taking ``active_port`` into ``list_port_reg`` once the last
-  read of a list has issued (``emitter_port.prove``, at cycle 13);
+  read of a list has issued (``emitter_port.prove``, at cycle 11 on the
+  strobe port, and at cycle 13 on the held TDEST before the strobe port was
+  checked);
+* the list engine taking ``active_port`` into ``list_port_reg`` when a list
+  begins, instead of the waiting strobe's port, and the waiting strobe's port
+  following ``active_port`` in every cycle (``emitter_port.prove``, on the
+  strobe port at cycles 13 and 9);
 * the status path passing a wrong-port status report to the DBA, counting a
   wrong-port message as malformed, and the port check taking the oldest
   matching record instead of the newest (``ingest_port.prove``, each at
   cycle 4).
 
 In the simulator the first fault also fired ``assert_tdest_held`` in the emitter
-unit test (``emitter_small``, seed 4), and the wrong-port message counted as
+unit test (``emitter_small``, seed 4), the port taken at the begin of a list
+fired ``assert_tdest_of_strobe`` in every seed of ``emitter`` and
+``emitter_small``, and the wrong-port message counted as
 malformed fired ``assert_wrong_port_counted`` in the ingest unit test
 (``ingest_small``, seed 1).
 
@@ -671,9 +710,6 @@ Only the FIFO, the register slice, the emitter's TDEST property, the ingest
 port check, the two ledger control guarantees and the DBA wavelength
 guarantee are proved unbounded. The block as a whole has no proof.
 
-The TDEST proof shows that a list keeps one TDEST, not that this TDEST is the
-port of the list's strobe. That rule is checked in simulation only, by the
-emitter unit test and by the top-level tests against the reference model.
 The emitter proof runs with ``MAX_RECORDS`` 4 and ``COPY_RECORDS`` 2, far
 below the builds' sizes. The ingest proof runs at ``OUTCOME_FRAMES`` 4, the
 value of every build.

@@ -101,16 +101,12 @@ Not built or not run
   records of the first build. A full list needs 22 cycles at four records,
   and the first record of a second build 39. The deeper runs of ``make
   formal-deep`` did not get that far in the time tried. Only the FIFO, the
-  register slice, the emitter's TDEST property, the ingest port check, the
-  two ledger control guarantees and the DBA wavelength guarantee are proved
-  unbounded.
+  register slice, the emitter's TDEST rule (the port of each list's strobe,
+  held to its last beat), the ingest port check, the two ledger control
+  guarantees and the DBA wavelength guarantee are proved unbounded.
 * ``emitter.bmc`` allows one strobe within its depth, so its order and
   progress properties never see a second list or a repeat. The unbounded
   TDEST proof (``emitter_port.prove``) leaves strobes free and reaches both.
-* The TDEST proof shows that a list keeps one TDEST from its first beat to
-  its last, not that this TDEST is the port of the list's strobe. That rule
-  is checked in simulation only, by the emitter unit test and against the
-  reference model in the top-level tests.
 * The packer's wavelength proof (``packer.wavelengths``) checks the blackout
   only where the list chosen for the previous frame is that frame's own build
   or a repeat, and ``assert_blackout_from_choice`` only the first of these.
