@@ -105,6 +105,9 @@ VSIM_MAKE_FLAGS ?= OPT_FAST=-O0 VM_PARALLEL_BUILDS=0
 VSIM_OPT_BUILD_FLAGS := --output-groups 0
 VSIM_MAKE = $(MAKE)
 VSIM_OPT_MAKE_FLAGS := OPT_FAST=-O1 --file=$(abspath dv/tb/verilator.mk)
+# For a unit testbench whose own initial blocks do most of the work, such as
+# the register model's associative arrays: those optimized too
+VSIM_OPT_ALL_MAKE_FLAGS := OPT_FAST=-O1
 CCACHE ?= $(shell command -v ccache)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$

@@ -51,4 +51,6 @@ $(BUILD_DIR)/vcov/regs_header/%/result: FORCE
 
 # The register testbenches run for minutes under Verilator without
 # optimization, so their models are optimized (VSIM_OPT_* in the Makefile).
-$(foreach t,regs regs_small regs_small4 regs_two,$(eval $(t)_BUILD_FLAGS = $$(VSIM_OPT_BUILD_FLAGS))$(eval $(t)_MAKE_FLAGS = $$(VSIM_OPT_MAKE_FLAGS)))
+# Most of their run time is the register model's associative arrays in the
+# initial blocks, so these are optimized as well, unlike the top-level tests.
+$(foreach t,regs regs_small regs_small4 regs_two,$(eval $(t)_BUILD_FLAGS = $$(VSIM_OPT_BUILD_FLAGS))$(eval $(t)_MAKE_FLAGS = $$(VSIM_OPT_ALL_MAKE_FLAGS)))
