@@ -325,8 +325,9 @@ vtest-%: $$(call run_results,vsim,$$*)
 # sets NAME_BUILD_FLAGS or NAME_MAKE_FLAGS. Most unit testbenches run for
 # seconds, so they are compiled without optimization in one piece, which takes
 # a third of the time; those that run long take VSIM_OPT_BUILD_FLAGS and
-# VSIM_OPT_MAKE_FLAGS. ccache, where installed, keeps the Verilator runtime
-# that every build compiles again.
+# VSIM_OPT_MAKE_FLAGS, or VSIM_OPT_ALL_MAKE_FLAGS where the testbench's own
+# initial blocks take most of the run. ccache, where installed, keeps the
+# Verilator runtime that every build compiles again.
 define verilator_build
 mkdir -p $(@D); rc=0; begin=$$(date +%s); \
 timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(2) --prefix Vsim \
