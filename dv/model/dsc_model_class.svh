@@ -39,6 +39,7 @@ class dsc_model;
   // FRAME TIMELINE
   bit build_waiting;  // the build after the latest strobe is not yet run
   bit build_skipped;  // and it will never start
+  bit build_held;     // a COMMIT access in its wait states holds the build back
   bit [31:0] waiting_frame;
   bit [63:0] tod_sample;
   bit [31:0] started_frame;  // frame of the latest started build
@@ -122,6 +123,7 @@ class dsc_model;
                       int wavelengths = 1);
   extern function void reset();
   extern function bit apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+  extern function bit apb_write_before_build(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
   extern function bit apb_read(bit [15:0] addr, output bit [31:0] data,
                                output bit [31:0] care_mask);
   extern function void adv_message(beat_t beats[$]);

@@ -56,7 +56,7 @@ endfunction
 // Every call after a strobe is taken to come after the next build has started,
 // so the build runs here, ahead of the first message or access that follows.
 function void dsc_model::run_waiting_build();
-  if (!build_waiting || build_skipped) return;
+  if (!build_waiting || build_skipped || build_held) return;
   build_waiting = 1'b0;
   if (unsent != null) discard_build(unsent);
   unsent = run_build(waiting_frame);

@@ -34,6 +34,7 @@ function void dsc_model::reset();
 
   build_waiting = 1'b0;
   build_skipped = 1'b0;
+  build_held = 1'b0;
   waiting_frame = '0;
   tod_sample = '0;
   started_frame = '0;
@@ -197,6 +198,17 @@ endfunction
 function bit dsc_model::apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
   run_waiting_build();
   return write_word({addr[15:2], 2'b00}, data, strb);
+endfunction
+
+// A write that the build after the latest strobe waited for, so the build
+// runs after it, at the next call
+function bit dsc_model::apb_write_before_build(bit [15:0] addr, bit [31:0] data,
+                                               bit [3:0] strb);
+  bit error;
+  build_held = 1'b1;
+  error = write_word({addr[15:2], 2'b00}, data, strb);
+  build_held = 1'b0;
+  return error;
 endfunction
 
 function bit dsc_model::apb_read(bit [15:0] addr, output bit [31:0] data,
