@@ -80,7 +80,20 @@ module dsc_scoreboard #(
     bit          irq;
     bit [1:0]    fault_level;  // synchronized fault levels at the access, if known
     bit          fault_known;
+    longint      setup_cycle;   // first cycle of the access
+    longint      done_cycle;    // cycle in which PREADY ended it
+    longint      strobe_cycle;  // latest accepted strobe at its end
+    bit          released;      // the advance hold after that strobe had ended by the setup
+    bit [31:0]   floor;         // counter reads: the count that must be in by the setup
+    bit          floor_known;
+    bit [31:0]   setup_count;   // and the model's count at the setup
   } event_t;
+
+  typedef enum {
+    ORDER_AFTER,
+    ORDER_BEFORE,
+    ORDER_OPEN
+  } commit_order_e;
 
   typedef struct {
     bit          immediate;  // switched while not running: applies to every later frame
@@ -148,6 +161,41 @@ module dsc_scoreboard #(
   int unsigned open_strobes;
   int unsigned open_misses;
   int unsigned dropped_lists;
+
+  // COMMIT ACCESS AT A BUILD START
+  // A build start waits for a COMMIT access in its wait states. An access
+  // set up after the strobe, before the advance hold shows that the build
+  // has started, may fall on either side of the start. The PASSED bit of the
+  // next COMMIT_STATUS read shows which, and events wait in commit_held.
+  bit          adv_released;       // the advance hold after the latest accepted strobe has ended
+  longint      adv_release_cycle;  // first cycle with TREADY high after it
+  longint      apb_setup_cycle;
+  bit          apb_setup_released;
+  bit          commit_open;
+  event_t      open_commit;
+  event_t      commit_held[$];
+  int unsigned commits_before_build;
+  int unsigned commits_open;
+  int unsigned commits_open_before;
+
+  // COUNTER READS UNDER TRAFFIC
+  // With loose_counter_reads set, a read of a counter word may return the
+  // count of any cycle of its access. Every message accepted before a strobe
+  // is applied once the advance hold after it has ended, so the count at the
+  // latest such strobe before the setup, and every earlier read, bound it
+  // from below. The model's count at the end of the access bounds it from
+  // above.
+  bit          loose_counter_reads = 0;
+  bit [15:0]   loose_addresses[$];            // words whose counts are kept at each strobe
+  bit [31:0]   strobe_counts[bit [15:0]];     // at the latest accepted strobe
+  bit [31:0]   released_counts[bit [15:0]];   // at the latest strobe whose hold has ended
+  bit [31:0]   last_read[bit [15:0]];
+  bit [31:0]   apb_setup_floor;
+  bit          apb_setup_floor_known;
+  bit [31:0]   apb_setup_count;
+  int unsigned loose_reads;
+  int unsigned loose_reads_moving;            // the count changed within the access
+  int unsigned loose_reads_below;             // reads short of the model's count at their end
 
   // Tuning gaps, in ONU time from the start of the first frame of the run of
   // consecutive lists. The lists sent are checked, and so are the model's
@@ -228,6 +276,12 @@ module dsc_scoreboard #(
     open_strobes = 0;
     open_misses = 0;
     dropped_lists = 0;
+    commits_before_build = 0;
+    commits_open = 0;
+    commits_open_before = 0;
+    loose_reads = 0;
+    loose_reads_below = 0;
+    loose_reads_moving = 0;
     cycle = 0;
     in_reset = 0;
     reset_edges = 0;
@@ -268,6 +322,16 @@ module dsc_scoreboard #(
     undecided = 0;
     held_events.delete();
     list_owed_at_strobe = 0;
+    adv_released = 0;
+    adv_release_cycle = -1;
+    apb_setup_cycle = 0;
+    apb_setup_released = 0;
+    commit_open = 0;
+    commit_held.delete();
+    strobe_counts.delete();
+    released_counts.delete();
+    last_read.delete();
+    apb_setup_floor_known = 0;
     read_level = 2'b00;
     read_known = 0;
     clear_tuning(sent_tuning);
@@ -393,14 +457,16 @@ module dsc_scoreboard #(
   endfunction
 
   // APB
-  function automatic void apb_done(event_t access);
+  function automatic void apb_done(event_t access, bit before_build = 0);
     bit expected_error;
     bit [31:0] data, mask;
     bit [15:0] addr;
     addr = access.addr;
     apb_checked++;
     if (access.write) begin
-      expected_error = model.apb_write(addr, access.wdata, access.strb);
+      expected_error = before_build ?
+          model.apb_write_before_build(addr, access.wdata, access.strb) :
+          model.apb_write(addr, access.wdata, access.strb);
       if (access.slverr !== expected_error)
         fail($sformatf("APB write 0x%04h = 0x%08h strobes %b: PSLVERR %b, expected %b", addr,
                        access.wdata, access.strb, access.slverr, expected_error));
@@ -419,13 +485,18 @@ module dsc_scoreboard #(
         end
         if (addr == REG_IRQ_ENABLE)
           irq_enable = apply_strobes(irq_enable, access.wdata, access.strb);
-        if (addr == REG_COMMIT) commit_seen(model_commit_value());
+        if (addr == REG_COMMIT) begin
+          commit_seen(model_commit_value());
+          if (before_build) commit_at_waiting_build();
+        end
       end
     end else begin
       expected_error = model.apb_read(addr, data, mask);
       if (access.slverr !== expected_error)
         fail($sformatf("APB read 0x%04h: PSLVERR %b, expected %b", addr, access.slverr,
                        expected_error));
+      else if (!expected_error && loose_counter_reads && is_count(addr))
+        check_loose_read(access, data);
       else if (!expected_error && ((access.rdata ^ data) & mask) != 0)
         fail($sformatf("APB read 0x%04h: 0x%08h, expected 0x%08h under mask 0x%08h", addr,
                        access.rdata, data, mask));
@@ -433,6 +504,125 @@ module dsc_scoreboard #(
         fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", access.irq,
                        access.rdata, irq_enable));
     end
+  endfunction
+
+  // The build after the latest strobe switches a commit that came before it
+  function automatic void commit_at_waiting_build();
+    if (!commit_pending || frame_diff(previous_frame + 1, commit_frame) < 0) return;
+    pending_config.first = previous_frame + 1;
+    history.push_back(pending_config);
+    commit_pending = 0;
+    build_config[previous_frame + 1] = history.size() - 1;
+  endfunction
+
+  // Where a COMMIT write falls against the start of the build after the
+  // latest strobe. The earliest start is in the cycle after the strobe.
+  function automatic commit_order_e commit_order(event_t e);
+    if (e.setup_cycle <= e.strobe_cycle && e.done_cycle >= e.strobe_cycle + 2) return ORDER_BEFORE;
+    if (e.setup_cycle > e.strobe_cycle && e.released) return ORDER_AFTER;
+    if (e.setup_cycle > e.strobe_cycle + HOLD_BOUND) return ORDER_AFTER;
+    return ORDER_OPEN;
+  endfunction
+
+  // PSLVERR shows a commit still pending, so the write came before the build
+  // that switches it. With none pending, the next COMMIT_STATUS read decides.
+  function automatic void open_commit_write(event_t e);
+    commits_open++;
+    if (e.slverr) begin
+      commits_open_before++;
+      apb_done(e, 1);
+    end else if (model.commit_pending) begin
+      apb_done(e, 0);
+    end else begin
+      commit_open = 1;
+      open_commit = e;
+    end
+  endfunction
+
+  function automatic void decide_commit(bit before_build);
+    event_t later[$];
+    commit_open = 0;
+    if (before_build) commits_open_before++;
+    apb_done(open_commit, before_build);
+    later = commit_held;
+    commit_held.delete();
+    foreach (later[k]) feed(later[k]);
+  endfunction
+
+  function automatic void feed(event_t e);
+    if (!commit_open) begin
+      apply_event(e);
+    end else if (e.kind == EVENT_APB && !e.write && e.addr == REG_COMMIT_STATUS && !e.slverr) begin
+      decide_commit(!e.rdata[COMMIT_REASON_PASSED]);
+      feed(e);
+    end else begin
+      commit_held.push_back(e);
+    end
+  endfunction
+
+  // COUNTER READS
+  // The model's count at a counter word, read without the side effects of an
+  // access. OUTSTANDING and the high words are not counts that only grow.
+  function automatic bit counter_word(bit [15:0] addr, output bit [31:0] value);
+    int index;
+    value = '0;
+    if (addr >= REG_COUNTER_BASE && addr < REG_COUNTER_BASE + 16'(4 * COUNTERS)) begin
+      value = model.counters[(addr-REG_COUNTER_BASE)/4];
+      return 1;
+    end
+    if (addr >= TABLE_HISTOGRAM && addr < TABLE_HISTOGRAM + 16'h0040) begin
+      value = model.wait_histogram[(addr-TABLE_HISTOGRAM)/4];
+      return 1;
+    end
+    if (addr >= TABLE_LEDGER && addr < TABLE_LEDGER + 16'(16 * FH_ALLOCS)) begin
+      index = (addr - TABLE_LEDGER) / 16;
+      case ((addr - TABLE_LEDGER) % 16)
+        0: value = model.reported[index];
+        4: value = model.delivered[index];
+        8: value = model.flushed[index];
+        default: return 0;
+      endcase
+      return 1;
+    end
+    if (addr >= TABLE_STATISTICS && 32'(addr) < 32'(TABLE_STATISTICS) + 32 * ALLOCS &&
+        (addr - TABLE_STATISTICS) % 8 == 0) begin
+      index = (addr - TABLE_STATISTICS) / 32;
+      case (((addr - TABLE_STATISTICS) % 32) / 8)
+        0: value = model.granted_words[index][31:0];
+        1: value = model.used_words[index][31:0];
+        2: value = model.unused_words[index][31:0];
+        default: return 0;
+      endcase
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void take_counts(ref bit [31:0] counts[bit [15:0]]);
+    bit [31:0] value;
+    counts.delete();
+    model.run_waiting_build();
+    foreach (loose_addresses[k])
+      if (counter_word(loose_addresses[k], value)) counts[loose_addresses[k]] = value;
+  endfunction
+
+  function automatic bit is_count(bit [15:0] addr);
+    bit [31:0] unused;
+    return counter_word(addr, unused);
+  endfunction
+
+  function automatic void check_loose_read(event_t access, bit [31:0] upper);
+    bit [31:0] lower;
+    lower = access.floor_known ? access.floor : 32'd0;
+    if (last_read.exists(access.addr) && last_read[access.addr] > lower)
+      lower = last_read[access.addr];
+    if (access.rdata < lower || access.rdata > upper)
+      fail($sformatf("APB read 0x%04h in cycles %0d to %0d: %0d, outside %0d to %0d", access.addr,
+                     access.setup_cycle, access.done_cycle, access.rdata, lower, upper));
+    if (access.rdata < upper) loose_reads_below++;
+    if (access.setup_count != upper) loose_reads_moving++;
+    last_read[access.addr] = access.rdata;
+    loose_reads++;
   endfunction
 
   // EVENTS
@@ -452,7 +642,17 @@ module dsc_scoreboard #(
           read_known = e.fault_known;
           model.fault_read_level(read_level, read_known);
         end
-        apb_done(e);
+        if (e.write && e.addr == REG_COMMIT && model.running && model.build_waiting &&
+            !model.build_skipped)
+          case (commit_order(e))
+            ORDER_BEFORE: begin
+              commits_before_build++;
+              apb_done(e, 1);
+            end
+            ORDER_OPEN: open_commit_write(e);
+            default: apb_done(e, 0);
+          endcase
+        else apb_done(e, 0);
       end
       default: model.early_strobe();
     endcase
@@ -460,7 +660,7 @@ module dsc_scoreboard #(
 
   function automatic void model_event(event_t e);
     if (undecided) held_events.push_back(e);
-    else apply_event(e);
+    else feed(e);
   endfunction
 
   function automatic bit [31:0] model_commit_value();
@@ -484,6 +684,10 @@ module dsc_scoreboard #(
     end
     // An undecided strobe whose list has not begun gets none
     if (undecided) decide(0, 1);
+    if (commit_open) begin
+      fail("no COMMIT_STATUS read between a COMMIT write at a build start and the next strobe");
+      decide_commit(0);
+    end
     normal = running && have_strobe && frame_number == previous_frame + 1;
     // The build of this frame started after the previous strobe. If a list
     // was still owed then, it may have started with an ended build waiting
@@ -492,6 +696,9 @@ module dsc_scoreboard #(
     list_owed_at_strobe = expected.size() != 0 || rec_list.size() != 0 || rec_have_beat0;
     if (enabled) begin
       last_accepted_strobe = cycle;
+      adv_released = 0;
+      adv_release_cycle = -1;
+      if (loose_counter_reads) take_counts(strobe_counts);
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
         pending_config.first = frame_number + 1;
         history.push_back(pending_config);
@@ -551,7 +758,7 @@ module dsc_scoreboard #(
       model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle,
                    undecided_fault);
     end
-    foreach (held_events[k]) apply_event(held_events[k]);
+    foreach (held_events[k]) feed(held_events[k]);
     held_events.delete();
   endfunction
 
@@ -579,12 +786,19 @@ module dsc_scoreboard #(
     moves_seen = sent_tuning.moves;
     tuning_checks = sent_tuning.tuning_checks;
     overlap_checks = sent_tuning.overlap_checks;
-    // Conservation in the model after every list, cuts and switches included
+    // Conservation in the model after every list, cuts and switches included.
+    // Until the advance hold shows that the build after the strobe has
+    // started, a COMMIT write may still come before it, so the model checks
+    // without running that build.
     if (!undecided) begin
       string problem;
       ledger_checks++;
+      model.build_held = commit_open ||
+          (apb_psel && apb_pwrite && {apb_paddr[15:2], 2'b00} == REG_COMMIT) ||
+          (!adv_released && last_accepted_strobe >= 0 && cycle <= last_accepted_strobe + HOLD_BOUND);
       if (!model.check_ledger(problem)) fail($sformatf("model ledger after strobe %0d: %s",
                                                        entry.frame, problem));
+      model.build_held = 0;
     end
     list_latency_last = cycle - entry.strobe_cycle;
     list_latency_records = rec_list.size();
@@ -883,6 +1097,20 @@ module dsc_scoreboard #(
           sts_beats.delete();
         end
       end
+      // Advance hold and access setup
+      if (adv_tready && !adv_released && last_accepted_strobe >= 0) begin
+        adv_released = 1;
+        adv_release_cycle = cycle;
+        released_counts = strobe_counts;
+      end
+      if (apb_psel && !apb_penable) begin
+        apb_setup_cycle = cycle;
+        apb_setup_released = adv_released;
+        apb_setup_floor_known = released_counts.exists({apb_paddr[15:2], 2'b00});
+        if (apb_setup_floor_known) apb_setup_floor = released_counts[{apb_paddr[15:2], 2'b00}];
+        if (loose_counter_reads) void'(counter_word({apb_paddr[15:2], 2'b00}, apb_setup_count));
+      end
+
       if (apb_psel && apb_penable && apb_pready) begin
         event_t access;
         access.kind = EVENT_APB;
@@ -897,6 +1125,13 @@ module dsc_scoreboard #(
         // before, so only a level steady for longer is known.
         access.fault_level = fault_history[0];
         access.fault_known = fault_steady > SYNC_DEPTH + 1;
+        access.setup_cycle = apb_setup_cycle;
+        access.done_cycle = cycle;
+        access.strobe_cycle = last_accepted_strobe;
+        access.released = apb_setup_released;
+        access.floor = apb_setup_floor;
+        access.floor_known = apb_setup_floor_known;
+        access.setup_count = apb_setup_count;
         model_event(access);
       end
       if (frame_start) strobe_seen();
@@ -947,6 +1182,7 @@ module dsc_scoreboard #(
   // END OF TEST
   function automatic void final_check();
     if (undecided) fail($sformatf("no list for the undecided strobe %0d", undecided_frame));
+    if (commit_open) fail("a COMMIT write at a build start was never followed by a COMMIT_STATUS read");
     if (expected.size() != 0)
       fail($sformatf("%0d expected lists never sent, the first for strobe %0d", expected.size(),
                      expected[0].frame));
@@ -961,6 +1197,12 @@ module dsc_scoreboard #(
     end
     $display("scoreboard: %0d open strobes, %0d of them missed and %0d without a list",
              open_strobes, open_misses, dropped_lists);
+    if (commits_before_build + commits_open != 0)
+      $display("scoreboard: %0d COMMIT writes in their wait states at a build start, %0d set up before the build had surely started (%0d of them taken before it)",
+               commits_before_build, commits_open, commits_open_before);
+    if (loose_reads != 0)
+      $display("scoreboard: %0d counter reads under traffic within their bounds, %0d met an update of their counter, %0d were below the model's count at their end",
+               loose_reads, loose_reads_moving, loose_reads_below);
     $display("scoreboard: %0d moves seen, %0d tuning gaps checked, %0d in the model's lists",
              moves_seen, tuning_checks, model_tuning.tuning_checks);
     $display("scoreboard: %0d lists on port 0 and %0d on port 1, %0d bursts checked at the ONUs (%0d in the model's lists), %0d model ledger checks",

@@ -64,6 +64,7 @@ package dsc_tb_pkg;
   localparam int STATUS_INIT_DONE = 0;
   localparam int COMMIT_PENDING = 0;
   localparam int COMMIT_REFUSED = 1;
+  localparam int COMMIT_REASON_PASSED = 8;
   localparam int COMMIT_REASON_ONU = 12;
   localparam int COMMIT_REASON_QUIET = 13;
   localparam int COMMIT_REASON_TUNING = 15;

@@ -42,6 +42,7 @@ bit               tod_manual = 0;      // the test drives TOD itself
 longint           tod_offset_ticks = 0; // added to the TOD of every strobe
 longint           watchdog_limit = 10000000; // cycles, +watchdog=N overrides
 int unsigned      frames_run;
+bit               strobe_beside_access = 0; // a test times an access across the strobe itself
 bit               early_strobe_planned;
 longint           early_strobe_cycle;
 
@@ -532,7 +533,8 @@ task automatic strobe_frame(input bit [31:0] number, input int deadline = -1,
   planned_strobe_cycle = target;
   strobe_planned = 1;
   set_tod(number);
-  while (now() + 1 < target || apb.busy || now() + 1 - fault_applied_cycle < FAULT_MARGIN)
+  while (now() + 1 < target || (apb.busy && !strobe_beside_access) ||
+         now() + 1 - fault_applied_cycle < FAULT_MARGIN)
     @(posedge clk);
   strobe_missed <= missed;
   strobe_prompt <= prompt;
