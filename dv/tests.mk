@@ -227,6 +227,20 @@ $(eval $(call top_test,tod_carry_wrap,default,tod_carry,2,variant=1))
 $(eval $(call top_test,statistics_back_to_back,default,statistics_back_to_back,1,))
 $(eval $(call top_test,statistics_back_to_back_small,small,statistics_back_to_back,1,))
 
+# A COMMIT write set up at each cycle around the strobe that starts a build,
+# from one that completes just before the strobe to several set up after the
+# advance hold has shown the build started. Counter, ledger, histogram and
+# statistics words read back to back under traffic, each within the bounds
+# that the messages accepted before and during the read allow, then exactly
+# once quiet. The small build reaches both cases, so the default build does
+# not run them.
+TOP_TESTS += \
+  commit_at_build_start_small \
+  counter_reads_in_flight_small
+
+$(eval $(call top_test,commit_at_build_start_small,small,commit_at_build_start,1,))
+$(eval $(call top_test,counter_reads_in_flight_small,small,counter_reads_in_flight,1,))
+
 # FOUR WAVELENGTHS
 # The targets with the ONUs spread over the wavelengths and no ONU moving,
 # and random runs with moves committed in flight
