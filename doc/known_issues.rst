@@ -532,16 +532,15 @@ Weaknesses
 * The move cases check the blackout and the tuning gap at the ONU with their
   own arithmetic on the lists that were sent. The random runs with moves rely
   on the reference model alone for the blackout.
-* The testbench starts no APB access from shortly before a strobe until the
-  build after it has surely started, so no ``COMMIT`` access is ever in its
-  wait states when a build starts. The rule that a build start waits for
-  such an access is not exercised at the top level, also not by
-  ``commit_every_frame``, which commits at the earliest frame the
-  ``PASSED`` check allows.
-* Statistics, ledger and counter registers are read only once the inputs
-  are quiet. A read while updates of the same counter are in flight, where
-  the specification leaves open which updates of that cycle it includes, is
-  not checked.
+* Apart from ``commit_at_build_start``, the testbench starts no APB access
+  from shortly before a strobe until the build after it has surely started.
+  That test runs on the small build only, and it sets up no other access, no
+  ``FORCE`` write and no resync around the build start.
+* The specification does not bound the time from a message to its counter,
+  so a read under traffic is checked only against the bounds in the test
+  plan. ``counter_reads_in_flight`` reads ``OUTSTANDING`` only when the
+  inputs are quiet, keeps every count far from saturation and the wrap of
+  the low word, and runs on the small build only.
 * ``tod_carry_wrap`` runs at a ratio whose radio slot boundaries lie many
   frames apart, so no boundary report falls in its window. The boundary
   reports around the carry run in ``tod_carry`` only.

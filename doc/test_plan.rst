@@ -64,6 +64,41 @@ access after an open strobe until its list begins, or until the next strobe
 shows that it gets none, then tells the model which way the block went and
 hands it the held events in port order.
 
+A build start waits for a ``COMMIT`` access in its wait states, and the
+earliest start is in the cycle after the strobe. The scoreboard hands a
+``COMMIT`` write to the model ahead of the build after the latest strobe when
+the access was set up at or before that strobe and was still in its wait
+states in the cycle after it. The model then holds that build back while it
+checks the write, so an accepted commit is switched in at that build. A write
+set up after the strobe comes after the build once the advance stream has
+been released, because the release needs the build to have started, or once
+``HOLD_BOUND`` cycles have passed. In between, and for an access that ends in
+the cycle after the strobe, the order is free. The scoreboard then holds
+every later event until the next ``COMMIT_STATUS`` read, whose ``PASSED`` bit
+shows which way the block went. Until the advance hold after a strobe has
+ended, the model's ledger conservation check after each list runs without
+the waiting build.
+
+A test may set ``loose_counter_reads`` to read the error counters, the
+histogram bins, ``REPORTED``, ``DELIVERED`` and ``FLUSHED`` of the ledger and
+the low words of the statistics while they are updated. The specification
+lets such a read return the count of any cycle of the access, but it does not
+bound the time from a message to its count. The scoreboard therefore checks
+the weakest rule that software can rely on:
+
+* the value is at most the model's count after every message accepted up to
+  the cycle that ends the access;
+* it is at least the value of the previous read of the same word, so a count
+  never runs backwards;
+* it is at least the model's count at the latest strobe whose advance hold had
+  ended by the setup cycle, because every message accepted before a strobe is
+  applied before the build after it reads any state.
+
+These bounds do not allow for saturation or a wrap of the low word, so a test
+that uses them keeps every count small. ``OUTSTANDING`` rises and falls and
+the statistics high words come from the latch, so both are still compared
+exactly.
+
 Wavelength helpers
 ------------------
 
@@ -308,6 +343,28 @@ lists that the block sent.
        and 65,540 outcomes that carry ``USED`` of one entry and ``UNUSED``
        of the next past 2**32 words. Every statistics word is read low word
        first and high word first and compared with the model
+   * - ``commit_at_build_start``
+     - small
+     - a ``COMMIT`` for the frame of the next build, one per strobe, set up
+       at every cycle from one that completes two cycles before the strobe to
+       one 24 cycles after it, or four past the last one the block took
+       before the build if that is later, then at every twelfth cycle until
+       two in a row are set up after the advance hold has ended. Every access
+       in its wait states at the build start must be accepted and switched in
+       at that build, every access set up after the hold must be refused with
+       ``PASSED``, and every list is compared with the model. Fixed words and
+       phase of entry 0 change with each commit, so the pinned record shows
+       the frame of the switch
+   * - ``counter_reads_in_flight``
+     - small
+     - every error counter, histogram bin, ledger count and statistics word
+       of the entries in use read back to back for 12 frames of traffic,
+       checked against the bounds above. In each frame a burst of 64
+       advance reports and 64 status messages on one best-effort entry and
+       the unknown entries is sent, and the counters it updates are read
+       alone until it has gone. The test fails if fewer than 32 reads met an
+       update of their counter in the model. Every word is then read again
+       exactly once the inputs are quiet
    * - ``best_effort_fill``
      - default, small
      - assured words, polls, classes and maxima, status net of later grants,
