@@ -354,7 +354,11 @@ lists that the block sent.
        at that build, every access set up after the hold must be refused with
        ``PASSED``, and every list is compared with the model. Fixed words and
        phase of entry 0 change with each commit, so the pinned record shows
-       the frame of the switch
+       the frame of the switch. In ``make test-commit_at_build_start_small``
+       (seed 1) a ``COMMIT`` write took 17 wait states, the block took every
+       access set up up to 10 cycles after the strobe before the build and
+       refused every later one, and the advance hold ended 108 to 131 cycles
+       after the strobe
    * - ``counter_reads_in_flight``
      - small
      - every error counter, histogram bin, ledger count and statistics word
@@ -363,8 +367,10 @@ lists that the block sent.
        advance reports and 64 status messages on one best-effort entry and
        the unknown entries is sent, and the counters it updates are read
        alone until it has gone. The test fails if fewer than 32 reads met an
-       update of their counter in the model. Every word is then read again
-       exactly once the inputs are quiet
+       update of their counter in the model (80 of 27,193 bounded reads in
+       ``make test-counter_reads_in_flight_small`` and 90 of 28,340 in
+       ``make vtest-counter_reads_in_flight_small``, seed 1). Every word is
+       then read again exactly once the inputs are quiet
    * - ``best_effort_fill``
      - default, small
      - assured words, polls, classes and maxima, status net of later grants,
