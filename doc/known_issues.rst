@@ -34,7 +34,7 @@ The mutant table holds 62 deliberate test bugs. The first 30 were drawn across
 the ten units, 12 more (``m31`` to ``m42``) were drawn from the lines changed
 for the four wavelengths, 12 (``m43`` to ``m54``) from the lines written for
 protection switching, and 8 (``m55`` to ``m62``) from the lines of the review
-fixes made beside protection switching and of TDEST.
+fixes made beside protection switching.
 
 * ``m01`` to ``m30``: ``make mutants`` kills 26, and ``make mutant-proofs``
   proves two survivors equivalent to the design by k-induction (``m20``,
@@ -63,9 +63,10 @@ fixes made beside protection switching and of TDEST.
   EQD0, and kills it.
 * ``m55`` to ``m62``: two rows each in the register, ledger, DBA and emitter
   units, on lines that git blame puts on the registered APB read, one
-  best-effort list item per Alloc-ID, the ledger and emitter splits and
-  TDEST. ``dsc_regs_control.v`` was left out of the draw while its lines were
-  being moved. The unit tests kill 6, ``m60`` (DBA walk, empty flag with the
+  best-effort list item per Alloc-ID and the ledger and emitter splits. The
+  TDEST commit was in the draw too, but none of its lines holds an operator
+  of the list. ``dsc_regs_control.v`` was left out of the draw while its
+  lines were being moved. The unit tests kill 6, ``m60`` (DBA walk, empty flag with the
   item write inverted) by the DBA test's cycle watchdog on a list that never
   ends. ``m56`` (register shadow, initial value of the region decode, which
   every bit then overwrites) and ``m59`` (DBA list, ``<`` to ``<=`` against
