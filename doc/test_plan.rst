@@ -864,6 +864,48 @@ frame. The four-wavelength tests (``wavelength_deadline``,
 ``wavelength_build``, ``wavelength_record_cap``) allow up to 2,000 words per
 entry, more than any gap, so their grants are split at nearly every gap end.
 
+Coverage runs
+=============
+
+``make coverage`` runs every test of ``make test`` again on the Verilator
+coverage builds, mostly exactly as ``make test`` runs it. The random runs in
+the table below are shorter there, because what they exist for is reached
+early and the rest of their length repeats random traffic of the same kind.
+``make test`` keeps every seed and frame count. A coverage run's options are
+read ahead of the test's own, so ``frames=N`` there replaces the test's count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - test
+     - coverage run
+     - why the purpose allows it
+   * - ``random_traffic``, ``random_traffic_small``
+     - seed 1, ``frames=30``
+     - ``make test`` runs 200 frames on two seeds and ``random_long`` runs
+       2,000. The first commit in flight comes by frame 12, so 30 frames
+       still hold at least one
+   * - ``random_traffic_small_random_state``
+     - ``frames=20``
+     - the random start state matters up to the reset and the first lists,
+       and 20 frames still hold a commit in flight
+   * - ``wavelength_random``, ``wavelength_random_moves`` and their
+       ``small4`` runs
+     - ``frames=24``
+     - the first commit comes by frame 6, so 24 frames hold at least one
+       commit in flight, and with moves the test still fails if no ONU moved
+   * - ``protect_random_small``
+     - seed 1
+     - the second seed draws the same kinds of events on the same build
+   * - ``protect_random_small4``
+     - ``frames=40``
+     - protection events are still drawn in frames 3 to 31, and the test
+       still fails without a switch
+
+``protect_random`` on the default build keeps its 40 frames under coverage,
+because it makes only one or two switches in them and fails without one.
+
 Cover points
 ============
 

@@ -187,13 +187,19 @@ $(eval $(call top_test,ledger_queue_peak,default,ledger_queue_peak,1,))
 
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
-# The random runs are ten times longer than the others, so make coverage runs
-# them on their first seed for 50 frames instead of 200.
+# SHORTER COVERAGE RUNS
+# make coverage runs the random tests on their first seed and for fewer
+# frames. Each run still makes at least one commit in flight, and the moving
+# variants still fail if no ONU moved. make test keeps the full lengths.
 random_traffic_COVERAGE_SEEDS := 1
-random_traffic_COVERAGE_PLUSARGS := frames=50
+random_traffic_COVERAGE_PLUSARGS := frames=30
 random_traffic_small_COVERAGE_SEEDS := 1
-random_traffic_small_COVERAGE_PLUSARGS := frames=50
-random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=50
+random_traffic_small_COVERAGE_PLUSARGS := frames=30
+random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=20
+wavelength_random_COVERAGE_PLUSARGS := frames=24
+wavelength_random_small4_COVERAGE_PLUSARGS := frames=24
+wavelength_random_moves_COVERAGE_PLUSARGS := frames=24
+wavelength_random_moves_small4_COVERAGE_PLUSARGS := frames=24
 
 # Switches and carries at the ports. Every table changed in one commit with
 # the window full, and a commit for every frame at the earliest frame the
@@ -364,5 +370,11 @@ $(eval $(call top_test,protect_random,default,protect_random,1,frames=40))
 $(eval $(call top_test,protect_random_small,small,protect_random,1 2,))
 $(eval $(call top_test,protect_random_small4,small4,protect_random,1,))
 $(eval $(call top_test,protect_random_long,default,protect_random,3,frames=2000 watchdog=80000000))
+
+# Under make coverage the small build's run takes its first seed only and the
+# small four-wavelength run 40 frames. The default build's run stays at 40
+# frames, because it needs at least one switch and makes only a few.
+protect_random_small_COVERAGE_SEEDS := 1
+protect_random_small4_COVERAGE_PLUSARGS := frames=40
 
 LONG_TESTS += protect_random_long
