@@ -3,7 +3,8 @@ module test_wavelength_wait;
   import dsc_tb_pkg::*;
 
   initial if (tb_dsc_top.selected("wavelength_wait")) begin
-    int splits;
+    int splits, frames;
+    frames = tb_dsc_top.frame_count(30);
     splits = (tb_dsc_top.MAX_SPLITS < 8) ? tb_dsc_top.MAX_SPLITS : 8;
     tb_dsc_top.framer.ready_percent = 50;
     tb_dsc_top.du.stream.gap_percent = 10;
@@ -17,7 +18,7 @@ module test_wavelength_wait;
     tb_dsc_top.commit_at_start();
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
-    tb_dsc_top.measure_fronthaul_wait(tb_dsc_top.FH_ALLOCS, 30,
+    tb_dsc_top.measure_fronthaul_wait(tb_dsc_top.FH_ALLOCS, frames,
                                       $sformatf(" over %0d wavelengths", tb_dsc_top.WAVELENGTHS),
                                       "wavelength_wait");
     tb_dsc_top.finish_test();
