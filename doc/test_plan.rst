@@ -868,10 +868,11 @@ Coverage runs
 =============
 
 ``make coverage`` runs every test of ``make test`` again on the Verilator
-coverage builds, mostly exactly as ``make test`` runs it. The random runs in
-the table below are shorter there, because what they exist for is reached
-early and the rest of their length repeats random traffic of the same kind.
-``make test`` keeps every seed and frame count. A coverage run's options are
+coverage builds, mostly exactly as ``make test`` runs it. The runs in the
+table below are shorter there, because what they exist for is reached early
+and the rest of their length repeats random traffic of the same kind or only
+adds bytes to a measured figure. ``make test`` keeps every seed and frame
+count, and the figures are taken from it. A coverage run's options are
 read ahead of the test's own, so ``frames=N`` there replaces the test's count.
 
 .. list-table::
@@ -895,6 +896,11 @@ read ahead of the test's own, so ``frames=N`` there replaces the test's count.
      - ``frames=24``
      - the first commit comes by frame 6, so 24 frames hold at least one
        commit in flight, and with moves the test still fails if no ONU moved
+   * - ``fronthaul_wait``, ``wavelength_wait``
+     - ``frames=10``
+     - the frame count only sets how many bytes the wait figure is taken
+       over. Ten measured frames go through the same checks, the 99.9% share
+       included. The small builds' runs keep 30 frames
    * - ``protect_random_small``
      - seed 1
      - the second seed draws the same kinds of events on the same build

@@ -201,6 +201,11 @@ wavelength_random_small4_COVERAGE_PLUSARGS := frames=24
 wavelength_random_moves_COVERAGE_PLUSARGS := frames=24
 wavelength_random_moves_small4_COVERAGE_PLUSARGS := frames=24
 
+# The wait figure is taken over 30 frames in make test and over 10 under
+# coverage, which still checks the 99.9% share.
+fronthaul_wait_COVERAGE_PLUSARGS := frames=10
+wavelength_wait_COVERAGE_PLUSARGS := frames=10
+
 # Switches and carries at the ports. Every table changed in one commit with
 # the window full, and a commit for every frame at the earliest frame the
 # PASSED check allows; a regrant bound changed under a large backlog, checked
