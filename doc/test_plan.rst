@@ -896,11 +896,12 @@ read ahead of the test's own, so ``frames=N`` there replaces the test's count.
      - ``frames=24``
      - the first commit comes by frame 6, so 24 frames hold at least one
        commit in flight, and with moves the test still fails if no ONU moved
-   * - ``fronthaul_wait``, ``wavelength_wait``, ``wavelength_wait_small4``
+   * - ``fronthaul_wait``, ``wavelength_wait`` and their ``small`` and
+       ``small4`` runs
      - ``frames=10``
      - the frame count only sets how many bytes the wait figure is taken
        over. Ten measured frames go through the same checks, the 99.9% share
-       included. ``fronthaul_wait_small`` keeps 30 frames
+       included
    * - ``protect_random_small``
      - seed 1
      - the second seed draws the same kinds of events on the same build

@@ -205,6 +205,7 @@ wavelength_random_moves_small4_COVERAGE_PLUSARGS := frames=24
 # coverage, which still checks the 99.9% share.
 fronthaul_wait_COVERAGE_PLUSARGS := frames=10
 wavelength_wait_COVERAGE_PLUSARGS := frames=10
+fronthaul_wait_small_COVERAGE_PLUSARGS := frames=10
 wavelength_wait_small4_COVERAGE_PLUSARGS := frames=10
 
 # Switches and carries at the ports. Every table changed in one commit with
