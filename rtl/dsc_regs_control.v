@@ -223,7 +223,21 @@ module dsc_regs_control #(
     irq_set[IRQ_SWITCH] = event_pulse[EV_SWITCH] | switch_event;
   end
 
-  integer lane;
+  // BYTE LANES
+  function [DATA_W-1:0] merge_lanes;
+    input [DATA_W-1:0] old_value;
+    input [DATA_W-1:0] new_value;
+    input [STRB_W-1:0] strobe;
+    integer lane;
+    begin
+      merge_lanes = old_value;
+      for (lane = 0; lane < STRB_W; lane = lane + 1) begin
+        if (strobe[lane]) begin
+          merge_lanes[lane*8+:8] = new_value[lane*8+:8];
+        end
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -245,11 +259,7 @@ module dsc_regs_control #(
             end
           end
           REG_TOD_THRESHOLD: begin
-            for (lane = 0; lane < STRB_W; lane = lane + 1) begin
-              if (write_strobe[lane]) begin
-                tod_threshold_reg[lane*8+:8] <= write_data[lane*8+:8];
-              end
-            end
+            tod_threshold_reg <= merge_lanes(tod_threshold_reg, write_data, write_strobe);
           end
           REG_IRQ_ENABLE: begin
             if (write_strobe[0]) begin
@@ -267,7 +277,6 @@ module dsc_regs_control #(
 
   // PROTECTION REGISTERS
   wire [1:0] protect_offset = write_address[3:2];
-  integer force_lane;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,11 +295,7 @@ module dsc_regs_control #(
           end
         end
         REG_FORCE_FRAME: begin
-          for (force_lane = 0; force_lane < STRB_W; force_lane = force_lane + 1) begin
-            if (write_strobe[force_lane]) begin
-              force_frame_reg[force_lane*8+:8] <= write_data[force_lane*8+:8];
-            end
-          end
+          force_frame_reg <= merge_lanes(force_frame_reg, write_data, write_strobe);
         end
         REG_FORCE: begin
           if (write_strobe[0]) begin
