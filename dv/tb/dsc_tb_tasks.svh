@@ -669,6 +669,38 @@ task automatic run_frames(input int frames, input int reports_per_frame, input i
   end
 endtask
 
+// Light traffic over entries 0 to entries - 1: `count` draws, each a report
+// of up to 400 bytes three to LOOKAHEAD + 1 frames ahead. A draw of entry
+// `skipped` sends nothing, which leaves that entry to the test. FL is an
+// argument because a test may keep the old FL until its commit is built.
+task automatic entry_traffic(input int count, input int entries, input int frame_words,
+                             input int skipped = -1);
+  int k_low, entry;
+  k_low = (LOOKAHEAD + 1 < 3) ? LOOKAHEAD + 1 : 3;
+  repeat (count) begin
+    entry = $urandom_range(entries - 1);
+    if (entry == skipped) continue;
+    report_at(entry, current_frame + $urandom_range(LOOKAHEAD + 1, k_low),
+              $urandom_range(frame_words - 1), $urandom_range(400, 1));
+  end
+endtask
+
+// Frames of light traffic, `reports` draws after each strobe
+task automatic traffic_frames(input int frames, input int reports, input int entries,
+                              input int frame_words, input int skipped = -1);
+  repeat (frames) begin
+    next_frame();
+    entry_traffic(reports, entries, frame_words, skipped);
+  end
+endtask
+
+// Light traffic until strobe `frame` has been made
+task automatic traffic_to_frame(input bit [31:0] frame, input int reports, input int entries,
+                                input int frame_words, input int skipped = -1);
+  while (frame_diff(frame, current_frame) > 0)
+    traffic_frames(1, reports, entries, frame_words, skipped);
+endtask
+
 function automatic int frame_count(input int default_frames);
   int frames;
   frames = default_frames;

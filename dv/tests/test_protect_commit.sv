@@ -123,25 +123,15 @@ module test_protect_commit;
   // TRAFFIC
   // Reports of every entry but the followed one
   task automatic traffic(int count);
-    int k_low, entry;
-    k_low = (tb_dsc_top.LOOKAHEAD + 1 < 3) ? tb_dsc_top.LOOKAHEAD + 1 : 3;
-    repeat (count) begin
-      entry = $urandom_range(entries - 1);
-      if (entry == followed) continue;
-      tb_dsc_top.report_at(entry, tb_dsc_top.current_frame + $urandom_range(tb_dsc_top.LOOKAHEAD + 1, k_low),
-                           $urandom_range(fl - 1), $urandom_range(400, 1));
-    end
+    tb_dsc_top.entry_traffic(count, entries, fl, followed);
   endtask
 
   task automatic step(int frames = 1);
-    repeat (frames) begin
-      tb_dsc_top.next_frame();
-      traffic(4);
-    end
+    tb_dsc_top.traffic_frames(frames, 4, entries, fl, followed);
   endtask
 
   task automatic step_to(bit [31:0] frame);
-    while (frame_diff(frame, tb_dsc_top.current_frame) > 0) step();
+    tb_dsc_top.traffic_to_frame(frame, 4, entries, fl, followed);
   endtask
 
   // SET-UP

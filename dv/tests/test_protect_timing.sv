@@ -25,24 +25,12 @@ module test_protect_timing;
                                    what, counter_name(k), start_value, after, step_size));
   endtask
 
-  task automatic traffic(int count);
-    int k_low;
-    k_low = (tb_dsc_top.LOOKAHEAD + 1 < 3) ? tb_dsc_top.LOOKAHEAD + 1 : 3;
-    repeat (count)
-      tb_dsc_top.report_at($urandom_range(entries - 1),
-                           tb_dsc_top.current_frame + $urandom_range(tb_dsc_top.LOOKAHEAD + 1, k_low),
-                           $urandom_range(fl - 1), $urandom_range(400, 1));
-  endtask
-
   task automatic step(int frames = 1, int reports = 4);
-    repeat (frames) begin
-      tb_dsc_top.next_frame();
-      traffic(reports);
-    end
+    tb_dsc_top.traffic_frames(frames, reports, entries, fl);
   endtask
 
   task automatic step_to(bit [31:0] frame, int reports = 4);
-    while (frame_diff(frame, tb_dsc_top.current_frame) > 0) step(1, reports);
+    tb_dsc_top.traffic_to_frame(frame, reports, entries, fl);
   endtask
 
   // A full bank for frame f, drained at no more than one report per cycle
