@@ -106,8 +106,8 @@ VSIM_MAKE_FLAGS ?= OPT_FAST=-O0 VM_PARALLEL_BUILDS=0
 VSIM_OPT_BUILD_FLAGS := --output-groups 0
 VSIM_MAKE = $(MAKE)
 VSIM_OPT_MAKE_FLAGS := OPT_FAST=-O1 --file=$(abspath dv/tb/verilator.mk)
-# For a unit testbench whose own initial blocks do most of the work, such as
-# the register model's associative arrays: those optimized too
+# A unit testbench whose own initial blocks do most of the work, such as the
+# register model with its associative arrays, has those optimized too.
 VSIM_OPT_ALL_MAKE_FLAGS := OPT_FAST=-O1
 CCACHE ?= $(shell command -v ccache)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
@@ -203,7 +203,8 @@ seeds-%: FORCE
 MUTANT_JOBS ?= 2
 
 mutants: FORCE
-	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD_DIR))/mutants \
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(SIM_TIMEOUT) \
+	  --build $(abspath $(BUILD_DIR))/mutants \
 	  $(if $(MUTANT_IDS),--only $(MUTANT_IDS))
 
 # Survivors taken to a proof. Each joins the original and the mutated unit and
@@ -339,9 +340,11 @@ timeout $(VSIM_BUILD_TIMEOUT) $(VERILATOR) $(2) --prefix Vsim \
   $(if $(word 2,$($(1)_TOP)),-Wno-MULTITOP,--top-module $($(1)_TOP)) \
   -Mdir $(@D)/obj -o sim $(foreach p,$($(1)_PARAMS),-G$(p)) $(foreach d,$($(1)_DEFINES),+define+$(d)) \
   $(call file_args,$($(1)_FILES)) > $(@D)/build.log 2>&1 || rc=$$?; \
+left=$$(( $(VSIM_BUILD_TIMEOUT) - ($$(date +%s) - begin) )); \
+if [ $$rc -eq 0 ] && [ $$left -le 0 ]; then rc=124; fi; \
 if [ $$rc -eq 0 ]; then \
   CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache \
-  timeout $(VSIM_BUILD_TIMEOUT) $(VSIM_MAKE) --no-print-directory -C $(@D)/obj -f Vsim.mk \
+  timeout $$left $(VSIM_MAKE) --no-print-directory -C $(@D)/obj -f Vsim.mk \
     $(or $($(1)_MAKE_FLAGS),$(VSIM_MAKE_FLAGS)) $(if $(CCACHE),OBJCACHE=$(CCACHE)) \
     >> $(@D)/build.log 2>&1 || rc=$$?; \
 fi; \

@@ -1558,8 +1558,9 @@ and nothing changes, for:
 Where APB meets the logic:
 
 * Configuration writes reach only the shadow copy, so they never meet a reader.
-* A statistics or ledger read returns a value from one cycle of the access;
-  which updates of that cycle it includes is free.
+* A statistics read (error counters, wait histogram bins and the words of
+  each Alloc-ID) or a ledger read returns a value from one cycle of the
+  access. Which updates of that cycle it includes is free.
 * ``CTRL.CLEAR_COUNTERS`` in the same cycle as a counter event or a histogram
   addition clears the counter or bin and loses that event.
 * ``IRQ_STATUS`` write-one-to-clear in the same cycle as a new event of that bit

@@ -162,61 +162,26 @@ The cause is the data of the frames before S + L:
   data those grants were sized for. From S + L on the displaced bytes are
   measured data, and they stay late until the regrant catches up.
 
-We tried two rules in the reference model alone. For this we served the ONU
-models and the burst receiver from the model's lists in place of the block's
-(a local change to the testbench that was not kept), so the RTL lists
-mismatch and only the wait figure and the model's own ledger checks count.
-The figures below are from ``make test-NAME`` runs with that change.
-Each stored report kept the port that converted it. In both rules a build on
-port p moves a report converted on the other port q by
+We tried two rules in the reference model alone, with a local change to the
+testbench that served the ONU models and the burst receiver from the
+model's lists in place of the block's. That change is not in the
+repository, so no make target repeats these runs, and their figures are not
+given here. Each stored report kept the port that converted it. In both
+rules a build on port p moves a report converted on the other port q by
 ``EQDp(o) - EQDq(o)`` of its ONU o in the build's active copy, with a floor
 at word 0. Late reports keep word 0. The rules differ only for a moved word
 at or past ``FL``:
 
 * Rule 1 gives those bytes to the entry's carry, as for a report past the
-  last slot.
+  last slot. It still missed the target on the three forced and automatic
+  runs tried, because data moved past the frame end can reach the OLT after
+  slot 0 of the next frame, where its carry is granted.
 * Rule 2 subtracts ``FL`` and bins the bytes into the first slot of the next
   build at or after that word (with this build's slot starts). They join the
   next build's slot demand as the carry does, and go to the carry when no
-  slot is at or after the word.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run, seed 1 unless named
-     - current rule
-     - rule 1
-     - rule 2
-   * - ``protect_traffic_forced``
-     - 86.183% of 39,827 bytes
-     - 99.106%
-     - 100.000%
-   * - ``protect_traffic_automatic``
-     - 93.132% of 40,200 bytes
-     - 98.677%
-     - 100.000%
-   * - ``protect_traffic_forced``, seed 2
-     - 87.738% of 39,650 bytes
-     - 96.689%
-     - 100.000%
-   * - ``protect_traffic_no_rise``
-     - not run
-     - not run
-     - 100.000% of 39,498 bytes
-   * - ``protect_traffic_forced_small``
-     - not run
-     - not run
-     - 100.000% of 1,232 bytes, lists unchanged
-
-The current rule gives 86.183% and 93.132% here rather than 92.929% and
-91.973%, most likely because the testbench draws its dropouts and outcome
-delays in another order when the lists come from the model. Under rule 1 the
-data moved past the frame end can reach the OLT after slot 0 of the next
-frame, where its carry is granted, so the displacement happens once more in S
-+ L. Rule 2 grants it in the slot at or after its arrival. Rule 2 meets the
-target in every run, and the model's ledger balanced after every list. The
-model change flushed deferred bytes of an entry that is not live in the next
-build, but not yet at a commit or a stop.
+  slot is at or after the word. It met the target on the same runs and on
+  ``protect_traffic_no_rise``, and the model's ledger balanced after every
+  list.
 
 Rule 2 is not in the block. Its RTL would change the grant predictor and the
 ingest:
@@ -234,9 +199,9 @@ ingest:
   block). These bytes must be flushed through the flush lane by a walk of
   the flagged entries to keep the ledger exact.
 
-With the specification, the model, the predictor unit test and the runs it
-needs, this did not fit in the time we had, so the tests stay known-failing
-and the specification keeps its rule.
+The specification keeps its rule until rule 2 is built into the predictor
+and the ingest with its specification, model and unit tests, so the two
+tests stay known failures.
 
 Missed targets and budgets
 ==========================
@@ -643,6 +608,15 @@ Weaknesses
   from shortly before a strobe until the build after it has surely started.
   That test runs on the small build only, and it sets up no other access, no
   ``FORCE`` write and no resync around the build start.
+* A ``COMMIT`` write set up after a strobe and before the advance hold after
+  it ends may fall on either side of the build start, which the ports do not
+  show. For such a write the scoreboard takes the side from the block's own
+  ``PSLVERR`` or the ``PASSED`` bit of the next ``COMMIT_STATUS`` read, as it
+  takes an open strobe's outcome from the ``MISS`` flag, so the ``PASSED``
+  check of that read cannot fail. It fails only a choice that contradicts
+  the ports: a write taken ahead of the build although the hold ended while
+  the write was in its wait states. A build start that moved within the
+  window would not be found.
 * The specification does not bound the time from a message to its counter,
   so a read under traffic is checked only against the bounds in the test
   plan. ``counter_reads_in_flight`` reads ``OUTSTANDING`` only when the

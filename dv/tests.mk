@@ -374,8 +374,8 @@ TOP_TESTS += \
 # S + LOOKAHEAD - 1 were converted with the old port's delays, so where an
 # ONU's delay rises at the switch their data reaches the OLT after its grants
 # and then takes the first grants of S + LOOKAHEAD and the frame after, ahead
-# of the data those grants were sized for. The specification starts the
-# measurement too early for that case, and the target stays as it is.
+# of the data those grants were sized for. The specification has no rule
+# for the displaced data yet, and the target stays as it is.
 # protect_traffic_no_rise is the forced run with no delay rising at the
 # switch, which must meet the target.
 KNOWN_FAILING += protect_traffic_automatic protect_traffic_forced

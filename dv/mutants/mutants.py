@@ -475,7 +475,11 @@ def run(arguments):
     if not rows:
         sys.exit("mutants: the table %s is empty" % os.path.relpath(TABLE, ROOT))
     if arguments.only:
-        rows = [row for row in rows if row["id"] in arguments.only.split(",")]
+        wanted = arguments.only.split(",")
+        rows = [row for row in rows if row["id"] in wanted]
+        unknown = sorted(set(wanted) - set(row["id"] for row in rows))
+        if unknown:
+            sys.exit("mutants: no row %s in the table" % ",".join(unknown))
     os.makedirs(arguments.build, exist_ok=True)
     last = estimates(arguments.build)
     order = sorted(rows, key=lambda row: -last.get(
@@ -494,7 +498,13 @@ def run(arguments):
             note = row["note"]
             verdict = "ok"
             if status != "killed":
-                if note.startswith("equivalent:"):
+                # A note stands only for a row that ran to the end and survived.
+                # A row that did not build, lost its line, gave no result or
+                # timed out fails whatever its note says.
+                if status != "survived":
+                    verdict = "FAIL"
+                    failures += 1
+                elif note.startswith("equivalent:"):
                     verdict = "equivalent"
                 elif note.startswith("waived:"):
                     waived += 1
@@ -515,7 +525,7 @@ def run(arguments):
     killed = sum(1 for _, status, _, _ in outcomes if status == "killed")
     spent = [total_seconds(times) for _, _, _, times in outcomes]
     print("mutants: %.0f s of row time in %.0f s on %d jobs, longest row %.0f s" %
-          (sum(spent), time.time() - began, arguments.jobs, max(spent)))
+          (sum(spent), time.time() - began, arguments.jobs, max(spent, default=0)))
     print("mutants: %d of %d killed, %d waived, %d known survivors, %d failing" %
           (killed, len(outcomes), waived, known, failures))
     if waived > 2:

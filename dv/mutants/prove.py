@@ -122,9 +122,9 @@ PROOFS = {
 
 
 # Proofs start longest first (seconds on two shared cores: m20 830 to 1230,
-# m38 200 to 530, m14 320, m37 100 to 230, m35 10), so that the longest is
-# not left to run alone at the end.
-PROOF_ORDER = ["m20", "m38", "m14", "m37", "m35"]
+# m38 200 to 530, m14 320, m37 100 to 230, m59 about 20, m35 and m56 about
+# 10), so that the longest is not left to run alone at the end.
+PROOF_ORDER = ["m20", "m38", "m14", "m37", "m59", "m35", "m56"]
 
 
 def prepare(row, folder):

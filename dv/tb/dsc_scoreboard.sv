@@ -84,6 +84,7 @@ module dsc_scoreboard #(
     longint      done_cycle;    // cycle in which PREADY ended it
     longint      strobe_cycle;  // latest accepted strobe at its end
     bit          released;      // the advance hold after that strobe had ended by the setup
+    longint      release_cycle; // end of that hold, -1 while it lasts at the access's end
     bit [31:0]   floor;         // counter reads: the count that must be in by the setup
     bit          floor_known;
     bit [31:0]   setup_count;   // and the model's count at the setup
@@ -526,10 +527,20 @@ module dsc_scoreboard #(
 
   // PSLVERR shows a commit still pending, so the write came before the build
   // that switches it. With none pending, the next COMMIT_STATUS read decides.
+  // The advance hold ends only once the build has started, and a build start
+  // waits for a COMMIT access in its wait states. A hold that ended while the
+  // access was in them therefore puts the build ahead of the access.
+  function automatic void check_commit_before(event_t e);
+    if (e.release_cycle > e.setup_cycle && e.release_cycle <= e.done_cycle)
+      fail($sformatf("COMMIT write in cycles %0d to %0d taken ahead of the build, but the advance hold ended in cycle %0d",
+                     e.setup_cycle, e.done_cycle, e.release_cycle));
+  endfunction
+
   function automatic void open_commit_write(event_t e);
     commits_open++;
     if (e.slverr) begin
       commits_open_before++;
+      check_commit_before(e);
       apb_done(e, 1);
     end else if (model.commit_pending) begin
       apb_done(e, 0);
@@ -542,7 +553,10 @@ module dsc_scoreboard #(
   function automatic void decide_commit(bit before_build);
     event_t later[$];
     commit_open = 0;
-    if (before_build) commits_open_before++;
+    if (before_build) begin
+      commits_open_before++;
+      check_commit_before(open_commit);
+    end
     apb_done(open_commit, before_build);
     later = commit_held;
     commit_held.delete();
@@ -1129,6 +1143,7 @@ module dsc_scoreboard #(
         access.done_cycle = cycle;
         access.strobe_cycle = last_accepted_strobe;
         access.released = apb_setup_released;
+        access.release_cycle = adv_release_cycle;
         access.floor = apb_setup_floor;
         access.floor_known = apb_setup_floor_known;
         access.setup_count = apb_setup_count;

@@ -49,6 +49,7 @@ module test_random_traffic;
       end
     end
     $display("random run: %0d frames, %0d commits in flight", frames, commits);
+    if (commits == 0) tb_dsc_top.tb_fail("no commit in flight");
     tb_dsc_top.finish_test();
   end
 
