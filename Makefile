@@ -371,8 +371,7 @@ coverage: $(call coverage_results,$(ORDERED_TESTS))
 	exit $$status
 
 # The coverage models alone, in the order of ORDERED_TESTS, longest first.
-# They do not depend on make test, so CI builds them beside it and then runs
-# make coverage with COVERAGE_MODELS=built, which takes every model that has
+# A later make coverage with COVERAGE_MODELS=built takes every model that has
 # a build.status as it is. A failed build keeps its status, so its runs fail.
 COVERAGE_MODELS ?=
 first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))
