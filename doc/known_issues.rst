@@ -206,25 +206,30 @@ tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI does not fit its time. Restricted to two cores (``taskset -c 0,1``),
-  ``.ci/run`` had passed lint, test and elab after 79 minutes, the formal
-  proofs after 12 and the mutants with their proofs after 51, and had built
-  its coverage models by minute 110. It was stopped at minute 145 with 18 of
-  the 256 coverage runs done, against the 100 minutes it must stay under and
-  the 120 after which CI is cut off. On six cores of the 8-core machine,
-  beside that run, it took 84 minutes (lint, test and elab 27, coverage 58,
-  formal 10, mutants and their proofs 25) against the aim of about 30 on 8
-  cores. No idle 8-core figure was taken. The six-core run used 466 minutes
-  of processor time. The test suite runs twice, once in the simulator and
-  once under Verilator for coverage, and the Verilator runs of the default
-  build (about 150 to 200 seconds each there) and its coverage model (19
-  minutes to build on six cores, 31 on two) dominate. The cuts made so far
-  (one model per build shared by its tests, models compiled through the job
-  server with test bodies unoptimized, longest runs first, mutants stopped
-  at their first kill, proofs and mutants beside the tests) were measured
-  once, in these runs. A further cut, such as fewer frames or seeds in the
-  coverage runs of the long default-build tests where the test plan says
-  they need them only for the figure, has not been made.
+* CI does not fit its time, after two attempts at cutting its work. The
+  second attempt shortened the coverage runs of the random and wait tests
+  (listed in the test plan), optimized the register and ledger unit
+  testbenches under Verilator, ran the mutants and their proofs longest first
+  and in parallel in the C locale, and built the coverage models from the
+  start beside ``make test``. On six cores of the 8-core machine, beside a
+  two-core run, ``.ci/run`` then passed in 88 minutes (lint, test and elab
+  39, coverage models 47 and their runs 42, formal 6, mutants and their
+  proofs 8, against 25 before), against the aim of about 30 on 8 cores.
+  Restricted to two cores (``taskset -c 0,1``) it had done 174 of the 260
+  runs of ``make test`` when stopped at minute 95, and its default and small
+  coverage models had failed on their one-hour time-out while they shared
+  the two cores with ``make test``. The coverage target therefore builds its
+  models after ``make test`` again. The first attempt, with that order, took
+  84 minutes on six cores and more than 145 on two, against the 100 minutes
+  two cores must stay under and the 120 after which CI is cut off. What
+  dominates is the test suite, run twice, once in the simulator and once
+  under Verilator for coverage, and within it the default build: its
+  simulator runs take about 100 seconds each and its Verilator coverage
+  runs 150 to 200, where the design's own evaluation takes about two thirds
+  of the time by a profile of ``fronthaul_path``, and its Verilator coverage
+  model takes 20 to 40 minutes to build on a shared machine. No check was
+  taken out of CI for the time. Fitting two cores would need about half of
+  this work removed, which no further cut of seeds or frames gives.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's

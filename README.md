@@ -104,7 +104,7 @@ header is [sw/dsc_regs.h](sw/dsc_regs.h).
 |---|---|
 | 1.0 | One upstream wavelength: the ten units, the register header, the reference model and the testbench, with the targets of the requirements measured on the default build. |
 | 1.1 | Four upstream wavelengths with ONU tuning time (the four features above the protection ones). The RTL is reworked so that synthesis keeps 10% of the period free on every path, and the registers that drove the most loads are copied per group of loads. |
-| 1.2 | Protection switching to a standby port, with the port on every list and message (the first two features below the wavelength ones). The fixes of the release 1.1 code review: one DBA list item per Alloc-ID, which brings the four-wavelength efficiency to its target, a registered APB read, the largest files split by job, and CI cut to fit two cores. |
+| 1.2 | Protection switching to a standby port, with the port on every list and message (the first two features below the wavelength ones). The fixes of the release 1.1 code review: one DBA list item per Alloc-ID, which brings the four-wavelength efficiency to its target, a registered APB read, the largest files split by job, and cuts to the work of CI (which does not yet fit two cores, see the known issues). |
 
 ## Measured results
 
@@ -145,8 +145,8 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage, every test under Verilator | 99.7% of lines (6,269 of 6,286), 99.3% of branches (2,527 of 2,544); 107 of 107 cover points hit (106 in the CI run, the last after the cover point was mended, see below) | 90%, every cover point | `make coverage` |
-| formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
+| line and branch coverage, every test under Verilator (some random and wait tests shorter, see the test plan) | 99.7% of lines (6,272 of 6,289), 99.3% of branches (2,525 of 2,542); 107 of 107 cover points hit | 90%, every cover point | `make coverage` |
+| formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST (the port of each list's strobe, held to its last beat) and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 | mutants m43 to m54, lines written for protection switching | 12 of 12 killed | every survivor killed or proved | `make mutants` |
@@ -166,27 +166,25 @@ layouts take the same config and constraints.
 
 `.ci/run` runs `make lint test elab` and then `coverage`, and beside them
 `formal` and then `mutants mutant-proofs`, and prints each one's result and
-minutes. Neither CI figure is met (see the known issues):
+minutes, with the lines that name a failure ahead of the logs. Neither CI
+figure is met (see the known issues):
 
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
-| 6 cores of the 8-core machine (`taskset -c 2-7`), beside the two-core run on the other two | 27 min, 255 passed, 3 known failures | 58 min, one cover point unhit, since mended (see below) | 10 min | 25 min | 84 min | about 30 min on 8 cores |
-| 2 cores (`taskset -c 0,1`, `nproc` 2) | 79 min | coverage models built by minute 110, 18 of 256 runs done when stopped at minute 145 | 12 min | 51 min | more than 145 min | under 100 min |
+| 6 cores of the 8-core machine (`taskset -c 2-7`), beside a two-core run on the other two, with the coverage models built beside `make test` | 39 min, 257 passed, 3 known failures | 47 min to build the models, then 42 min of runs; 99.7% of lines, 99.3% of branches, 107 of 107 cover points | 6 min | 8 min, 53 of 62 killed, 7 proved, 2 waived | 88 min | about 30 min on 8 cores |
+| 2 cores (`taskset -c 0,1`, `nproc` 2), the same flow | 174 of 260 runs done when stopped at minute 95 | the default and small coverage models failed on their one-hour time-out, beside `make test` | not started | not started | more than 95 min, and failing | under 100 min |
 
-The two-core run was of the tree before the last cover points and documents
-were merged. The six-core run found `cp_move_list_streaming` unhit, because
-the reference model runs a build at the first message after its strobe and
-the list had ended by then. The cover point now counts the list open at the
-strobe. `move_slow_list` hits it under Verilator with the mended checker,
-and the coverage check run again on the six-core run's data of every other
-test (taken with the checker before the change) and that test's new data
-passed with 107 of 107 cover points. A whole `make coverage` has not been run
-since the change. An
-idle 8-core machine was not available for a clean figure. The whole
-six-core run took 466 minutes of processor time, so two cores cannot take it
-in under about 233 minutes as it stands. Most of it is the test suite, run
-twice: once in the simulator for `make test` and once under Verilator for
-`make coverage`.
+The two runs took nearly the same tree (the two-core one before the
+clean-up of the register byte lanes and the protection test tasks), before
+the last review fixes, and built the coverage models from the start beside
+`make test`. On two cores that
+order let the default model run past its time-out, so the coverage target
+builds its models again, after `make test`, as in release 1.1. In the six-core
+run the wall times of the single runs add up to 227 minutes in the simulator
+and 243 under Verilator, with up to twelve jobs on the six cores. Most of
+the work is the test suite, run twice: once in the simulator for `make test`
+and once under Verilator for `make coverage`. An idle 8-core machine was
+not available for a clean figure.
 
 ## Layout
 
