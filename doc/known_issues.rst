@@ -324,6 +324,13 @@ Timing and fan-out
   unbuffered reset. Loading the header in every cycle in which no message is
   in progress would take those enables off ``header_load``. That has not
   been done.
+* The byte lanes of ``TOD_THRESHOLD`` and ``FORCE_FRAME`` in
+  ``dsc_regs_control`` were merged into one function after the synthesis
+  runs below. ``make synth-dsc_regs_control`` gives 555 cells against 554
+  before, 209 ps free by the layout estimate against 192, and the new netlist
+  was proved equal to the old RTL with the equivalence script of ``tools/``
+  run by hand. ``make synth``, ``make synth-dsc_regs`` and the layouts were not
+  run again for it.
 * Every unit that changed for protection switching was synthesized alone at
   its default parameters, after the rework. A unit alone is timed against the
   port delays of the constraints, so its paths from ports (the emitter's
