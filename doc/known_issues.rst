@@ -219,9 +219,17 @@ Missed targets and budgets
   runs of ``make test`` when stopped at minute 95, and its default and small
   coverage models had failed on their one-hour time-out while they shared
   the two cores with ``make test``. The coverage target therefore builds its
-  models after ``make test`` again. The first attempt, with that order, took
-  84 minutes on six cores and more than 145 on two, against the 100 minutes
-  two cores must stay under and the 120 after which CI is cut off. What
+  models after ``make test`` again. With that order the landed flow, with six
+  jobs on six cores and on all eight from minute 30, passed lint, test and
+  elab in 37 minutes, the formal proofs in 12 and the mutants with their
+  proofs in 10, and at minute 67 had built its coverage models and passed 19
+  of the 256 coverage runs, when the figure was taken. Its end is not
+  known. On two cores it had passed the formal proofs after 13
+  minutes and the mutants with their proofs after 30 (51 before), and had
+  done 99 of the 260 runs of ``make test``, when it was stopped at minute 46
+  to free the cores. The first attempt, with the same order, took 84 minutes
+  on six cores and more than 145 on two, against the 100 minutes two cores
+  must stay under and the 120 after which CI is cut off. What
   dominates is the test suite, run twice, once in the simulator and once
   under Verilator for coverage, and within it the default build: its
   simulator runs take about 100 seconds each and its Verilator coverage

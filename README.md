@@ -173,8 +173,10 @@ figure is met (see the known issues):
 |---|---|---|---|---|---|---|
 | 6 cores of the 8-core machine (`taskset -c 2-7`), beside a two-core run on the other two, with the coverage models built beside `make test` | 39 min, 257 passed, 3 known failures | 47 min to build the models, then 42 min of runs; 99.7% of lines, 99.3% of branches, 107 of 107 cover points | 6 min | 8 min, 53 of 62 killed, 7 proved, 2 waived | 88 min | about 30 min on 8 cores |
 | 2 cores (`taskset -c 0,1`, `nproc` 2), the same flow | 174 of 260 runs done when stopped at minute 95 | the default and small coverage models failed on their one-hour time-out, beside `make test` | not started | not started | more than 95 min, and failing | under 100 min |
+| the landed flow (coverage models built by the coverage target, after `make test`), `taskset -c 2-7` and six jobs, on all eight cores from minute 30, after the two-core run beside it was stopped | 37 min, 257 passed, 3 known failures | models built in 21 min (the default one), then 19 of 256 runs done and passed at minute 67, when this figure was taken; the rest not known | 12 min | 10 min, 53 of 62 killed, 7 proved, 2 waived | more than 67 min | about 30 min on 8 cores |
+| the landed flow on 2 cores (`taskset -c 0,1`), stopped at minute 46 to free the cores | 99 of 260 runs done | not started | 13 min | 30 min (51 in release 1.2) | more than 46 min | under 100 min |
 
-The two runs took nearly the same tree (the two-core one before the
+The first two runs took nearly the same tree (the two-core one before the
 clean-up of the register byte lanes and the protection test tasks), before
 the last review fixes, and built the coverage models from the start beside
 `make test`. On two cores that
