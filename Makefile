@@ -29,9 +29,10 @@
 #   make test-NAME [SEED=n]       one test, on all its seeds or on one
 #   make vtest-NAME [SEED=n]      the same testbench under Verilator
 #   make vtest                    every test under Verilator
-#   make coverage                 every test under Verilator with line, branch
-#                                 and cover point coverage, checked against
-#                                 dv/coverage/exclusions.txt
+#   make coverage                 line and branch coverage of the unit tests
+#                                 and the small builds under Verilator,
+#                                 checked against dv/coverage/exclusions.txt,
+#                                 and the cover points of make test
 #   make coverage-models          the Verilator coverage models alone
 #   make BUILD_DIR=build/x ...    another output folder
 #   make pnr gls                  the release flow, outside CI
@@ -112,7 +113,7 @@ VSIM_OPT_ALL_MAKE_FLAGS := OPT_FAST=-O1
 CCACHE ?= $(shell command -v ccache)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+quiet
 VSIM_TRAILER := ^- .*: Verilog [$$]finish$$
-VCOV_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
+VCOV_FLAGS ?= --coverage-line dv/coverage/coverage.vlt
 PYTHON ?= python3
 
 .PHONY: all lint elab synth pnr pnr-units gls test vtest coverage coverage-models mutants mutant-proofs build-check formal formal-tools tools-check versions clean FORCE
@@ -307,8 +308,11 @@ sim_model = $(if $($(1)_RANDOM_INIT),,$(call binary_of,$(1)))
 sim_first = $(firstword $(foreach t,$(ORDERED_TESTS),$(if $(filter $(call sim_model,$(1)),$(call sim_model,$(t))),$(t))))
 sim_leader = $(if $(call sim_model,$(1)),$(if $(call sim_first,$(1)),$(BUILD_DIR)/sim/$(call sim_first,$(1))/seed$(firstword $(call seeds_of,$(call sim_first,$(1))))/result))
 
+# Each run writes the hit counts of the cover points it holds to covers.txt
+# beside its log, and make coverage adds them up.
 $(BUILD_DIR)/sim/%/result: $$(if $$(filter test,$$(MAKECMDGOALS)),$$(filter-out $$@,$$(call sim_leader,$$(call stem_test,$$*)))) FORCE
-	@$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT),$($(call stem_test,$*)_PLUSARGS)))
+	@rm -f $(@D)/covers.txt; \
+	$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT),$($(call stem_test,$*)_PLUSARGS) cover_log=$(@D)/covers.txt))
 
 # VERILATOR SIMULATION
 vtest: $(call run_results,vsim,$(ORDERED_TESTS))
@@ -362,12 +366,21 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim-build/$$(call binary_of,$$(call s
 	@$(call verilator_run,$(call stem_test,$*),$(call stem_seed,$*),$<)
 
 # COVERAGE
-# A test may run fewer seeds (NAME_COVERAGE_SEEDS) or shorter
+# Line and branch coverage is measured under Verilator on the unit tests and
+# the top-level tests of every build but the default one, whose Verilator
+# model alone took longer to build and run than the rest of the target. The
+# cover points are counted from the runs of make test in the simulator, every
+# build included, so make test must have run in the same BUILD_DIR first. A
+# test may run fewer seeds (NAME_COVERAGE_SEEDS) or shorter
 # (NAME_COVERAGE_PLUSARGS, read ahead of its own run-time options) here.
-coverage: $(call coverage_results,$(ORDERED_TESTS))
+COVERAGE_BUILDS := $(filter-out default,$(BUILDS))
+COVERAGE_TESTS := $(filter $(foreach b,$(COVERAGE_BUILDS),$(TOP_TESTS_$(b))) $(UNIT_TESTS),$(ORDERED_TESTS))
+
+coverage: $(call coverage_results,$(COVERAGE_TESTS))
 	@status=0; { $(call summarize,$^); } || status=1; \
 	$(PYTHON) dv/coverage/check_coverage.py --out $(BUILD_DIR)/coverage \
-	  --exclusions dv/coverage/exclusions.txt --no-data "$(NO_COVERAGE_TESTS)" $^ || status=1; \
+	  --exclusions dv/coverage/exclusions.txt --no-data "$(NO_COVERAGE_TESTS)" \
+	  --cover-runs "$(call run_results,sim,$(ORDERED_TESTS))" $^ || status=1; \
 	exit $$status
 
 # The coverage models alone, in the order of ORDERED_TESTS, longest first.
@@ -376,7 +389,7 @@ coverage: $(call coverage_results,$(ORDERED_TESTS))
 COVERAGE_MODELS ?=
 first_of_each = $(if $(1),$(firstword $(1)) $(call first_of_each,$(filter-out $(firstword $(1)),$(1))))
 # A test without coverage data (NO_COVERAGE_TESTS) has no model to build.
-coverage_binaries = $(call first_of_each,$(foreach t,$(filter-out $(NO_COVERAGE_TESTS),$(ORDERED_TESTS)),$(call binary_of,$(t))))
+coverage_binaries = $(call first_of_each,$(foreach t,$(filter-out $(NO_COVERAGE_TESTS),$(COVERAGE_TESTS)),$(call binary_of,$(t))))
 
 coverage-models: $(foreach b,$(coverage_binaries),$(BUILD_DIR)/vcov-build/$(b)/build.status)
 	@failed=0; for status in $^; do [ "$$(cat $$status)" = 0 ] || failed=$$((failed + 1)); done; \

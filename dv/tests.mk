@@ -188,23 +188,18 @@ $(eval $(call top_test,ledger_queue_peak,default,ledger_queue_peak,1,))
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
 # SHORTER COVERAGE RUNS
-# make coverage runs the random tests on their first seed and for fewer
-# frames. Each run still makes at least one commit in flight, and the moving
-# variants still fail if no ONU moved. make test keeps the full lengths.
-random_traffic_COVERAGE_SEEDS := 1
-random_traffic_COVERAGE_PLUSARGS := frames=30
+# make coverage runs the random tests of the small builds on their first
+# seed and for fewer frames. Each run still makes at least one commit in
+# flight, and the moving variants still fail if no ONU moved. make test keeps
+# the full lengths.
 random_traffic_small_COVERAGE_SEEDS := 1
 random_traffic_small_COVERAGE_PLUSARGS := frames=30
 random_traffic_small_random_state_COVERAGE_PLUSARGS := frames=20
-wavelength_random_COVERAGE_PLUSARGS := frames=24
 wavelength_random_small4_COVERAGE_PLUSARGS := frames=24
-wavelength_random_moves_COVERAGE_PLUSARGS := frames=24
 wavelength_random_moves_small4_COVERAGE_PLUSARGS := frames=24
 
 # The wait figure is taken over 30 frames in make test and over 10 under
 # coverage, which still checks the 99.9% share.
-fronthaul_wait_COVERAGE_PLUSARGS := frames=10
-wavelength_wait_COVERAGE_PLUSARGS := frames=10
 fronthaul_wait_small_COVERAGE_PLUSARGS := frames=10
 wavelength_wait_small4_COVERAGE_PLUSARGS := frames=10
 

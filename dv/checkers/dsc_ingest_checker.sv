@@ -199,12 +199,18 @@ module dsc_ingest_checker #(
   cover property (sts_two_beat_end && sts_port_found && !sts_wrong_port && running && sts_formed
                   ##1 (status_valid || outcome_valid));
 
+  // Hits of the cover points, for the cover log
+  longint unsigned cp_ingest_wrong_port_status_hits = 0;
+  longint unsigned cp_ingest_wrong_port_outcome_hits = 0;
+
   cp_ingest_wrong_port_status :
-  cover property (sts_two_beat_end && sts_wrong_port && running && sts_header[63:60] == TYPE_STATUS);
+  cover property (sts_two_beat_end && sts_wrong_port && running && sts_header[63:60] == TYPE_STATUS)
+    cp_ingest_wrong_port_status_hits++;
 
   cp_ingest_wrong_port_outcome :
   cover property (sts_two_beat_end && sts_wrong_port && running &&
-                  sts_header[63:60] == TYPE_OUTCOME);
+                  sts_header[63:60] == TYPE_OUTCOME)
+    cp_ingest_wrong_port_outcome_hits++;
 
   // LEDGER HAND-OFF
   // An outcome is a two-beat message, so the ledger takes one every other
@@ -212,5 +218,13 @@ module dsc_ingest_checker #(
   assert_outcome_apart :
   assert property (outcome_valid |=> !outcome_valid)
   else $error("outcome_valid in two cycles in a row");
+
+  // COVER LOG
+  `include "dsc_cover_log.svh"
+
+  final begin
+    cover_log("cp_ingest_wrong_port_status", cp_ingest_wrong_port_status_hits);
+    cover_log("cp_ingest_wrong_port_outcome", cp_ingest_wrong_port_outcome_hits);
+  end
 
 endmodule

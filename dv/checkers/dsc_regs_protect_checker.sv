@@ -125,22 +125,45 @@ module dsc_regs_protect_checker (
   else $error("switch control output unknown");
 
   // COVER
+  // Hits of the cover points, for the cover log
+  longint unsigned cp_protect_switch_automatic_hits = 0;
+  longint unsigned cp_protect_switch_forced_hits = 0;
+  longint unsigned cp_protect_switch_both_hits = 0;
+  longint unsigned cp_protect_force_refused_hits = 0;
+  longint unsigned cp_protect_force_replaced_hits = 0;
+
   cp_protect_switch_automatic :
-  cover property (switch_event && last_cause == 2'd1);
+  cover property (switch_event && last_cause == 2'd1)
+    cp_protect_switch_automatic_hits++;
 
   cp_protect_switch_forced :
-  cover property (switch_event && last_cause == 2'd2);
+  cover property (switch_event && last_cause == 2'd2)
+    cp_protect_switch_forced_hits++;
 
   cp_protect_switch_both :
-  cover property (switch_event && last_cause == 2'd3);
+  cover property (switch_event && last_cause == 2'd3)
+    cp_protect_switch_both_hits++;
 
   cp_protect_force_refused :
-  cover property (force_refused);
+  cover property (force_refused)
+    cp_protect_force_refused_hits++;
 
   cp_protect_force_replaced :
-  cover property ($past(force_write && force_pending) && !force_refused);
+  cover property ($past(force_write && force_pending) && !force_refused)
+    cp_protect_force_replaced_hits++;
 
   cover_strobe_during_switch :
   cover property (strobe_event && build_port != active_port);
+
+  // COVER LOG
+  `include "dsc_cover_log.svh"
+
+  final begin
+    cover_log("cp_protect_switch_automatic", cp_protect_switch_automatic_hits);
+    cover_log("cp_protect_switch_forced", cp_protect_switch_forced_hits);
+    cover_log("cp_protect_switch_both", cp_protect_switch_both_hits);
+    cover_log("cp_protect_force_refused", cp_protect_force_refused_hits);
+    cover_log("cp_protect_force_replaced", cp_protect_force_replaced_hits);
+  end
 
 endmodule

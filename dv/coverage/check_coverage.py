@@ -126,6 +126,9 @@ def read_exclusions(path, sources):
 
 
 # COVER POINTS
+# Cover points are the labelled cover properties (cp_NAME) of the testbench
+# and checkers. Each simulator run of make test appends "label count" lines to
+# covers.txt beside its result, one per cover point that the run holds.
 def declared_cover_points():
     properties, groups = [], []
     for folder, _, names in os.walk(COVER_ROOT):
@@ -142,38 +145,55 @@ def declared_cover_points():
     return properties, groups
 
 
-def check_cover_points(points):
-    properties, groups = declared_cover_points()
+def read_cover_runs(results):
     hits = defaultdict(int)
-    seen = set()
-    bins = defaultdict(int)
-    for point in points:
-        if point["t"] == "user":
-            key = (point["f"], point.get("o", ""))
-            hits[key] += point["count"]
-            seen.add(key)
-        elif point["t"] == "covergroup":
-            kind = point.get("bin_type", "")
-            group = point.get("page", "").partition("/")[2]
-            if kind == "illegal" and point["count"] > 0:
-                fail(f"illegal bin hit: {point['f']} {point.get('h')}")
-            if kind in ("ignore", "illegal"):
+    runs = 0
+    for result in results:
+        if not os.path.isfile(result):
+            fail(f"no result of make test: {result} (make coverage counts the cover points "
+                 f"of make test, which must run first in the same folder)")
+            continue
+        words = open(result).read().split()
+        status = words[0] if words else "?"
+        log = os.path.join(os.path.dirname(result), "covers.txt")
+        if status not in ("PASS", "KNOWN"):
+            print(f"cover points of the failed run {result} not counted")
+            continue
+        runs += 1
+        if not os.path.isfile(log):
+            continue
+        for number, text in enumerate(open(log, encoding="utf-8", errors="replace"), 1):
+            match = re.fullmatch(r"(cp_\w+) (\d+)", text.strip())
+            if not match:
+                fail(f"{log}:{number}: line not understood: {text.strip()[:120]!r}")
                 continue
-            bins[(point["f"], group, point.get("h", point.get("bin", "")))] += point["count"]
-    unhit = []
-    for path, label in properties:
-        if (path, label) not in seen:
-            unhit.append(f"{path} {label} (in no coverage build)")
-        elif hits[(path, label)] == 0:
-            unhit.append(f"{path} {label}")
-    total = len(properties)
+            hits[match.group(1)] += int(match.group(2))
+    return hits, runs
+
+
+def check_cover_points(results):
+    properties, groups = declared_cover_points()
     for path, group in groups:
-        mine = {key: count for key, count in bins.items() if key[:2] == (path, group)}
-        total += max(len(mine), 1)
-        if not mine:
-            unhit.append(f"{path} covergroup {group} (never sampled in a coverage build)")
-        unhit += [f"{path} {key[2]}" for key, count in sorted(mine.items()) if count == 0]
-    return total, unhit
+        fail(f"{path}: covergroup {group} is not counted by the simulator runs; "
+             f"write it as labelled cover properties")
+    places = defaultdict(list)
+    for path, label in properties:
+        places[label].append(path)
+    for label, paths in sorted(places.items()):
+        if len(paths) > 1:
+            fail(f"cover point {label} declared more than once: {', '.join(paths)}")
+    hits, runs = read_cover_runs(results)
+    if runs == 0:
+        fail("no run of make test to count the cover points from")
+    for label in sorted(set(hits) - set(places)):
+        fail(f"cover log names {label}, which no file declares")
+    unhit = []
+    for label, paths in sorted(places.items()):
+        if label not in hits:
+            unhit.append(f"{paths[0]} {label} (in no run of make test)")
+        elif hits[label] == 0:
+            unhit.append(f"{paths[0]} {label}")
+    return len(places), unhit, runs
 
 
 # LINES AND BRANCHES
@@ -227,6 +247,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--no-data", default="", help="tests that run no simulation")
+    parser.add_argument("--cover-runs", required=True,
+                        help="result files of the simulator runs that count the cover points")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -246,7 +268,7 @@ def main():
     merged = merge(args.results, set(args.no_data.split()), args.out)
     points = read_points(merged) if merged else []
     lines, branches, dropped = measure(points, sources, excluded)
-    cover_total, unhit = check_cover_points(points)
+    cover_total, unhit, cover_runs = check_cover_points(args.cover_runs.split())
 
     # FIGURES
     line_hit = sum(sum(marks.values()) for marks in lines.values())
@@ -276,7 +298,8 @@ def main():
         f"{dropped[0]} excluded)",
         f"branch coverage  {branch_rate:5.1f}%  ({branch_hit} of {branch_total} branches, "
         f"{dropped[1]} excluded)",
-        f"cover points     {cover_total - len(unhit)} of {cover_total} hit",
+        f"cover points     {cover_total - len(unhit)} of {cover_total} hit "
+        f"(in {cover_runs} simulator runs of make test)",
     ]
     summary += [f"unhit cover point: {text}" for text in unhit]
     summary += [f"not built into any coverage run: {name}" for name in never]

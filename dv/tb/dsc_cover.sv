@@ -148,7 +148,7 @@ module dsc_cover #(
   } event_e;
 
   logic [EVENTS-1:0] hit;
-  int unsigned hits[EVENTS];
+  longint unsigned covered[EVENTS];  // hits of each cover property
 
   // MODEL SNAPSHOT
   // The scoreboard drives the model at the rising edge. Everything here runs
@@ -193,7 +193,7 @@ module dsc_cover #(
 
   initial begin
     hit = '0;
-    foreach (hits[e]) hits[e] = 0;
+    foreach (covered[e]) covered[e] = 0;
     clear();
   end
 
@@ -698,127 +698,229 @@ module dsc_cover #(
       end
     end
 
-    for (int e = 0; e < EVENTS; e++) if (seen[e]) hits[e]++;
     hit <= seen;
   end
 
   // COVER POINTS
-  cp_commit_eight_frames_in_flight: cover property (@(posedge clk) hit[CP_COMMIT_EIGHT_FRAMES_IN_FLIGHT]);
-  cp_report_after_records_out: cover property (@(posedge clk) hit[CP_REPORT_AFTER_RECORDS_OUT]);
-  cp_slot_crosses_frame_end: cover property (@(posedge clk) hit[CP_SLOT_CROSSES_FRAME_END]);
-  cp_max_eqd_onu_deactivated: cover property (@(posedge clk) hit[CP_MAX_EQD_ONU_DEACTIVATED]);
-  cp_eqd_change_collision: cover property (@(posedge clk) hit[CP_EQD_CHANGE_COLLISION]);
+  cp_commit_eight_frames_in_flight: cover property (@(posedge clk) hit[CP_COMMIT_EIGHT_FRAMES_IN_FLIGHT])
+    covered[CP_COMMIT_EIGHT_FRAMES_IN_FLIGHT]++;
+  cp_report_after_records_out: cover property (@(posedge clk) hit[CP_REPORT_AFTER_RECORDS_OUT])
+    covered[CP_REPORT_AFTER_RECORDS_OUT]++;
+  cp_slot_crosses_frame_end: cover property (@(posedge clk) hit[CP_SLOT_CROSSES_FRAME_END])
+    covered[CP_SLOT_CROSSES_FRAME_END]++;
+  cp_max_eqd_onu_deactivated: cover property (@(posedge clk) hit[CP_MAX_EQD_ONU_DEACTIVATED])
+    covered[CP_MAX_EQD_ONU_DEACTIVATED]++;
+  cp_eqd_change_collision: cover property (@(posedge clk) hit[CP_EQD_CHANGE_COLLISION])
+    covered[CP_EQD_CHANGE_COLLISION]++;
 
-  cp_flag_pinned: cover property (@(posedge clk) hit[CP_FLAG_PINNED]);
-  cp_flag_first: cover property (@(posedge clk) hit[CP_FLAG_FIRST]);
-  cp_flag_status_request: cover property (@(posedge clk) hit[CP_FLAG_STATUS_REQUEST]);
-  cp_flag_quiet: cover property (@(posedge clk) hit[CP_FLAG_QUIET]);
-  cp_flag_repeat: cover property (@(posedge clk) hit[CP_FLAG_REPEAT]);
-  cp_flag_collision: cover property (@(posedge clk) hit[CP_FLAG_COLLISION]);
-  cp_flag_empty: cover property (@(posedge clk) hit[CP_FLAG_EMPTY]);
-  cp_flag_miss: cover property (@(posedge clk) hit[CP_FLAG_MISS]);
+  cp_flag_pinned: cover property (@(posedge clk) hit[CP_FLAG_PINNED])
+    covered[CP_FLAG_PINNED]++;
+  cp_flag_first: cover property (@(posedge clk) hit[CP_FLAG_FIRST])
+    covered[CP_FLAG_FIRST]++;
+  cp_flag_status_request: cover property (@(posedge clk) hit[CP_FLAG_STATUS_REQUEST])
+    covered[CP_FLAG_STATUS_REQUEST]++;
+  cp_flag_quiet: cover property (@(posedge clk) hit[CP_FLAG_QUIET])
+    covered[CP_FLAG_QUIET]++;
+  cp_flag_repeat: cover property (@(posedge clk) hit[CP_FLAG_REPEAT])
+    covered[CP_FLAG_REPEAT]++;
+  cp_flag_collision: cover property (@(posedge clk) hit[CP_FLAG_COLLISION])
+    covered[CP_FLAG_COLLISION]++;
+  cp_flag_empty: cover property (@(posedge clk) hit[CP_FLAG_EMPTY])
+    covered[CP_FLAG_EMPTY]++;
+  cp_flag_miss: cover property (@(posedge clk) hit[CP_FLAG_MISS])
+    covered[CP_FLAG_MISS]++;
 
-  cp_count_adv_malformed: cover property (@(posedge clk) hit[CP_COUNT_ADV_MALFORMED]);
-  cp_count_adv_unknown: cover property (@(posedge clk) hit[CP_COUNT_ADV_UNKNOWN]);
-  cp_count_adv_onu_mismatch: cover property (@(posedge clk) hit[CP_COUNT_ADV_ONU_MISMATCH]);
-  cp_count_adv_onu_inactive: cover property (@(posedge clk) hit[CP_COUNT_ADV_ONU_INACTIVE]);
-  cp_count_adv_out_of_window: cover property (@(posedge clk) hit[CP_COUNT_ADV_OUT_OF_WINDOW]);
-  cp_count_adv_late: cover property (@(posedge clk) hit[CP_COUNT_ADV_LATE]);
-  cp_count_adv_bank_full: cover property (@(posedge clk) hit[CP_COUNT_ADV_BANK_FULL]);
-  cp_count_sts_malformed: cover property (@(posedge clk) hit[CP_COUNT_STS_MALFORMED]);
-  cp_count_sts_unknown: cover property (@(posedge clk) hit[CP_COUNT_STS_UNKNOWN]);
-  cp_count_sts_stale: cover property (@(posedge clk) hit[CP_COUNT_STS_STALE]);
-  cp_count_out_duplicate: cover property (@(posedge clk) hit[CP_COUNT_OUT_DUPLICATE]);
-  cp_count_out_stale: cover property (@(posedge clk) hit[CP_COUNT_OUT_STALE]);
-  cp_count_out_unknown: cover property (@(posedge clk) hit[CP_COUNT_OUT_UNKNOWN]);
-  cp_count_out_timeout: cover property (@(posedge clk) hit[CP_COUNT_OUT_TIMEOUT]);
-  cp_count_collision: cover property (@(posedge clk) hit[CP_COUNT_COLLISION]);
-  cp_count_deadline_miss: cover property (@(posedge clk) hit[CP_COUNT_DEADLINE_MISS]);
-  cp_count_record_cap: cover property (@(posedge clk) hit[CP_COUNT_RECORD_CAP]);
-  cp_count_commit_refused: cover property (@(posedge clk) hit[CP_COUNT_COMMIT_REFUSED]);
-  cp_count_resync: cover property (@(posedge clk) hit[CP_COUNT_RESYNC]);
-  cp_count_tod_alarm: cover property (@(posedge clk) hit[CP_COUNT_TOD_ALARM]);
-  cp_count_idle_drop: cover property (@(posedge clk) hit[CP_COUNT_IDLE_DROP]);
-  cp_count_strobe_early: cover property (@(posedge clk) hit[CP_COUNT_STROBE_EARLY]);
-  cp_count_flushed_reports: cover property (@(posedge clk) hit[CP_COUNT_FLUSHED_REPORTS]);
-  cp_count_blackout_drop: cover property (@(posedge clk) hit[CP_COUNT_BLACKOUT_DROP]);
-  cp_count_sts_wrong_port: cover property (@(posedge clk) hit[CP_COUNT_STS_WRONG_PORT]);
-  cp_count_switch: cover property (@(posedge clk) hit[CP_COUNT_SWITCH]);
+  cp_count_adv_malformed: cover property (@(posedge clk) hit[CP_COUNT_ADV_MALFORMED])
+    covered[CP_COUNT_ADV_MALFORMED]++;
+  cp_count_adv_unknown: cover property (@(posedge clk) hit[CP_COUNT_ADV_UNKNOWN])
+    covered[CP_COUNT_ADV_UNKNOWN]++;
+  cp_count_adv_onu_mismatch: cover property (@(posedge clk) hit[CP_COUNT_ADV_ONU_MISMATCH])
+    covered[CP_COUNT_ADV_ONU_MISMATCH]++;
+  cp_count_adv_onu_inactive: cover property (@(posedge clk) hit[CP_COUNT_ADV_ONU_INACTIVE])
+    covered[CP_COUNT_ADV_ONU_INACTIVE]++;
+  cp_count_adv_out_of_window: cover property (@(posedge clk) hit[CP_COUNT_ADV_OUT_OF_WINDOW])
+    covered[CP_COUNT_ADV_OUT_OF_WINDOW]++;
+  cp_count_adv_late: cover property (@(posedge clk) hit[CP_COUNT_ADV_LATE])
+    covered[CP_COUNT_ADV_LATE]++;
+  cp_count_adv_bank_full: cover property (@(posedge clk) hit[CP_COUNT_ADV_BANK_FULL])
+    covered[CP_COUNT_ADV_BANK_FULL]++;
+  cp_count_sts_malformed: cover property (@(posedge clk) hit[CP_COUNT_STS_MALFORMED])
+    covered[CP_COUNT_STS_MALFORMED]++;
+  cp_count_sts_unknown: cover property (@(posedge clk) hit[CP_COUNT_STS_UNKNOWN])
+    covered[CP_COUNT_STS_UNKNOWN]++;
+  cp_count_sts_stale: cover property (@(posedge clk) hit[CP_COUNT_STS_STALE])
+    covered[CP_COUNT_STS_STALE]++;
+  cp_count_out_duplicate: cover property (@(posedge clk) hit[CP_COUNT_OUT_DUPLICATE])
+    covered[CP_COUNT_OUT_DUPLICATE]++;
+  cp_count_out_stale: cover property (@(posedge clk) hit[CP_COUNT_OUT_STALE])
+    covered[CP_COUNT_OUT_STALE]++;
+  cp_count_out_unknown: cover property (@(posedge clk) hit[CP_COUNT_OUT_UNKNOWN])
+    covered[CP_COUNT_OUT_UNKNOWN]++;
+  cp_count_out_timeout: cover property (@(posedge clk) hit[CP_COUNT_OUT_TIMEOUT])
+    covered[CP_COUNT_OUT_TIMEOUT]++;
+  cp_count_collision: cover property (@(posedge clk) hit[CP_COUNT_COLLISION])
+    covered[CP_COUNT_COLLISION]++;
+  cp_count_deadline_miss: cover property (@(posedge clk) hit[CP_COUNT_DEADLINE_MISS])
+    covered[CP_COUNT_DEADLINE_MISS]++;
+  cp_count_record_cap: cover property (@(posedge clk) hit[CP_COUNT_RECORD_CAP])
+    covered[CP_COUNT_RECORD_CAP]++;
+  cp_count_commit_refused: cover property (@(posedge clk) hit[CP_COUNT_COMMIT_REFUSED])
+    covered[CP_COUNT_COMMIT_REFUSED]++;
+  cp_count_resync: cover property (@(posedge clk) hit[CP_COUNT_RESYNC])
+    covered[CP_COUNT_RESYNC]++;
+  cp_count_tod_alarm: cover property (@(posedge clk) hit[CP_COUNT_TOD_ALARM])
+    covered[CP_COUNT_TOD_ALARM]++;
+  cp_count_idle_drop: cover property (@(posedge clk) hit[CP_COUNT_IDLE_DROP])
+    covered[CP_COUNT_IDLE_DROP]++;
+  cp_count_strobe_early: cover property (@(posedge clk) hit[CP_COUNT_STROBE_EARLY])
+    covered[CP_COUNT_STROBE_EARLY]++;
+  cp_count_flushed_reports: cover property (@(posedge clk) hit[CP_COUNT_FLUSHED_REPORTS])
+    covered[CP_COUNT_FLUSHED_REPORTS]++;
+  cp_count_blackout_drop: cover property (@(posedge clk) hit[CP_COUNT_BLACKOUT_DROP])
+    covered[CP_COUNT_BLACKOUT_DROP]++;
+  cp_count_sts_wrong_port: cover property (@(posedge clk) hit[CP_COUNT_STS_WRONG_PORT])
+    covered[CP_COUNT_STS_WRONG_PORT]++;
+  cp_count_switch: cover property (@(posedge clk) hit[CP_COUNT_SWITCH])
+    covered[CP_COUNT_SWITCH]++;
 
-  cp_drop_adv_idle: cover property (@(posedge clk) hit[CP_DROP_ADV_IDLE]);
-  cp_drop_adv_malformed: cover property (@(posedge clk) hit[CP_DROP_ADV_MALFORMED]);
-  cp_drop_adv_unknown: cover property (@(posedge clk) hit[CP_DROP_ADV_UNKNOWN]);
-  cp_drop_adv_onu_mismatch: cover property (@(posedge clk) hit[CP_DROP_ADV_ONU_MISMATCH]);
-  cp_drop_adv_onu_inactive: cover property (@(posedge clk) hit[CP_DROP_ADV_ONU_INACTIVE]);
-  cp_drop_adv_out_of_window: cover property (@(posedge clk) hit[CP_DROP_ADV_OUT_OF_WINDOW]);
-  cp_drop_adv_bank_full: cover property (@(posedge clk) hit[CP_DROP_ADV_BANK_FULL]);
-  cp_drop_sts_idle: cover property (@(posedge clk) hit[CP_DROP_STS_IDLE]);
-  cp_drop_sts_malformed: cover property (@(posedge clk) hit[CP_DROP_STS_MALFORMED]);
-  cp_drop_out_malformed: cover property (@(posedge clk) hit[CP_DROP_OUT_MALFORMED]);
-  cp_drop_sts_unknown: cover property (@(posedge clk) hit[CP_DROP_STS_UNKNOWN]);
-  cp_drop_sts_stale: cover property (@(posedge clk) hit[CP_DROP_STS_STALE]);
-  cp_drop_out_duplicate: cover property (@(posedge clk) hit[CP_DROP_OUT_DUPLICATE]);
-  cp_drop_out_stale: cover property (@(posedge clk) hit[CP_DROP_OUT_STALE]);
-  cp_drop_out_unknown: cover property (@(posedge clk) hit[CP_DROP_OUT_UNKNOWN]);
+  cp_drop_adv_idle: cover property (@(posedge clk) hit[CP_DROP_ADV_IDLE])
+    covered[CP_DROP_ADV_IDLE]++;
+  cp_drop_adv_malformed: cover property (@(posedge clk) hit[CP_DROP_ADV_MALFORMED])
+    covered[CP_DROP_ADV_MALFORMED]++;
+  cp_drop_adv_unknown: cover property (@(posedge clk) hit[CP_DROP_ADV_UNKNOWN])
+    covered[CP_DROP_ADV_UNKNOWN]++;
+  cp_drop_adv_onu_mismatch: cover property (@(posedge clk) hit[CP_DROP_ADV_ONU_MISMATCH])
+    covered[CP_DROP_ADV_ONU_MISMATCH]++;
+  cp_drop_adv_onu_inactive: cover property (@(posedge clk) hit[CP_DROP_ADV_ONU_INACTIVE])
+    covered[CP_DROP_ADV_ONU_INACTIVE]++;
+  cp_drop_adv_out_of_window: cover property (@(posedge clk) hit[CP_DROP_ADV_OUT_OF_WINDOW])
+    covered[CP_DROP_ADV_OUT_OF_WINDOW]++;
+  cp_drop_adv_bank_full: cover property (@(posedge clk) hit[CP_DROP_ADV_BANK_FULL])
+    covered[CP_DROP_ADV_BANK_FULL]++;
+  cp_drop_sts_idle: cover property (@(posedge clk) hit[CP_DROP_STS_IDLE])
+    covered[CP_DROP_STS_IDLE]++;
+  cp_drop_sts_malformed: cover property (@(posedge clk) hit[CP_DROP_STS_MALFORMED])
+    covered[CP_DROP_STS_MALFORMED]++;
+  cp_drop_out_malformed: cover property (@(posedge clk) hit[CP_DROP_OUT_MALFORMED])
+    covered[CP_DROP_OUT_MALFORMED]++;
+  cp_drop_sts_unknown: cover property (@(posedge clk) hit[CP_DROP_STS_UNKNOWN])
+    covered[CP_DROP_STS_UNKNOWN]++;
+  cp_drop_sts_stale: cover property (@(posedge clk) hit[CP_DROP_STS_STALE])
+    covered[CP_DROP_STS_STALE]++;
+  cp_drop_out_duplicate: cover property (@(posedge clk) hit[CP_DROP_OUT_DUPLICATE])
+    covered[CP_DROP_OUT_DUPLICATE]++;
+  cp_drop_out_stale: cover property (@(posedge clk) hit[CP_DROP_OUT_STALE])
+    covered[CP_DROP_OUT_STALE]++;
+  cp_drop_out_unknown: cover property (@(posedge clk) hit[CP_DROP_OUT_UNKNOWN])
+    covered[CP_DROP_OUT_UNKNOWN]++;
 
-  cp_miss_repeat: cover property (@(posedge clk) hit[CP_MISS_REPEAT]);
-  cp_miss_empty: cover property (@(posedge clk) hit[CP_MISS_EMPTY]);
-  cp_resync_skip: cover property (@(posedge clk) hit[CP_RESYNC_SKIP]);
-  cp_resync_repeat: cover property (@(posedge clk) hit[CP_RESYNC_REPEAT]);
-  cp_resync_back: cover property (@(posedge clk) hit[CP_RESYNC_BACK]);
-  cp_collision_cut: cover property (@(posedge clk) hit[CP_COLLISION_CUT]);
-  cp_collision_drop: cover property (@(posedge clk) hit[CP_COLLISION_DROP]);
-  cp_collision_quiet: cover property (@(posedge clk) hit[CP_COLLISION_QUIET]);
-  cp_regrant_bound: cover property (@(posedge clk) hit[CP_REGRANT_BOUND]);
-  cp_status_later_grants: cover property (@(posedge clk) hit[CP_STATUS_LATER_GRANTS]);
+  cp_miss_repeat: cover property (@(posedge clk) hit[CP_MISS_REPEAT])
+    covered[CP_MISS_REPEAT]++;
+  cp_miss_empty: cover property (@(posedge clk) hit[CP_MISS_EMPTY])
+    covered[CP_MISS_EMPTY]++;
+  cp_resync_skip: cover property (@(posedge clk) hit[CP_RESYNC_SKIP])
+    covered[CP_RESYNC_SKIP]++;
+  cp_resync_repeat: cover property (@(posedge clk) hit[CP_RESYNC_REPEAT])
+    covered[CP_RESYNC_REPEAT]++;
+  cp_resync_back: cover property (@(posedge clk) hit[CP_RESYNC_BACK])
+    covered[CP_RESYNC_BACK]++;
+  cp_collision_cut: cover property (@(posedge clk) hit[CP_COLLISION_CUT])
+    covered[CP_COLLISION_CUT]++;
+  cp_collision_drop: cover property (@(posedge clk) hit[CP_COLLISION_DROP])
+    covered[CP_COLLISION_DROP]++;
+  cp_collision_quiet: cover property (@(posedge clk) hit[CP_COLLISION_QUIET])
+    covered[CP_COLLISION_QUIET]++;
+  cp_regrant_bound: cover property (@(posedge clk) hit[CP_REGRANT_BOUND])
+    covered[CP_REGRANT_BOUND]++;
+  cp_status_later_grants: cover property (@(posedge clk) hit[CP_STATUS_LATER_GRANTS])
+    covered[CP_STATUS_LATER_GRANTS]++;
 
-  cp_move: cover property (@(posedge clk) hit[CP_MOVE]);
-  cp_move_old_burst_at_fl: cover property (@(posedge clk) hit[CP_MOVE_OLD_BURST_AT_FL]);
-  cp_move_tune_full_frame: cover property (@(posedge clk) hit[CP_MOVE_TUNE_FULL_FRAME]);
-  cp_move_slot_across_blackout: cover property (@(posedge clk) hit[CP_MOVE_SLOT_ACROSS_BLACKOUT]);
-  cp_move_after_repeat: cover property (@(posedge clk) hit[CP_MOVE_AFTER_REPEAT]);
-  cp_move_after_resync: cover property (@(posedge clk) hit[CP_MOVE_AFTER_RESYNC]);
-  cp_move_back_in_blackout: cover property (@(posedge clk) hit[CP_MOVE_BACK_IN_BLACKOUT]);
-  cp_move_delay_rise: cover property (@(posedge clk) hit[CP_MOVE_DELAY_RISE]);
-  cp_move_frame_length: cover property (@(posedge clk) hit[CP_MOVE_FRAME_LENGTH]);
-  cp_move_reactivate: cover property (@(posedge clk) hit[CP_MOVE_REACTIVATE]);
-  cp_move_deactivate: cover property (@(posedge clk) hit[CP_MOVE_DEACTIVATE]);
-  cp_move_collision: cover property (@(posedge clk) hit[CP_MOVE_COLLISION]);
-  cp_blackout_beside_pinned: cover property (@(posedge clk) hit[CP_BLACKOUT_BESIDE_PINNED]);
-  cp_move_bytes_after_blackout: cover property (@(posedge clk) hit[CP_MOVE_BYTES_AFTER_BLACKOUT]);
-  cp_move_list_streaming: cover property (@(posedge clk) hit[CP_MOVE_LIST_STREAMING]);
-  cp_quiet_beside_grant: cover property (@(posedge clk) hit[CP_QUIET_BESIDE_GRANT]);
-  cp_cap_rotates: cover property (@(posedge clk) hit[CP_CAP_ROTATES]);
-  cp_refused_onu_wavelength: cover property (@(posedge clk) hit[CP_REFUSED_ONU_WAVELENGTH]);
-  cp_refused_quiet_one_wavelength: cover property (@(posedge clk) hit[CP_REFUSED_QUIET_ONE_WAVELENGTH]);
-  cp_quiet_overlap_two_wavelengths: cover property (@(posedge clk) hit[CP_QUIET_OVERLAP_TWO_WAVELENGTHS]);
-  cp_refused_tuning: cover property (@(posedge clk) hit[CP_REFUSED_TUNING]);
-  cp_tuning_at_limit: cover property (@(posedge clk) hit[CP_TUNING_AT_LIMIT]);
-  cp_load_report_read: cover property (@(posedge clk) hit[CP_LOAD_REPORT_READ]);
+  cp_move: cover property (@(posedge clk) hit[CP_MOVE])
+    covered[CP_MOVE]++;
+  cp_move_old_burst_at_fl: cover property (@(posedge clk) hit[CP_MOVE_OLD_BURST_AT_FL])
+    covered[CP_MOVE_OLD_BURST_AT_FL]++;
+  cp_move_tune_full_frame: cover property (@(posedge clk) hit[CP_MOVE_TUNE_FULL_FRAME])
+    covered[CP_MOVE_TUNE_FULL_FRAME]++;
+  cp_move_slot_across_blackout: cover property (@(posedge clk) hit[CP_MOVE_SLOT_ACROSS_BLACKOUT])
+    covered[CP_MOVE_SLOT_ACROSS_BLACKOUT]++;
+  cp_move_after_repeat: cover property (@(posedge clk) hit[CP_MOVE_AFTER_REPEAT])
+    covered[CP_MOVE_AFTER_REPEAT]++;
+  cp_move_after_resync: cover property (@(posedge clk) hit[CP_MOVE_AFTER_RESYNC])
+    covered[CP_MOVE_AFTER_RESYNC]++;
+  cp_move_back_in_blackout: cover property (@(posedge clk) hit[CP_MOVE_BACK_IN_BLACKOUT])
+    covered[CP_MOVE_BACK_IN_BLACKOUT]++;
+  cp_move_delay_rise: cover property (@(posedge clk) hit[CP_MOVE_DELAY_RISE])
+    covered[CP_MOVE_DELAY_RISE]++;
+  cp_move_frame_length: cover property (@(posedge clk) hit[CP_MOVE_FRAME_LENGTH])
+    covered[CP_MOVE_FRAME_LENGTH]++;
+  cp_move_reactivate: cover property (@(posedge clk) hit[CP_MOVE_REACTIVATE])
+    covered[CP_MOVE_REACTIVATE]++;
+  cp_move_deactivate: cover property (@(posedge clk) hit[CP_MOVE_DEACTIVATE])
+    covered[CP_MOVE_DEACTIVATE]++;
+  cp_move_collision: cover property (@(posedge clk) hit[CP_MOVE_COLLISION])
+    covered[CP_MOVE_COLLISION]++;
+  cp_blackout_beside_pinned: cover property (@(posedge clk) hit[CP_BLACKOUT_BESIDE_PINNED])
+    covered[CP_BLACKOUT_BESIDE_PINNED]++;
+  cp_move_bytes_after_blackout: cover property (@(posedge clk) hit[CP_MOVE_BYTES_AFTER_BLACKOUT])
+    covered[CP_MOVE_BYTES_AFTER_BLACKOUT]++;
+  cp_move_list_streaming: cover property (@(posedge clk) hit[CP_MOVE_LIST_STREAMING])
+    covered[CP_MOVE_LIST_STREAMING]++;
+  cp_quiet_beside_grant: cover property (@(posedge clk) hit[CP_QUIET_BESIDE_GRANT])
+    covered[CP_QUIET_BESIDE_GRANT]++;
+  cp_cap_rotates: cover property (@(posedge clk) hit[CP_CAP_ROTATES])
+    covered[CP_CAP_ROTATES]++;
+  cp_refused_onu_wavelength: cover property (@(posedge clk) hit[CP_REFUSED_ONU_WAVELENGTH])
+    covered[CP_REFUSED_ONU_WAVELENGTH]++;
+  cp_refused_quiet_one_wavelength: cover property (@(posedge clk) hit[CP_REFUSED_QUIET_ONE_WAVELENGTH])
+    covered[CP_REFUSED_QUIET_ONE_WAVELENGTH]++;
+  cp_quiet_overlap_two_wavelengths: cover property (@(posedge clk) hit[CP_QUIET_OVERLAP_TWO_WAVELENGTHS])
+    covered[CP_QUIET_OVERLAP_TWO_WAVELENGTHS]++;
+  cp_refused_tuning: cover property (@(posedge clk) hit[CP_REFUSED_TUNING])
+    covered[CP_REFUSED_TUNING]++;
+  cp_tuning_at_limit: cover property (@(posedge clk) hit[CP_TUNING_AT_LIMIT])
+    covered[CP_TUNING_AT_LIMIT]++;
+  cp_load_report_read: cover property (@(posedge clk) hit[CP_LOAD_REPORT_READ])
+    covered[CP_LOAD_REPORT_READ]++;
 
-  cp_switch_automatic: cover property (@(posedge clk) hit[CP_SWITCH_AUTOMATIC]);
-  cp_switch_forced: cover property (@(posedge clk) hit[CP_SWITCH_FORCED]);
-  cp_switch_both: cover property (@(posedge clk) hit[CP_SWITCH_BOTH]);
-  cp_switch_frames_in_flight: cover property (@(posedge clk) hit[CP_SWITCH_FRAMES_IN_FLIGHT]);
-  cp_force_refused: cover property (@(posedge clk) hit[CP_FORCE_REFUSED]);
-  cp_force_replaced: cover property (@(posedge clk) hit[CP_FORCE_REPLACED]);
-  cp_force_active_port: cover property (@(posedge clk) hit[CP_FORCE_ACTIVE_PORT]);
-  cp_rise_blackout_switch: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT_SWITCH]);
-  cp_rise_blackout_commit: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT_COMMIT]);
-  cp_wrong_port_status: cover property (@(posedge clk) hit[CP_WRONG_PORT_STATUS]);
-  cp_wrong_port_outcome: cover property (@(posedge clk) hit[CP_WRONG_PORT_OUTCOME]);
-  cp_cut_missing_outcome: cover property (@(posedge clk) hit[CP_CUT_MISSING_OUTCOME]);
-  cp_list_on_port1: cover property (@(posedge clk) hit[CP_LIST_ON_PORT1]);
+  cp_switch_automatic: cover property (@(posedge clk) hit[CP_SWITCH_AUTOMATIC])
+    covered[CP_SWITCH_AUTOMATIC]++;
+  cp_switch_forced: cover property (@(posedge clk) hit[CP_SWITCH_FORCED])
+    covered[CP_SWITCH_FORCED]++;
+  cp_switch_both: cover property (@(posedge clk) hit[CP_SWITCH_BOTH])
+    covered[CP_SWITCH_BOTH]++;
+  cp_switch_frames_in_flight: cover property (@(posedge clk) hit[CP_SWITCH_FRAMES_IN_FLIGHT])
+    covered[CP_SWITCH_FRAMES_IN_FLIGHT]++;
+  cp_force_refused: cover property (@(posedge clk) hit[CP_FORCE_REFUSED])
+    covered[CP_FORCE_REFUSED]++;
+  cp_force_replaced: cover property (@(posedge clk) hit[CP_FORCE_REPLACED])
+    covered[CP_FORCE_REPLACED]++;
+  cp_force_active_port: cover property (@(posedge clk) hit[CP_FORCE_ACTIVE_PORT])
+    covered[CP_FORCE_ACTIVE_PORT]++;
+  cp_rise_blackout_switch: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT_SWITCH])
+    covered[CP_RISE_BLACKOUT_SWITCH]++;
+  cp_rise_blackout_commit: cover property (@(posedge clk) hit[CP_RISE_BLACKOUT_COMMIT])
+    covered[CP_RISE_BLACKOUT_COMMIT]++;
+  cp_wrong_port_status: cover property (@(posedge clk) hit[CP_WRONG_PORT_STATUS])
+    covered[CP_WRONG_PORT_STATUS]++;
+  cp_wrong_port_outcome: cover property (@(posedge clk) hit[CP_WRONG_PORT_OUTCOME])
+    covered[CP_WRONG_PORT_OUTCOME]++;
+  cp_cut_missing_outcome: cover property (@(posedge clk) hit[CP_CUT_MISSING_OUTCOME])
+    covered[CP_CUT_MISSING_OUTCOME]++;
+  cp_list_on_port1: cover property (@(posedge clk) hit[CP_LIST_ON_PORT1])
+    covered[CP_LIST_ON_PORT1]++;
 
   // HIT REPORT
-  // Printed after the verdict, so only on request (+cover_report).
+  // Every count goes to the cover log. The printout comes after the verdict,
+  // so only on request (+cover_report).
+  `include "dsc_cover_log.svh"
+
   final begin
-    if ($test$plusargs("cover_report"))
-      for (int e = 0; e < EVENTS; e++) begin
-        event_e name;
-        name = event_e'(e);
-        $display("cover %s %0d", name.name().tolower(), hits[e]);
-      end
+    for (int e = 0; e < EVENTS; e++) begin
+      event_e name;
+      name = event_e'(e);
+      cover_log(name.name().tolower(), covered[e]);
+      if ($test$plusargs("cover_report")) $display("cover %s %0d", name.name().tolower(), covered[e]);
+    end
   end
 
 endmodule
