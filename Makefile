@@ -309,9 +309,11 @@ sim_first = $(firstword $(foreach t,$(ORDERED_TESTS),$(if $(filter $(call sim_mo
 sim_leader = $(if $(call sim_model,$(1)),$(if $(call sim_first,$(1)),$(BUILD_DIR)/sim/$(call sim_first,$(1))/seed$(firstword $(call seeds_of,$(call sim_first,$(1))))/result))
 
 # Each run writes the hit counts of the cover points it holds to covers.txt
-# beside its log, and make coverage adds them up.
+# beside its log, and make coverage adds them up. The old result goes first
+# with the old counts, so that a run killed before its end leaves no result
+# for make coverage to count.
 $(BUILD_DIR)/sim/%/result: $$(if $$(filter test,$$(MAKECMDGOALS)),$$(filter-out $$@,$$(call sim_leader,$$(call stem_test,$$*)))) FORCE
-	@rm -f $(@D)/covers.txt; \
+	@rm -f $@ $(@D)/covers.txt; \
 	$(call judge,$(call stem_test,$*),$(call stem_seed,$*),$(@D),$(call sim_command,$($(call stem_test,$*)_TOP),$(call file_args,$($(call stem_test,$*)_FILES)),$(call stem_seed,$*),$($(call stem_test,$*)_PARAMS),$($(call stem_test,$*)_DEFINES),$($(call stem_test,$*)_RANDOM_INIT),$($(call stem_test,$*)_PLUSARGS) cover_log=$(@D)/covers.txt))
 
 # VERILATOR SIMULATION
