@@ -153,10 +153,14 @@ def read_cover_runs(results):
             fail(f"no result of make test: {result} (make coverage counts the cover points "
                  f"of make test, which must run first in the same folder)")
             continue
-        words = open(result).read().split()
-        status = words[0] if words else "?"
+        text = open(result).read()
+        words = text.split()
+        status = words[0] if words else ""
         log = os.path.join(os.path.dirname(result), "covers.txt")
-        if status not in ("PASS", "KNOWN"):
+        if status not in ("PASS", "KNOWN", "FAIL"):
+            fail(f"{result}: result not understood: {text.strip()[:120]!r}")
+            continue
+        if status == "FAIL":
             print(f"cover points of the failed run {result} not counted")
             continue
         runs += 1
