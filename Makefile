@@ -378,7 +378,9 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim-build/$$(call binary_of,$$(call s
 COVERAGE_BUILDS := $(filter-out default,$(BUILDS))
 COVERAGE_TESTS := $(filter $(foreach b,$(COVERAGE_BUILDS),$(TOP_TESTS_$(b))) $(UNIT_TESTS),$(ORDERED_TESTS))
 
-coverage: $(call coverage_results,$(COVERAGE_TESTS))
+# With make test in the same call, the cover points are read once its runs
+# have ended.
+coverage: $(call coverage_results,$(COVERAGE_TESTS)) | $(if $(filter test,$(MAKECMDGOALS)),$(call run_results,sim,$(ORDERED_TESTS)))
 	@status=0; { $(call summarize,$^); } || status=1; \
 	$(PYTHON) dv/coverage/check_coverage.py --out $(BUILD_DIR)/coverage \
 	  --exclusions dv/coverage/exclusions.txt --no-data "$(NO_COVERAGE_TESTS)" \
