@@ -930,13 +930,45 @@ entry, more than any gap, so their grants are split at nearly every gap end.
 Coverage runs
 =============
 
-``make coverage`` runs every test of ``make test`` again on the Verilator
-coverage builds, mostly exactly as ``make test`` runs it. The runs in the
-table below are shorter there, because what they exist for is reached early
-and the rest of their length repeats random traffic of the same kind or only
-adds bytes to a measured figure. ``make test`` keeps every seed and frame
-count, and the figures are taken from it. A coverage run's options are
-read ahead of the test's own, so ``frames=N`` there replaces the test's count.
+Line and branch coverage and the cover points come from different runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - figure
+     - runs
+     - target
+   * - line and branch coverage of ``rtl/dsc_*.v``
+     - every unit test, and every top-level test of the small builds
+       (``small`` and ``small4``), under Verilator with line coverage. Some of
+       the random and wait tests run shorter there (table below)
+     - ``make coverage``
+   * - cover points
+     - every run of ``make test`` in the simulator, the default build
+       included, on all seeds and at full length
+     - ``make coverage``, which reads the runs that ``make test`` left in
+       the same build folder
+
+The default build's top-level tests run only in the simulator. Under
+Verilator their runs took about 91 of the 126 CPU-minutes of the coverage
+runs, and their model took 20 to 40 minutes to build, which kept CI from
+fitting two cores. Every unit also has a unit test at its default
+parameters (``dba_default``, ``emitter``, ``ingest_default``, ``ledger``,
+``packer_default``, ``predictor_default``, ``regs``, ``splitter_default``,
+``stats``, ``timebase_convert``, ``timebase_sequencer`` and ``common_ram``
+for the RAM wrappers), so the lines that only the default sizes reach are
+measured there. The lines that no run of the coverage set reaches at all are
+excluded in ``dv/coverage/exclusions.txt`` with that reason (below).
+
+EXCLUSIONS_PLACEHOLDER
+
+The runs in the table below are shorter under coverage, because what they
+exist for is reached early and the rest of their length repeats random
+traffic of the same kind or only adds bytes to a measured figure. ``make
+test`` keeps every seed and frame count, and the figures are taken from it. A
+coverage run's options are read ahead of the test's own, so ``frames=N``
+there replaces the test's count.
 
 .. list-table::
    :header-rows: 1
@@ -945,22 +977,19 @@ read ahead of the test's own, so ``frames=N`` there replaces the test's count.
    * - test
      - coverage run
      - why the purpose allows it
-   * - ``random_traffic``, ``random_traffic_small``
+   * - ``random_traffic_small``
      - seed 1, ``frames=30``
-     - ``make test`` runs 200 frames on two seeds and ``random_long`` runs
-       2,000. The first commit in flight comes by frame 12, so 30 frames
-       still hold at least one
+     - ``make test`` runs 200 frames on two seeds. The first commit in
+       flight comes by frame 12, so 30 frames still hold at least one
    * - ``random_traffic_small_random_state``
      - ``frames=20``
      - the random start state matters up to the reset and the first lists,
        and 20 frames still hold a commit in flight
-   * - ``wavelength_random``, ``wavelength_random_moves`` and their
-       ``small4`` runs
+   * - ``wavelength_random_small4``, ``wavelength_random_moves_small4``
      - ``frames=24``
      - the first commit comes by frame 6, so 24 frames hold at least one
        commit in flight, and with moves the test still fails if no ONU moved
-   * - ``fronthaul_wait``, ``wavelength_wait`` and their ``small`` and
-       ``small4`` runs
+   * - ``fronthaul_wait_small``, ``wavelength_wait_small4``
      - ``frames=10``
      - the frame count only sets how many bytes the wait figure is taken
        over. Ten measured frames go through the same checks, the 99.9% share
@@ -973,9 +1002,6 @@ read ahead of the test's own, so ``frames=N`` there replaces the test's count.
      - protection events are still drawn in frames 3 to 31, and the test
        still fails without a switch
 
-``protect_random`` on the default build keeps its 40 frames under coverage,
-because it makes only one or two switches in them and fails without one.
-
 Cover points
 ============
 
@@ -987,9 +1013,17 @@ the previous read of that counter. The model counts collision cuts and drops,
 last slots capped at the frame end and regrants held to their bound for the
 cover points; it never reads these counts back.
 
-The coverage target fails on any cover point that no test in ``make test``
-hits. A run started by hand with ``+cover_report`` prints every cover point's
-hit count after the verdict.
+A cover point is a cover property labelled ``cp_NAME``, in ``dsc_cover`` or
+in a unit checker. Each one counts its own hits in its action block, and at
+the end of a run the counts are appended to the file named by
+``+cover_log``. Every run of ``make test`` in the simulator writes
+``covers.txt`` beside its result, and ``make coverage`` adds these files up
+over the runs that passed or are known failures. It fails on a cover point
+with no hit, a label declared twice, a line it cannot read and a missing or
+unreadable result of ``make test``, so ``make test`` must run first in the
+same build folder. A failed run is not counted. Verilator does not run the
+action blocks, so its runs count no cover point. A run started by hand with
+``+cover_report`` also prints every cover point's count after the verdict.
 
 .. list-table::
    :header-rows: 1
@@ -1167,8 +1201,11 @@ hit count after the verdict.
    * - ``cp_load_report_read``
      - a load report register reads nonzero
      - ``load_report``
-   * - ``cp_count_blackout_drop``, ``cp_count_switch``
+   * - ``cp_count_blackout_drop``
      - the counter reads back higher
+     - ``protect_larger_delays``
+   * - ``cp_count_switch``
+     - as above
      - ``protect_larger_delays``, ``protect_traffic_automatic``
    * - ``cp_count_sts_wrong_port``
      - as above
@@ -1187,7 +1224,7 @@ hit count after the verdict.
      - ``protect_traffic_automatic``
    * - ``cp_force_refused``
      - a ``FORCE`` write is refused as late
-     - ``protect_force_late``, ``protect_random``
+     - ``protect_force_late``, ``protect_random_small``
    * - ``cp_force_replaced``
      - an accepted ``FORCE`` write finds a command pending
      - ``protect_force_replaced``
@@ -1241,16 +1278,17 @@ through each case. The coverage target requires them as well.
 Limits
 ======
 
-* The hit table comes from runs in the simulator. The coverage target reads
-  the hits from Verilator, whose random sequences differ. The tests named reach
-  their points by directed steps, so the hits should not depend on the seed.
-* The protection rows, and the checkers' own points, were read from the
-  Verilator coverage runs of the small and small four-wavelength builds,
-  where each named test hits its point with two exceptions. There
-  ``protect_random`` refused no command, and ``cp_count_blackout_drop`` was
-  hit by the move tests of the small four-wavelength build and not by
-  ``protect_larger_delays``, whose dropped slot needs the default build. The
-  default build's runs were not measured (see the known issues).
+* The hit table comes from the simulator runs of ``make test``, which are
+  also the runs that the coverage target counts. Sixteen points are hit only
+  on the default build: ``cp_commit_eight_frames_in_flight``,
+  ``cp_eqd_change_collision``, ``cp_flag_repeat``, ``cp_flag_miss``,
+  ``cp_count_deadline_miss``, ``cp_count_record_cap``, ``cp_miss_repeat``,
+  ``cp_miss_empty``, ``cp_move_old_burst_at_fl``, ``cp_move_after_repeat``,
+  ``cp_move_after_resync``, ``cp_move_collision``,
+  ``cp_blackout_beside_pinned``, ``cp_move_bytes_after_blackout``,
+  ``cp_move_list_streaming`` and ``cp_cap_rotates``.
+* Pairs of rows such as ``cp_move_after_repeat`` and ``cp_move_after_resync``
+  name their tests in the same order, one test for each point.
 * ``record_deadline`` and ``record_deadline_full`` strobe with random
   deadlines. A large deadline lets a strobe come while its build still runs,
   and the measured time then includes the wait for the build. Only the first

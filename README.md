@@ -145,7 +145,7 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage, every test under Verilator (some random and wait tests shorter, see the test plan) | 99.7% of lines (6,272 of 6,289), 99.3% of branches (2,525 of 2,542); 107 of 107 cover points hit | 90%, every cover point | `make coverage` |
+| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,272 of 6,289), 99.3% of branches (2,524 of 2,542); 107 of 107 cover points hit in 260 runs | 90%, every cover point | `make test coverage` |
 | formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST (the port of each list's strobe, held to its last beat) and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
