@@ -782,7 +782,10 @@ Unit tests
    * - ``ingest_*``
      - validation order and counters with a stub time base
    * - ``predictor_*``
-     - banks, binning, forwarding at every distance, generation flushes
+     - banks, binning, forwarding at every distance, generation flushes,
+       and disabled entries holding fields that the commit checks refuse only
+       for an enabled entry (``SPLITS`` of 0 or above ``MAX_SPLITS``, slots
+       past the frame end), which must give no slot, demand or carry
    * - ``splitter_*``
      - split and cap, merge into (wavelength, start word) order at one grant per
        cycle, with equal start words on several wavelengths

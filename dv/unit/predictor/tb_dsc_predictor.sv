@@ -179,6 +179,12 @@ module tb_dsc_predictor;
   int generation[FH_ALLOCS];
   int bin_width = 1;
 
+  // Fields driven for a disabled entry
+  int disabled_phase[FH_ALLOCS];
+  int disabled_spacing[FH_ALLOCS];
+  int disabled_splits[FH_ALLOCS];
+  int unsigned field_state = 1;
+
   int errors = 0;
   int cycle = 0;
   int slot_end_cycle = 0;
@@ -377,6 +383,8 @@ module tb_dsc_predictor;
                  ));
           if (m_slot_end) slot_end_cycle = cycle;
         end
+        if (!m_slot_end && m_slot_index < FH_ALLOCS && !cfg_fh_enable[m_slot_index])
+          fail($sformatf("slot %0d of disabled entry %0d", m_slot_number, m_slot_index));
       end
     end
   end
@@ -483,15 +491,57 @@ module tb_dsc_predictor;
   endtask
 
   // CONFIGURATION
+  // The commit checks leave a disabled entry free to hold any field value. The
+  // model keeps legal fields for each entry, which are driven once it is
+  // enabled, and a disabled one is driven with the fields drawn below.
   task automatic drive_config();
     for (int i = 0; i < FH_ALLOCS; i++) begin
       cfg_fh_enable[i] = enable[i];
-      cfg_fh_phase[i*16+:16] = phase[i];
-      cfg_fh_spacing[i*16+:16] = spacing[i];
-      cfg_fh_splits[i*5+:5] = splits[i];
+      cfg_fh_phase[i*16+:16] = enable[i] ? phase[i] : disabled_phase[i];
+      cfg_fh_spacing[i*16+:16] = enable[i] ? spacing[i] : disabled_spacing[i];
+      cfg_fh_splits[i*5+:5] = enable[i] ? splits[i] : disabled_splits[i];
       cfg_fh_generation[i*4+:4] = generation[i];
     end
     cfg_wait_bin = bin_width;
+  endtask
+
+  // These values come from a generator of their own, so that the runs keep
+  // the random stream of the configuration, reports and backpressure.
+  function automatic int unsigned field_random(int unsigned low, int unsigned high);
+    field_state ^= field_state << 13;
+    field_state ^= field_state >> 17;
+    field_state ^= field_state << 5;
+    return low + field_state % (high - low + 1);
+  endfunction
+
+  // Disabled entries with SPLITS above MAX_SPLITS or 0, slots past the frame
+  // end, SPACING below any overhead, or the model's own legal fields
+  task automatic disabled_fields();
+    for (int i = 0; i < FH_ALLOCS; i++) begin
+      automatic int unsigned kind = field_random(0, 3);
+      disabled_phase[i]   = phase[i];
+      disabled_spacing[i] = spacing[i];
+      disabled_splits[i]  = splits[i];
+      if (enable[i]) continue;
+      case (kind)
+        1: begin
+          if (MAX_SPLITS < 31) disabled_splits[i] = field_random(MAX_SPLITS + 1, 31);
+          disabled_phase[i]   = field_random(0, 65535);
+          disabled_spacing[i] = field_random(0, 65535);
+        end
+        2: begin
+          disabled_splits[i]  = 0;
+          disabled_phase[i]   = field_random(0, 65535);
+          disabled_spacing[i] = field_random(0, 65535);
+        end
+        3: begin
+          disabled_splits[i]  = field_random(1, 31);
+          disabled_phase[i]   = field_random(FRAME_LENGTH - 1, 65535);
+          disabled_spacing[i] = field_random(0, 19);
+        end
+        default: ;
+      endcase
+    end
   endtask
 
   task automatic random_slots(int i);
@@ -539,7 +589,10 @@ module tb_dsc_predictor;
   // Switch before every build, with or without a change
   task automatic switch_config(int how);
     logic [FH_ALLOCS-1:0] flush = '0;
-    if (how != 0) change_config(flush, how);
+    if (how != 0) begin
+      change_config(flush, how);
+      disabled_fields();
+    end
     @(negedge clk);
     drive_config();
     // The register unit moves the epoch on only when it switches to a new commit
@@ -892,6 +945,9 @@ module tb_dsc_predictor;
     enable[0] = 1'b1;
     enable[1%FH_ALLOCS] = 1'b1;
     bin_width = 500;
+    foreach (phase[i]) field_state = field_state * 31 + phase[i] * 7 + spacing[i] + generation[i];
+    if (field_state == 0) field_state = 1;
+    disabled_fields();
     drive_config();
     fork
       write_source();
