@@ -961,10 +961,17 @@ parameters (``dba_default``, ``emitter``, ``ingest_default``, ``ledger``,
 ``packer_default``, ``predictor_default``, ``regs``, ``splitter_default``,
 ``stats``, ``timebase_convert``, ``timebase_sequencer`` and ``common_ram``
 for the RAM wrappers), so the lines that only the default sizes reach are
-measured there. The lines that no run of the coverage set reaches at all are
-excluded in ``dv/coverage/exclusions.txt`` with that reason (below).
+measured there.
 
-EXCLUSIONS_PLACEHOLDER
+We compared the two sets once, with Verilator coverage runs of 84 of the 86
+runs of the default build's top-level tests beside the coverage set (the two
+seeds of ``random_traffic`` ran past their time limit at full length and gave
+no data). The coverage set reached every line they reached and every branch
+but one, the clamp of a fronthaul entry's ``SPLITS`` above ``MAX_SPLITS`` in
+the predictor's slot walk, which each of those runs reached once. The
+predictor's unit test now drives disabled
+entries with such fields, which the commit checks allow, and reaches it.
+No exclusion was added for the default build.
 
 The runs in the table below are shorter under coverage, because what they
 exist for is reached early and the rest of their length repeats random
