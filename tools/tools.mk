@@ -14,10 +14,10 @@ ELAB_THREADS ?= 2
 # parameters and options, so the runs of one configuration compile it once.
 # Poppy's self-check of its compiled model (--check on, its default) took
 # about 25 s of every top-level run, two thirds of a short one, with the same
-# output. Every test also runs under Verilator in make coverage, so the runs
-# here leave it off (SIM_CHECK=on brings it back), except those that start
-# from a random two-state value, whose trial Poppy checks against a
-# four-state run.
+# output, so the runs leave it off (SIM_CHECK=on brings it back), except those
+# that start from a random two-state value, whose trial Poppy checks against a
+# four-state run. The unit tests and the small builds' tests also run under
+# Verilator in make coverage, the default build's only by hand (make vtest).
 SIM_CACHE ?= $(BUILD_DIR)/poppy-cache
 SIM_CHECK ?= off
 
