@@ -370,7 +370,7 @@ $(BUILD_DIR)/vsim/%/result: $$(BUILD_DIR)/vsim-build/$$(call binary_of,$$(call s
 # COVERAGE
 # Line and branch coverage is measured under Verilator on the unit tests and
 # the top-level tests of every build but the default one, whose Verilator
-# model alone took longer to build and run than the rest of the target. The
+# model and runs were the largest share of the target. The
 # cover points are counted from the runs of make test in the simulator, every
 # build included, so make test must have run in the same BUILD_DIR first. A
 # test may run fewer seeds (NAME_COVERAGE_SEEDS) or shorter

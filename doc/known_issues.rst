@@ -206,38 +206,32 @@ tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI does not fit its time, after two attempts at cutting its work. The
-  second attempt shortened the coverage runs of the random and wait tests
-  (listed in the test plan), optimized the register and ledger unit
-  testbenches under Verilator, ran the mutants and their proofs longest first
-  and in parallel in the C locale, and built the coverage models from the
-  start beside ``make test``. On six cores of the 8-core machine, beside a
-  two-core run, ``.ci/run`` then passed in 88 minutes (lint, test and elab
-  39, coverage models 47 and their runs 42, formal 6, mutants and their
-  proofs 8, against 25 before), against the aim of about 30 on 8 cores.
-  Restricted to two cores (``taskset -c 0,1``) it had done 174 of the 260
-  runs of ``make test`` when stopped at minute 95, and its default and small
-  coverage models had failed on their one-hour time-out while they shared
-  the two cores with ``make test``. The coverage target therefore builds its
-  models after ``make test`` again. With that order the landed flow, with six
-  jobs on six cores and on all eight from minute 30, passed lint, test and
-  elab in 37 minutes, the formal proofs in 12 and the mutants with their
-  proofs in 10, and at minute 67 had built its coverage models and passed 19
-  of the 256 coverage runs, when the figure was taken. Its end is not
-  known. On two cores it had passed the formal proofs after 13
-  minutes and the mutants with their proofs after 30 (51 before), and had
-  done 99 of the 260 runs of ``make test``, when it was stopped at minute 46
-  to free the cores. The first attempt, with the same order, took 84 minutes
-  on six cores and more than 145 on two, against the 100 minutes two cores
-  must stay under and the 120 after which CI is cut off. What
-  dominates is the test suite, run twice, once in the simulator and once
-  under Verilator for coverage, and within it the default build: its
-  simulator runs take about 100 seconds each and its Verilator coverage
-  runs 150 to 200, where the design's own evaluation takes about two thirds
-  of the time by a profile of ``fronthaul_path``, and its Verilator coverage
-  model takes 20 to 40 minutes to build on a shared machine. No check was
-  taken out of CI for the time. Fitting two cores would need about half of
-  this work removed, which no further cut of seeds or frames gives.
+* CI does not fit two cores, and misses the aim of about 20 minutes on 8. Line
+  and branch coverage is now measured under Verilator on the unit tests and
+  the small builds only, and the cover points are counted from the simulator
+  runs of ``make test``, so the default build's Verilator model and its
+  coverage runs left CI and no check did. Measured with ``.ci/run`` from a
+  clean clone with an empty HOME on an otherwise idle machine, one run at a
+  time: on 8 cores it passed in 45 minutes and 336 CPU-minutes (lint, test and
+  elab 25 minutes and 159 CPU-minutes, coverage 20 minutes and 141
+  CPU-minutes, formal 10 minutes and 8 CPU-minutes, mutants and their proofs 8
+  minutes and 28 CPU-minutes). Restricted to two cores (``taskset -c 0,1``) it
+  passed the formal proofs in 7 minutes (5 CPU-minutes) and the mutants with
+  their proofs in 17 (20 CPU-minutes), and had done 158 of the 260 runs of
+  ``make test`` when it was stopped at minute 62 to free the machine for the
+  8-core run. The two figures show where the time goes. The four targets take
+  336 CPU-minutes, so two cores need at least 168 minutes. ``make test`` with
+  lint and elaboration takes 159 of them and the coverage target 141, of which
+  the 53 Verilator model builds take about half by their summed wall times
+  (the small build's model took about 17 CPU-minutes in a build of its own)
+  and the 171 coverage runs the rest. On a two-core machine CI would run past
+  the 120 minutes after which it is cut off. This is the first attempt at the
+  two-core budget. What is left to try: fewer Verilator models for the unit
+  tests (most parameter sets build a model of their own), the small builds'
+  coverage models with less optimization, the runs of ``make test`` started
+  longest first by their measured seconds, and a profile of the default
+  build's runs in the simulator for the testbench's own share (the cover
+  module's model snapshot at every falling edge, the scoreboard).
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's
@@ -533,6 +527,17 @@ Timing and fan-out
 Weaknesses
 ==========
 
+* The default build's top-level tests run in CI only in the simulator, which
+  runs without its self-check of the compiled model. Before the coverage
+  target left the default build, every one of them also ran under Verilator,
+  so a fault of the simulator's compiled model would have shown as a
+  disagreement. ``make vtest`` still runs them under Verilator, by hand. The
+  line and branch figures no longer see the default build's runs either; a
+  one-time comparison (test plan, "Coverage runs") found one branch that
+  only they reached, now reached by the predictor's unit test.
+* Cover points are counted only from runs that write their counts at the
+  end. A run that passes without its ``covers.txt`` (removed by hand) is
+  counted as a run with no hits, and the hits of known failing runs count.
 * A strobe that follows a strobe at which a list was still owed is open: its
   build may have been discarded for want of a buffer, which the ports do not
   show. The scoreboard then takes an on-time list, a missed one or no list at

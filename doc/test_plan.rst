@@ -954,9 +954,8 @@ Line and branch coverage and the cover points come from different runs.
        the same build folder
 
 The default build's top-level tests run only in the simulator. Under
-Verilator their runs took about 91 of the 126 CPU-minutes of the coverage
-runs, and their model took 20 to 40 minutes to build, which kept CI from
-fitting two cores. Every unit also has a unit test at its default
+Verilator their runs took 150 to 200 seconds each and their model 20 to 40
+minutes to build, the largest share of the coverage target. Every unit also has a unit test at its default
 parameters (``dba_default``, ``emitter``, ``ingest_default``, ``ledger``,
 ``packer_default``, ``predictor_default``, ``regs``, ``splitter_default``,
 ``stats``, ``timebase_convert``, ``timebase_sequencer`` and ``common_ram``

@@ -145,7 +145,7 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,272 of 6,289), 99.3% of branches (2,524 of 2,542); 107 of 107 cover points hit in 260 runs | 90%, every cover point | `make test coverage` |
+| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,272 of 6,289), 99.3% of branches (2,525 of 2,542); 107 of 107 cover points hit in 260 runs | 90%, every cover point | `make test coverage` (in `.ci/run`) |
 | formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST (the port of each list's strobe, held to its last beat) and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
@@ -165,28 +165,24 @@ which that build shrinks most, are laid out alone at default parameters. All
 layouts take the same config and constraints.
 
 `.ci/run` runs `make lint test elab` and then `coverage`, and beside them
-`formal` and then `mutants mutant-proofs`, and prints each one's result and
-minutes, with the lines that name a failure ahead of the logs. Neither CI
-figure is met (see the known issues):
+`formal` and then `mutants mutant-proofs`, and prints each one's result,
+minutes and CPU-minutes (user and system time of its make and every process
+it waited for), with the lines that name a failure ahead of the logs. Line
+and branch coverage is measured under Verilator on the unit tests and the
+small builds, and the cover points are counted from the simulator runs of
+`make test` on every build (the test plan's "Coverage runs" says which run
+measures what). The figures below were taken with `.ci/run` from a clean
+clone with an empty HOME, on an otherwise idle 8-core machine, one run at a
+time. Neither CI figure is met (see the known issues):
 
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
-| 6 cores of the 8-core machine (`taskset -c 2-7`), beside a two-core run on the other two, with the coverage models built beside `make test` | 39 min, 257 passed, 3 known failures | 47 min to build the models, then 42 min of runs; 99.7% of lines, 99.3% of branches, 107 of 107 cover points | 6 min | 8 min, 53 of 62 killed, 7 proved, 2 waived | 88 min | about 30 min on 8 cores |
-| 2 cores (`taskset -c 0,1`, `nproc` 2), the same flow | 174 of 260 runs done when stopped at minute 95 | the default and small coverage models failed on their one-hour time-out, beside `make test` | not started | not started | more than 95 min, and failing | under 100 min |
-| the landed flow (coverage models built by the coverage target, after `make test`), `taskset -c 2-7` and six jobs, on all eight cores from minute 30, after the two-core run beside it was stopped | 37 min, 257 passed, 3 known failures | models built in 21 min (the default one), then 19 of 256 runs done and passed at minute 67, when this figure was taken; the rest not known | 12 min | 10 min, 53 of 62 killed, 7 proved, 2 waived | more than 67 min | about 30 min on 8 cores |
-| the landed flow on 2 cores (`taskset -c 0,1`), stopped at minute 46 to free the cores | 99 of 260 runs done | not started | 13 min | 30 min (51 in release 1.2) | more than 46 min | under 100 min |
+| 8 cores | 25 min, 159 CPU-min; 257 passed, 3 known failures | 20 min, 141 CPU-min; 99.7% of lines (6,272 of 6,289), 99.3% of branches (2,525 of 2,542), 107 of 107 cover points in 260 runs | 10 min, 8 CPU-min | 8 min, 28 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 45 min, 336 CPU-min | about 20 min |
+| 2 cores (`taskset -c 0,1`, `nproc` 2), stopped at minute 62 to free the machine for the 8-core run | 158 of the 260 runs of `make test` done | not started | 7 min, 5 CPU-min | 17 min, 20 CPU-min; 53 of 62 killed, 7 proved, 2 waived | more than 62 min | under 90 min |
 
-The first two runs took nearly the same tree (the two-core one before the
-clean-up of the register byte lanes and the protection test tasks), before
-the last review fixes, and built the coverage models from the start beside
-`make test`. On two cores that
-order let the default model run past its time-out, so the coverage target
-builds its models again, after `make test`, as in release 1.1. In the six-core
-run the wall times of the single runs add up to 227 minutes in the simulator
-and 243 under Verilator, with up to twelve jobs on the six cores. Most of
-the work is the test suite, run twice: once in the simulator for `make test`
-and once under Verilator for `make coverage`. An idle 8-core machine was
-not available for a clean figure.
+The four targets take 336 CPU-minutes, so two cores need at least 168
+minutes: `make test` with lint and elaboration 159, and coverage 141, about
+half of which goes to building its 53 Verilator models.
 
 ## Layout
 
