@@ -231,7 +231,14 @@ Missed targets and budgets
   coverage models with less optimization, the runs of ``make test`` started
   longest first by their measured seconds, and a profile of the default
   build's runs in the simulator for the testbench's own share (the cover
-  module's model snapshot at every falling edge, the scoreboard).
+  module's model snapshot at every falling edge, the scoreboard). Separate
+  timings, partly on a loaded machine and so estimates, put about three
+  quarters of the simulator CPU of make test in building the fast form of each
+  test's first run, and about 78 of the coverage CPU-minutes in the Verilator
+  model builds, where the small build's model spends most of its time
+  compiling the test bodies (test_protect_rules alone about 6 minutes).
+  Starting runs longest first was estimated to save about 2 minutes on 8 cores
+  and nothing on two, and was not taken in.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's
