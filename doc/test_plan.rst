@@ -336,6 +336,34 @@ lists that the block sent.
      - duplicate, stale, unknown and timed-out outcomes on an entry that has a
        grant in every frame, with exact counts, and a backlog above the
        regrant bound after missing bursts
+   * - ``held_list_resync_back``
+     - default, small
+     - the framer holds the list of frame n at its first beat while a resync
+       to n - 1 and the strobe of n come, so that n is built twice and the
+       resync gets no list (``DEADLINE_MISS`` 1). Each list keeps the bytes of
+       the build it was chosen from. After both lists entry 0 has ``FLUSHED``
+       8,000 and ``OUTSTANDING`` 0, and an outcome of n with ``USED`` 2,004
+       then credits nothing (``DELIVERED`` 0)
+   * - ``held_list_generation``
+     - default, small
+     - the same with a new Alloc-ID for entry 0 switched in between the two
+       builds of n, so the second build is of a newer generation
+   * - ``discard_regrant``
+     - default, small
+     - entry 0's slot in mid-frame, after four best-effort records. The
+       framer holds list n after two records until the build of n + 1, with
+       8,300 bytes of entry 0, has ended. A resync to n + 10 comes four
+       cycles after the last beat of list n, which is entry 0's record, and
+       discards that build, and slot 0 of n + 11 must regrant the bytes
+       (2,079 words). ``discard_regrant_spaced_small`` sends the resync 1,000
+       cycles after the list
+   * - ``held_list_timeout``
+     - default, small
+     - the framer holds the list of frame n at its first beat while the strobe
+       of n + 1 and a resync to n + 5 come, with no outcome for n - 2 to n.
+       The three frames time out (``OUT_TIMEOUT`` 3), n at the end of its
+       list, and an outcome of n after the list is stale (``OUT_STALE`` 1,
+       ``DELIVERED`` 0, ``FLUSHED`` 1,000)
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two

@@ -394,3 +394,47 @@ protect_random_small_COVERAGE_SEEDS := 1
 protect_random_small4_COVERAGE_PLUSARGS := frames=40
 
 LONG_TESTS += protect_random_long
+
+# HELD LISTS
+# The framer holds a list at its first beat while strobes come: a resync back
+# that builds the held frame number again, without and with a new generation
+# of the entry, and a resync that closes the held frame by the outcome
+# timeout. A resync that discards an ended build four cycles after a held
+# list ends, and the same 1,000 cycles after it. The default build regrants
+# the discarded bytes in time with this input, so only the small build fails
+# discard_regrant.
+TOP_TESTS += \
+  held_list_resync_back \
+  held_list_resync_back_small \
+  held_list_generation \
+  held_list_generation_small \
+  discard_regrant \
+  discard_regrant_small \
+  discard_regrant_spaced_small \
+  held_list_timeout \
+  held_list_timeout_small
+
+$(eval $(call top_test,held_list_resync_back,default,held_lists,1,variant=0))
+$(eval $(call top_test,held_list_resync_back_small,small,held_lists,1,variant=0))
+$(eval $(call top_test,held_list_generation,default,held_lists,1,variant=1))
+$(eval $(call top_test,held_list_generation_small,small,held_lists,1,variant=1))
+$(eval $(call top_test,discard_regrant,default,held_lists,1,variant=2))
+$(eval $(call top_test,discard_regrant_small,small,held_lists,1,variant=2))
+$(eval $(call top_test,discard_regrant_spaced_small,small,held_lists,1,variant=3))
+$(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
+$(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
+
+# After a resync back the two lists of one frame number swap their
+# exposures, so the outcome credits bytes that should have been flushed. A build
+# discarded by a resync a few cycles after a list ends reaches the backlog
+# after the next build has taken its regrant. A frame timed out while its
+# held list has sent no record is never closed, so its late outcome is
+# matched instead of dropped as stale.
+KNOWN_FAILING += \
+  held_list_resync_back \
+  held_list_resync_back_small \
+  held_list_generation \
+  held_list_generation_small \
+  discard_regrant_small \
+  held_list_timeout \
+  held_list_timeout_small

@@ -1,0 +1,349 @@
+module test_held_lists;
+
+  import dsc_tb_pkg::*;
+
+  localparam int FIXED = 4;  // entry 0 has a pinned record in every list
+  localparam int HELD_BYTES = 8000;
+  localparam int DISCARDED_BYTES = 8300;
+  localparam int TIMED_OUT_BYTES = 1000;
+  localparam int BUSY_ENTRIES = 4;
+  localparam int NEW_ALLOC_ID = 2222;
+
+  // LISTS AS SENT
+  // The scoreboard keeps one list per frame number, and a resync back sends
+  // two lists of one number, so the test keeps its own.
+  typedef struct {tb_record_t records[$];} list_t;
+
+  list_t      lists[$];
+  list_t      current;
+  bit         watching = 0;
+  bit         have_beat0 = 0;
+  bit  [63:0] beat0;
+
+  always @(posedge tb_dsc_top.clk) begin
+    if (watching && tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
+      if (!have_beat0) begin
+        beat0 = tb_dsc_top.rec_tdata;
+        have_beat0 = 1;
+      end else begin
+        current.records.push_back({beat0, tb_dsc_top.rec_tdata});
+        have_beat0 = 0;
+      end
+      if (tb_dsc_top.rec_tlast) begin
+        lists.push_back(current);
+        current.records.delete();
+        have_beat0 = 0;
+      end
+    end
+  end
+
+  function automatic bit list_frame(int k, output bit [31:0] frame);
+    frame = 0;
+    if (k < 0 || k >= lists.size() || lists[k].records.size() == 0) return 0;
+    frame = rec_frame(lists[k].records[0]);
+    return 1;
+  endfunction
+
+  function automatic bit entry_in_current();
+    for (int r = 0; r < current.records.size(); r++)
+      if (rec_flags(current.records[r])[FLAG_PINNED] && rec_entry(current.records[r]) == 0)
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic bit ends_with_entry(int k, bit [31:0] frame);
+    tb_record_t last;
+    bit [31:0] seen;
+    if (!list_frame(k, seen) || seen != frame) return 0;
+    last = lists[k].records[lists[k].records.size()-1];
+    return rec_flags(last)[FLAG_PINNED] && rec_entry(last) == 0;
+  endfunction
+
+  // Entry 0's record of list k
+  function automatic bit entry_record(int k, output tb_record_t found);
+    found = '0;
+    if (k < 0 || k >= lists.size()) return 0;
+    for (int r = 0; r < lists[k].records.size(); r++)
+      if (rec_flags(lists[k].records[r])[FLAG_PINNED] && rec_entry(lists[k].records[r]) == 0) begin
+        found = lists[k].records[r];
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // SET-UP
+  // One fronthaul entry with one slot, FIXED words and no regrant limit. With
+  // `busy` four best-effort entries with a deep backlog get a grant in every
+  // build once a status report has come, and entry 0's slot moves to the
+  // middle of the frame. Each list then starts with the best-effort records
+  // and sends entry 0's record last.
+  task automatic set_up(input bit [31:0] first, input bit busy);
+    tb_dsc_top.ledger_checks = 1;
+    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+    tb_dsc_top.default_config(1, 1, first);
+    tb_dsc_top.cfg.fh_fixed[0] = 16'(FIXED);
+    tb_dsc_top.cfg.fh_regrant[0] = 24'hFFFFFF;
+    if (busy) tb_dsc_top.cfg.fh_phase[0] = tb_dsc_top.cfg.timing.fl / 2;
+    tb_dsc_top.write_config(1);
+    if (busy)
+      for (int k = 0; k < BUSY_ENTRIES; k++) begin
+        tb_dsc_top.write_alloc(tb_dsc_top.FH_ALLOCS + k, 14'(3000 + k), 8'(1 + k), 2'd0, 2'd0, 1,
+                               16'd16, 16'd64, 8'd1);
+        tb_dsc_top.receiver.onus.arrive_best_effort(tb_dsc_top.FH_ALLOCS + k, 1000000);
+      end
+    tb_dsc_top.commit(first);
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = first - 1;
+    watching = 1;
+  endtask
+
+  // HELD FRAMER
+  task automatic hold_framer();
+    @(negedge tb_dsc_top.clk);
+    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_STALL;
+  endtask
+
+  task automatic release_framer();
+    @(negedge tb_dsc_top.clk);
+    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+  endtask
+
+  // strobe_frame first waits for the lists owed at the strobe before, which
+  // a held list never ends, so that count is taken as met.
+  task automatic strobe_while_held(input bit [31:0] number, input int spacing,
+                                   input bit open_timing);
+    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
+    tb_dsc_top.strobe_frame(number, -1, spacing, 0, open_timing);
+  endtask
+
+  // The list that waits at the first beat must not have moved
+  task automatic check_nothing_moved(input int lists_before, input string when);
+    if (lists.size() != lists_before || current.records.size() != 0 || have_beat0 ||
+        tb_dsc_top.rec_tvalid !== 1'b1)
+      tb_dsc_top.tb_fail($sformatf("%s: the held list was not waiting at its first beat (%0d lists, %0d records moved, TVALID %b)",
+                                   when, lists.size() - lists_before, current.records.size(),
+                                   tb_dsc_top.rec_tvalid));
+  endtask
+
+  // CHECKS
+  task automatic expect_ledger(input int delivered, input int flushed, input int outstanding,
+                               input string when);
+    bit [31:0] value[4];
+    for (int k = 0; k < 4; k++) tb_dsc_top.read(TABLE_LEDGER + 16'(4 * k), value[k]);
+    $display("entry 0 %s: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d", when, value[0],
+             value[1], value[2], value[3]);
+    if (value[1] != 32'(delivered) || value[2] != 32'(flushed) || value[3] != 32'(outstanding))
+      tb_dsc_top.tb_fail($sformatf("entry 0 %s: DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d",
+                                   when, value[1], value[2], value[3], delivered, flushed,
+                                   outstanding));
+  endtask
+
+  function automatic void expect_record(input int k, input bit [31:0] frame, input int words,
+                                        input bit [13:0] alloc_id);
+    tb_record_t record;
+    bit [31:0] seen;
+    if (!list_frame(k, seen) || seen != frame) begin
+      tb_dsc_top.tb_fail($sformatf("list %0d is not for frame %0d", k, frame));
+      return;
+    end
+    if (!entry_record(k, record)) begin
+      tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d has no record of entry 0", k, frame));
+      return;
+    end
+    $display("list %0d, frame %0d: %s", k, frame, record_text(record));
+    if (int'(rec_size(record)) != words || rec_alloc_id(record) != alloc_id)
+      tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d: entry 0 has %0d words for Alloc-ID %0d, the test expected %0d for %0d",
+                                   k, frame, rec_size(record), rec_alloc_id(record), words,
+                                   alloc_id));
+  endfunction
+
+  task automatic wait_outcomes_sent();
+    while (!tb_dsc_top.receiver.stream.idle()) @(posedge tb_dsc_top.clk);
+  endtask
+
+  // A LIST HELD ACROSS A RESYNC BACK
+  // The list of 103 is chosen from the first build of 103 and held. A
+  // resync to 102 builds 103 again with no bytes, and the next strobe 103
+  // takes that build while strobe 102 gets no list. Each list takes the bytes
+  // of its own build: the first exposes HELD_BYTES, the second replaces that
+  // exposure and flushes them, and the outcome meets an exposure of 0 bytes.
+  // With `generation` the build of 104 switches in a new Alloc-ID for the
+  // entry, so the second build of 103 is of a newer generation.
+  task automatic resync_back(input bit generation);
+    bit [31:0] first;
+    bit [13:0] old_alloc_id;
+    int lists_before, first_list;
+    first = 100;
+    set_up(first, 0);
+    old_alloc_id = tb_dsc_top.cfg.fh_alloc_id[0];
+    tb_dsc_top.receiver.send_outcomes = 0;
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.report_at(0, first + 3, 0, HELD_BYTES);
+    tb_dsc_top.next_frame();
+    if (generation) begin
+      tb_dsc_top.cfg.fh_alloc_id[0] = 14'(NEW_ALLOC_ID);
+      tb_dsc_top.write_config();
+      tb_dsc_top.commit(first + 4);
+    end
+    tb_dsc_top.settle();
+
+    hold_framer();
+    lists_before = lists.size();
+    first_list = lists_before;
+    tb_dsc_top.next_frame();
+    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+    strobe_while_held(first + 2, MIN_STROBE_SPACING + 64, 0);
+    strobe_while_held(first + 3, HOLD_BOUND + BUILD_BOUND + 64, 0);
+    repeat (64) @(posedge tb_dsc_top.clk);
+    check_nothing_moved(lists_before, "before the release");
+    release_framer();
+    tb_dsc_top.settle();
+
+    if (lists.size() != first_list + 2)
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected two of frame %0d",
+                                   lists.size() - first_list, first + 3));
+    expect_record(first_list, first + 3, (HELD_BYTES + 3) / 4 + FIXED, old_alloc_id);
+    expect_record(first_list + 1, first + 3, FIXED,
+                  generation ? 14'(NEW_ALLOC_ID) : old_alloc_id);
+    expect_ledger(0, HELD_BYTES, 0, "after both lists");
+
+    tb_dsc_top.receiver.send_outcome(16'd0, first + 3, 1, 16'((HELD_BYTES + 3) / 4 + FIXED),
+                                     16'((HELD_BYTES + 3) / 4 + FIXED));
+    wait_outcomes_sent();
+    tb_dsc_top.settle();
+    expect_ledger(0, HELD_BYTES, 0, "after the outcome");
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd1);
+    tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
+    tb_dsc_top.expect_counter(CNT_OUT_DUPLICATE, 32'd0);
+    tb_dsc_top.expect_counter(CNT_OUT_UNKNOWN, 32'd0);
+  endtask
+
+  // A DISCARD JUST BEFORE A BUILD
+  // The framer holds list n after two of its best-effort records, until the
+  // build of n + 1 has ended. A resync to n + 10 comes `gap` cycles after the
+  // last beat of list n, entry 0's record, and discards that build. Its
+  // DISCARDED_BYTES go to the backlog before the build of n + 11 starts, so
+  // slot 0 of n + 11 regrants them.
+  task automatic discard_regrant(input int gap);
+    bit [31:0] first, frame;
+    int beats, late;
+    longint last_end;
+    first = 200;
+    set_up(first, 1);
+    tb_dsc_top.next_frame();
+    for (int k = 0; k < BUSY_ENTRIES; k++)
+      tb_dsc_top.receiver.send_status_report(16'((tb_dsc_top.FH_ALLOCS + k) << 7), first + 1,
+          24'(tb_dsc_top.receiver.onus.backlog[tb_dsc_top.FH_ALLOCS + k]));
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    frame = tb_dsc_top.current_frame + 1;
+    tb_dsc_top.report_at(0, frame + 1, 0, DISCARDED_BYTES);
+    tb_dsc_top.settle();
+
+    // Two records of list n move, then the framer holds the rest until the
+    // build of n + 1 has surely ended
+    tb_dsc_top.next_frame();
+    beats = 0;
+    while (beats < 4) begin
+      @(posedge tb_dsc_top.clk);
+      if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) beats++;
+    end
+    hold_framer();
+    repeat (HOLD_BOUND + BUILD_BOUND + 64) @(posedge tb_dsc_top.clk);
+    if (!tb_dsc_top.framer.list_open || current.records.size() == 0 ||
+        entry_in_current())
+      tb_dsc_top.tb_fail("list n was not held part-way with entry 0's record still to send");
+
+    // The resync strobe is high exactly `gap` cycles after the last beat
+    last_end = tb_dsc_top.framer.last_list_end_cycle;
+    release_framer();
+    while (tb_dsc_top.framer.last_list_end_cycle == last_end) @(negedge tb_dsc_top.clk);
+    last_end = tb_dsc_top.framer.last_list_end_cycle;
+    while (tb_dsc_top.framer.cycle < last_end + gap - 1) @(negedge tb_dsc_top.clk);
+    tb_dsc_top.strobe_frame(frame + 10, -1, int'(last_end + gap - tb_dsc_top.last_strobe_cycle));
+    late = int'(tb_dsc_top.framer.last_strobe_cycle - last_end);
+    $display("resync to frame %0d strobed %0d cycles after the last beat of list %0d", frame + 10,
+             late, frame);
+    if (late != gap)
+      tb_dsc_top.tb_fail($sformatf("the resync came %0d cycles after the list, not %0d", late, gap));
+    if (!ends_with_entry(lists.size() - 1, frame))
+      tb_dsc_top.tb_fail($sformatf("list %0d did not end with entry 0's record", frame));
+
+    tb_dsc_top.settle();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    expect_record(lists.size() - 1, frame + 11, (DISCARDED_BYTES + 3) / 4 + FIXED,
+                  tb_dsc_top.cfg.fh_alloc_id[0]);
+    tb_dsc_top.run_frames(2, 0);
+    tb_dsc_top.settle();
+    tb_dsc_top.check_ledger();
+  endtask
+
+  // A HELD LIST PAST THE OUTCOME TIMEOUT
+  // The list of 103 waits at its first beat while strobe 104 comes and a
+  // resync to 108 closes 103 by the timeout. The frame closes at the end of
+  // its list, so the outcome that follows is stale. No outcome comes for
+  // 101 and 102 either, so 101, 102 and 103 time out.
+  task automatic timeout_while_held();
+    bit [31:0] first, frame;
+    int lists_before, first_list, words;
+    first = 100;
+    words = (TIMED_OUT_BYTES + 3) / 4 + FIXED;
+    set_up(first, 0);
+    tb_dsc_top.receiver.send_outcomes = 0;
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.report_at(0, first + 3, 0, TIMED_OUT_BYTES);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+
+    hold_framer();
+    lists_before = lists.size();
+    first_list = lists_before;
+    tb_dsc_top.next_frame();
+    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+    // Strobe 104 gets no list, which the scoreboard learns at the resync
+    strobe_while_held(first + 4, MIN_STROBE_SPACING + 64, 1);
+    strobe_while_held(first + 8, MIN_STROBE_SPACING + 64, 0);
+    repeat (64) @(posedge tb_dsc_top.clk);
+    check_nothing_moved(lists_before, "before the release");
+    release_framer();
+    tb_dsc_top.settle();
+
+    if (lists.size() != first_list + 2)
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected frames %0d and %0d",
+                                   lists.size() - first_list, first + 3, first + 8));
+    expect_record(first_list, first + 3, words, tb_dsc_top.cfg.fh_alloc_id[0]);
+    if (!list_frame(first_list + 1, frame) || frame != first + 8 ||
+        lists[first_list+1].records.size() != 1 ||
+        !rec_flags(lists[first_list+1].records[0])[FLAG_EMPTY])
+      tb_dsc_top.tb_fail($sformatf("the list after frame %0d is not the empty record of %0d",
+                                   first + 3, first + 8));
+
+    tb_dsc_top.receiver.send_outcome(16'd0, first + 3, 1, 16'(words), 16'(words));
+    wait_outcomes_sent();
+    tb_dsc_top.settle();
+    tb_dsc_top.expect_counter(CNT_OUT_TIMEOUT, 32'd3);
+    tb_dsc_top.expect_counter(CNT_OUT_STALE, 32'd1);
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd1);
+    tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
+    expect_ledger(0, TIMED_OUT_BYTES, 0, "after the outcome");
+  endtask
+
+  initial if (tb_dsc_top.selected("held_lists")) begin
+    case (tb_dsc_top.variant)
+      0: resync_back(0);
+      1: resync_back(1);
+      2: discard_regrant(4);
+      3: discard_regrant(1000);
+      default: timeout_while_held();
+    endcase
+    tb_dsc_top.finish_test();
+  end
+
+endmodule
