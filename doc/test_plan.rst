@@ -59,10 +59,14 @@ A strobe is also open when a list was still owed at the strobe before it.
 The build of its frame may then have started with one list streaming and
 another ended build waiting, and such a build is discarded. The emitter then
 waits for the deadline, so the list is a missed one, or the next strobe comes
-first and the strobe gets no list. The scoreboard holds every message and
+first and the strobe gets no list. A resync while a list is still owed is
+open too, because its empty record waits behind that list and the next
+strobe may take its place. The scoreboard holds every message and
 access after an open strobe until its list begins, or until the next strobe
 shows that it gets none, then tells the model which way the block went and
-hands it the held events in port order.
+hands it the held events in port order. After a resync to an earlier number
+one frame number can be built twice under different tables, so each list is
+checked against the configuration of the build it was chosen from.
 
 A build start waits for a ``COMMIT`` access in its wait states, and the
 earliest start is in the cycle after the strobe. The scoreboard hands a

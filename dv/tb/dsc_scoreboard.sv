@@ -58,6 +58,7 @@ module dsc_scoreboard #(
     longint     strobe_cycle;
     bit [31:0]  frame;
     bit         port;
+    int         config_index;  // history entry that built the list, -1 if unknown
   } expected_t;
 
   // A message, access or early strobe that the model takes in port order
@@ -687,6 +688,7 @@ module dsc_scoreboard #(
   function automatic void strobe_seen();
     bit normal;
     bit build_unsure;
+    bit resync_waits;
     event_t early;
     // The model sees no cycle times, so the testbench tells it of early strobes
     if (running && last_accepted_strobe >= 0 &&
@@ -708,6 +710,9 @@ module dsc_scoreboard #(
     // and no buffer left, and then it is discarded.
     build_unsure = normal && list_owed_at_strobe;
     list_owed_at_strobe = expected.size() != 0 || rec_list.size() != 0 || rec_have_beat0;
+    // The empty record of a resync waits behind a list still owed, and the
+    // next strobe may come first and take its place.
+    resync_waits = enabled && running && have_strobe && !normal && list_owed_at_strobe;
     if (enabled) begin
       last_accepted_strobe = cycle;
       adv_released = 0;
@@ -723,7 +728,7 @@ module dsc_scoreboard #(
       previous_frame = frame_number;
       if (history.size() != 0) build_config[frame_number + 1] = history.size() - 1;
     end
-    if ((strobe_open || build_unsure) && normal) begin
+    if (((strobe_open || build_unsure) && normal) || resync_waits) begin
       undecided = 1;
       undecided_frame = frame_number;
       undecided_deadline = record_deadline;
@@ -754,6 +759,7 @@ module dsc_scoreboard #(
     entry.strobe_cycle = strobe_cycle;
     entry.frame = frame;
     entry.port = model.list_port();
+    entry.config_index = build_config.exists(frame) ? build_config[frame] : -1;
     expected.push_back(entry);
   endfunction
 
@@ -779,6 +785,8 @@ module dsc_scoreboard #(
   // RECORDS
   function automatic void list_done();
     expected_t entry;
+    int newer_config;
+    bit swapped;
     if (expected.size() == 0) begin
       fail($sformatf("list of %0d records with none expected, first: %s", rec_list.size(),
                      record_text(rec_list[0])));
@@ -794,9 +802,18 @@ module dsc_scoreboard #(
       fail($sformatf("list for strobe %0d sent with TDEST %0d, expected port %0d", entry.frame,
                      rec_port, entry.port));
     compare_list(entry.records, rec_list, entry.frame);
+    // A resync back builds the frame number again, perhaps under newer
+    // tables, while the framer still holds a list of the older build. The
+    // list is checked against the tables of the build it was chosen from.
+    swapped = entry.config_index >= 0 && build_config.exists(entry.frame);
+    if (swapped) begin
+      newer_config = build_config[entry.frame];
+      build_config[entry.frame] = entry.config_index;
+    end
     check_invariants(rec_list, rec_port);
     check_onu_bursts(sent_tuning, rec_list, rec_port, "list sent");
     check_onu_bursts(model_tuning, entry.records, entry.port, "model's list");
+    if (swapped) build_config[entry.frame] = newer_config;
     moves_seen = sent_tuning.moves;
     tuning_checks = sent_tuning.tuning_checks;
     overlap_checks = sent_tuning.overlap_checks;
