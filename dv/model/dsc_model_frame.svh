@@ -86,6 +86,13 @@ function void dsc_model::send_list(bit [31:0] frame, build_timing_e timing, bit 
 
   if (start_or_resync) begin
     if (build != null) discard_build(build);
+    // The emitter keeps one strobe waiting, so the empty record of a resync
+    // that waits behind a held list is lost when the next strobe comes.
+    if (timing == BUILD_DROPPED) begin
+      count(DEADLINE_MISS);
+      drop_list(frame, null);
+      return;
+    end
     last_list.push_back(empty_record(frame, 1'b0));
     last_list_config = active;
     take_end_distance(frame, null, 1'b0);

@@ -2,7 +2,7 @@ module tb_model;
   import dsc_model_pkg::*;
 
   localparam string CASE_DIR = "dv/model/tests/cases/";
-  localparam int CASE_COUNT = 15;
+  localparam int CASE_COUNT = 16;
   localparam string CASE_NAMES[CASE_COUNT] = '{
       "fronthaul_one",
       "fronthaul_many",
@@ -18,7 +18,8 @@ module tb_model;
       "protect_blackout",
       "protect_ports",
       "protect_commit_checks",
-      "protect_move_switch"
+      "protect_move_switch",
+      "held_lists"
   };
 
   dsc_model model;
