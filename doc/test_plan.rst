@@ -292,6 +292,19 @@ lists that the block sent.
    * - ``miss_backlog``
      - default
      - bytes of an entry without a tag in the repeated list go to the backlog
+   * - ``held_strobes_four``, ``held_strobes_eight``, ``held_strobes_resync``,
+       ``held_strobes_five``
+     - default, small (``held_strobes_five`` small only)
+     - the framer holds TREADY low from the first beat of a list while four,
+       eight or five strobes come at the usual spacing, or three and then a
+       resync back to the held list's frame. The held list is finished, every
+       strobe passed before its list began gets no list and counts one
+       ``DEADLINE_MISS``, and the builds started during the hold are kept and
+       discarded in turn for want of a buffer, so the last held strobe or the
+       one after it gets the repeat of the held list. The GRANTED words of
+       entry 0 must equal the words of its records in the lists sent. The
+       ledger registers are compared only where the held frame stays within
+       ``OUTCOME_FRAMES`` strobes
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated

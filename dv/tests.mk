@@ -185,6 +185,27 @@ $(eval $(call top_test,outcome_drops_small,small,outcome_drops,1,))
 # ledger's event queue
 $(eval $(call top_test,ledger_queue_peak,default,ledger_queue_peak,1,))
 
+# Strobes at the usual spacing while the framer holds TREADY low from the
+# first beat of a list: four, eight and five normal ones, and three followed
+# by a resync back to the held list's frame. The ledger registers are
+# compared only where the held frame stays within OUTCOME_FRAMES.
+TOP_TESTS += \
+  held_strobes_four \
+  held_strobes_four_small \
+  held_strobes_eight \
+  held_strobes_eight_small \
+  held_strobes_five_small \
+  held_strobes_resync \
+  held_strobes_resync_small
+
+$(eval $(call top_test,held_strobes_four,default,held_strobes,1,variant=0))
+$(eval $(call top_test,held_strobes_four_small,small,held_strobes,1,variant=0))
+$(eval $(call top_test,held_strobes_eight,default,held_strobes,1,variant=1))
+$(eval $(call top_test,held_strobes_eight_small,small,held_strobes,1,variant=1))
+$(eval $(call top_test,held_strobes_five_small,small,held_strobes,1,variant=3))
+$(eval $(call top_test,held_strobes_resync,default,held_strobes,1,variant=2))
+$(eval $(call top_test,held_strobes_resync_small,small,held_strobes,1,variant=2))
+
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
 # SHORTER COVERAGE RUNS

@@ -1,0 +1,272 @@
+module test_held_strobes;
+
+  import dsc_tb_pkg::*;
+
+  int entries;
+
+  // LISTS SENT
+  // Every list since reset, in the order it left, for the checks that do not
+  // go through the model
+  typedef struct {
+    tb_record_t records[$];
+    bit         port;
+    longint     first_beat_cycle;
+  } list_t;
+
+  list_t      lists[$];
+  list_t      taking;
+  bit [63:0]  beat0;
+  bit         have_beat0;
+  bit         watching = 0;
+
+  always @(posedge tb_dsc_top.clk) begin
+    if (!watching || !tb_dsc_top.rst_n) begin
+      lists.delete();
+      taking.records.delete();
+      have_beat0 = 0;
+    end else if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
+      if (!have_beat0 && taking.records.size() == 0) begin
+        taking.port = tb_dsc_top.rec_tdest;
+        taking.first_beat_cycle = tb_dsc_top.now();
+      end
+      if (!have_beat0) begin
+        beat0 = tb_dsc_top.rec_tdata;
+        have_beat0 = 1;
+      end else begin
+        taking.records.push_back({beat0, tb_dsc_top.rec_tdata});
+        have_beat0 = 0;
+      end
+      if (tb_dsc_top.rec_tlast) begin
+        lists.push_back(taking);
+        taking.records.delete();
+        have_beat0 = 0;
+      end
+    end
+  end
+
+  // REPORTS
+  // Reports for frames up to `last` only, each early enough in its frame to
+  // fit a slot of that frame, so the builds after `last` schedule no bytes
+  task automatic reports_up_to(bit [31:0] last, int count);
+    tb_config_t c;
+    int k_low, ahead, entry, last_start;
+    c = tb_dsc_top.active_config();
+    k_low = (tb_dsc_top.LOOKAHEAD + 1 < 3) ? tb_dsc_top.LOOKAHEAD + 1 : 3;
+    ahead = frame_diff(last, tb_dsc_top.current_frame);
+    if (ahead > tb_dsc_top.LOOKAHEAD + 1) ahead = tb_dsc_top.LOOKAHEAD + 1;
+    if (ahead < k_low) return;
+    repeat (count) begin
+      entry = $urandom_range(entries - 1);
+      last_start = int'(c.fh_phase[entry]) + (int'(c.fh_splits[entry]) - 1) * int'(c.fh_spacing[entry]);
+      tb_dsc_top.report_at(entry, tb_dsc_top.current_frame + $urandom_range(ahead, k_low),
+                           $urandom_range(last_start - 8), $urandom_range(400, 1));
+    end
+  endtask
+
+  // STROBES OVER THE HELD LIST
+  // The testbench's strobe first waits for the lists before the previous
+  // strobe, and the held list is one of them, so that wait is skipped here.
+  // The spacing is the usual one. The first of these strobes is open because
+  // no list was owed at the strobe before it, and the scoreboard treats the
+  // later normal ones as open on its own.
+  task automatic held_strobe(bit [31:0] number, bit open_timing);
+    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
+    tb_dsc_top.strobe_frame(number, 0, -1, 0, open_timing);
+    if (tb_dsc_top.rec_tvalid !== 1'b1 || tb_dsc_top.rec_tready !== 1'b0)
+      tb_dsc_top.tb_fail($sformatf("strobe %0d: the held list's beat is not waiting (TVALID %b TREADY %b)",
+                                   number, tb_dsc_top.rec_tvalid, tb_dsc_top.rec_tready));
+  endtask
+
+  // EXPECTED LISTS
+  function automatic string list_text(list_t list);
+    if (list.records.size() == 0) return "no record";
+    return $sformatf("%0d records, first %s", list.records.size(), record_text(list.records[0]));
+  endfunction
+
+  // A list built for frame f: every record carries f and no REPEAT, MISS or
+  // EMPTY
+  function automatic void expect_built(string what, list_t list, bit [31:0] frame);
+    foreach (list.records[r])
+      if (rec_frame(list.records[r]) != frame || rec_flags(list.records[r])[FLAG_REPEAT] ||
+          rec_flags(list.records[r])[FLAG_MISS] || rec_flags(list.records[r])[FLAG_EMPTY]) begin
+        tb_dsc_top.tb_fail($sformatf("%s: the test expected the built list of frame %0d, record %0d is %s",
+                                     what, frame, r, record_text(list.records[r])));
+        return;
+      end
+    if (list.records.size() == 0) tb_dsc_top.tb_fail($sformatf("%s: no record", what));
+  endfunction
+
+  // The missed list of frame f: the pinned and quiet records of `source`
+  // with FRAME f and REPEAT and MISS, or the empty record with EMPTY and
+  // MISS if it has none
+  function automatic void expect_repeat(string what, list_t list, list_t source,
+                                        bit [31:0] frame);
+    tb_record_t want[$];
+    tb_record_t record;
+    foreach (source.records[r])
+      if (rec_flags(source.records[r])[FLAG_PINNED] || rec_flags(source.records[r])[FLAG_QUIET]) begin
+        record = source.records[r];
+        record[127:96] = frame;
+        record[56+FLAG_REPEAT] = 1'b1;
+        record[56+FLAG_MISS] = 1'b1;
+        want.push_back(record);
+      end
+    if (want.size() == 0) begin
+      record = '0;
+      record[127:96] = frame;
+      record[56+FLAG_EMPTY] = 1'b1;
+      record[56+FLAG_MISS] = 1'b1;
+      want.push_back(record);
+    end
+    if (list.records.size() != want.size()) begin
+      tb_dsc_top.tb_fail($sformatf("%s: %0d records, the test expected a repeat of %0d for frame %0d (%s)",
+                                   what, list.records.size(), want.size(), frame, list_text(list)));
+      return;
+    end
+    foreach (want[r])
+      if (list.records[r] != want[r]) begin
+        tb_dsc_top.tb_fail($sformatf("%s: record %0d is %s, the test expected %s", what, r,
+                                     record_text(list.records[r]), record_text(want[r])));
+        return;
+      end
+  endfunction
+
+  function automatic void expect_empty(string what, list_t list, bit [31:0] frame);
+    tb_record_t record;
+    record = '0;
+    record[127:96] = frame;
+    record[56+FLAG_EMPTY] = 1'b1;
+    if (list.records.size() != 1 || list.records[0] != record)
+      tb_dsc_top.tb_fail($sformatf("%s: the test expected the empty record of frame %0d, seen %s",
+                                   what, frame, list_text(list)));
+  endfunction
+
+  // Words of entry 0 in every list sent, against its GRANTED statistics word
+  task automatic check_granted();
+    longint words;
+    bit [31:0] low, high;
+    words = 0;
+    foreach (lists[l])
+      foreach (lists[l].records[r])
+        if (rec_entry(lists[l].records[r]) == 0 && !rec_flags(lists[l].records[r])[FLAG_QUIET])
+          words += longint'(rec_size(lists[l].records[r]));
+    tb_dsc_top.read(TABLE_STATISTICS, low);
+    tb_dsc_top.read(TABLE_STATISTICS + 16'd4, high);
+    if ({high, low} != 64'(words))
+      tb_dsc_top.tb_fail($sformatf("entry 0: GRANTED %0d words, its records in the lists sent hold %0d",
+                                   {high, low}, words));
+  endtask
+
+  initial if (tb_dsc_top.selected("held_strobes")) begin
+    int held, base, lists_before, normal_strobes;
+    bit resync;
+    bit [31:0] frame, last_held, misses_before, resyncs_before, value;
+    longint release_cycle;
+    list_t held_list;
+
+    // Variant 0: four normal strobes over the held list; 1: eight; 2: three
+    // and a resync back to the held list's frame; 3: five
+    case (tb_dsc_top.variant)
+      1: normal_strobes = 8;
+      2: normal_strobes = 3;
+      3: normal_strobes = 5;
+      default: normal_strobes = 4;
+    endcase
+    resync = (tb_dsc_top.variant == 2);
+    held = normal_strobes + int'(resync);
+    // The held list's frame outlives OUTCOME_FRAMES strobes only in the
+    // longer holds, whose outcome timeouts the ledger tests cover
+    tb_dsc_top.ledger_checks = (normal_strobes + int'(resync) <= tb_dsc_top.OUTCOME_FRAMES);
+    entries = tb_dsc_top.FH_ALLOCS;
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd0;
+    tb_dsc_top.framer.ready_percent = 50;
+    watching = 1;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+    tb_dsc_top.default_config(entries, 2, $urandom());
+    for (int i = 0; i < entries; i++) tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
+    tb_dsc_top.write_config(1);
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+
+    // Traffic into the held frame and the frames before it, none after
+    tb_dsc_top.next_frame();
+    frame = tb_dsc_top.current_frame + tb_dsc_top.LOOKAHEAD + 2;
+    while (frame_diff(frame - 1, tb_dsc_top.current_frame) > 0) begin
+      reports_up_to(frame, 2 * entries);
+      tb_dsc_top.next_frame();
+    end
+    tb_dsc_top.settle();
+    tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses_before);
+    tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
+
+    // The framer takes no beat of the list of `frame`
+    tb_dsc_top.framer.ready_mode = READY_STALL;
+    base = lists.size();
+    tb_dsc_top.next_frame();
+    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+    for (int k = 1; k <= normal_strobes; k++) held_strobe(frame + 32'(k), k == 1);
+    if (resync) held_strobe(frame, 0);
+    last_held = tb_dsc_top.current_frame;
+
+    // Every build after the held strobes has ended before the framer takes
+    // the list
+    release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
+        tb_dsc_top.COPY_BOUND + BUILD_BOUND;
+    while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
+    if (lists.size() != base)
+      tb_dsc_top.tb_fail($sformatf("%0d lists moved while the framer held TREADY low", lists.size() - base));
+    // The watchdog of the owed list counts from the last beat that moved, and
+    // a hold of eight strobes is longer than its limit, so it starts over here
+    tb_dsc_top.last_progress = tb_dsc_top.now();
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+
+    tb_dsc_top.next_frame();
+    for (int n = 0; n < 2; n++) begin
+      tb_dsc_top.random_reports(2 * entries);
+      tb_dsc_top.next_frame();
+    end
+    tb_dsc_top.settle();
+
+    // WHAT EACH STROBE GOT
+    // The held list is finished. Each held strobe but the last was passed
+    // before its list began and got none. A build that started while the
+    // held list streamed and another ended build waited had no buffer, so
+    // the builds after the held strobe alternate between kept and discarded.
+    if (lists.size() < base + 3) begin
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the held strobes, the test expected at least 3",
+                                   lists.size() - base));
+    end else begin
+      held_list = lists[base];
+      expect_built($sformatf("held list of frame %0d", frame), held_list, frame);
+      if (resync) begin
+        expect_empty($sformatf("list after the hold, resync to %0d", frame), lists[base+1], frame);
+        expect_built($sformatf("list of strobe %0d", frame + 1), lists[base+2], frame + 1);
+      end else if (normal_strobes % 2 == 0) begin
+        expect_repeat($sformatf("list of strobe %0d", last_held), lists[base+1], held_list,
+                      last_held);
+        expect_built($sformatf("list of strobe %0d", last_held + 1), lists[base+2], last_held + 1);
+      end else begin
+        expect_built($sformatf("list of strobe %0d", last_held), lists[base+1], last_held);
+        expect_repeat($sformatf("list of strobe %0d", last_held + 1), lists[base+2], lists[base+1],
+                      last_held + 1);
+      end
+      foreach (lists[l])
+        if (l >= base && lists[l].port != 1'b0)
+          tb_dsc_top.tb_fail($sformatf("list %0d after the hold on port %0d", l - base, lists[l].port));
+    end
+
+    // Every strobe passed before its list began counts one miss, and so does
+    // the strobe whose build was discarded for want of a buffer
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(normal_strobes));
+    tb_dsc_top.expect_counter(CNT_RESYNC, resyncs_before + 32'(resync));
+    tb_dsc_top.expect_counter(CNT_STROBE_EARLY, 32'd0);
+    check_granted();
+    $display("held list of frame %0d: %0d records, %0d strobes over it, %0d lists checked after it",
+             frame, held_list.records.size(), held, lists.size() - base);
+    tb_dsc_top.finish_test();
+  end
+
+endmodule
