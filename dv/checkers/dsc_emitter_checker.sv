@@ -349,21 +349,44 @@ module dsc_emitter_checker (
 
   // LISTS AND STROBES
   // Every list the ledger takes answers one accepted strobe, in strobe order,
-  // and carries that strobe's frame on each record taken and on list_done. A
-  // strobe replaced before its list begins gets none. The ledger opens one
-  // exposure per list, so a second list for one strobe would let an outcome
-  // be credited twice.
-  localparam int STROBES_HELD = 4;
+  // and carries that strobe's frame on each record taken and on list_done and
+  // its port on TDEST. A strobe is chosen when its list begins or when a later
+  // strobe passes it, so a list answers a chosen strobe, and the strobes that
+  // a list end passes over must have been chosen for no list. A strobe stays
+  // open until a list end reaches it, because the framer may hold a list over
+  // any number of later strobes. The ledger opens one exposure per list, so a
+  // second list for one strobe would let an outcome be credited twice.
+  localparam logic [1:0] SOURCE_EMPTY = 2'd2;
 
-  logic [`DSC_FRAME_W-1:0] strobes_open[$];
+  typedef struct packed {
+    logic [`DSC_FRAME_W-1:0] frame;
+    logic                    port;
+    logic                    chosen;
+    logic [1:0]              source;
+  } open_strobe_t;
+
+  open_strobe_t            strobes_open[$];
+  int                      list_strobe_index;
   logic                    list_strobe_found;
+  logic                    list_strobe_port;
+  logic                    list_passes_begun;
   logic                    list_sent_any;
   logic                    list_sent_mixed;
   logic [`DSC_FRAME_W-1:0] list_sent_frame;
 
+  // Oldest chosen strobe of a frame, -1 if none
+  function automatic int chosen_strobe(logic [`DSC_FRAME_W-1:0] frame);
+    foreach (strobes_open[k]) if (strobes_open[k].chosen && strobes_open[k].frame == frame) return k;
+    return -1;
+  endfunction
+
   always_comb begin
-    list_strobe_found = 1'b0;
-    foreach (strobes_open[k]) if (strobes_open[k] == list_frame) list_strobe_found = 1'b1;
+    list_strobe_index = chosen_strobe(list_frame);
+    list_strobe_found = list_strobe_index >= 0;
+    list_strobe_port  = list_strobe_found ? strobes_open[list_strobe_index].port : 1'b0;
+    list_passes_begun = 1'b0;
+    foreach (strobes_open[k])
+      if (k < list_strobe_index && strobes_open[k].source != SOURCE_EMPTY) list_passes_begun = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -373,14 +396,22 @@ module dsc_emitter_checker (
       list_sent_mixed <= 1'b0;
     end else begin
       if (list_done && sent_ready) begin
-        while (strobes_open.size() > 0 && strobes_open[0] != list_frame) begin
-          void'(strobes_open.pop_front());
+        repeat (chosen_strobe(list_frame) + 1) void'(strobes_open.pop_front());
+      end
+      if (list_choice_valid) begin
+        int           unchosen;
+        open_strobe_t entry;
+        unchosen = -1;
+        foreach (strobes_open[k]) if (unchosen < 0 && !strobes_open[k].chosen) unchosen = k;
+        if (unchosen >= 0) begin
+          entry = strobes_open[unchosen];
+          entry.chosen = 1'b1;
+          entry.source = list_choice_source;
+          strobes_open[unchosen] = entry;
         end
-        if (strobes_open.size() > 0) void'(strobes_open.pop_front());
       end
       if (strobe_event && running) begin
-        strobes_open.push_back(strobe_frame);
-        if (strobes_open.size() > STROBES_HELD) void'(strobes_open.pop_front());
+        strobes_open.push_back('{frame: strobe_frame, port: active_port, chosen: 1'b0, source: '0});
       end
 
       if (list_done && sent_ready) begin
@@ -397,6 +428,15 @@ module dsc_emitter_checker (
   assert_list_for_strobe :
   assert property (list_done && sent_ready |-> list_strobe_found)
   else $error("list of frame %0d answers no open strobe", list_frame);
+
+  assert_list_in_strobe_order :
+  assert property (list_done && sent_ready && list_strobe_found |-> !list_passes_begun)
+  else $error("list of frame %0d ends ahead of the list begun for an earlier strobe", list_frame);
+
+  assert_list_port_of_strobe :
+  assert property (list_done && sent_ready && list_strobe_found |-> ended_tdest == list_strobe_port)
+  else $error("list of frame %0d sent on port %0d, its strobe was on port %0d", list_frame,
+              $sampled(ended_tdest), $sampled(list_strobe_port));
 
   assert_list_one_frame :
   assert property (list_done && sent_ready |-> !list_sent_mixed && sent_frame == list_frame &&
