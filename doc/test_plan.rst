@@ -302,9 +302,10 @@ lists that the block sent.
        ``DEADLINE_MISS``, and the builds started during the hold are kept and
        discarded in turn for want of a buffer, so the last held strobe or the
        one after it gets the repeat of the held list. The GRANTED words of
-       entry 0 must equal the words of its records in the lists sent. The
-       ledger registers are compared only where the held frame stays within
-       ``OUTCOME_FRAMES`` strobes
+       entry 0 must equal the words of its records in the lists sent, and the
+       ledger registers are compared with the model. Reports go into the held
+       frame and the frames before it only, so the builds started during the
+       hold schedule no bytes
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated

@@ -187,8 +187,8 @@ $(eval $(call top_test,ledger_queue_peak,default,ledger_queue_peak,1,))
 
 # Strobes at the usual spacing while the framer holds TREADY low from the
 # first beat of a list: four, eight and five normal ones, and three followed
-# by a resync back to the held list's frame. The ledger registers are
-# compared only where the held frame stays within OUTCOME_FRAMES.
+# by a resync back to the held list's frame. The five-strobe case, in which
+# the strobe after the hold misses, runs on the small build only.
 TOP_TESTS += \
   held_strobes_four \
   held_strobes_four_small \

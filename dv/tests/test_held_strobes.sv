@@ -174,9 +174,7 @@ module test_held_strobes;
     endcase
     resync = (tb_dsc_top.variant == 2);
     held = normal_strobes + int'(resync);
-    // The held list's frame outlives OUTCOME_FRAMES strobes only in the
-    // longer holds, whose outcome timeouts the ledger tests cover
-    tb_dsc_top.ledger_checks = (normal_strobes + int'(resync) <= tb_dsc_top.OUTCOME_FRAMES);
+    tb_dsc_top.ledger_checks = 1;
     entries = tb_dsc_top.FH_ALLOCS;
     tb_dsc_top.deadline_mode = 1;
     tb_dsc_top.fixed_deadline = 16'd0;
@@ -191,7 +189,8 @@ module test_held_strobes;
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
 
-    // Traffic into the held frame and the frames before it, none after
+    // Reports go into the held frame and the frames before it only, so the
+    // builds started during the hold schedule no bytes
     tb_dsc_top.next_frame();
     frame = tb_dsc_top.current_frame + tb_dsc_top.LOOKAHEAD + 2;
     while (frame_diff(frame - 1, tb_dsc_top.current_frame) > 0) begin
