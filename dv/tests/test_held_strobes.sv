@@ -158,9 +158,9 @@ module test_held_strobes;
   endtask
 
   initial if (tb_dsc_top.selected("held_strobes")) begin
-    int held, base, lists_before, normal_strobes;
+    int held, base, normal_strobes;
     bit resync;
-    bit [31:0] frame, last_held, misses_before, resyncs_before, value;
+    bit [31:0] frame, last_held, misses_before, resyncs_before;
     longint release_cycle;
     list_t held_list;
 
