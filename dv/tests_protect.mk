@@ -92,3 +92,47 @@ $(eval $(call top_test,protect_slow_build,default,protect_timing,1,variant=1))
 $(eval $(call top_test,protect_slow_build_auto,default,protect_timing,1,variant=2))
 $(eval $(call top_test,protect_reset,default,protect_timing,1,variant=3))
 $(eval $(call top_test,protect_reset_small,small,protect_timing,1,variant=3))
+
+# FRONTHAUL WAIT AFTER A SWITCH TO LARGER DELAYS, UNDER LOAD
+# After every strobe n each entry reports three bursts for frame
+# n + LOOKAHEAD, with their data in the last 2,000 words of that frame, and
+# every regrant bound is 0xFFFFFF. On the small builds one slot sits just past
+# the overhead and every delay rises by 2,000 to 3,000 words at a forced
+# switch. The default build has eight slots per entry and EQD1 drawn up to
+# 5,000 words. The wait is measured over 31 frames from S + LOOKAHEAD on the
+# small builds and over 10 on the default build. By name only: the automatic
+# switch on four seeds, and the forced switch with no delay rising, which
+# must meet the target.
+TOP_TESTS += \
+  protect_wait_load \
+  protect_wait_load_small \
+  protect_wait_load_small4
+
+# Every build misses the 99.9% fronthaul wait from S + LOOKAHEAD, although
+# every list matches the model. Reports for the frames before S + LOOKAHEAD
+# were converted with the old port's delays, so their data reaches the OLT
+# after the grant it was binned into, and the ONU sends it in later grants
+# ahead of the data those grants were sized for. The specification has no
+# rule for those reports yet, and the target stays as it is.
+KNOWN_FAILING += \
+  protect_wait_load \
+  protect_wait_load_small \
+  protect_wait_load_small4 \
+  protect_wait_load_automatic
+
+$(eval $(call top_test,protect_wait_load,default,protect_wait_load,1,variant=0))
+$(eval $(call top_test,protect_wait_load_small,small,protect_wait_load,1,variant=0))
+$(eval $(call top_test,protect_wait_load_small4,small4,protect_wait_load,1,variant=0))
+$(eval $(call top_test,protect_wait_load_automatic,default,protect_wait_load,1 2 3 4,variant=1))
+$(eval $(call top_test,protect_wait_load_no_rise,default,protect_wait_load,1 2 3 4,variant=2))
+$(eval $(call top_test,protect_wait_load_no_rise_small,small,protect_wait_load,1 2 3 4,variant=2))
+
+LONG_TESTS += \
+  protect_wait_load_automatic \
+  protect_wait_load_no_rise \
+  protect_wait_load_no_rise_small
+
+# Under make coverage the small builds' runs measure 10 frames. The misses
+# lie in the first measured frames, so the shorter runs reach them too.
+protect_wait_load_small_COVERAGE_PLUSARGS := frames=10
+protect_wait_load_small4_COVERAGE_PLUSARGS := frames=10
