@@ -15,17 +15,16 @@ Failing tests
   top level at most four contexts are in use at once (the argument is in the
   ledger section of the microarchitecture note), so the block cannot reach
   this case. A lossless rule for it would need a specification change.
-* ``protect_traffic_automatic`` and ``protect_traffic_forced`` (in
-  ``KNOWN_FAILING``). The fronthaul wait after a switch, measured from frame
-  S + L on as the specification sets it, is 91.973% of 40,200 bytes after the
-  automatic switch and 92.929% of 39,827 bytes after the forced one, against
-  the 99.9% target (``make test-protect_traffic_automatic``, ``make
-  test-protect_traffic_forced``, seed 1). Every list matches the reference
-  model, so the block follows its specification and the rule is what falls
-  short. The same forced run with no delay rising at the switch (``make
-  test-protect_traffic_no_rise``) meets the wait for every byte, and so do
-  the small-build runs (100% of 1,505 and 1,232 bytes). The analysis and the
-  rule we tried are in `Fronthaul wait after a delay rise`_.
+* ``protect_traffic_automatic``, ``protect_traffic_forced``,
+  ``protect_wait_load``, ``protect_wait_load_small``,
+  ``protect_wait_load_small4`` and ``protect_wait_load_automatic`` (in
+  ``KNOWN_FAILING``). The fronthaul wait after a switch to a port with larger
+  delays, measured from frame S + L on as the specification sets it, misses
+  the 99.9% target on every build. Every list matches the reference model,
+  so the block follows its specification and the rule is what falls short.
+  ``protect_traffic_forced_small``, with a light load, meets the target on
+  its seed 1 and misses it on seed 3. The figures of each build are in
+  `Fronthaul wait after a delay rise`_.
 
 Surviving mutants
 =================
@@ -141,23 +140,88 @@ Not built or not run
 Fronthaul wait after a delay rise
 =================================
 
-In the forced run the 2,816 late bytes lie in S + L (2,061 of 6,648) and
-S + L + 1 (755 of 6,199), with L = 8. After the automatic switch the misses
-lie in the same two frames, with 2 bytes in S + L + 2. Every late byte is
-data of the measured frames, sent by its ONU in a grant after the one sized
-for it.
+After a switch to a port on which ONU delays rise, the fronthaul wait from
+frame S + L on misses the 99.9% target on every build. The table gives the
+share of bytes granted within one spacing plus one burst overhead of their
+arrival, over the seeds named. ``make test`` runs seed 1 of each test but
+``protect_wait_load_automatic``, which runs by name on its four seeds, and
+the other seeds run as ``make test-NAME SEED=n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 8 20 12
+
+   * - make target
+     - build, switch and load
+     - seeds
+     - bytes in time
+     - misses in
+   * - ``test-protect_wait_load_small``
+     - small, forced. One slot at the frame start, bursts in the last 2,000
+       words of each frame, every delay 2,000 to 3,000 words higher on port
+       1, about 1.1 M bytes over 31 frames
+     - 1 to 6
+     - 96.064% to 100.000% (98.885% on seed 1), below 99.9% on five of the
+       six seeds
+     - S + L
+   * - ``test-protect_wait_load_small4``
+     - small four-wavelength, the same
+     - 1 to 6
+     - the figures of the small build, seed by seed
+     - S + L
+   * - ``test-protect_wait_load``
+     - default, forced. Eight slots, bursts in the last 2,000 words of each
+       frame, ``EQD1`` up to 5,000 words, about 96,000 bytes over 10 frames
+     - 1 to 6
+     - 94.790% to 99.135% (96.484% on seed 1)
+     - S + L to S + L + 5
+   * - ``test-protect_wait_load_automatic``
+     - default, automatic, the same load
+     - 1 to 4
+     - 93.267% to 96.708%
+     - S + L to S + L + 2
+   * - ``test-protect_traffic_forced``
+     - default, forced. Eight slots, bursts anywhere in the frame, ``EQD1``
+       up to 5,000 words, about 39,000 bytes over 6 frames
+     - 1 to 4
+     - 91.818% to 93.599% (92.929% on seed 1)
+     - S + L to S + L + 2
+   * - ``test-protect_traffic_automatic``
+     - default, automatic, the same load
+     - 1 to 4
+     - 88.333% to 91.973% (91.973% on seed 1)
+     - S + L to S + L + 2
+   * - ``test-protect_traffic_forced_small``
+     - small, forced, the same load on one entry, about 1,300 bytes
+     - 1 to 4
+     - 94.956% on seed 3, 100% on the others
+     - S + L to S + L + 2
+   * - ``test-protect_traffic_automatic_small``
+     - small, automatic, the same
+     - 1 to 4
+     - 100% on every seed
+     - none
+
+The same forced switches with no delay rising meet the target, with 100% on
+each of seeds 1 to 4: ``protect_traffic_no_rise`` (default build, every
+``EQD1`` at or below ``EQD0``), and ``protect_wait_load_no_rise`` and
+``protect_wait_load_no_rise_small`` (every ``EQD1`` equal to ``EQD0``). Each
+late byte is data of a measured frame, sent by its ONU in a grant
+after the one sized for it, about one frame late on the small builds.
 
 The cause is the data of the frames before S + L:
 
-* Reports for frames S to S + L - 1 were converted with the old port's
-  delays. The tests range every ONU on port 1 with a random ``EQD1`` up to
-  5,000 words, against a spacing of 4,860 words. The data of an ONU whose
-  delay rises therefore reaches the OLT up to about a spacing later than its
-  word in the store.
+* Reports stored before the switch, for frames up to S + L - 1, were
+  converted with the old port's delays. The data of an ONU whose delay rises therefore reaches the OLT later than
+  its word in the store, by up to the rise (2,000 to 3,000 words in the
+  small-build load, up to 5,000 words in the default-build loads, against a
+  spacing of 4,860 words).
 * The build bins such a report into a slot that starts before the data
-  arrives. The ONU sends only what it holds at the grant's start, so the
-  grant goes partly unused, and its bytes come back only as a regrant after
-  the frame's outcomes.
+  arrives. On the small builds this is the one slot just past the start of
+  the next frame, which takes the carry of the data at the end of a frame.
+  The ONU sends only what it holds at the grant's start, so the grant goes
+  partly unused, and its bytes come back only as a regrant after the frame's
+  outcomes.
 * Meanwhile the ONU sends that older data in its next grants, ahead of the
   data those grants were sized for. From S + L on the displaced bytes are
   measured data, and they stay late until the regrant catches up.
@@ -173,7 +237,7 @@ at word 0. Late reports keep word 0. The rules differ only for a moved word
 at or past ``FL``:
 
 * Rule 1 gives those bytes to the entry's carry, as for a report past the
-  last slot. It still missed the target on the three forced and automatic
+  last slot. It still missed the target on the three ``protect_traffic``
   runs tried, because data moved past the frame end can reach the OLT after
   slot 0 of the next frame, where its carry is granted.
 * Rule 2 subtracts ``FL`` and bins the bytes into the first slot of the next
@@ -199,9 +263,10 @@ ingest:
   block). These bytes must be flushed through the flush lane by a walk of
   the flagged entries to keep the ledger exact.
 
-The specification keeps its rule until rule 2 is built into the predictor
-and the ingest with its specification, model and unit tests, so the two
-tests stay known failures.
+Neither rule was tried on the ``protect_wait_load`` load. The specification
+keeps its rule until rule 2 is built into the predictor and the ingest with
+its specification, model and unit tests, so these tests stay known
+failures.
 
 Missed targets and budgets
 ==========================

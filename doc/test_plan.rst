@@ -608,6 +608,36 @@ Tests under traffic
        lies past it and leaves the ONU after the last burst of S - 1 ends. On
        the default build a first slot inside the blackout is dropped and counted
        in ``BLACKOUT_DROP``
+   * - ``protect_wait_load``
+     - default, small, small four-wavelength
+     - a load aimed at the reports converted before a switch. After every
+       strobe n each entry reports three bursts for frame n + ``LOOKAHEAD``,
+       with their data in the last 2,000 words of that frame, and every
+       ``REGRANT_BOUND`` is 0xFFFFFF. ``FL`` is 38,880, the ratio 81/32, and
+       every ONU is ranged on both ports with ``EQD0`` below 1,000. The small
+       builds have one slot, with ``PHASE`` at most 20 words above the
+       overhead, bursts of 4,000 to 20,000 bytes and every ``EQD1`` 2,000 to
+       3,000 words above ``EQD0``. The default build has eight slots per
+       entry, bursts of 40 to 160 bytes, which keep every pinned grant clear
+       of the next entry's slot, and ``EQD1`` drawn up to 5,000 words.
+       Outcomes come one or two strobes after their list. A command written
+       in frame n switches to port 1 at ``S = n + 2``. The test prints the
+       fronthaul wait of the data of 31 frames from ``S + LOOKAHEAD`` (10 on
+       the default build) with the late bytes of each frame and fails below
+       99.9%. It also checks that no report was counted late, that every list
+       from S on went to port 1, that every byte was delivered and that the
+       ledger registers balance. Every build misses the target (see *Known
+       issues*)
+   * - ``protect_wait_load_automatic``
+     - default, by name
+     - the same load, switched by a cut of port 0's fiber with ``HOLD_OFF`` 2,
+       on seeds 1 to 4
+   * - ``protect_wait_load_no_rise``, ``protect_wait_load_no_rise_small``
+     - default, small, by name
+     - the forced run with ``EQD1`` equal to ``EQD0`` for every ONU, on seeds
+       1 to 4. It must meet the 99.9% target, which shows that the load
+       itself is served in time and that the misses of ``protect_wait_load``
+       come from the delay rises
    * - ``protect_random``
      - default, small (two seeds), small four-wavelength
      - 40 frames (60 on the small builds) of random reports, outcomes with
@@ -903,6 +933,12 @@ the target, and the test fails when the target is missed.
    * - fronthaul wait, four wavelengths, no ONU moving
      - share of bytes in time, each miss
      - ``make test-wavelength_wait``
+   * - fronthaul wait from ``S + LOOKAHEAD`` after a switch to larger delays
+       (missed on every build, see *Known issues*)
+     - share of bytes in time, late bytes of each frame
+     - ``make test-protect_wait_load``, ``make test-protect_wait_load_small``,
+       ``make test-protect_wait_load_small4``, ``make
+       test-protect_traffic_forced``, ``make test-protect_traffic_automatic``
    * - 1,024 records within 6,000 cycles, four wavelengths
      - cycles from the strobe to the list's last beat
      - ``make test-wavelength_deadline``, ``make test-wavelength_build``
@@ -1003,6 +1039,11 @@ there replaces the test's count.
      - the frame count only sets how many bytes the wait figure is taken
        over. Ten measured frames go through the same checks, the 99.9% share
        included
+   * - ``protect_wait_load_small``, ``protect_wait_load_small4``
+     - ``frames=10``
+     - the misses after the switch lie in the first measured frames, so ten
+       frames still reach them and go through the same checks. The other
+       frames only add bytes to the figure
    * - ``protect_random_small``
      - seed 1
      - the second seed draws the same kinds of events on the same build

@@ -122,10 +122,12 @@ the requirements.
 | fronthaul wait, small build (one wavelength) | 100.000% of 6,632 bytes | 99.9% | `make test-fronthaul_wait_small` |
 | switch latency, automatic | first list on the new port for the strobe after the one that decides, 1 frame after the decision and 4 after the fault began with `HOLD_OFF` 2 | the build of frame n + 1 after a decision at strobe n | `make test-protect_traffic_automatic` |
 | switch latency, forced | command written in frame n for S = n + 2, first list on the new port for the strobe of S, 2 frames after the command | the build of S, for a command written by frame S - 2 | `make test-protect_traffic_forced` |
-| fronthaul wait from S + L after an automatic switch to a port with larger delays, eight predicted frames in flight | 91.973% of 40,200 bytes, misses in frames S + L and S + L + 1; missed, see the known issues | 99.9% | `make test-protect_traffic_automatic` |
-| fronthaul wait from S + L after a forced switch to a port with larger delays | 92.929% of 39,827 bytes, misses in frames S + L and S + L + 1; missed, see the known issues | 99.9% | `make test-protect_traffic_forced` |
-| fronthaul wait from S + L after a forced switch, no delay rising | 100.000% of 39,498 bytes | 99.9% | `make test-protect_traffic_no_rise` |
-| fronthaul wait from S + L after a switch, small build | 100.000% of 1,505 bytes (automatic) and of 1,232 bytes (forced) | 99.9% | `make test-protect_traffic_automatic_small test-protect_traffic_forced_small` |
+| fronthaul wait from S + L after a forced switch to larger delays, small build, data in the last 2,000 words of each frame, every delay 2,000 to 3,000 words higher | 96.064% to 100.000% of about 1.1 M bytes on seeds 1 to 6 (98.885% on seed 1); missed, see the known issues | 99.9% | `make test-protect_wait_load_small SEED=n` |
+| the same, small four-wavelength build | the figures of the small build, seed by seed; missed | 99.9% | `make test-protect_wait_load_small4 SEED=n` |
+| fronthaul wait from S + L after a forced switch to larger delays, default build | 91.818% to 93.599% of about 39,000 bytes with the data anywhere in the frame on seeds 1 to 4, and 94.790% to 99.135% of about 96,000 bytes with the data in the last 2,000 words on seeds 1 to 6; missed, see the known issues | 99.9% | `make test-protect_traffic_forced SEED=n`, `make test-protect_wait_load SEED=n` |
+| fronthaul wait from S + L after an automatic switch to larger delays, default build | 88.333% to 91.973% with the data anywhere in the frame and 93.267% to 96.708% with the data in the last 2,000 words, each on seeds 1 to 4; missed, see the known issues | 99.9% | `make test-protect_traffic_automatic SEED=n`, `make test-protect_wait_load_automatic` |
+| fronthaul wait from S + L after a forced switch, no delay rising | 100.000% on seeds 1 to 4 of each run: both loads on the default build, and the load with the data in the last 2,000 words on the small build | 99.9% | `make test-protect_traffic_no_rise SEED=n`, `make test-protect_wait_load_no_rise test-protect_wait_load_no_rise_small` |
+| fronthaul wait from S + L after a switch, small build, light load of about 1,300 bytes | 100.000% on seeds 1 to 4 after the automatic switch; 100.000% on seeds 1, 2 and 4 and 94.956% on seed 3 after the forced one, so missed on seed 3 | 99.9% | `make test-protect_traffic_automatic_small SEED=n`, `make test-protect_traffic_forced_small SEED=n` |
 | switch to a port with larger delays, last burst of S - 1 at word 38,870 of 38,880 | blackout to word 3,990 of S, no two bursts of the ONU overlapping at the ONU | no overlap | `make test-protect_larger_delays` |
 | 1,024 records on four wavelengths, output ready half the time | 4,102 cycles after the strobe | 6,000 | `make test-wavelength_deadline` |
 | longest build, four wavelengths, every pinned item colliding, 1,024 records | 6,256 cycles | 16,384 (`BUILD_BOUND`) | `make test-wavelength_build` |
