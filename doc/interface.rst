@@ -408,10 +408,11 @@ that comes during the switch does not cancel it. If another strobe comes before
 the build of n + 1 has started, that build is never started and the next build
 is for the newer number plus one. At every accepted strobe n, each bank whose
 frame is not in n + 1 to n + L + 1 is flushed, so the reports of a frame whose
-build never started are flushed at the next strobe. A build ends within ``BUILD_BOUND`` (16,384) cycles of its start. The bank is
-drained at one report per cycle and the slots are walked at one per cycle, so a
-build whose bank holds R reports, with S slots of enabled entries, takes at
-least R + S cycles.
+build never started are flushed at the next strobe. A build ends within
+``BUILD_BOUND`` (16,384) cycles of its start, not counting a wait for a list
+choice (see `End distance`_). The bank is drained at one report per cycle and
+the slots are walked at one per cycle, so a build whose bank holds R reports,
+with S slots of enabled entries, takes at least R + S cycles.
 
 At the start of a build the pending commit, if due, is switched in (see
 `Configuration and commit`_), so the whole build and every conversion after the
@@ -424,8 +425,9 @@ From the cycle after an accepted strobe, both input streams are held (TREADY
 low). The advance stream is released when the ingest pipeline has drained, the
 next build has started (with its commit switch and the Alloc-ID table copy
 done), and the exact time of the new current frame has been computed. The
-status stream is released when, in addition, the next build has ended. With no
-overrunning build and no stored report flushed at the strobe, the advance hold
+status stream is released when, in addition, the next build has ended, so it
+stays held through that build's wait for a list choice. With no overrunning
+build and no stored report flushed at the strobe, the advance hold
 ends within ``HOLD_BOUND`` (1,024) cycles of the strobe; each stored report
 flushed at the strobe adds one cycle.
 
@@ -710,9 +712,12 @@ A list is chosen for strobe X when the emitter decides what to send for it:
 the list of the build, a repeat or the empty record (see `Emission`_). The
 build of frame Y uses ``D_{Y-1}``. If an ONU is blacked out at Y and no list has been
 chosen yet for strobe Y - 1 when the build of Y starts, the build waits until
-one is, before its pinned placement. Such a wait happens only while the list of
-an earlier strobe is still being sent, so the records never depend on when the
-choice was made.
+one is, before its pinned placement. Such a wait happens while the list of an
+earlier strobe is still being sent or while strobe Y - 1 waits for its
+deadline. The choice comes at the latest at the deadline of strobe Y - 1 or,
+if a list is still being sent then, when that list ends, and the build ends
+within ``BUILD_BOUND`` cycles of the choice. The records never depend on when
+the choice was made.
 
 Blackout
 --------
@@ -1606,7 +1611,7 @@ Figures
 
    * - figure
      - value
-   * - ``BUILD_BOUND``, longest build
+   * - ``BUILD_BOUND``, longest build, a wait for a list choice not counted
      - 16,384 cycles
    * - ``HOLD_BOUND``, advance hold with no overrunning build
      - 1,024 cycles
