@@ -442,13 +442,15 @@ Emission
 At strobe n the emitter sends the list of frame n:
 
 * a start strobe or a resync sends the empty record for frame n;
-* otherwise, if the build of frame n has ended, its list is sent, and its first
-  beat is valid within 16 cycles of the strobe;
+* otherwise, if the build of frame n has ended, its list is sent;
 * otherwise the emitter waits. If that build ends within ``record_deadline``
   cycles of the strobe, its list is sent when it ends. If not, the deadline is
   missed: ``DEADLINE_MISS`` is counted and the last pinned schedule is sent
   instead (see `Deadline and repeat`_). A ``record_deadline`` of 0 decides at
   the strobe.
+
+Every list's first beat is valid within 16 cycles of its choice: the strobe,
+the end of the list it waited for, the end of its build, or the deadline.
 
 A build is in time if it ends no more than ``record_deadline`` cycles after the
 cycle of ``frame_start``; a build ending in that cycle counts as 0 cycles. The
@@ -1617,7 +1619,7 @@ Figures
      - 1,024 cycles
    * - ``MIN_STROBE_SPACING``
      - 2,048 cycles
-   * - first record beat after the strobe, frame built
+   * - first record beat after the list's choice
      - 16 cycles
    * - commit switch, Alloc-ID copy included
      - ``ALLOCS + 64`` cycles
