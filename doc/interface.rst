@@ -1180,7 +1180,10 @@ two.
   and the bytes of each.
 * A build that is discarded, or an entry with scheduled bytes but no tag in the
   list actually sent, moves those bytes to the backlog at once, because they
-  were never granted.
+  were never granted. A build of frame n discarded before the list of frame n
+  has ended keeps them until that list ends (a repeat takes them for its
+  entries with tags and the rest move to the backlog), or until the strobe
+  that leaves frame n without a list.
 * When a repeated list is sent, each entry with tags in it takes the scheduled
   bytes of the discarded build as the exposure of the repeated frame, with the
   repeated records' tags, each capped at the bytes its record carried when it
@@ -1223,7 +1226,9 @@ Corner cases of the ledger:
   n. Bytes that the build schedules after an entry's first repeated tag join
   that exposure while it is open; after it closes they follow the closure.
 * After a resync to an earlier number two ended builds can share a frame number.
-  A discard concerns the older one, and a list sent from a build the newer one.
+  A list takes the build it was chosen from (at its strobe, at the end of the
+  list before it, at its build's end or at its deadline), however long the
+  framer holds it, and a discard concerns a build that was not chosen.
 * The ledger holds exposures of at most ``OUTCOME_FRAMES + 1`` frames. Only
   after a resync back by more than ``OUTCOME_FRAMES`` can a list find no room;
   it then flushes, without ``OUT_TIMEOUT``, every exposure of a frame after the
