@@ -1111,9 +1111,10 @@ ONU that is blacked out at this frame takes part in no walk (see `Blackout`_).
 #. Polls: in index order, each entry that has no grant in the list and is due
    gets ``POLL_WORDS`` (limited as above) with ``STATUS_REQUEST``. An entry is
    due when ``POLL_INTERVAL`` or more builds have passed since the last build
-   that placed a grant for it or, if none has, since reset or the last disable. Discarded builds
-   count. ``POLL_INTERVAL``
-   0 turns polls off.
+   that placed a grant for it or, if none has, since reset or the last disable
+   (the build being made not counted, so an entry granted in the build of Y is
+   next due in the build of Y + ``POLL_INTERVAL`` + 1). Discarded builds count.
+   ``POLL_INTERVAL`` 0 turns polls off.
 #. Classes 0 to 3 in turn. For each wavelength w whose class weight sum
    ``S_w`` and ``C_w`` are not 0, ``r_w = ceil(C_w / S_w)``, with ``C_w``
    taken at the start of the class. The first walk visits the class's entries
@@ -1194,9 +1195,11 @@ two.
   burst credits nothing. Either marks the tag received. When every tag of the
   exposure is received, the remaining exposure moves to the backlog.
 * An outcome for a tag already received is dropped as ``OUT_DUPLICATE``, also
-  after its exposure closed because every tag arrived. An outcome for a frame
-  closed by the timeout is dropped as ``OUT_STALE``. An outcome for a frame not
-  sent to that entry, or a tag not in it, is dropped as ``OUT_UNKNOWN``.
+  after its exposure closed because every tag arrived, while
+  ``n - f <= OUTCOME_FRAMES`` (n the current frame). After that it is
+  ``OUT_STALE``. An outcome for a frame closed by the timeout is dropped as
+  ``OUT_STALE``. An outcome for a frame not sent to that entry, or a tag not in
+  it, is dropped as ``OUT_UNKNOWN``.
 * An exposure of an older generation flushes its remaining bytes when it
   closes. An exposure for a frame number sent again (after a resync to an
   earlier number) replaces the older one, whose remaining bytes are flushed.
@@ -1247,12 +1250,13 @@ Statistics
 
 Per Alloc-ID table index, 48-bit counters wrap: ``GRANTED`` adds the size of
 every record sent for it (repeats included); ``USED`` adds ``USED`` of every
-well-formed outcome with that index; ``UNUSED`` adds ``GRANTED - USED`` of
-every such outcome. An outcome's ledger matching does not affect them.
+well-formed outcome with that index that is not dropped for its port or while
+the block is not running; ``UNUSED`` adds ``GRANTED - USED`` of every such
+outcome. An outcome's ledger matching does not affect them.
 
 The wait histogram has 16 bins of bytes. Each report binned into a slot adds
-its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
-carry are added to bin 15.
+its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``. Report bytes
+that find no slot, and so go to the carry, are added to bin 15.
 
 ``BLACKOUT_DROP`` counts pinned items not placed because of a blackout.
 ``GRANTED`` does not count quiet window or empty records. Error counters and
@@ -1351,7 +1355,7 @@ Control and status
    * - 0x007C
      - ``PROTECT_STATUS``
      - RO
-     - [0] ``ACTIVE_PORT``, [1] ``FORCE_PENDING``, [2] ``FORCE_PORT`` (of the pending command), [3] ``FORCE_REFUSED`` (last command), [5:4] ``FAULT`` (synchronized levels, bit 4 for port 0), [9:8] ``LAST_CAUSE`` (0 none since reset, 1 automatic, 2 forced, 3 both)
+     - [0] ``ACTIVE_PORT``, [1] ``FORCE_PENDING``, [2] ``FORCE_PORT`` (of the pending command, or of the last accepted one when none is pending; 0 after reset), [3] ``FORCE_REFUSED`` (last command), [5:4] ``FAULT`` (synchronized levels, bit 4 for port 0), [9:8] ``LAST_CAUSE`` (0 none since reset, 1 automatic, 2 forced, 3 both)
    * - 0x0080
      - ``SWITCH_FRAME``
      - RO
