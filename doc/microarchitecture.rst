@@ -441,7 +441,7 @@ The time base owns the frame sequence.
   falls after ``build_done``.
 * ``build_busy`` is high from ``build_start`` to ``build_done``. The build's
   cycle count goes to ``build_cycles_last`` and ``build_cycles_max``.
-* When ``ctrl_enable`` falls, after the list being sent, the time base pulses
+* When ``ctrl_enable`` falls, after the build in progress, the time base pulses
   ``flush_request``, the predictor flushes every bank and carry, and answers
   with ``flush_done``.
 * ``running`` and ``build_start`` leave the time base as vectors of copies
