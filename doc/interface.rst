@@ -376,7 +376,11 @@ finished, and a build in progress runs to its end and is discarded. The block
 then moves every fronthaul byte held in
 banks, carries, scheduled, exposed and backlog accounts to the flushed counts,
 and clears the best-effort demand, deficits and granted history. The inputs are
-held during this walk.
+held during this walk. ``STATUS.RUNNING`` reads 1 until the banks and carries
+are flushed, within ``4 * FH_ALLOCS + 48`` cycles (176 in the default build),
+plus one per stored report, after the later of the write that clears
+``ENABLE`` and the end of the build in progress. It can fall while a list is
+still being sent.
 
 Strobes
 -------
@@ -408,10 +412,11 @@ that comes during the switch does not cancel it. If another strobe comes before
 the build of n + 1 has started, that build is never started and the next build
 is for the newer number plus one. At every accepted strobe n, each bank whose
 frame is not in n + 1 to n + L + 1 is flushed, so the reports of a frame whose
-build never started are flushed at the next strobe. A build ends within ``BUILD_BOUND`` (16,384) cycles of its start. The bank is
-drained at one report per cycle and the slots are walked at one per cycle, so a
-build whose bank holds R reports, with S slots of enabled entries, takes at
-least R + S cycles.
+build never started are flushed at the next strobe. A build ends within
+``BUILD_BOUND`` (16,384) cycles of its start, not counting a wait for a list
+choice (see `End distance`_). The bank is drained at one report per cycle and
+the slots are walked at one per cycle, so a build whose bank holds R reports,
+with S slots of enabled entries, takes at least R + S cycles.
 
 At the start of a build the pending commit, if due, is switched in (see
 `Configuration and commit`_), so the whole build and every conversion after the
@@ -424,8 +429,9 @@ From the cycle after an accepted strobe, both input streams are held (TREADY
 low). The advance stream is released when the ingest pipeline has drained, the
 next build has started (with its commit switch and the Alloc-ID table copy
 done), and the exact time of the new current frame has been computed. The
-status stream is released when, in addition, the next build has ended. With no
-overrunning build and no stored report flushed at the strobe, the advance hold
+status stream is released when, in addition, the next build has ended, so it
+stays held through that build's wait for a list choice. With no overrunning
+build and no stored report flushed at the strobe, the advance hold
 ends within ``HOLD_BOUND`` (1,024) cycles of the strobe; each stored report
 flushed at the strobe adds one cycle.
 
@@ -440,13 +446,15 @@ Emission
 At strobe n the emitter sends the list of frame n:
 
 * a start strobe or a resync sends the empty record for frame n;
-* otherwise, if the build of frame n has ended, its list is sent, and its first
-  beat is valid within 16 cycles of the strobe;
+* otherwise, if the build of frame n has ended, its list is sent;
 * otherwise the emitter waits. If that build ends within ``record_deadline``
   cycles of the strobe, its list is sent when it ends. If not, the deadline is
   missed: ``DEADLINE_MISS`` is counted and the last pinned schedule is sent
   instead (see `Deadline and repeat`_). A ``record_deadline`` of 0 decides at
   the strobe.
+
+Every list's first beat is valid within 16 cycles of its choice: the strobe,
+the end of the list it waited for, the end of its build, or the deadline.
 
 A build is in time if it ends no more than ``record_deadline`` cycles after the
 cycle of ``frame_start``; a build ending in that cycle counts as 0 cycles. The
@@ -710,9 +718,12 @@ A list is chosen for strobe X when the emitter decides what to send for it:
 the list of the build, a repeat or the empty record (see `Emission`_). The
 build of frame Y uses ``D_{Y-1}``. If an ONU is blacked out at Y and no list has been
 chosen yet for strobe Y - 1 when the build of Y starts, the build waits until
-one is, before its pinned placement. Such a wait happens only while the list of
-an earlier strobe is still being sent, so the records never depend on when the
-choice was made.
+one is, before its pinned placement. Such a wait happens while the list of an
+earlier strobe is still being sent or while strobe Y - 1 waits for its
+deadline. The choice comes at the latest at the deadline of strobe Y - 1 or,
+if a list is still being sent then, when that list ends, and the build ends
+within ``BUILD_BOUND`` cycles of the choice. The records never depend on when
+the choice was made.
 
 Blackout
 --------
@@ -1104,9 +1115,10 @@ ONU that is blacked out at this frame takes part in no walk (see `Blackout`_).
 #. Polls: in index order, each entry that has no grant in the list and is due
    gets ``POLL_WORDS`` (limited as above) with ``STATUS_REQUEST``. An entry is
    due when ``POLL_INTERVAL`` or more builds have passed since the last build
-   that placed a grant for it or, if none has, since reset or the last disable. Discarded builds
-   count. ``POLL_INTERVAL``
-   0 turns polls off.
+   that placed a grant for it or, if none has, since reset or the last disable
+   (the build being made not counted, so an entry granted in the build of Y is
+   next due in the build of Y + ``POLL_INTERVAL`` + 1). Discarded builds count.
+   ``POLL_INTERVAL`` 0 turns polls off.
 #. Classes 0 to 3 in turn. For each wavelength w whose class weight sum
    ``S_w`` and ``C_w`` are not 0, ``r_w = ceil(C_w / S_w)``, with ``C_w``
    taken at the start of the class. The first walk visits the class's entries
@@ -1173,7 +1185,10 @@ two.
   and the bytes of each.
 * A build that is discarded, or an entry with scheduled bytes but no tag in the
   list actually sent, moves those bytes to the backlog at once, because they
-  were never granted.
+  were never granted. A build of frame n discarded before the list of frame n
+  has ended keeps them until that list ends (a repeat takes them for its
+  entries with tags and the rest move to the backlog), or until the strobe
+  that leaves frame n without a list.
 * When a repeated list is sent, each entry with tags in it takes the scheduled
   bytes of the discarded build as the exposure of the repeated frame, with the
   repeated records' tags, each capped at the bytes its record carried when it
@@ -1184,9 +1199,11 @@ two.
   burst credits nothing. Either marks the tag received. When every tag of the
   exposure is received, the remaining exposure moves to the backlog.
 * An outcome for a tag already received is dropped as ``OUT_DUPLICATE``, also
-  after its exposure closed because every tag arrived. An outcome for a frame
-  closed by the timeout is dropped as ``OUT_STALE``. An outcome for a frame not
-  sent to that entry, or a tag not in it, is dropped as ``OUT_UNKNOWN``.
+  after its exposure closed because every tag arrived, while
+  ``n - f <= OUTCOME_FRAMES`` (n the current frame). After that it is
+  ``OUT_STALE``. An outcome for a frame closed by the timeout is dropped as
+  ``OUT_STALE``. An outcome for a frame not sent to that entry, or a tag not in
+  it, is dropped as ``OUT_UNKNOWN``.
 * An exposure of an older generation flushes its remaining bytes when it
   closes. An exposure for a frame number sent again (after a resync to an
   earlier number) replaces the older one, whose remaining bytes are flushed.
@@ -1216,7 +1233,9 @@ Corner cases of the ledger:
   n. Bytes that the build schedules after an entry's first repeated tag join
   that exposure while it is open; after it closes they follow the closure.
 * After a resync to an earlier number two ended builds can share a frame number.
-  A discard concerns the older one, and a list sent from a build the newer one.
+  A list takes the build it was chosen from (at its strobe, at the end of the
+  list before it, at its build's end or at its deadline), however long the
+  framer holds it, and a discard concerns a build that was not chosen.
 * The ledger holds exposures of at most ``OUTCOME_FRAMES + 1`` frames. Only
   after a resync back by more than ``OUTCOME_FRAMES`` can a list find no room;
   it then flushes, without ``OUT_TIMEOUT``, every exposure of a frame after the
@@ -1235,12 +1254,13 @@ Statistics
 
 Per Alloc-ID table index, 48-bit counters wrap: ``GRANTED`` adds the size of
 every record sent for it (repeats included); ``USED`` adds ``USED`` of every
-well-formed outcome with that index; ``UNUSED`` adds ``GRANTED - USED`` of
-every such outcome. An outcome's ledger matching does not affect them.
+well-formed outcome with that index that is not dropped for its port or while
+the block is not running; ``UNUSED`` adds ``GRANTED - USED`` of every such
+outcome. An outcome's ledger matching does not affect them.
 
 The wait histogram has 16 bins of bytes. Each report binned into a slot adds
-its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``; bytes sent to the
-carry are added to bin 15.
+its bytes to bin ``min(floor((s_j - word) / WAIT_BIN), 15)``. Report bytes
+that find no slot, and so go to the carry, are added to bin 15.
 
 ``BLACKOUT_DROP`` counts pinned items not placed because of a blackout.
 ``GRANTED`` does not count quiet window or empty records. Error counters and
@@ -1339,7 +1359,7 @@ Control and status
    * - 0x007C
      - ``PROTECT_STATUS``
      - RO
-     - [0] ``ACTIVE_PORT``, [1] ``FORCE_PENDING``, [2] ``FORCE_PORT`` (of the pending command), [3] ``FORCE_REFUSED`` (last command), [5:4] ``FAULT`` (synchronized levels, bit 4 for port 0), [9:8] ``LAST_CAUSE`` (0 none since reset, 1 automatic, 2 forced, 3 both)
+     - [0] ``ACTIVE_PORT``, [1] ``FORCE_PENDING``, [2] ``FORCE_PORT`` (of the pending command, or of the last accepted one when none is pending; 0 after reset), [3] ``FORCE_REFUSED`` (last command), [5:4] ``FAULT`` (synchronized levels, bit 4 for port 0), [9:8] ``LAST_CAUSE`` (0 none since reset, 1 automatic, 2 forced, 3 both)
    * - 0x0080
      - ``SWITCH_FRAME``
      - RO
@@ -1606,13 +1626,13 @@ Figures
 
    * - figure
      - value
-   * - ``BUILD_BOUND``, longest build
+   * - ``BUILD_BOUND``, longest build, a wait for a list choice not counted
      - 16,384 cycles
    * - ``HOLD_BOUND``, advance hold with no overrunning build
      - 1,024 cycles
    * - ``MIN_STROBE_SPACING``
      - 2,048 cycles
-   * - first record beat after the strobe, frame built
+   * - first record beat after the list's choice
      - 16 cycles
    * - commit switch, Alloc-ID copy included
      - ``ALLOCS + 64`` cycles
