@@ -1185,10 +1185,10 @@ two.
   and the bytes of each.
 * A build that is discarded, or an entry with scheduled bytes but no tag in the
   list actually sent, moves those bytes to the backlog at once, because they
-  were never granted. A build of frame n discarded before the list of frame n
-  has ended keeps them until that list ends (a repeat takes them for its
-  entries with tags and the rest move to the backlog), or until the strobe
-  that leaves frame n without a list.
+  were never granted. A build of the current frame n discarded before the
+  list of frame n has ended keeps them until that list ends (a repeat takes
+  them for its entries with tags and the rest move to the backlog), or until
+  the next strobe if frame n gets no list.
 * When a repeated list is sent, each entry with tags in it takes the scheduled
   bytes of the discarded build as the exposure of the repeated frame, with the
   repeated records' tags, each capped at the bytes its record carried when it
