@@ -58,6 +58,11 @@ module dsc_ledger #(
     input  wire                          build_discard,
     output wire                          sent_ready,
 
+    // List chosen for each strobe
+    input wire                          list_choice_valid,
+    input wire [      `DSC_FRAME_W-1:0] list_choice_frame,
+    input wire [`DSC_LIST_SOURCE_W-1:0] list_choice_source,
+
     // Outcomes
     input wire                      outcome_valid,
     input wire [  `DSC_INDEX_W-1:0] outcome_index,
@@ -98,7 +103,10 @@ module dsc_ledger #(
     packer_carry_valid,
     packer_carry_index,
     packer_carry_bytes,
-    scheduled_bytes[BYTES_W-1:FRAME_BYTES_W]
+    scheduled_bytes[BYTES_W-1:FRAME_BYTES_W],
+    list_choice_valid,
+    list_choice_frame,
+    list_choice_source
   };
 
   // INPUT REGISTERS

@@ -302,7 +302,7 @@ module dsc_top #(
   wire                                sent_ready;
   wire                                sent_taken;
 
-  // List chosen for each strobe, to the packer
+  // List chosen for each strobe, to the packer and the ledger
   wire                                list_choice_valid;
   wire [                 FRAME_W-1:0] list_choice_frame;
   wire [           LIST_SOURCE_W-1:0] list_choice_source;
@@ -854,6 +854,9 @@ module dsc_top #(
       .list_source(list_source),
       .build_discard(build_discard),
       .sent_ready(sent_ready),
+      .list_choice_valid(list_choice_valid),
+      .list_choice_frame(list_choice_frame),
+      .list_choice_source(list_choice_source),
       .outcome_valid(outcome_valid),
       .outcome_index(outcome_index),
       .outcome_slot(outcome_slot),

@@ -498,6 +498,7 @@ task automatic case_close_at_list_end();
   frame_now = frame_now + 1;
   sent = frame_now;
   strobe(frame_now);
+  choose_list(sent, SRC_BUILD);
   emit(EK_RECORD, sent, make_tag(0, 0), 8'(1 << F_PINNED), SRC_BUILD);
   if (other != 0) emit(EK_RECORD, sent, make_tag(other, 0), 8'(1 << F_PINNED), SRC_BUILD);
   while (emit_queue.size() > 0) cycle();

@@ -36,6 +36,7 @@ module tb_dsc_ledger;
   localparam int EK_RECORD_DONE = 1;
   localparam int EK_DONE = 2;
   localparam int EK_DISCARD = 3;
+  localparam int EK_CHOICE = 4;
 
   typedef struct {
     int          kind;
@@ -95,6 +96,9 @@ module tb_dsc_ledger;
   logic [             1:0] list_source = '0;
   logic                    build_discard = 1'b0;
   wire                     sent_ready;
+  logic                    list_choice_valid = 1'b0;
+  logic [            31:0] list_choice_frame = '0;
+  logic [             1:0] list_choice_source = '0;
   logic                    outcome_valid = 1'b0;
   logic [             8:0] outcome_index = '0;
   logic [             6:0] outcome_slot = '0;
@@ -159,6 +163,9 @@ module tb_dsc_ledger;
       .list_source         (list_source),
       .build_discard       (build_discard),
       .sent_ready          (sent_ready),
+      .list_choice_valid   (list_choice_valid),
+      .list_choice_frame   (list_choice_frame),
+      .list_choice_source  (list_choice_source),
       .outcome_valid       (outcome_valid),
       .outcome_index       (outcome_index),
       .outcome_slot        (outcome_slot),
@@ -207,6 +214,7 @@ module tb_dsc_ledger;
   int last_record_cycle = -10;
   int last_end_cycle = -100;
   int last_outcome_cycle = -100;
+  int last_strobe_cycle = -100;
   int emit_gap_percent = 30;
   int reports_held = 0;  // cycles an emitter event waited for sent_ready
   int lists_waiting = 0;  // queued lists whose first record is not out
@@ -372,13 +380,16 @@ module tb_dsc_ledger;
 
     if (emit_queue.size() > 0) begin
       emit = emit_queue[0];
+      // A choice cannot wait for sent_ready. It comes at least two cycles
+      // after its strobe, as the emitter's does.
       case (emit.kind)
         EK_RECORD: emit_now = (cycle_count - last_record_cycle >= 2);
         EK_RECORD_DONE: emit_now = (cycle_count - last_record_cycle >= 2) && !freeze_ends;
+        EK_CHOICE: emit_now = (cycle_count - last_strobe_cycle >= 2);
         default: emit_now = !freeze_ends;
       endcase
       if (emit_now && $urandom_range(99) < emit_gap_percent) emit_now = 1'b0;
-      if (!sent_ready) begin
+      if (!sent_ready && emit.kind != EK_CHOICE) begin
         emit_now = 1'b0;
         reports_held++;
       end
@@ -403,6 +414,12 @@ module tb_dsc_ledger;
           model_list_done(emit.frame, emit.source);
           if (find_frame(emit.frame) >= 0) exposed_cycle[find_frame(emit.frame)] = cycle_count;
         end
+        if (emit.kind == EK_CHOICE) begin
+          list_choice_valid  = 1'b1;
+          list_choice_frame  = emit.frame;
+          list_choice_source = 2'(emit.source);
+          if (trace) $display("%0d choice %0d source %0d", cycle_count, emit.frame, emit.source);
+        end
         if (emit.kind == EK_DISCARD) begin
           build_discard = 1'b1;
           list_frame    = emit.frame;
@@ -426,6 +443,7 @@ module tb_dsc_ledger;
       strobe_frame   = pend_strobe_frame;
       pend_strobe    = 1'b0;
       last_end_cycle = cycle_count;
+      last_strobe_cycle = cycle_count;
       if (trace) $display("%0d strobe %0d", cycle_count, pend_strobe_frame);
       model_strobe(pend_strobe_frame);
     end
@@ -488,6 +506,7 @@ module tb_dsc_ledger;
     sent_valid          = 1'b0;
     list_done           = 1'b0;
     build_discard       = 1'b0;
+    list_choice_valid   = 1'b0;
     strobe_event        = 1'b0;
     switch_grant        = 1'b0;
     cfg_fh_flush        = '0;
@@ -536,6 +555,7 @@ module tb_dsc_ledger;
     last_record_cycle = cycle_count - 10;
     last_end_cycle = cycle_count - 100;
     last_outcome_cycle = cycle_count - 100;
+    last_strobe_cycle = cycle_count - 100;
     rst_n = 1'b1;
   endtask
 
@@ -662,19 +682,29 @@ module tb_dsc_ledger;
     item.tag    = tag;
     item.flags  = flags;
     item.source = source;
-    item.first  = (kind != EK_DISCARD) && !list_open_in_queue;
+    item.first  = (kind != EK_DISCARD) && (kind != EK_CHOICE) && !list_open_in_queue;
     if (item.first) begin
       lists_waiting++;
       if (!lists_of_frame.exists(frame)) lists_of_frame[frame] = 0;
       lists_of_frame[frame]++;
     end
-    if (kind != EK_DISCARD) list_open_in_queue = (kind == EK_RECORD);
+    if (kind != EK_DISCARD && kind != EK_CHOICE) list_open_in_queue = (kind == EK_RECORD);
     emit_queue.push_back(item);
+  endtask
+
+  // The emitter's choice of a list, ahead of its first record
+  task automatic choose_list(logic [31:0] frame, int source);
+    emit(EK_CHOICE, frame, 16'h0000, 8'h00, source);
   endtask
 
   // A list from a build: its pinned tags in a random order among fill and
   // quiet records. The last record carries list_done half the time.
   task automatic send_build_list(logic [31:0] frame, tag_queue_t tags, int noise);
+    choose_list(frame, SRC_BUILD);
+    send_chosen_build_list(frame, tags, noise);
+  endtask
+
+  task automatic send_chosen_build_list(logic [31:0] frame, tag_queue_t tags, int noise);
     logic [15:0] pinned[$];
     int          order [$];
     int          count;
@@ -710,6 +740,7 @@ module tb_dsc_ledger;
 
   task automatic send_repeat_list(logic [31:0] frame);
     int count;
+    choose_list(frame, SRC_REPEAT);
     count = copy_tags.size();
     for (int r = 0; r < count; r++) begin
       emit((r == count - 1) ? EK_RECORD_DONE : EK_RECORD, frame, copy_tags[r],
@@ -722,6 +753,7 @@ module tb_dsc_ledger;
   endtask
 
   task automatic send_empty_list(logic [31:0] frame, bit miss);
+    choose_list(frame, SRC_EMPTY);
     emit(EK_RECORD_DONE, frame, 16'h0000, 8'((1 << F_EMPTY) | (miss << F_MISS)), SRC_EMPTY);
   endtask
 
