@@ -521,6 +521,160 @@ task automatic case_close_at_list_end();
   checkpoint("outcome after the list-end closure");
 endtask
 
+// Lists held by the framer across a resync to an earlier number until the
+// second build of their frame has ended. Each list takes the build it was
+// chosen from. The held list takes the first build, the list after it the
+// second, a discard of the second build while the held list waits takes that
+// build, and a held repeated list keeps the discarded build of its own strobe.
+task automatic case_held_list_resync_back();
+  logic [31:0] held;
+  begin_case("lists held across a resync to an earlier number");
+  model_report_queue(0, 20000);
+
+  // first build of 101 held, second build of 101 sent after it
+  build_next('0, 1'b0);
+  schedule(0, 0, 8000);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_BUILD);
+  drain();
+  frame_now = held - 1;
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  schedule(0, 0, 100);
+  end_build();
+  frame_now = held;
+  strobe(frame_now);
+  send_chosen_build_list(held, tags_of(0, 0, 1), 1);
+  send_build_list(held, tags_of(0, 0, 1), 1);
+  drain();
+  send_outcome(held, 0, 0, 1'b1, 2004);
+  drain();
+  expect_counter("held list, second build sent", 0, D, 100);
+  expect_counter("held list, second build sent", 0, FL, 8000);
+  checkpoint("held list, second build sent");
+
+  // second build of 102 passed by a resync and discarded while the list of
+  // the first build is held
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_BUILD);
+  drain();
+  frame_now = held - 1;
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  end_build();
+  frame_now = held + 3;
+  strobe(frame_now);
+  emit(EK_DISCARD, held, '0, '0, 0);
+  drain();
+  send_chosen_build_list(held, tags_of(0, 0, 1), 1);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  send_outcome(held, 0, 0, 1'b1, 1000);
+  drain();
+  expect_counter("held list, second build discarded", 0, D, 100 + 3000);
+  build_next('0, 1'b0);
+  expect_value("regrant of the discarded second build", regrant_bytes[31:0], 500);
+  schedule(0, 0, 600);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 150);
+  drain();
+  checkpoint("held list, second build discarded");
+
+  // repeated list of 107 held across a resync back, its missed build
+  // discarded before the resync, then the list of the second build of 107
+  build_next('0, 1'b0);
+  schedule(0, 0, 700);
+  while (sched_queue.size() > 0) cycle();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_REPEAT);
+  drain();
+  end_build();
+  emit(EK_DISCARD, held, '0, '0, 0);
+  drain();
+  frame_now = held - 1;
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  schedule(0, 0, 900);
+  end_build();
+  frame_now = held;
+  strobe(frame_now);
+  send_chosen_repeat_list(held);
+  send_build_list(held, tags_of(0, 0, 1), 1);
+  drain();
+  send_outcome(held, 0, 0, 1'b1, 1000);
+  drain();
+  expect_counter("held repeated list", 0, D, 100 + 3000 + 600 + 900);
+  expect_counter("held repeated list", 0, FL, 8000 + 700);
+  checkpoint("held repeated list");
+endtask
+
+// A frame closed by a strobe while its list, held by the framer, has sent no
+// record yet. The frame closes at the list's end with a timeout for each
+// entry, also when a strobe back before the frame follows the one that
+// closed it, and a later outcome for the frame is stale.
+task automatic case_timeout_of_held_list();
+  int other;
+  logic [31:0] held;
+  begin_case("frame closed while its held list has sent no record");
+  other = (FH_ALLOCS > 1) ? 1 : 0;
+  model_report_queue(0, 2000);
+  if (other != 0) model_report_queue(other, 1000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 300);
+  if (other != 0) schedule(other, 0, 200);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_BUILD);
+  drain();
+  frame_now = held + 1;
+  strobe(frame_now);
+  idle(40);
+  frame_now = held + OUTCOME_FRAMES + 1;
+  strobe(frame_now);
+  send_chosen_build_list(held, (other != 0) ? join_tags(tags_of(0, 0, 1), tags_of(other, 0, 1)
+                         ) : tags_of(0, 0, 1), 1);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  expect_value("timeouts at the end of the held list", seen_timeout, (other != 0) ? 2 : 1);
+  expect_counter("held list closed, entry 0", 0, FL, 300);
+  if (other != 0) expect_counter("held list closed, other entry", other, FL, 200);
+  checkpoint("held list closed at its end");
+  send_outcome(held, 0, 0, 1'b1, 25);
+  drain();
+  expect_value("stale after the closure of the held list", m_stale, 1);
+  checkpoint("outcome after the closure of the held list");
+
+  // the strobe that closes the frame is followed by a resync back before it
+  build_next('0, 1'b0);
+  schedule(0, 0, 400);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_BUILD);
+  drain();
+  frame_now = held + OUTCOME_FRAMES + 1;
+  strobe(frame_now);
+  idle(40);
+  frame_now = held - 2;
+  strobe(frame_now);
+  send_chosen_build_list(held, tags_of(0, 0, 1), 1);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  expect_value("timeouts after a resync back", seen_timeout, (other != 0) ? 3 : 2);
+  expect_counter("held list closed after a resync back", 0, FL, 700);
+  checkpoint("held list closed after a resync back");
+endtask
+
 // Every build context in use by ended builds whose lists have not come, each
 // list then sent from a build still finding its own.
 task automatic case_all_contexts_in_use();
@@ -640,5 +794,7 @@ task automatic run_directed();
   case_far_resync();
   case_frame_sent_again();
   case_close_at_list_end();
+  case_held_list_resync_back();
+  case_timeout_of_held_list();
   case_all_contexts_in_use();
 endtask

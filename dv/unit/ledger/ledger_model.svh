@@ -74,6 +74,17 @@ bit m_running;
 int bind_build[2];
 logic [31:0] bind_frame[2];
 
+// lists from a build or repeated, from their choice to their end, oldest
+// first, with the build each takes and whether a strobe since the choice
+// closed its frame
+typedef struct {
+  logic [31:0] frame;
+  bit          repeated;
+  int          build;
+  bit          aged;
+} chosen_t;
+chosen_t m_chosen[$];
+
 int m_duplicate;
 int m_stale;
 int m_unknown;
@@ -110,6 +121,7 @@ function automatic void model_reset();
   m_running = 1'b0;
   bind_build[0] = -1;
   bind_build[1] = -1;
+  m_chosen.delete();
   m_duplicate = 0;
   m_stale = 0;
   m_unknown = 0;
@@ -234,12 +246,22 @@ function automatic void time_out(int k, int i);
   m_timeout++;
 endfunction
 
-// Two live builds share a frame only after a resync to an earlier number:
-// the older one waits for its discard, and a list from a build is the newer.
-function automatic int find_build(logic [31:0] frame, bit any_live, bit newer = 1'b1);
+// A build that a chosen list from a build takes, or that a chosen repeated
+// list takes
+function automatic bit held_by(int b, bit repeated);
+  foreach (m_chosen[n]) if (m_chosen[n].build == b && m_chosen[n].repeated == repeated) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Two live builds share a frame only after a resync to an earlier number.
+// A list chosen from a build takes the newest ended one then, and a discard
+// the oldest ended one that no chosen list takes.
+function automatic int find_build(logic [31:0] frame, bit any_live, bit newer = 1'b1,
+                                  bit unheld = 1'b0);
   int found;
   found = -1;
   for (int b = 0; b < build_count; b++) begin
+    if (unheld && held_by(b, 1'b0)) continue;
     if (b_frame[b] == frame && (b_state[b] == B_ENDED ||
         (any_live && (b_state[b] == B_BUILDING || b_state[b] == B_DEFERRED)))) begin
       if (found < 0 || (newer ? b_sequence[b] > b_sequence[found] :
@@ -324,9 +346,22 @@ function automatic void model_build_done();
   m_building = -1;
 endfunction
 
-// A list's first pinned record binds its build and takes the exposure frame,
-// and each entry's first tag moves that entry's scheduled bytes into its
-// exposure, replacing an older exposure of the frame.
+// The emitter's choice of a list: a list from a build takes the newest ended
+// build of its frame, and a repeated list the build bound to its strobe.
+function automatic void model_choice(logic [31:0] frame, int source);
+  chosen_t chosen;
+  if (source == SRC_EMPTY) return;
+  chosen.frame = frame;
+  chosen.repeated = (source == SRC_REPEAT);
+  chosen.aged = 1'b0;
+  if (chosen.repeated) chosen.build = (bind_frame[0] == frame) ? bind_build[0] : -1;
+  else chosen.build = find_build(frame, 1'b0);
+  m_chosen.push_back(chosen);
+endfunction
+
+// A list's first pinned record takes the build of its choice and the
+// exposure frame, and each entry's first tag moves that entry's scheduled
+// bytes into its exposure, replacing an older exposure of the frame.
 function automatic void model_record(logic [31:0] frame, logic [15:0] tag, logic [7:0] flags);
   int i;
   int j;
@@ -348,14 +383,10 @@ function automatic void model_record(logic [31:0] frame, logic [15:0] tag, logic
 
   if (!l_pinned) begin
     l_build = -1;
-    if (l_repeat) begin
-      for (int n = 1; n >= 0; n--) begin
-        if (bind_build[n] >= 0 && bind_frame[n] == frame && b_frame[bind_build[n]] == frame &&
-            b_state[bind_build[n]] != B_FREE)
-          l_build = bind_build[n];
-      end
-    end else begin
-      l_build = find_build(frame, 1'b0);
+    if (m_chosen.size() > 0) begin
+      l_build = m_chosen[0].build;
+      l_closing = m_chosen[0].aged;
+      if (l_build >= 0 && !(b_frame[l_build] == frame && b_state[l_build] != B_FREE)) l_build = -1;
     end
     l_k = new_frame(frame);
     l_pinned = 1'b1;
@@ -383,11 +414,10 @@ endfunction
 
 function automatic void model_list_done(logic [31:0] frame, int source);
   int b;
+  int d;
   if (source == SRC_BUILD) begin
-    b = find_build(frame, 1'b0);
-    if (l_active && l_pinned && l_build >= 0 && b_frame[l_build] == frame &&
-        b_state[l_build] == B_ENDED)
-      b = l_build;
+    b = (m_chosen.size() > 0) ? m_chosen[0].build : -1;
+    if (b >= 0 && !(b_frame[b] == frame && b_state[b] == B_ENDED)) b = -1;
     // entries with scheduled bytes but no tag in the list
     if (b >= 0) begin
       for (int i = 0; i < entry_count; i++) begin
@@ -404,13 +434,19 @@ function automatic void model_list_done(logic [31:0] frame, int source);
     end
     if (b >= 0) b_state[b] = B_FREE;
   end else begin
-    for (int d = 0; d < build_count; d++) begin
-      if (b_state[d] == B_DEFERRED && b_frame[d] == frame) begin
-        release_build(d);
-        break;
-      end
+    // the deferred build a repeated list took, or any deferred build of the
+    // frame that no later list takes
+    d = -1;
+    if (source == SRC_REPEAT && m_chosen.size() > 0) begin
+      b = m_chosen[0].build;
+      if (b >= 0 && b_frame[b] == frame && b_state[b] == B_DEFERRED) d = b;
     end
+    for (b = 0; b < build_count && d < 0; b++) begin
+      if (b_state[b] == B_DEFERRED && b_frame[b] == frame && !held_by(b, 1'b1)) d = b;
+    end
+    if (d >= 0) release_build(d);
   end
+  if (source != SRC_EMPTY && m_chosen.size() > 0) void'(m_chosen.pop_front());
 
   // a strobe during the list closed its frame, which closes once the list ends
   if (l_active && l_pinned && l_k >= 0 && l_closing) begin
@@ -429,7 +465,7 @@ endfunction
 // A discard of the current frame's build waits for that frame's list.
 function automatic void model_discard(logic [31:0] frame);
   int b;
-  b = find_build(frame, 1'b0, 1'b0);
+  b = find_build(frame, 1'b0, 1'b0, 1'b1);
   if (b < 0) return;
   if (frame == m_current && m_pending) begin
     b_state[b] = B_DEFERRED;
@@ -455,6 +491,7 @@ function automatic void model_stop();
   last_valid = 1'b0;
   bind_build[0] = -1;
   bind_build[1] = -1;
+  m_chosen.delete();
   m_pending = 1'b0;
   m_running = 1'b0;
 endfunction
@@ -468,8 +505,14 @@ function automatic void model_strobe(logic [31:0] frame);
   m_current = frame;
   m_pending = 1'b1;
   for (int b = 0; b < build_count; b++) begin
-    if (b_state[b] == B_DEFERRED && !(l_active && l_pinned && l_frame == b_frame[b]))
+    if (b_state[b] == B_DEFERRED && !(l_active && l_pinned && l_frame == b_frame[b]) &&
+        !held_by(b, 1'b1))
       release_build(b);
+  end
+  // a chosen list not yet under way closes at its end
+  foreach (m_chosen[n]) begin
+    if (n == 0 && l_active && l_pinned) continue;
+    if (int'(frame - m_chosen[n].frame) > OUTCOME_FRAMES) m_chosen[n].aged = 1'b1;
   end
   for (int k = 0; k < frame_count; k++) begin
     if (l_active && l_pinned && k == l_k) continue;

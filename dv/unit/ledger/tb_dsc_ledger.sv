@@ -419,6 +419,7 @@ module tb_dsc_ledger;
           list_choice_frame  = emit.frame;
           list_choice_source = 2'(emit.source);
           if (trace) $display("%0d choice %0d source %0d", cycle_count, emit.frame, emit.source);
+          model_choice(emit.frame, emit.source);
         end
         if (emit.kind == EK_DISCARD) begin
           build_discard = 1'b1;
@@ -739,8 +740,12 @@ module tb_dsc_ledger;
   endtask
 
   task automatic send_repeat_list(logic [31:0] frame);
-    int count;
     choose_list(frame, SRC_REPEAT);
+    send_chosen_repeat_list(frame);
+  endtask
+
+  task automatic send_chosen_repeat_list(logic [31:0] frame);
+    int count;
     count = copy_tags.size();
     for (int r = 0; r < count; r++) begin
       emit((r == count - 1) ? EK_RECORD_DONE : EK_RECORD, frame, copy_tags[r],
