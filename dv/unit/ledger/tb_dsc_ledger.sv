@@ -215,6 +215,7 @@ module tb_dsc_ledger;
   int last_end_cycle = -100;
   int last_outcome_cycle = -100;
   int last_strobe_cycle = -100;
+  int last_choice_cycle = -100;
   int emit_gap_percent = 30;
   int reports_held = 0;  // cycles an emitter event waited for sent_ready
   int lists_waiting = 0;  // queued lists whose first record is not out
@@ -297,6 +298,7 @@ module tb_dsc_ledger;
     outcome_t outcome;
     emit_t    emit;
     bit       emit_now;
+    bit       record_after_choice;
 
     cycle_count++;
     if (check_regrant > 0) check_regrant--;
@@ -380,11 +382,13 @@ module tb_dsc_ledger;
 
     if (emit_queue.size() > 0) begin
       emit = emit_queue[0];
-      // A choice cannot wait for sent_ready. It comes at least two cycles
-      // after its strobe, as the emitter's does.
+      record_after_choice = (cycle_count - last_choice_cycle >= 4);
+      // A choice cannot wait for sent_ready. As the emitter's, it comes at
+      // least two cycles after its strobe and four ahead of a record.
       case (emit.kind)
-        EK_RECORD: emit_now = (cycle_count - last_record_cycle >= 2);
-        EK_RECORD_DONE: emit_now = (cycle_count - last_record_cycle >= 2) && !freeze_ends;
+        EK_RECORD: emit_now = (cycle_count - last_record_cycle >= 2) && record_after_choice;
+        EK_RECORD_DONE:
+        emit_now = (cycle_count - last_record_cycle >= 2) && record_after_choice && !freeze_ends;
         EK_CHOICE: emit_now = (cycle_count - last_strobe_cycle >= 2);
         default: emit_now = !freeze_ends;
       endcase
@@ -418,6 +422,7 @@ module tb_dsc_ledger;
           list_choice_valid  = 1'b1;
           list_choice_frame  = emit.frame;
           list_choice_source = 2'(emit.source);
+          last_choice_cycle  = cycle_count;
           if (trace) $display("%0d choice %0d source %0d", cycle_count, emit.frame, emit.source);
           model_choice(emit.frame, emit.source);
         end
@@ -557,6 +562,7 @@ module tb_dsc_ledger;
     last_end_cycle = cycle_count - 100;
     last_outcome_cycle = cycle_count - 100;
     last_strobe_cycle = cycle_count - 100;
+    last_choice_cycle = cycle_count - 100;
     rst_n = 1'b1;
   endtask
 
