@@ -103,10 +103,7 @@ module dsc_ledger #(
     packer_carry_valid,
     packer_carry_index,
     packer_carry_bytes,
-    scheduled_bytes[BYTES_W-1:FRAME_BYTES_W],
-    list_choice_valid,
-    list_choice_frame,
-    list_choice_source
+    scheduled_bytes[BYTES_W-1:FRAME_BYTES_W]
   };
 
   // INPUT REGISTERS
@@ -399,11 +396,17 @@ module dsc_ledger #(
   wire                     head_strobe;
   wire [      FRAME_W-1:0] head_strobe_frame;
   wire                     head_stop;
+  wire                     head_choice;
+  wire                     head_repeated;
+  wire                     head_choice_late;
+  wire                     head_choice_found;
+  wire [    CONTEXT_W-1:0] head_choice_build;
   wire                     queue_overflow;
 
   dsc_ledger_intake #(
       .FH_ALLOCS  (FH_ALLOCS),
       .MAX_SPLITS (MAX_SPLITS),
+      .CONTEXTS   (CONTEXTS),
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_intake (
       .clk              (clk),
@@ -420,6 +423,12 @@ module dsc_ledger #(
       .strobe_event     (strobe_event),
       .strobe_frame     (strobe_frame),
       .running          (running[0]),
+      .choice_valid     (list_choice_valid),
+      .choice_frame     (list_choice_frame),
+      .choice_source    (list_choice_source),
+      .context_state    (context_state),
+      .context_frame    (context_frame),
+      .context_older    (context_older),
       .head_valid       (head_valid),
       .head_pop         (head_pop),
       .head_sent        (head_sent),
@@ -435,6 +444,11 @@ module dsc_ledger #(
       .head_strobe      (head_strobe),
       .head_strobe_frame(head_strobe_frame),
       .head_stop        (head_stop),
+      .head_choice      (head_choice),
+      .head_repeated    (head_repeated),
+      .head_choice_late (head_choice_late),
+      .head_choice_found(head_choice_found),
+      .head_choice_build(head_choice_build),
       .queue_overflow   (queue_overflow)
   );
 
@@ -468,6 +482,11 @@ module dsc_ledger #(
       .head_strobe            (head_strobe),
       .head_strobe_frame      (head_strobe_frame),
       .head_stop              (head_stop),
+      .head_choice            (head_choice),
+      .head_repeated          (head_repeated),
+      .head_choice_late       (head_choice_late),
+      .head_choice_found      (head_choice_found),
+      .head_choice_build      (head_choice_build),
       .accounts_busy          (accounts_busy),
       .backlog_flush          (backlog_flush),
       .context_state          (context_state),

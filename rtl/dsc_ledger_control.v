@@ -27,6 +27,11 @@ module dsc_ledger_control #(
     input  wire                          head_strobe,
     input  wire [      `DSC_FRAME_W-1:0] head_strobe_frame,
     input  wire                          head_stop,
+    input  wire                          head_choice,
+    input  wire                          head_repeated,
+    input  wire                          head_choice_late,
+    input  wire                          head_choice_found,
+    input  wire [  $clog2(CONTEXTS)-1:0] head_choice_build,
 
     // High in a cycle where the accounts take a generation flush or a regrant
     input wire accounts_busy,
@@ -126,19 +131,22 @@ module dsc_ledger_control #(
 
   // LIST SOURCES
   localparam [SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
+  localparam [SOURCE_W-1:0] SOURCE_REPEAT = 2'd1;
+  localparam [SOURCE_W-1:0] SOURCE_EMPTY = 2'd2;
 
   // PHASES OF A QUEUE ENTRY, AS BIT POSITIONS
-  localparam integer PHASES = 10;
+  localparam integer PHASES = 11;
   localparam integer P_OPEN = 0;
   localparam integer P_RECORD = 1;
   localparam integer P_CHECK = 2;
   localparam integer P_CONTEXT = 3;
   localparam integer P_DISCARD = 4;
-  localparam integer P_AGE = 5;
-  localparam integer P_STROBE = 6;
-  localparam integer P_RELEASE = 7;
-  localparam integer P_CLOSE = 8;
-  localparam integer P_STOP = 9;
+  localparam integer P_CHOICE = 5;
+  localparam integer P_AGE = 6;
+  localparam integer P_STROBE = 7;
+  localparam integer P_RELEASE = 8;
+  localparam integer P_CLOSE = 9;
+  localparam integer P_STOP = 10;
 
   // STOP STEPS: every slot, then every context, then the backlog
   localparam integer STOP_STEPS = SLOTS + CONTEXTS + 1;
@@ -169,16 +177,19 @@ module dsc_ledger_control #(
   reg     [      FRAME_W-1:0] bind_frame_reg                                              [0:1];
   reg     [    CONTEXT_W-1:0] bind_context_reg                                            [0:1];
 
+  // lists from a build and repeated lists from their choice to their end,
+  // the oldest in entry 0, with the build each takes
+  reg     [              1:0] chosen_valid_reg;
+  reg     [              1:0] chosen_repeat_reg;
+  reg     [              1:0] chosen_found_reg;
+  reg     [    CONTEXT_W-1:0] chosen_context_reg                                          [0:1];
+
   reg     [       STOP_W-1:0] stop_step_reg;
 
   // frames after the current one, given up when a new frame needs a slot
   reg                         evict_aged_reg;
   reg                         evict_looked_reg;
   reg     [        SLOTS-1:0] evict_flags_reg;
-
-  // build bound to the list that has just ended, at its first pinned record
-  reg                         end_context_valid_reg;
-  reg     [    CONTEXT_W-1:0] end_context_reg;
 
   // result of the lookup cycle of a context phase
   reg                         looked_reg;
@@ -219,13 +230,31 @@ module dsc_ledger_control #(
     end
   endgenerate
 
+  // BUILDS HELD BY CHOSEN LISTS
+  // A discard never takes the build of a chosen list from a build, and a
+  // deferred build that a chosen repeated list takes is kept for it.
+  reg [CONTEXTS-1:0] held_build;
+  reg [CONTEXTS-1:0] held_repeat;
+
+  always @* begin
+    held_build  = {CONTEXTS{1'b0}};
+    held_repeat = {CONTEXTS{1'b0}};
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (chosen_valid_reg[i] && chosen_found_reg[i] && chosen_context_reg[i] == c[CONTEXT_W-1:0])
+            begin
+          held_build[c]  = held_build[c] | ~chosen_repeat_reg[i];
+          held_repeat[c] = held_repeat[c] | chosen_repeat_reg[i];
+        end
+      end
+    end
+  end
+
   // LOOKUPS
-  wire                    open_context_found;
-  wire [   CONTEXT_W-1:0] open_context;
-  wire                    repeat_context_found;
-  wire [   CONTEXT_W-1:0] bind_context;
+  wire                    chosen_live;
+  wire                    chosen_ended;
+  wire                    chosen_deferred;
   wire                    ended_found;
-  wire [   CONTEXT_W-1:0] list_pick;
   wire [   CONTEXT_W-1:0] discard_pick;
   wire                    deferred_found;
   wire [   CONTEXT_W-1:0] deferred_context;
@@ -261,17 +290,15 @@ module dsc_ledger_control #(
       .ahead           (ahead_flat),
       .list_open       (list_open_reg),
       .open_frame      (list_frame_reg),
-      .bind_valid      (bind_valid_reg),
-      .bind_frame      ({bind_frame_reg[1], bind_frame_reg[0]}),
-      .bind_context    ({bind_context_reg[1], bind_context_reg[0]}),
+      .chosen_context  (chosen_context_reg[0]),
+      .held_build      (held_build),
+      .held_repeat     (held_repeat),
       .close_flags     (close_flags_reg),
       .evict_flags     (evict_flags_reg),
-      .open_found      (open_context_found),
-      .open_context    (open_context),
-      .repeat_found    (repeat_context_found),
-      .repeat_context  (bind_context),
+      .chosen_live     (chosen_live),
+      .chosen_ended    (chosen_ended),
+      .chosen_deferred (chosen_deferred),
       .ended_found     (ended_found),
-      .list_context    (list_pick),
       .discard_context (discard_pick),
       .deferred_found  (deferred_found),
       .deferred_context(deferred_context),
@@ -301,6 +328,7 @@ module dsc_ledger_control #(
   assign fixed_phases[P_CHECK]   = head_done;
   assign fixed_phases[P_CONTEXT] = head_done;
   assign fixed_phases[P_DISCARD] = head_discard;
+  assign fixed_phases[P_CHOICE]  = head_choice;
   assign fixed_phases[P_AGE]     = head_strobe;
   assign fixed_phases[P_STROBE]  = head_strobe;
   assign fixed_phases[P_RELEASE] = head_strobe;
@@ -316,6 +344,7 @@ module dsc_ledger_control #(
   wire in_check = phase[P_CHECK];
   wire in_context = phase[P_CONTEXT];
   wire in_discard = phase[P_DISCARD];
+  wire in_choice = phase[P_CHOICE];
   wire in_strobe = phase[P_STROBE];
   wire in_release = phase[P_RELEASE];
   wire in_close = phase[P_CLOSE];
@@ -357,24 +386,32 @@ module dsc_ledger_control #(
   // A list end, a discard and the strobe's release of deferred builds first
   // look their context up and register it, then act on it in a later cycle,
   // so the frame compares stay off the paths into the accounts. Only the
-  // ledger's own steps move a context out of the states looked for.
-  wire                 in_lookup_phase = in_context | in_discard | in_release;
-  wire                 lookup = in_lookup_phase & ~looked_reg;
-  wire                 act = in_lookup_phase & looked_reg;
-  wire                 context_build = head_source == SOURCE_BUILD;
+  // ledger's own steps move a context out of the states looked for. A list
+  // from a build ends with the build of its choice, and a repeated list with
+  // the deferred build of its choice, or else with a deferred build of its
+  // frame that no later list takes, as an empty record does.
+  wire in_lookup_phase = in_context | in_discard | in_release;
+  wire lookup = in_lookup_phase & ~looked_reg;
+  wire act = in_lookup_phase & looked_reg;
+  wire context_build = head_source == SOURCE_BUILD;
+  wire chosen_head = chosen_valid_reg[0] & chosen_found_reg[0];
+  wire repeat_deferred = head_source == SOURCE_REPEAT && chosen_head && chosen_deferred;
 
-  reg                  lookup_found;
-  reg  [CONTEXT_W-1:0] lookup_target;
+  reg lookup_found;
+  reg [CONTEXT_W-1:0] lookup_target;
 
   always @* begin
     lookup_found  = orphan_found;
     lookup_target = orphan_context;
-    if (in_context && context_build && end_context_valid_reg) begin
+    if (in_context && context_build) begin
+      lookup_found  = chosen_head & chosen_ended;
+      lookup_target = chosen_context_reg[0];
+    end else if (in_context && repeat_deferred) begin
       lookup_found  = 1'b1;
-      lookup_target = end_context_reg;
+      lookup_target = chosen_context_reg[0];
     end else if (in_context) begin
-      lookup_found  = context_build ? ended_found : deferred_found;
-      lookup_target = context_build ? list_pick : deferred_context;
+      lookup_found  = deferred_found;
+      lookup_target = deferred_context;
     end else if (in_discard) begin
       lookup_found  = ended_found;
       lookup_target = discard_pick;
@@ -539,7 +576,17 @@ module dsc_ledger_control #(
     end
   end
 
-  wire release_step = go & release_want;
+  // CHOSEN LISTS
+  // A choice binds a repeated list to the build of its strobe, which the
+  // strobe phase registered, and brings the build of a list from a build
+  // from the intake. A list end lets its choice go.
+  wire                 choice_bound = head_choice_late ? bind_valid_reg[1] : bind_valid_reg[0];
+  wire [CONTEXT_W-1:0] choice_bind = head_choice_late ? bind_context_reg[1] : bind_context_reg[0];
+  wire                 chosen_push = go & in_choice;
+  wire                 chosen_pop = go & act & in_context & (head_source != SOURCE_EMPTY);
+  wire                 chosen_slot = chosen_valid_reg[0];  // entry that a push fills
+
+  wire                 release_step = go & release_want;
   assign release_valid = release_step;
   assign release_context = target_reg;
   assign release_pick = target_next;
@@ -594,12 +641,15 @@ module dsc_ledger_control #(
       defer_reg              <= 1'b0;
       live_reg               <= 1'b0;
       bind_valid_reg         <= 2'b00;
-      end_context_valid_reg  <= 1'b0;
+      chosen_valid_reg       <= 2'b00;
+      chosen_repeat_reg      <= 2'b00;
+      chosen_found_reg       <= 2'b00;
+      chosen_context_reg[0]  <= {CONTEXT_W{1'b0}};
+      chosen_context_reg[1]  <= {CONTEXT_W{1'b0}};
       stop_step_reg          <= {STOP_W{1'b0}};
       evict_aged_reg         <= 1'b0;
       evict_looked_reg       <= 1'b0;
       evict_flags_reg        <= {SLOTS{1'b0}};
-      end_context_reg        <= {CONTEXT_W{1'b0}};
       bind_frame_reg[0]      <= 32'd0;
       bind_frame_reg[1]      <= 32'd0;
       bind_context_reg[0]    <= {CONTEXT_W{1'b0}};
@@ -644,8 +694,8 @@ module dsc_ledger_control #(
         list_repeat_reg        <= head_repeat;
         list_slot_valid_reg    <= slot_match_found | slot_free_found;
         list_slot_reg          <= slot_match_found ? slot_match : slot_free;
-        list_context_valid_reg <= head_repeat ? repeat_context_found : open_context_found;
-        list_context_reg       <= head_repeat ? bind_context : open_context;
+        list_context_valid_reg <= chosen_head & chosen_live;
+        list_context_reg       <= chosen_context_reg[0];
         seen_reg               <= {FH_ALLOCS{1'b0}};
       end
 
@@ -655,9 +705,18 @@ module dsc_ledger_control #(
 
       if (go && in_check) begin
         list_open_reg <= 1'b0;
-        end_context_valid_reg <= list_open_reg && list_context_valid_reg && !list_repeat_reg &&
-            list_frame_reg == head_list_frame;
-        end_context_reg <= list_context_reg;
+      end
+
+      if (chosen_push) begin
+        chosen_valid_reg[chosen_slot]   <= 1'b1;
+        chosen_repeat_reg[chosen_slot]  <= head_repeated;
+        chosen_found_reg[chosen_slot]   <= head_repeated ? choice_bound : head_choice_found;
+        chosen_context_reg[chosen_slot] <= head_repeated ? choice_bind : head_choice_build;
+      end else if (chosen_pop) begin
+        chosen_valid_reg      <= {1'b0, chosen_valid_reg[1]};
+        chosen_repeat_reg     <= {1'b0, chosen_repeat_reg[1]};
+        chosen_found_reg      <= {1'b0, chosen_found_reg[1]};
+        chosen_context_reg[0] <= chosen_context_reg[1];
       end
 
       if (go && act && in_context && head_list_frame == current_reg) begin
@@ -681,11 +740,11 @@ module dsc_ledger_control #(
 
       // a stop leaves no list, strobe or binding behind
       if (stop_step_go && stop_at_end) begin
-        list_open_reg         <= 1'b0;
-        pending_reg           <= 1'b0;
-        close_flags_reg       <= {SLOTS{1'b0}};
-        bind_valid_reg        <= 2'b00;
-        end_context_valid_reg <= 1'b0;
+        list_open_reg    <= 1'b0;
+        pending_reg      <= 1'b0;
+        close_flags_reg  <= {SLOTS{1'b0}};
+        bind_valid_reg   <= 2'b00;
+        chosen_valid_reg <= 2'b00;
       end
     end
   end

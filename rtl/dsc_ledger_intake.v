@@ -6,6 +6,7 @@
 module dsc_ledger_intake #(
     parameter integer FH_ALLOCS   = 32,
     parameter integer MAX_SPLITS  = 16,
+    parameter integer CONTEXTS    = 6,
     parameter integer QUEUE_DEPTH = 16   // a power of two
 ) (
     input wire clk,
@@ -25,6 +26,16 @@ module dsc_ledger_intake #(
     input  wire [      `DSC_FRAME_W-1:0] strobe_frame,
     input  wire                          running,
 
+    // List chosen for each strobe
+    input wire                          choice_valid,
+    input wire [      `DSC_FRAME_W-1:0] choice_frame,
+    input wire [`DSC_LIST_SOURCE_W-1:0] choice_source,
+
+    // Build contexts
+    input wire [CONTEXTS*`DSC_LEDGER_STATE_W-1:0] context_state,
+    input wire [       CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
+    input wire [           CONTEXTS*CONTEXTS-1:0] context_older,
+
     // Head event, its flags low while the queue is empty
     output wire                          head_valid,
     input  wire                          head_pop,
@@ -41,6 +52,11 @@ module dsc_ledger_intake #(
     output wire                          head_strobe,
     output wire [      `DSC_FRAME_W-1:0] head_strobe_frame,
     output wire                          head_stop,
+    output wire                          head_choice,
+    output wire                          head_repeated,
+    output wire                          head_choice_late,   // of the strobe before the newest
+    output wire                          head_choice_found,
+    output wire [  $clog2(CONTEXTS)-1:0] head_choice_build,  // of a list from a build
 
     output wire queue_overflow
 );
@@ -51,7 +67,14 @@ module dsc_ledger_intake #(
   localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
   localparam [TAG_SUB_W-1:0] TAG_LIMIT = MAX_SPLITS[TAG_SUB_W-1:0];
   localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
-  localparam integer QUEUE_RESERVE = 2;  // a strobe and a stop
+  localparam integer QUEUE_RESERVE = 3;  // a strobe, a list choice and a stop
+  localparam integer CONTEXT_W = $clog2(CONTEXTS);
+  localparam integer STATE_W = `DSC_LEDGER_STATE_W;
+
+  // LIST SOURCES AND CONTEXT STATES
+  localparam [LIST_SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
+  localparam [LIST_SOURCE_W-1:0] SOURCE_REPEAT = 2'd1;
+  localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
 
   // QUEUE ENTRY
   localparam integer E_SENT = 0;
@@ -67,14 +90,75 @@ module dsc_ledger_intake #(
   localparam integer E_STROBE_FRAME_LSB = 80;
   localparam integer E_STOP = 112;
   localparam integer E_ENTRY_LSB = 113;
-  localparam integer ENTRY_BITS = E_ENTRY_LSB + FH_ALLOCS;
+  localparam integer E_CHOICE = E_ENTRY_LSB + FH_ALLOCS;
+  localparam integer E_CHOICE_REPEAT = E_CHOICE + 1;
+  localparam integer E_CHOICE_LATE = E_CHOICE + 2;
+  localparam integer E_CHOICE_FOUND = E_CHOICE + 3;
+  localparam integer E_CHOICE_CONTEXT_LSB = E_CHOICE + 4;
+  localparam integer ENTRY_BITS = E_CHOICE_CONTEXT_LSB + CONTEXT_W;
+
+  integer               a;
+  integer               b;
+
+  // LIST CHOICES
+  // A list from a build or a repeated list is queued as a choice in the cycle
+  // after the emitter reports it. The newest ended build of its frame, looked
+  // up in that cycle, is the build that a list from a build was chosen from.
+  // A choice belongs to the latest strobe at least two cycles before its
+  // report, so one queued after a strobe of the two cycles before it is late
+  // and belongs to the strobe before that one.
+  reg                   choice_valid_reg;
+  reg                   choice_repeat_reg;
+  reg     [FRAME_W-1:0] choice_frame_reg;
+  reg     [        1:0] strobe_recent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      choice_valid_reg  <= 1'b0;
+      strobe_recent_reg <= 2'b00;
+    end else begin
+      choice_valid_reg <= choice_valid &&
+          (choice_source == SOURCE_BUILD || choice_source == SOURCE_REPEAT);
+      strobe_recent_reg <= {strobe_recent_reg[0], strobe_event};
+    end
+  end
+
+  always @(posedge clk) begin
+    choice_repeat_reg <= choice_source == SOURCE_REPEAT;
+    choice_frame_reg  <= choice_frame;
+  end
+
+  reg [ CONTEXTS-1:0] choice_ended;
+  reg [ CONTEXTS-1:0] choice_newest;
+  reg [CONTEXT_W-1:0] choice_context;
+
+  always @* begin
+    for (a = 0; a < CONTEXTS; a = a + 1) begin
+      choice_ended[a] = context_state[a*STATE_W+:STATE_W] == CONTEXT_ENDED &&
+          context_frame[a*FRAME_W+:FRAME_W] == choice_frame_reg;
+    end
+    choice_newest = choice_ended;
+    for (a = 0; a < CONTEXTS; a = a + 1) begin
+      for (b = 0; b < CONTEXTS; b = b + 1) begin
+        if (choice_ended[b] && context_older[a*CONTEXTS+b]) choice_newest[a] = 1'b0;
+      end
+    end
+    choice_context = {CONTEXT_W{1'b0}};
+    for (a = CONTEXTS - 1; a >= 0; a = a - 1) begin
+      if (choice_newest[a]) choice_context = a[CONTEXT_W-1:0];
+    end
+  end
+
+  wire choice_found = |choice_ended;
+  wire choice_late = |strobe_recent_reg;
 
   // EVENT QUEUE
-  // The emitter's reports wait for room, while strobes and stops cannot wait
-  // and take the entries kept back for them. Strobes are at least
-  // MIN_STROBE_SPACING cycles apart and a stop comes once per run, so two
-  // entries cover them. A list still ending after a stop has had its bytes
-  // flushed, so its records are left out.
+  // The emitter's reports wait for room, while strobes, list choices and
+  // stops cannot wait and take the entries kept back for them. Strobes are
+  // at least MIN_STROBE_SPACING cycles apart, a list from a build or a
+  // repeated list is chosen at most once per strobe, and a stop comes once
+  // per run, so three entries cover them. A list still ending after a stop
+  // has had its bytes flushed, so its records are left out.
   reg running_reg;
   wire stop = running_reg & ~running;
   wire queue_room;
@@ -82,7 +166,8 @@ module dsc_ledger_intake #(
   wire discard_taken = build_discard & queue_room;
   wire sent_relevant = sent_valid && queue_room && running && sent_flags[FLAG_PINNED] &&
       (sent_tag[TAG_W-1:TAG_SUB_W] < ENTRY_LIMIT) && (sent_tag[TAG_SUB_W-1:0] < TAG_LIMIT);
-  wire queue_push = sent_relevant | list_taken | discard_taken | strobe_event | stop;
+  wire queue_push = sent_relevant | list_taken | discard_taken | strobe_event | stop |
+      choice_valid_reg;
 
   // The entry index is decoded here and rides along, so that no decode of
   // the head follows the head register.
@@ -90,6 +175,11 @@ module dsc_ledger_intake #(
       (ONE_ENTRY << sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W]) : {FH_ALLOCS{1'b0}};
 
   wire [ENTRY_BITS-1:0] queue_in = {
+    choice_context,
+    choice_found,
+    choice_late,
+    choice_repeat_reg,
+    choice_valid_reg,
     sent_entry,
     stop,
     strobe_frame,
@@ -154,6 +244,11 @@ module dsc_ledger_intake #(
   assign head_strobe = head_valid & head_reg[E_STROBE];
   assign head_strobe_frame = head_reg[E_STROBE_FRAME_LSB+:FRAME_W];
   assign head_stop = head_valid & head_reg[E_STOP];
+  assign head_choice = head_valid & head_reg[E_CHOICE];
+  assign head_repeated = head_reg[E_CHOICE_REPEAT];
+  assign head_choice_late = head_reg[E_CHOICE_LATE];
+  assign head_choice_found = head_reg[E_CHOICE_FOUND];
+  assign head_choice_build = head_reg[E_CHOICE_CONTEXT_LSB+:CONTEXT_W];
   assign queue_overflow = overflow_reg;
 
 endmodule

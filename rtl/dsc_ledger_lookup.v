@@ -18,16 +18,16 @@ module dsc_ledger_lookup #(
     input wire [                   OUTCOME_FRAMES:0] slot_closing,
 
     // Frames of the queue head and the sequencing state
-    input wire [      `DSC_FRAME_W-1:0] sent_frame,
-    input wire [      `DSC_FRAME_W-1:0] list_frame,
-    input wire [      `DSC_FRAME_W-1:0] strobe_frame,
-    input wire                          list_open,
-    input wire [      `DSC_FRAME_W-1:0] open_frame,
-    input wire [                   1:0] bind_valid,
-    input wire [    2*`DSC_FRAME_W-1:0] bind_frame,    // newer strobe in the low half
-    input wire [2*$clog2(CONTEXTS)-1:0] bind_context,
-    input wire [      OUTCOME_FRAMES:0] close_flags,
-    input wire [      OUTCOME_FRAMES:0] evict_flags,
+    input wire [    `DSC_FRAME_W-1:0] sent_frame,
+    input wire [    `DSC_FRAME_W-1:0] list_frame,
+    input wire [    `DSC_FRAME_W-1:0] strobe_frame,
+    input wire                        list_open,
+    input wire [    `DSC_FRAME_W-1:0] open_frame,
+    input wire [$clog2(CONTEXTS)-1:0] chosen_context,  // of the oldest list chosen and not ended
+    input wire [        CONTEXTS-1:0] held_build,      // builds that chosen lists are sent from
+    input wire [        CONTEXTS-1:0] held_repeat,     // builds that chosen repeated lists take
+    input wire [    OUTCOME_FRAMES:0] close_flags,
+    input wire [    OUTCOME_FRAMES:0] evict_flags,
 
     // Slot frame ages: strobe frame less slot frame, and slot frame less
     // current frame
@@ -35,12 +35,10 @@ module dsc_ledger_lookup #(
     input wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] ahead,
 
     // Contexts
-    output wire                        open_found,        // ended build for a sent record
-    output wire [$clog2(CONTEXTS)-1:0] open_context,
-    output wire                        repeat_found,      // build bound to a repeated list
-    output wire [$clog2(CONTEXTS)-1:0] repeat_context,
-    output wire                        ended_found,       // ended build of a list end or discard
-    output wire [$clog2(CONTEXTS)-1:0] list_context,
+    output reg                         chosen_live,       // chosen build live for a sent record
+    output reg                         chosen_ended,      // chosen build ended for a list end
+    output reg                         chosen_deferred,   // chosen build deferred for a list end
+    output wire                        ended_found,       // ended build of a discard
     output wire [$clog2(CONTEXTS)-1:0] discard_context,
     output wire                        deferred_found,
     output wire [$clog2(CONTEXTS)-1:0] deferred_context,
@@ -79,7 +77,6 @@ module dsc_ledger_lookup #(
   integer s;
 
   // CONTEXT CANDIDATES
-  reg [CONTEXTS-1:0] sent_ended;
   reg [CONTEXTS-1:0] list_ended;
   reg [CONTEXTS-1:0] list_deferred;
   reg [CONTEXTS-1:0] orphans;
@@ -87,14 +84,12 @@ module dsc_ledger_lookup #(
 
   always @* begin
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      sent_ended[c] = context_frame[c*FRAME_W+:FRAME_W] == sent_frame &&
-          context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED;
       list_ended[c] = context_frame[c*FRAME_W+:FRAME_W] == list_frame &&
-          context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED;
+          context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED && !held_build[c];
       list_deferred[c] = context_frame[c*FRAME_W+:FRAME_W] == list_frame &&
-          context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED;
+          context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED && !held_repeat[c];
       orphans[c] = context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED &&
-          !(list_open && context_frame[c*FRAME_W+:FRAME_W] == open_frame);
+          !(list_open && context_frame[c*FRAME_W+:FRAME_W] == open_frame) && !held_repeat[c];
       // the build of a frame starts before that frame's strobe
       strobe_live[c] = context_frame[c*FRAME_W+:FRAME_W] == strobe_frame &&
           (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
@@ -104,8 +99,8 @@ module dsc_ledger_lookup #(
   end
 
   // After a resync to an earlier number two ended builds can share a frame.
-  // The older one waits for its discard, while a list sent from a build is
-  // the newer one's.
+  // A discard takes the older one that no chosen list is sent from, and a
+  // strobe binds the newer one.
   function [CONTEXTS-1:0] newest;
     input [CONTEXTS-1:0] candidates;
     input [CONTEXTS*CONTEXTS-1:0] older;
@@ -147,10 +142,7 @@ module dsc_ledger_lookup #(
     end
   endfunction
 
-  assign open_found       = |sent_ended;
-  assign open_context     = index_of(newest(sent_ended, context_older));
   assign ended_found      = |list_ended;
-  assign list_context     = index_of(newest(list_ended, context_older));
   assign discard_context  = index_of(oldest(list_ended, context_older));
   assign deferred_found   = |list_deferred;
   assign deferred_context = index_of(list_deferred);
@@ -159,27 +151,24 @@ module dsc_ledger_lookup #(
   assign strobe_found     = |strobe_live;
   assign strobe_context   = index_of(newest(strobe_live, context_older));
 
-  // BUILD BOUND TO A REPEATED LIST
-  wire bind_newer = bind_valid[0] && bind_frame[FRAME_W-1:0] == sent_frame;
-  wire bind_older = bind_valid[1] && bind_frame[2*FRAME_W-1:FRAME_W] == sent_frame;
-  wire [CONTEXT_W-1:0] bound = bind_newer ? bind_context[CONTEXT_W-1:0] :
-      bind_context[2*CONTEXT_W-1:CONTEXT_W];
-  reg bound_live;
+  // BUILD OF THE OLDEST CHOSEN LIST
+  reg [STATE_W-1:0] chosen_state;
+  reg [FRAME_W-1:0] chosen_frame;
 
   always @* begin
-    bound_live = 1'b0;
+    chosen_state = {STATE_W{1'b0}};
+    chosen_frame = 32'd0;
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      if (bound == c[CONTEXT_W-1:0]) begin
-        bound_live = context_frame[c*FRAME_W+:FRAME_W] == sent_frame &&
-            (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
-             context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
-             context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED);
+      if (chosen_context == c[CONTEXT_W-1:0]) begin
+        chosen_state = context_state[c*STATE_W+:STATE_W];
+        chosen_frame = context_frame[c*FRAME_W+:FRAME_W];
       end
     end
+    chosen_live = chosen_frame == sent_frame && (chosen_state == CONTEXT_BUILDING ||
+        chosen_state == CONTEXT_ENDED || chosen_state == CONTEXT_DEFERRED);
+    chosen_ended = chosen_frame == list_frame && chosen_state == CONTEXT_ENDED;
+    chosen_deferred = chosen_frame == list_frame && chosen_state == CONTEXT_DEFERRED;
   end
-
-  assign repeat_found   = (bind_newer | bind_older) & bound_live;
-  assign repeat_context = bound;
 
   // SLOTS
   always @* begin

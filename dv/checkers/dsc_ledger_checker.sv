@@ -90,14 +90,27 @@ module dsc_ledger_checker #(
     input logic                                     head_valid,
     input logic                                     head_sent,
     input logic                                     head_stop,
+    input logic                                     head_repeat,
+    input logic [                  `DSC_FRAME_W-1:0] head_sent_frame,
+    input logic [            `DSC_LIST_SOURCE_W-1:0] head_source,
     input logic [                  `DSC_FH_INDEX_W-1:0] head_index,
     input logic [                        FH_ALLOCS-1:0] head_entry,
-    input logic [                                  9:0] phase_done,
+    input logic [                                 10:0] phase_done,
     input logic                                     in_stop,
     input logic                                     stopping,
 
+    // Lists chosen and not yet ended, and the steps that open and end them
+    input logic [                                  1:0] chosen_valid,
+    input logic [                                  1:0] chosen_repeat,
+    input logic [                                  1:0] chosen_found,
+    input logic [               2*$clog2(CONTEXTS)-1:0] chosen_context,  // oldest in the low half
+    input logic                                     chosen_push,
+    input logic                                     chosen_pop,
+    input logic                                     open_step,
+
     // Build contexts
     input logic [                       CONTEXTS*2-1:0] context_state,
+    input logic [              CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
     input logic [                         CONTEXTS-1:0] building_select,
     input logic [                 $clog2(CONTEXTS)-1:0] building_context,
     input logic                                     looked_found,
@@ -551,5 +564,44 @@ module dsc_ledger_checker #(
   assert_stop_at_head :
   assert property (stopping |-> head_valid && head_stop && in_stop)
   else $error("stop steps without a stop at the queue head");
+
+  // CHOSEN LISTS
+  // Every list from a build and every repeated list is chosen ahead of its
+  // first queued record and its end, and the ledger holds at most two such
+  // lists: the one being sent and the one chosen after it. The build of a
+  // chosen list from a build stays ended, with the list's frame, until the
+  // list's end releases it.
+  localparam logic [1:0] CONTEXT_ENDED = 2'd2;
+  localparam logic [1:0] SOURCE_REPEAT = 2'd1;
+  localparam int CONTEXT_W = $clog2(CONTEXTS);
+
+  assert_chosen_room :
+  assert property (chosen_push |-> !chosen_valid[1])
+  else $error("a third list chosen before the oldest one ended");
+
+  assert_open_after_choice :
+  assert property (open_step |-> chosen_valid[0] && chosen_repeat[0] == head_repeat)
+  else $error("list opened with no choice of its kind");
+
+  assert_end_after_choice :
+  assert property (chosen_pop |-> chosen_valid[0] && chosen_repeat[0] == (head_source == SOURCE_REPEAT))
+  else $error("list end with no choice of its kind");
+
+  assert_chosen_build_of_list :
+  assert property (open_step && chosen_valid[0] && chosen_found[0] && !chosen_repeat[0] |->
+      context_frame[chosen_context[CONTEXT_W-1:0]*`DSC_FRAME_W+:`DSC_FRAME_W] == head_sent_frame)
+  else $error("list of frame %0d opened with the build of another frame", head_sent_frame);
+
+  for (genvar gk = 0; gk < 2; gk++) begin : chosen
+    wire [CONTEXT_W-1:0] build = chosen_context[gk*CONTEXT_W+:CONTEXT_W];
+
+    assert_chosen_build_held :
+    assert property (running && chosen_valid[gk] && chosen_found[gk] && !chosen_repeat[gk] |->
+        context_state[build*2+:2] == CONTEXT_ENDED)
+    else $error("build context %0d of a chosen list left its ended state", build);
+  end
+
+  cover_two_lists_chosen :
+  cover property (chosen_valid == 2'b11);
 
 endmodule

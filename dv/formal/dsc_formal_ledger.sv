@@ -169,8 +169,12 @@ module dsc_formal_ledger #(
   logic [3:0] since_outcome_reg;
   logic [FH_ALLOCS*18-1:0] build_bytes_reg;
   logic       strobe_seen_reg;
+  logic       strobe_old_reg;  // the strobe came two cycles ago or earlier
   logic [31:0] strobe_frame_reg;
   logic       list_ended_reg;
+  logic       choice_seen_reg;
+  logic       choice_old_reg;  // the choice came two cycles ago or earlier
+  logic [1:0] choice_source_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -180,12 +184,21 @@ module dsc_formal_ledger #(
       since_outcome_reg <= 4'd15;
       build_bytes_reg   <= '0;
       strobe_seen_reg   <= 1'b0;
+      strobe_old_reg    <= 1'b0;
       list_ended_reg    <= 1'b0;
+      choice_seen_reg   <= 1'b0;
+      choice_old_reg    <= 1'b0;
     end else begin
       if (strobe_event) begin
         strobe_seen_reg  <= 1'b1;
         strobe_frame_reg <= strobe_frame;
       end
+      strobe_old_reg <= strobe_seen_reg;
+      if (list_choice_valid) begin
+        choice_seen_reg   <= 1'b1;
+        choice_source_reg <= list_choice_source;
+      end
+      choice_old_reg <= choice_seen_reg;
       if (list_done) list_ended_reg <= 1'b1;
       if (build_start) building_reg <= 1'b1;
       else if (build_done) building_reg <= 1'b0;
@@ -229,12 +242,18 @@ module dsc_formal_ledger #(
       assume (ledger_report_index < FH_ALLOCS && ledger_flush_index < FH_ALLOCS);
 
       // strobes come at least the minimum strobe spacing apart, so at most
-      // one falls inside the depth of the proof, and its list follows it with
-      // the strobe's frame
+      // one falls inside the depth of the proof. Its list is chosen two
+      // cycles after it or later and follows the choice by two cycles or
+      // more, with the strobe's frame and the choice's source.
       assume (!(strobe_event && strobe_seen_reg));
+      if (list_choice_valid)
+        assume (strobe_old_reg && !choice_seen_reg && list_choice_frame == strobe_frame_reg &&
+                list_choice_source != 2'd3);
       if (sent_valid || list_done)
-        assume (strobe_seen_reg && !list_ended_reg && sent_frame == strobe_frame_reg &&
-                list_frame == strobe_frame_reg);
+        assume (choice_old_reg && !list_ended_reg && sent_frame == strobe_frame_reg &&
+                list_frame == strobe_frame_reg && list_source == choice_source_reg &&
+                sent_flags[4] == (choice_source_reg == 2'd1) &&
+                (!sent_flags[0] || choice_source_reg != 2'd2));
 
       // two-beat messages and records
       assume (!(outcome_valid && outcome_last_reg));
