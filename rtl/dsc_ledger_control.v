@@ -124,6 +124,7 @@ module dsc_ledger_control #(
   localparam integer FRAME_BYTES_W = `DSC_LEDGER_FRAME_BYTES_W;
   localparam integer HALF_W = FRAME_W / 2;
   localparam integer SOURCE_W = 2;
+  localparam [FRAME_W-1:0] AGE_LIMIT = OUTCOME_FRAMES;
 
   // CONTEXT STATES, AS IN THE BUILD CONTEXTS
   localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
@@ -177,12 +178,18 @@ module dsc_ledger_control #(
   reg     [      FRAME_W-1:0] bind_frame_reg                                              [0:1];
   reg     [    CONTEXT_W-1:0] bind_context_reg                                            [0:1];
 
+  // the newest strobe closes the frame of the one before
+  reg                         bind_aged_reg;
+
   // lists from a build and repeated lists from their choice to their end,
-  // the oldest in entry 0, with the build each takes
+  // the oldest in entry 0, with the build each takes and whether a strobe
+  // since the choice closed its frame
   reg     [              1:0] chosen_valid_reg;
   reg     [              1:0] chosen_repeat_reg;
   reg     [              1:0] chosen_found_reg;
+  reg     [              1:0] chosen_aged_reg;
   reg     [    CONTEXT_W-1:0] chosen_context_reg                                          [0:1];
+  reg     [      FRAME_W-1:0] chosen_frame_reg                                            [0:1];
 
   reg     [       STOP_W-1:0] stop_step_reg;
 
@@ -227,6 +234,36 @@ module dsc_ledger_control #(
 
       assign strobe_age_flat[gs*FRAME_W+:FRAME_W] = {strobe_high, strobe_low_reg[HALF_W-1:0]};
       assign ahead_flat[gs*FRAME_W+:FRAME_W]      = {ahead_high, ahead_low_reg[HALF_W-1:0]};
+    end
+  endgenerate
+
+  // AGES OF CHOSEN LISTS
+  // The frames of the two chosen lists and of the previous strobe take their
+  // strobe ages the same way, for a strobe that closes a frame whose list
+  // has not sent a record yet.
+  localparam integer HELD_FRAMES = 3;  // chosen lists 0 and 1, then the previous strobe
+
+  wire [HELD_FRAMES*FRAME_W-1:0] held_frame_flat = {
+    bind_frame_reg[0], chosen_frame_reg[1], chosen_frame_reg[0]
+  };
+  wire [HELD_FRAMES-1:0] held_closed;  // the strobe at the head closes the frame
+
+  genvar gh;
+  generate
+    for (gh = 0; gh < HELD_FRAMES; gh = gh + 1) begin : held_age
+      wire [FRAME_W-1:0] frame = held_frame_flat[gh*FRAME_W+:FRAME_W];
+
+      reg [HALF_W:0] low_reg;  // borrow on top
+
+      always @(posedge clk) begin
+        low_reg <= {1'b0, head_strobe_frame[HALF_W-1:0]} - {1'b0, frame[HALF_W-1:0]};
+      end
+
+      wire [ HALF_W-1:0] high = head_strobe_frame[FRAME_W-1:HALF_W] - frame[FRAME_W-1:HALF_W] -
+          {{(HALF_W - 1) {1'b0}}, low_reg[HALF_W]};
+      wire [FRAME_W-1:0] age = {high, low_reg[HALF_W-1:0]};
+
+      assign held_closed[gh] = !age[FRAME_W-1] && (age > AGE_LIMIT);
     end
   endgenerate
 
@@ -545,8 +582,14 @@ module dsc_ledger_control #(
   assign check_valid = go & in_check & list_live & ~list_slot_closing;
   assign check_slot = list_slot_reg;
 
-  assign closing_valid = close_step & close_here;
-  assign closing_slot = close_target;
+  // A list whose frame a strobe closed before its first record opens with its
+  // slot closing, so the frame closes at the list's end.
+  wire open_slot_found = slot_match_found | slot_free_found;
+  wire [SLOT_INDEX_W-1:0] open_slot = slot_match_found ? slot_match : slot_free;
+  wire open_closing = step & in_open & open_slot_found & chosen_valid_reg[0] & chosen_aged_reg[0];
+
+  assign closing_valid = (close_step & close_here) | open_closing;
+  assign closing_slot  = in_open ? open_slot : close_target;
 
   // a slot whose closure waited for its list closes at the list end
   wire close_at_end = go & in_check & list_live & list_slot_closing;
@@ -582,6 +625,7 @@ module dsc_ledger_control #(
   // from the intake. A list end lets its choice go.
   wire                 choice_bound = head_choice_late ? bind_valid_reg[1] : bind_valid_reg[0];
   wire [CONTEXT_W-1:0] choice_bind = head_choice_late ? bind_context_reg[1] : bind_context_reg[0];
+  wire [  FRAME_W-1:0] choice_frame = head_choice_late ? bind_frame_reg[1] : bind_frame_reg[0];
   wire                 chosen_push = go & in_choice;
   wire                 chosen_pop = go & act & in_context & (head_source != SOURCE_EMPTY);
   wire                 chosen_slot = chosen_valid_reg[0];  // entry that a push fills
@@ -644,8 +688,12 @@ module dsc_ledger_control #(
       chosen_valid_reg       <= 2'b00;
       chosen_repeat_reg      <= 2'b00;
       chosen_found_reg       <= 2'b00;
+      chosen_aged_reg        <= 2'b00;
       chosen_context_reg[0]  <= {CONTEXT_W{1'b0}};
       chosen_context_reg[1]  <= {CONTEXT_W{1'b0}};
+      chosen_frame_reg[0]    <= 32'd0;
+      chosen_frame_reg[1]    <= 32'd0;
+      bind_aged_reg          <= 1'b0;
       stop_step_reg          <= {STOP_W{1'b0}};
       evict_aged_reg         <= 1'b0;
       evict_looked_reg       <= 1'b0;
@@ -692,8 +740,8 @@ module dsc_ledger_control #(
         list_open_reg          <= 1'b1;
         list_frame_reg         <= head_sent_frame;
         list_repeat_reg        <= head_repeat;
-        list_slot_valid_reg    <= slot_match_found | slot_free_found;
-        list_slot_reg          <= slot_match_found ? slot_match : slot_free;
+        list_slot_valid_reg    <= open_slot_found;
+        list_slot_reg          <= open_slot;
         list_context_valid_reg <= chosen_head & chosen_live;
         list_context_reg       <= chosen_context_reg[0];
         seen_reg               <= {FH_ALLOCS{1'b0}};
@@ -712,11 +760,15 @@ module dsc_ledger_control #(
         chosen_repeat_reg[chosen_slot]  <= head_repeated;
         chosen_found_reg[chosen_slot]   <= head_repeated ? choice_bound : head_choice_found;
         chosen_context_reg[chosen_slot] <= head_repeated ? choice_bind : head_choice_build;
+        chosen_frame_reg[chosen_slot]   <= choice_frame;
+        chosen_aged_reg[chosen_slot]    <= head_choice_late & bind_aged_reg;
       end else if (chosen_pop) begin
         chosen_valid_reg      <= {1'b0, chosen_valid_reg[1]};
         chosen_repeat_reg     <= {1'b0, chosen_repeat_reg[1]};
         chosen_found_reg      <= {1'b0, chosen_found_reg[1]};
+        chosen_aged_reg       <= {1'b0, chosen_aged_reg[1]};
         chosen_context_reg[0] <= chosen_context_reg[1];
+        chosen_frame_reg[0]   <= chosen_frame_reg[1];
       end
 
       if (go && act && in_context && head_list_frame == current_reg) begin
@@ -732,6 +784,8 @@ module dsc_ledger_control #(
         bind_frame_reg[1]   <= bind_frame_reg[0];
         bind_context_reg[0] <= strobe_context;
         bind_context_reg[1] <= bind_context_reg[0];
+        bind_aged_reg       <= held_closed[2];
+        chosen_aged_reg     <= chosen_aged_reg | (chosen_valid_reg & held_closed[1:0]);
       end
 
       if (close_step) begin

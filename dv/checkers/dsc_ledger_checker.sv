@@ -74,6 +74,7 @@ module dsc_ledger_checker #(
     input logic                                     allocate_valid,
     input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] allocate_slot,
     input logic [                 OUTCOME_FRAMES:0] slot_valid,
+    input logic [                 OUTCOME_FRAMES:0] slot_closing,
     input logic                                     first_valid,
     input logic [         $clog2(OUTCOME_FRAMES+1)-1:0] first_slot,
     input logic [                        FH_ALLOCS-1:0] first_select,
@@ -103,6 +104,7 @@ module dsc_ledger_checker #(
     input logic [                                  1:0] chosen_valid,
     input logic [                                  1:0] chosen_repeat,
     input logic [                                  1:0] chosen_found,
+    input logic [                                  1:0] chosen_aged,
     input logic [               2*$clog2(CONTEXTS)-1:0] chosen_context,  // oldest in the low half
     input logic                                     chosen_push,
     input logic                                     chosen_pop,
@@ -603,5 +605,15 @@ module dsc_ledger_checker #(
 
   cover_two_lists_chosen :
   cover property (chosen_valid == 2'b11);
+
+  // A list whose frame a strobe closed before its first record opens with its
+  // slot closing, so the frame closes at the list's end.
+  assert_closed_before_open :
+  assert property (open_step && chosen_valid[0] && chosen_aged[0] |=>
+      !list_slot_valid || slot_closing[list_slot])
+  else $error("list opened in slot %0d after a strobe closed its frame, slot not closing", list_slot);
+
+  cover_closed_before_open :
+  cover property (open_step && chosen_valid[0] && chosen_aged[0]);
 
 endmodule
