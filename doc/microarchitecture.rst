@@ -384,7 +384,7 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
        wavelength in the group order of the frame being built, each group in
        the order its grants were made
    * - ``list_choice_valid``, ``list_choice_frame``, ``list_choice_source``
-     - emitter, packer
+     - emitter, packer, ledger
      - a pulse when the emitter decides what strobe n gets, with n and the
        source (0 the build's list, 1 a repeat, 2 the empty record, also for a
        strobe that gets no list); one pulse per accepted strobe while running,
@@ -1213,11 +1213,12 @@ byte pulses and the event bits. The parts are modules of their own:
      - content
    * - ``dsc_ledger_intake``
      - the event queue (``dsc_ledger_queue``) in arrival order, the room
-       kept for strobes and stops, and the fields of the head event
+       kept for strobes, list choices and stops, the build of each list
+       choice, and the fields of the head event
    * - ``dsc_ledger_control``
-     - the phases of the head event, the list state, the context lookups
-       (``dsc_ledger_lookup``), the stop walk and the commands to the build
-       contexts and the exposure
+     - the phases of the head event, the list state, the chosen lists, the
+       context lookups (``dsc_ledger_lookup``), the stop walk and the
+       commands to the build contexts and the exposure
    * - ``dsc_ledger_copy``
      - the two-cycle copy of a sent record's bytes into its exposure slot
    * - ``dsc_ledger_builds``
@@ -1262,17 +1263,20 @@ cycle leaves nothing to regrant. A generation flush is registered before the
 list steps wait for it and acts on the backlog two cycles after its pulse.
 
 The emitter's reports wait for ``sent_ready``, which is high while at least
-three entries are free. Strobes and stops cannot wait, and the last two
-entries are kept for them. Strobes are at least ``MIN_STROBE_SPACING``
-cycles apart and a stop comes once per run, while the head spends a few
-cycles on most events. A strobe's closures wait only for outcomes already in
-the pipeline, because the status stream is held from the strobe. So the
-queue drains long before a third event that cannot wait arrives. A full
-queue still takes an event in a cycle where its oldest entry moves to the
-head, and the bound checker asserts that no event is lost. With every slot
-of the default build granted and the framer always ready, the queue holds at
-most one event (``make test-ledger_queue_peak``), because a record takes
-the head one cycle and records come at most every second cycle.
+four entries are free. Strobes, list choices and stops cannot wait, and the
+last three entries are kept for them. Strobes are at least
+``MIN_STROBE_SPACING`` cycles apart and a stop comes once per run. While
+``sent_ready`` is low the emitter begins at most one list, because the list
+after it needs the reports of the one before, so at most one choice comes
+then. The head spends a few cycles on most events, and a strobe's closures
+wait only for outcomes already in the pipeline, because the status stream is
+held from the strobe. So the queue drains long before a fourth event that
+cannot wait arrives. A full queue still takes an event in a cycle where its
+oldest entry moves to the head, and the bound checker asserts that no event is
+lost. With every slot of the default build granted and the framer always
+ready, the queue holds at most one event (``make test-ledger_queue_peak``),
+because a record takes the head one cycle and records come at most every
+second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1292,6 +1296,8 @@ the head one cycle and records come at most every second cycle.
    * - ``sent_valid``, ``list_done`` or ``build_discard`` with ``sent_ready``,
        ``strobe_event``
      - at the queue head from t + 1 when the queue is empty
+   * - ``list_choice_valid`` of a list from a build or a repeated list
+     - at the queue head from t + 2 when the queue is empty
 
 A build context holds the build in progress, an ended build until its list
 or discard, or a discarded build that waits for its frame's list. There are
@@ -1314,6 +1320,42 @@ checker reports. At the top level we need at most four:
 
 So a build start finds at most three earlier builds in the ledger, and six
 contexts leave two spare.
+
+A list takes the build it was chosen from, however long the framer holds
+it. The emitter reports its choice for every strobe ahead of the list's
+first record, and the ledger queues the choice of a list from a build or of
+a repeated list in the cycle after the report. In that cycle the intake
+looks up the newest ended build of the choice's frame. This is the build
+that a list from a build was chosen from, because another build of that
+frame can only start after a resync that follows the choice. A repeated
+list takes the build that the strobe phase bound to its strobe. A choice
+belongs to the latest strobe at least two cycles before its report, so a
+choice queued within two cycles after a strobe takes the binding of the
+strobe before, which the control keeps as its second.
+
+The control keeps the chosen lists whose ends it has not reached, oldest
+first. There are at most two, the list being sent and the one chosen when
+it ended, because the emitter begins a third list only after the end of the
+first is queued. A list opens with the build of the oldest choice, and its
+end releases that build and lets the choice go. A discard takes the oldest
+ended build of its frame that no chosen list from a build holds. The
+release of deferred builds at a strobe and at the end of an empty record
+skips the builds that chosen repeated lists hold, and the end of a repeated
+list releases the deferred build of its own choice, or else one as an empty
+record does.
+
+Each chosen list also keeps its frame, which every strobe compares with its
+own as it does the slot frames, and a strobe that closes the frame marks the
+list. A strobe between a choice's own strobe and its queueing marks it
+through the comparison it made with the strobe before. A list that opens
+with the mark gets its slot marked closing, so its frame closes at the
+list's end with ``OUT_TIMEOUT``, as a frame does that a strobe closes while
+its list is open.
+
+The ledger needs a list's first record and its end at least two cycles
+after the report of its choice, so that the choice is queued first. The
+emitter's first record comes four cycles after it at the earliest, and the
+bound checker asserts a choice ahead of every list.
 
 A repeated tag is capped by a store of its own, with one 18-bit word per
 fronthaul entry and slot tag (a 1R1W RAM of 512 words in the default build).
