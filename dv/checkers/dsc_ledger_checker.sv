@@ -572,7 +572,8 @@ module dsc_ledger_checker #(
   // first queued record and its end, and the ledger holds at most two such
   // lists: the one being sent and the one chosen after it. The build of a
   // chosen list from a build stays ended, with the list's frame, until the
-  // list's end releases it.
+  // list's end releases it. A stop lets every choice go, while a list begun
+  // before it still ends, so list ends are checked only while running.
   localparam logic [1:0] CONTEXT_ENDED = 2'd2;
   localparam logic [1:0] SOURCE_REPEAT = 2'd1;
   localparam int CONTEXT_W = $clog2(CONTEXTS);
@@ -586,7 +587,8 @@ module dsc_ledger_checker #(
   else $error("list opened with no choice of its kind");
 
   assert_end_after_choice :
-  assert property (chosen_pop |-> chosen_valid[0] && chosen_repeat[0] == (head_source == SOURCE_REPEAT))
+  assert property (running && chosen_pop |->
+      chosen_valid[0] && chosen_repeat[0] == (head_source == SOURCE_REPEAT))
   else $error("list end with no choice of its kind");
 
   assert_chosen_build_of_list :
