@@ -615,6 +615,32 @@ task automatic case_held_list_resync_back();
   expect_counter("held repeated list", 0, D, 100 + 3000 + 600 + 900);
   expect_counter("held repeated list", 0, FL, 8000 + 700);
   checkpoint("held repeated list");
+
+  // repeated list of 108 chosen in the cycle of the next strobe, sent while
+  // its missed build still runs, so that the build's later bytes join it
+  build_next('0, 1'b0);
+  schedule(0, 0, 400);
+  while (sched_queue.size() > 0) cycle();
+  held = frame_now + 1;
+  strobe(held);
+  idle(8);
+  emit_gap_percent = 0;
+  choose_list(held, SRC_REPEAT);
+  frame_now = held + 1;
+  strobe(frame_now);
+  emit_gap_percent = 30;
+  if (last_choice_cycle != last_strobe_cycle) fail("repeated list not chosen in the cycle of a strobe");
+  send_chosen_repeat_list(held);
+  while (emit_queue.size() > 0) cycle();
+  schedule(0, (MAX_SPLITS > 1) ? 1 : 0, 200);
+  end_build();
+  emit(EK_DISCARD, held, '0, '0, 0);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  send_outcome(held, 0, 0, 1'b1, 1000);
+  drain();
+  expect_counter("repeated list chosen with a strobe", 0, D, 100 + 3000 + 600 + 900 + 600);
+  checkpoint("repeated list chosen with a strobe");
 endtask
 
 // A frame closed by a strobe while its list, held by the framer, has sent no
@@ -673,6 +699,26 @@ task automatic case_timeout_of_held_list();
   expect_value("timeouts after a resync back", seen_timeout, (other != 0) ? 3 : 2);
   expect_counter("held list closed after a resync back", 0, FL, 700);
   checkpoint("held list closed after a resync back");
+
+  // the strobe that closes the frame comes in the cycle of the list's choice
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  idle(8);
+  emit_gap_percent = 0;
+  choose_list(held, SRC_BUILD);
+  frame_now = held + OUTCOME_FRAMES + 1;
+  strobe(frame_now);
+  emit_gap_percent = 30;
+  if (last_choice_cycle != last_strobe_cycle) fail("list not chosen in the cycle of a strobe");
+  send_chosen_build_list(held, tags_of(0, 0, 1), 1);
+  send_empty_list(frame_now, 1'b0);
+  drain();
+  expect_value("timeouts after a strobe with the choice", seen_timeout, (other != 0) ? 4 : 3);
+  expect_counter("held list closed by a strobe with its choice", 0, FL, 700 + 500);
+  checkpoint("held list closed by a strobe with its choice");
 endtask
 
 // Every build context in use by ended builds whose lists have not come, each
