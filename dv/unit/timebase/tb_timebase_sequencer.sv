@@ -55,6 +55,7 @@ module tb_timebase_sequencer;
   bit                     p_disable_begin = 0;
   bit                     p_build_done = 0;
   bit                     p_inputs_quiet = 0;
+  bit                     p_moves_applied = 0;
 
   // Expected in this cycle
   bit                     e_event = 0;
@@ -72,6 +73,7 @@ module tb_timebase_sequencer;
   int                     stale_builds = 0;
   int                     walks = 0;
   int                     hold_max = 0;
+  int                     moves_held = 0;  // cycles a build waited only for owed byte moves
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +175,8 @@ module tb_timebase_sequencer;
           fail($sformatf("switch frame %h, expected %h", switch_frame, m_current + 1));
         if (cycle - m_last_accept < SETTLE + 1) fail("switch request before the store settled");
         if (!p_inputs_quiet) fail("switch request without store_ready and ingest_drained");
+        if (!p_moves_applied)
+          fail("switch request while the emitter or the ledger still owed byte moves");
         m_await = 0;
         m_candidate = 1;
       end
@@ -197,9 +201,12 @@ module tb_timebase_sequencer;
 
       // Liveness of the build request
       if (m_await && !m_disabling && !m_busy && !switch_request && store_ready && ingest_drained &&
-          ctrl_enable)
-        m_ready_cycles++;
-      else m_ready_cycles = 0;
+          ctrl_enable && cycle - m_last_accept > SETTLE + 1) begin
+        if (ledger_settled && reports_idle) m_ready_cycles++;
+        else moves_held++;
+      end else begin
+        m_ready_cycles = 0;
+      end
       if (m_ready_cycles > REQUEST_PATIENCE) fail("no build requested while everything was ready");
 
       // Disable walk
@@ -271,6 +278,7 @@ module tb_timebase_sequencer;
       p_grant = switch_grant;
       p_build_done = build_done;
       p_inputs_quiet = store_ready && ingest_drained;
+      p_moves_applied = ledger_settled && reports_idle;
     end
   end
 
@@ -296,10 +304,13 @@ module tb_timebase_sequencer;
     fixed_delays(c);
     set_config_now(c);
     cfg_tod_threshold <= 32'd1000;
+    emitter_owed_max = 8;
+    ledger_owed_max = 24;
+    list_end_rate = 2;
 
     // A strobe in the first cycle after reset, before and after ENABLE, and
     // before the initialization walk ends
-    init_done <= 1'b1;
+    init_done   <= 1'b1;
     ctrl_enable <= 1'b0;
     apply_reset(3);
     pulse_strobe(32'd10, 16'd5, 64'd0);
@@ -336,6 +347,22 @@ module tb_timebase_sequencer;
     strobe_after(SPACING, next_number - 7);
     strobe_after(SPACING, $urandom);
     normal_strobes(2, SPACING, SPACING + 50);
+
+    // A discard at a resync, and one at a build end, that the emitter holds
+    // and the ledger applies long after the store and the ingest are ready:
+    // the build waits for both
+    begin
+      automatic int held_before = moves_held;
+      owed_chance = 8;
+      emitter_owed_max = 150;
+      ledger_owed_max = 200;
+      strobe_after(SPACING, next_number + 10);
+      normal_strobes(2, SPACING, SPACING + 50);
+      if (moves_held - held_before < 100) fail("no build waited for owed byte moves");
+      owed_chance = 4;
+      emitter_owed_max = 8;
+      ledger_owed_max = 24;
+    end
 
     // Overrunning builds, with skipped builds and a resync among them
     build_length_min = 2500;
@@ -428,6 +455,8 @@ module tb_timebase_sequencer;
       grant_delay_max  = $urandom_range(1, 800);
       store_delay_max  = $urandom_range(0, 300);
       drain_extra_max  = $urandom_range(0, 300);
+      emitter_owed_max = $urandom_range(0, 40);
+      ledger_owed_max  = $urandom_range(1, 120);
       case (choice)
         0: strobe_after($urandom_range(1, SPACING - 1), next_number);
         1: strobe_after(SPACING, $urandom);
@@ -453,6 +482,7 @@ module tb_timebase_sequencer;
         "strobes accepted %0d (resync %0d), early %0d, builds %0d (%0d started before a newer strobe), disable walks %0d",
         accepted, resyncs, early, builds, stale_builds, walks);
     $display("longest advance hold: %0d cycles", hold_max);
+    $display("cycles a build waited only for owed byte moves: %0d", moves_held);
     $display("TEST PASSED");
     $finish;
   end

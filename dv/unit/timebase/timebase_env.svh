@@ -37,6 +37,8 @@ wire                adv_hold;
 wire                sts_hold;
 logic               ingest_drained;
 logic               store_ready;
+logic               ledger_settled;
+logic               reports_idle;
 wire                switch_request;
 wire  [       31:0] switch_frame;
 logic               switch_grant;
@@ -90,6 +92,8 @@ dsc_timebase #(
     .sts_hold(sts_hold),
     .ingest_drained(ingest_drained),
     .store_ready(store_ready),
+    .ledger_settled(ledger_settled),
+    .reports_idle(reports_idle),
     .switch_request(switch_request),
     .switch_frame(switch_frame),
     .switch_grant(switch_grant),
@@ -281,6 +285,52 @@ always @(posedge clk) begin
     build_count <= 0;
     build_done  <= 1'b1;
   end
+end
+
+// EMITTER AND LEDGER MODEL: BYTE MOVES OWED
+// A strobe puts its own entry into the ledger's queue at once and, at times,
+// leaves a discard in the emitter's report stage first, and so can a build
+// end or a list end at any time. The emitter hands a report over after
+// emitter_count cycles, and the ledger applies what it holds after
+// ledger_count more. As in the block, reports_idle falls in the cycle after
+// the event, and ledger_settled falls, for at least a cycle, in the cycle in
+// which reports_idle rises again. With both limits 0 nothing is ever owed.
+int emitter_owed_max = 0;
+int ledger_owed_max = 0;
+int owed_chance = 4;  // in 8, a strobe or a build end leaves a discard
+int list_end_rate = 0;  // in 1,000 cycles, a list end
+int emitter_count = 0;
+int ledger_count = 0;
+
+function automatic int max_of(input int a, input int b);
+  return (a > b) ? a : b;
+endfunction
+
+function automatic int owed_cycles(input int limit);
+  return (limit == 0) ? 0 : $urandom_range(1, limit);
+endfunction
+
+always @(posedge clk) begin
+  automatic int emitter_next = emitter_count;
+  automatic int ledger_next = ledger_count;
+  automatic bit discard = (strobe_event || build_done) && $urandom_range(0, 7) < owed_chance;
+  automatic bit list_end = list_end_rate > 0 && $urandom_range(0, 999) < list_end_rate;
+  if (!rst_n) begin
+    emitter_next = 0;
+    ledger_next  = 0;
+  end else begin
+    if (ledger_next > 0) ledger_next--;
+    if (emitter_next > 0) begin
+      emitter_next--;
+      if (emitter_next == 0) ledger_next += max_of(1, owed_cycles(ledger_owed_max));
+    end
+    if (strobe_event) ledger_next = max_of(ledger_next, owed_cycles(ledger_owed_max));
+    if (discard || list_end) emitter_next = max_of(emitter_next, owed_cycles(emitter_owed_max));
+  end
+  emitter_count  <= emitter_next;
+  ledger_count   <= ledger_next;
+  reports_idle   <= (emitter_next == 0);
+  ledger_settled <= (ledger_next == 0);
 end
 
 // INGEST MODEL: DRAINED
