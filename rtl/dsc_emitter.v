@@ -46,6 +46,7 @@ module dsc_emitter #(
     output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     output wire                          build_discard,
     input  wire                          sent_ready,
+    output wire                          reports_idle,   // nothing owed to the ledger
 
     // List chosen for each strobe
     output wire                          list_choice_valid,
@@ -298,6 +299,7 @@ module dsc_emitter #(
       .list_source       (list_source),
       .build_discard     (build_discard),
       .sent_ready        (sent_ready),
+      .reports_idle      (reports_idle),
       .list_choice_valid (list_choice_valid),
       .list_choice_frame (list_choice_frame),
       .list_choice_source(list_choice_source),

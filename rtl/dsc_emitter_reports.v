@@ -35,6 +35,7 @@ module dsc_emitter_reports (
     output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     output wire                          build_discard,
     input  wire                          sent_ready,
+    output wire                          reports_idle,   // nothing owed to the ledger
 
     // List chosen for each strobe
     output wire                          list_choice_valid,
@@ -173,12 +174,30 @@ module dsc_emitter_reports (
     end
   end
 
+  // IDLE FLAG
+  // Loaded from the next state of the discard slots and the two report
+  // registers, so it falls in the cycle after a list end or a discard is
+  // raised. A record's own report moves no bytes and is left out.
+  reg  reports_idle_reg;
+  wire discard_shown_next = |discard_grant | (build_discard_reg & ~sent_ready);
+  wire list_end_next = list_end | (list_done_reg & ~record_taken);
+  wire reports_idle_next = ~|discard_pending_next & ~discard_shown_next & ~list_end_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reports_idle_reg <= 1'b1;
+    end else begin
+      reports_idle_reg <= reports_idle_next;
+    end
+  end
+
   // OUTPUTS
   assign sent_valid         = record_report & ~report_blocked;
   assign list_done          = list_done_reg & ~build_discard_reg;
   assign list_frame         = build_discard_reg ? discard_frame_out_reg : list_frame_out_reg;
   assign list_source        = list_source_out_reg;
   assign build_discard      = build_discard_reg;
+  assign reports_idle       = reports_idle_reg;
 
   assign list_choice_valid  = choice_valid_reg;
   assign list_choice_frame  = choice_frame_reg;

@@ -57,6 +57,7 @@ module dsc_ledger #(
     input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     input  wire                          build_discard,
     output wire                          sent_ready,
+    output wire                          ledger_settled, // every list event taken is applied
 
     // Outcomes
     input wire                      outcome_valid,
@@ -391,6 +392,7 @@ module dsc_ledger #(
   wire                     head_strobe;
   wire [      FRAME_W-1:0] head_strobe_frame;
   wire                     head_stop;
+  wire                     queue_empty;
   wire                     queue_overflow;
 
   dsc_ledger_intake #(
@@ -427,6 +429,7 @@ module dsc_ledger #(
       .head_strobe      (head_strobe),
       .head_strobe_frame(head_strobe_frame),
       .head_stop        (head_stop),
+      .queue_empty      (queue_empty),
       .queue_overflow   (queue_overflow)
   );
 
@@ -650,5 +653,6 @@ module dsc_ledger #(
   // OUTPUTS
   assign init_done_ledger = init_done_reg;
   assign event_ledger     = event_bits;
+  assign ledger_settled   = queue_empty;
 
 endmodule

@@ -42,6 +42,7 @@ module dsc_ledger_intake #(
     output wire [      `DSC_FRAME_W-1:0] head_strobe_frame,
     output wire                          head_stop,
 
+    output wire queue_empty,
     output wire queue_overflow
 );
 
@@ -121,6 +122,7 @@ module dsc_ledger_intake #(
       .m_valid (head_valid),
       .m_ready (head_pop),
       .m_data  (head_reg),
+      .empty   (queue_empty),
       .overflow(queue_lost)
   );
 

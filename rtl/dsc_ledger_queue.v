@@ -18,6 +18,7 @@ module dsc_ledger_queue #(
     input  wire             m_ready,
     output wire [WIDTH-1:0] m_data,
 
+    output wire empty,    // nothing stored and no head, from a register of its own
     output wire overflow  // an event was lost
 );
 
@@ -40,12 +41,13 @@ module dsc_ledger_queue #(
   // head's pop. Only the pointer and the count follow the pop. The read
   // pointer never passes LAST_ROW, and the guard on the read only keeps the
   // netlist equal to the simulation.
-  reg  [    WIDTH-1:0] storage                                        [0:ROWS-1];
+  reg  [    WIDTH-1:0] storage                                           [0:ROWS-1];
   reg  [POINTER_W-1:0] write_pointer_reg;
   reg  [POINTER_W-1:0] read_pointer_reg;
   reg  [  COUNT_W-1:0] count_reg;
   reg                  head_valid_reg;
   reg  [    WIDTH-1:0] head_reg;
+  reg                  empty_reg;
 
   wire                 head_load = ~head_valid_reg | m_ready;
   wire                 storage_empty = (count_reg == {COUNT_W{1'b0}});
@@ -55,13 +57,19 @@ module dsc_ledger_queue #(
   wire                 bypass = head_load & storage_empty & s_valid;
   wire                 consume = take | bypass;
 
+  // The queue is empty after this edge when nothing comes in, nothing is
+  // stored and the head leaves or is already gone.
+  wire                 empty_next = ~s_valid & storage_empty & head_load;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       write_pointer_reg <= {POINTER_W{1'b0}};
       read_pointer_reg  <= {POINTER_W{1'b0}};
       count_reg         <= {COUNT_W{1'b0}};
       head_valid_reg    <= 1'b0;
+      empty_reg         <= 1'b1;
     end else begin
+      empty_reg <= empty_next;
       if (write) begin
         write_pointer_reg <= (write_pointer_reg == LAST_ROW) ? {POINTER_W{1'b0}} :
             write_pointer_reg + 1'b1;
@@ -95,6 +103,7 @@ module dsc_ledger_queue #(
   assign s_room   = (count_reg <= ROOM_COUNT);
   assign m_valid  = head_valid_reg;
   assign m_data   = head_reg;
+  assign empty    = empty_reg;
   assign overflow = s_valid & ~write;
 
 endmodule

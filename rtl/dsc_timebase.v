@@ -38,6 +38,8 @@ module dsc_timebase #(
     output wire                    sts_hold,
     input  wire                    ingest_drained,
     input  wire                    store_ready,
+    input  wire                    ledger_settled,  // every list event taken is applied
+    input  wire                    reports_idle,    // the emitter owes the ledger nothing
 
     // Commit switch
     output wire                    switch_request,
@@ -126,6 +128,8 @@ module dsc_timebase #(
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
       .store_ready(store_ready),
+      .ledger_settled(ledger_settled),
+      .reports_idle(reports_idle),
       .switch_request(switch_request),
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),

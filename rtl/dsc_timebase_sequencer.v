@@ -29,6 +29,8 @@ module dsc_timebase_sequencer #(
     output wire                    sts_hold,
     input  wire                    ingest_drained,
     input  wire                    store_ready,
+    input  wire                    ledger_settled,
+    input  wire                    reports_idle,
 
     // Commit switch
     output wire                    switch_request,
@@ -141,8 +143,14 @@ module dsc_timebase_sequencer #(
   // BUILD REQUEST AND SWITCH
   // A request commits the build: a strobe that comes while the switch is in
   // progress leaves the build running, and the next build follows it.
-  wire request_go = running_reg & ~disabling_reg & ctrl_enable & await_build_reg &
+  // The request also waits until the emitter holds no list end or discard for
+  // the ledger and the ledger has applied every event it took, so that the
+  // regrant of the build holds every byte moved before the request. Both
+  // flags fall in the cycle after the event that clears them.
+  wire moves_applied = ledger_settled & reports_idle;
+  wire request_ready = running_reg & ~disabling_reg & ctrl_enable & await_build_reg &
       ~strobe_accept & ~build_busy_reg & ~switch_request_reg & ~engine_busy & inputs_quiet;
+  wire request_go = request_ready & moves_applied;
   wire grant = switch_request_reg & switch_grant;
   wire launch = grant & ~disabling_reg & ~disable_begin;
   wire finish = build_busy_reg & build_done;

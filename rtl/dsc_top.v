@@ -300,6 +300,8 @@ module dsc_top #(
   wire [                         1:0] list_source;
   wire                                build_discard;
   wire                                sent_ready;
+  wire                                reports_idle;
+  wire                                ledger_settled;
   wire                                sent_taken;
 
   // List chosen for each strobe, to the packer
@@ -451,6 +453,8 @@ module dsc_top #(
       .sts_hold(sts_hold),
       .ingest_drained(ingest_drained),
       .store_ready(store_ready),
+      .ledger_settled(ledger_settled),
+      .reports_idle(reports_idle),
       .switch_request(switch_request),
       .switch_frame(switch_frame),
       .switch_grant(switch_grant),
@@ -803,6 +807,7 @@ module dsc_top #(
       .list_source(list_source),
       .build_discard(build_discard),
       .sent_ready(sent_ready),
+      .reports_idle(reports_idle),
       .list_choice_valid(list_choice_valid),
       .list_choice_frame(list_choice_frame),
       .list_choice_source(list_choice_source),
@@ -854,6 +859,7 @@ module dsc_top #(
       .list_source(list_source),
       .build_discard(build_discard),
       .sent_ready(sent_ready),
+      .ledger_settled(ledger_settled),
       .outcome_valid(outcome_valid),
       .outcome_index(outcome_index),
       .outcome_slot(outcome_slot),

@@ -49,6 +49,8 @@ module tb_dsc_protect_align;
       .sts_hold(),
       .ingest_drained(1'b1),
       .store_ready(1'b1),
+      .ledger_settled(1'b1),
+      .reports_idle(1'b1),
       .switch_request(),
       .switch_frame(),
       .switch_grant(1'b0),
