@@ -436,6 +436,80 @@ The time base owns the frame sequence.
   cycle after a report's last beat is accepted. The time base then does the
   switch handshake and pulses ``build_start`` with ``build_frame``.
   ``build_frame`` holds until the next ``build_start``.
+* The build request also waits until the emitter owes the ledger no list end
+  or discard and the ledger has applied every event it has taken, so that
+  the regrant of the build holds every byte that a discard, a list end or a
+  repeat moved to the backlog before the request. Both signals are flops at
+  their source, loaded from the next state of the registers they stand for,
+  so each falls in the cycle after the event that clears it.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - signal
+       - source
+       - low while
+     * - ``reports_idle``
+       - ``dsc_emitter_reports``
+       - a discard waits in a slot or on ``build_discard``, or a list end
+         waits on ``list_done``
+     * - ``ledger_settled``
+       - ``dsc_ledger_queue``
+       - the event queue holds an event or its head register is full
+
+  A report leaves the emitter in the cycle in which the queue takes it, so
+  one of the two is low in between. The head leaves the queue with its last
+  step, which is also the cycle of its last byte move, and the accounts add
+  that move two cycles later. The request leads ``build_start`` by at least
+  two cycles and the regrant reads the backlog in the cycle after
+  ``build_start``, so the move is in the regrant.
+
+  The ledger takes the strobe, and the emitter raises the discards of the
+  lists that the strobe passes, in the cycle of ``strobe_event``. A discard
+  at a build's end is raised in the cycle of ``build_done``. No request can
+  come in either cycle (the settle count and ``build_busy`` block it), and
+  in the next one the flag is already low. ``dsc_moves_checker`` asserts
+  this order at every request, and that each flag agrees with the registers
+  it stands for.
+
+  Record reports are left out, because they move no bytes, and so a list
+  that the framer holds for a whole frame does not hold the next build. Its
+  list end counts only if it comes before the request. A discarded build
+  that the ledger keeps for the current frame's list moves at that list's
+  end, which may come after the request.
+
+  The wait is bounded because the status stream is held from the strobe, so
+  outcomes leave the ledger's pipeline within 8 cycles of it, and no flush
+  or regrant stalls a list step before the request. Each event then takes
+  at most these cycles at the queue head:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - event
+       - cycles
+     * - record
+       - 1, or ``OUTCOME_FRAMES + 7`` for the first of a list that gives up
+         frames after the current one
+     * - list end
+       - 7
+     * - discard
+       - 4
+     * - strobe
+       - ``4 * CONTEXTS + OUTCOME_FRAMES + 5``
+
+  At most 17 events wait in the queue and 5 in the emitter, among them one
+  strobe, two list ends, two first records and four discards, which is 106
+  cycles of work in the default build with the outcome drain. Records that
+  come during the wait take the head at most every second cycle, so the
+  wait ends within ``2 * 106 + 22`` = 234 cycles of the strobe or of the
+  build end that raised the discard. The moves checker asserts 256 cycles
+  (``MOVES_BOUND``) from the cycle in which nothing else holds the request.
+  Because the wait runs from the strobe, the advance hold stays within
+  ``HOLD_BOUND`` when it meets a commit access (64 cycles), a commit switch
+  (``ALLOCS + 64``) and the handshake and exact time (about 100), which add
+  up to 996 cycles in the default build. The longest wait seen in the
+  top-level tests was 9 cycles.
 * It then computes the exact time of the current frame with the active
   configuration, samples the TOD result, and lowers ``adv_hold``. ``sts_hold``
   falls after ``build_done``.
