@@ -57,6 +57,7 @@ module dsc_ledger #(
     input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     input  wire                          build_discard,
     output wire                          sent_ready,
+    output wire                          ledger_settled, // every list event taken is applied
 
     // List chosen for each strobe
     input wire                          list_choice_valid,
@@ -401,6 +402,7 @@ module dsc_ledger #(
   wire                     head_choice_late;
   wire                     head_choice_found;
   wire [    CONTEXT_W-1:0] head_choice_build;
+  wire                     queue_empty;
   wire                     queue_overflow;
 
   dsc_ledger_intake #(
@@ -449,6 +451,7 @@ module dsc_ledger #(
       .head_choice_late (head_choice_late),
       .head_choice_found(head_choice_found),
       .head_choice_build(head_choice_build),
+      .queue_empty      (queue_empty),
       .queue_overflow   (queue_overflow)
   );
 
@@ -677,5 +680,6 @@ module dsc_ledger #(
   // OUTPUTS
   assign init_done_ledger = init_done_reg;
   assign event_ledger     = event_bits;
+  assign ledger_settled   = queue_empty;
 
 endmodule

@@ -58,6 +58,7 @@ module dsc_ledger_intake #(
     output wire                          head_choice_found,
     output wire [  $clog2(CONTEXTS)-1:0] head_choice_build,  // of a list from a build
 
+    output wire queue_empty,
     output wire queue_overflow
 );
 
@@ -211,6 +212,7 @@ module dsc_ledger_intake #(
       .m_valid (head_valid),
       .m_ready (head_pop),
       .m_data  (head_reg),
+      .empty   (queue_empty),
       .overflow(queue_lost)
   );
 
