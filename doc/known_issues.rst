@@ -26,25 +26,6 @@ Failing tests
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
 
-* ``held_list_resync_back``, ``held_list_generation`` and their small-build
-  runs (in ``KNOWN_FAILING``). When the framer holds the list of frame n
-  across a resync to n - 1 and the next strobe of n, the two lists of n swap
-  their exposures. After both lists entry 0 reads ``FLUSHED`` 0 and
-  ``OUTSTANDING`` 8,000 where 8,000 and 0 are due, and the outcome of n with
-  ``USED`` 2,004 credits 8,000 bytes (``DELIVERED`` 8,000, due 0). A new
-  generation of the entry between the two builds gives the same counts.
-* ``discard_regrant_small`` (in ``KNOWN_FAILING``). A build discarded by a
-  resync four cycles after a held list ends is not in the regrant of the
-  next build. Slot 0 of n + 11 has 4 words where 2,079 are due, and the
-  bytes come in n + 12. With 1,000 cycles between the list and the resync
-  (``discard_regrant_spaced_small``) and on the default build the regrant is
-  right.
-* ``held_list_timeout`` and ``held_list_timeout_small`` (in
-  ``KNOWN_FAILING``). A frame whose list the framer holds at its first beat
-  when a resync times it out is not closed. The block counts ``OUT_TIMEOUT``
-  2 and ``OUT_STALE`` 0 where 3 and 1 are due, and it matches the late
-  outcome (``DELIVERED`` 1,000, due 0).
-
 Surviving mutants
 =================
 

@@ -421,9 +421,7 @@ LONG_TESTS += protect_random_long
 # that builds the held frame number again, without and with a new generation
 # of the entry, and a resync that closes the held frame by the outcome
 # timeout. A resync that discards an ended build four cycles after a held
-# list ends, and the same 1,000 cycles after it. The default build regrants
-# the discarded bytes in time with this input, so only the small build fails
-# discard_regrant.
+# list ends, and the same 1,000 cycles after it.
 TOP_TESTS += \
   held_list_resync_back \
   held_list_resync_back_small \
@@ -444,18 +442,3 @@ $(eval $(call top_test,discard_regrant_small,small,held_lists,1,variant=2))
 $(eval $(call top_test,discard_regrant_spaced_small,small,held_lists,1,variant=3))
 $(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
-
-# After a resync back the two lists of one frame number swap their
-# exposures, so the outcome credits bytes that should have been flushed. A build
-# discarded by a resync a few cycles after a list ends reaches the backlog
-# after the next build has taken its regrant. A frame timed out while its
-# held list has sent no record is never closed, so its late outcome is
-# matched instead of dropped as stale.
-KNOWN_FAILING += \
-  held_list_resync_back \
-  held_list_resync_back_small \
-  held_list_generation \
-  held_list_generation_small \
-  discard_regrant_small \
-  held_list_timeout \
-  held_list_timeout_small
