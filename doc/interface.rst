@@ -406,8 +406,10 @@ Builds
 
 A build computes the list of records of one frame. Builds run one at a time.
 After each accepted strobe with current frame n, the build of frame n + 1 starts
-as soon as the builder is idle and the advance hold below has done its switch
-work. A build counts as started when its commit switch is requested, so a strobe
+as soon as the builder is idle, the advance hold below has done its switch
+work, and every discard and list end that came before has moved its bytes to
+the backlog, so that its regrant holds them. A list still being sent does not
+delay it. A build counts as started when its commit switch is requested, so a strobe
 that comes during the switch does not cancel it. If another strobe comes before
 the build of n + 1 has started, that build is never started and the next build
 is for the newer number plus one. At every accepted strobe n, each bank whose
