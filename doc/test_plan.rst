@@ -898,10 +898,12 @@ Unit tests
    * - ``model_directed``, ``model_random``, ``model_random_wavelengths``
      - the reference model against hand-worked cases in ``dv/model/tests/cases``
        (one of them with four wavelengths, moves, blackouts and the load
-       report, and one with the ledger cases of held lists: a resync that
+       report, one with the ledger cases of held lists: a resync that
        gets no list, a frame number sent twice, a timeout before the list and
-       a discard's bytes in the next regrant) and its own invariants, the last
-       with four wavelengths and moves committed in flight
+       a discard's bytes in the next regrant, and one with builds discarded
+       for want of a buffer before and after their strobes) and its own
+       invariants, the last with four wavelengths and moves committed in
+       flight
 
 DBA list items
 --------------

@@ -45,6 +45,7 @@ class dsc_model;
   bit [31:0] started_frame;  // frame of the latest started build
   bit build_since_running;   // a build has started since the block began running
   dsc_build unsent;
+  dsc_build dropped_build;   // of a strobe that got no list, discarded at the next strobe
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];
   dsc_config last_list_config;
@@ -143,6 +144,7 @@ class dsc_model;
   // TESTBENCH EXTRAS
   extern function void early_strobe();
   extern function void build_never_started();
+  extern function void build_discarded();
   extern function bit irq();
   extern function dsc_config list_config();
   extern function bit check_list(record_t records[$], output string problem);
@@ -173,6 +175,7 @@ class dsc_model;
   extern function void send_built(dsc_build build);
   extern function void send_repeat(bit [31:0] frame, dsc_build discarded);
   extern function void discard_build(dsc_build build);
+  extern function void discard_dropped();
   extern function void drop_list(bit [31:0] frame, dsc_build discarded);
   extern function void flush_banks_outside(bit [31:0] frame);
   extern function void stop_running();

@@ -6,6 +6,7 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
 
   if (build_waiting && build_skipped) build_waiting = 1'b0;
   else run_waiting_build();
+  discard_dropped();
 
   if (!enable) return;
 
@@ -39,6 +40,18 @@ function void dsc_model::build_never_started();
   if (!build_waiting || build_skipped) return;
   build_skipped = 1'b1;
   take_tod(current_frame);
+endfunction
+
+// The testbench calls this before the strobe of the build after the latest
+// strobe when that build had no buffer and ended before its strobe. It was
+// discarded when it ended, while its frame was not yet the current one, so
+// its bytes reach the backlog ahead of the next build and no repeat of its
+// frame takes them.
+function void dsc_model::build_discarded();
+  run_waiting_build();
+  if (unsent == null) return;
+  discard_build(unsent);
+  unsent = null;
 endfunction
 
 function void dsc_model::get_list(output record_t records[$]);
@@ -117,9 +130,11 @@ function void dsc_model::send_list(bit [31:0] frame, build_timing_e timing, bit 
 endfunction
 
 // No list for the strobe. Its choice is made at the later strobe, after the
-// next build has started, so no blackout of its own build is kept.
+// next build has started, so no blackout of its own build is kept. Its build
+// is discarded at that strobe too, when the frame is no longer the current
+// one, so the build that started in between takes none of its bytes.
 function void dsc_model::drop_list(bit [31:0] frame, dsc_build discarded);
-  if (discarded != null) discard_build(discarded);
+  if (discarded != null) dropped_build = discarded;
   foreach (end_distance[o])
     end_distance[o] = (discarded != null) ? discarded.config_used.fl : active.fl;
 endfunction
@@ -208,6 +223,12 @@ function void dsc_model::discard_build(dsc_build build);
   if (build.scheduled[i] != 0) to_backlog(i, build.scheduled[i], generation[i]);
 endfunction
 
+function void dsc_model::discard_dropped();
+  if (dropped_build == null) return;
+  discard_build(dropped_build);
+  dropped_build = null;
+endfunction
+
 // END DISTANCE
 // D of every ONU for the list chosen for strobe `frame`: from the build's own
 // list, from a repeat (0), or from an empty record, which keeps the blackout
@@ -285,6 +306,10 @@ function void dsc_model::stop_running();
   if (unsent != null) begin
     for (int i = 0; i < fh_allocs; i++) flush_bytes(i, unsent.scheduled[i]);
     unsent = null;
+  end
+  if (dropped_build != null) begin
+    for (int i = 0; i < fh_allocs; i++) flush_bytes(i, dropped_build.scheduled[i]);
+    dropped_build = null;
   end
 
   foreach (banks[f]) begin

@@ -40,6 +40,7 @@ function void dsc_model::reset();
   started_frame = '0;
   build_since_running = 1'b0;
   unsent = null;
+  dropped_build = null;
   schedule_copy = null;
   last_list.delete();
   last_list_config = active;

@@ -2,7 +2,7 @@ module tb_model;
   import dsc_model_pkg::*;
 
   localparam string CASE_DIR = "dv/model/tests/cases/";
-  localparam int CASE_COUNT = 16;
+  localparam int CASE_COUNT = 17;
   localparam string CASE_NAMES[CASE_COUNT] = '{
       "fronthaul_one",
       "fronthaul_many",
@@ -19,7 +19,8 @@ module tb_model;
       "protect_ports",
       "protect_commit_checks",
       "protect_move_switch",
-      "held_lists"
+      "held_lists",
+      "discarded_builds"
   };
 
   dsc_model model;
@@ -301,6 +302,8 @@ module tb_model;
       "early_strobe": model.early_strobe();
 
       "never_started": model.build_never_started();
+
+      "discarded": model.build_discarded();
 
       "list": begin
         expected.delete();
