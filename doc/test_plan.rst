@@ -68,6 +68,29 @@ hands it the held events in port order. After a resync to an earlier number
 one frame number can be built twice under different tables, so each list is
 checked against the configuration of the build it was chosen from.
 
+Where a discarded build's bytes go depends on when it was discarded, so the
+scoreboard tracks the emitter's buffers from what it sees at the ports:
+
+* The build after strobe s has no buffer when the list of s still waited
+  behind a list being sent at the end of the advance hold after s, and the
+  build of s was kept for its list (its list was later sent, or it got none
+  and had a buffer and ended before s).
+* A build ended before its own strobe when that strobe came more than
+  ``BUILD_BOUND`` cycles after the end of the advance hold before it, which
+  the build's start precedes. If an ONU is blacked out in the model's build,
+  the bound counts from the list choice of the strobe before, and a build
+  whose previous strobe got no list ended after its own strobe.
+* A build with no buffer that ended before its strobe was discarded before
+  it. The model hears of it ahead of that strobe and moves its bytes to the
+  backlog at once, and a repeat of its frame exposes none of them. Any other
+  build of a strobe that gets no list is discarded at the next strobe, after
+  the build that started in between.
+
+The scoreboard fails a run where the block sends the list of a build that
+these rules discard, misses the list of a kept build that ended before its
+strobe, or where the rules leave open whether a build that scheduled bytes
+was discarded before its strobe.
+
 A build start waits for a ``COMMIT`` access in its wait states, and the
 earliest start is in the cycle after the strobe. The scoreboard hands a
 ``COMMIT`` write to the model ahead of the build after the latest strobe when

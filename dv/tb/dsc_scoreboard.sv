@@ -59,6 +59,7 @@ module dsc_scoreboard #(
     bit [31:0]  frame;
     bit         port;
     int         config_index;  // history entry that built the list, -1 if unknown
+    int unsigned serial;       // strobe that chose it
   } expected_t;
 
   // A message, access or early strobe that the model takes in port order
@@ -102,6 +103,42 @@ module dsc_scoreboard #(
     bit [31:0]   first;
     bit [31:0]   image[bit [15:0]];
   } config_t;
+
+  // EMITTER BUFFERS
+  // What each of the last two accepted strobes showed at the ports, to tell
+  // whether the build after a strobe had a buffer and whether a build ended
+  // before its own strobe. The specification's bounds leave some cases open.
+  typedef enum {
+    FACT_NO,
+    FACT_YES,
+    FACT_OPEN
+  } fact_e;
+
+  typedef enum {
+    OUTCOME_NONE,
+    OUTCOME_BUILT,    // the list of its own build
+    OUTCOME_MISSED,   // a repeat or the empty record with MISS
+    OUTCOME_DROPPED,  // no list, a later strobe came first
+    OUTCOME_EMPTY     // the empty record of a start strobe or a resync
+  } outcome_e;
+
+  typedef struct {
+    int unsigned serial;
+    bit [31:0]   frame;
+    longint      cycle;
+    bit          normal;
+    bit [15:0]   deadline;
+    bit          owed;             // a list was owed at the strobe
+    int unsigned ends;             // lists ended by the strobe
+    bit          released;         // the advance hold after the strobe has ended
+    longint      release_cycle;
+    int unsigned ends_at_release;
+    bit          choice_known;
+    longint      choice_cycle;     // its list was chosen no later than this
+    outcome_e    outcome;
+    fact_e       no_buffer;        // its build started with no buffer
+    fact_e       ended_before;     // its build ended before the strobe
+  } strobe_info_t;
 
   dsc_model    model;
 
@@ -163,6 +200,11 @@ module dsc_scoreboard #(
   int unsigned open_strobes;
   int unsigned open_misses;
   int unsigned dropped_lists;
+  strobe_info_t previous_info;
+  strobe_info_t latest_info;
+  int unsigned strobe_serial;
+  bit          list_begun;       // the first beat of a list has been valid
+  int unsigned early_discards;   // builds discarded before their own strobe
 
   // COMMIT ACCESS AT A BUILD START
   // A build start waits for a COMMIT access in its wait states. An access
@@ -278,6 +320,8 @@ module dsc_scoreboard #(
     open_strobes = 0;
     open_misses = 0;
     dropped_lists = 0;
+    early_discards = 0;
+    strobe_serial = 0;
     commits_before_build = 0;
     commits_open = 0;
     commits_open_before = 0;
@@ -324,6 +368,9 @@ module dsc_scoreboard #(
     undecided = 0;
     held_events.delete();
     list_owed_at_strobe = 0;
+    previous_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO, ended_before: FACT_OPEN};
+    latest_info = previous_info;
+    list_begun = 0;
     adv_released = 0;
     adv_release_cycle = -1;
     apb_setup_cycle = 0;
@@ -717,6 +764,16 @@ module dsc_scoreboard #(
       last_accepted_strobe = cycle;
       adv_released = 0;
       adv_release_cycle = -1;
+      previous_info = latest_info;
+      latest_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO,
+                      ended_before: FACT_OPEN};
+      latest_info.serial = ++strobe_serial;
+      latest_info.frame = frame_number;
+      latest_info.cycle = cycle;
+      latest_info.normal = normal;
+      latest_info.deadline = record_deadline;
+      latest_info.owed = list_owed_at_strobe;
+      latest_info.ends = list_end_cycles.size();
       if (loose_counter_reads) take_counts(strobe_counts);
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
         pending_config.first = frame_number + 1;
@@ -740,6 +797,7 @@ module dsc_scoreboard #(
     end
     model_strobe(frame_number, record_deadline, tod, strobe_missed, cycle,
                  fault_history[SYNC_DEPTH]);
+    latest_info.outcome = !normal ? OUTCOME_EMPTY : strobe_missed ? OUTCOME_MISSED : OUTCOME_BUILT;
     if (normal && !strobe_missed && strobe_prompt && expected.size() == 1 && rec_list.size() == 0
         && !rec_have_beat0) begin
       first_beat_due = 1;
@@ -760,7 +818,121 @@ module dsc_scoreboard #(
     entry.frame = frame;
     entry.port = model.list_port();
     entry.config_index = build_config.exists(frame) ? build_config[frame] : -1;
+    entry.serial = latest_info.serial;
     expected.push_back(entry);
+  endfunction
+
+  // BUFFERS AND DISCARDS
+  function automatic fact_e fact_and(fact_e a, fact_e b);
+    if (a == FACT_NO || b == FACT_NO) return FACT_NO;
+    if (a == FACT_YES && b == FACT_YES) return FACT_YES;
+    return FACT_OPEN;
+  endfunction
+
+  // The list of strobe s still waited behind a list being sent when the
+  // build after s started. That build starts before the advance hold after s
+  // ends, so a list that ended in between leaves it open.
+  function automatic fact_e waited_at_next_build(strobe_info_t s);
+    if (!s.normal || !s.owed) return FACT_NO;
+    if (s.released && s.ends_at_release == s.ends) return FACT_YES;
+    return FACT_OPEN;
+  endfunction
+
+  // The build of strobe s had ended and was kept for its list when the next
+  // build started
+  function automatic fact_e build_kept(strobe_info_t s);
+    if (!s.normal) return FACT_NO;
+    case (s.outcome)
+      OUTCOME_BUILT: return FACT_YES;
+      OUTCOME_DROPPED: begin
+        if (s.no_buffer == FACT_YES) return FACT_NO;
+        if (s.ended_before == FACT_YES) return (s.no_buffer == FACT_NO) ? FACT_YES : FACT_OPEN;
+        if (s.ended_before == FACT_NO && s.deadline == 0) return FACT_NO;
+        return FACT_OPEN;
+      end
+      default: return FACT_NO;
+    endcase
+  endfunction
+
+  // Whether an ONU is blacked out in the model's build of the latest strobe's
+  // frame, which started after the strobe before it
+  function automatic fact_e latest_blackout();
+    if (commit_open || model.build_held) return FACT_OPEN;
+    model.run_waiting_build();
+    if (model.latest_build == null || model.latest_build.frame != latest_info.frame) return FACT_NO;
+    foreach (model.blacked_out[o]) if (model.blacked_out[o]) return FACT_YES;
+    return FACT_NO;
+  endfunction
+
+  // A build ends within BUILD_BOUND of its start, which comes before the
+  // advance hold after the strobe before ends, or of the list choice of that
+  // strobe if the build waits for it. A strobe that got no list was chosen at
+  // the latest strobe, so such a build ended after it.
+  function automatic fact_e latest_ended_before(fact_e blackout);
+    longint bound;
+    if (!previous_info.released) return FACT_OPEN;
+    bound = previous_info.release_cycle;
+    if (blackout != FACT_NO) begin
+      if (previous_info.outcome == OUTCOME_DROPPED) return FACT_NO;
+      if (blackout == FACT_OPEN || !previous_info.choice_known) return FACT_OPEN;
+      if (previous_info.choice_cycle > bound) bound = previous_info.choice_cycle;
+    end
+    return (latest_info.cycle > bound + BUILD_BOUND) ? FACT_YES : FACT_OPEN;
+  endfunction
+
+  function automatic longint latest_scheduled_bytes();
+    longint bytes;
+    bytes = 0;
+    if (model.unsent != null && model.unsent.frame == latest_info.frame)
+      foreach (model.unsent.scheduled[i]) bytes += model.unsent.scheduled[i];
+    return bytes;
+  endfunction
+
+  // A build that started with one list being sent and another ended build
+  // waiting has no buffer and is discarded when it ends. Before its own
+  // strobe its bytes go to the backlog at once, and the model hears of it
+  // ahead of the strobe. After the strobe they wait for the strobe's list,
+  // or for the next strobe if it gets none, as for a late build.
+  function automatic void decide_discard(bit missed, bit dropped);
+    fact_e blackout, early;
+    if (!latest_info.normal) return;
+    blackout = latest_blackout();
+    latest_info.ended_before = latest_ended_before(blackout);
+    latest_info.no_buffer = fact_and(waited_at_next_build(previous_info), build_kept(previous_info));
+    if (dropped) early = fact_and(latest_info.no_buffer, latest_info.ended_before);
+    else if (!missed) early = FACT_NO;
+    else if (latest_info.ended_before == FACT_YES) early = FACT_YES;
+    else if (latest_info.ended_before == FACT_NO || latest_info.no_buffer == FACT_NO) early = FACT_NO;
+    else early = FACT_OPEN;
+    if (!missed && !dropped && latest_info.no_buffer == FACT_YES && latest_info.ended_before == FACT_YES)
+      fail($sformatf("the build of %0d had no buffer and ended before its strobe, so it is discarded, but its list was sent",
+                     latest_info.frame));
+    if (missed && latest_info.no_buffer == FACT_NO && latest_info.ended_before == FACT_YES)
+      fail($sformatf("the build of %0d had a buffer and ended before its strobe, but the strobe's list is missed",
+                     latest_info.frame));
+    if (early == FACT_OPEN && latest_scheduled_bytes() != 0)
+      fail($sformatf("cannot tell whether the build of %0d, which scheduled %0d bytes, was discarded before its strobe",
+                     latest_info.frame, latest_scheduled_bytes()));
+    if (early == FACT_YES) begin
+      model.build_discarded();
+      early_discards++;
+    end
+  endfunction
+
+  // A list begins: its strobe's choice was made by now
+  function automatic void list_began();
+    int unsigned serial;
+    if (expected.size() != 0) serial = expected[0].serial;
+    else if (undecided) serial = latest_info.serial;
+    else return;
+    if (previous_info.serial == serial && !previous_info.choice_known) begin
+      previous_info.choice_known = 1;
+      previous_info.choice_cycle = cycle;
+    end
+    if (latest_info.serial == serial && !latest_info.choice_known) begin
+      latest_info.choice_known = 1;
+      latest_info.choice_cycle = cycle;
+    end
   endfunction
 
   // The first record of the undecided strobe's list carries MISS exactly when
@@ -769,7 +941,12 @@ module dsc_scoreboard #(
     record_t list[$];
     undecided = 0;
     if (missed || dropped) open_misses++;
+    decide_discard(missed, dropped);
+    latest_info.outcome = dropped ? OUTCOME_DROPPED : !latest_info.normal ? OUTCOME_EMPTY :
+        missed ? OUTCOME_MISSED : OUTCOME_BUILT;
     if (dropped) begin
+      latest_info.choice_known = 1;
+      latest_info.choice_cycle = cycle;
       dropped_lists++;
       model.strobe(undecided_frame, undecided_deadline, undecided_tod, BUILD_DROPPED,
                    undecided_fault);
@@ -1133,6 +1310,9 @@ module dsc_scoreboard #(
         adv_released = 1;
         adv_release_cycle = cycle;
         released_counts = strobe_counts;
+        latest_info.released = 1;
+        latest_info.release_cycle = cycle;
+        latest_info.ends_at_release = list_end_cycles.size();
       end
       if (apb_psel && !apb_penable) begin
         apb_setup_cycle = cycle;
@@ -1173,6 +1353,10 @@ module dsc_scoreboard #(
                                rec_tlast !== last_rec_tlast || rec_tdest !== last_rec_tdest))
         fail("record beat changed or withdrawn before it moved");
       if (rec_tvalid) first_beat_due = 0;
+      if (rec_tvalid === 1'b1 && !list_begun) begin
+        list_begun = 1;
+        list_began();
+      end
       else if (first_beat_due && cycle > first_beat_deadline) begin
         fail($sformatf("no record beat within %0d cycles of a strobe with its frame built",
                        FIRST_BEAT_BOUND));
@@ -1206,7 +1390,10 @@ module dsc_scoreboard #(
           list_done();
           rec_list.delete();
         end
-        if (rec_tlast) rec_port_known = 0;
+        if (rec_tlast) begin
+          rec_port_known = 0;
+          list_begun = 0;
+        end
       end
     end
   end
@@ -1227,8 +1414,8 @@ module dsc_scoreboard #(
         if (model.counter(k) != 0) text = {text, $sformatf(" %s=%0d", counter_name(k), model.counter(k))};
       $display("expected counters:%s", text);
     end
-    $display("scoreboard: %0d open strobes, %0d of them missed and %0d without a list",
-             open_strobes, open_misses, dropped_lists);
+    $display("scoreboard: %0d open strobes, %0d of them missed and %0d without a list, %0d builds discarded before their strobe",
+             open_strobes, open_misses, dropped_lists, early_discards);
     if (commits_before_build + commits_open != 0)
       $display("scoreboard: %0d COMMIT writes in their wait states at a build start, %0d set up before the build had surely started (%0d of them taken before it)",
                commits_before_build, commits_open, commits_open_before);
