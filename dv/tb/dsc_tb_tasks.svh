@@ -165,6 +165,8 @@ else $error("strobe %0d cycles after a port_fault change", cycles_since_fault_ch
 // WATCHDOG
 // Besides the overall limit, an expected list must make progress: the block
 // owes a list for no longer than a stalled build and deadline could explain.
+// The count starts again whenever the framer leaves READY_STALL, because a
+// stall holds the list back on purpose.
 localparam longint STALL_LIMIT = 4 * BUILD_BOUND + 65536;
 longint last_progress;
 
@@ -173,9 +175,10 @@ initial last_progress = 0;
 always @(posedge clk) begin
   if (framer.cycle > watchdog_limit)
     $fatal(1, "watchdog: %0d cycles passed, the test hangs", watchdog_limit);
-  if (scoreboard.expected.size() == 0 || (rec_tvalid && rec_tready) || !rst_n)
+  if (scoreboard.expected.size() == 0 || (rec_tvalid && rec_tready) || !rst_n ||
+      framer.ready_mode == READY_STALL)
     last_progress <= framer.cycle;
-  else if (framer.cycle - last_progress > STALL_LIMIT && framer.ready_mode != READY_STALL)
+  else if (framer.cycle - last_progress > STALL_LIMIT)
     $fatal(1, "watchdog: no record beat for %0d cycles while a list is owed", STALL_LIMIT);
 end
 

@@ -217,9 +217,6 @@ module test_held_strobes;
     while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
     if (lists.size() != base)
       tb_dsc_top.tb_fail($sformatf("%0d lists moved while the framer held TREADY low", lists.size() - base));
-    // The watchdog of the owed list counts from the last beat that moved, and
-    // a hold of eight strobes is longer than its limit, so it starts over here
-    tb_dsc_top.last_progress = tb_dsc_top.now();
     tb_dsc_top.framer.ready_mode = READY_RANDOM;
 
     tb_dsc_top.next_frame();
