@@ -333,6 +333,22 @@ lists that the block sent.
        ledger registers are compared with the model. Reports go into the held
        frame and the frames before it only, so the builds started during the
        hold schedule no bytes
+   * - ``held_strobes_five_traffic``, ``held_strobes_four_traffic``
+     - small (five), default (four)
+     - the five- and four-strobe holds with reports two to ``LOOKAHEAD + 1``
+       frames ahead after every held strobe and a ``REGRANT_BOUND`` of 2,000
+       bytes, so the builds discarded for want of a buffer hold bytes. The
+       build whose strobe gets the repeat ended before that strobe, so its
+       bytes are regranted and the repeat exposes none. Three more strobes
+       bring in the outcomes, then every entry's ledger words are read and
+       compared with the model. Both runs fail with a model that gives such
+       a build's bytes to the repeat
+   * - ``held_strobes_resync_mid``
+     - default, small
+     - the same hold over one normal strobe, a resync ten frames on and two
+       more normal strobes, with reports during the hold. The strobes before
+       the last get no list, the resync's empty record included, and the last
+       gets the repeat of the held list (``DEADLINE_MISS`` 4, ``RESYNC`` 1)
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated

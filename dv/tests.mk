@@ -186,9 +186,11 @@ $(eval $(call top_test,outcome_drops_small,small,outcome_drops,1,))
 $(eval $(call top_test,ledger_queue_peak,default,ledger_queue_peak,1,))
 
 # Strobes at the usual spacing while the framer holds TREADY low from the
-# first beat of a list: four, eight and five normal ones, and three followed
-# by a resync back to the held list's frame. The five-strobe case, in which
-# the strobe after the hold misses, runs on the small build only.
+# first beat of a list: four, eight and five normal ones, three followed by a
+# resync back to the held list's frame, and a resync among them. The
+# five-strobe case, in which the strobe after the hold misses, runs on the
+# small build only. The traffic runs keep reports coming during the hold, so
+# that the builds discarded for want of a buffer hold bytes.
 TOP_TESTS += \
   held_strobes_four \
   held_strobes_four_small \
@@ -196,7 +198,11 @@ TOP_TESTS += \
   held_strobes_eight_small \
   held_strobes_five_small \
   held_strobes_resync \
-  held_strobes_resync_small
+  held_strobes_resync_small \
+  held_strobes_five_traffic_small \
+  held_strobes_four_traffic \
+  held_strobes_resync_mid \
+  held_strobes_resync_mid_small
 
 $(eval $(call top_test,held_strobes_four,default,held_strobes,1,variant=0))
 $(eval $(call top_test,held_strobes_four_small,small,held_strobes,1,variant=0))
@@ -205,6 +211,10 @@ $(eval $(call top_test,held_strobes_eight_small,small,held_strobes,1,variant=1))
 $(eval $(call top_test,held_strobes_five_small,small,held_strobes,1,variant=3))
 $(eval $(call top_test,held_strobes_resync,default,held_strobes,1,variant=2))
 $(eval $(call top_test,held_strobes_resync_small,small,held_strobes,1,variant=2))
+$(eval $(call top_test,held_strobes_five_traffic_small,small,held_strobes,1,variant=4))
+$(eval $(call top_test,held_strobes_four_traffic,default,held_strobes,1,variant=5))
+$(eval $(call top_test,held_strobes_resync_mid,default,held_strobes,1,variant=6))
+$(eval $(call top_test,held_strobes_resync_mid_small,small,held_strobes,1,variant=6))
 
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 

@@ -63,6 +63,20 @@ module test_held_strobes;
     end
   endtask
 
+  // Reports during the hold, two frames ahead and more, so that the build
+  // after the next strobe holds bytes too
+  task automatic hold_traffic(int count);
+    tb_config_t c;
+    int entry;
+    c = tb_dsc_top.active_config();
+    repeat (count) begin
+      entry = $urandom_range(entries - 1);
+      tb_dsc_top.report_at(entry, tb_dsc_top.current_frame +
+                           $urandom_range(tb_dsc_top.LOOKAHEAD + 1, 2),
+                           $urandom_range(int'(c.timing.fl) - 1), $urandom_range(1200, 1));
+    end
+  endtask
+
   // STROBES OVER THE HELD LIST
   // The testbench's strobe first waits for the lists before the previous
   // strobe, and the held list is one of them, so that wait is skipped here.
@@ -157,25 +171,41 @@ module test_held_strobes;
                                    {high, low}, words));
   endtask
 
+  // Every entry's ledger words, each compared with the model by the
+  // scoreboard as it is read
+  task automatic read_ledger();
+    bit [31:0] value;
+    longint total[4];
+    foreach (total[k]) total[k] = 0;
+    for (int i = 0; i < entries; i++)
+      for (int k = 0; k < 4; k++) begin
+        tb_dsc_top.read(TABLE_LEDGER + 16'(16 * i + 4 * k), value);
+        total[k] += longint'(value);
+      end
+    $display("ledger after the outcomes, %0d entries: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d bytes",
+             entries, total[0], total[1], total[2], total[3]);
+  endtask
+
+  function automatic bit is_resync(bit [31:0] numbers[$], int k, bit [31:0] held_frame);
+    return numbers[k] != ((k == 0) ? held_frame : numbers[k-1]) + 32'd1;
+  endfunction
+
   initial if (tb_dsc_top.selected("held_strobes")) begin
-    int held, base, normal_strobes;
-    bit resync;
-    bit [31:0] frame, last_held, misses_before, resyncs_before;
+    int base, trailing, traffic_reports;
+    bit traffic, last_resync;
+    bit [31:0] frame, last_held, misses_before, resyncs_before, resyncs;
+    bit [31:0] numbers[$];
     longint release_cycle;
     list_t held_list;
 
     // Variant 0: four normal strobes over the held list; 1: eight; 2: three
-    // and a resync back to the held list's frame; 3: five
-    case (tb_dsc_top.variant)
-      1: normal_strobes = 8;
-      2: normal_strobes = 3;
-      3: normal_strobes = 5;
-      default: normal_strobes = 4;
-    endcase
-    resync = (tb_dsc_top.variant == 2);
-    held = normal_strobes + int'(resync);
+    // and a resync back to the held list's frame; 3: five; 4: five with
+    // reports during the hold; 5: four with reports during the hold; 6: one,
+    // a resync ten frames on and two more, with reports during the hold
+    traffic = tb_dsc_top.variant inside {4, 5, 6};
     tb_dsc_top.ledger_checks = 1;
     entries = tb_dsc_top.FH_ALLOCS;
+    traffic_reports = (entries < 4) ? 6 : 2 * entries;
     tb_dsc_top.deadline_mode = 1;
     tb_dsc_top.fixed_deadline = 16'd0;
     tb_dsc_top.framer.ready_percent = 50;
@@ -183,14 +213,17 @@ module test_held_strobes;
     tb_dsc_top.reset_dut();
     tb_dsc_top.wait_init();
     tb_dsc_top.default_config(entries, 2, $urandom());
-    for (int i = 0; i < entries; i++) tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
+    for (int i = 0; i < entries; i++) begin
+      tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
+      if (traffic) tb_dsc_top.cfg.fh_regrant[i] = 24'd2000;
+    end
     tb_dsc_top.write_config(1);
     tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
     tb_dsc_top.enable();
     tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
 
-    // Reports go into the held frame and the frames before it only, so the
-    // builds started during the hold schedule no bytes
+    // Reports go into the held frame and the frames before it only, so
+    // without traffic the builds started during the hold schedule no bytes
     tb_dsc_top.next_frame();
     frame = tb_dsc_top.current_frame + tb_dsc_top.LOOKAHEAD + 2;
     while (frame_diff(frame - 1, tb_dsc_top.current_frame) > 0) begin
@@ -201,13 +234,34 @@ module test_held_strobes;
     tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses_before);
     tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
 
+    case (tb_dsc_top.variant)
+      1: for (int k = 1; k <= 8; k++) numbers.push_back(frame + 32'(k));
+      2: numbers = '{frame + 1, frame + 2, frame + 3, frame};
+      3, 4: for (int k = 1; k <= 5; k++) numbers.push_back(frame + 32'(k));
+      6: numbers = '{frame + 1, frame + 10, frame + 11, frame + 12};
+      default: for (int k = 1; k <= 4; k++) numbers.push_back(frame + 32'(k));
+    endcase
+    resyncs = 0;
+    trailing = 0;
+    foreach (numbers[k]) begin
+      if (is_resync(numbers, k, frame)) begin
+        resyncs++;
+        trailing = 0;
+      end else begin
+        trailing++;
+      end
+    end
+    last_resync = is_resync(numbers, numbers.size() - 1, frame);
+
     // The framer takes no beat of the list of `frame`
     tb_dsc_top.framer.ready_mode = READY_STALL;
     base = lists.size();
     tb_dsc_top.next_frame();
     while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
-    for (int k = 1; k <= normal_strobes; k++) held_strobe(frame + 32'(k), k == 1);
-    if (resync) held_strobe(frame, 0);
+    foreach (numbers[k]) begin
+      held_strobe(numbers[k], k == 0);
+      if (traffic) hold_traffic(traffic_reports);
+    end
     last_held = tb_dsc_top.current_frame;
 
     // Every build after the held strobes has ended before the framer takes
@@ -224,23 +278,27 @@ module test_held_strobes;
       tb_dsc_top.random_reports(2 * entries);
       tb_dsc_top.next_frame();
     end
+    // The outcomes of the lists around the hold come within two strobes
+    if (traffic) repeat (3) tb_dsc_top.next_frame();
     tb_dsc_top.settle();
 
     // WHAT EACH STROBE GOT
     // The held list is finished. Each held strobe but the last was passed
     // before its list began and got none. A build that started while the
     // held list streamed and another ended build waited had no buffer, so
-    // the builds after the held strobe alternate between kept and discarded.
+    // the builds after the held strobe, or after a resync among the held
+    // strobes, alternate between kept and discarded.
     if (lists.size() < base + 3) begin
       tb_dsc_top.tb_fail($sformatf("%0d lists after the held strobes, the test expected at least 3",
                                    lists.size() - base));
     end else begin
       held_list = lists[base];
       expect_built($sformatf("held list of frame %0d", frame), held_list, frame);
-      if (resync) begin
-        expect_empty($sformatf("list after the hold, resync to %0d", frame), lists[base+1], frame);
-        expect_built($sformatf("list of strobe %0d", frame + 1), lists[base+2], frame + 1);
-      end else if (normal_strobes % 2 == 0) begin
+      if (last_resync) begin
+        expect_empty($sformatf("list after the hold, resync to %0d", last_held), lists[base+1],
+                     last_held);
+        expect_built($sformatf("list of strobe %0d", last_held + 1), lists[base+2], last_held + 1);
+      end else if (trailing % 2 == 0) begin
         expect_repeat($sformatf("list of strobe %0d", last_held), lists[base+1], held_list,
                       last_held);
         expect_built($sformatf("list of strobe %0d", last_held + 1), lists[base+2], last_held + 1);
@@ -256,12 +314,14 @@ module test_held_strobes;
 
     // Every strobe passed before its list began counts one miss, and so does
     // the strobe whose build was discarded for want of a buffer
-    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(normal_strobes));
-    tb_dsc_top.expect_counter(CNT_RESYNC, resyncs_before + 32'(resync));
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(numbers.size()) -
+                              32'(last_resync));
+    tb_dsc_top.expect_counter(CNT_RESYNC, resyncs_before + resyncs);
     tb_dsc_top.expect_counter(CNT_STROBE_EARLY, 32'd0);
     check_granted();
+    if (traffic) read_ledger();
     $display("held list of frame %0d: %0d records, %0d strobes over it, %0d lists checked after it",
-             frame, held_list.records.size(), held, lists.size() - base);
+             frame, held_list.records.size(), numbers.size(), lists.size() - base);
     tb_dsc_top.finish_test();
   end
 
