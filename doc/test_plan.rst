@@ -421,6 +421,18 @@ lists that the block sent.
        The three frames time out (``OUT_TIMEOUT`` 3), n at the end of its
        list, and an outcome of n after the list is stale (``OUT_STALE`` 1,
        ``DELIVERED`` 0, ``FLUSHED`` 1,000)
+   * - ``held_list_choice_wait``
+     - default, small
+     - the framer holds the list of n at its first beat while the strobes of
+       n + 1 to n + 3 come, and a commit raises the delay of the last ONU at
+       n + 2. The build of n + 2 has no buffer and waits for the choice of
+       n + 1, which comes at strobe n + 2 (the status stream must stay held
+       until then), so it ends after its strobe with 3,000 bytes of entry 0.
+       Frame n + 2 gets no list, so the bytes reach the backlog at strobe
+       n + 3. The list of n + 3 carries only the 4 fixed words, the model's
+       build of n + 4 schedules the 3,000 bytes, n + 4 gets the repeat of
+       n + 3 because its build had no buffer, and slot 0 of n + 5 carries
+       754 words (``DEADLINE_MISS`` 3, ``OUTSTANDING`` 3,000)
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two

@@ -443,7 +443,9 @@ TOP_TESTS += \
   discard_regrant_small \
   discard_regrant_spaced_small \
   held_list_timeout \
-  held_list_timeout_small
+  held_list_timeout_small \
+  held_list_choice_wait \
+  held_list_choice_wait_small
 
 $(eval $(call top_test,held_list_resync_back,default,held_lists,1,variant=0))
 $(eval $(call top_test,held_list_resync_back_small,small,held_lists,1,variant=0))
@@ -454,6 +456,8 @@ $(eval $(call top_test,discard_regrant_small,small,held_lists,1,variant=2))
 $(eval $(call top_test,discard_regrant_spaced_small,small,held_lists,1,variant=3))
 $(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
+$(eval $(call top_test,held_list_choice_wait,default,held_lists,1,variant=5))
+$(eval $(call top_test,held_list_choice_wait_small,small,held_lists,1,variant=5))
 
 # After a resync back the two lists of one frame number swap their
 # exposures, so the outcome credits bytes that should have been flushed. A build

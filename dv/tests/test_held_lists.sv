@@ -8,6 +8,8 @@ module test_held_lists;
   localparam int TIMED_OUT_BYTES = 1000;
   localparam int BUSY_ENTRIES = 4;
   localparam int NEW_ALLOC_ID = 2222;
+  localparam int WAITED_BYTES = 3000;
+  localparam int DELAY_RISE = 500;
 
   // LISTS AS SENT
   // The scoreboard keeps one list per frame number, and a resync back sends
@@ -34,6 +36,20 @@ module test_held_lists;
         current.records.delete();
         have_beat0 = 0;
       end
+    end
+  end
+
+  // STATUS HOLD
+  // The status stream stays held through a build's wait for a list choice,
+  // so it shows at the port whether the build after a strobe waited until
+  // the next strobe
+  bit          watch_status = 0;
+  int unsigned status_ready_cycles;
+
+  always @(posedge tb_dsc_top.clk) begin
+    if (watch_status) begin
+      if (tb_dsc_top.frame_start) watch_status = 0;
+      else if (tb_dsc_top.sts_tready) status_ready_cycles++;
     end
   end
 
@@ -335,12 +351,101 @@ module test_held_lists;
     expect_ledger(0, TIMED_OUT_BYTES, 0, "after the outcome");
   endtask
 
+  // A BUILD THAT WAITS FOR A CHOICE, DISCARDED AFTER ITS STROBE
+  // The list of n waits at its first beat while the strobes of n + 1 to
+  // n + 3 come. A commit raises the delay of the last ONU at n + 2, so the
+  // build of n + 2, which has no buffer, waits for the choice of strobe
+  // n + 1. That choice comes at strobe n + 2, which n + 1 gets no list, and
+  // the build ends after strobe n + 2 with WAITED_BYTES. Its frame gets no
+  // list either, so the bytes reach the backlog at strobe n + 3. The build of
+  // n + 3 started before that strobe and takes none of them, and the build
+  // of n + 4 regrants them. That build has no buffer in turn and is
+  // discarded before its strobe, so n + 4 gets the repeat of n + 3 and the
+  // build of n + 5 regrants the bytes again.
+  task automatic choice_wait_discard();
+    bit [31:0] first, frame;
+    int lists_before, first_list, onu, bytes;
+    longint release_cycle;
+    tb_record_t record;
+    first = 100;
+    frame = first + 3;
+    set_up(first, 0);
+    tb_dsc_top.receiver.send_outcomes = 0;
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd0;
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.report_at(0, frame + 2, 0, WAITED_BYTES);
+    onu = tb_dsc_top.ONUS - 1;
+    tb_dsc_top.cfg.onu_eqd[onu] = tb_dsc_top.cfg.onu_eqd[onu] + 16'(DELAY_RISE);
+    tb_dsc_top.write_config();
+    tb_dsc_top.commit(frame + 2);
+    tb_dsc_top.settle();
+
+    hold_framer();
+    lists_before = lists.size();
+    first_list = lists_before;
+    tb_dsc_top.next_frame();
+    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+    strobe_while_held(frame + 1, -1, 1);
+    status_ready_cycles = 0;
+    @(posedge tb_dsc_top.clk);
+    watch_status = 1;
+    strobe_while_held(frame + 2, -1, 0);
+    repeat (2) @(posedge tb_dsc_top.clk);
+    if (watch_status) tb_dsc_top.tb_fail($sformatf("strobe %0d was not seen", frame + 2));
+    if (status_ready_cycles != 0)
+      tb_dsc_top.tb_fail($sformatf("the status stream was ready in %0d cycles between strobes %0d and %0d, so the build of %0d did not wait for the choice of %0d",
+                                   status_ready_cycles, frame + 1, frame + 2, frame + 2, frame + 1));
+    watch_status = 0;
+    // The build of n + 3 starts once the build of n + 2 has ended, so the
+    // strobe of n + 3 waits for two builds and the hold
+    strobe_while_held(frame + 3, 2 * BUILD_BOUND + HOLD_BOUND + tb_dsc_top.COPY_BOUND + 64, 0);
+    release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
+        tb_dsc_top.COPY_BOUND + BUILD_BOUND;
+    while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
+    check_nothing_moved(lists_before, "before the release");
+    release_framer();
+    tb_dsc_top.settle();
+
+    // The model's build of n + 4 holds the bytes
+    if (!tb_dsc_top.scoreboard.undecided) tb_dsc_top.scoreboard.model.run_waiting_build();
+    bytes = -1;
+    if (tb_dsc_top.scoreboard.model.latest_build != null &&
+        tb_dsc_top.scoreboard.model.latest_build.frame == frame + 4)
+      bytes = int'(tb_dsc_top.scoreboard.model.latest_build.scheduled[0]);
+    $display("model: the build of %0d schedules %0d bytes of entry 0", frame + 4, bytes);
+    if (bytes != WAITED_BYTES)
+      tb_dsc_top.tb_fail($sformatf("the model's build of %0d schedules %0d bytes of entry 0, the test expected %0d",
+                                   frame + 4, bytes, WAITED_BYTES));
+
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    if (lists.size() != first_list + 4)
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected frames %0d, %0d, %0d and %0d",
+                                   lists.size() - first_list, frame, frame + 3, frame + 4,
+                                   frame + 5));
+    expect_record(first_list, frame, FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
+    expect_record(first_list + 1, frame + 3, FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
+    expect_record(first_list + 2, frame + 4, FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
+    if (entry_record(first_list + 2, record) && !rec_flags(record)[FLAG_REPEAT])
+      tb_dsc_top.tb_fail($sformatf("the list of %0d is not the repeat of %0d", frame + 4, frame + 3));
+    expect_record(first_list + 3, frame + 5, (WAITED_BYTES + 3) / 4 + FIXED,
+                  tb_dsc_top.cfg.fh_alloc_id[0]);
+    expect_ledger(0, 0, WAITED_BYTES, "after the list of n + 5");
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd3);
+    tb_dsc_top.expect_counter(CNT_RESYNC, 32'd0);
+  endtask
+
   initial if (tb_dsc_top.selected("held_lists")) begin
     case (tb_dsc_top.variant)
       0: resync_back(0);
       1: resync_back(1);
       2: discard_regrant(4);
       3: discard_regrant(1000);
+      5: choice_wait_discard();
       default: timeout_while_held();
     endcase
     tb_dsc_top.finish_test();
