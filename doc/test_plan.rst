@@ -68,6 +68,29 @@ hands it the held events in port order. After a resync to an earlier number
 one frame number can be built twice under different tables, so each list is
 checked against the configuration of the build it was chosen from.
 
+Where a discarded build's bytes go depends on when it was discarded, so the
+scoreboard tracks the emitter's buffers from what it sees at the ports:
+
+* The build after strobe s has no buffer when the list of s still waited
+  behind a list being sent at the end of the advance hold after s, and the
+  build of s was kept for its list (its list was later sent, or it got none
+  and had a buffer and ended before s).
+* A build ended before its own strobe when that strobe came more than
+  ``BUILD_BOUND`` cycles after the end of the advance hold before it, which
+  the build's start precedes. If an ONU is blacked out in the model's build,
+  the bound counts from the list choice of the strobe before, and a build
+  whose previous strobe got no list ended after its own strobe.
+* A build with no buffer that ended before its strobe was discarded before
+  it. The model hears of it ahead of that strobe and moves its bytes to the
+  backlog at once, and a repeat of its frame exposes none of them. Any other
+  build of a strobe that gets no list is discarded at the next strobe, after
+  the build that started in between.
+
+The scoreboard fails a run where the block sends the list of a build that
+these rules discard, misses the list of a kept build that ended before its
+strobe, or where the rules leave open whether a build that scheduled bytes
+was discarded before its strobe.
+
 A build start waits for a ``COMMIT`` access in its wait states, and the
 earliest start is in the cycle after the strobe. The scoreboard hands a
 ``COMMIT`` write to the model ahead of the build after the latest strobe when
@@ -310,6 +333,22 @@ lists that the block sent.
        ledger registers are compared with the model. Reports go into the held
        frame and the frames before it only, so the builds started during the
        hold schedule no bytes
+   * - ``held_strobes_five_traffic``, ``held_strobes_four_traffic``
+     - small (five), default (four)
+     - the five- and four-strobe holds with reports two to ``LOOKAHEAD + 1``
+       frames ahead after every held strobe and a ``REGRANT_BOUND`` of 2,000
+       bytes, so the builds discarded for want of a buffer hold bytes. The
+       build whose strobe gets the repeat ended before that strobe, so its
+       bytes are regranted and the repeat exposes none. Three more strobes
+       bring in the outcomes, then every entry's ledger words are read and
+       compared with the model. Both runs fail with a model that gives such
+       a build's bytes to the repeat
+   * - ``held_strobes_resync_mid``
+     - default, small
+     - the same hold over one normal strobe, a resync ten frames on and two
+       more normal strobes, with reports during the hold. The strobes before
+       the last get no list, the resync's empty record included, and the last
+       gets the repeat of the held list (``DEADLINE_MISS`` 4, ``RESYNC`` 1)
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated
@@ -382,6 +421,18 @@ lists that the block sent.
        The three frames time out (``OUT_TIMEOUT`` 3), n at the end of its
        list, and an outcome of n after the list is stale (``OUT_STALE`` 1,
        ``DELIVERED`` 0, ``FLUSHED`` 1,000)
+   * - ``held_list_choice_wait``
+     - default, small
+     - the framer holds the list of n at its first beat while the strobes of
+       n + 1 to n + 3 come, and a commit raises the delay of the last ONU at
+       n + 2. The build of n + 2 has no buffer and waits for the choice of
+       n + 1, which comes at strobe n + 2 (the status stream must stay held
+       until then), so it ends after its strobe with 3,000 bytes of entry 0.
+       Frame n + 2 gets no list, so the bytes reach the backlog at strobe
+       n + 3. The list of n + 3 carries only the 4 fixed words, the model's
+       build of n + 4 schedules the 3,000 bytes, n + 4 gets the repeat of
+       n + 3 because its build had no buffer, and slot 0 of n + 5 carries
+       754 words (``DEADLINE_MISS`` 3, ``OUTSTANDING`` 3,000)
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two
@@ -898,10 +949,12 @@ Unit tests
    * - ``model_directed``, ``model_random``, ``model_random_wavelengths``
      - the reference model against hand-worked cases in ``dv/model/tests/cases``
        (one of them with four wavelengths, moves, blackouts and the load
-       report, and one with the ledger cases of held lists: a resync that
+       report, one with the ledger cases of held lists: a resync that
        gets no list, a frame number sent twice, a timeout before the list and
-       a discard's bytes in the next regrant) and its own invariants, the last
-       with four wavelengths and moves committed in flight
+       a discard's bytes in the next regrant, and one with builds discarded
+       for want of a buffer before and after their strobes) and its own
+       invariants, the last with four wavelengths and moves committed in
+       flight
 
 DBA list items
 --------------
