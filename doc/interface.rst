@@ -1232,8 +1232,9 @@ Corner cases of the ledger:
   list, replacing an older exposure of that frame. A strobe that closes a frame
   whose list is still being sent closes it at the list's end.
 * A repeated list of frame n takes the build of frame n that existed at strobe
-  n. Bytes that the build schedules after an entry's first repeated tag join
-  that exposure while it is open; after it closes they follow the closure.
+  n and had not been discarded before it. Bytes that the build schedules after
+  an entry's first repeated tag join that exposure while it is open; after it
+  closes they follow the closure.
 * After a resync to an earlier number two ended builds can share a frame number.
   A list takes the build it was chosen from (at its strobe, at the end of the
   list before it, at its build's end or at its deadline), however long the

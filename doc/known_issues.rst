@@ -612,9 +612,63 @@ Weaknesses
   counted as a run with no hits, and the hits of known failing runs count.
 * A strobe that follows a strobe at which a list was still owed is open: its
   build may have been discarded for want of a buffer, which the ports do not
-  show. The scoreboard then takes an on-time list, a missed one or no list at
-  all from the block, and the first-beat bound is not checked for it. Tests
-  that stream long lists (ready half the time) have many such strobes.
+  show directly. The scoreboard infers the buffers from the list ends, the
+  advance holds and the list choices seen at the ports, and fails a run only
+  where it can decide. It leaves a build undecided when a list ends during
+  the advance hold or a strobe comes less than ``BUILD_BOUND`` cycles after
+  the hold, and then fails the run only if that build scheduled bytes. The
+  first-beat bound is not checked for an open strobe. Tests that stream long
+  lists (ready half the time) have many such strobes.
+* The specification does not say whether a list that has been chosen but
+  has not yet put out its first beat counts as streaming for the rule that
+  a build started while one list streams and another waits has no buffer.
+  The scoreboard leaves that window undecided.
+* The model moves the bytes of a missed build whose list is still being
+  sent when the next build starts at the strobe, and likewise applies the end
+  of a repeated list at its strobe. The block moves them when that list
+  ends, and a build requested before then regrants them only in the build
+  after it, as the specification's Builds section says. No test holds a
+  repeated or empty list across the next build's request with bytes at
+  stake, so this difference is not exercised.
+* A discard or list end raised in the very cycle of a build request may or
+  may not reach that build's regrant.
+* The build request waits at most 256 cycles for the byte moves owed to the
+  ledger (asserted in simulation by the moves checker). The figure comes
+  from the per-event cycle counts of the ledger's phases; no test fills the
+  event queue to its worst case, and the longest wait seen in the tests is 9
+  cycles.
+* The model creates a list's exposure at its strobe, not at its first record
+  sent. An outcome for the older list of a frame number that arrives while
+  the newer list of that number is held would be matched differently by the
+  model and the block. The tests keep outcomes out of that window.
+* In the ledger, the deferral of a discarded build of the current frame for
+  its repeated list is cleared by the end of any list with the current frame
+  number. After a resync back and forward again, an older held list of the
+  same number can clear it, so a later discard of the current build moves
+  its bytes to the backlog while the repeated list grants them too, and the
+  repeat's outcomes credit nothing. No test reaches this order.
+* An outcome for a frame closed by the timeout that arrives after a resync
+  back to a number before that frame is counted ``OUT_UNKNOWN``, since the
+  ledger classes an outcome without an exposure by its age, while the
+  specification's Ledger section counts an outcome of a frame closed by the
+  timeout as ``OUT_STALE``.
+* A repeated list binds the build of its strobe when the ledger handles the
+  strobe. A build whose ``build_start`` comes after that, because the strobe
+  arrived during the build's commit switch, is not bound, and the repeat
+  then exposes none of its bytes.
+* The random part of the ledger unit test never holds a list across a
+  strobe. Only its directed cases and the top-level held-list and
+  held-strobe tests do.
+* A build still in its commit switch when ``ENABLE`` is cleared never runs,
+  while the specification's States section says that a build in progress
+  runs to its end. It leaves ``BUILD_CYCLES``, the load report and the DBA's
+  rotating start unchanged.
+* After ``STATUS.RUNNING`` falls, the ledger's stop flush takes 13 to 15
+  more cycles and the DBA's clear 516, while the inputs are held only until
+  ``RUNNING`` falls (messages then arrive while stopped and are dropped). The
+  specification gives no figure for when the ledger counts are final. No
+  top-level test clears ``ENABLE``; the stop walk is tested in the unit tests
+  only.
 * The tuning invariant counts a move's gap from the ONU's bursts and tuning
   in the frame before the move only, which is what the specification's
   blackout guarantees. A move after a gap of more than eight frames without a
@@ -693,8 +747,9 @@ Weaknesses
   switch request, a cycle or more earlier. An empty-record choice for frame X
   that the emitter made between the switch request of the build of X + 1 and
   the cycle before its ``build_start`` would take ``END`` as X's blackout end
-  instead of 0. The emitter chooses at the strobe or at the deadline, and no
-  test puts a choice in that window.
+  instead of 0. The emitter chooses at the strobe, at the end of the list
+  it waited for, at its build's end or at the deadline, and no test puts a
+  choice in that window.
 * ``move_after_repeat`` needs a deadline miss, which the specification cannot
   force (see ``deadline_miss``). It runs an open strobe after a full bank over
   every slot and fails if the block did not miss.
