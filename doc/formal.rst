@@ -436,6 +436,15 @@ Ledger
        strobe
      - guarantee of the emitter
      - ``assert_list_for_strobe``, ``assert_list_one_frame`` (emitter)
+   * - the list is chosen two cycles or more after its strobe, with the
+       strobe's frame
+     - guarantee of the time base and emitter
+     - ``assert_choice_after_strobe``, ``assert_choice_late_right`` (moves)
+   * - the list's records and end come two cycles or more after its choice,
+       with its frame and source, and only a list from a build or a repeat
+       sends pinned records
+     - guarantee of the emitter
+     - ``assert_record_after_choice``, ``assert_end_after_choice`` (moves)
    * - a list report, record or discard comes only while ``sent_ready`` is
        high
      - scope: a report shown without room is ignored by the ledger and held
@@ -457,6 +466,28 @@ Ledger
        carry pulses and the counter readout unused
      - size reduction
      -
+
+The moves checker is bound to ``dsc_top``, because these rules join the time
+base, the emitter and the ledger. It pairs every choice with the oldest
+accepted strobe still without one, and every record and list end with the
+oldest list begun and not yet ended. For the choice of a list from a build or
+a repeat, ``assert_choice_late_right`` also checks that a choice counted late,
+because a strobe came in its report cycle or the one before, has exactly that
+one strobe after its own, and that any other choice has none. The ledger takes
+the binding of the strobe before the newest for a late choice, and the
+harness, with one strobe in its depth, cannot see this case.
+
+The ledger also needs a rule that the harness leaves free: a list from a build
+finds its build ended in the build contexts when its choice is looked up, in
+the cycle after the report. ``assert_choice_build_ended`` (moves) checks that
+an ended build of the list's frame is found, and ``assert_choice_build_own``
+that the intake picks the build that the emitter began the list from, with
+the builds numbered as they start. The checker reads the list begin and the
+build buffers of the emitter, and the context allocation and the intake's pick
+of the ledger, through its bind. Neither assertion has an exception. A build
+that finds no free context leaves nothing to find, as in the unit test
+``ledger_no_context``, and ``assert_context_for_build`` rules that out at the
+top level.
 
 The credit check watches one tag (frame, entry, slot) held in a register with
 no reset, so the solver chooses it. Outcomes for the tag are judged 4 cycles
