@@ -318,26 +318,28 @@ Timing and fan-out
 
 * ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
   layout estimate leaves less than 187 ps free on a path. The default build
-  with protection switching meets this with 190 ps free. Its latest path by
-  the estimate runs from ``u_predictor.u_slots.walk1_carry_reg[0]`` to
-  ``walk2_extra_reg[31]``, a plain adder that synthesis kept small. Release
-  1.1 met the aim with 215 ps, and the runs before and during the rework
-  below gave 190 to 216 ps.
+  meets this with 205 ps free. Its latest path by the estimate runs from
+  ``u_dba.placed.returned_words_reg[3][0]`` to
+  ``u_dba.load.lanes[3].unserved_reg[31]``, two plain adder chains that
+  synthesis kept small. Release 1.1 met the aim with 215 ps, and the runs
+  before and during the rework below gave 190 to 216 ps.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
-  -198.4 ps. All 50 worst endpoints of that run start at the port ``rst_n``,
-  whose net synthesis leaves unbuffered for layout. The worst is the address
-  of the emitter's record copy RAM
-  (``u_emitter.u_records.u_copy``, ``addr_in``), which a select reached by
-  the reset drives. With the reset taken out of the report, the worst path
-  runs from ``u_splitter.nodes[26].merge.output_fifo.read_pointer_reg`` to
-  ``u_splitter.nodes[27].merge.output_fifo.m_valid_reg`` (-84.2 ps), the
-  merge FIFO head read through a multiplexer that is listed under
-  Weaknesses. The time base frame engine's ``magnitude_reg[62]`` (-42.1 ps)
-  and conversion partial products (-40.0 ps) follow. This figure moves
-  between such paths from run to run of nearly the same RTL: the run before
-  the rework and the three during it gave -89.9, -155.5, -58.8 and -198.4
-  ps, and release 1.1 gave -99.0 ps at the time base's next frame number. None of these paths is
-  new with protection switching, and none has been reworked.
+  -96.4 ps. All 50 worst endpoints start at
+  ``u_packer.pinned.head_index_reg[2]``, which drives the head selection of
+  the pinned engine through 22 cells with nets of up to 78 loads, into
+  ``u_packer.pinned.spill.head_spill_reg`` and the head's cap, words and end
+  word. The packer laid out alone meets both corners with this path. The
+  figure moves between paths from run to run of nearly the same RTL: earlier
+  runs gave -89.9, -155.5, -58.8 and -198.4 ps, the last on paths from the
+  port ``rst_n``, whose net synthesis leaves unbuffered for layout, and
+  release 1.1 gave -99.0 ps at the time base's next frame number. None of
+  these paths has been reworked.
+* The ledger synthesized alone shows -145.6 ps with ideal clocks, from its
+  port ``build_start`` (input delay 30% of the period) through the list
+  steps' wait into the exposure's remaining bytes, over nets of up to 63
+  loads. Before the held-list changes the same target gave +28.9 ps. The ledger
+  laid out alone keeps +232.8 ps at the slow corner (``make
+  pnr-dsc_ledger``), and in the block ``build_start`` leaves a register.
 * Every path added for protection switching keeps more than the 187 ps with
   ideal clocks in the default build, but for the ingest port check below.
   The figures are the worst endpoint into or out of each group. They were
