@@ -1,5 +1,6 @@
 +incdir+dv/tb
 +incdir+dv/model
++incdir+dv/checkers
 dv/tb/dsc_tb_pkg.sv
 dv/model/dsc_model_pkg.sv
 dv/tb/dsc_axis_source.sv
