@@ -216,6 +216,21 @@ $(eval $(call top_test,held_strobes_four_traffic,default,held_strobes,1,variant=
 $(eval $(call top_test,held_strobes_resync_mid,default,held_strobes,1,variant=6))
 $(eval $(call top_test,held_strobes_resync_mid_small,small,held_strobes,1,variant=6))
 
+# A held list released at every cycle from 24 before the next strobe to 2
+# after it, with a strobe waiting behind it and reports in flight, so that the
+# waiting strobe's list is chosen around that strobe. The default build runs
+# the last 11 of those cycles.
+TOP_TESTS += \
+  release_near_strobe_small \
+  release_near_strobe
+
+$(eval $(call top_test,release_near_strobe_small,small,release_near_strobe,1 2,variant=0))
+$(eval $(call top_test,release_near_strobe,default,release_near_strobe,1,variant=1))
+# The scoreboard counts the waiting strobe's list as begun at its first beat,
+# so a list chosen up to 8 cycles before the next strobe is given to that
+# strobe.
+KNOWN_FAILING += release_near_strobe_small release_near_strobe
+
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 
 # SHORTER COVERAGE RUNS

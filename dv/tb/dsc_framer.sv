@@ -21,6 +21,8 @@ module dsc_framer #(
 
   ready_mode_e ready_mode = READY_RANDOM;
   int unsigned ready_percent = 50;
+  int unsigned ready_beats = 0;  // READY_COUNT: beats still to take
+  longint      ready_from = 0;   // READY_COUNT: first cycle that may take one
   longint      cycle;
   longint      last_strobe_cycle;
   longint      last_list_end_cycle;
@@ -197,6 +199,10 @@ module dsc_framer #(
         rec_tready <= toggle;
       end
       READY_STALL: rec_tready <= 1'b0;
+      READY_COUNT: begin
+        if (rec_tvalid && rec_tready && ready_beats != 0) ready_beats--;
+        rec_tready <= ready_beats != 0 && cycle + 1 >= ready_from;
+      end
       default: rec_tready <= ($urandom_range(99) < ready_percent);
     endcase
   end

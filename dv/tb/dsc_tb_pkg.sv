@@ -149,7 +149,8 @@ package dsc_tb_pkg;
   typedef enum {
     READY_RANDOM,
     READY_ALTERNATE,
-    READY_STALL
+    READY_STALL,
+    READY_COUNT
   } ready_mode_e;
 
   typedef bit [127:0] tb_record_t;

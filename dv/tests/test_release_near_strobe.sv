@@ -1,0 +1,213 @@
+module test_release_near_strobe;
+
+  import dsc_tb_pkg::*;
+
+  int entries;
+
+  // LISTS SENT
+  typedef struct {
+    tb_record_t records[$];
+    longint     end_cycle;
+  } list_t;
+
+  list_t      lists[$];
+  list_t      taking;
+  bit [63:0]  beat0;
+  bit         have_beat0;
+  bit         watching = 0;
+
+  always @(posedge tb_dsc_top.clk) begin
+    if (!watching || !tb_dsc_top.rst_n) begin
+      lists.delete();
+      taking.records.delete();
+      have_beat0 = 0;
+    end else if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
+      if (!have_beat0) begin
+        beat0 = tb_dsc_top.rec_tdata;
+        have_beat0 = 1;
+      end else begin
+        taking.records.push_back({beat0, tb_dsc_top.rec_tdata});
+        have_beat0 = 0;
+      end
+      if (tb_dsc_top.rec_tlast) begin
+        taking.end_cycle = tb_dsc_top.now();
+        lists.push_back(taking);
+        taking.records.delete();
+        have_beat0 = 0;
+      end
+    end
+  end
+
+  // REPORTS
+  // Reports two frames ahead and more, so that the builds around the held
+  // list hold bytes
+  task automatic traffic(int count);
+    tb_config_t c;
+    int entry;
+    c = tb_dsc_top.active_config();
+    repeat (count) begin
+      entry = $urandom_range(entries - 1);
+      tb_dsc_top.report_at(entry, tb_dsc_top.current_frame +
+                           $urandom_range(tb_dsc_top.LOOKAHEAD + 1, 2),
+                           $urandom_range(int'(c.timing.fl) - 1), $urandom_range(1200, 1));
+    end
+  endtask
+
+  // HELD LIST
+  // The framer takes the held list one beat at a time until only its last
+  // beat waits.
+  task automatic take_all_but_last();
+    tb_dsc_top.framer.ready_from = 0;
+    forever begin
+      while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+      if (tb_dsc_top.rec_tlast === 1'b1) break;
+      tb_dsc_top.framer.ready_beats = 1;
+      tb_dsc_top.framer.ready_mode = READY_COUNT;
+      @(posedge tb_dsc_top.clk);
+      while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
+      @(posedge tb_dsc_top.clk);
+    end
+  endtask
+
+  // ONE ROUND
+  // Strobe A's list is held from its first beat, strobe B comes over it, and
+  // the last beat moves `lead` cycles before strobe C (after it if negative).
+  // B's list is chosen when A's list ends, so B gets its list when the end
+  // comes before C, and none when C comes first.
+  task automatic release_round(int lead, output int seen_lead, output bit [31:0] taker,
+                               output int misses);
+    bit [31:0] held;
+    int base;
+    longint planned, strobe_cycle;
+
+    tb_dsc_top.framer.ready_mode = READY_STALL;
+    base = lists.size();
+    tb_dsc_top.next_frame();
+    held = tb_dsc_top.current_frame;
+    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+
+    // Strobe B, which the strobe task would hold back for the held list
+    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
+    tb_dsc_top.strobe_frame(held + 1, 0, -1, 0, 1);
+    traffic(2 * entries);
+    take_all_but_last();
+
+    // Strobe C at a planned cycle, with the last beat's cycle fixed ahead of
+    // it. C comes after the build started behind B has surely ended, so the
+    // testbench knows that build was discarded before C.
+    planned = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
+        tb_dsc_top.COPY_BOUND + BUILD_BOUND + 16;
+    if (planned < tb_dsc_top.now() + 64) planned = tb_dsc_top.now() + 64;
+    tb_dsc_top.framer.ready_from = planned - lead;
+    tb_dsc_top.framer.ready_beats = 1;
+    tb_dsc_top.framer.ready_mode = READY_COUNT;
+    fork
+      begin
+        while (lists.size() == base) @(posedge tb_dsc_top.clk);
+        tb_dsc_top.framer.ready_mode = READY_RANDOM;
+      end
+    join_none
+    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
+    tb_dsc_top.strobe_frame(held + 2, 0, int'(planned - tb_dsc_top.last_strobe_cycle), 0, 0);
+    strobe_cycle = tb_dsc_top.last_strobe_cycle;
+    while (lists.size() == base) @(posedge tb_dsc_top.clk);
+    seen_lead = int'(strobe_cycle - lists[base].end_cycle);
+
+    while (lists.size() < base + 2) @(posedge tb_dsc_top.clk);
+    taker = rec_frame(lists[base+1].records[0]);
+    if (seen_lead > 0 && taker != held + 1)
+      tb_dsc_top.tb_fail($sformatf("held list ended %0d cycles before strobe %0d, but the next list is for %0d, not for the waiting strobe %0d",
+                                   seen_lead, held + 2, taker, held + 1));
+    if (seen_lead < 0 && taker != held + 2)
+      tb_dsc_top.tb_fail($sformatf("held list ended %0d cycles after strobe %0d, but the next list is for %0d, not for that strobe",
+                                   -seen_lead, held + 2, taker));
+    if (taker != held + 1 && taker != held + 2)
+      tb_dsc_top.tb_fail($sformatf("list after the held list is for %0d", taker));
+
+    // Strobe C misses its deadline, since its build started with no buffer,
+    // and B misses when C comes before its list.
+    misses = (taker == held + 1) ? 1 : 2;
+
+    tb_dsc_top.next_frame();
+    tb_dsc_top.random_reports(2 * entries);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+  endtask
+
+  // Every entry's ledger words, each compared with the model by the
+  // scoreboard as it is read
+  task automatic read_ledger();
+    bit [31:0] value;
+    longint total[4];
+    foreach (total[k]) total[k] = 0;
+    for (int i = 0; i < entries; i++)
+      for (int k = 0; k < 4; k++) begin
+        tb_dsc_top.read(TABLE_LEDGER + 16'(16 * i + 4 * k), value);
+        total[k] += longint'(value);
+      end
+    $display("ledger after the outcomes, %0d entries: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d bytes",
+             entries, total[0], total[1], total[2], total[3]);
+  endtask
+
+  initial if (tb_dsc_top.selected("release_near_strobe")) begin
+    int leads[$];
+    int seen_lead, misses, expected_misses, waiting_lists;
+    bit [31:0] taker, misses_before, value;
+    string summary;
+
+    // Variant 0: the last beat from 24 cycles before strobe C to 2 after it,
+    // every cycle; 1: from 8 before to 2 after
+    case (tb_dsc_top.variant)
+      1: for (int lead = 8; lead >= -2; lead--) leads.push_back(lead);
+      default: for (int lead = 24; lead >= -2; lead--) leads.push_back(lead);
+    endcase
+
+    tb_dsc_top.ledger_checks = 1;
+    entries = tb_dsc_top.FH_ALLOCS;
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd0;
+    tb_dsc_top.framer.ready_percent = 50;
+    watching = 1;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+    tb_dsc_top.default_config(entries, 2, $urandom());
+    for (int i = 0; i < entries; i++) begin
+      tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
+      tb_dsc_top.cfg.fh_regrant[i] = 24'd2000;
+    end
+    tb_dsc_top.write_config(1);
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.next_frame();
+    repeat (tb_dsc_top.LOOKAHEAD + 1) begin
+      tb_dsc_top.random_reports(2 * entries);
+      tb_dsc_top.next_frame();
+    end
+    tb_dsc_top.settle();
+    tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses_before);
+
+    expected_misses = 0;
+    waiting_lists = 0;
+    summary = "";
+    foreach (leads[k]) begin
+      release_round(leads[k], seen_lead, taker, misses);
+      expected_misses += misses;
+      if (misses == 1) waiting_lists++;
+      summary = {summary, $sformatf(" %0d%s", seen_lead, (misses == 1) ? "w" : "n")};
+    end
+
+    // Outcomes of the last lists
+    repeat (3) tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(expected_misses));
+    for (int k = 0; k < COUNTERS; k++) tb_dsc_top.read_counter(k, value);
+    read_ledger();
+    $display("held list ends before strobe C (cycles, w: waiting strobe got its list, n: it got none):%s",
+             summary);
+    $display("%0d rounds, %0d waiting strobes got their list", leads.size(), waiting_lists);
+    tb_dsc_top.finish_test();
+  end
+
+endmodule
