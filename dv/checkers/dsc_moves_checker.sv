@@ -209,7 +209,11 @@ module dsc_moves_checker #(
         $sampled(strobes_between)
     );
 
-  cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY && choice_late);
+  longint unsigned cp_list_choice_late_hits = 0;
+
+  cp_list_choice_late :
+  cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY && choice_late)
+    cp_list_choice_late_hits++;
 
   cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY &&
                   cycle_count == choice_strobe.cycle + 2);
@@ -317,5 +321,10 @@ module dsc_moves_checker #(
     );
 
   cover property (looked_valid && !$onehot0(contexts_ended));
+
+  // COVER LOG
+  `include "dsc_cover_log.svh"
+
+  final cover_log("cp_list_choice_late", cp_list_choice_late_hits);
 
 endmodule
