@@ -619,6 +619,13 @@ Weaknesses
   the hold, and then fails the run only if that build scheduled bytes. The
   first-beat bound is not checked for an open strobe. Tests that stream long
   lists (ready half the time) have many such strobes.
+* Where the lists that an open strobe waits for end by the next strobe, the
+  scoreboard takes the strobe's list from the ``FRAME`` of the next list. If
+  the next strobe carries the same number (a resync), it cannot tell the two
+  apart and gives the list to the next strobe. In ``release_near_strobe``
+  the block gave the list to the waiting strobe also when the held list
+  ended in the next strobe's own cycle, so the branch in which the next
+  strobe takes it has not run.
 * The specification does not say whether a list that has been chosen but
   has not yet put out its first beat counts as streaming for the rule that
   a build started while one list streams and another waits has no buffer.

@@ -64,7 +64,17 @@ open too, because its empty record waits behind that list and the next
 strobe may take its place. The scoreboard holds every message and
 access after an open strobe until its list begins, or until the next strobe
 shows that it gets none, then tells the model which way the block went and
-hands it the held events in port order. After a resync to an earlier number
+hands it the held events in port order.
+
+An open strobe that waits behind other lists has its list chosen when the
+last of them ends, and the first beat may follow up to 16 cycles later. If
+those lists have all ended by the next strobe, a list ending in the strobe's
+own cycle included, the strobe before may already have its list. The
+scoreboard then holds the next strobe back from the model as well, with the
+events after it, until the first record of the next list. Its ``FRAME``
+shows which strobe took the list, and the held strobe becomes the open one.
+If the two strobes carry the same number, the scoreboard cannot tell them
+apart and gives the list to the next strobe. After a resync to an earlier number
 one frame number can be built twice under different tables, so each list is
 checked against the configuration of the build it was chosen from.
 
@@ -349,6 +359,19 @@ lists that the block sent.
        more normal strobes, with reports during the hold. The strobes before
        the last get no list, the resync's empty record included, and the last
        gets the repeat of the held list (``DEADLINE_MISS`` 4, ``RESYNC`` 1)
+   * - ``release_near_strobe``
+     - small (two seeds), default
+     - the framer holds the list of strobe A from its first beat while strobe
+       B comes, takes every beat but the last, and takes the last one a set
+       number of cycles before strobe C (24 down to 2 after C on the small
+       build, 8 down to 2 after on the default build, one round each).
+       Reports come after B and C is placed after the build started behind B
+       has surely ended. The list after A must be B's when A ended before C
+       and C's when it ended after C (either in C's own cycle), and
+       ``DEADLINE_MISS`` must rise by one per round, or two where B got no
+       list. After the outcomes every counter and every entry's ledger words
+       are read and compared with the model. Two rounds of each run reach
+       the ledger's late choice (``cp_list_choice_late``)
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated
@@ -1425,6 +1448,10 @@ through each case. The coverage target requires them as well.
      - the last beat of a status report, or an outcome, naming the wrong
        port while the block runs
      - ``protect_wrong_port``, ``protect_random``
+   * - ``cp_list_choice_late``
+     - a list choice reported to the ledger in the cycle of a strobe or the
+       one after, which the ledger gives to the strobe before
+     - ``release_near_strobe``
 
 Limits
 ======

@@ -226,10 +226,6 @@ TOP_TESTS += \
 
 $(eval $(call top_test,release_near_strobe_small,small,release_near_strobe,1 2,variant=0))
 $(eval $(call top_test,release_near_strobe,default,release_near_strobe,1,variant=1))
-# The scoreboard counts the waiting strobe's list as begun at its first beat,
-# so a list chosen up to 8 cycles before the next strobe is given to that
-# strobe.
-KNOWN_FAILING += release_near_strobe_small release_near_strobe
 
 $(eval $(call top_test,random_long,default,random_traffic,3,frames=2000 watchdog=60000000))
 

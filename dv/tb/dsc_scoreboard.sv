@@ -129,6 +129,7 @@ module dsc_scoreboard #(
     bit          normal;
     bit [15:0]   deadline;
     bit          owed;             // a list was owed at the strobe
+    int unsigned owed_lists;       // lists its own list waits for
     int unsigned ends;             // lists ended by the strobe
     bit          released;         // the advance hold after the strobe has ended
     longint      release_cycle;
@@ -200,11 +201,28 @@ module dsc_scoreboard #(
   int unsigned open_strobes;
   int unsigned open_misses;
   int unsigned dropped_lists;
+  strobe_info_t older_info;
   strobe_info_t previous_info;
   strobe_info_t latest_info;
   int unsigned strobe_serial;
   bit          list_begun;       // the first beat of a list has been valid
   int unsigned early_discards;   // builds discarded before their own strobe
+
+  // CHOICE AROUND THE NEXT STROBE
+  // The undecided strobe's list is chosen when the lists it waits for have
+  // ended, and its first beat may follow up to FIRST_BEAT_BOUND cycles later.
+  // When those lists have ended by the next strobe, the FRAME of the next
+  // list tells whether that strobe or the undecided one took it. Until then
+  // the next strobe waits for the model, and later events in choice_events.
+  bit          choice_open;
+  event_t      choice_events[$];
+  bit [31:0]   next_frame;
+  bit [15:0]   next_deadline;
+  bit [63:0]   next_tod;
+  bit [1:0]    next_fault;
+  longint      next_cycle;
+  int unsigned choices_at_strobe;  // settled by the FRAME of the next list
+  int unsigned choices_kept;       // of them, lists of the undecided strobe
 
   // COMMIT ACCESS AT A BUILD START
   // A build start waits for a COMMIT access in its wait states. An access
@@ -321,6 +339,8 @@ module dsc_scoreboard #(
     open_misses = 0;
     dropped_lists = 0;
     early_discards = 0;
+    choices_at_strobe = 0;
+    choices_kept = 0;
     strobe_serial = 0;
     commits_before_build = 0;
     commits_open = 0;
@@ -370,6 +390,9 @@ module dsc_scoreboard #(
     list_owed_at_strobe = 0;
     previous_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO, ended_before: FACT_OPEN};
     latest_info = previous_info;
+    older_info = previous_info;
+    choice_open = 0;
+    choice_events.delete();
     list_begun = 0;
     adv_released = 0;
     adv_release_cycle = -1;
@@ -721,7 +744,8 @@ module dsc_scoreboard #(
   endfunction
 
   function automatic void model_event(event_t e);
-    if (undecided) held_events.push_back(e);
+    if (choice_open) choice_events.push_back(e);
+    else if (undecided) held_events.push_back(e);
     else feed(e);
   endfunction
 
@@ -745,8 +769,19 @@ module dsc_scoreboard #(
       early_strobes++;
       return;
     end
-    // An undecided strobe whose list has not begun gets none
-    if (undecided) decide(0, 1);
+    // An undecided strobe gets no list if the lists it waits for have not
+    // all ended, or if they ended in this cycle and the next list is not its
+    // own. The ports cannot tell a strobe of the same number apart.
+    if (choice_open) begin
+      fail($sformatf("strobe %0d came before the list after strobe %0d showed which strobe took it",
+                     frame_number, next_frame));
+      settle_choice(next_frame);
+    end
+    if (undecided) begin
+      if (lists_ended_since(latest_info) >= latest_info.owed_lists && frame_number != undecided_frame)
+        choice_open = 1;
+      else decide(0, 1);
+    end
     if (commit_open) begin
       fail("no COMMIT_STATUS read between a COMMIT write at a build start and the next strobe");
       decide_commit(0);
@@ -756,7 +791,8 @@ module dsc_scoreboard #(
     // was still owed then, it may have started with an ended build waiting
     // and no buffer left, and then it is discarded.
     build_unsure = normal && list_owed_at_strobe;
-    list_owed_at_strobe = expected.size() != 0 || rec_list.size() != 0 || rec_have_beat0;
+    list_owed_at_strobe = expected.size() != 0 || rec_list.size() != 0 || rec_have_beat0 ||
+                          choice_open;
     // The empty record of a resync waits behind a list still owed, and the
     // next strobe may come first and take its place.
     resync_waits = enabled && running && have_strobe && !normal && list_owed_at_strobe;
@@ -764,6 +800,7 @@ module dsc_scoreboard #(
       last_accepted_strobe = cycle;
       adv_released = 0;
       adv_release_cycle = -1;
+      older_info = previous_info;
       previous_info = latest_info;
       latest_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO,
                       ended_before: FACT_OPEN};
@@ -773,6 +810,7 @@ module dsc_scoreboard #(
       latest_info.normal = normal;
       latest_info.deadline = record_deadline;
       latest_info.owed = list_owed_at_strobe;
+      latest_info.owed_lists = expected.size() + 32'(choice_open);
       latest_info.ends = list_end_cycles.size();
       if (loose_counter_reads) take_counts(strobe_counts);
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
@@ -784,6 +822,15 @@ module dsc_scoreboard #(
       have_strobe = 1;
       previous_frame = frame_number;
       if (history.size() != 0) build_config[frame_number + 1] = history.size() - 1;
+    end
+    if (choice_open) begin
+      next_frame = frame_number;
+      next_deadline = record_deadline;
+      next_tod = tod;
+      next_fault = fault_history[SYNC_DEPTH];
+      next_cycle = cycle;
+      open_strobes++;
+      return;
     end
     if (((strobe_open || build_unsure) && normal) || resync_waits) begin
       undecided = 1;
@@ -922,6 +969,7 @@ module dsc_scoreboard #(
   // A list begins: its strobe's choice was made by now
   function automatic void list_began();
     int unsigned serial;
+    if (choice_open) return;
     if (expected.size() != 0) serial = expected[0].serial;
     else if (undecided) serial = latest_info.serial;
     else return;
@@ -933,6 +981,50 @@ module dsc_scoreboard #(
       latest_info.choice_known = 1;
       latest_info.choice_cycle = cycle;
     end
+  endfunction
+
+  // Lists ended since strobe s, a list ending in this cycle included
+  function automatic int unsigned lists_ended_since(strobe_info_t s);
+    return list_end_cycles.size() - s.ends +
+        32'(rec_tvalid === 1'b1 && rec_tready === 1'b1 && rec_tlast === 1'b1 && rec_have_beat0);
+  endfunction
+
+  // The first record after an open choice names its strobe. The undecided
+  // strobe is decided with its own and the previous strobe's port facts, and
+  // the next strobe then becomes the undecided one.
+  function automatic void settle_choice(bit [31:0] frame);
+    strobe_info_t next_info;
+    bit kept;
+    kept = frame == undecided_frame;
+    if (!kept && frame != next_frame)
+      fail($sformatf("list for %0d after strobe %0d, whose list was open, and strobe %0d",
+                     frame, undecided_frame, next_frame));
+    choice_open = 0;
+    choices_at_strobe++;
+    next_info = latest_info;
+    latest_info = previous_info;
+    previous_info = older_info;
+    if (kept) begin
+      choices_kept++;
+      latest_info.choice_known = 1;
+      latest_info.choice_cycle = next_cycle;
+      decide(rec_tdata[56+FLAG_MISS], 0);
+    end else begin
+      decide(0, 1);
+      latest_info.choice_cycle = next_cycle;
+      next_info.owed_lists--;
+    end
+    older_info = previous_info;
+    previous_info = latest_info;
+    latest_info = next_info;
+    undecided = 1;
+    undecided_frame = next_frame;
+    undecided_deadline = next_deadline;
+    undecided_tod = next_tod;
+    undecided_fault = next_fault;
+    undecided_cycle = next_cycle;
+    held_events = choice_events;
+    choice_events.delete();
   endfunction
 
   // The first record of the undecided strobe's list carries MISS exactly when
@@ -1379,6 +1471,8 @@ module dsc_scoreboard #(
           rec_have_beat0 = 1;
           if (rec_tlast) fail("TLAST on the first beat of a record");
         end else begin
+          if (choice_open && expected.size() == 0 && rec_list.size() == 0)
+            settle_choice(rec_beat0[63:32]);
           if (undecided && expected.size() == 0 && rec_list.size() == 0)
             decide(rec_tdata[56+FLAG_MISS], 0);
           rec_list.push_back({rec_beat0, rec_tdata});
@@ -1401,6 +1495,7 @@ module dsc_scoreboard #(
   // END OF TEST
   function automatic void final_check();
     if (undecided) fail($sformatf("no list for the undecided strobe %0d", undecided_frame));
+    if (choice_open) fail($sformatf("no list after strobe %0d to show which strobe took it", next_frame));
     if (commit_open) fail("a COMMIT write at a build start was never followed by a COMMIT_STATUS read");
     if (expected.size() != 0)
       fail($sformatf("%0d expected lists never sent, the first for strobe %0d", expected.size(),
@@ -1416,6 +1511,9 @@ module dsc_scoreboard #(
     end
     $display("scoreboard: %0d open strobes, %0d of them missed and %0d without a list, %0d builds discarded before their strobe",
              open_strobes, open_misses, dropped_lists, early_discards);
+    if (choices_at_strobe != 0)
+      $display("scoreboard: %0d lists chosen around the next strobe, %0d of them for the strobe before it",
+               choices_at_strobe, choices_kept);
     if (commits_before_build + commits_open != 0)
       $display("scoreboard: %0d COMMIT writes in their wait states at a build start, %0d set up before the build had surely started (%0d of them taken before it)",
                commits_before_build, commits_open, commits_open_before);
