@@ -471,6 +471,27 @@ task automatic bring_up(input int fh_entries, input int splits, input bit [31:0]
   current_frame = first_frame - 1;
 endtask
 
+// Bring-up of the tests that hold a list: two slots and FIXED 4 words per
+// entry, REGRANT 2,000 when `regrant` is set, deadline 0 at every strobe
+// and the output ready half the time
+task automatic bring_up_held(input int fh_entries, input bit regrant);
+  ledger_checks = 1;
+  deadline_mode = 1;
+  fixed_deadline = 16'd0;
+  framer.ready_percent = 50;
+  reset_dut();
+  wait_init();
+  default_config(fh_entries, 2, $urandom());
+  for (int i = 0; i < fh_entries; i++) begin
+    cfg.fh_fixed[i] = 16'd4;
+    if (regrant) cfg.fh_regrant[i] = 24'd2000;
+  end
+  write_config(1);
+  commit(cfg.timing.f0);
+  enable();
+  current_frame = cfg.timing.f0 - 1;
+endtask
+
 // STROBES
 function automatic bit [15:0] pick_deadline();
   int choice;
@@ -589,6 +610,24 @@ task automatic next_frame(input int deadline = -1);
   strobe_frame(current_frame + 1, deadline);
 endtask
 
+// HELD LISTS
+// The framer stalls from the next strobe on, and the task returns once the
+// first beat of that strobe's list waits.
+task automatic hold_next_list();
+  framer.ready_mode = READY_STALL;
+  next_frame();
+  while (rec_tvalid !== 1'b1) @(posedge clk);
+endtask
+
+// A strobe over a held list. strobe_frame first waits for the lists owed at
+// the strobe before, which a held list never ends, so that count is taken
+// as met.
+task automatic strobe_while_held(input bit [31:0] number, input int deadline, input int spacing,
+                                 input bit open_timing);
+  lists_before_last_strobe = scoreboard.list_end_cycles.size();
+  strobe_frame(number, deadline, spacing, 0, open_timing);
+endtask
+
 // Waits until every build so far has surely ended and the inputs are quiet
 task automatic settle();
   longint bound;
@@ -675,19 +714,27 @@ task automatic run_frames(input int frames, input int reports_per_frame, input i
 endtask
 
 // Light traffic over entries 0 to entries - 1: `count` draws, each a report
-// of up to 400 bytes three to LOOKAHEAD + 1 frames ahead. A draw of entry
-// `skipped` sends nothing, which leaves that entry to the test. FL is an
-// argument because a test may keep the old FL until its commit is built.
+// of up to `bytes_max` bytes `nearest` to LOOKAHEAD + 1 frames ahead. A draw
+// of entry `skipped` sends nothing, which leaves that entry to the test. FL
+// is an argument because a test may keep the old FL until its commit is
+// built.
 task automatic entry_traffic(input int count, input int entries, input int frame_words,
-                             input int skipped = -1);
+                             input int skipped = -1, input int nearest = 3,
+                             input int bytes_max = 400);
   int k_low, entry;
-  k_low = (LOOKAHEAD + 1 < 3) ? LOOKAHEAD + 1 : 3;
+  k_low = (LOOKAHEAD + 1 < nearest) ? LOOKAHEAD + 1 : nearest;
   repeat (count) begin
     entry = $urandom_range(entries - 1);
     if (entry == skipped) continue;
     report_at(entry, current_frame + $urandom_range(LOOKAHEAD + 1, k_low),
-              $urandom_range(frame_words - 1), $urandom_range(400, 1));
+              $urandom_range(frame_words - 1), $urandom_range(bytes_max, 1));
   end
+endtask
+
+// Reports during a held list, two frames ahead and more, so that the builds
+// around the hold schedule bytes too
+task automatic hold_traffic(input int count, input int entries);
+  entry_traffic(count, entries, int'(active_config().timing.fl), -1, 2, 1200);
 endtask
 
 // Frames of light traffic, `reports` draws after each strobe
@@ -739,6 +786,31 @@ function automatic string make_target(input string base);
   return (BUILD_NAME == "default") ? {"test-", base} : {"test-", base, "_", BUILD_NAME};
 endfunction
 
+// FRONTHAUL WAIT
+// Bytes measured and those late, returning the share in time in percent
+function automatic real wait_share(output longint bytes, output longint late);
+  bytes = receiver.onus.wait_bytes;
+  late = receiver.onus.wait_late_bytes;
+  return (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
+endfunction
+
+// The late bytes of every measured frame that has any, numbered from the
+// switch at S
+function automatic void print_frame_misses(input bit [31:0] first, input bit [31:0] after,
+                                           input bit [31:0] switch_frame);
+  for (bit [31:0] f = first; frame_diff(after, f) > 0; f++)
+    if (receiver.onus.frame_late_bytes.exists(f) && receiver.onus.frame_late_bytes[f] != 0)
+      $display("fronthaul wait misses of frame S + %0d: %0d of %0d bytes",
+               frame_diff(f, switch_frame), receiver.onus.frame_late_bytes[f],
+               receiver.onus.frame_wait_bytes[f]);
+endfunction
+
+function automatic void expect_queues_empty(input int entries);
+  for (int i = 0; i < entries; i++)
+    if (receiver.onus.queued(i) != 0)
+      tb_fail($sformatf("entry %0d still holds %0d bytes", i, receiver.onus.queued(i)));
+endfunction
+
 // TARGET MEASUREMENTS
 // The one- and four-wavelength tests of each target share these. `label`
 // follows the figure's name in the printed line, and `test` is the test file.
@@ -766,14 +838,10 @@ task automatic measure_fronthaul_wait(input int entries, input int frames, input
   run_frames(LOOKAHEAD + 3, 0);
   settle();
 
-  bytes = receiver.onus.wait_bytes;
-  late = receiver.onus.wait_late_bytes;
-  share = (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
+  share = wait_share(bytes, late);
   $display("fronthaul wait%s (make %s): %0d of %0d bytes (%0.3f%%) granted within one spacing plus one burst overhead of their arrival, %0d bytes late; target 99.9%%",
            label, make_target(test), bytes - late, bytes, share, late);
-  for (int i = 0; i < entries; i++)
-    if (receiver.onus.queued(i) != 0)
-      tb_fail($sformatf("entry %0d still holds %0d bytes", i, receiver.onus.queued(i)));
+  expect_queues_empty(entries);
   if (bytes == 0 || share < 99.9) tb_fail("fronthaul wait target missed");
 endtask
 
@@ -1219,6 +1287,21 @@ task automatic check_ledger(input bit all_reports_stored = 1);
       tb_fail($sformatf("entry %0d: DELIVERED %0d, the ONU sent %0d bytes", i, delivered,
                         receiver.onus.sent[i]));
   end
+endtask
+
+// Every entry's ledger words, each compared with the model by the
+// scoreboard as it is read, and their totals
+task automatic print_ledger_totals(input int entries);
+  bit [31:0] value;
+  longint total[4];
+  foreach (total[k]) total[k] = 0;
+  for (int i = 0; i < entries; i++)
+    for (int k = 0; k < 4; k++) begin
+      read(TABLE_LEDGER + 16'(16 * i + 4 * k), value);
+      total[k] += longint'(value);
+    end
+  $display("ledger after the outcomes, %0d entries: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d bytes",
+           entries, total[0], total[1], total[2], total[3]);
 endtask
 
 // Every list sent, every counter read back, then the verdict

@@ -128,12 +128,13 @@ module test_held_lists;
     tb_dsc_top.framer.ready_percent = 100;
   endtask
 
-  // strobe_frame first waits for the lists owed at the strobe before, which
-  // a held list never ends, so that count is taken as met.
-  task automatic strobe_while_held(input bit [31:0] number, input int spacing,
-                                   input bit open_timing);
-    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
-    tb_dsc_top.strobe_frame(number, -1, spacing, 0, open_timing);
+  // Once the inputs are quiet, the list of the next strobe waits at its first
+  // beat. `first_list` is the index it will take.
+  task automatic hold_list(output int first_list);
+    tb_dsc_top.settle();
+    hold_framer();
+    first_list = lists.size();
+    tb_dsc_top.hold_next_list();
   endtask
 
   // The list that waits at the first beat must not have moved
@@ -143,6 +144,30 @@ module test_held_lists;
       tb_dsc_top.tb_fail($sformatf("%s: the held list was not waiting at its first beat (%0d lists, %0d records moved, TVALID %b)",
                                    when, lists.size() - lists_before, current.records.size(),
                                    tb_dsc_top.rec_tvalid));
+  endtask
+
+  task automatic release_list(input int first_list);
+    check_nothing_moved(first_list, "before the release");
+    release_framer();
+    tb_dsc_top.settle();
+  endtask
+
+  // Three strobes from `first`, with `bytes` reported for slot 0 of
+  // first + 3 and no outcome sent
+  task automatic start_with_report(input bit [31:0] first, input int bytes);
+    set_up(first, 0);
+    tb_dsc_top.receiver.send_outcomes = 0;
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.report_at(0, first + 3, 0, bytes);
+    tb_dsc_top.next_frame();
+  endtask
+
+  // The outcome of entry 0 in `frame`, with every word received and used
+  task automatic outcome_used(input bit [31:0] frame, input int words);
+    tb_dsc_top.receiver.send_outcome(16'd0, frame, 1, 16'(words), 16'(words));
+    wait_outcomes_sent();
+    tb_dsc_top.settle();
   endtask
 
   // CHECKS
@@ -192,33 +217,21 @@ module test_held_lists;
   task automatic resync_back(input bit generation);
     bit [31:0] first;
     bit [13:0] old_alloc_id;
-    int lists_before, first_list;
+    int first_list;
     first = 100;
-    set_up(first, 0);
+    start_with_report(first, HELD_BYTES);
     old_alloc_id = tb_dsc_top.cfg.fh_alloc_id[0];
-    tb_dsc_top.receiver.send_outcomes = 0;
-    tb_dsc_top.next_frame();
-    tb_dsc_top.next_frame();
-    tb_dsc_top.report_at(0, first + 3, 0, HELD_BYTES);
-    tb_dsc_top.next_frame();
     if (generation) begin
       tb_dsc_top.cfg.fh_alloc_id[0] = 14'(NEW_ALLOC_ID);
       tb_dsc_top.write_config();
       tb_dsc_top.commit(first + 4);
     end
-    tb_dsc_top.settle();
 
-    hold_framer();
-    lists_before = lists.size();
-    first_list = lists_before;
-    tb_dsc_top.next_frame();
-    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
-    strobe_while_held(first + 2, MIN_STROBE_SPACING + 64, 0);
-    strobe_while_held(first + 3, HOLD_BOUND + BUILD_BOUND + 64, 0);
+    hold_list(first_list);
+    tb_dsc_top.strobe_while_held(first + 2, -1, MIN_STROBE_SPACING + 64, 0);
+    tb_dsc_top.strobe_while_held(first + 3, -1, HOLD_BOUND + BUILD_BOUND + 64, 0);
     repeat (64) @(posedge tb_dsc_top.clk);
-    check_nothing_moved(lists_before, "before the release");
-    release_framer();
-    tb_dsc_top.settle();
+    release_list(first_list);
 
     if (lists.size() != first_list + 2)
       tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected two of frame %0d",
@@ -228,10 +241,7 @@ module test_held_lists;
                   generation ? 14'(NEW_ALLOC_ID) : old_alloc_id);
     expect_ledger(0, HELD_BYTES, 0, "after both lists");
 
-    tb_dsc_top.receiver.send_outcome(16'd0, first + 3, 1, 16'((HELD_BYTES + 3) / 4 + FIXED),
-                                     16'((HELD_BYTES + 3) / 4 + FIXED));
-    wait_outcomes_sent();
-    tb_dsc_top.settle();
+    outcome_used(first + 3, (HELD_BYTES + 3) / 4 + FIXED);
     expect_ledger(0, HELD_BYTES, 0, "after the outcome");
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd1);
     tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
@@ -307,29 +317,17 @@ module test_held_lists;
   // 101 and 102 either, so 101, 102 and 103 time out.
   task automatic timeout_while_held();
     bit [31:0] first, frame;
-    int lists_before, first_list, words;
+    int first_list, words;
     first = 100;
     words = (TIMED_OUT_BYTES + 3) / 4 + FIXED;
-    set_up(first, 0);
-    tb_dsc_top.receiver.send_outcomes = 0;
-    tb_dsc_top.next_frame();
-    tb_dsc_top.next_frame();
-    tb_dsc_top.report_at(0, first + 3, 0, TIMED_OUT_BYTES);
-    tb_dsc_top.next_frame();
-    tb_dsc_top.settle();
+    start_with_report(first, TIMED_OUT_BYTES);
 
-    hold_framer();
-    lists_before = lists.size();
-    first_list = lists_before;
-    tb_dsc_top.next_frame();
-    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+    hold_list(first_list);
     // Strobe 104 gets no list, which the scoreboard learns at the resync
-    strobe_while_held(first + 4, MIN_STROBE_SPACING + 64, 1);
-    strobe_while_held(first + 8, MIN_STROBE_SPACING + 64, 0);
+    tb_dsc_top.strobe_while_held(first + 4, -1, MIN_STROBE_SPACING + 64, 1);
+    tb_dsc_top.strobe_while_held(first + 8, -1, MIN_STROBE_SPACING + 64, 0);
     repeat (64) @(posedge tb_dsc_top.clk);
-    check_nothing_moved(lists_before, "before the release");
-    release_framer();
-    tb_dsc_top.settle();
+    release_list(first_list);
 
     if (lists.size() != first_list + 2)
       tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected frames %0d and %0d",
@@ -341,9 +339,7 @@ module test_held_lists;
       tb_dsc_top.tb_fail($sformatf("the list after frame %0d is not the empty record of %0d",
                                    first + 3, first + 8));
 
-    tb_dsc_top.receiver.send_outcome(16'd0, first + 3, 1, 16'(words), 16'(words));
-    wait_outcomes_sent();
-    tb_dsc_top.settle();
+    outcome_used(first + 3, words);
     tb_dsc_top.expect_counter(CNT_OUT_TIMEOUT, 32'd3);
     tb_dsc_top.expect_counter(CNT_OUT_STALE, 32'd1);
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd1);
@@ -364,7 +360,7 @@ module test_held_lists;
   // build of n + 5 regrants the bytes again.
   task automatic choice_wait_discard();
     bit [31:0] first, frame;
-    int lists_before, first_list, onu, bytes;
+    int first_list, onu, bytes;
     longint release_cycle;
     tb_record_t record;
     first = 100;
@@ -381,18 +377,13 @@ module test_held_lists;
     tb_dsc_top.cfg.onu_eqd[onu] = tb_dsc_top.cfg.onu_eqd[onu] + 16'(DELAY_RISE);
     tb_dsc_top.write_config();
     tb_dsc_top.commit(frame + 2);
-    tb_dsc_top.settle();
 
-    hold_framer();
-    lists_before = lists.size();
-    first_list = lists_before;
-    tb_dsc_top.next_frame();
-    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
-    strobe_while_held(frame + 1, -1, 1);
+    hold_list(first_list);
+    tb_dsc_top.strobe_while_held(frame + 1, -1, -1, 1);
     status_ready_cycles = 0;
     @(posedge tb_dsc_top.clk);
     watch_status = 1;
-    strobe_while_held(frame + 2, -1, 0);
+    tb_dsc_top.strobe_while_held(frame + 2, -1, -1, 0);
     repeat (2) @(posedge tb_dsc_top.clk);
     if (watch_status) tb_dsc_top.tb_fail($sformatf("strobe %0d was not seen", frame + 2));
     if (status_ready_cycles != 0)
@@ -401,13 +392,12 @@ module test_held_lists;
     watch_status = 0;
     // The build of n + 3 starts once the build of n + 2 has ended, so the
     // strobe of n + 3 waits for two builds and the hold
-    strobe_while_held(frame + 3, 2 * BUILD_BOUND + HOLD_BOUND + tb_dsc_top.COPY_BOUND + 64, 0);
+    tb_dsc_top.strobe_while_held(frame + 3, -1,
+                                 2 * BUILD_BOUND + HOLD_BOUND + tb_dsc_top.COPY_BOUND + 64, 0);
     release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
         tb_dsc_top.COPY_BOUND + BUILD_BOUND;
     while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
-    check_nothing_moved(lists_before, "before the release");
-    release_framer();
-    tb_dsc_top.settle();
+    release_list(first_list);
 
     // The model's build of n + 4 holds the bytes
     if (!tb_dsc_top.scoreboard.undecided) tb_dsc_top.scoreboard.model.run_waiting_build();

@@ -63,29 +63,12 @@ module test_held_strobes;
     end
   endtask
 
-  // Reports during the hold, two frames ahead and more, so that the build
-  // after the next strobe holds bytes too
-  task automatic hold_traffic(int count);
-    tb_config_t c;
-    int entry;
-    c = tb_dsc_top.active_config();
-    repeat (count) begin
-      entry = $urandom_range(entries - 1);
-      tb_dsc_top.report_at(entry, tb_dsc_top.current_frame +
-                           $urandom_range(tb_dsc_top.LOOKAHEAD + 1, 2),
-                           $urandom_range(int'(c.timing.fl) - 1), $urandom_range(1200, 1));
-    end
-  endtask
-
   // STROBES OVER THE HELD LIST
-  // The testbench's strobe first waits for the lists before the previous
-  // strobe, and the held list is one of them, so that wait is skipped here.
   // The spacing is the usual one. The first of these strobes is open because
   // no list was owed at the strobe before it, and the scoreboard treats the
   // later normal ones as open on its own.
   task automatic held_strobe(bit [31:0] number, bit open_timing);
-    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
-    tb_dsc_top.strobe_frame(number, 0, -1, 0, open_timing);
+    tb_dsc_top.strobe_while_held(number, 0, -1, open_timing);
     if (tb_dsc_top.rec_tvalid !== 1'b1 || tb_dsc_top.rec_tready !== 1'b0)
       tb_dsc_top.tb_fail($sformatf("strobe %0d: the held list's beat is not waiting (TVALID %b TREADY %b)",
                                    number, tb_dsc_top.rec_tvalid, tb_dsc_top.rec_tready));
@@ -171,21 +154,6 @@ module test_held_strobes;
                                    {high, low}, words));
   endtask
 
-  // Every entry's ledger words, each compared with the model by the
-  // scoreboard as it is read
-  task automatic read_ledger();
-    bit [31:0] value;
-    longint total[4];
-    foreach (total[k]) total[k] = 0;
-    for (int i = 0; i < entries; i++)
-      for (int k = 0; k < 4; k++) begin
-        tb_dsc_top.read(TABLE_LEDGER + 16'(16 * i + 4 * k), value);
-        total[k] += longint'(value);
-      end
-    $display("ledger after the outcomes, %0d entries: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d bytes",
-             entries, total[0], total[1], total[2], total[3]);
-  endtask
-
   function automatic bit is_resync(bit [31:0] numbers[$], int k, bit [31:0] held_frame);
     return numbers[k] != ((k == 0) ? held_frame : numbers[k-1]) + 32'd1;
   endfunction
@@ -203,24 +171,10 @@ module test_held_strobes;
     // reports during the hold; 5: four with reports during the hold; 6: one,
     // a resync ten frames on and two more, with reports during the hold
     traffic = tb_dsc_top.variant inside {4, 5, 6};
-    tb_dsc_top.ledger_checks = 1;
     entries = tb_dsc_top.FH_ALLOCS;
     traffic_reports = (entries < 4) ? 6 : 2 * entries;
-    tb_dsc_top.deadline_mode = 1;
-    tb_dsc_top.fixed_deadline = 16'd0;
-    tb_dsc_top.framer.ready_percent = 50;
     watching = 1;
-    tb_dsc_top.reset_dut();
-    tb_dsc_top.wait_init();
-    tb_dsc_top.default_config(entries, 2, $urandom());
-    for (int i = 0; i < entries; i++) begin
-      tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
-      if (traffic) tb_dsc_top.cfg.fh_regrant[i] = 24'd2000;
-    end
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.enable();
-    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.bring_up_held(entries, traffic);
 
     // Reports go into the held frame and the frames before it only, so
     // without traffic the builds started during the hold schedule no bytes
@@ -254,13 +208,11 @@ module test_held_strobes;
     last_resync = is_resync(numbers, numbers.size() - 1, frame);
 
     // The framer takes no beat of the list of `frame`
-    tb_dsc_top.framer.ready_mode = READY_STALL;
     base = lists.size();
-    tb_dsc_top.next_frame();
-    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
+    tb_dsc_top.hold_next_list();
     foreach (numbers[k]) begin
       held_strobe(numbers[k], k == 0);
-      if (traffic) hold_traffic(traffic_reports);
+      if (traffic) tb_dsc_top.hold_traffic(traffic_reports, entries);
     end
     last_held = tb_dsc_top.current_frame;
 
@@ -319,7 +271,7 @@ module test_held_strobes;
     tb_dsc_top.expect_counter(CNT_RESYNC, resyncs_before + resyncs);
     tb_dsc_top.expect_counter(CNT_STROBE_EARLY, 32'd0);
     check_granted();
-    if (traffic) read_ledger();
+    if (traffic) tb_dsc_top.print_ledger_totals(entries);
     $display("held list of frame %0d: %0d records, %0d strobes over it, %0d lists checked after it",
              frame, held_list.records.size(), numbers.size(), lists.size() - base);
     tb_dsc_top.finish_test();

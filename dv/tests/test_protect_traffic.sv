@@ -116,18 +116,13 @@ module test_protect_traffic;
   task automatic wait_result(string what);
     real share;
     longint bytes, late;
-    bytes = tb_dsc_top.receiver.onus.wait_bytes;
-    late = tb_dsc_top.receiver.onus.wait_late_bytes;
-    share = (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
+    share = tb_dsc_top.wait_share(bytes, late);
     $display("fronthaul wait after the %s switch (make %s): %0d of %0d bytes (%0.3f%%) of frames %0d to %0d granted within one spacing plus one burst overhead of their arrival, %0d bytes late; target 99.9%%",
              what, tb_dsc_top.make_target(test_name),
              bytes - late, bytes, share, measure_from, measure_until - 1, late);
-    for (bit [31:0] f = measure_from; frame_diff(measure_until, f) > 0; f++)
-      if (tb_dsc_top.receiver.onus.frame_late_bytes.exists(f) &&
-          tb_dsc_top.receiver.onus.frame_late_bytes[f] != 0)
-        $display("fronthaul wait misses of frame S + %0d: %0d of %0d bytes", frame_diff(f,
-                 measure_from) + tb_dsc_top.LOOKAHEAD, tb_dsc_top.receiver.onus.frame_late_bytes[f],
-                 tb_dsc_top.receiver.onus.frame_wait_bytes[f]);
+    // The measured frames start at S + LOOKAHEAD
+    tb_dsc_top.print_frame_misses(measure_from, measure_until,
+                                  measure_from - tb_dsc_top.LOOKAHEAD);
     if (bytes == 0 || share < 99.9) tb_dsc_top.tb_fail("fronthaul wait target missed after the switch");
   endtask
 
@@ -136,10 +131,7 @@ module test_protect_traffic;
   task automatic drain();
     repeat (tb_dsc_top.LOOKAHEAD + 5) tb_dsc_top.next_frame();
     tb_dsc_top.settle();
-    for (int i = 0; i < entries; i++)
-      if (tb_dsc_top.receiver.onus.queued(i) != 0)
-        tb_dsc_top.tb_fail($sformatf("entry %0d still holds %0d bytes", i,
-                                     tb_dsc_top.receiver.onus.queued(i)));
+    tb_dsc_top.expect_queues_empty(entries);
     tb_dsc_top.check_ledger();
   endtask
 

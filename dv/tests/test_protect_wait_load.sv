@@ -118,10 +118,7 @@ module test_protect_wait_load;
     end
     repeat (3) tb_dsc_top.next_frame();
     tb_dsc_top.settle();
-    for (int i = 0; i < entries; i++)
-      if (tb_dsc_top.receiver.onus.queued(i) != 0)
-        tb_dsc_top.tb_fail($sformatf("entry %0d still holds %0d bytes", i,
-                                     tb_dsc_top.receiver.onus.queued(i)));
+    tb_dsc_top.expect_queues_empty(entries);
     tb_dsc_top.check_ledger();
     tb_dsc_top.read_counter(CNT_ADV_LATE, late_reports);
     if (late_reports != 0)
@@ -146,18 +143,11 @@ module test_protect_wait_load;
   function automatic void wait_result(string what);
     real share;
     longint bytes, late;
-    bytes = tb_dsc_top.receiver.onus.wait_bytes;
-    late = tb_dsc_top.receiver.onus.wait_late_bytes;
-    share = (bytes == 0) ? 0.0 : 100.0 * real'(bytes - late) / real'(bytes);
+    share = tb_dsc_top.wait_share(bytes, late);
     $display("fronthaul wait from S + %0d after the %s (make %s): %0d of %0d bytes (%0.3f%%) of frames %0d to %0d granted within one spacing plus one burst overhead of their arrival, %0d bytes late; S = %0d; target 99.9%%",
              tb_dsc_top.LOOKAHEAD, what, tb_dsc_top.make_target(test_name), bytes - late, bytes,
              share, measure_from, measure_until - 1, late, switch_frame);
-    for (bit [31:0] f = measure_from; frame_diff(measure_until, f) > 0; f++)
-      if (tb_dsc_top.receiver.onus.frame_late_bytes.exists(f) &&
-          tb_dsc_top.receiver.onus.frame_late_bytes[f] != 0)
-        $display("fronthaul wait misses of frame S + %0d: %0d of %0d bytes",
-                 frame_diff(f, switch_frame), tb_dsc_top.receiver.onus.frame_late_bytes[f],
-                 tb_dsc_top.receiver.onus.frame_wait_bytes[f]);
+    tb_dsc_top.print_frame_misses(measure_from, measure_until, switch_frame);
     if (bytes == 0 || share < 99.9)
       tb_dsc_top.tb_fail("fronthaul wait target missed after the switch");
   endfunction

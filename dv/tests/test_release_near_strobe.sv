@@ -38,21 +38,6 @@ module test_release_near_strobe;
     end
   end
 
-  // REPORTS
-  // Reports two frames ahead and more, so that the builds around the held
-  // list hold bytes
-  task automatic traffic(int count);
-    tb_config_t c;
-    int entry;
-    c = tb_dsc_top.active_config();
-    repeat (count) begin
-      entry = $urandom_range(entries - 1);
-      tb_dsc_top.report_at(entry, tb_dsc_top.current_frame +
-                           $urandom_range(tb_dsc_top.LOOKAHEAD + 1, 2),
-                           $urandom_range(int'(c.timing.fl) - 1), $urandom_range(1200, 1));
-    end
-  endtask
-
   // HELD LIST
   // The framer takes the held list one beat at a time until only its last
   // beat waits.
@@ -80,16 +65,13 @@ module test_release_near_strobe;
     int base;
     longint planned, strobe_cycle;
 
-    tb_dsc_top.framer.ready_mode = READY_STALL;
     base = lists.size();
-    tb_dsc_top.next_frame();
+    tb_dsc_top.hold_next_list();
     held = tb_dsc_top.current_frame;
-    while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
 
-    // Strobe B, which the strobe task would hold back for the held list
-    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
-    tb_dsc_top.strobe_frame(held + 1, 0, -1, 0, 1);
-    traffic(2 * entries);
+    // Strobe B over the held list
+    tb_dsc_top.strobe_while_held(held + 1, 0, -1, 1);
+    tb_dsc_top.hold_traffic(2 * entries, entries);
     take_all_but_last();
 
     // Strobe C at a planned cycle, with the last beat's cycle fixed ahead of
@@ -107,8 +89,7 @@ module test_release_near_strobe;
         tb_dsc_top.framer.ready_mode = READY_RANDOM;
       end
     join_none
-    tb_dsc_top.lists_before_last_strobe = tb_dsc_top.scoreboard.list_end_cycles.size();
-    tb_dsc_top.strobe_frame(held + 2, 0, int'(planned - tb_dsc_top.last_strobe_cycle), 0, 0);
+    tb_dsc_top.strobe_while_held(held + 2, 0, int'(planned - tb_dsc_top.last_strobe_cycle), 0);
     strobe_cycle = tb_dsc_top.last_strobe_cycle;
     while (lists.size() == base) @(posedge tb_dsc_top.clk);
     seen_lead = int'(strobe_cycle - lists[base].end_cycle);
@@ -134,21 +115,6 @@ module test_release_near_strobe;
     tb_dsc_top.settle();
   endtask
 
-  // Every entry's ledger words, each compared with the model by the
-  // scoreboard as it is read
-  task automatic read_ledger();
-    bit [31:0] value;
-    longint total[4];
-    foreach (total[k]) total[k] = 0;
-    for (int i = 0; i < entries; i++)
-      for (int k = 0; k < 4; k++) begin
-        tb_dsc_top.read(TABLE_LEDGER + 16'(16 * i + 4 * k), value);
-        total[k] += longint'(value);
-      end
-    $display("ledger after the outcomes, %0d entries: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d bytes",
-             entries, total[0], total[1], total[2], total[3]);
-  endtask
-
   initial if (tb_dsc_top.selected("release_near_strobe")) begin
     int leads[$];
     int seen_lead, misses, expected_misses, waiting_lists;
@@ -162,23 +128,9 @@ module test_release_near_strobe;
       default: for (int lead = 24; lead >= -2; lead--) leads.push_back(lead);
     endcase
 
-    tb_dsc_top.ledger_checks = 1;
     entries = tb_dsc_top.FH_ALLOCS;
-    tb_dsc_top.deadline_mode = 1;
-    tb_dsc_top.fixed_deadline = 16'd0;
-    tb_dsc_top.framer.ready_percent = 50;
     watching = 1;
-    tb_dsc_top.reset_dut();
-    tb_dsc_top.wait_init();
-    tb_dsc_top.default_config(entries, 2, $urandom());
-    for (int i = 0; i < entries; i++) begin
-      tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
-      tb_dsc_top.cfg.fh_regrant[i] = 24'd2000;
-    end
-    tb_dsc_top.write_config(1);
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.enable();
-    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.bring_up_held(entries, 1);
     tb_dsc_top.next_frame();
     repeat (tb_dsc_top.LOOKAHEAD + 1) begin
       tb_dsc_top.random_reports(2 * entries);
@@ -203,7 +155,7 @@ module test_release_near_strobe;
 
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(expected_misses));
     for (int k = 0; k < COUNTERS; k++) tb_dsc_top.read_counter(k, value);
-    read_ledger();
+    tb_dsc_top.print_ledger_totals(entries);
     $display("held list ends before strobe C (cycles, w: waiting strobe got its list, n: it got none):%s",
              summary);
     $display("%0d rounds, %0d waiting strobes got their list", leads.size(), waiting_lists);
