@@ -212,8 +212,9 @@ after the one sized for it, about one frame late on the small builds.
 The cause is the data of the frames before S + L:
 
 * Reports stored before the switch, for frames up to S + L - 1, were
-  converted with the old port's delays. The data of an ONU whose delay rises therefore reaches the OLT later than
-  its word in the store, by up to the rise (2,000 to 3,000 words in the
+  converted with the old port's delays. The data of an ONU whose delay
+  rises therefore reaches the OLT later than its word in the store, by up to
+  the rise (2,000 to 3,000 words in the
   small-build load, up to 5,000 words in the default-build loads, against a
   spacing of 4,860 words).
 * The build bins such a report into a slot that starts before the data
@@ -226,29 +227,17 @@ The cause is the data of the frames before S + L:
   data those grants were sized for. From S + L on the displaced bytes are
   measured data, and they stay late until the regrant catches up.
 
-We tried two rules in the reference model alone, with a local change to the
-testbench that served the ONU models and the burst receiver from the
-model's lists in place of the block's. That change is not in the
-repository, so no make target repeats these runs, and their figures are not
-given here. Each stored report kept the port that converted it. In both
-rules a build on port p moves a report converted on the other port q by
-``EQDp(o) - EQDq(o)`` of its ONU o in the build's active copy, with a floor
-at word 0. Late reports keep word 0. The rules differ only for a moved word
-at or past ``FL``:
+A rule that moves each stored report to the delays of the build's port
+would remove the cause. A build on port p would move a report converted on
+the other port q by ``EQDp(o) - EQDq(o)`` of its ONU o in the build's active
+copy, with a floor at word 0, and a report moved to a word at or past ``FL``
+would be binned, at that word less ``FL``, into the first slot at or after
+it in the next build. Giving such bytes to the carry instead is not enough,
+because data moved past the frame end can reach the OLT after slot 0 of the
+next frame, where the carry is granted.
 
-* Rule 1 gives those bytes to the entry's carry, as for a report past the
-  last slot. It still missed the target on the three ``protect_traffic``
-  runs tried, because data moved past the frame end can reach the OLT after
-  slot 0 of the next frame, where its carry is granted.
-* Rule 2 subtracts ``FL`` and bins the bytes into the first slot of the next
-  build at or after that word (with this build's slot starts). They join the
-  next build's slot demand as the carry does, and go to the carry when no
-  slot is at or after the word. It met the target on the same runs and on
-  ``protect_traffic_no_rise``, and the model's ledger balanced after every
-  list.
-
-Rule 2 is not in the block. Its RTL would change the grant predictor and the
-ingest:
+The rule is not in the block. Its RTL would change the grant predictor and
+the ingest:
 
 * One more bit per stored report (the converting port), carried through the
   conversion metadata and the report store.
@@ -263,10 +252,9 @@ ingest:
   block). These bytes must be flushed through the flush lane by a walk of
   the flagged entries to keep the ledger exact.
 
-Neither rule was tried on the ``protect_wait_load`` load. The specification
-keeps its rule until rule 2 is built into the predictor and the ingest with
-its specification, model and unit tests, so these tests stay known
-failures.
+The specification keeps its present rule until this one is built into the
+predictor and the ingest with its specification, model and unit tests, so
+these tests stay known failures.
 
 Missed targets and budgets
 ==========================
