@@ -259,39 +259,21 @@ these tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI does not fit two cores, and misses the aim of about 20 minutes on 8. Line
-  and branch coverage is now measured under Verilator on the unit tests and
-  the small builds only, and the cover points are counted from the simulator
-  runs of ``make test``, so the default build's Verilator model and its
-  coverage runs left CI and no check did. Measured with ``.ci/run`` from a
-  clean clone with an empty HOME on an otherwise idle machine, one run at a
-  time: on 8 cores it passed in 45 minutes and 336 CPU-minutes (lint, test and
-  elab 25 minutes and 159 CPU-minutes, coverage 20 minutes and 141
-  CPU-minutes, formal 10 minutes and 8 CPU-minutes, mutants and their proofs 8
-  minutes and 28 CPU-minutes). Restricted to two cores (``taskset -c 0,1``) it
-  passed the formal proofs in 7 minutes (5 CPU-minutes) and the mutants with
-  their proofs in 17 (20 CPU-minutes), and had done 158 of the 260 runs of
-  ``make test`` when it was stopped at minute 62 to free the machine for the
-  8-core run. The two figures show where the time goes. The four targets take
-  336 CPU-minutes, so two cores need at least 168 minutes. ``make test`` with
-  lint and elaboration takes 159 of them and the coverage target 141, of which
-  the 53 Verilator model builds take about half by their summed wall times
-  (the small build's model took about 17 CPU-minutes in a build of its own)
-  and the 171 coverage runs the rest. On a two-core machine CI would run past
-  the 120 minutes after which it is cut off. This is the first attempt at the
-  two-core budget. What is left to try: fewer Verilator models for the unit
-  tests (most parameter sets build a model of their own), the small builds'
-  coverage models with less optimization, the runs of ``make test`` started
-  longest first by their measured seconds, and a profile of the default
-  build's runs in the simulator for the testbench's own share (the cover
-  module's model snapshot at every falling edge, the scoreboard). Separate
-  timings, partly on a loaded machine and so estimates, put about three
-  quarters of the simulator CPU of make test in building the fast form of each
-  test's first run, and about 78 of the coverage CPU-minutes in the Verilator
-  model builds, where the small build's model spends most of its time
-  compiling the test bodies (test_protect_rules alone about 6 minutes).
-  Starting runs longest first was estimated to save about 2 minutes on 8 cores
-  and nothing on two, and was not taken in.
+* CI on two cores is not measured on the present tree. Line and branch
+  coverage is measured under Verilator on the unit tests and the small
+  builds only, and the cover points are counted from the simulator runs of
+  ``make test``. Measured with ``.ci/run`` from a clean clone with an empty
+  HOME on an otherwise idle machine, on 8 cores it passed in 22 minutes and
+  164 CPU-minutes (lint, test and elab 12 minutes and 71 CPU-minutes,
+  coverage 10 minutes and 76 CPU-minutes, formal 6 minutes and 4
+  CPU-minutes, mutants and their proofs 5 minutes and 13 CPU-minutes), so two
+  cores need at least 82 minutes against the 90-minute budget. The same
+  target set was measured at 336 CPU-minutes on an earlier tree with 22 fewer
+  runs, on the same kind of machine, and the difference is not explained.
+  What is left to try if two cores do not fit: fewer Verilator models for the
+  unit tests (most parameter sets build a model of their own), the small
+  builds' coverage models with less optimization, and the runs of ``make
+  test`` started longest first by their measured seconds.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's
