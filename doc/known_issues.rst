@@ -259,21 +259,18 @@ these tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI on two cores is not measured on the present tree. Line and branch
-  coverage is measured under Verilator on the unit tests and the small
-  builds only, and the cover points are counted from the simulator runs of
-  ``make test``. Measured with ``.ci/run`` from a clean clone with an empty
-  HOME on an otherwise idle machine, on 8 cores it passed in 22 minutes and
-  164 CPU-minutes (lint, test and elab 12 minutes and 71 CPU-minutes,
-  coverage 10 minutes and 76 CPU-minutes, formal 6 minutes and 4
-  CPU-minutes, mutants and their proofs 5 minutes and 13 CPU-minutes), so two
-  cores need at least 82 minutes against the 90-minute budget. The same
-  target set was measured at 336 CPU-minutes on an earlier tree with 22 fewer
-  runs, on the same kind of machine, and the difference is not explained.
-  What is left to try if two cores do not fit: fewer Verilator models for the
-  unit tests (most parameter sets build a model of their own), the small
-  builds' coverage models with less optimization, and the runs of ``make
-  test`` started longest first by their measured seconds.
+* CI on 8 cores takes 22 minutes against the aim of about 20. Measured with
+  ``.ci/run`` from a clean clone with an empty HOME on an otherwise idle
+  machine, one run at a time: 22 minutes and 164 CPU-minutes on 8 cores, and
+  77 minutes and 151 CPU-minutes restricted to two cores (``taskset -c
+  0,1``), within the 90-minute budget with 13 minutes to spare. The same
+  target set took 336 CPU-minutes on an earlier tree with 22 fewer runs, on
+  the same kind of machine, and the difference is not explained, so the
+  two-core margin rests on this one pair of runs. What is left to try if it
+  shrinks: fewer Verilator models for the unit tests (most parameter sets
+  build a model of their own), the small builds' coverage models with less
+  optimization, and the runs of ``make test`` started longest first by their
+  measured seconds.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's

@@ -174,15 +174,14 @@ and branch coverage is measured under Verilator on the unit tests and the
 small builds, and the cover points are counted from the simulator runs of
 `make test` on every build (the test plan's "Coverage runs" says which run
 measures what). The figures below were taken with `.ci/run` from a clean
-clone with an empty HOME, on an otherwise idle 8-core machine:
+clone with an empty HOME, on an otherwise idle 8-core machine, one run at a
+time. During the first 6 minutes of the two-core run a gate-level run used
+other cores of the machine.
 
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
 | 8 cores | 12 min, 71 CPU-min; 282 passed, 6 known failures | 10 min, 76 CPU-min; 99.7% of lines (6,344 of 6,361), 99.3% of branches (2,541 of 2,558), 108 of 108 cover points in 288 runs | 6 min, 4 CPU-min | 5 min, 13 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 22 min, 164 CPU-min | about 20 min |
-
-The run restricted to two cores is not measured on this tree (see the known
-issues). The four targets take 164 CPU-minutes, so two cores need at least
-82 minutes.
+| 2 cores (`taskset -c 0,1`, `nproc` 2) | 40 min, 63 CPU-min; the same results | 37 min, 73 CPU-min; the same figures | 6 min, 3 CPU-min | 11 min, 12 CPU-min; the same results | 77 min, 151 CPU-min | under 90 min |
 
 ## Layout
 
