@@ -375,12 +375,15 @@ Clearing ``ENABLE`` stops strobe acceptance at once. A list already begun is
 finished, and a build in progress runs to its end and is discarded. The block
 then moves every fronthaul byte held in
 banks, carries, scheduled, exposed and backlog accounts to the flushed counts,
-and clears the best-effort demand, deficits and granted history. The inputs are
-held during this walk. ``STATUS.RUNNING`` reads 1 until the banks and carries
-are flushed, within ``4 * FH_ALLOCS + 48`` cycles (176 in the default build),
-plus one per stored report, after the later of the write that clears
-``ENABLE`` and the end of the build in progress. It can fall while a list is
-still being sent.
+and clears the best-effort demand, deficits and granted history.
+``STATUS.RUNNING`` reads 1 until the banks and carries are flushed, within
+``4 * FH_ALLOCS + 48`` cycles (176 in the default build), plus one per stored
+report, after the later of the write that clears ``ENABLE`` and the end of the
+build in progress. It can fall while a list is still being sent. The ledger
+accounts are flushed within 256 cycles and the best-effort state within
+``ALLOCS + 4`` cycles (516) after ``RUNNING`` falls. The inputs are held until
+``RUNNING`` falls, and a message that arrives after that is accepted and
+dropped with ``IDLE_DROP``.
 
 Strobes
 -------

@@ -639,12 +639,8 @@ Weaknesses
   while the specification's States section says that a build in progress
   runs to its end. It leaves ``BUILD_CYCLES``, the load report and the DBA's
   rotating start unchanged.
-* After ``STATUS.RUNNING`` falls, the ledger's stop flush takes 13 to 15
-  more cycles and the DBA's clear 516, while the inputs are held only until
-  ``RUNNING`` falls (messages then arrive while stopped and are dropped). The
-  specification gives no figure for when the ledger counts are final. No
-  top-level test clears ``ENABLE``; the stop walk is tested in the unit tests
-  only.
+* No top-level test clears ``ENABLE``, and no test checks the flush bounds
+  after ``RUNNING`` falls that the specification's States section gives.
 * The tuning invariant counts a move's gap from the ONU's bursts and tuning
   in the frame before the move only, which is what the specification's
   blackout guarantees. A move after a gap of more than eight frames without a
