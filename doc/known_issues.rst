@@ -301,11 +301,11 @@ Timing and fan-out
   port ``rst_n``, whose net synthesis leaves unbuffered for layout, and
   release 1.1 gave -99.0 ps at the time base's next frame number. None of
   these paths has been reworked.
-* The ledger synthesized alone shows -145.6 ps with ideal clocks, from its
-  port ``build_start`` (input delay 30% of the period) through the list
-  steps' wait into the exposure's remaining bytes, over nets of up to 63
-  loads. Before the held-list changes the same target gave +28.9 ps. The ledger
-  laid out alone keeps +232.8 ps at the slow corner (``make
+* The ledger synthesized alone misses with ideal clocks (see the table of
+  units synthesized alone below). Its worst path runs from its port
+  ``build_start`` (input delay 30% of the period) through the list steps'
+  wait into the exposure's remaining bytes, over nets of up to 63 loads. The
+  ledger laid out alone keeps +232.8 ps at the slow corner (``make
   pnr-dsc_ledger``), and in the block ``build_start`` leaves a register.
 * Every path added for protection switching keeps more than the 187 ps with
   ideal clocks in the default build, but for the ingest port check below.
@@ -395,9 +395,9 @@ Timing and fan-out
        - 274.5 ps
        - ``u_alloc.dirty_reg[0]``, from ``u_alloc.walk_index_reg[2]``
      * - ``make synth-dsc_timebase``
-       - 28,993
+       - 28,937
        - 190 ps
-       - 34.1 ps
+       - 29.8 ps
        - ``u_sequencer.next_frame_reg[31]``, from the port ``frame_number[0]``
      * - ``make synth-dsc_ingest``
        - 4,356
@@ -410,11 +410,10 @@ Timing and fan-out
        - 98.0 ps
        - ``u_carry.sum_a_reg``, a plain adder
      * - ``make synth-dsc_ledger``
-       - 130,942
-       - 188 ps
-       - 28.9 ps
-       - ``u_accounts.account[5].flushed_own_reg[31]``, from
-         ``u_accounts.account[5].flush_own_act_reg[0]``
+       - 132,830
+       - 193 ps
+       - -145.6 ps
+       - the exposure's remaining bytes, from the port ``build_start``
      * - ``make synth-dsc_splitter`` (release 1.1)
        - 18,331
        - 194 ps
@@ -433,11 +432,10 @@ Timing and fan-out
        - ``walk.share_mult_low.partial_reg[19]``, from
          ``walk.share_mult_low.b_reg[2]``
      * - ``make synth-dsc_emitter``
-       - 6,356
-       - 388 ps
-       - 166.9 ps
-       - ``u_reports.discard_frame_reg[0][26]``, from the port
-         ``strobe_frame[10]``
+       - 6,368
+       - 303 ps
+       - 257.0 ps
+       - ``u_list.deadline_count_reg[10]``, from the port ``rst_n``
      * - ``make synth-dsc_stats``
        - 16,001
        - 197 ps
