@@ -442,12 +442,9 @@ Timing and fan-out
        - 135.4 ps
        - ``histogram_reg[4][0]``, from ``wait_bytes_reg[0]``
 
-  Before the rework the register unit gave 199 ps by the estimate and 212.1
-  ps with ideal clocks (``u_protect.auto_request_reg`` from the port
-  ``switch_frame``), the ingest 367 ps and 239.0 ps, the time base 188 ps and
-  43.7 ps and the packer 250 ps and 102.2 ps. The register unit's latest path
-  by the estimate is now new: from ``rst_n`` through the reset gate of a
-  ``u_tuning.apply_reg`` copy to ``tune_need_reg``, 4 ps above the 187 ps.
+  The register unit's latest path by the estimate runs from ``rst_n``
+  through the reset gate of a ``u_tuning.apply_reg`` copy to
+  ``tune_need_reg``, 4 ps above the 187 ps.
 * The protection logic added these nets of many loads, each now cut as
   below. The counts are taken in the netlists of ``make synth`` (the time
   base and the packer) and ``make synth-dsc_regs``, through the buffers and
