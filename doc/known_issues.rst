@@ -635,7 +635,13 @@ Weaknesses
   runs to its end. It leaves ``BUILD_CYCLES``, the load report and the DBA's
   rotating start unchanged.
 * No top-level test clears ``ENABLE``, and no test checks the flush bounds
-  after ``RUNNING`` falls that the specification's States section gives.
+  after ``RUNNING`` falls that the specification's States section gives. The
+  ledger's bound of 256 cycles rests on the per-event cycle counts of its
+  queue. Probe runs, not kept in the project, that cleared ``ENABLE`` under
+  traffic saw the ledger final 15 cycles and the DBA 516 cycles after the
+  fall. The reference model lowers ``RUNNING`` at the write that clears
+  ``ENABLE``, so a test that reads ``STATUS`` during the stop walk would fail
+  on the model's side until the model follows the States section.
 * The tuning invariant counts a move's gap from the ONU's bursts and tuning
   in the frame before the move only, which is what the specification's
   blackout guarantees. A move after a gap of more than eight frames without a
