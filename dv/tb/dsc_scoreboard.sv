@@ -139,6 +139,7 @@ module dsc_scoreboard #(
     outcome_e    outcome;
     fact_e       no_buffer;        // its build started with no buffer
     fact_e       ended_before;     // its build ended before the strobe
+    bit          built_late;       // the test made its build end after the strobe
   } strobe_info_t;
 
   dsc_model    model;
@@ -207,6 +208,14 @@ module dsc_scoreboard #(
   int unsigned strobe_serial;
   bit          list_begun;       // the first beat of a list has been valid
   int unsigned early_discards;   // builds discarded before their own strobe
+
+  // LATE BUILDS
+  // Whether a build ended after its own strobe is open where the strobe
+  // comes within BUILD_BOUND of the hold before it. A test that makes the
+  // build of the next strobe's frame end after that strobe says so before
+  // the strobe, and checks it at the ports by the status hold.
+  bit          late_build_due;
+  bit [31:0]   late_build_frame;
 
   // CHOICE AROUND THE NEXT STROBE
   // The undecided strobe's list is chosen when the lists it waits for have
@@ -354,6 +363,11 @@ module dsc_scoreboard #(
     clear_state();
   end
 
+  function automatic void expect_late_build(bit [31:0] frame);
+    late_build_due = 1;
+    late_build_frame = frame;
+  endfunction
+
   function automatic void fail(string text);
     errors++;
     $error("scoreboard: %s (cycle %0d)", text, cycle);
@@ -388,6 +402,7 @@ module dsc_scoreboard #(
     undecided = 0;
     held_events.delete();
     list_owed_at_strobe = 0;
+    late_build_due = 0;
     previous_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO, ended_before: FACT_OPEN};
     latest_info = previous_info;
     older_info = previous_info;
@@ -812,6 +827,8 @@ module dsc_scoreboard #(
       latest_info.owed = list_owed_at_strobe;
       latest_info.owed_lists = expected.size() + 32'(choice_open);
       latest_info.ends = list_end_cycles.size();
+      latest_info.built_late = late_build_due && frame_number == late_build_frame;
+      late_build_due = 0;
       if (loose_counter_reads) take_counts(strobe_counts);
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
         pending_config.first = frame_number + 1;
@@ -917,6 +934,7 @@ module dsc_scoreboard #(
   // the latest strobe, so such a build ended after it.
   function automatic fact_e latest_ended_before(fact_e blackout);
     longint bound;
+    if (latest_info.built_late) return FACT_NO;
     if (!previous_info.released) return FACT_OPEN;
     bound = previous_info.release_cycle;
     if (blackout != FACT_NO) begin
