@@ -25,6 +25,24 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
+* ``held_orphan_empty_late`` and ``held_orphan_empty_late_small`` (in
+  ``KNOWN_FAILING``). A build of n discarded after strobe n, before the
+  repeat chosen for strobe n has ended, while an older empty record of n
+  held over a resync back is still open, should keep its bytes for that
+  repeat. When the older record ends after the discard, the build of n + 2
+  regrants the 4,080 bytes while the repeat grants them too, and the
+  repeat's outcome then moves nothing.
+* ``held_orphan_strobe`` and ``held_orphan_strobe_small`` (in
+  ``KNOWN_FAILING``). Where strobe n gets no list because strobe n + 1 came
+  while an older list of n was still held, the bytes kept by the build of n
+  should reach the backlog at strobe n + 1 and the build of n + 2. The block
+  regrants them one build later, in n + 3.
+* ``held_orphan_empty_buffer`` and ``held_orphan_empty_buffer_small`` (in
+  ``KNOWN_FAILING``). A build that starts while the empty record of a resync
+  streams and another ended build waits has no buffer by the specification's
+  Emission section, but the block gives it one and sends its list. Either
+  the block or the specification, which does not say whether an empty
+  record or a repeat takes a buffer, must change.
 
 Surviving mutants
 =================
@@ -599,6 +617,18 @@ Weaknesses
   has not yet put out its first beat counts as streaming for the rule that
   a build started while one list streams and another waits has no buffer.
   The scoreboard leaves that window undecided.
+* The scoreboard fails a list sent from a build that started with no
+  buffer only where that build ended before its strobe. Such a list from a
+  build that ended after its strobe passes unless the test checks it, as
+  ``held_orphan_empty_buffer`` does. Whether a build ended after its strobe
+  is told to the scoreboard by the ``held_orphan`` tests, which check it by
+  the status hold (the status stream not ready between the end of the
+  advance hold and the strobe), not by a bound.
+* The scoreboard never tells the model of a build that never started
+  because the next strobe came first (``build_never_started``), so a test
+  whose strobe comes while the build before is still running would get a
+  model that runs that build. The ``held_orphan`` tests space such strobes
+  after the advance hold that shows the build started.
 * The model moves the bytes of a missed build whose list is still being
   sent when the next build starts at the strobe, and likewise applies the end
   of a repeated list at its strobe. The block moves them when that list

@@ -456,6 +456,46 @@ lists that the block sent.
        build of n + 4 schedules the 3,000 bytes, n + 4 gets the repeat of
        n + 3 because its build had no buffer, and slot 0 of n + 5 carries
        754 words (``DEADLINE_MISS`` 3, ``OUTSTANDING`` 3,000)
+   * - ``held_orphan_empty``, ``held_orphan_empty_late``
+     - default, small
+     - one slot of entry 0 in the last quarter, 4 fixed words, a quiet window
+       after it and every best-effort Alloc-ID backlogged. The framer holds
+       the empty record of a resync to n while a resync back to n - 2 and
+       the strobes of n - 1 and n come, n at ``MIN_STROBE_SPACING`` with
+       deadline 64 and a full bank of 4,080 bytes (the status stream must
+       stay held to strobe n). The empty record ends 8 cycles after strobe
+       n, or after the build of n has ended, and the repeat of n waits at
+       its quiet record until then. The repeat takes the 4,080 bytes:
+       entry 0 has 4 words in n + 1 (``OUTSTANDING`` 4,080), and after an
+       outcome of the repeat 1,024 words in n + 3 only. The late run fails
+       on the present block (regrant in n + 2)
+   * - ``held_orphan_repeat``, ``held_orphan_repeat_late``
+     - default, small
+     - the same with the older list a repeat of n, which the first strobe n
+       gets at ``MIN_STROBE_SPACING`` with deadline 0 over a full bank of
+       1,020 bytes, held at its quiet record. The new repeat's exposure
+       replaces the older one (``FLUSHED`` 1,020, ``OUTSTANDING`` 4,080)
+   * - ``held_orphan_strobe``
+     - default, small
+     - the list of n held at its last beat over a resync back to n - 2 and
+       the strobes up to n + 1, with full banks for n (4,080 bytes) and
+       n + 1 (1,020 bytes). The build of n runs past strobe n, strobe n + 1
+       comes while the build of n + 1 runs, and strobe n gets no list. The
+       list of n + 1 must begin more than 16 cycles after the held list
+       ends. Entry 0 has 259, 1,024 and 4 words in n + 1 to n + 3
+       (``DEADLINE_MISS`` 3). Fails on the present block (regrant in n + 3)
+   * - ``held_orphan_early``
+     - default, small
+     - the list of n with 2,000 bytes held at its first beat, and a build of
+       n with no buffer that ends before strobe n. The repeat of n takes no
+       build, n + 1 regrants 4,080 bytes (1,024 words) and the repeat's
+       empty exposure replaces the held list's (``FLUSHED`` 2,000)
+   * - ``held_orphan_empty_buffer``
+     - default, small
+     - the empty-record hold with deadline 16,384: the build of n starts
+       with the empty record streaming and the build of n - 1 waiting, so it
+       has no buffer and n gets the repeat (``DEADLINE_MISS`` 3). Fails on
+       the present block, which sends the build's list
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two

@@ -467,3 +467,58 @@ $(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_choice_wait,default,held_lists,1,variant=5))
 $(eval $(call top_test,held_list_choice_wait_small,small,held_lists,1,variant=5))
+
+# HELD LISTS OF THE CURRENT NUMBER
+# An older list of frame n, held by the framer over a resync back to n - 2,
+# is still open at the new strobe n while the build of n runs past that
+# strobe and is discarded, so its bytes wait for the list chosen for strobe
+# n: an empty record of a resync or a repeat, ending before that discard or
+# after it. A strobe n that gets no list while the older list of n is still
+# open at strobe n + 1. A build of n discarded before strobe n, whose strobe
+# then gets a repeat that takes no build. A build started with an empty
+# record streaming and another build waiting, which has no buffer.
+TOP_TESTS += \
+  held_orphan_empty \
+  held_orphan_empty_small \
+  held_orphan_empty_late \
+  held_orphan_empty_late_small \
+  held_orphan_repeat \
+  held_orphan_repeat_small \
+  held_orphan_repeat_late \
+  held_orphan_repeat_late_small \
+  held_orphan_strobe \
+  held_orphan_strobe_small \
+  held_orphan_early \
+  held_orphan_early_small \
+  held_orphan_empty_buffer \
+  held_orphan_empty_buffer_small
+
+$(eval $(call top_test,held_orphan_empty,default,held_orphan,1,variant=0))
+$(eval $(call top_test,held_orphan_empty_small,small,held_orphan,1,variant=0))
+$(eval $(call top_test,held_orphan_empty_late,default,held_orphan,1,variant=1))
+$(eval $(call top_test,held_orphan_empty_late_small,small,held_orphan,1,variant=1))
+$(eval $(call top_test,held_orphan_repeat,default,held_orphan,1,variant=2))
+$(eval $(call top_test,held_orphan_repeat_small,small,held_orphan,1,variant=2))
+$(eval $(call top_test,held_orphan_repeat_late,default,held_orphan,1,variant=3))
+$(eval $(call top_test,held_orphan_repeat_late_small,small,held_orphan,1,variant=3))
+$(eval $(call top_test,held_orphan_strobe,default,held_orphan,1,variant=4))
+$(eval $(call top_test,held_orphan_strobe_small,small,held_orphan,1,variant=4))
+$(eval $(call top_test,held_orphan_early,default,held_orphan,1,variant=5))
+$(eval $(call top_test,held_orphan_early_small,small,held_orphan,1,variant=5))
+$(eval $(call top_test,held_orphan_empty_buffer,default,held_orphan,1,variant=6))
+$(eval $(call top_test,held_orphan_empty_buffer_small,small,held_orphan,1,variant=6))
+
+# On the present block: where the older empty record of n ends after the
+# discard, the build of n + 2 regrants the kept bytes while the repeat of n
+# grants them too and exposes none of them (held_orphan_empty_late). Where
+# strobe n gets no list, the build of n + 3 regrants them instead of the
+# build of n + 2 (held_orphan_strobe). With the older empty record of n
+# streaming and the build of n - 1 waiting, the build of n is given a buffer
+# and its list is sent (held_orphan_empty_buffer).
+KNOWN_FAILING += \
+  held_orphan_empty_late \
+  held_orphan_empty_late_small \
+  held_orphan_strobe \
+  held_orphan_strobe_small \
+  held_orphan_empty_buffer \
+  held_orphan_empty_buffer_small
