@@ -25,6 +25,14 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
+* ``repeat_binding_small`` and ``repeat_binding`` (in ``KNOWN_FAILING``).
+  When strobe n comes while the build of n, requested before it, waits for a
+  ``COMMIT`` access in its wait states, the repeat of n takes none of that
+  build's bytes. Its outcome credits nothing and a later build regrants the
+  bytes, against the Ledger section's rule (the weakness on the repeat's
+  binding below). On seed 1 every point with the strobe within the access's
+  wait states after the build request fails (12 of 20 points on the small
+  build, 13 of 22 on the default build), and every other point passes.
 
 Surviving mutants
 =================
@@ -745,6 +753,24 @@ Weaknesses
   the ports: a write taken ahead of the build although the hold ended while
   the write was in its wait states. A build start that moved within the
   window would not be found.
+* ``repeat_binding`` tells a build of n that started before strobe n from one
+  that never started by the length of the advance hold after strobe n. This
+  rests on builds far longer than ``HOLD_BOUND`` (every best-effort Alloc-ID
+  is backlogged), not on a bound of the specification.
+* At a strobe that comes while the build of its own frame waits for a
+  ``COMMIT`` access, the block flushes that frame's bank, as the Strobes
+  section's rule for banks outside n + 1 to n + L + 1 reads, and the build
+  then runs without those reports. The model runs a build whole at its start
+  and so drains the bank into it. The specification does not say whether a
+  build that has started but not yet drained its bank keeps it at its
+  frame's strobe. ``repeat_binding`` keeps that bank empty, so no test checks
+  this.
+* The model checks the time of day of every strobe against
+  ``TOD_THRESHOLD``, while the block checks none for a strobe whose advance
+  hold the next strobe overtook, as the TOD monitor's rule (after the advance
+  hold of that strobe is released) reads. ``TOD_ALARM`` then differs by one
+  per such strobe. ``repeat_binding`` sets ``TOD_THRESHOLD`` to its largest
+  value to keep the count out.
 * The specification does not bound the time from a message to its counter,
   so a read under traffic is checked only against the bounds in the test
   plan. ``counter_reads_in_flight`` reads ``OUTSTANDING`` only when the

@@ -372,6 +372,20 @@ lists that the block sent.
        list. After the outcomes every counter and every entry's ledger words
        are read and compared with the model. Two rounds of each run reach
        the ledger's late choice (``cp_list_choice_late``)
+   * - ``repeat_binding``
+     - small, default
+     - every best-effort Alloc-ID backlogged, so every build outlasts
+       ``MIN_STROBE_SPACING``. Strobe n - 1 misses while the build of n - 1
+       runs, and strobe n (deadline 0) comes near that build's end with a
+       ``COMMIT`` in its wait states. A search finds the boundary between a
+       build of n that started before the strobe and one that never did, then
+       the strobe is swept across the wait states (every second cycle, every
+       fourth on the default build). The framer holds list n until the hold
+       after strobe n shows which case it was. The build of n holds only
+       bytes carried from n - 1, which its repeat must take (capped at the
+       copied record's bytes) and no later build may regrant. Entry 0's
+       records in the next frames and its ledger words are checked against
+       the model and the test's own arithmetic. Fails on the present block
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated

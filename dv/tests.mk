@@ -467,3 +467,21 @@ $(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_choice_wait,default,held_lists,1,variant=5))
 $(eval $(call top_test,held_list_choice_wait_small,small,held_lists,1,variant=5))
+
+# A build that overran strobe n - 1 ends near strobe n, and a COMMIT write is
+# in its wait states at strobe n. Strobe n, with deadline 0, is placed by a
+# search for the boundary between a build of n that started before it and
+# one that never started, then swept across the COMMIT's wait states, every
+# second cycle on the small build and every fourth on the default build. The
+# build of n holds only bytes carried from n - 1, which its repeat must take.
+TOP_TESTS += \
+  repeat_binding_small \
+  repeat_binding
+
+# Both fail on the present block. A build whose start waited for the COMMIT
+# past its strobe is not bound to the repeat, so the repeat's outcome credits
+# nothing and a later build regrants the bytes.
+KNOWN_FAILING += repeat_binding_small repeat_binding
+
+$(eval $(call top_test,repeat_binding_small,small,repeat_binding,1,))
+$(eval $(call top_test,repeat_binding,default,repeat_binding,1,variant=1))
