@@ -599,13 +599,15 @@ Weaknesses
   has not yet put out its first beat counts as streaming for the rule that
   a build started while one list streams and another waits has no buffer.
   The scoreboard leaves that window undecided.
-* The model moves the bytes of a missed build whose list is still being
-  sent when the next build starts at the strobe, and likewise applies the end
-  of a repeated list at its strobe. The block moves them when that list
-  ends, and a build requested before then regrants them only in the build
-  after it, as the specification's Builds section says. No test holds a
-  repeated or empty list across the next build's request with bytes at
-  stake, so this difference is not exercised.
+* The bytes of a discarded build that a missed list does not expose reach
+  the backlog when that list ends, so a build started before then regrants
+  them only in the build after it, as the specification's Builds section
+  says. The model holds them back from the next build only where the list
+  began after the advance hold of its strobe had ended. It still moves them
+  at the strobe where the list began before the next build started and
+  ended after it, for instance a repeat held by the framer from its first
+  beat while a late build ends. No test reaches that order with bytes at
+  stake.
 * A discard or list end raised in the very cycle of a build request may or
   may not reach that build's regrant.
 * The build request waits at most 256 cycles for the byte moves owed to the

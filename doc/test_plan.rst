@@ -95,6 +95,10 @@ scoreboard tracks the emitter's buffers from what it sees at the ports:
   backlog at once, and a repeat of its frame exposes none of them. Any other
   build of a strobe that gets no list is discarded at the next strobe, after
   the build that started in between.
+* A missed list that begins after the advance hold of its strobe has ended
+  ends after the next build has started. The bytes of its discarded build
+  that it does not expose then reach the backlog after that build, and the
+  model holds them back from its regrant.
 
 The scoreboard fails a run where the block sends the list of a build that
 these rules discard, misses the list of a kept build that ended before its

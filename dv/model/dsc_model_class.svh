@@ -46,6 +46,7 @@ class dsc_model;
   bit build_since_running;   // a build has started since the block began running
   dsc_build unsent;
   dsc_build dropped_build;   // of a strobe that got no list, discarded at the next strobe
+  bit list_after_build;      // the next strobe's list ends after the next build starts
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];
   dsc_config last_list_config;
@@ -56,6 +57,8 @@ class dsc_model;
   longint bank_bytes[];
   longint carry[];
   longint backlog[];
+  longint late_backlog[];    // reaches the backlog once the waiting build has run
+  bit [3:0] late_generation[];
   dsc_exposure exposures[bit [47:0]];
   bit [31:0] reported[];
   bit [31:0] delivered[];
@@ -176,6 +179,8 @@ class dsc_model;
   extern function void send_repeat(bit [31:0] frame, dsc_build discarded);
   extern function void discard_build(dsc_build build);
   extern function void discard_dropped();
+  extern function void backlog_at_list_end(int index, longint bytes);
+  extern function void release_late_backlog();
   extern function void drop_list(bit [31:0] frame, dsc_build discarded);
   extern function void flush_banks_outside(bit [31:0] frame);
   extern function void stop_running();

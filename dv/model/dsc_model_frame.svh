@@ -6,6 +6,7 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
 
   if (build_waiting && build_skipped) build_waiting = 1'b0;
   else run_waiting_build();
+  release_late_backlog();
   discard_dropped();
 
   if (!enable) return;
@@ -74,6 +75,7 @@ function void dsc_model::run_waiting_build();
   if (unsent != null) discard_build(unsent);
   unsent = run_build(waiting_frame);
   take_tod(current_frame);
+  release_late_backlog();
 endfunction
 
 // TOD MONITOR
@@ -188,7 +190,8 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
     last_list.push_back(empty_record(frame, 1'b1));
     last_list_config = active;
     take_end_distance(frame, null, 1'b0);
-    if (discarded != null) discard_build(discarded);
+    if (discarded != null)
+      for (int i = 0; i < fh_allocs; i++) backlog_at_list_end(i, discarded.scheduled[i]);
     return;
   end
 
@@ -214,7 +217,7 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
     end
     bytes = (discarded != null) ? discarded.scheduled[i] : 0;
     if (tag_bytes.num() > 0) expose(i, frame, bytes, tag_bytes);
-    else if (bytes != 0) to_backlog(i, bytes, generation[i]);
+    else backlog_at_list_end(i, bytes);
   end
 endfunction
 
@@ -227,6 +230,27 @@ function void dsc_model::discard_dropped();
   if (dropped_build == null) return;
   discard_build(dropped_build);
   dropped_build = null;
+endfunction
+
+// A missed list takes the bytes of its discarded build, and those that it
+// does not expose reach the backlog at its end. The build after the strobe
+// holds them only if it starts after that end, so when the testbench has
+// seen it start first they wait until that build has run.
+function void dsc_model::backlog_at_list_end(int index, longint bytes);
+  if (bytes == 0) return;
+  if (!list_after_build) begin
+    to_backlog(index, bytes, generation[index]);
+    return;
+  end
+  late_backlog[index] += bytes;
+  late_generation[index] = generation[index];
+endfunction
+
+function void dsc_model::release_late_backlog();
+  for (int i = 0; i < fh_allocs; i++) begin
+    to_backlog(i, late_backlog[i], late_generation[i]);
+    late_backlog[i] = 0;
+  end
 endfunction
 
 // END DISTANCE
@@ -310,6 +334,10 @@ function void dsc_model::stop_running();
   if (dropped_build != null) begin
     for (int i = 0; i < fh_allocs; i++) flush_bytes(i, dropped_build.scheduled[i]);
     dropped_build = null;
+  end
+  for (int i = 0; i < fh_allocs; i++) begin
+    flush_bytes(i, late_backlog[i]);
+    late_backlog[i] = 0;
   end
 
   foreach (banks[f]) begin

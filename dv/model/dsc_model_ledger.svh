@@ -115,7 +115,7 @@ endfunction
 // ACCOUNTS
 function longint dsc_model::outstanding_bytes(int index);
   longint total;
-  total = bank_bytes[index] + carry[index] + backlog[index];
+  total = bank_bytes[index] + carry[index] + backlog[index] + late_backlog[index];
   if (unsent != null) total += unsent.scheduled[index];
   if (dropped_build != null) total += dropped_build.scheduled[index];
   foreach (exposures[key]) if (key[47:32] == index) total += exposures[key].remaining;

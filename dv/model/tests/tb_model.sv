@@ -277,7 +277,11 @@ module tb_model;
                        (words[3] == "missed") ? BUILD_MISSED :
                        (words[3] == "dropped") ? BUILD_DROPPED : BUILD_ON_TIME,
                        (size == 5) ? 2'(decimal(words[4])) : 2'b00);
+        model.list_after_build = 1'b0;
       end
+
+      // The list of the next strobe ends after the build that follows it starts
+      "late_list": model.list_after_build = 1'b1;
 
       "fault_level": begin
         if (size != 3) fail("fault_level takes the levels and whether they are known");
