@@ -90,6 +90,11 @@ scoreboard tracks the emitter's buffers from what it sees at the ports:
   the build's start precedes. If an ONU is blacked out in the model's build,
   the bound counts from the list choice of the strobe before, and a build
   whose previous strobe got no list ended after its own strobe.
+* The status stream stays held after a strobe until the next build has
+  ended. A build ended before its own strobe when the status stream was
+  ready at some cycle since the strobe before, and had not ended when a
+  status beat waited from at least 64 cycles before its strobe with the
+  stream not ready since the strobe before.
 * A build with no buffer that ended before its strobe was discarded before
   it. The model hears of it ahead of that strobe and moves its bytes to the
   backlog at once, and a repeat of its frame exposes none of them. Any other

@@ -139,6 +139,8 @@ module dsc_scoreboard #(
     outcome_e    outcome;
     fact_e       no_buffer;        // its build started with no buffer
     fact_e       ended_before;     // its build ended before the strobe
+    bit          status_released;  // the status stream was ready after the strobe
+    bit          status_held;      // the status hold of the strobe before lasted to this one
   } strobe_info_t;
 
   dsc_model    model;
@@ -206,6 +208,12 @@ module dsc_scoreboard #(
   strobe_info_t latest_info;
   int unsigned strobe_serial;
   bit          list_begun;       // the first beat of a list has been valid
+
+  // A status beat waiting this long at a strobe, with the stream not ready
+  // since the strobe before, shows that the status hold of that strobe
+  // still lasts.
+  localparam int STATUS_WAIT_MARGIN = 64;
+  int unsigned status_waiting;   // cycles the status beat has waited, up to this one
   int unsigned early_discards;   // builds discarded before their own strobe
 
   // CHOICE AROUND THE NEXT STROBE
@@ -394,6 +402,7 @@ module dsc_scoreboard #(
     choice_open = 0;
     choice_events.delete();
     list_begun = 0;
+    status_waiting = 0;
     adv_released = 0;
     adv_release_cycle = -1;
     apb_setup_cycle = 0;
@@ -812,6 +821,8 @@ module dsc_scoreboard #(
       latest_info.owed = list_owed_at_strobe;
       latest_info.owed_lists = expected.size() + 32'(choice_open);
       latest_info.ends = list_end_cycles.size();
+      latest_info.status_held = !previous_info.status_released &&
+          status_waiting >= STATUS_WAIT_MARGIN;
       if (loose_counter_reads) take_counts(strobe_counts);
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
         pending_config.first = frame_number + 1;
@@ -914,9 +925,14 @@ module dsc_scoreboard #(
   // A build ends within BUILD_BOUND of its start, which comes before the
   // advance hold after the strobe before ends, or of the list choice of that
   // strobe if the build waits for it. A strobe that got no list was chosen at
-  // the latest strobe, so such a build ended after it.
+  // the latest strobe, so such a build ended after it. The status hold after
+  // the strobe before lasts until the build has ended, so a status stream
+  // ready before the strobe shows an end before it, and a status beat still
+  // waiting at the strobe shows none.
   function automatic fact_e latest_ended_before(fact_e blackout);
     longint bound;
+    if (previous_info.status_released) return FACT_YES;
+    if (latest_info.status_held) return FACT_NO;
     if (!previous_info.released) return FACT_OPEN;
     bound = previous_info.release_cycle;
     if (blackout != FACT_NO) begin
@@ -1411,6 +1427,8 @@ module dsc_scoreboard #(
         latest_info.release_cycle = cycle;
         latest_info.ends_at_release = list_end_cycles.size();
       end
+      if (sts_tready && last_accepted_strobe >= 0) latest_info.status_released = 1;
+      status_waiting = (sts_tvalid && !sts_tready) ? status_waiting + 1 : 0;
       if (apb_psel && !apb_penable) begin
         apb_setup_cycle = cycle;
         apb_setup_released = adv_released;
