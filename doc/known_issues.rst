@@ -25,6 +25,16 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
+* ``held_discard_build``, ``held_discard_build_small``,
+  ``held_discard_repeat`` and ``held_discard_repeat_small`` (in
+  ``KNOWN_FAILING``). The ledger defers the bytes of a discarded build of
+  the current frame only until the end of any list with the current frame
+  number. After a resync back, the end of an older list of that number,
+  held over the resync, clears the deferral, so the build of the current
+  frame discarded after its strobe moves its bytes to the backlog while
+  the repeat chosen for the strobe takes them too. Entry 0 then has 2,044
+  words in the list of 104 instead of 634, and on the default build entry
+  1, without a tag in the repeat, is regranted in 104 instead of 105.
 
 Surviving mutants
 =================
@@ -608,6 +618,11 @@ Weaknesses
   ended after it, for instance a repeat held by the framer from its first
   beat while a late build ends. No test reaches that order with bytes at
   stake.
+* The specification does not say whether a repeated list that is being
+  sent counts as a streaming list for the rule that a build started while
+  one list streams and another ended build waits has no buffer. The block
+  gives such a build a buffer. The scoreboard checks the rule only for a
+  build that ended before its strobe, so it accepts either reading.
 * A discard or list end raised in the very cycle of a build request may or
   may not reach that build's regrant.
 * The build request waits at most 256 cycles for the byte moves owed to the
@@ -619,12 +634,6 @@ Weaknesses
   sent. An outcome for the older list of a frame number that arrives while
   the newer list of that number is held would be matched differently by the
   model and the block. The tests keep outcomes out of that window.
-* In the ledger, the deferral of a discarded build of the current frame for
-  its repeated list is cleared by the end of any list with the current frame
-  number. After a resync back and forward again, an older held list of the
-  same number can clear it, so a later discard of the current build moves
-  its bytes to the backlog while the repeated list grants them too, and the
-  repeat's outcomes credit nothing. No test reaches this order.
 * An outcome for a frame closed by the timeout that arrives after a resync
   back to a number before that frame is counted ``OUT_UNKNOWN``, since the
   ledger classes an outcome without an exposure by its age, while the

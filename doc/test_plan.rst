@@ -465,6 +465,34 @@ lists that the block sent.
        build of n + 4 schedules the 3,000 bytes, n + 4 gets the repeat of
        n + 3 because its build had no buffer, and slot 0 of n + 5 carries
        754 words (``DEADLINE_MISS`` 3, ``OUTSTANDING`` 3,000)
+   * - ``held_discard_build``
+     - default, small
+     - entry 0 has one slot at word 29,160 and 4 fixed words, every
+       best-effort entry is enabled, and outcomes come from the test only.
+       The list of 103, with 2,000 bytes of entry 0, is held at its first
+       beat over a resync to 101, after which 1,020 reports of 8 bytes for
+       103 (5,640 bytes in the slot, 2,520 past it) and a status report for
+       every best-effort entry come. Strobe 102 comes once the build of 102
+       has ended, so the second build of 103 has no buffer, and strobe 103
+       follows at the least spacing with a deadline of 6,000. The framer
+       takes the held list 8 cycles after strobe 103, and a status beat that
+       waits from strobe 102 to strobe 103 shows that the second build ended
+       after its strobe. Its bytes stay for the repeat at the deadline, so
+       entry 0 has 634 words in the list of 104 and 914 in that of 106,
+       after the repeat's outcome. At the end entry 0 has ``DELIVERED``
+       8,160, ``FLUSHED`` 2,000, ``OUTSTANDING`` 0 and the ``GRANTED`` words
+       of one grant per byte. On the default build entry 1, with no fixed
+       words and no tag in the repeat, has 1,600 bytes in the discarded
+       build, which its regrant carries in the list of 105, not 104
+   * - ``held_discard_repeat``
+     - default, small
+     - the same, but the list held over the resync is a repeat. The list of
+       101 is held while strobes 102 and 103 come, each once the build before
+       has ended, so 102 gets no list and 103 the repeat of 101, which the
+       framer holds after its first record (a quiet window). After the
+       resync, strobe 103 has a deadline of 100 cycles, and the framer holds
+       its repeat at the first beat until the advance hold after the strobe
+       has ended
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two

@@ -467,3 +467,24 @@ $(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_choice_wait,default,held_lists,1,variant=5))
 $(eval $(call top_test,held_list_choice_wait_small,small,held_lists,1,variant=5))
+
+# A build of the current frame discarded after its strobe and before the
+# end of the repeat chosen for that strobe, just after an older list of the
+# same number, held over a resync back, has ended. The older list is built,
+# or is a repeat of an earlier frame.
+TOP_TESTS += \
+  held_discard_build \
+  held_discard_build_small \
+  held_discard_repeat \
+  held_discard_repeat_small
+
+$(eval $(call top_test,held_discard_build,default,held_discard,1,variant=0))
+$(eval $(call top_test,held_discard_build_small,small,held_discard,1,variant=0))
+$(eval $(call top_test,held_discard_repeat,default,held_discard,1,variant=1))
+$(eval $(call top_test,held_discard_repeat_small,small,held_discard,1,variant=1))
+
+# The ledger ends the deferral of a discarded build of the current frame at
+# the end of any list of that number, here the older list held over the
+# resync, so the discarded bytes are regranted while the repeat grants them.
+KNOWN_FAILING += held_discard_build held_discard_build_small held_discard_repeat \
+  held_discard_repeat_small
