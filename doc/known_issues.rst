@@ -51,6 +51,16 @@ Failing tests
   binding below). On seed 1 every point with the strobe within the access's
   wait states after the build request fails (12 of 20 points on the small
   build, 13 of 22 on the default build), and every other point passes.
+* ``held_discard_build``, ``held_discard_build_small``,
+  ``held_discard_repeat`` and ``held_discard_repeat_small`` (in
+  ``KNOWN_FAILING``). The ledger defers the bytes of a discarded build of
+  the current frame only until the end of any list with the current frame
+  number. After a resync back, the end of an older list of that number,
+  held over the resync, clears the deferral, so the build of the current
+  frame discarded after its strobe moves its bytes to the backlog while
+  the repeat chosen for the strobe takes them too. Entry 0 then has 2,044
+  words in the list of 104 instead of 634, and on the default build entry
+  1, without a tag in the repeat, is regranted in 104 instead of 105.
 
 Surviving mutants
 =================
@@ -639,6 +649,20 @@ Weaknesses
   after it, as the specification's Builds section says. No test holds a
   repeated or empty list across the next build's request with bytes at
   stake, so this difference is not exercised.
+* The bytes of a discarded build that a missed list does not expose reach
+  the backlog when that list ends, so a build started before then regrants
+  them only in the build after it, as the specification's Builds section
+  says. The model holds them back from the next build only where the list
+  began after the advance hold of its strobe had ended. It still moves them
+  at the strobe where the list began before the next build started and
+  ended after it, for instance a repeat held by the framer from its first
+  beat while a late build ends. No test reaches that order with bytes at
+  stake.
+* The specification does not say whether a repeated list that is being
+  sent counts as a streaming list for the rule that a build started while
+  one list streams and another ended build waits has no buffer. The block
+  gives such a build a buffer. The scoreboard checks the rule only for a
+  build that ended before its strobe, so it accepts either reading.
 * A discard or list end raised in the very cycle of a build request may or
   may not reach that build's regrant.
 * The build request waits at most 256 cycles for the byte moves owed to the
@@ -650,12 +674,6 @@ Weaknesses
   sent. An outcome for the older list of a frame number that arrives while
   the newer list of that number is held would be matched differently by the
   model and the block. The tests keep outcomes out of that window.
-* In the ledger, the deferral of a discarded build of the current frame for
-  its repeated list is cleared by the end of any list with the current frame
-  number. After a resync back and forward again, an older held list of the
-  same number can clear it, so a later discard of the current build moves
-  its bytes to the backlog while the repeated list grants them too, and the
-  repeat's outcomes credit nothing. No test reaches this order.
 * An outcome for a frame closed by the timeout that arrives after a resync
   back to a number before that frame is counted ``OUT_UNKNOWN``, since the
   ledger classes an outcome without an exposure by its age, while the
