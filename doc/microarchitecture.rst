@@ -386,8 +386,8 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
    * - ``list_choice_valid``, ``list_choice_frame``, ``list_choice_source``
      - emitter, packer, ledger
      - a pulse when the emitter decides what strobe n gets, with n and the
-       source (0 the build's list, 1 a repeat, 2 the empty record, also for a
-       strobe that gets no list); one pulse per accepted strobe while running,
+       source (0 the build's list, 1 a repeat, 2 the empty record, 3 no
+       list); one pulse per accepted strobe while running,
        in strobe order, one cycle after the decision. A strobe that gets no
        list is decided in the cycle of the strobe that passes it, or of the
        fall of ``running``
@@ -1241,7 +1241,9 @@ their own:
 
 The emitter pulses ``list_choice_valid`` once for each accepted strobe when
 it begins that strobe's list, when a later strobe passes it, or when
-``running`` falls before its list begins. ``list_choice_frame`` and
+``running`` falls before its list begins. ``list_choice_source`` gives the
+list begun with the codes of ``list_source`` (0 build, 1 repeat, 2 empty
+record), or 3 when the strobe gets no list. ``list_choice_frame`` and
 ``list_choice_source`` are valid only with that pulse, since they load in
 every cycle to keep the list decision off their enables.
 

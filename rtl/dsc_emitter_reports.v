@@ -164,7 +164,7 @@ module dsc_emitter_reports (
       // choice_valid_reg, which keeps the list decision off their enables.
       choice_valid_reg <= begin_list | choice_drop;
       choice_frame_reg <= request_frame;
-      choice_source_reg <= begin_list ? list_source_next : SOURCE_EMPTY;
+      choice_source_reg <= begin_list ? list_source_next : SOURCE_NONE;
 
       deadline_miss_reg <= begin_miss | request_drop;
       discard_pending_reg <= discard_pending_next;

@@ -173,6 +173,7 @@ module dsc_moves_checker #(
   strobe_t        choice_strobe;
   logic    [63:0] strobes_between;  // after the choice's own strobe, up to the report
   logic           choice_late;
+  logic           choice_begins;  // a list from a build or a repeat
   logic           list_found;
   chosen_t        list_chosen;
 
@@ -181,6 +182,7 @@ module dsc_moves_checker #(
     choice_strobe       = choice_strobe_found ? strobes_unchosen[0] : '0;
     strobes_between     = strobes_seen - choice_strobe.number - 1 + 64'(strobe_event);
     choice_late         = strobe_event || strobe_last;
+    choice_begins       = list_choice_source == SOURCE_BUILD || list_choice_source == SOURCE_REPEAT;
     list_found          = lists_begun.size() != 0;
     list_chosen         = list_found ? lists_begun[0] : '0;
   end
@@ -199,7 +201,7 @@ module dsc_moves_checker #(
     );
 
   assert_choice_late_right :
-  assert property (list_choice_valid && list_choice_source != SOURCE_EMPTY && choice_strobe_found
+  assert property (list_choice_valid && choice_begins && choice_strobe_found
                    |-> strobes_between == 64'(choice_late))
   else
     $error(
@@ -212,10 +214,10 @@ module dsc_moves_checker #(
   longint unsigned cp_list_choice_late_hits = 0;
 
   cp_list_choice_late :
-  cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY && choice_late)
+  cover property (list_choice_valid && choice_begins && choice_late)
     cp_list_choice_late_hits++;
 
-  cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY &&
+  cover property (list_choice_valid && choice_begins &&
                   cycle_count == choice_strobe.cycle + 2);
 
   // LISTS AFTER THEIR CHOICES

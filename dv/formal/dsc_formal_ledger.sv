@@ -244,13 +244,14 @@ module dsc_formal_ledger #(
       // strobes come at least the minimum strobe spacing apart, so at most
       // one falls inside the depth of the proof. Its list is chosen two
       // cycles after it or later and follows the choice by two cycles or
-      // more, with the strobe's frame and the choice's source.
+      // more, with the strobe's frame and the choice's source. A strobe
+      // chosen for no list (source 3) gets no list.
       assume (!(strobe_event && strobe_seen_reg));
       if (list_choice_valid)
-        assume (strobe_old_reg && !choice_seen_reg && list_choice_frame == strobe_frame_reg &&
-                list_choice_source != 2'd3);
+        assume (strobe_old_reg && !choice_seen_reg && list_choice_frame == strobe_frame_reg);
       if (sent_valid || list_done)
-        assume (choice_old_reg && !list_ended_reg && sent_frame == strobe_frame_reg &&
+        assume (choice_old_reg && choice_source_reg != 2'd3 && !list_ended_reg &&
+                sent_frame == strobe_frame_reg &&
                 list_frame == strobe_frame_reg && list_source == choice_source_reg &&
                 sent_flags[4] == (choice_source_reg == 2'd1) &&
                 (!sent_flags[0] || choice_source_reg != 2'd2));

@@ -25,6 +25,7 @@ module tb_dsc_emitter;
   localparam int SRC_BUILD = 0;
   localparam int SRC_REPEAT = 1;
   localparam int SRC_EMPTY = 2;
+  localparam int SRC_NONE = 3;
 
   localparam int ST_PROGRESS = 0;
   localparam int ST_READY = 1;
@@ -375,7 +376,7 @@ module tb_dsc_emitter;
     if (strobe_now) begin
       if (p_valid) begin
         expected_misses++;
-        expect_choice(p_frame, SRC_EMPTY);
+        expect_choice(p_frame, SRC_NONE);
       end
       p_valid = 1'b1;
       p_kind = strobe_kind;
@@ -399,7 +400,7 @@ module tb_dsc_emitter;
     end
 
     if (!running) begin
-      if (p_valid) expect_choice(p_frame, SRC_EMPTY);
+      if (p_valid) expect_choice(p_frame, SRC_NONE);
       p_valid = 1'b0;
       copy_records.delete();
       while (ready_ids.size() != 0) discard_build(ready_ids[0]);

@@ -350,7 +350,7 @@ endfunction
 // build of its frame, and a repeated list the build bound to its strobe.
 function automatic void model_choice(logic [31:0] frame, int source);
   chosen_t chosen;
-  if (source == SRC_EMPTY) return;
+  if (source == SRC_EMPTY || source == SRC_NONE) return;
   chosen.frame = frame;
   chosen.repeated = (source == SRC_REPEAT);
   chosen.aged = 1'b0;

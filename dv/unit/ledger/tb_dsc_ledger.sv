@@ -26,6 +26,7 @@ module tb_dsc_ledger;
   localparam int SRC_BUILD = 0;
   localparam int SRC_REPEAT = 1;
   localparam int SRC_EMPTY = 2;
+  localparam int SRC_NONE = 3;
 
   localparam int EV_DUPLICATE = 10;
   localparam int EV_STALE = 11;

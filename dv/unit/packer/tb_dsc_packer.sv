@@ -25,6 +25,7 @@ module tb_dsc_packer;
   localparam int SOURCE_BUILD = 0;
   localparam int SOURCE_REPEAT = 1;
   localparam int SOURCE_EMPTY = 2;
+  localparam int SOURCE_NONE = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -1179,7 +1180,7 @@ module tb_dsc_packer;
         onu_moving[o] = 1'b1;
         tune_need[o]  = ($urandom_range(3) == 0) ? most : $urandom_range(most);
       end
-      choice_source = $urandom_range(2);
+      choice_source = $urandom_range(SOURCE_NONE);
       choice_delay  = ($urandom_range(2) == 0) ? $urandom_range(60, 1) : 0;
     end
     split_entries();
@@ -1679,7 +1680,7 @@ module tb_dsc_packer;
   // choice, and moves back in the frame after with its blackout left.
   task automatic case_blackout();
     if (MAX_SPLITS < 4) return;
-    for (int source = SOURCE_BUILD; source <= SOURCE_EMPTY; source++) begin
+    for (int source = SOURCE_BUILD; source <= SOURCE_NONE; source++) begin
       for (int late = 0; late < 2; late++) begin
         base_config();
         frame_length = 20000;
