@@ -241,6 +241,10 @@ module dsc_ledger #(
   wire [                 SLOTS*FH_ALLOCS-1:0] release_exposure_select;
   wire                                        defer_valid;
   wire [                       CONTEXT_W-1:0] defer_context;
+  wire                                        link_valid;
+  wire [                       CONTEXT_W-1:0] link_context;
+  wire [                       FH_ALLOCS-1:0] link_select;
+  wire [                    SLOT_INDEX_W-1:0] link_exposure;
   wire [                CONTEXTS*STATE_W-1:0] context_state;
   wire [                CONTEXTS*FRAME_W-1:0] context_frame;
   wire [           CONTEXTS*SLOT_INDEX_W-1:0] context_exposure;
@@ -250,6 +254,7 @@ module dsc_ledger #(
   wire                                        keep_enable;
   wire                                        last_clear;
   wire                                        building_valid;
+  wire [                       CONTEXT_W-1:0] building_context;
   wire                                        read_enable;
   wire [                       CONTEXT_W-1:0] read_context;
   wire [                      FH_INDEX_W-1:0] read_index;
@@ -292,6 +297,10 @@ module dsc_ledger #(
       .release_exposure_select(release_exposure_select),
       .defer_valid            (defer_valid),
       .defer_context          (defer_context),
+      .link_valid             (link_valid),
+      .link_context           (link_context),
+      .link_select            (link_select),
+      .link_exposure          (link_exposure),
       .timeout_valid          (close_valid),
       .timeout_slot           (close_slot),
       .timeout_entries        (timeout_mask),
@@ -300,6 +309,7 @@ module dsc_ledger #(
       .context_exposure       (context_exposure),
       .context_older          (context_older),
       .building_valid         (building_valid),
+      .building_context       (building_context),
       .read_enable            (read_enable),
       .read_last              (read_last),
       .read_context           (read_context),
@@ -398,10 +408,12 @@ module dsc_ledger #(
   wire [      FRAME_W-1:0] head_strobe_frame;
   wire                     head_stop;
   wire                     head_choice;
-  wire                     head_repeated;
+  wire [LIST_SOURCE_W-1:0] head_choice_source;
   wire                     head_choice_late;
   wire                     head_choice_found;
   wire [    CONTEXT_W-1:0] head_choice_build;
+  wire                     head_late;
+  wire [    CONTEXT_W-1:0] head_late_build;
   wire                     queue_empty;
   wire                     queue_overflow;
 
@@ -428,6 +440,10 @@ module dsc_ledger #(
       .choice_valid     (list_choice_valid),
       .choice_frame     (list_choice_frame),
       .choice_source    (list_choice_source),
+      .build_start      (build_start[0]),
+      .build_frame      (build_frame),
+      .building_valid   (building_valid),
+      .building_context (building_context),
       .context_state    (context_state),
       .context_frame    (context_frame),
       .context_older    (context_older),
@@ -447,10 +463,12 @@ module dsc_ledger #(
       .head_strobe_frame(head_strobe_frame),
       .head_stop        (head_stop),
       .head_choice      (head_choice),
-      .head_repeated    (head_repeated),
+      .head_choice_source(head_choice_source),
       .head_choice_late (head_choice_late),
       .head_choice_found(head_choice_found),
       .head_choice_build(head_choice_build),
+      .head_late        (head_late),
+      .head_late_build  (head_late_build),
       .queue_empty      (queue_empty),
       .queue_overflow   (queue_overflow)
   );
@@ -486,10 +504,12 @@ module dsc_ledger #(
       .head_strobe_frame      (head_strobe_frame),
       .head_stop              (head_stop),
       .head_choice            (head_choice),
-      .head_repeated          (head_repeated),
+      .head_choice_source     (head_choice_source),
       .head_choice_late       (head_choice_late),
       .head_choice_found      (head_choice_found),
       .head_choice_build      (head_choice_build),
+      .head_late              (head_late),
+      .head_late_build        (head_late_build),
       .accounts_busy          (accounts_busy),
       .backlog_flush          (backlog_flush),
       .context_state          (context_state),
@@ -515,6 +535,10 @@ module dsc_ledger #(
       .release_exposure_select(release_exposure_select),
       .defer_valid            (defer_valid),
       .defer_context          (defer_context),
+      .link_valid             (link_valid),
+      .link_context           (link_context),
+      .link_select            (link_select),
+      .link_exposure          (link_exposure),
       .read_enable            (read_enable),
       .read_last              (read_last),
       .read_context           (read_context),
@@ -659,7 +683,6 @@ module dsc_ledger #(
   // Places and flags that only the bound checker watches
   wire unused_checker_views = &{
     1'b0,
-    building_valid,
     delivered_index,
     closed_index,
     scheduled_totals,

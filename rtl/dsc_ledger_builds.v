@@ -49,6 +49,12 @@ module dsc_ledger_builds #(
     input wire                        defer_valid,
     input wire [$clog2(CONTEXTS)-1:0] defer_context,
 
+    // Entries of a repeated list that a build started after its strobe joins
+    input wire                              link_valid,
+    input wire [    $clog2(CONTEXTS)-1:0]   link_context,
+    input wire [           FH_ALLOCS-1:0]   link_select,
+    input wire [$clog2(EXPOSURE_SLOTS)-1:0] link_exposure,
+
     // Exposure slot closed by a timeout, with the entries it flushed
     input wire                              timeout_valid,
     input wire [$clog2(EXPOSURE_SLOTS)-1:0] timeout_slot,
@@ -60,6 +66,7 @@ module dsc_ledger_builds #(
     output wire [CONTEXTS*$clog2(EXPOSURE_SLOTS)-1:0] context_exposure,
     output wire [CONTEXTS*CONTEXTS-1:0] context_older,  // c*CONTEXTS+d: c came before d
     output wire building_valid,
+    output wire [$clog2(CONTEXTS)-1:0] building_context,
 
     // Tag bytes of a context, or with read_last of the last list from a
     // build, two cycles of read latency
@@ -205,10 +212,15 @@ module dsc_ledger_builds #(
               linked_reg[c][i] <= 1'b1;
             end
           end
+          if (link_valid && link_context == c[CONTEXT_W-1:0]) begin
+            linked_reg[c] <= linked_reg[c] | link_select;
+          end
         end
 
         if (take_valid && take_link && take_context == c[CONTEXT_W-1:0]) begin
           exposure_reg[c] <= take_exposure;
+        end else if (link_valid && link_context == c[CONTEXT_W-1:0]) begin
+          exposure_reg[c] <= link_exposure;
         end
 
         // allocation order, so that two builds of one frame after a resync
@@ -507,5 +519,6 @@ module dsc_ledger_builds #(
 
   assign last_valid     = last_valid_reg;
   assign building_valid = building_valid_reg;
+  assign building_context = building_context_reg;
 
 endmodule

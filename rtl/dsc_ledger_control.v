@@ -28,10 +28,12 @@ module dsc_ledger_control #(
     input  wire [      `DSC_FRAME_W-1:0] head_strobe_frame,
     input  wire                          head_stop,
     input  wire                          head_choice,
-    input  wire                          head_repeated,
+    input  wire [`DSC_LIST_SOURCE_W-1:0] head_choice_source,
     input  wire                          head_choice_late,
     input  wire                          head_choice_found,
     input  wire [  $clog2(CONTEXTS)-1:0] head_choice_build,
+    input  wire                          head_late,
+    input  wire [  $clog2(CONTEXTS)-1:0] head_late_build,
 
     // High in a cycle where the accounts take a generation flush or a regrant
     input wire accounts_busy,
@@ -63,6 +65,10 @@ module dsc_ledger_control #(
     input  wire [       (OUTCOME_FRAMES+1)*FH_ALLOCS-1:0] release_exposure_select,
     output wire                                           defer_valid,
     output wire [                   $clog2(CONTEXTS)-1:0] defer_context,
+    output wire                                           link_valid,
+    output wire [                   $clog2(CONTEXTS)-1:0] link_context,
+    output wire [                          FH_ALLOCS-1:0] link_select,
+    output wire [           $clog2(OUTCOME_FRAMES+1)-1:0] link_exposure,
     output wire                                           read_enable,
     output wire                                           read_last,
     output wire [                   $clog2(CONTEXTS)-1:0] read_context,
@@ -134,20 +140,28 @@ module dsc_ledger_control #(
   localparam [SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
   localparam [SOURCE_W-1:0] SOURCE_REPEAT = 2'd1;
   localparam [SOURCE_W-1:0] SOURCE_EMPTY = 2'd2;
+  localparam [SOURCE_W-1:0] SOURCE_NONE = 2'd3;
+
+  // OWNERS OF A DEFERRED BUILD, THE LIST WHOSE END RELEASES IT
+  localparam [1:0] OWNER_CHOSEN0 = 2'd0;  // the oldest chosen list
+  localparam [1:0] OWNER_CHOSEN1 = 2'd1;
+  localparam [1:0] OWNER_LATEST = 2'd2;  // the latest strobe, not chosen yet
+  localparam [1:0] OWNER_PREVIOUS = 2'd3;  // the strobe before it, not chosen yet
 
   // PHASES OF A QUEUE ENTRY, AS BIT POSITIONS
-  localparam integer PHASES = 11;
+  localparam integer PHASES = 12;
   localparam integer P_OPEN = 0;
   localparam integer P_RECORD = 1;
   localparam integer P_CHECK = 2;
   localparam integer P_CONTEXT = 3;
   localparam integer P_DISCARD = 4;
   localparam integer P_CHOICE = 5;
-  localparam integer P_AGE = 6;
-  localparam integer P_STROBE = 7;
-  localparam integer P_RELEASE = 8;
-  localparam integer P_CLOSE = 9;
-  localparam integer P_STOP = 10;
+  localparam integer P_LATE = 6;
+  localparam integer P_AGE = 7;
+  localparam integer P_STROBE = 8;
+  localparam integer P_RELEASE = 9;
+  localparam integer P_CLOSE = 10;
+  localparam integer P_STOP = 11;
 
   // STOP STEPS: every slot, then every context, then the backlog
   localparam integer STOP_STEPS = SLOTS + CONTEXTS + 1;
@@ -159,8 +173,8 @@ module dsc_ledger_control #(
 
   // LIST STATE
   reg                         list_open_reg;
-  reg     [      FRAME_W-1:0] list_frame_reg;
   reg                         list_repeat_reg;
+  reg                         list_latest_reg;  // the list answers the latest strobe
   reg                         list_slot_valid_reg;
   reg     [ SLOT_INDEX_W-1:0] list_slot_reg;
   reg                         list_context_valid_reg;
@@ -168,7 +182,8 @@ module dsc_ledger_control #(
   reg     [    FH_ALLOCS-1:0] seen_reg;
 
   reg     [      FRAME_W-1:0] current_reg;
-  reg                         pending_reg;  // the list of the current frame has not ended
+  reg                         strobed_reg;  // a strobe since the last stop
+  reg                         pending_reg;  // the list chosen for the latest strobe has not ended
   reg     [        SLOTS-1:0] close_flags_reg;
   reg     [       PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
 
@@ -181,15 +196,19 @@ module dsc_ledger_control #(
   // the newest strobe closes the frame of the one before
   reg                         bind_aged_reg;
 
-  // lists from a build and repeated lists from their choice to their end,
-  // the oldest in entry 0, with the build each takes and whether a strobe
+  // every list from its choice to its end, the oldest in entry 0, with the
+  // build it takes, whether it answers the latest strobe and whether a strobe
   // since the choice closed its frame
   reg     [              1:0] chosen_valid_reg;
   reg     [              1:0] chosen_repeat_reg;
   reg     [              1:0] chosen_found_reg;
+  reg     [              1:0] chosen_latest_reg;
   reg     [              1:0] chosen_aged_reg;
   reg     [    CONTEXT_W-1:0] chosen_context_reg                                          [0:1];
   reg     [      FRAME_W-1:0] chosen_frame_reg                                            [0:1];
+
+  // the list whose end releases each deferred build
+  reg     [   2*CONTEXTS-1:0] owner_reg;
 
   reg     [       STOP_W-1:0] stop_step_reg;
 
@@ -268,35 +287,44 @@ module dsc_ledger_control #(
   endgenerate
 
   // BUILDS HELD BY CHOSEN LISTS
-  // A discard never takes the build of a chosen list from a build, and a
-  // deferred build that a chosen repeated list takes is kept for it.
+  // A discard never takes the build of a chosen list from a build.
   reg [CONTEXTS-1:0] held_build;
-  reg [CONTEXTS-1:0] held_repeat;
 
   always @* begin
-    held_build  = {CONTEXTS{1'b0}};
-    held_repeat = {CONTEXTS{1'b0}};
+    held_build = {CONTEXTS{1'b0}};
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       for (i = 0; i < 2; i = i + 1) begin
-        if (chosen_valid_reg[i] && chosen_found_reg[i] && chosen_context_reg[i] == c[CONTEXT_W-1:0])
-            begin
-          held_build[c]  = held_build[c] | ~chosen_repeat_reg[i];
-          held_repeat[c] = held_repeat[c] | chosen_repeat_reg[i];
+        if (chosen_valid_reg[i] && chosen_found_reg[i] && !chosen_repeat_reg[i] &&
+            chosen_context_reg[i] == c[CONTEXT_W-1:0]) begin
+          held_build[c] = 1'b1;
         end
       end
     end
   end
 
+  // DEFERRED BUILDS BY OWNER
+  // A list end releases the deferred builds of the oldest chosen list, and a
+  // strobe that gets no list those of its own strobe.
+  wire [1:0] choice_owner = head_choice_late ? OWNER_PREVIOUS : OWNER_LATEST;
+  reg [CONTEXTS-1:0] end_owned;
+  reg [CONTEXTS-1:0] drop_owned;
+
+  always @* begin
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      end_owned[c]  = owner_reg[c*2+:2] == OWNER_CHOSEN0;
+      drop_owned[c] = owner_reg[c*2+:2] == choice_owner;
+    end
+  end
+
   // LOOKUPS
-  wire                    chosen_live;
   wire                    chosen_ended;
   wire                    chosen_deferred;
   wire                    ended_found;
   wire [   CONTEXT_W-1:0] discard_pick;
-  wire                    deferred_found;
-  wire [   CONTEXT_W-1:0] deferred_context;
-  wire                    orphan_found;
-  wire [   CONTEXT_W-1:0] orphan_context;
+  wire                    end_found;
+  wire [   CONTEXT_W-1:0] end_context;
+  wire                    drop_found;
+  wire [   CONTEXT_W-1:0] drop_context;
   wire                    strobe_context_found;
   wire [   CONTEXT_W-1:0] strobe_context;
   wire                    slot_match_found;
@@ -325,22 +353,20 @@ module dsc_ledger_control #(
       .strobe_frame    (head_strobe_frame),
       .strobe_age      (strobe_age_flat),
       .ahead           (ahead_flat),
-      .list_open       (list_open_reg),
-      .open_frame      (list_frame_reg),
       .chosen_context  (chosen_context_reg[0]),
       .held_build      (held_build),
-      .held_repeat     (held_repeat),
+      .end_owned       (end_owned),
+      .drop_owned      (drop_owned),
       .close_flags     (close_flags_reg),
       .evict_flags     (evict_flags_reg),
-      .chosen_live     (chosen_live),
       .chosen_ended    (chosen_ended),
       .chosen_deferred (chosen_deferred),
       .ended_found     (ended_found),
       .discard_context (discard_pick),
-      .deferred_found  (deferred_found),
-      .deferred_context(deferred_context),
-      .orphan_found    (orphan_found),
-      .orphan_context  (orphan_context),
+      .end_found       (end_found),
+      .end_context     (end_context),
+      .drop_found      (drop_found),
+      .drop_context    (drop_context),
       .strobe_found    (strobe_context_found),
       .strobe_context  (strobe_context),
       .slot_match_found(slot_match_found),
@@ -356,6 +382,7 @@ module dsc_ledger_control #(
   );
 
   // PHASE SELECTION
+  wire              choice_drop = head_choice_source == SOURCE_NONE;
   wire              first_tag = ~|(seen_reg & head_entry);
   wire              list_live = list_open_reg & list_slot_valid_reg;
 
@@ -365,10 +392,11 @@ module dsc_ledger_control #(
   assign fixed_phases[P_CHECK]   = head_done;
   assign fixed_phases[P_CONTEXT] = head_done;
   assign fixed_phases[P_DISCARD] = head_discard;
-  assign fixed_phases[P_CHOICE]  = head_choice;
+  assign fixed_phases[P_CHOICE]  = head_choice & ~choice_drop;
+  assign fixed_phases[P_LATE]    = head_late;
   assign fixed_phases[P_AGE]     = head_strobe;
   assign fixed_phases[P_STROBE]  = head_strobe;
-  assign fixed_phases[P_RELEASE] = head_strobe;
+  assign fixed_phases[P_RELEASE] = head_choice & choice_drop;
   assign fixed_phases[P_CLOSE]   = head_strobe & close_found;
   assign fixed_phases[P_STOP]    = head_stop;
 
@@ -382,6 +410,7 @@ module dsc_ledger_control #(
   wire in_context = phase[P_CONTEXT];
   wire in_discard = phase[P_DISCARD];
   wire in_choice = phase[P_CHOICE];
+  wire in_late = phase[P_LATE];
   wire in_strobe = phase[P_STROBE];
   wire in_release = phase[P_RELEASE];
   wire in_close = phase[P_CLOSE];
@@ -420,13 +449,13 @@ module dsc_ledger_control #(
   end
 
   // CONTEXT PHASES
-  // A list end, a discard and the strobe's release of deferred builds first
-  // look their context up and register it, then act on it in a later cycle,
-  // so the frame compares stay off the paths into the accounts. Only the
-  // ledger's own steps move a context out of the states looked for. A list
-  // from a build ends with the build of its choice, and a repeated list with
-  // the deferred build of its choice, or else with a deferred build of its
-  // frame that no later list takes, as an empty record does.
+  // A list end, a discard and the release for a strobe that gets no list
+  // first look their context up and register it, then act on it in a later
+  // cycle, so the frame compares stay off the paths into the accounts. Only
+  // the ledger's own steps move a context out of the states looked for. A
+  // list from a build ends with the build of its choice, and a repeated list
+  // with the deferred build of its choice, or else with the deferred build
+  // that its list owns, as an empty record does.
   wire in_lookup_phase = in_context | in_discard | in_release;
   wire lookup = in_lookup_phase & ~looked_reg;
   wire act = in_lookup_phase & looked_reg;
@@ -438,8 +467,8 @@ module dsc_ledger_control #(
   reg [CONTEXT_W-1:0] lookup_target;
 
   always @* begin
-    lookup_found  = orphan_found;
-    lookup_target = orphan_context;
+    lookup_found  = drop_found;
+    lookup_target = drop_context;
     if (in_context && context_build) begin
       lookup_found  = chosen_head & chosen_ended;
       lookup_target = chosen_context_reg[0];
@@ -447,8 +476,8 @@ module dsc_ledger_control #(
       lookup_found  = 1'b1;
       lookup_target = chosen_context_reg[0];
     end else if (in_context) begin
-      lookup_found  = deferred_found;
-      lookup_target = deferred_context;
+      lookup_found  = end_found;
+      lookup_target = end_context;
     end else if (in_discard) begin
       lookup_found  = ended_found;
       lookup_target = discard_pick;
@@ -482,8 +511,9 @@ module dsc_ledger_control #(
     end
   end
 
-  // A discard of the current frame's build waits for that frame's list, which
-  // may repeat the last list and take the discarded bytes as its exposure.
+  // A discard of the current frame's build waits for the list chosen for the
+  // latest strobe, which may repeat the last list and take the discarded
+  // bytes as its exposure.
   wire stop_release = in_stop & stop_in_contexts & stop_context_held;
   wire release_want = (act & found_reg & ~defer_reg) | stop_release;
   wire accounts_free = ~accounts_busy;
@@ -622,13 +652,19 @@ module dsc_ledger_control #(
   // CHOSEN LISTS
   // A choice binds a repeated list to the build of its strobe, which the
   // strobe phase registered, and brings the build of a list from a build
-  // from the intake. A list end lets its choice go.
+  // from the intake. A list end lets its choice go, and a released build
+  // leaves every choice and binding that took it. A choice queued behind a
+  // stop belongs to the stopped run, and its build may already be flushed,
+  // so it is left out.
+  wire                 choice_repeat = head_choice_source == SOURCE_REPEAT;
+  wire                 choice_empty = head_choice_source == SOURCE_EMPTY;
   wire                 choice_bound = head_choice_late ? bind_valid_reg[1] : bind_valid_reg[0];
   wire [CONTEXT_W-1:0] choice_bind = head_choice_late ? bind_context_reg[1] : bind_context_reg[0];
   wire [  FRAME_W-1:0] choice_frame = head_choice_late ? bind_frame_reg[1] : bind_frame_reg[0];
-  wire                 chosen_push = go & in_choice;
-  wire                 chosen_pop = go & act & in_context & (head_source != SOURCE_EMPTY);
+  wire                 chosen_push = go & in_choice & strobed_reg;
+  wire                 chosen_pop = go & act & in_context;
   wire                 chosen_slot = chosen_valid_reg[0];  // entry that a push fills
+  wire                 late_step = go & in_late;
 
   wire                 release_step = go & release_want;
   assign release_valid = release_step;
@@ -636,6 +672,56 @@ module dsc_ledger_control #(
   assign release_pick = target_next;
   assign defer_valid = go & act & found_reg & defer_reg;
   assign defer_context = target_reg;
+
+  reg [1:0] chosen_lost;  // the release takes the build of the choice
+  reg [1:0] chosen_late;  // a repeated list of the latest strobe takes the late build
+
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      chosen_lost[i] = release_step && chosen_context_reg[i] == target_reg;
+      chosen_late[i] = late_step && chosen_valid_reg[i] && chosen_latest_reg[i] &&
+          chosen_repeat_reg[i];
+    end
+  end
+
+  wire [1:0] chosen_found_kept = (chosen_found_reg & ~chosen_lost) | chosen_late;
+
+  // OWNER OF A DEFERRED BUILD
+  // A deferred build that a chosen repeated list takes waits for that list.
+  // Any other waits for the list chosen for the latest strobe, which may not
+  // be chosen yet.
+  reg [1:0] defer_owner;
+  reg [1:0] repeat_holds;
+
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      repeat_holds[i] = chosen_valid_reg[i] && chosen_found_reg[i] && chosen_repeat_reg[i] &&
+          chosen_context_reg[i] == target_reg;
+    end
+    if (repeat_holds[0]) begin
+      defer_owner = OWNER_CHOSEN0;
+    end else if (repeat_holds[1]) begin
+      defer_owner = OWNER_CHOSEN1;
+    end else if (chosen_valid_reg[1] && chosen_latest_reg[1]) begin
+      defer_owner = OWNER_CHOSEN1;
+    end else if (chosen_valid_reg[0] && chosen_latest_reg[0]) begin
+      defer_owner = OWNER_CHOSEN0;
+    end else begin
+      defer_owner = OWNER_LATEST;
+    end
+  end
+
+  // LATE BUILDS
+  // A build of the latest strobe's frame that started after the strobe phase
+  // becomes that strobe's binding and the build of a repeated list chosen for
+  // it. The entries that the list has tagged already are linked to the
+  // build, so that its bytes join their exposure when it is released.
+  wire late_list = list_latest_reg & list_repeat_reg;
+
+  assign link_valid = late_step & late_list & list_slot_valid_reg;
+  assign link_context = head_late_build;
+  assign link_select = seen_reg;
+  assign link_exposure = list_slot_reg;
 
   assign add_valid = release_step & |release_linked;
   assign add_select = release_exposure_select;
@@ -668,14 +754,15 @@ module dsc_ledger_control #(
   always @(posedge clk) begin
     if (!rst_n) begin
       list_open_reg          <= 1'b0;
-      list_frame_reg         <= 32'd0;
       list_repeat_reg        <= 1'b0;
+      list_latest_reg        <= 1'b0;
       list_slot_valid_reg    <= 1'b0;
       list_slot_reg          <= {SLOT_INDEX_W{1'b0}};
       list_context_valid_reg <= 1'b0;
       list_context_reg       <= {CONTEXT_W{1'b0}};
       seen_reg               <= {FH_ALLOCS{1'b0}};
       current_reg            <= 32'd0;
+      strobed_reg            <= 1'b0;
       pending_reg            <= 1'b0;
       close_flags_reg        <= {SLOTS{1'b0}};
       phase_done_reg         <= {PHASES{1'b0}};
@@ -688,6 +775,7 @@ module dsc_ledger_control #(
       chosen_valid_reg       <= 2'b00;
       chosen_repeat_reg      <= 2'b00;
       chosen_found_reg       <= 2'b00;
+      chosen_latest_reg      <= 2'b00;
       chosen_aged_reg        <= 2'b00;
       chosen_context_reg[0]  <= {CONTEXT_W{1'b0}};
       chosen_context_reg[1]  <= {CONTEXT_W{1'b0}};
@@ -702,6 +790,7 @@ module dsc_ledger_control #(
       bind_frame_reg[1]      <= 32'd0;
       bind_context_reg[0]    <= {CONTEXT_W{1'b0}};
       bind_context_reg[1]    <= {CONTEXT_W{1'b0}};
+      owner_reg              <= {CONTEXTS{OWNER_CHOSEN0}};
     end else begin
       if (head_pop) begin
         phase_done_reg <= {PHASES{1'b0}};
@@ -738,13 +827,22 @@ module dsc_ledger_control #(
 
       if (step && in_open) begin
         list_open_reg          <= 1'b1;
-        list_frame_reg         <= head_sent_frame;
         list_repeat_reg        <= head_repeat;
+        list_latest_reg        <= chosen_valid_reg[0] & chosen_latest_reg[0];
         list_slot_valid_reg    <= open_slot_found;
         list_slot_reg          <= open_slot;
-        list_context_valid_reg <= chosen_head & chosen_live;
+        list_context_valid_reg <= chosen_head;
         list_context_reg       <= chosen_context_reg[0];
         seen_reg               <= {FH_ALLOCS{1'b0}};
+      end
+
+      if (release_step && list_context_reg == target_reg) begin
+        list_context_valid_reg <= 1'b0;
+      end
+
+      if (late_step && late_list) begin
+        list_context_valid_reg <= 1'b1;
+        list_context_reg       <= head_late_build;
       end
 
       if (record_step) begin
@@ -755,28 +853,65 @@ module dsc_ledger_control #(
         list_open_reg <= 1'b0;
       end
 
+      // chosen lists
       if (chosen_push) begin
         chosen_valid_reg[chosen_slot]   <= 1'b1;
-        chosen_repeat_reg[chosen_slot]  <= head_repeated;
-        chosen_found_reg[chosen_slot]   <= head_repeated ? choice_bound : head_choice_found;
-        chosen_context_reg[chosen_slot] <= head_repeated ? choice_bind : head_choice_build;
+        chosen_repeat_reg[chosen_slot]  <= choice_repeat;
+        chosen_found_reg[chosen_slot]   <= choice_repeat ? choice_bound :
+            (head_choice_found & ~choice_empty);
+        chosen_context_reg[chosen_slot] <= choice_repeat ? choice_bind : head_choice_build;
+        chosen_latest_reg[chosen_slot]  <= ~head_choice_late;
         chosen_frame_reg[chosen_slot]   <= choice_frame;
         chosen_aged_reg[chosen_slot]    <= head_choice_late & bind_aged_reg;
       end else if (chosen_pop) begin
         chosen_valid_reg      <= {1'b0, chosen_valid_reg[1]};
         chosen_repeat_reg     <= {1'b0, chosen_repeat_reg[1]};
-        chosen_found_reg      <= {1'b0, chosen_found_reg[1]};
+        chosen_found_reg      <= {1'b0, chosen_found_kept[1]};
+        chosen_latest_reg     <= {1'b0, chosen_latest_reg[1]};
         chosen_aged_reg       <= {1'b0, chosen_aged_reg[1]};
         chosen_context_reg[0] <= chosen_context_reg[1];
         chosen_frame_reg[0]   <= chosen_frame_reg[1];
+      end else begin
+        chosen_found_reg <= chosen_found_kept;
+        for (i = 0; i < 2; i = i + 1) begin
+          if (chosen_late[i]) begin
+            chosen_context_reg[i] <= head_late_build;
+          end
+        end
       end
 
-      if (go && act && in_context && head_list_frame == current_reg) begin
+      if (go && act && in_context && chosen_valid_reg[0] && chosen_latest_reg[0]) begin
         pending_reg <= 1'b0;
+      end
+
+      // owners of deferred builds
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        if (defer_valid && defer_context == c[CONTEXT_W-1:0]) begin
+          owner_reg[c*2+:2] <= defer_owner;
+        end else if (go && in_strobe && owner_reg[c*2+:2] == OWNER_LATEST) begin
+          owner_reg[c*2+:2] <= OWNER_PREVIOUS;
+        end else if (chosen_push && owner_reg[c*2+:2] == choice_owner) begin
+          owner_reg[c*2+:2] <= chosen_slot ? OWNER_CHOSEN1 : OWNER_CHOSEN0;
+        end else if (chosen_pop && owner_reg[c*2+:2] == OWNER_CHOSEN1) begin
+          owner_reg[c*2+:2] <= OWNER_CHOSEN0;
+        end
+      end
+
+      // bindings
+      for (i = 0; i < 2; i = i + 1) begin
+        if (release_step && bind_context_reg[i] == target_reg) begin
+          bind_valid_reg[i] <= 1'b0;
+        end
+      end
+
+      if (late_step) begin
+        bind_valid_reg[0]   <= 1'b1;
+        bind_context_reg[0] <= head_late_build;
       end
 
       if (go && in_strobe) begin
         current_reg         <= head_strobe_frame;
+        strobed_reg         <= 1'b1;
         pending_reg         <= 1'b1;
         close_flags_reg     <= close_flags_next;
         bind_valid_reg      <= {bind_valid_reg[0], strobe_context_found};
@@ -785,6 +920,8 @@ module dsc_ledger_control #(
         bind_context_reg[0] <= strobe_context;
         bind_context_reg[1] <= bind_context_reg[0];
         bind_aged_reg       <= held_closed[2];
+        list_latest_reg     <= 1'b0;
+        chosen_latest_reg   <= 2'b00;
         chosen_aged_reg     <= chosen_aged_reg | (chosen_valid_reg & held_closed[1:0]);
       end
 
@@ -795,6 +932,8 @@ module dsc_ledger_control #(
       // a stop leaves no list, strobe or binding behind
       if (stop_step_go && stop_at_end) begin
         list_open_reg    <= 1'b0;
+        list_latest_reg  <= 1'b0;
+        strobed_reg      <= 1'b0;
         pending_reg      <= 1'b0;
         close_flags_reg  <= {SLOTS{1'b0}};
         bind_valid_reg   <= 2'b00;

@@ -1,4 +1,4 @@
-// Ledger event intake: sent records, list ends, discards, strobes and stops queued in arrival order.
+// Ledger event intake: sent records, list ends, discards, strobes, list choices and stops queued in arrival order.
 
 `include "dsc_widths.vh"
 `include "dsc_ledger_widths.vh"
@@ -31,6 +31,12 @@ module dsc_ledger_intake #(
     input wire [      `DSC_FRAME_W-1:0] choice_frame,
     input wire [`DSC_LIST_SOURCE_W-1:0] choice_source,
 
+    // Build starts
+    input wire                        build_start,
+    input wire [    `DSC_FRAME_W-1:0] build_frame,
+    input wire                        building_valid,
+    input wire [$clog2(CONTEXTS)-1:0] building_context,
+
     // Build contexts
     input wire [CONTEXTS*`DSC_LEDGER_STATE_W-1:0] context_state,
     input wire [       CONTEXTS*`DSC_FRAME_W-1:0] context_frame,
@@ -53,10 +59,12 @@ module dsc_ledger_intake #(
     output wire [      `DSC_FRAME_W-1:0] head_strobe_frame,
     output wire                          head_stop,
     output wire                          head_choice,
-    output wire                          head_repeated,
-    output wire                          head_choice_late,   // of the strobe before the newest
+    output wire [`DSC_LIST_SOURCE_W-1:0] head_choice_source,
+    output wire                          head_choice_late,    // of the strobe before the newest
     output wire                          head_choice_found,
-    output wire [  $clog2(CONTEXTS)-1:0] head_choice_build,  // of a list from a build
+    output wire [  $clog2(CONTEXTS)-1:0] head_choice_build,   // of a list from a build
+    output wire                          head_late,           // a build of the latest strobe's frame
+    output wire [  $clog2(CONTEXTS)-1:0] head_late_build,
 
     output wire queue_empty,
     output wire queue_overflow
@@ -68,13 +76,11 @@ module dsc_ledger_intake #(
   localparam [INDEX_W-1:0] ENTRY_LIMIT = FH_ALLOCS[INDEX_W-1:0];
   localparam [TAG_SUB_W-1:0] TAG_LIMIT = MAX_SPLITS[TAG_SUB_W-1:0];
   localparam [FH_ALLOCS-1:0] ONE_ENTRY = 1;
-  localparam integer QUEUE_RESERVE = 3;  // a strobe, a list choice and a stop
+  localparam integer QUEUE_RESERVE = 5;
   localparam integer CONTEXT_W = $clog2(CONTEXTS);
   localparam integer STATE_W = `DSC_LEDGER_STATE_W;
 
-  // LIST SOURCES AND CONTEXT STATES
-  localparam [LIST_SOURCE_W-1:0] SOURCE_BUILD = 2'd0;
-  localparam [LIST_SOURCE_W-1:0] SOURCE_REPEAT = 2'd1;
+  // CONTEXT STATES
   localparam [STATE_W-1:0] CONTEXT_ENDED = 2'd2;
 
   // QUEUE ENTRY
@@ -92,40 +98,41 @@ module dsc_ledger_intake #(
   localparam integer E_STOP = 112;
   localparam integer E_ENTRY_LSB = 113;
   localparam integer E_CHOICE = E_ENTRY_LSB + FH_ALLOCS;
-  localparam integer E_CHOICE_REPEAT = E_CHOICE + 1;
-  localparam integer E_CHOICE_LATE = E_CHOICE + 2;
-  localparam integer E_CHOICE_FOUND = E_CHOICE + 3;
-  localparam integer E_CHOICE_CONTEXT_LSB = E_CHOICE + 4;
-  localparam integer ENTRY_BITS = E_CHOICE_CONTEXT_LSB + CONTEXT_W;
+  localparam integer E_CHOICE_SOURCE_LSB = E_CHOICE + 1;  // 2 bits
+  localparam integer E_CHOICE_LATE = E_CHOICE + 3;
+  localparam integer E_CHOICE_FOUND = E_CHOICE + 4;
+  localparam integer E_CHOICE_CONTEXT_LSB = E_CHOICE + 5;
+  localparam integer E_LATE = E_CHOICE_CONTEXT_LSB + CONTEXT_W;
+  localparam integer E_LATE_CONTEXT_LSB = E_LATE + 1;
+  localparam integer ENTRY_BITS = E_LATE_CONTEXT_LSB + CONTEXT_W;
 
   integer               a;
   integer               b;
 
   // LIST CHOICES
-  // A list from a build or a repeated list is queued as a choice in the cycle
+  // Every choice, a strobe that gets no list included, is queued in the cycle
   // after the emitter reports it. The newest ended build of its frame, looked
   // up in that cycle, is the build that a list from a build was chosen from.
   // A choice belongs to the latest strobe at least two cycles before its
   // report, so one queued after a strobe of the two cycles before it is late
   // and belongs to the strobe before that one.
-  reg                   choice_valid_reg;
-  reg                   choice_repeat_reg;
-  reg     [FRAME_W-1:0] choice_frame_reg;
-  reg     [        1:0] strobe_recent_reg;
+  reg                         choice_valid_reg;
+  reg     [LIST_SOURCE_W-1:0] choice_source_reg;
+  reg     [      FRAME_W-1:0] choice_frame_reg;
+  reg     [              1:0] strobe_recent_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       choice_valid_reg  <= 1'b0;
       strobe_recent_reg <= 2'b00;
     end else begin
-      choice_valid_reg <= choice_valid &&
-          (choice_source == SOURCE_BUILD || choice_source == SOURCE_REPEAT);
+      choice_valid_reg  <= choice_valid;
       strobe_recent_reg <= {strobe_recent_reg[0], strobe_event};
     end
   end
 
   always @(posedge clk) begin
-    choice_repeat_reg <= choice_source == SOURCE_REPEAT;
+    choice_source_reg <= choice_source;
     choice_frame_reg  <= choice_frame;
   end
 
@@ -153,22 +160,62 @@ module dsc_ledger_intake #(
   wire choice_found = |choice_ended;
   wire choice_late = |strobe_recent_reg;
 
+  // LATE BUILD STARTS
+  // A build whose frame is that of the latest strobe started after it,
+  // because the strobe came during the build's commit switch. The build
+  // belongs to that strobe, and an event of its own binds it in order with
+  // the strobe and the strobe's list. The frame compare has a cycle of its
+  // own behind the build_start register.
+  reg                 running_reg;
+  reg                 arrived_valid_reg;  // a strobe since the last stop
+  reg [  FRAME_W-1:0] arrived_frame_reg;
+  reg                 start_reg;
+  reg [  FRAME_W-1:0] start_frame_reg;
+  reg                 late_reg;
+  reg [CONTEXT_W-1:0] late_context_reg;
+
+  wire                stop = running_reg & ~running;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_valid_reg <= 1'b0;
+      start_reg         <= 1'b0;
+      late_reg          <= 1'b0;
+    end else begin
+      if (strobe_event) begin
+        arrived_valid_reg <= 1'b1;
+      end else if (stop) begin
+        arrived_valid_reg <= 1'b0;
+      end
+      start_reg <= build_start;
+      late_reg  <= start_reg && building_valid && arrived_valid_reg && running &&
+          start_frame_reg == arrived_frame_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (strobe_event) begin
+      arrived_frame_reg <= strobe_frame;
+    end
+    start_frame_reg  <= build_frame;
+    late_context_reg <= building_context;
+  end
+
   // EVENT QUEUE
-  // The emitter's reports wait for room, while strobes, list choices and
-  // stops cannot wait and take the entries kept back for them. Strobes are
-  // at least MIN_STROBE_SPACING cycles apart, a list from a build or a
-  // repeated list is chosen at most once per strobe, and a stop comes once
-  // per run, so three entries cover them. A list still ending after a stop
-  // has had its bytes flushed, so its records are left out.
-  reg running_reg;
-  wire stop = running_reg & ~running;
+  // The emitter's reports wait for room, while strobes, list choices, late
+  // build starts and stops cannot wait and take the entries kept back for
+  // them. Strobes are at least MIN_STROBE_SPACING cycles apart. Around one
+  // strobe come the choice of the strobe it passes, the choice of one list
+  // begun and one late build start, and a stop comes once per run, so five
+  // entries cover them. A list still ending after a stop has had its bytes
+  // flushed, so its records are left out.
   wire queue_room;
   wire list_taken = list_done & queue_room;
   wire discard_taken = build_discard & queue_room;
   wire sent_relevant = sent_valid && queue_room && running && sent_flags[FLAG_PINNED] &&
       (sent_tag[TAG_W-1:TAG_SUB_W] < ENTRY_LIMIT) && (sent_tag[TAG_SUB_W-1:0] < TAG_LIMIT);
   wire queue_push = sent_relevant | list_taken | discard_taken | strobe_event | stop |
-      choice_valid_reg;
+      choice_valid_reg | late_reg;
 
   // The entry index is decoded here and rides along, so that no decode of
   // the head follows the head register.
@@ -176,10 +223,12 @@ module dsc_ledger_intake #(
       (ONE_ENTRY << sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W]) : {FH_ALLOCS{1'b0}};
 
   wire [ENTRY_BITS-1:0] queue_in = {
+    late_context_reg,
+    late_reg,
     choice_context,
     choice_found,
     choice_late,
-    choice_repeat_reg,
+    choice_source_reg,
     choice_valid_reg,
     sent_entry,
     stop,
@@ -247,10 +296,12 @@ module dsc_ledger_intake #(
   assign head_strobe_frame = head_reg[E_STROBE_FRAME_LSB+:FRAME_W];
   assign head_stop = head_valid & head_reg[E_STOP];
   assign head_choice = head_valid & head_reg[E_CHOICE];
-  assign head_repeated = head_reg[E_CHOICE_REPEAT];
+  assign head_choice_source = head_reg[E_CHOICE_SOURCE_LSB+:LIST_SOURCE_W];
   assign head_choice_late = head_reg[E_CHOICE_LATE];
   assign head_choice_found = head_reg[E_CHOICE_FOUND];
   assign head_choice_build = head_reg[E_CHOICE_CONTEXT_LSB+:CONTEXT_W];
+  assign head_late = head_valid & head_reg[E_LATE];
+  assign head_late_build = head_reg[E_LATE_CONTEXT_LSB+:CONTEXT_W];
   assign queue_overflow = overflow_reg;
 
 endmodule

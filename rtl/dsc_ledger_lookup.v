@@ -21,11 +21,10 @@ module dsc_ledger_lookup #(
     input wire [    `DSC_FRAME_W-1:0] sent_frame,
     input wire [    `DSC_FRAME_W-1:0] list_frame,
     input wire [    `DSC_FRAME_W-1:0] strobe_frame,
-    input wire                        list_open,
-    input wire [    `DSC_FRAME_W-1:0] open_frame,
     input wire [$clog2(CONTEXTS)-1:0] chosen_context,  // of the oldest list chosen and not ended
     input wire [        CONTEXTS-1:0] held_build,      // builds that chosen lists are sent from
-    input wire [        CONTEXTS-1:0] held_repeat,     // builds that chosen repeated lists take
+    input wire [        CONTEXTS-1:0] end_owned,       // deferred for the oldest chosen list
+    input wire [        CONTEXTS-1:0] drop_owned,      // deferred for a strobe that gets no list
     input wire [    OUTCOME_FRAMES:0] close_flags,
     input wire [    OUTCOME_FRAMES:0] evict_flags,
 
@@ -35,15 +34,14 @@ module dsc_ledger_lookup #(
     input wire [(OUTCOME_FRAMES+1)*`DSC_FRAME_W-1:0] ahead,
 
     // Contexts
-    output reg                         chosen_live,       // chosen build live for a sent record
     output reg                         chosen_ended,      // chosen build ended for a list end
     output reg                         chosen_deferred,   // chosen build deferred for a list end
     output wire                        ended_found,       // ended build of a discard
     output wire [$clog2(CONTEXTS)-1:0] discard_context,
-    output wire                        deferred_found,
-    output wire [$clog2(CONTEXTS)-1:0] deferred_context,
-    output wire                        orphan_found,      // deferred build whose list is not open
-    output wire [$clog2(CONTEXTS)-1:0] orphan_context,
+    output wire                        end_found,         // deferred build of a list end
+    output wire [$clog2(CONTEXTS)-1:0] end_context,
+    output wire                        drop_found,        // deferred build of a strobe with no list
+    output wire [$clog2(CONTEXTS)-1:0] drop_context,
     output wire                        strobe_found,      // build of a strobe's frame
     output wire [$clog2(CONTEXTS)-1:0] strobe_context,
 
@@ -77,24 +75,22 @@ module dsc_ledger_lookup #(
   integer s;
 
   // CONTEXT CANDIDATES
+  // A deferred build was discarded before the strobe, so a strobe binds
+  // only a build in progress or ended.
   reg [CONTEXTS-1:0] list_ended;
-  reg [CONTEXTS-1:0] list_deferred;
-  reg [CONTEXTS-1:0] orphans;
+  reg [CONTEXTS-1:0] end_deferred;
+  reg [CONTEXTS-1:0] drop_deferred;
   reg [CONTEXTS-1:0] strobe_live;
 
   always @* begin
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       list_ended[c] = context_frame[c*FRAME_W+:FRAME_W] == list_frame &&
           context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED && !held_build[c];
-      list_deferred[c] = context_frame[c*FRAME_W+:FRAME_W] == list_frame &&
-          context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED && !held_repeat[c];
-      orphans[c] = context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED &&
-          !(list_open && context_frame[c*FRAME_W+:FRAME_W] == open_frame) && !held_repeat[c];
-      // the build of a frame starts before that frame's strobe
+      end_deferred[c] = context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED && end_owned[c];
+      drop_deferred[c] = context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED && drop_owned[c];
       strobe_live[c] = context_frame[c*FRAME_W+:FRAME_W] == strobe_frame &&
           (context_state[c*STATE_W+:STATE_W] == CONTEXT_BUILDING ||
-           context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED ||
-           context_state[c*STATE_W+:STATE_W] == CONTEXT_DEFERRED);
+           context_state[c*STATE_W+:STATE_W] == CONTEXT_ENDED);
     end
   end
 
@@ -144,30 +140,27 @@ module dsc_ledger_lookup #(
 
   assign ended_found      = |list_ended;
   assign discard_context  = index_of(oldest(list_ended, context_older));
-  assign deferred_found   = |list_deferred;
-  assign deferred_context = index_of(list_deferred);
-  assign orphan_found     = |orphans;
-  assign orphan_context   = index_of(orphans);
+  assign end_found        = |end_deferred;
+  assign end_context      = index_of(end_deferred);
+  assign drop_found       = |drop_deferred;
+  assign drop_context     = index_of(drop_deferred);
   assign strobe_found     = |strobe_live;
   assign strobe_context   = index_of(newest(strobe_live, context_older));
 
   // BUILD OF THE OLDEST CHOSEN LIST
+  // A release takes the build from every choice that holds it, so the
+  // context of a choice still holds that build and its state says the rest.
   reg [STATE_W-1:0] chosen_state;
-  reg [FRAME_W-1:0] chosen_frame;
 
   always @* begin
     chosen_state = {STATE_W{1'b0}};
-    chosen_frame = 32'd0;
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       if (chosen_context == c[CONTEXT_W-1:0]) begin
         chosen_state = context_state[c*STATE_W+:STATE_W];
-        chosen_frame = context_frame[c*FRAME_W+:FRAME_W];
       end
     end
-    chosen_live = chosen_frame == sent_frame && (chosen_state == CONTEXT_BUILDING ||
-        chosen_state == CONTEXT_ENDED || chosen_state == CONTEXT_DEFERRED);
-    chosen_ended = chosen_frame == list_frame && chosen_state == CONTEXT_ENDED;
-    chosen_deferred = chosen_frame == list_frame && chosen_state == CONTEXT_DEFERRED;
+    chosen_ended = chosen_state == CONTEXT_ENDED;
+    chosen_deferred = chosen_state == CONTEXT_DEFERRED;
   end
 
   // SLOTS

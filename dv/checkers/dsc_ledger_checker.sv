@@ -96,7 +96,7 @@ module dsc_ledger_checker #(
     input logic [            `DSC_LIST_SOURCE_W-1:0] head_source,
     input logic [                  `DSC_FH_INDEX_W-1:0] head_index,
     input logic [                        FH_ALLOCS-1:0] head_entry,
-    input logic [                                 10:0] phase_done,
+    input logic [                                 11:0] phase_done,
     input logic                                     in_stop,
     input logic                                     stopping,
 
@@ -106,9 +106,19 @@ module dsc_ledger_checker #(
     input logic [                                  1:0] chosen_found,
     input logic [                                  1:0] chosen_aged,
     input logic [               2*$clog2(CONTEXTS)-1:0] chosen_context,  // oldest in the low half
+    input logic [                  `DSC_FRAME_W-1:0] chosen_frame,     // of the oldest
     input logic                                     chosen_push,
+    input logic [            `DSC_LIST_SOURCE_W-1:0] choice_source,
     input logic                                     chosen_pop,
+    input logic [                  `DSC_FRAME_W-1:0] head_list_frame,
     input logic                                     open_step,
+    input logic                                     strobe_step,
+    input logic                                     late_step,
+    input logic [                 $clog2(CONTEXTS)-1:0] late_build,
+    input logic [                  `DSC_FRAME_W-1:0] bind_frame,       // of the latest strobe
+    input logic [                       CONTEXTS*2-1:0] owner,
+    input logic                                     release_valid,
+    input logic [                 $clog2(CONTEXTS)-1:0] release_context,
 
     // Build contexts
     input logic [                       CONTEXTS*2-1:0] context_state,
@@ -568,15 +578,27 @@ module dsc_ledger_checker #(
   else $error("stop steps without a stop at the queue head");
 
   // CHOSEN LISTS
-  // Every list from a build and every repeated list is chosen ahead of its
-  // first queued record and its end, and the ledger holds at most two such
-  // lists: the one being sent and the one chosen after it. The build of a
-  // chosen list from a build stays ended, with the list's frame, until the
-  // list's end releases it. A stop lets every choice go, while a list begun
-  // before it still ends, so list ends are checked only while running.
+  // Every list is chosen ahead of its first queued record and its end, and
+  // the ledger holds at most two chosen lists: the one being sent and the one
+  // chosen after it, because the emitter begins a list only after the list
+  // before it has ended, and its choice is queued after that end. The build
+  // of a chosen list from a build stays ended, with the list's frame, until
+  // the list's end releases it. A stop lets every choice go, while a list
+  // begun before it still ends, so list ends are checked only while running.
   localparam logic [1:0] CONTEXT_ENDED = 2'd2;
+  localparam logic [1:0] CONTEXT_DEFERRED = 2'd3;
   localparam logic [1:0] SOURCE_REPEAT = 2'd1;
+  localparam logic [1:0] OWNER_CHOSEN0 = 2'd0;
+  localparam logic [1:0] OWNER_PREVIOUS = 2'd3;
   localparam int CONTEXT_W = $clog2(CONTEXTS);
+
+  // the kind of each chosen list, oldest first
+  logic [1:0] chosen_source[2];
+
+  always_ff @(posedge clk) begin
+    if (chosen_push) chosen_source[chosen_valid[0]] <= choice_source;
+    else if (chosen_pop) chosen_source[0] <= chosen_source[1];
+  end
 
   assert_chosen_room :
   assert property (chosen_push |-> !chosen_valid[1])
@@ -588,8 +610,49 @@ module dsc_ledger_checker #(
 
   assert_end_after_choice :
   assert property (running && chosen_pop |->
-      chosen_valid[0] && chosen_repeat[0] == (head_source == SOURCE_REPEAT))
-  else $error("list end with no choice of its kind");
+      chosen_valid[0] && chosen_repeat[0] == (head_source == SOURCE_REPEAT) &&
+      chosen_source[0] == head_source && chosen_frame == head_list_frame)
+  else $error("list end of frame %0d source %0d with no choice of its kind", head_list_frame,
+              head_source);
+
+  // DEFERRED BUILDS
+  // A deferred build waits for one list: the list chosen for the latest
+  // strobe at its discard, or the chosen repeated list that takes it. At most
+  // one build is deferred for one list, so the single release of a list end
+  // leaves none behind. The strobe before the latest gets its choice within
+  // two cycles of the latest, long before the next strobe.
+  logic [CONTEXTS-1:0] left_at_end;
+  logic [CONTEXTS-1:0] previous_deferred;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      left_at_end[c] = context_state[c*2+:2] == CONTEXT_DEFERRED &&
+          owner[c*2+:2] == OWNER_CHOSEN0 && !(release_valid && release_context == c);
+      previous_deferred[c] = context_state[c*2+:2] == CONTEXT_DEFERRED &&
+          owner[c*2+:2] == OWNER_PREVIOUS;
+    end
+  end
+
+  assert_list_end_releases_its_builds :
+  assert property (chosen_pop |-> left_at_end == '0)
+  else $error("list end left deferred builds %b of its own", left_at_end);
+
+  assert_previous_strobe_chosen :
+  assert property (strobe_step |-> previous_deferred == '0)
+  else $error("strobe with builds %b deferred for the strobe two before it", previous_deferred);
+
+  // LATE BUILD STARTS
+  // A build started after the strobe of its frame is bound while that strobe
+  // is still the latest, which the strobe spacing leaves no doubt about.
+  assert_late_build_of_latest :
+  assert property (late_step |-> context_frame[late_build*`DSC_FRAME_W+:`DSC_FRAME_W] == bind_frame &&
+      (context_state[late_build*2+:2] == CONTEXT_BUILDING ||
+       context_state[late_build*2+:2] == CONTEXT_ENDED))
+  else $error("late build in context %0d is not a live build of the latest strobe's frame",
+              late_build);
+
+  cover_late_build :
+  cover property (late_step);
 
   assert_chosen_build_of_list :
   assert property (open_step && chosen_valid[0] && chosen_found[0] && !chosen_repeat[0] |->

@@ -108,12 +108,11 @@ module dsc_moves_checker #(
   else $error("build waited more than %0d cycles for owed byte moves", MOVES_BOUND);
 
   // LIST CHOICES
-  // The ledger queues the choice of a list from a build or a repeat in the
-  // cycle after its report, and counts it late when a strobe came in the
-  // report cycle or the one before. A late choice takes the binding of the
-  // strobe before the newest, so the choice must be reported two cycles or
-  // more after its own strobe, and no other strobe may come between them
-  // before the two cycles ahead of the report.
+  // The ledger queues every choice in the cycle after its report, and counts
+  // it late when a strobe came in the report cycle or the one before. A late
+  // choice answers the strobe before the newest, so the choice must be
+  // reported two cycles or more after its own strobe, and no other strobe
+  // may come between them before the two cycles ahead of the report.
   localparam logic [1:0] SOURCE_BUILD = 2'd0;
   localparam logic [1:0] SOURCE_REPEAT = 2'd1;
   localparam logic [1:0] SOURCE_EMPTY = 2'd2;
@@ -201,8 +200,7 @@ module dsc_moves_checker #(
     );
 
   assert_choice_late_right :
-  assert property (list_choice_valid && choice_begins && choice_strobe_found
-                   |-> strobes_between == 64'(choice_late))
+  assert property (list_choice_valid && choice_strobe_found |-> strobes_between == 64'(choice_late))
   else
     $error(
         "list choice for frame %0d classed late %0b with %0d later strobes",

@@ -4,7 +4,7 @@ module m14_control #(
     parameter integer STOP_W = 8,
     parameter integer QUEUE_DEPTH = 16,
     parameter integer CONTEXTS = 6,
-    parameter integer QUEUE_WIDTH = 117 + FH_ALLOCS + $clog2(CONTEXTS)
+    parameter integer QUEUE_WIDTH = 119 + FH_ALLOCS + 2 * $clog2(CONTEXTS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,7 +29,7 @@ module m14_control #(
     input wire [4:0] copy_early_index,
     input wire [STOP_W-1:0] stop_step,
     input wire in_stop,
-    input wire [10:0] phase_done,
+    input wire [11:0] phase_done,
     input wire [QUEUE_WIDTH-1:0] queue_storage[0:QUEUE_DEPTH],
     input wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_read_pointer,
     input wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_write_pointer,
@@ -132,7 +132,7 @@ module m14_control #(
       assert (queue_read_pointer <= QUEUE_DEPTH && queue_write_pointer <= QUEUE_DEPTH);
       assert (queue_write_pointer == (queue_read_pointer + queue_count) % (QUEUE_DEPTH + 1));
       if (queue_head_valid) assert (consistent(queue_head));
-      if (!queue_head_valid) assert (phase_done == 11'd0);
+      if (!queue_head_valid) assert (phase_done == 12'd0);
       if (queue_head_valid && queue_head[EVENT_SENT] && phase_done[0] && !phase_done[1]) assert (list_open);
       if (stop_step != {STOP_W{1'b0}}) assert (queue_head_valid && queue_head[EVENT_STOP] && in_stop);
       for (k = 0; k < QUEUE_DEPTH; k = k + 1) begin
