@@ -545,7 +545,7 @@ task automatic case_held_list_resync_back();
   schedule(0, 0, 100);
   end_build();
   frame_now = held;
-  strobe(frame_now);
+  strobe_passing(frame_now, held - 1);
   send_chosen_build_list(held, tags_of(0, 0, 1), 1);
   send_build_list(held, tags_of(0, 0, 1), 1);
   drain();
@@ -570,7 +570,7 @@ task automatic case_held_list_resync_back();
   schedule(0, 0, 500);
   end_build();
   frame_now = held + 3;
-  strobe(frame_now);
+  strobe_passing(frame_now, held - 1);
   emit(EK_DISCARD, held, '0, '0, 0);
   drain();
   send_chosen_build_list(held, tags_of(0, 0, 1), 1);
@@ -606,7 +606,7 @@ task automatic case_held_list_resync_back();
   schedule(0, 0, 900);
   end_build();
   frame_now = held;
-  strobe(frame_now);
+  strobe_passing(frame_now, held - 1);
   send_chosen_repeat_list(held);
   send_build_list(held, tags_of(0, 0, 1), 1);
   drain();
@@ -666,7 +666,7 @@ task automatic case_timeout_of_held_list();
   strobe(frame_now);
   idle(40);
   frame_now = held + OUTCOME_FRAMES + 1;
-  strobe(frame_now);
+  strobe_passing(frame_now, held + 1);
   send_chosen_build_list(held, (other != 0) ? join_tags(tags_of(0, 0, 1), tags_of(other, 0, 1)
                          ) : tags_of(0, 0, 1), 1);
   send_empty_list(frame_now, 1'b0);
@@ -692,7 +692,7 @@ task automatic case_timeout_of_held_list();
   strobe(frame_now);
   idle(40);
   frame_now = held - 2;
-  strobe(frame_now);
+  strobe_passing(frame_now, held + OUTCOME_FRAMES + 1);
   send_chosen_build_list(held, tags_of(0, 0, 1), 1);
   send_empty_list(frame_now, 1'b0);
   drain();
@@ -805,6 +805,293 @@ task automatic case_no_context();
   checkpoint("no context");
 endtask
 
+// A list held by the framer across a resync back ends after the strobe of its
+// own number. The build of that number discarded afterwards still waits for
+// the list chosen for the newest strobe, a repeat that takes its bytes.
+task automatic case_older_list_before_discard();
+  logic [31:0] held;
+  begin_case("older list of the current number ends before the discard");
+  model_report_queue(0, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 2000);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_BUILD);
+  drain();
+  frame_now = held - 1;
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  while (sched_queue.size() > 0) cycle();
+  frame_now = held;
+  strobe_passing(frame_now, held - 1);
+  send_chosen_build_list(held, tags_of(0, 0, 1), 0);
+  drain();
+  end_build();
+  emit(EK_DISCARD, held, '0, '0, 0);
+  drain();
+  send_repeat_list(held);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant after the repeat took the discarded build", regrant_bytes[31:0], 0);
+  end_build();
+  send_outcome(held, 0, 0, 1'b1, 100000);
+  drain();
+  expect_counter("repeat of the discarded build", 0, D, 2000);
+  checkpoint("older list before the discard");
+endtask
+
+// An empty record of a resync to frame n, held by the framer over a resync
+// back, ends after the build of the next strobe of n was discarded. It
+// leaves that build to the repeat chosen for the newer strobe.
+task automatic case_older_empty_after_discard();
+  logic [31:0] held;
+  begin_case("older empty record of the current number ends after the discard");
+  model_report_queue(0, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  held = frame_now + 2;
+  strobe(held);
+  choose_list(held, SRC_EMPTY);
+  drain();
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  schedule(0, 0, 400);
+  end_build();
+  frame_now = frame_now + 1;
+  strobe_passing(frame_now, frame_now - 1);
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  while (sched_queue.size() > 0) cycle();
+  frame_now = held;
+  strobe_passing(frame_now, held - 1);
+  emit(EK_DISCARD, held - 1, '0, '0, 0);
+  end_build();
+  emit(EK_DISCARD, held, '0, '0, 0);
+  emit(EK_RECORD_DONE, held, 16'h0000, 8'(1 << F_EMPTY), SRC_EMPTY);
+  drain();
+  send_repeat_list(held);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant with the discarded build kept for the repeat", regrant_bytes[31:0], 400);
+  end_build();
+  send_outcome(held, 0, 0, 1'b1, 100000);
+  drain();
+  checkpoint("older empty record after the discard");
+endtask
+
+// A strobe whose list never began while an older list of the same number is
+// held. The build discarded for it goes to the backlog at the next strobe,
+// in time for the regrant of the build after it.
+task automatic case_no_list_beside_held_list();
+  logic [31:0] held;
+  begin_case("no list for a strobe while an older list of its number is open");
+  model_report_queue(0, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 1000);
+  end_build();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_BUILD);
+  emit(EK_RECORD, held, make_tag(0, 0), 8'(1 << F_PINNED), SRC_BUILD);
+  drain();
+  frame_now = held - 1;
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  end_build();
+  frame_now = held;
+  strobe_passing(frame_now, held - 1);
+  emit(EK_DISCARD, held, '0, '0, 0);
+  drain();
+  frame_now = held + 1;
+  strobe_passing(frame_now, held);
+  build_next('0, 1'b0);
+  expect_value("regrant after a strobe with no list", regrant_bytes[31:0], 3000);
+  end_build();
+  emit(EK_DONE, held, 16'h0000, 8'h00, SRC_BUILD);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  checkpoint("no list beside a held list");
+endtask
+
+// A resync to the same number passes its build, which waits for the empty
+// record chosen for the resync. The framer holds that record over the next
+// strobe, so the build after that strobe does not regrant those bytes.
+task automatic case_empty_record_held_over_strobe();
+  logic [31:0] held;
+  begin_case("empty record of a repeated number held over the next strobe");
+  model_report_queue(0, 20000);
+  held = frame_now + 1;
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  while (sched_queue.size() > 0) cycle();
+  strobe(held);
+  strobe_passing(held, held);
+  choose_list(held, SRC_EMPTY);
+  end_build();
+  emit(EK_DISCARD, held, '0, '0, 0);
+  drain();
+  frame_now = held + 1;
+  strobe(frame_now);
+  build_next('0, 1'b0);
+  expect_value("regrant while the empty record is held", regrant_bytes[31:0], 0);
+  end_build();
+  emit(EK_RECORD_DONE, held, 16'h0000, 8'(1 << F_EMPTY), SRC_EMPTY);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  emit(EK_DISCARD, frame_now, '0, '0, 0);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant after the empty record ended", regrant_bytes[31:0], 3000);
+  end_build();
+  checkpoint("empty record held over a strobe");
+endtask
+
+// A build that starts after the strobe of its own frame, because the strobe
+// came during its commit switch, belongs to that strobe. Its repeated list
+// takes it whether the list was sent before the build started or chosen
+// after it.
+task automatic case_late_build_start();
+  logic [31:0] late;
+  begin_case("build of the latest strobe's frame started after the strobe");
+  model_report_queue(0, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 125);
+  drain();
+
+  // the repeat is sent before the build starts
+  late = frame_now + 1;
+  frame_now = late;
+  strobe(late);
+  send_repeat_list(late);
+  drain();
+  start_build(late, '0, 1'b0);
+  schedule(0, 0, 3000);
+  end_build();
+  frame_now = late + 1;
+  strobe(frame_now);
+  emit(EK_DISCARD, late, '0, '0, 0);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  send_outcome(late, 0, 0, 1'b1, 100000);
+  drain();
+  expect_counter("repeat sent before its late build", 0, D, 500 + 500);
+  checkpoint("repeat sent before its late build");
+
+  // the repeat is chosen after the build starts
+  late = frame_now + 1;
+  frame_now = late;
+  strobe(late);
+  start_build(late, '0, 1'b0);
+  schedule(0, 0, 2000);
+  while (sched_queue.size() > 0) cycle();
+  send_repeat_list(late);
+  drain();
+  end_build();
+  emit(EK_DISCARD, late, '0, '0, 0);
+  drain();
+  send_outcome(late, 0, 0, 1'b1, 100000);
+  drain();
+  expect_counter("repeat chosen after its late build", 0, D, 500 + 500 + 500);
+  checkpoint("repeat chosen after its late build");
+endtask
+
+// A repeated list chosen in the cycle of the next strobe, after the build of
+// its frame was discarded. The build waits for that list, which the ledger
+// sees only after the strobe.
+task automatic case_late_repeat_after_discard();
+  logic [31:0] missed;
+  begin_case("repeat chosen with the next strobe after the discard");
+  model_report_queue(0, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 125);
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  end_build();
+  missed = frame_now + 1;
+  strobe(missed);
+  emit(EK_DISCARD, missed, '0, '0, 0);
+  while (emit_queue.size() > 0) cycle();
+  idle(8);
+  emit_gap_percent = 0;
+  choose_list(missed, SRC_REPEAT);
+  frame_now = missed + 1;
+  strobe(frame_now);
+  emit_gap_percent = 30;
+  if (last_choice_cycle != last_strobe_cycle) fail("repeated list not chosen in the cycle of a strobe");
+  send_chosen_repeat_list(missed);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant with the discarded build in the repeat", regrant_bytes[31:0], 0);
+  end_build();
+  send_outcome(missed, 0, 0, 1'b1, 100000);
+  drain();
+  expect_counter("late repeat of the discarded build", 0, D, 500 + 500);
+  checkpoint("late repeat after the discard");
+endtask
+
+// The build of a repeated list that the framer holds is discarded after the
+// next strobe and goes. A build that starts later may reuse its context, and
+// the entries that the repeat tags afterwards take nothing from it.
+task automatic case_repeat_after_its_build_went();
+  logic [31:0] held;
+  if (FH_ALLOCS < 2) return;
+  begin_case("repeat held while its build goes and its context is reused");
+  model_report_queue(0, 20000);
+  model_report_queue(1, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  schedule(1, 0, 600);
+  end_build();
+  next_frame_with_list(join_tags(tags_of(0, 0, 1), tags_of(1, 0, 1)));
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 1000);
+  schedule(1, 0, 1100);
+  while (sched_queue.size() > 0) cycle();
+  held = frame_now + 1;
+  strobe(held);
+  choose_list(held, SRC_REPEAT);
+  emit(EK_RECORD, held, make_tag(0, 0), 8'((1 << F_PINNED) | (1 << F_REPEAT) | (1 << F_MISS)),
+       SRC_REPEAT);
+  drain();
+  end_build();
+  frame_now = held + 1;
+  strobe(frame_now);
+  emit(EK_DISCARD, held, '0, '0, 0);
+  drain();
+  build_next('0, 1'b0);
+  schedule(1, 0, 700);
+  end_build();
+  emit(EK_RECORD_DONE, held, make_tag(1, 0), 8'((1 << F_PINNED) | (1 << F_REPEAT) | (1 << F_MISS)),
+       SRC_REPEAT);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  frame_now = frame_now + 1;
+  strobe(frame_now);
+  send_build_list(frame_now, tags_of(1, 0, 1), 0);
+  drain();
+  send_outcome(frame_now, 1, 0, 1'b1, 100000);
+  drain();
+  expect_counter("list of the build in the reused context", 1, D, 700);
+  checkpoint("repeat after its build went");
+endtask
+
 task automatic model_report_queue(int index, longint bytes);
   bytes_t item;
   while (bytes > 0) begin
@@ -843,4 +1130,11 @@ task automatic run_directed();
   case_held_list_resync_back();
   case_timeout_of_held_list();
   case_all_contexts_in_use();
+  case_older_list_before_discard();
+  case_older_empty_after_discard();
+  case_no_list_beside_held_list();
+  case_empty_record_held_over_strobe();
+  case_late_build_start();
+  case_late_repeat_after_discard();
+  case_repeat_after_its_build_went();
 endtask

@@ -36,6 +36,7 @@ bit b_linked[MODEL_BUILDS][FH_ALLOCS];
 bit b_timed_out[MODEL_BUILDS][FH_ALLOCS];
 logic [31:0] b_link_frame[MODEL_BUILDS];
 longint b_sequence[MODEL_BUILDS];  // order of the build starts
+longint b_owner[MODEL_BUILDS];  // strobe whose list a deferred build waits for
 longint m_sequence;
 int m_building;
 
@@ -63,22 +64,33 @@ bit l_pinned;
 bit l_closing;
 int l_build;  // build the list takes, bound at its first pinned record
 int l_k;  // its exposure frame
+longint l_strobe;  // strobe that the last list with a pinned record answers
 bit l_seen[FH_ALLOCS];
 bit l_tag[FH_ALLOCS][MAX_SPLITS];
 
+// Strobes are numbered since the reset. Each gets one choice, in strobe
+// order, and the choice of a strobe that gets no list is SRC_NONE.
 logic [31:0] m_current;
-bit m_pending;
+longint m_strobes;
+bit m_pending;  // the list chosen for the latest strobe has not ended
 bit m_running;
+
+typedef struct {
+  longint      number;
+  logic [31:0] frame;
+} strobe_t;
+strobe_t m_unchosen[$];
 
 // build of the frame of each of the last two strobes, taken by repeated lists
 int bind_build[2];
-logic [31:0] bind_frame[2];
+longint bind_strobe[2];
 
-// lists from a build or repeated, from their choice to their end, oldest
-// first, with the build each takes and whether a strobe since the choice
-// closed its frame
+// every list from its choice to its end, oldest first, with its strobe, the
+// build it takes and whether a strobe since the choice closed its frame
 typedef struct {
   logic [31:0] frame;
+  int          source;
+  longint      strobe;
   bit          repeated;
   int          build;
   bit          aged;
@@ -116,11 +128,16 @@ function automatic void model_reset();
   m_sequence = 0;
   last_valid = 1'b0;
   l_active = 1'b0;
+  l_strobe = -1;
   m_current = '0;
+  m_strobes = 0;
   m_pending = 1'b0;
   m_running = 1'b0;
+  m_unchosen.delete();
   bind_build[0] = -1;
   bind_build[1] = -1;
+  bind_strobe[0] = -1;
+  bind_strobe[1] = -1;
   m_chosen.delete();
   m_duplicate = 0;
   m_stale = 0;
@@ -255,21 +272,30 @@ endfunction
 
 // Two live builds share a frame only after a resync to an earlier number.
 // A list chosen from a build takes the newest ended one then, and a discard
-// the oldest ended one that no chosen list takes.
+// the oldest ended one that no chosen list takes. A strobe takes the newest
+// one in progress or ended, since a deferred build was discarded before it.
 function automatic int find_build(logic [31:0] frame, bit any_live, bit newer = 1'b1,
                                   bit unheld = 1'b0);
   int found;
   found = -1;
   for (int b = 0; b < build_count; b++) begin
     if (unheld && held_by(b, 1'b0)) continue;
-    if (b_frame[b] == frame && (b_state[b] == B_ENDED ||
-        (any_live && (b_state[b] == B_BUILDING || b_state[b] == B_DEFERRED)))) begin
+    if (b_frame[b] == frame && (b_state[b] == B_ENDED || (any_live && b_state[b] == B_BUILDING)))
+        begin
       if (found < 0 || (newer ? b_sequence[b] > b_sequence[found] :
                                 b_sequence[b] < b_sequence[found]))
         found = b;
     end
   end
   return found;
+endfunction
+
+// A build that leaves the model leaves every choice, binding and list that
+// took it.
+function automatic void forget_build(int b);
+  foreach (m_chosen[n]) if (m_chosen[n].build == b) m_chosen[n].build = -1;
+  for (int n = 0; n < 2; n++) if (bind_build[n] == b) bind_build[n] = -1;
+  if (l_build == b) l_build = -1;
 endfunction
 
 // A build's bytes leave it: those of entries that a repeated list linked join
@@ -286,6 +312,14 @@ function automatic void release_build(int b);
     b_scheduled[b][i] = 0;
   end
   b_state[b] = B_FREE;
+  forget_build(b);
+endfunction
+
+// The deferred builds that wait for the list of one strobe
+function automatic void release_owned(longint strobe);
+  for (int b = 0; b < build_count; b++) begin
+    if (b_state[b] == B_DEFERRED && b_owner[b] == strobe) release_build(b);
+  end
 endfunction
 
 // EVENTS
@@ -332,6 +366,26 @@ function automatic void model_build_start(logic [31:0] frame);
     for (int j = 0; j < split_count; j++) b_tag_bytes[b][i][j] = 0;
   end
   m_building = b;
+
+  // A build of the latest strobe's frame that starts after that strobe came
+  // during its commit switch, so it existed at the strobe. It is that
+  // strobe's build, and a repeated list of the strobe takes it, also for the
+  // entries that the list has tagged already.
+  if (m_running && frame == m_current) begin
+    bind_build[0] = b;
+    foreach (m_chosen[n]) begin
+      if (m_chosen[n].strobe == m_strobes && m_chosen[n].repeated) m_chosen[n].build = b;
+    end
+    if (l_strobe == m_strobes && l_repeat && l_k >= 0) begin
+      if (l_active) l_build = b;
+      for (int i = 0; i < entry_count; i++) begin
+        if (l_seen[i]) begin
+          b_linked[b][i] = 1'b1;
+          b_link_frame[b] = l_frame;
+        end
+      end
+    end
+  end
 endfunction
 
 function automatic void model_scheduled(int i, int j, longint bytes);
@@ -346,16 +400,32 @@ function automatic void model_build_done();
   m_building = -1;
 endfunction
 
-// The emitter's choice of a list: a list from a build takes the newest ended
-// build of its frame, and a repeated list the build bound to its strobe.
+// The emitter's choice for the oldest strobe without one: a list from a
+// build takes the newest ended build of its frame, a repeated list the build
+// bound to its strobe, and the empty record none. A strobe that gets no list
+// lets the builds deferred for it go.
 function automatic void model_choice(logic [31:0] frame, int source);
   chosen_t chosen;
-  if (source == SRC_EMPTY || source == SRC_NONE) return;
+  strobe_t strobe;
+  if (m_unchosen.size() == 0) $fatal(1, "model: choice for frame %0d without a strobe", frame);
+  strobe = m_unchosen.pop_front();
+  if (strobe.frame != frame)
+    $fatal(1, "model: choice for frame %0d, oldest strobe without one is %0d", frame, strobe.frame);
+  if (source == SRC_NONE) begin
+    release_owned(strobe.number);
+    return;
+  end
   chosen.frame = frame;
+  chosen.source = source;
+  chosen.strobe = strobe.number;
   chosen.repeated = (source == SRC_REPEAT);
   chosen.aged = 1'b0;
-  if (chosen.repeated) chosen.build = (bind_frame[0] == frame) ? bind_build[0] : -1;
-  else chosen.build = find_build(frame, 1'b0);
+  chosen.build = -1;
+  if (chosen.repeated) begin
+    for (int n = 0; n < 2; n++) if (bind_strobe[n] == strobe.number) chosen.build = bind_build[n];
+  end else if (source == SRC_BUILD) begin
+    chosen.build = find_build(frame, 1'b0);
+  end
   m_chosen.push_back(chosen);
 endfunction
 
@@ -382,11 +452,12 @@ function automatic void model_record(logic [31:0] frame, logic [15:0] tag, logic
   if (!(flags[F_PINNED] && i < FH_ALLOCS && j < MAX_SPLITS)) return;
 
   if (!l_pinned) begin
-    l_build = -1;
+    l_build  = -1;
+    l_strobe = -1;
     if (m_chosen.size() > 0) begin
-      l_build = m_chosen[0].build;
+      l_build  = m_chosen[0].build;
       l_closing = m_chosen[0].aged;
-      if (l_build >= 0 && !(b_frame[l_build] == frame && b_state[l_build] != B_FREE)) l_build = -1;
+      l_strobe = m_chosen[0].strobe;
     end
     l_k = new_frame(frame);
     l_pinned = 1'b1;
@@ -414,10 +485,14 @@ endfunction
 
 function automatic void model_list_done(logic [31:0] frame, int source);
   int b;
-  int d;
+  longint strobe;
+  if (m_chosen.size() > 0 && (m_chosen[0].source != source || m_chosen[0].frame != frame))
+    $fatal(1, "model: list end of frame %0d source %0d, chosen list is of %0d source %0d", frame,
+           source, m_chosen[0].frame, m_chosen[0].source);
+  strobe = (m_chosen.size() > 0) ? m_chosen[0].strobe : -1;
   if (source == SRC_BUILD) begin
     b = (m_chosen.size() > 0) ? m_chosen[0].build : -1;
-    if (b >= 0 && !(b_frame[b] == frame && b_state[b] == B_ENDED)) b = -1;
+    if (b >= 0 && b_state[b] != B_ENDED) b = -1;
     // entries with scheduled bytes but no tag in the list
     if (b >= 0) begin
       for (int i = 0; i < entry_count; i++) begin
@@ -432,21 +507,18 @@ function automatic void model_list_done(logic [31:0] frame, int source);
         last_bytes[i][j] = (b >= 0) ? b_tag_bytes[b][i][j] : 0;
       end
     end
-    if (b >= 0) b_state[b] = B_FREE;
-  end else begin
-    // the deferred build a repeated list took, or any deferred build of the
-    // frame that no later list takes
-    d = -1;
-    if (source == SRC_REPEAT && m_chosen.size() > 0) begin
-      b = m_chosen[0].build;
-      if (b >= 0 && b_frame[b] == frame && b_state[b] == B_DEFERRED) d = b;
+    if (b >= 0) begin
+      b_state[b] = B_FREE;
+      forget_build(b);
     end
-    for (b = 0; b < build_count && d < 0; b++) begin
-      if (b_state[b] == B_DEFERRED && b_frame[b] == frame && !held_by(b, 1'b1)) d = b;
-    end
-    if (d >= 0) release_build(d);
+  end else if (source == SRC_REPEAT && m_chosen.size() > 0) begin
+    // the deferred build that the repeated list took
+    b = m_chosen[0].build;
+    if (b >= 0 && b_state[b] == B_DEFERRED) release_build(b);
   end
-  if (source != SRC_EMPTY && m_chosen.size() > 0) void'(m_chosen.pop_front());
+  // the builds deferred for the list's own strobe
+  if (strobe >= 0) release_owned(strobe);
+  if (m_chosen.size() > 0) void'(m_chosen.pop_front());
 
   // a strobe during the list closed its frame, which closes once the list ends
   if (l_active && l_pinned && l_k >= 0 && l_closing) begin
@@ -458,17 +530,25 @@ function automatic void model_list_done(logic [31:0] frame, int source);
     x_valid[l_k] = 1'b0;
   end
 
-  if (frame == m_current) m_pending = 1'b0;
+  if (strobe == m_strobes) m_pending = 1'b0;
   l_active = 1'b0;
 endfunction
 
-// A discard of the current frame's build waits for that frame's list.
+// A discard of a build of the current frame waits for the list chosen for
+// the latest strobe, or for the chosen repeated list that takes it.
 function automatic void model_discard(logic [31:0] frame);
   int b;
   b = find_build(frame, 1'b0, 1'b0, 1'b1);
   if (b < 0) return;
   if (frame == m_current && m_pending) begin
     b_state[b] = B_DEFERRED;
+    b_owner[b] = m_strobes;
+    foreach (m_chosen[n]) begin
+      if (m_chosen[n].repeated && m_chosen[n].build == b) begin
+        b_owner[b] = m_chosen[n].strobe;
+        break;
+      end
+    end
     n_deferred++;
   end else release_build(b);
 endfunction
@@ -491,24 +571,29 @@ function automatic void model_stop();
   last_valid = 1'b0;
   bind_build[0] = -1;
   bind_build[1] = -1;
+  bind_strobe[0] = -1;
+  bind_strobe[1] = -1;
   m_chosen.delete();
+  m_unchosen.delete();
+  l_build = -1;
+  l_strobe = -1;
   m_pending = 1'b0;
   m_running = 1'b0;
 endfunction
 
 function automatic void model_strobe(logic [31:0] frame);
+  strobe_t strobe;
   m_running = 1'b1;
+  m_strobes++;
+  strobe.number = m_strobes;
+  strobe.frame = frame;
+  m_unchosen.push_back(strobe);
   bind_build[1] = bind_build[0];
-  bind_frame[1] = bind_frame[0];
+  bind_strobe[1] = bind_strobe[0];
   bind_build[0] = find_build(frame, 1'b1);
-  bind_frame[0] = frame;
+  bind_strobe[0] = m_strobes;
   m_current = frame;
   m_pending = 1'b1;
-  for (int b = 0; b < build_count; b++) begin
-    if (b_state[b] == B_DEFERRED && !(l_active && l_pinned && l_frame == b_frame[b]) &&
-        !held_by(b, 1'b1))
-      release_build(b);
-  end
   // a chosen list not yet under way closes at its end
   foreach (m_chosen[n]) begin
     if (n == 0 && l_active && l_pinned) continue;

@@ -197,6 +197,9 @@ module tb_dsc_ledger;
 
   bit pend_strobe = 1'b0;
   logic [31:0] pend_strobe_frame;
+  bit pend_passing = 1'b0;  // the strobe passes one that got no list
+  bit pend_drop = 1'b0;
+  logic [31:0] pend_drop_frame;
   bit pend_switch = 1'b0;
   logic [FH_ALLOCS-1:0] pend_flush_mask;
   bit pend_start = 1'b0;
@@ -381,7 +384,16 @@ module tb_dsc_ledger;
       model_outcome(outcome.frame, outcome.tag, outcome.received, outcome.used);
     end
 
-    if (emit_queue.size() > 0) begin
+    // As the emitter's, the choice of a strobe that gets no list comes in the
+    // cycle after the strobe that passes it.
+    if (pend_drop) begin
+      list_choice_valid  = 1'b1;
+      list_choice_frame  = pend_drop_frame;
+      list_choice_source = 2'(SRC_NONE);
+      pend_drop          = 1'b0;
+      if (trace) $display("%0d no list for %0d", cycle_count, pend_drop_frame);
+      model_choice(pend_drop_frame, SRC_NONE);
+    end else if (emit_queue.size() > 0) begin
       emit = emit_queue[0];
       record_after_choice = (cycle_count - last_choice_cycle >= 4);
       // A choice cannot wait for sent_ready. As the emitter's, it comes at
@@ -451,6 +463,8 @@ module tb_dsc_ledger;
       pend_strobe    = 1'b0;
       last_end_cycle = cycle_count;
       last_strobe_cycle = cycle_count;
+      pend_drop      = pend_passing;
+      pend_passing   = 1'b0;
       if (trace) $display("%0d strobe %0d", cycle_count, pend_strobe_frame);
       model_strobe(pend_strobe_frame);
     end
@@ -539,6 +553,8 @@ module tb_dsc_ledger;
     copy_tags.delete();
     outcome_sent.delete();
     pend_strobe = 1'b0;
+    pend_passing = 1'b0;
+    pend_drop = 1'b0;
     pend_switch = 1'b0;
     pend_start = 1'b0;
     pend_done = 1'b0;
@@ -646,6 +662,13 @@ module tb_dsc_ledger;
     pend_strobe = 1'b1;
     pend_strobe_frame = frame;
     cycle();
+  endtask
+
+  // A strobe that passes the strobe of frame passed before its list began
+  task automatic strobe_passing(logic [31:0] frame, logic [31:0] passed);
+    pend_passing    = 1'b1;
+    pend_drop_frame = passed;
+    strobe(frame);
   endtask
 
   // A regrant needs the ledger settled: no list end, discard or strobe in the
