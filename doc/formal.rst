@@ -441,8 +441,8 @@ Ledger
      - guarantee of the time base and emitter
      - ``assert_choice_after_strobe``, ``assert_choice_late_right`` (moves)
    * - the list's records and end come two cycles or more after its choice,
-       with its frame and source, and only a list from a build or a repeat
-       sends pinned records
+       with its frame and source, no list follows a choice of source 3 (no
+       list), and only a list from a build or a repeat sends pinned records
      - guarantee of the emitter
      - ``assert_record_after_choice``, ``assert_end_after_choice`` (moves)
    * - a list report, record or discard comes only while ``sent_ready`` is
@@ -470,12 +470,13 @@ Ledger
 The moves checker is bound to ``dsc_top``, because these rules join the time
 base, the emitter and the ledger. It pairs every choice with the oldest
 accepted strobe still without one, and every record and list end with the
-oldest list begun and not yet ended. For the choice of a list from a build or
-a repeat, ``assert_choice_late_right`` also checks that a choice counted late,
-because a strobe came in its report cycle or the one before, has exactly that
-one strobe after its own, and that any other choice has none. The ledger takes
-the binding of the strobe before the newest for a late choice, and the
-harness, with one strobe in its depth, cannot see this case.
+oldest list begun and not yet ended. For every choice,
+``assert_choice_late_right`` also checks that a choice counted late, because
+a strobe came in its report cycle or the one before, has exactly that one
+strobe after its own, and that any other choice has none. The ledger takes
+the binding of the strobe before the newest for a late choice, and hands it
+the builds deferred for that strobe, and the harness, with one strobe in its
+depth, cannot see this case.
 
 The ledger also needs a rule that the harness leaves free: a list from a build
 finds its build ended in the build contexts when its choice is looked up, in

@@ -475,8 +475,8 @@ The time base owns the frame sequence.
   Record reports are left out, because they move no bytes, and so a list
   that the framer holds for a whole frame does not hold the next build. Its
   list end counts only if it comes before the request. A discarded build
-  that the ledger keeps for the current frame's list moves at that list's
-  end, which may come after the request.
+  that the ledger keeps for the list chosen for the latest strobe moves at
+  that list's end, which may come after the request.
 
   The wait is bounded because the status stream is held from the strobe, so
   outcomes leave the ledger's pipeline within 8 cycles of it, and no flush
@@ -1289,12 +1289,13 @@ byte pulses and the event bits. The parts are modules of their own:
      - content
    * - ``dsc_ledger_intake``
      - the event queue (``dsc_ledger_queue``) in arrival order, the room
-       kept for strobes, list choices and stops, the build of each list
-       choice, and the fields of the head event
+       kept for events that cannot wait, the build of each list choice, the
+       late build starts, and the fields of the head event
    * - ``dsc_ledger_control``
-     - the phases of the head event, the list state, the chosen lists, the
-       context lookups (``dsc_ledger_lookup``), the stop walk and the
-       commands to the build contexts and the exposure
+     - the phases of the head event, the list state, the chosen lists and
+       bindings, the owners of deferred builds, the context lookups
+       (``dsc_ledger_lookup``), the stop walk and the commands to the build
+       contexts and the exposure
    * - ``dsc_ledger_copy``
      - the two-cycle copy of a sent record's bytes into its exposure slot
    * - ``dsc_ledger_builds``
@@ -1339,20 +1340,21 @@ cycle leaves nothing to regrant. A generation flush is registered before the
 list steps wait for it and acts on the backlog two cycles after its pulse.
 
 The emitter's reports wait for ``sent_ready``, which is high while at least
-four entries are free. Strobes, list choices and stops cannot wait, and the
-last three entries are kept for them. Strobes are at least
-``MIN_STROBE_SPACING`` cycles apart and a stop comes once per run. While
-``sent_ready`` is low the emitter begins at most one list, because the list
-after it needs the reports of the one before, so at most one choice comes
-then. The head spends a few cycles on most events, and a strobe's closures
-wait only for outcomes already in the pipeline, because the status stream is
-held from the strobe. So the queue drains long before a fourth event that
-cannot wait arrives. A full queue still takes an event in a cycle where its
-oldest entry moves to the head, and the bound checker asserts that no event is
-lost. With every slot of the default build granted and the framer always
-ready, the queue holds at most one event (``make test-ledger_queue_peak``),
-because a record takes the head one cycle and records come at most every
-second cycle.
+six entries are free. Strobes, list choices, late build starts and stops
+cannot wait, and the last five entries are kept for them. Strobes are at
+least ``MIN_STROBE_SPACING`` cycles apart and a stop comes once per run.
+Around one strobe come at most the choice of the strobe it passes, one late
+build start, and the choice of one list begun, because while ``sent_ready``
+is low the emitter begins at most one list (the list after it needs the
+reports of the one before). The head spends a few cycles on most events, and
+a strobe's closures wait only for outcomes already in the pipeline, because
+the status stream is held from the strobe. So the queue drains long before a
+sixth event that cannot wait arrives. A full queue still takes an event in a
+cycle where its oldest entry moves to the head, and the bound checker asserts
+that no event is lost. With every slot of the default build granted and the
+framer always ready, the queue holds at most one event
+(``make test-ledger_queue_peak``), because a record takes the head one cycle
+and records come at most every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1372,8 +1374,10 @@ second cycle.
    * - ``sent_valid``, ``list_done`` or ``build_discard`` with ``sent_ready``,
        ``strobe_event``
      - at the queue head from t + 1 when the queue is empty
-   * - ``list_choice_valid`` of a list from a build or a repeated list
+   * - ``list_choice_valid``
      - at the queue head from t + 2 when the queue is empty
+   * - ``build_start`` with ``build_frame`` of the latest strobe
+     - late build start at the queue head from t + 3 when the queue is empty
 
 A build context holds the build in progress, an ended build until its list
 or discard, or a discarded build that waits for its frame's list. There are
@@ -1384,9 +1388,9 @@ checker reports. At the top level we need at most four:
   taken is discarded as soon as it ends, so apart from the build in progress
   at most two builds wait for a list, one streaming and one ready.
 * A discarded build is held only when it belongs to the current frame and
-  that frame's list has not ended. That list is then a repeat or the empty
-  record, which holds no buffer, so the discarded build takes the place of
-  the streaming one.
+  the list chosen for the latest strobe has not ended. That list is then a
+  repeat or the empty record, which holds no buffer, so the discarded build
+  takes the place of the streaming one.
 * The ledger frees a context when its queue reaches the list end or discard,
   which can lag the emitter. Outcomes never come during a build, so the queue
   of 16 events, a few cycles each, drains long before the build ends, because
@@ -1399,26 +1403,55 @@ contexts leave two spare.
 
 A list takes the build it was chosen from, however long the framer holds
 it. The emitter reports its choice for every strobe ahead of the list's
-first record, and the ledger queues the choice of a list from a build or of
-a repeated list in the cycle after the report. In that cycle the intake
-looks up the newest ended build of the choice's frame. This is the build
-that a list from a build was chosen from, because another build of that
-frame can only start after a resync that follows the choice. A repeated
-list takes the build that the strobe phase bound to its strobe. A choice
-belongs to the latest strobe at least two cycles before its report, so a
-choice queued within two cycles after a strobe takes the binding of the
-strobe before, which the control keeps as its second.
+first record, and the ledger queues every choice in the cycle after the
+report, the choice of a strobe that gets no list included. In that cycle the
+intake looks up the newest ended build of the choice's frame. This is the
+build that a list from a build was chosen from, because another build of
+that frame can only start after a resync that follows the choice. A
+repeated list takes the build that the strobe phase bound to its strobe, the
+newest build of the strobe's frame in progress or ended (a deferred build
+was discarded before the strobe). A choice belongs to the latest strobe at
+least two cycles before its report, so a choice queued within two cycles
+after a strobe is late and takes the binding of the strobe before, which
+the control keeps as its second. The moves checker asserts this
+classification for every choice.
 
-The control keeps the chosen lists whose ends it has not reached, oldest
-first. There are at most two, the list being sent and the one chosen when
-it ended, because the emitter begins a third list only after the end of the
-first is queued. A list opens with the build of the oldest choice, and its
-end releases that build and lets the choice go. A discard takes the oldest
-ended build of its frame that no chosen list from a build holds. The
-release of deferred builds at a strobe and at the end of an empty record
-skips the builds that chosen repeated lists hold, and the end of a repeated
-list releases the deferred build of its own choice, or else one as an empty
-record does.
+The control keeps every chosen list whose end it has not reached, oldest
+first, each marked while it answers the latest strobe. There are at most
+two, the list being sent and the one chosen when it ended, because the
+emitter begins a third list only after the end of the first is queued. A
+list opens with the build of the oldest choice, and its end releases that
+build and lets the choice go. A discard takes the oldest ended build of its
+frame that no chosen list from a build holds. A release takes its build
+from every choice, binding and open list that holds it, so a held context
+always holds the build it was taken for, and no frame compare guards it. A
+stop lets every choice go, and a choice queued behind the stop belongs to
+the stopped run and is left out.
+
+A discard of a build of the current frame is deferred while the list chosen
+for the latest strobe has not ended (``pending_reg``), which only the end of
+the chosen list marked as answering the latest strobe clears. Each deferred
+build has an owner, the list whose end releases it:
+
+* the chosen repeated list that takes it;
+* otherwise the list chosen for the latest strobe, or that strobe itself
+  while its choice is not queued yet. A strobe passes such builds to the
+  strobe before it, and a choice hands the builds of its own strobe to its
+  list.
+
+A list end releases the deferred build that its list owns, and a repeated
+list the deferred build of its choice. The choice of a strobe that gets no
+list releases the builds of its strobe. Only one build can be deferred for
+one list, and the bound checker asserts that a list end leaves none behind.
+
+A build whose ``build_start`` comes after the strobe of its own frame was
+requested before that strobe, which arrived during its commit switch, so the
+build belongs to that strobe. The intake compares its frame with that of the
+latest strobe in the cycle after ``build_start`` and queues a late build
+start behind the strobe.
+The control makes it the strobe's binding, gives it to a repeated list
+chosen for the strobe, and links to it the entries that this list has
+tagged already, so that its bytes join their exposure when it is released.
 
 Each chosen list also keeps its frame, which every strobe compares with its
 own as it does the slot frames, and a strobe that closes the frame marks the
@@ -1431,7 +1464,8 @@ its list is open.
 The ledger needs a list's first record and its end at least two cycles
 after the report of its choice, so that the choice is queued first. The
 emitter's first record comes four cycles after it at the earliest, and the
-bound checker asserts a choice ahead of every list.
+bound checker asserts a choice of the same kind and frame ahead of every
+list end.
 
 A repeated tag is capped by a store of its own, with one 18-bit word per
 fronthaul entry and slot tag (a 1R1W RAM of 512 words in the default build).

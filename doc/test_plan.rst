@@ -952,7 +952,11 @@ Unit tests
        which merges an entry's grants into one item and returns unplaced
        words part by part
    * - ``ledger``, ``ledger_small``
-     - byte places, outcome matching by frame and tag, regrant, timeouts
+     - byte places, outcome matching by frame and tag, regrant, timeouts,
+       and deferred builds and bindings tied to the list chosen for each
+       strobe: lists of the same number held over a resync back, a strobe
+       with no list, a late repeat choice, a build started after its strobe
+       and a context reused under a held repeat
    * - ``ledger_short_queue``
      - the ledger test with a queue of four events, so that the emitter's
        reports often wait for ``sent_ready``
