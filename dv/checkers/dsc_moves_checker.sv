@@ -108,12 +108,11 @@ module dsc_moves_checker #(
   else $error("build waited more than %0d cycles for owed byte moves", MOVES_BOUND);
 
   // LIST CHOICES
-  // The ledger queues the choice of a list from a build or a repeat in the
-  // cycle after its report, and counts it late when a strobe came in the
-  // report cycle or the one before. A late choice takes the binding of the
-  // strobe before the newest, so the choice must be reported two cycles or
-  // more after its own strobe, and no other strobe may come between them
-  // before the two cycles ahead of the report.
+  // The ledger queues every choice in the cycle after its report, and counts
+  // it late when a strobe came in the report cycle or the one before. A late
+  // choice answers the strobe before the newest, so the choice must be
+  // reported two cycles or more after its own strobe, and no other strobe
+  // may come between them before the two cycles ahead of the report.
   localparam logic [1:0] SOURCE_BUILD = 2'd0;
   localparam logic [1:0] SOURCE_REPEAT = 2'd1;
   localparam logic [1:0] SOURCE_EMPTY = 2'd2;
@@ -173,6 +172,7 @@ module dsc_moves_checker #(
   strobe_t        choice_strobe;
   logic    [63:0] strobes_between;  // after the choice's own strobe, up to the report
   logic           choice_late;
+  logic           choice_begins;  // a list from a build or a repeat
   logic           list_found;
   chosen_t        list_chosen;
 
@@ -181,6 +181,7 @@ module dsc_moves_checker #(
     choice_strobe       = choice_strobe_found ? strobes_unchosen[0] : '0;
     strobes_between     = strobes_seen - choice_strobe.number - 1 + 64'(strobe_event);
     choice_late         = strobe_event || strobe_last;
+    choice_begins       = list_choice_source == SOURCE_BUILD || list_choice_source == SOURCE_REPEAT;
     list_found          = lists_begun.size() != 0;
     list_chosen         = list_found ? lists_begun[0] : '0;
   end
@@ -199,8 +200,7 @@ module dsc_moves_checker #(
     );
 
   assert_choice_late_right :
-  assert property (list_choice_valid && list_choice_source != SOURCE_EMPTY && choice_strobe_found
-                   |-> strobes_between == 64'(choice_late))
+  assert property (list_choice_valid && choice_strobe_found |-> strobes_between == 64'(choice_late))
   else
     $error(
         "list choice for frame %0d classed late %0b with %0d later strobes",
@@ -212,10 +212,10 @@ module dsc_moves_checker #(
   longint unsigned cp_list_choice_late_hits = 0;
 
   cp_list_choice_late :
-  cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY && choice_late)
+  cover property (list_choice_valid && choice_begins && choice_late)
     cp_list_choice_late_hits++;
 
-  cover property (list_choice_valid && list_choice_source != SOURCE_EMPTY &&
+  cover property (list_choice_valid && choice_begins &&
                   cycle_count == choice_strobe.cycle + 2);
 
   // LISTS AFTER THEIR CHOICES
