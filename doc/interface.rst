@@ -1191,9 +1191,9 @@ two.
 * A build that is discarded, or an entry with scheduled bytes but no tag in the
   list actually sent, moves those bytes to the backlog at once, because they
   were never granted. A build of the current frame n discarded before the
-  list of frame n has ended keeps them until that list ends (a repeat takes
-  them for its entries with tags and the rest move to the backlog), or until
-  the next strobe if frame n gets no list.
+  list chosen for strobe n has ended keeps them until that list ends (a
+  repeat takes them for its entries with tags and the rest move to the
+  backlog), or until the next strobe if strobe n gets no list.
 * When a repeated list is sent, each entry with tags in it takes the scheduled
   bytes of the discarded build as the exposure of the repeated frame, with the
   repeated records' tags, each capped at the bytes its record carried when it
@@ -1235,9 +1235,11 @@ Corner cases of the ledger:
   list, replacing an older exposure of that frame. A strobe that closes a frame
   whose list is still being sent closes it at the list's end.
 * A repeated list of frame n takes the build of frame n that existed at strobe
-  n and had not been discarded before it. Bytes that the build schedules after
-  an entry's first repeated tag join that exposure while it is open; after it
-  closes they follow the closure.
+  n and had not been discarded before it. A build whose commit switch was
+  requested before the strobe existed then, also when it starts after the
+  strobe (see `Builds`_). Bytes that the build schedules after an entry's
+  first repeated tag join that exposure while it is open; after it closes
+  they follow the closure.
 * After a resync to an earlier number two ended builds can share a frame number.
   A list takes the build it was chosen from (at its strobe, at the end of the
   list before it, at its build's end or at its deadline), however long the
