@@ -266,6 +266,49 @@ module test_held_discard;
     tb_dsc_top.framer.ready_percent = 50;
   endtask
 
+  // THE DISCARD JUST BEFORE THE STROBE
+  // As in resync_back, but the held list is taken up to its last beat, and
+  // the strobe of `frame` and that last beat both come in the cycle after the
+  // second build of `frame` ends with no buffer. The build is discarded
+  // before the strobe, so the repeat chosen for the strobe takes none of its
+  // bytes and the build of frame + 1 regrants them.
+  task automatic discard_before_strobe(bit [31:0] frame);
+    longint ended;
+    tb_dsc_top.strobe_while_held(frame - 2, 0, MIN_STROBE_SPACING + 64, 0);
+    fill_after_resync(frame);
+    tb_dsc_top.strobe_while_held(frame - 1, 0,
+                                 int'(tb_dsc_top.now() + 64 - tb_dsc_top.last_strobe_cycle), 0);
+
+    // held list up to its last beat
+    tb_dsc_top.framer.ready_mode = READY_COUNT;
+    forever begin
+      @(negedge tb_dsc_top.clk);
+      if (tb_dsc_top.rec_tvalid !== 1'b1) continue;
+      if (tb_dsc_top.rec_tlast === 1'b1) break;
+      tb_dsc_top.framer.ready_from = tb_dsc_top.now();
+      tb_dsc_top.framer.ready_beats = 1;
+      while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
+    end
+
+    // second build of `frame` ends
+    do @(negedge tb_dsc_top.clk);
+    while (!(tb_dsc_top.dut.build_done === 1'b1 && tb_dsc_top.dut.build_frame == frame));
+    ended = tb_dsc_top.now();
+    if (ended + 1 < tb_dsc_top.last_strobe_cycle + MIN_STROBE_SPACING)
+      tb_dsc_top.tb_fail($sformatf("the second build of %0d ended %0d cycles after strobe %0d, too soon for its strobe to follow, so the case was not reached",
+                                   frame, ended - tb_dsc_top.last_strobe_cycle, frame - 1));
+    tb_dsc_top.framer.ready_from = ended;
+    tb_dsc_top.framer.ready_beats = 1;
+    tb_dsc_top.strobe_while_held(frame, DEADLINE, int'(ended + 1 - tb_dsc_top.last_strobe_cycle), 0);
+    if (tb_dsc_top.last_strobe_cycle != ended + 1)
+      tb_dsc_top.tb_fail($sformatf("strobe %0d came %0d cycles after the build of %0d ended, not 1, so the case was not reached",
+                                   frame, tb_dsc_top.last_strobe_cycle - ended, frame));
+    $display("second build of %0d ended in cycle %0d, strobe %0d and the held list's last beat in cycle %0d",
+             frame, ended, frame, tb_dsc_top.last_strobe_cycle);
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+  endtask
+
   // OUTCOMES AND CHECKS
   task automatic outcome(int entry, bit [31:0] frame, int granted, int used);
     tb_dsc_top.receiver.send_outcome(16'(entry << 7), frame, 1, 16'(granted), 16'(used));
@@ -347,6 +390,31 @@ module test_held_discard;
         expect_record(base + 1, frame, held_words, 1);
         misses = 5;
         granted = FIXED + 2 * held_words;
+      end
+
+      // The second build of `frame` is discarded one cycle before the strobe
+      // of `frame`. The list of frame - 1 follows the held list, and the
+      // repeat chosen for `frame` at its deadline takes none of the build's
+      // bytes, which the build of frame + 1 regrants with the carry.
+      2: begin
+        first = frame - 3;
+        set_up(first, 0);
+        tb_dsc_top.next_frame();
+        tb_dsc_top.next_frame();
+        held_reports(frame);
+        tb_dsc_top.next_frame();
+        tb_dsc_top.settle();
+        base = lists.size();
+        tb_dsc_top.hold_next_list();
+        discard_before_strobe(frame);
+        while (lists.size() < base + 3) @(posedge tb_dsc_top.clk);
+        expect_record(base, frame, held_words, 0);
+        expect_record(base + 1, frame - 1, FIXED, 0);
+        expect_record(base + 2, frame, FIXED, 1);
+        tb_dsc_top.next_frame();
+        tb_dsc_top.settle();
+        expect_record(base + 3, frame + 1, (carry_bytes + slot_bytes) / 4 + FIXED, 0);
+        tb_dsc_top.finish_test();
       end
 
       // The issue's case: the list of `frame`, built with entry 0's bytes, is
