@@ -435,7 +435,8 @@ Ledger
        ``sent_frame`` and ``list_frame``, and it is the only list for that
        strobe
      - guarantee of the emitter
-     - ``assert_list_for_strobe``, ``assert_list_one_frame`` (emitter)
+     - ``assert_list_for_strobe``, ``assert_list_frame_of_strobe``,
+       ``assert_list_one_frame`` (emitter)
    * - the list is chosen two cycles or more after its strobe, with the
        strobe's frame
      - guarantee of the time base and emitter

@@ -696,8 +696,9 @@ Weaknesses
   build no regrant. The ledger itself still behaves so. The packer, the emitter and the register unit with
   the time base never drive these cases, and every simulation asserts it
   (``assert_scheduled_inside_build`` in the packer checker,
-  ``assert_list_for_strobe`` in the emitter checker and
-  ``assert_flush_apart_from_start`` in the ledger checker).
+  ``assert_list_for_strobe`` and ``assert_list_frame_of_strobe`` in the
+  emitter checker and ``assert_flush_apart_from_start`` in the ledger
+  checker).
 * The two queue entries that the ledger keeps for strobes and stops rest on
   an argument (strobe spacing, and the head's service time with the status
   stream held from each strobe), not on a proof. The bound checker asserts in

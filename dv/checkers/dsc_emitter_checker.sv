@@ -38,6 +38,7 @@ module dsc_emitter_checker (
 );
 
   localparam int DEADLINE_MISS_BIT = 15;
+  localparam logic [1:0] SOURCE_NONE = 2'd3;  // list_choice_source of a strobe that gets no list
 
   `include "dsc_checker_reset.svh"
 
@@ -279,7 +280,7 @@ module dsc_emitter_checker (
 
   assert_choice_for_strobe :
   assert property (list_choice_valid |-> strobes_unchosen.size() != 0 &&
-                   list_choice_frame == strobes_unchosen[0] && list_choice_source <= 2'd2)
+                   list_choice_frame == strobes_unchosen[0])
   else $error("list choice for frame %0d source %0d not for the oldest unchosen strobe",
               list_choice_frame, list_choice_source);
 
@@ -342,22 +343,25 @@ module dsc_emitter_checker (
   cover property (build_discard && ends_owed == 1);
 
   cover_choice_drop :
-  cover property (list_choice_valid && list_choice_source == 2'd2 && !list_active);
+  cover property (list_choice_valid && list_choice_source == SOURCE_NONE);
+
+  cover_choice_drop_behind_list :
+  cover property (list_choice_valid && list_choice_source == SOURCE_NONE && list_active);
 
   cover_list_on_port1 :
   cover property (beat_move && m_axis_rec_tlast && m_axis_rec_tdest);
 
   // LISTS AND STROBES
-  // Every list the ledger takes answers one accepted strobe, in strobe order,
-  // and carries that strobe's frame on each record taken and on list_done and
-  // its port on TDEST. A strobe is chosen when its list begins or when a later
-  // strobe passes it, so a list answers a chosen strobe, and the strobes that
-  // a list end passes over must have been chosen for no list. A strobe stays
-  // open until a list end reaches it, because the framer may hold a list over
-  // any number of later strobes. The ledger opens one exposure per list, so a
-  // second list for one strobe would let an outcome be credited twice.
-  localparam logic [1:0] SOURCE_EMPTY = 2'd2;
-
+  // Every list the ledger takes answers one accepted strobe, in strobe order.
+  // A strobe is chosen when its list begins or when a later strobe or the
+  // fall of running passes it, and a list end answers the oldest open strobe
+  // whose list began. The strobes ahead of it were chosen for no list and
+  // leave with it. The list carries its strobe's frame on each record and on
+  // list_done, its source on list_source and its port on TDEST. A strobe
+  // stays open until a list end reaches it, because the framer may hold a
+  // list over any number of later strobes. The ledger opens one exposure per
+  // list, so a second list for one strobe would let an outcome be credited
+  // twice.
   typedef struct packed {
     logic [`DSC_FRAME_W-1:0] frame;
     logic                    port;
@@ -368,25 +372,27 @@ module dsc_emitter_checker (
   open_strobe_t            strobes_open[$];
   int                      list_strobe_index;
   logic                    list_strobe_found;
-  logic                    list_strobe_port;
-  logic                    list_passes_begun;
+  open_strobe_t            list_strobe;
+  logic                    list_passes_own_frame;
   logic                    list_sent_any;
   logic                    list_sent_mixed;
   logic [`DSC_FRAME_W-1:0] list_sent_frame;
 
-  // Oldest chosen strobe of a frame, -1 if none
-  function automatic int chosen_strobe(logic [`DSC_FRAME_W-1:0] frame);
-    foreach (strobes_open[k]) if (strobes_open[k].chosen && strobes_open[k].frame == frame) return k;
+  // Oldest open strobe not chosen for no list, -1 if none
+  function automatic int answered_strobe();
+    foreach (strobes_open[k])
+      if (!strobes_open[k].chosen || strobes_open[k].source != SOURCE_NONE) return k;
     return -1;
   endfunction
 
   always_comb begin
-    list_strobe_index = chosen_strobe(list_frame);
-    list_strobe_found = list_strobe_index >= 0;
-    list_strobe_port  = list_strobe_found ? strobes_open[list_strobe_index].port : 1'b0;
-    list_passes_begun = 1'b0;
+    list_strobe_index     = answered_strobe();
+    list_strobe_found     = list_strobe_index >= 0 && strobes_open[list_strobe_index].chosen;
+    list_strobe           = list_strobe_found ? strobes_open[list_strobe_index] : '0;
+    list_passes_own_frame = 1'b0;
     foreach (strobes_open[k])
-      if (k < list_strobe_index && strobes_open[k].source != SOURCE_EMPTY) list_passes_begun = 1'b1;
+      if (k < list_strobe_index && strobes_open[k].frame == list_frame)
+        list_passes_own_frame = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -395,8 +401,8 @@ module dsc_emitter_checker (
       list_sent_any   <= 1'b0;
       list_sent_mixed <= 1'b0;
     end else begin
-      if (list_done && sent_ready) begin
-        repeat (chosen_strobe(list_frame) + 1) void'(strobes_open.pop_front());
+      if (list_done && sent_ready && list_strobe_found) begin
+        repeat (list_strobe_index + 1) void'(strobes_open.pop_front());
       end
       if (list_choice_valid) begin
         int           unchosen;
@@ -427,16 +433,40 @@ module dsc_emitter_checker (
 
   assert_list_for_strobe :
   assert property (list_done && sent_ready |-> list_strobe_found)
-  else $error("list of frame %0d answers no open strobe", list_frame);
+  else $error("list of frame %0d answers no open strobe whose list began", list_frame);
 
+  // A list that ends ahead of the list begun for an earlier strobe is paired
+  // with that strobe, so its source, frame or port differs from the strobe's
+  // unless both lists are of one kind and one frame number. The source check
+  // catches a held list and the empty record of a resync back to its number
+  // that end in the wrong order.
   assert_list_in_strobe_order :
-  assert property (list_done && sent_ready && list_strobe_found |-> !list_passes_begun)
-  else $error("list of frame %0d ends ahead of the list begun for an earlier strobe", list_frame);
+  assert property (list_done && sent_ready && list_strobe_found |->
+                   list_source == list_strobe.source)
+  else
+    $error(
+        "list of frame %0d source %0d ends ahead of the list begun for an earlier strobe (frame %0d source %0d)",
+        list_frame,
+        list_source,
+        $sampled(list_strobe.frame),
+        $sampled(list_strobe.source)
+    );
+
+  assert_list_frame_of_strobe :
+  assert property (list_done && sent_ready && list_strobe_found |-> list_frame == list_strobe.frame)
+  else $error("list of frame %0d answers the strobe of frame %0d", list_frame,
+              $sampled(list_strobe.frame));
 
   assert_list_port_of_strobe :
-  assert property (list_done && sent_ready && list_strobe_found |-> ended_tdest == list_strobe_port)
+  assert property (list_done && sent_ready && list_strobe_found |-> ended_tdest == list_strobe.port)
   else $error("list of frame %0d sent on port %0d, its strobe was on port %0d", list_frame,
-              $sampled(ended_tdest), $sampled(list_strobe_port));
+              $sampled(ended_tdest), $sampled(list_strobe.port));
+
+  cover_list_passes_drop :
+  cover property (list_done && sent_ready && list_strobe_found && list_strobe_index > 0);
+
+  cover_list_passes_drop_of_its_frame :
+  cover property (list_done && sent_ready && list_strobe_found && list_passes_own_frame);
 
   assert_list_one_frame :
   assert property (list_done && sent_ready |-> !list_sent_mixed && sent_frame == list_frame &&
