@@ -25,6 +25,25 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
+* ``resync_back_dropped``, ``resync_back_dropped_small``,
+  ``resync_back_held_random`` and ``resync_back_held_random_small`` (in
+  ``KNOWN_FAILING``). While a list is held, strobe n is replaced by a resync
+  to n itself. The block keeps the bytes of the build of n until the
+  resync's empty record of n ends, so they are regranted in n + 2, and the
+  model moves them to the backlog at the resync, so they are regranted in
+  n + 1. The specification does not say which applies when the next strobe
+  carries the same number. The random run meets this case on seed 3 of the
+  default build, where the two differ only in ``COLLISION`` (16 against 17)
+  through a discarded build, and on all three seeds of the small build
+  under Verilator.
+* ``resync_back_far`` and ``resync_back_far_small`` (in ``KNOWN_FAILING``).
+  The list of 102 is held while a resync goes back to 96 and strobe 97
+  follows. After the outcomes of 91 to 101 the block has dropped outcomes
+  as ``OUT_UNKNOWN`` (1 on the small build, 63 on the default build) and
+  flushed their bytes, where the model drops none and credits the bytes as
+  delivered (small build: ``DELIVERED`` 3,265 against 5,464, ``FLUSHED``
+  3,593 against 1,394). Every list matches the model. The cause is not yet
+  traced to the block, the model or the scoreboard's order of held events.
 
 Surviving mutants
 =================

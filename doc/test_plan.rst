@@ -456,6 +456,34 @@ lists that the block sent.
        build of n + 4 schedules the 3,000 bytes, n + 4 gets the repeat of
        n + 3 because its build had no buffer, and slot 0 of n + 5 carries
        754 words (``DEADLINE_MISS`` 3, ``OUTSTANDING`` 3,000)
+   * - ``resync_back_held``
+     - default, small
+     - the framer holds the list of 103 at its first beat while strobes 104
+       and 105 come, each replaced before its list begins, and a resync back
+       to 104. The list of 103 ends, then the empty record of 104, and 105
+       to 107 follow as built lists (``DEADLINE_MISS`` 2, ``RESYNC`` 1). The
+       end of the empty record passes the strobe of 104 chosen for no list.
+       ``GRANTED`` of every index must equal its records in the lists sent
+   * - ``resync_back_dropped``
+     - default, small
+     - the same with strobe 104 replaced by a resync to 104 itself
+       (``DEADLINE_MISS`` 1). Known failing: the block regrants the bytes
+       of the build of 104 in 106 and the model in 105
+   * - ``resync_back_far``
+     - default, small
+     - the list of 102 held while a resync goes back to 96, more than
+       ``OUTCOME_FRAMES``, and strobe 97 follows, with outcomes of 91 to 101
+       coming in. Known failing: the block drops outcomes as
+       ``OUT_UNKNOWN`` and flushes their bytes, and the model credits them
+   * - ``resync_back_held_random``
+     - default, small (three seeds each)
+     - holds from the first beat or part-way over two to five strobes, each
+       the next number or a resync back or forward, between normal strobes
+       and plain resyncs under random backpressure, with fronthaul and
+       best-effort traffic. Every list, counter, ledger word and statistics
+       word is compared with the model. Known failing: default seed 3 in the
+       simulator and every small seed under Verilator meet the case of
+       ``resync_back_dropped``
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two

@@ -467,3 +467,50 @@ $(eval $(call top_test,held_list_timeout,default,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_timeout_small,small,held_lists,1,variant=4))
 $(eval $(call top_test,held_list_choice_wait,default,held_lists,1,variant=5))
 $(eval $(call top_test,held_list_choice_wait_small,small,held_lists,1,variant=5))
+
+# RESYNC BACK OVER A HELD LIST
+# The framer holds the list of 103 while strobes 104 and 105 are replaced
+# before their lists begin and a resync goes back to 104, or, in
+# resync_back_dropped, while strobe 104 is replaced by a resync to 104
+# itself. In resync_back_far it holds the list of 102 while a resync goes
+# back to 96 and strobe 97 follows. The random runs hold lists over several
+# strobes under random backpressure, with resyncs back and forward among the
+# held strobes and fronthaul and best-effort traffic.
+TOP_TESTS += \
+  resync_back_held \
+  resync_back_held_small \
+  resync_back_dropped \
+  resync_back_dropped_small \
+  resync_back_far \
+  resync_back_far_small \
+  resync_back_held_random \
+  resync_back_held_random_small
+
+# A resync to the number of the strobe it passes: the block keeps the bytes
+# of that strobe's build until the resync's empty record ends, so the build
+# after the one started behind the resync regrants them, while the model
+# moves them to the backlog at the resync and the next build regrants them.
+# The specification does not say which applies when the next strobe carries
+# the same number. The random run on the default build meets the case on
+# seed 3, where the two differ in COLLISION through a discarded build, and
+# the small build's run meets it on all three seeds under Verilator, whose
+# random draws differ from the simulator's.
+KNOWN_FAILING += resync_back_dropped resync_back_dropped_small
+KNOWN_FAILING += resync_back_held_random resync_back_held_random_small
+
+# A resync back by more than OUTCOME_FRAMES over a held list: after the
+# outcomes the block has dropped outcomes as OUT_UNKNOWN and flushed their
+# bytes, while the model credits them as delivered. Every list matches. Not
+# yet traced to the block, the model or the scoreboard's order of held
+# events.
+KNOWN_FAILING += resync_back_far resync_back_far_small
+
+$(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
+$(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))
+$(eval $(call top_test,resync_back_dropped,default,resync_held,1,variant=2))
+$(eval $(call top_test,resync_back_dropped_small,small,resync_held,1,variant=2))
+$(eval $(call top_test,resync_back_far,default,resync_held,1,variant=3))
+$(eval $(call top_test,resync_back_far_small,small,resync_held,1,variant=3))
+$(eval $(call top_test,resync_back_held_random,default,resync_held,1 2 3,variant=1))
+$(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,variant=1))
+resync_back_held_random_small_COVERAGE_SEEDS := 1

@@ -1,0 +1,418 @@
+module test_resync_held;
+
+  import dsc_tb_pkg::*;
+
+  localparam bit [31:0] FIRST_FRAME = 100;
+  localparam int BEST_EFFORT = 4;
+
+  int entries;
+  int first_best_effort;
+
+  // LISTS SENT
+  typedef struct {
+    tb_record_t records[$];
+    bit         port;
+  } list_t;
+
+  list_t      lists[$];
+  list_t      taking;
+  bit [63:0]  beat0;
+  bit         have_beat0;
+  bit         watching = 0;
+
+  always @(posedge tb_dsc_top.clk) begin
+    if (!watching || !tb_dsc_top.rst_n) begin
+      lists.delete();
+      taking.records.delete();
+      have_beat0 = 0;
+    end else if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
+      if (!have_beat0 && taking.records.size() == 0) taking.port = tb_dsc_top.rec_tdest;
+      if (!have_beat0) begin
+        beat0 = tb_dsc_top.rec_tdata;
+        have_beat0 = 1;
+      end else begin
+        taking.records.push_back({beat0, tb_dsc_top.rec_tdata});
+        have_beat0 = 0;
+      end
+      if (tb_dsc_top.rec_tlast) begin
+        lists.push_back(taking);
+        taking.records.delete();
+        have_beat0 = 0;
+      end
+    end
+  end
+
+  // SET-UP
+  // Every fronthaul entry with two slots, 4 fixed words and a regrant bound,
+  // and BEST_EFFORT backlogged best-effort entries after them, each with a
+  // status report. The deadline is 0 at every strobe.
+  task automatic set_up(input bit [31:0] first);
+    entries = tb_dsc_top.FH_ALLOCS;
+    first_best_effort = tb_dsc_top.FH_ALLOCS;
+    watching = 1;
+    tb_dsc_top.ledger_checks = 1;
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd0;
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+    tb_dsc_top.default_config(entries, 2, first);
+    for (int i = 0; i < entries; i++) begin
+      tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
+      tb_dsc_top.cfg.fh_regrant[i] = 24'd2000;
+    end
+    tb_dsc_top.write_config(1);
+    for (int k = 0; k < BEST_EFFORT; k++) begin
+      tb_dsc_top.write_alloc(first_best_effort + k, 14'(3000 + k), 8'(k % tb_dsc_top.ONUS),
+                             2'(k % 4), 2'(k % 3), 1, 16'd16, 16'd400, 8'(1 + k));
+      tb_dsc_top.receiver.onus.arrive_best_effort(first_best_effort + k, 20000);
+    end
+    tb_dsc_top.commit(first);
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = first - 1;
+  endtask
+
+  task automatic best_effort_status();
+    int index;
+    for (int k = 0; k < BEST_EFFORT; k++) begin
+      index = first_best_effort + k;
+      tb_dsc_top.receiver.send_status_report(16'(index << 7), tb_dsc_top.current_frame + 1,
+                                             24'(tb_dsc_top.receiver.onus.backlog[index]));
+    end
+  endtask
+
+  task automatic best_effort_arrivals();
+    for (int k = 0; k < BEST_EFFORT; k++)
+      if ($urandom_range(2) == 0)
+        tb_dsc_top.receiver.onus.arrive_best_effort(first_best_effort + k, $urandom_range(3000));
+  endtask
+
+  // Strobe over the held list, checked to find its beat still waiting
+  task automatic held_strobe(input bit [31:0] number, input bit open_timing);
+    tb_dsc_top.strobe_while_held(number, -1, -1, open_timing);
+    if (tb_dsc_top.rec_tvalid !== 1'b1 || tb_dsc_top.rec_tready !== 1'b0)
+      tb_dsc_top.tb_fail($sformatf("strobe %0d: the held list's beat is not waiting (TVALID %b TREADY %b)",
+                                   number, tb_dsc_top.rec_tvalid, tb_dsc_top.rec_tready));
+  endtask
+
+  // The framer takes the held list once every build started during the hold
+  // has surely ended
+  task automatic wait_builds_ended();
+    longint release_cycle;
+    release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
+        tb_dsc_top.COPY_BOUND + BUILD_BOUND;
+    while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
+  endtask
+
+  // EXPECTED LISTS
+  function automatic string list_text(list_t list);
+    if (list.records.size() == 0) return "no record";
+    return $sformatf("%0d records, first %s", list.records.size(), record_text(list.records[0]));
+  endfunction
+
+  function automatic void expect_built(int k, bit [31:0] frame);
+    if (k >= lists.size()) begin
+      tb_dsc_top.tb_fail($sformatf("no list %0d, the test expected the built list of frame %0d", k,
+                                   frame));
+      return;
+    end
+    if (lists[k].records.size() == 0) tb_dsc_top.tb_fail($sformatf("list %0d has no record", k));
+    foreach (lists[k].records[r])
+      if (rec_frame(lists[k].records[r]) != frame ||
+          rec_flags(lists[k].records[r])[FLAG_REPEAT] ||
+          rec_flags(lists[k].records[r])[FLAG_MISS] ||
+          rec_flags(lists[k].records[r])[FLAG_EMPTY]) begin
+        tb_dsc_top.tb_fail($sformatf("list %0d: the test expected the built list of frame %0d, record %0d is %s",
+                                     k, frame, r, record_text(lists[k].records[r])));
+        return;
+      end
+  endfunction
+
+  function automatic void expect_empty(int k, bit [31:0] frame);
+    tb_record_t record;
+    record = '0;
+    record[127:96] = frame;
+    record[56+FLAG_EMPTY] = 1'b1;
+    if (k >= lists.size() || lists[k].records.size() != 1 || lists[k].records[0] != record)
+      tb_dsc_top.tb_fail($sformatf("list %0d: the test expected the empty record of frame %0d, seen %s",
+                                   k, frame, (k < lists.size()) ? list_text(lists[k]) : "none"));
+  endfunction
+
+  // STATISTICS
+  // GRANTED of every Alloc-ID index against the sizes of its records in the
+  // lists sent since reset, quiet windows and empty records aside. USED and
+  // UNUSED are read too, and the scoreboard compares every word with the
+  // model.
+  task automatic check_statistics();
+    longint granted[int];
+    bit [31:0] low, high;
+    bit [15:0] base;
+    foreach (lists[l])
+      foreach (lists[l].records[r])
+        if (!rec_flags(lists[l].records[r])[FLAG_QUIET] &&
+            !rec_flags(lists[l].records[r])[FLAG_EMPTY]) begin
+          if (!granted.exists(rec_entry(lists[l].records[r])))
+            granted[rec_entry(lists[l].records[r])] = 0;
+          granted[rec_entry(lists[l].records[r])] += longint'(rec_size(lists[l].records[r]));
+        end
+    for (int a = 0; a < first_best_effort + BEST_EFFORT; a++) begin
+      base = TABLE_STATISTICS + 16'(32 * a);
+      tb_dsc_top.read(base, low);
+      tb_dsc_top.read(base + 16'd4, high);
+      if ({high, low} != 64'(granted.exists(a) ? granted[a] : 0))
+        tb_dsc_top.tb_fail($sformatf("index %0d: GRANTED %0d words, its records in the lists sent hold %0d",
+                                     a, {high, low}, granted.exists(a) ? granted[a] : 0));
+      for (int k = 8; k < 24; k += 4) tb_dsc_top.read(base + 16'(k), low);
+    end
+  endtask
+
+  function automatic void expect_ports();
+    foreach (lists[l])
+      if (lists[l].port != 1'b0)
+        tb_dsc_top.tb_fail($sformatf("list %0d (%s) on port 1", l, list_text(lists[l])));
+  endfunction
+
+  // STROBES OVER A HELD LIST, THEN A RESYNC BACK
+  // Strobe 103's list is held from its first beat while the strobes
+  // `numbers` come. All but the last are replaced before their lists begin,
+  // and the last is a resync back to 104. Once the framer takes the lists
+  // again, 103 ends, then the empty record of 104, and 105 to 107 follow with
+  // the framer ready. Reports come before the hold and after every held
+  // strobe but the last, so the builds started during the hold hold bytes.
+  typedef bit [31:0] numbers_t[$];
+
+  task automatic held_resync_back(input numbers_t numbers);
+    bit [31:0] misses_before, resyncs_before;
+    int base;
+    set_up(FIRST_FRAME);
+
+    tb_dsc_top.next_frame();
+    best_effort_status();
+    repeat (2) begin
+      tb_dsc_top.random_reports(2 * entries);
+      tb_dsc_top.next_frame();
+    end
+    tb_dsc_top.random_reports(2 * entries);
+    tb_dsc_top.settle();
+    tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses_before);
+    tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
+
+    base = lists.size();
+    tb_dsc_top.hold_next_list();
+    if (tb_dsc_top.current_frame != FIRST_FRAME + 3)
+      tb_dsc_top.tb_fail($sformatf("the held list is for strobe %0d", tb_dsc_top.current_frame));
+    foreach (numbers[k]) begin
+      held_strobe(numbers[k], k == 0);
+      if (k < numbers.size() - 1) tb_dsc_top.hold_traffic(2 * entries, entries);
+    end
+    wait_builds_ended();
+    if (lists.size() != base)
+      tb_dsc_top.tb_fail($sformatf("%0d lists moved while the framer held TREADY low",
+                                   lists.size() - base));
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+
+    for (int n = 0; n < 3; n++) begin
+      tb_dsc_top.next_frame();
+      tb_dsc_top.random_reports(2 * entries);
+      best_effort_arrivals();
+    end
+    tb_dsc_top.settle();
+
+    if (lists.size() != base + 5)
+      tb_dsc_top.tb_fail($sformatf("%0d lists from strobe %0d on, the test expected 5",
+                                   lists.size() - base, FIRST_FRAME + 3));
+    expect_built(base, FIRST_FRAME + 3);
+    expect_empty(base + 1, FIRST_FRAME + 4);
+    for (int k = 0; k < 3; k++) expect_built(base + 2 + k, FIRST_FRAME + 5 + k);
+    expect_ports();
+
+    // Every held strobe but the resync was passed before its list began
+    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(numbers.size() - 1));
+    tb_dsc_top.expect_counter(CNT_RESYNC, resyncs_before + 32'd1);
+    tb_dsc_top.expect_counter(CNT_STROBE_EARLY, 32'd0);
+    tb_dsc_top.print_ledger_totals(entries);
+    check_statistics();
+    $display("lists from strobe %0d on:", FIRST_FRAME + 3);
+    for (int k = base; k < lists.size(); k++) $display("  %s", list_text(lists[k]));
+  endtask
+
+  // RANDOM HOLDS
+  // The framer holds a list, from its first beat or part-way, while two to
+  // five strobes come. Each of them is the next number, a resync back to a
+  // number from three before the held one to the current one, or a resync
+  // forward. The framer then takes the lists again once every build started
+  // during the hold has surely ended. Between holds there are normal strobes
+  // and plain resyncs under random backpressure.
+  int unsigned resyncs;
+  int unsigned held_resyncs_back;
+  int unsigned held_resyncs_forward;
+  int unsigned holds;
+
+  task automatic strobe_number(input bit [31:0] number, input bit held, input bit open_timing);
+    string kind;
+    kind = "";
+    if (number != tb_dsc_top.current_frame + 1) begin
+      kind = " (resync)";
+      resyncs++;
+    end
+    if (held) kind = {kind, " over the held list"};
+    $display("strobe %0d%s, %0d lists so far", number, kind, lists.size());
+    if (held) begin
+      tb_dsc_top.strobe_while_held(number, -1, -1, open_timing);
+      tb_dsc_top.hold_traffic($urandom_range(2 * entries), entries);
+    end else begin
+      tb_dsc_top.strobe_frame(number);
+      tb_dsc_top.random_reports($urandom_range(2 * entries));
+    end
+    best_effort_arrivals();
+  endtask
+
+  // Half the resyncs back go to a number strobed over the held list, which
+  // may still be open as a strobe chosen for no list
+  function automatic bit [31:0] resync_number(input bit [31:0] held_frame, input bit back);
+    int span;
+    if (!back) return tb_dsc_top.current_frame + 32'($urandom_range(tb_dsc_top.LOOKAHEAD + 4, 2));
+    span = frame_diff(tb_dsc_top.current_frame, held_frame);
+    if (span < 0) span = 0;
+    if (span > 0 && $urandom_range(1)) return held_frame + 32'($urandom_range(span, 1));
+    return tb_dsc_top.current_frame - 32'($urandom_range(span + 3));
+  endfunction
+
+  task automatic random_ready();
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = $urandom_range(100, 10);
+  endtask
+
+  // The strobe before the held one comes with no list owed, so that the
+  // scoreboard knows the held list's strobe before its first record moves.
+  task automatic hold_episode();
+    bit [31:0] held_frame, number;
+    int strobes, choice, records;
+    tb_dsc_top.settle();
+    strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
+    tb_dsc_top.settle();
+    tb_dsc_top.hold_next_list();
+    held_frame = tb_dsc_top.current_frame;
+    records = 0;
+    if ($urandom_range(1) && tb_dsc_top.scoreboard.expected.size() == 1 &&
+        tb_dsc_top.scoreboard.expected[0].records.size() > 1) begin
+      records = $urandom_range(tb_dsc_top.scoreboard.expected[0].records.size() - 1, 1);
+      tb_dsc_top.framer.ready_from = 0;
+      tb_dsc_top.framer.ready_beats = 2 * records;
+      tb_dsc_top.framer.ready_mode = READY_COUNT;
+      while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
+      tb_dsc_top.framer.ready_mode = READY_STALL;
+    end
+    $display("list of %0d held after %0d records", held_frame, records);
+    holds++;
+
+    strobes = $urandom_range(5, 2);
+    for (int k = 0; k < strobes; k++) begin
+      choice = $urandom_range(9);
+      if (choice < 5) begin
+        number = tb_dsc_top.current_frame + 1;
+      end else if (choice < 8) begin
+        number = resync_number(held_frame, 1);
+        held_resyncs_back++;
+      end else begin
+        number = resync_number(held_frame, 0);
+        held_resyncs_forward++;
+      end
+      strobe_number(number, 1, k == 0);
+    end
+
+    wait_builds_ended();
+    random_ready();
+  endtask
+
+  task automatic random_holds();
+    int frames;
+    bit [31:0] resyncs_before;
+    frames = tb_dsc_top.frame_count(40);
+    resyncs = 0;
+    holds = 0;
+    held_resyncs_back = 0;
+    held_resyncs_forward = 0;
+    set_up($urandom());
+    tb_dsc_top.du.stream.gap_percent = 20;
+    tb_dsc_top.receiver.stream.gap_percent = 20;
+    tb_dsc_top.next_frame();
+    best_effort_status();
+    tb_dsc_top.random_reports(2 * entries);
+    tb_dsc_top.settle();
+    tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
+    random_ready();
+
+    while (tb_dsc_top.frames_run < frames) begin
+      case ($urandom_range(9))
+        0, 1, 2, 3: begin
+          strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
+          if ($urandom_range(3) == 0) random_ready();
+        end
+        4: strobe_number(resync_number(tb_dsc_top.current_frame, $urandom_range(1)), 0, 0);
+        default: hold_episode();
+      endcase
+    end
+
+    // Outcomes of the last lists
+    random_ready();
+    repeat (3) strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
+    tb_dsc_top.settle();
+
+    tb_dsc_top.expect_counter(CNT_RESYNC, resyncs_before + 32'(resyncs));
+    tb_dsc_top.print_ledger_totals(entries);
+    check_statistics();
+    expect_ports();
+    $display("%0d holds with %0d resyncs back and %0d forward among the held strobes, %0d resyncs in all, %0d lists",
+             holds, held_resyncs_back, held_resyncs_forward, resyncs, lists.size());
+    if (held_resyncs_back == 0) tb_dsc_top.tb_fail("no resync back over a held list");
+  endtask
+
+  // A RESYNC FAR BACK OVER A HELD LIST
+  // Lists 91 to 101 are sent with their outcomes coming in. The list of 102
+  // is held while a resync goes back to 96, six frames, more than
+  // OUTCOME_FRAMES, and strobe 97 replaces it. Once the framer takes the
+  // lists again and the inputs are quiet, strobes 98 to 100 follow.
+  task automatic held_resync_far_back();
+    int base;
+    set_up(FIRST_FRAME - 10);
+    tb_dsc_top.next_frame();
+    best_effort_status();
+    while (tb_dsc_top.current_frame != FIRST_FRAME + 1)
+      strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
+    tb_dsc_top.settle();
+    base = lists.size();
+    tb_dsc_top.hold_next_list();
+    strobe_number(FIRST_FRAME - 4, 1, 1);
+    strobe_number(FIRST_FRAME - 3, 1, 0);
+    wait_builds_ended();
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+    tb_dsc_top.settle();
+    repeat (3) strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
+    tb_dsc_top.settle();
+
+    if (lists.size() != base + 5)
+      tb_dsc_top.tb_fail($sformatf("%0d lists from strobe %0d on, the test expected 5",
+                                   lists.size() - base, FIRST_FRAME + 2));
+    expect_built(base, FIRST_FRAME + 2);
+    expect_ports();
+    tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
+    tb_dsc_top.print_ledger_totals(entries);
+    check_statistics();
+    for (int k = base; k < lists.size(); k++) $display("  %s", list_text(lists[k]));
+  endtask
+
+  initial if (tb_dsc_top.selected("resync_held")) begin
+    case (tb_dsc_top.variant)
+      1: random_holds();
+      2: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 4});
+      3: held_resync_far_back();
+      default: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 5, FIRST_FRAME + 4});
+    endcase
+    tb_dsc_top.finish_test();
+  end
+
+endmodule
