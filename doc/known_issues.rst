@@ -61,6 +61,25 @@ Failing tests
   the repeat chosen for the strobe takes them too. Entry 0 then has 2,044
   words in the list of 104 instead of 634, and on the default build entry
   1, without a tag in the repeat, is regranted in 104 instead of 105.
+* ``resync_back_dropped``, ``resync_back_dropped_small``,
+  ``resync_back_held_random`` and ``resync_back_held_random_small`` (in
+  ``KNOWN_FAILING``). While a list is held, strobe n is replaced by a resync
+  to n itself. The block keeps the bytes of the build of n until the
+  resync's empty record of n ends, so they are regranted in n + 2, and the
+  model moves them to the backlog at the resync, so they are regranted in
+  n + 1. The specification does not say which applies when the next strobe
+  carries the same number. The random run meets this case on seed 3 of the
+  default build, where the two differ only in ``COLLISION`` (16 against 17)
+  through a discarded build, and on all three seeds of the small build
+  under Verilator.
+* ``resync_back_far`` and ``resync_back_far_small`` (in ``KNOWN_FAILING``).
+  The list of 102 is held while a resync goes back to 96 and strobe 97
+  follows. After the outcomes of 91 to 101 the block has dropped outcomes
+  as ``OUT_UNKNOWN`` (1 on the small build, 63 on the default build) and
+  flushed their bytes, where the model drops none and credits the bytes as
+  delivered (small build: ``DELIVERED`` 3,265 against 5,464, ``FLUSHED``
+  3,593 against 1,394). Every list matches the model. The cause is not yet
+  traced to the block, the model or the scoreboard's order of held events.
 
 Surviving mutants
 =================
