@@ -45,8 +45,9 @@ module dsc_emitter #(
     output wire [      `DSC_FRAME_W-1:0] list_frame,
     output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     output wire                          build_discard,
+    output wire                          discard_passed,  // a strobe reached the ledger first
     input  wire                          sent_ready,
-    output wire                          reports_idle,   // nothing owed to the ledger
+    output wire                          reports_idle,    // nothing owed to the ledger
 
     // List chosen for each strobe
     output wire                          list_choice_valid,
@@ -277,6 +278,7 @@ module dsc_emitter #(
   dsc_emitter_reports u_reports (
       .clk               (clk),
       .rst_n             (rst_n),
+      .strobe_event      (strobe_event),
       .list_end          (list_end),
       .ending_frame      (current_list_frame),
       .ending_source     (current_list_source),
@@ -298,6 +300,7 @@ module dsc_emitter #(
       .list_frame        (list_frame),
       .list_source       (list_source),
       .build_discard     (build_discard),
+      .discard_passed    (discard_passed),
       .sent_ready        (sent_ready),
       .reports_idle      (reports_idle),
       .list_choice_valid (list_choice_valid),

@@ -5,6 +5,7 @@
 module dsc_emitter_reports (
     input wire clk,
     input wire rst_n,
+    input wire strobe_event,
 
     // List engine
     input wire                          list_end,
@@ -34,8 +35,9 @@ module dsc_emitter_reports (
     output wire [      `DSC_FRAME_W-1:0] list_frame,
     output wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     output wire                          build_discard,
+    output wire                          discard_passed,  // a strobe reached the ledger first
     input  wire                          sent_ready,
-    output wire                          reports_idle,   // nothing owed to the ledger
+    output wire                          reports_idle,    // nothing owed to the ledger
 
     // List chosen for each strobe
     output wire                          list_choice_valid,
@@ -63,6 +65,7 @@ module dsc_emitter_reports (
   reg [1:0] choice_source_reg;
   reg [1:0] list_source_out_reg;
   reg build_discard_reg;
+  reg discard_passed_out_reg;
   reg deadline_miss_reg;
 
   reg [DISCARD_SLOTS-1:0] discard_pending_reg;
@@ -70,6 +73,9 @@ module dsc_emitter_reports (
   reg [DISCARD_SLOTS-1:0] discard_pending_next;
   reg [FRAME_W-1:0] discard_frame_next[0:DISCARD_SLOTS-1];
   reg [DISCARD_SLOTS-1:0] discard_grant;
+  reg [DISCARD_SLOTS-1:0] discard_passed_reg;
+  reg [DISCARD_SLOTS-1:0] discard_passed_next;
+  reg discard_passed_granted;
 
   integer index;
 
@@ -119,19 +125,36 @@ module dsc_emitter_reports (
     end
   end
 
+  // DISCARDS PASSED BY A STROBE
+  // The ledger queues strobe_event at once, so a strobe while a discard
+  // waits in a slot or on build_discard reaches the ledger first. The
+  // discard carries a mark, and the ledger then treats it as one decided
+  // before that strobe. A strobe in the cycle that the ledger takes the
+  // discard shares its queue entry and comes after it, so it sets no mark.
+  always @* begin
+    discard_passed_next = discard_passed_reg | (discard_pending_reg & {DISCARD_SLOTS{strobe_event}});
+    discard_passed_next[DISCARD_BUFFER0] = discard_passed_next[DISCARD_BUFFER0] & ~ready_dropped[0];
+    discard_passed_next[DISCARD_BUFFER1] = discard_passed_next[DISCARD_BUFFER1] & ~ready_dropped[1];
+    discard_passed_next[DISCARD_END] = discard_passed_next[DISCARD_END] & ~build_dropped;
+
+    discard_passed_granted = |(discard_grant & discard_passed_reg) | strobe_event;
+  end
+
   // REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      list_done_reg         <= 1'b0;
-      list_frame_out_reg    <= {FRAME_W{1'b0}};
-      discard_frame_out_reg <= {FRAME_W{1'b0}};
-      choice_valid_reg      <= 1'b0;
-      choice_frame_reg      <= {FRAME_W{1'b0}};
-      choice_source_reg     <= SOURCE_BUILD;
-      list_source_out_reg   <= SOURCE_BUILD;
-      build_discard_reg     <= 1'b0;
-      deadline_miss_reg     <= 1'b0;
-      discard_pending_reg   <= 3'b000;
+      list_done_reg          <= 1'b0;
+      list_frame_out_reg     <= {FRAME_W{1'b0}};
+      discard_frame_out_reg  <= {FRAME_W{1'b0}};
+      choice_valid_reg       <= 1'b0;
+      choice_frame_reg       <= {FRAME_W{1'b0}};
+      choice_source_reg      <= SOURCE_BUILD;
+      list_source_out_reg    <= SOURCE_BUILD;
+      build_discard_reg      <= 1'b0;
+      discard_passed_out_reg <= 1'b0;
+      deadline_miss_reg      <= 1'b0;
+      discard_pending_reg    <= 3'b000;
+      discard_passed_reg     <= 3'b000;
       for (index = 0; index < 3; index = index + 1) begin
         discard_frame_reg[index] <= {FRAME_W{1'b0}};
       end
@@ -146,6 +169,11 @@ module dsc_emitter_reports (
         build_discard_reg <= 1'b1;
       end else if (sent_ready) begin
         build_discard_reg <= 1'b0;
+      end
+      if (|discard_grant) begin
+        discard_passed_out_reg <= discard_passed_granted;
+      end else if (strobe_event) begin
+        discard_passed_out_reg <= 1'b1;
       end
       if (list_end) begin
         list_frame_out_reg  <= ending_frame;
@@ -168,6 +196,7 @@ module dsc_emitter_reports (
 
       deadline_miss_reg <= begin_miss | request_drop;
       discard_pending_reg <= discard_pending_next;
+      discard_passed_reg <= discard_passed_next;
       for (index = 0; index < 3; index = index + 1) begin
         discard_frame_reg[index] <= discard_frame_next[index];
       end
@@ -197,6 +226,7 @@ module dsc_emitter_reports (
   assign list_frame         = build_discard_reg ? discard_frame_out_reg : list_frame_out_reg;
   assign list_source        = list_source_out_reg;
   assign build_discard      = build_discard_reg;
+  assign discard_passed     = discard_passed_out_reg;
   assign reports_idle       = reports_idle_reg;
 
   assign list_choice_valid  = choice_valid_reg;

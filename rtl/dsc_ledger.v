@@ -56,8 +56,9 @@ module dsc_ledger #(
     input  wire [      `DSC_FRAME_W-1:0] list_frame,
     input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     input  wire                          build_discard,
+    input  wire                          discard_passed,  // a strobe came first
     output wire                          sent_ready,
-    output wire                          ledger_settled, // every list event taken is applied
+    output wire                          ledger_settled,  // every list event taken is applied
 
     // List chosen for each strobe
     input wire                          list_choice_valid,
@@ -402,6 +403,7 @@ module dsc_ledger #(
   wire [      FRAME_W-1:0] head_sent_frame;
   wire                     head_done;
   wire                     head_discard;
+  wire                     head_discard_passed;
   wire [LIST_SOURCE_W-1:0] head_source;
   wire [      FRAME_W-1:0] head_list_frame;
   wire                     head_strobe;
@@ -433,6 +435,7 @@ module dsc_ledger #(
       .list_frame       (list_frame),
       .list_source      (list_source),
       .build_discard    (build_discard),
+      .discard_passed   (discard_passed),
       .sent_ready       (sent_ready),
       .strobe_event     (strobe_event),
       .strobe_frame     (strobe_frame),
@@ -457,6 +460,7 @@ module dsc_ledger #(
       .head_sent_frame  (head_sent_frame),
       .head_done        (head_done),
       .head_discard     (head_discard),
+      .head_discard_passed(head_discard_passed),
       .head_source      (head_source),
       .head_list_frame  (head_list_frame),
       .head_strobe      (head_strobe),
@@ -498,6 +502,7 @@ module dsc_ledger #(
       .head_sent_frame        (head_sent_frame),
       .head_done              (head_done),
       .head_discard           (head_discard),
+      .head_discard_passed    (head_discard_passed),
       .head_source            (head_source),
       .head_list_frame        (head_list_frame),
       .head_strobe            (head_strobe),

@@ -22,6 +22,7 @@ module dsc_ledger_control #(
     input  wire [      `DSC_FRAME_W-1:0] head_sent_frame,
     input  wire                          head_done,
     input  wire                          head_discard,
+    input  wire                          head_discard_passed,
     input  wire [`DSC_LIST_SOURCE_W-1:0] head_source,
     input  wire [      `DSC_FRAME_W-1:0] head_list_frame,
     input  wire                          head_strobe,
@@ -184,6 +185,7 @@ module dsc_ledger_control #(
   reg     [      FRAME_W-1:0] current_reg;
   reg                         strobed_reg;  // a strobe since the last stop
   reg                         pending_reg;  // the list chosen for the latest strobe has not ended
+  reg                         pending_previous_reg;  // and that of the strobe before
   reg     [        SLOTS-1:0] close_flags_reg;
   reg     [       PHASES-1:0] phase_done_reg;  // every phase up to the last one taken
 
@@ -203,6 +205,7 @@ module dsc_ledger_control #(
   reg     [              1:0] chosen_repeat_reg;
   reg     [              1:0] chosen_found_reg;
   reg     [              1:0] chosen_latest_reg;
+  reg     [              1:0] chosen_previous_reg;  // answers the strobe before the latest
   reg     [              1:0] chosen_aged_reg;
   reg     [    CONTEXT_W-1:0] chosen_context_reg                                          [0:1];
   reg     [      FRAME_W-1:0] chosen_frame_reg                                            [0:1];
@@ -513,7 +516,9 @@ module dsc_ledger_control #(
 
   // A discard of the current frame's build waits for the list chosen for the
   // latest strobe, which may repeat the last list and take the discarded
-  // bytes as its exposure.
+  // bytes as its exposure. A discard that the latest strobe passed in the
+  // emitter was decided before that strobe, so the frame and list of the
+  // strobe before decide instead.
   wire stop_release = in_stop & stop_in_contexts & stop_context_held;
   wire release_want = (act & found_reg & ~defer_reg) | stop_release;
   wire accounts_free = ~accounts_busy;
@@ -673,12 +678,17 @@ module dsc_ledger_control #(
   assign defer_valid = go & act & found_reg & defer_reg;
   assign defer_context = target_reg;
 
+  // A passed discard that is deferred leaves the latest strobe's binding and
+  // its repeated list, as a release does.
+  wire passed_defer = defer_valid & head_discard_passed;
+
   reg [1:0] chosen_lost;  // the release takes the build of the choice
   reg [1:0] chosen_late;  // a repeated list of the latest strobe takes the late build
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      chosen_lost[i] = release_step && chosen_context_reg[i] == target_reg;
+      chosen_lost[i] = (release_step || (passed_defer && chosen_latest_reg[i])) &&
+          chosen_context_reg[i] == target_reg;
       chosen_late[i] = late_step && chosen_valid_reg[i] && chosen_latest_reg[i] &&
           chosen_repeat_reg[i];
     end
@@ -689,19 +699,27 @@ module dsc_ledger_control #(
   // OWNER OF A DEFERRED BUILD
   // A deferred build that a chosen repeated list takes waits for that list.
   // Any other waits for the list chosen for the latest strobe, which may not
-  // be chosen yet.
+  // be chosen yet, or for a passed discard that of the strobe before.
   reg [1:0] defer_owner;
   reg [1:0] repeat_holds;
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
       repeat_holds[i] = chosen_valid_reg[i] && chosen_found_reg[i] && chosen_repeat_reg[i] &&
-          chosen_context_reg[i] == target_reg;
+          chosen_context_reg[i] == target_reg && !(head_discard_passed && chosen_latest_reg[i]);
     end
     if (repeat_holds[0]) begin
       defer_owner = OWNER_CHOSEN0;
     end else if (repeat_holds[1]) begin
       defer_owner = OWNER_CHOSEN1;
+    end else if (head_discard_passed) begin
+      if (chosen_valid_reg[1] && chosen_previous_reg[1]) begin
+        defer_owner = OWNER_CHOSEN1;
+      end else if (chosen_valid_reg[0] && chosen_previous_reg[0]) begin
+        defer_owner = OWNER_CHOSEN0;
+      end else begin
+        defer_owner = OWNER_PREVIOUS;
+      end
     end else if (chosen_valid_reg[1] && chosen_latest_reg[1]) begin
       defer_owner = OWNER_CHOSEN1;
     end else if (chosen_valid_reg[0] && chosen_latest_reg[0]) begin
@@ -764,6 +782,7 @@ module dsc_ledger_control #(
       current_reg            <= 32'd0;
       strobed_reg            <= 1'b0;
       pending_reg            <= 1'b0;
+      pending_previous_reg   <= 1'b0;
       close_flags_reg        <= {SLOTS{1'b0}};
       phase_done_reg         <= {PHASES{1'b0}};
       looked_reg             <= 1'b0;
@@ -776,6 +795,7 @@ module dsc_ledger_control #(
       chosen_repeat_reg      <= 2'b00;
       chosen_found_reg       <= 2'b00;
       chosen_latest_reg      <= 2'b00;
+      chosen_previous_reg    <= 2'b00;
       chosen_aged_reg        <= 2'b00;
       chosen_context_reg[0]  <= {CONTEXT_W{1'b0}};
       chosen_context_reg[1]  <= {CONTEXT_W{1'b0}};
@@ -820,7 +840,9 @@ module dsc_ledger_control #(
       if (go && lookup && (lookup_found || !in_release)) begin
         looked_reg <= 1'b1;
         found_reg  <= lookup_found;
-        defer_reg  <= in_discard && head_list_frame == current_reg && pending_reg;
+        defer_reg  <= in_discard && (head_discard_passed ?
+            (head_list_frame == bind_frame_reg[1] && pending_previous_reg) :
+            (head_list_frame == current_reg && pending_reg));
       end else if (go && act) begin
         looked_reg <= 1'b0;
       end
@@ -836,7 +858,7 @@ module dsc_ledger_control #(
         seen_reg               <= {FH_ALLOCS{1'b0}};
       end
 
-      if (release_step && list_context_reg == target_reg) begin
+      if ((release_step || (passed_defer && list_latest_reg)) && list_context_reg == target_reg) begin
         list_context_valid_reg <= 1'b0;
       end
 
@@ -855,19 +877,21 @@ module dsc_ledger_control #(
 
       // chosen lists
       if (chosen_push) begin
-        chosen_valid_reg[chosen_slot]   <= 1'b1;
-        chosen_repeat_reg[chosen_slot]  <= choice_repeat;
-        chosen_found_reg[chosen_slot]   <= choice_repeat ? choice_bound :
+        chosen_valid_reg[chosen_slot]    <= 1'b1;
+        chosen_repeat_reg[chosen_slot]   <= choice_repeat;
+        chosen_found_reg[chosen_slot]    <= choice_repeat ? choice_bound :
             (head_choice_found & ~choice_empty);
-        chosen_context_reg[chosen_slot] <= choice_repeat ? choice_bind : head_choice_build;
-        chosen_latest_reg[chosen_slot]  <= ~head_choice_late;
-        chosen_frame_reg[chosen_slot]   <= choice_frame;
-        chosen_aged_reg[chosen_slot]    <= head_choice_late & bind_aged_reg;
+        chosen_context_reg[chosen_slot]  <= choice_repeat ? choice_bind : head_choice_build;
+        chosen_latest_reg[chosen_slot]   <= ~head_choice_late;
+        chosen_previous_reg[chosen_slot] <= head_choice_late;
+        chosen_frame_reg[chosen_slot]    <= choice_frame;
+        chosen_aged_reg[chosen_slot]     <= head_choice_late & bind_aged_reg;
       end else if (chosen_pop) begin
         chosen_valid_reg      <= {1'b0, chosen_valid_reg[1]};
         chosen_repeat_reg     <= {1'b0, chosen_repeat_reg[1]};
         chosen_found_reg      <= {1'b0, chosen_found_kept[1]};
         chosen_latest_reg     <= {1'b0, chosen_latest_reg[1]};
+        chosen_previous_reg   <= {1'b0, chosen_previous_reg[1]};
         chosen_aged_reg       <= {1'b0, chosen_aged_reg[1]};
         chosen_context_reg[0] <= chosen_context_reg[1];
         chosen_frame_reg[0]   <= chosen_frame_reg[1];
@@ -882,6 +906,12 @@ module dsc_ledger_control #(
 
       if (go && act && in_context && chosen_valid_reg[0] && chosen_latest_reg[0]) begin
         pending_reg <= 1'b0;
+      end
+
+      // A strobe that gets no list is chosen after the strobe that passes it.
+      if ((go && act && in_context && chosen_valid_reg[0] && chosen_previous_reg[0]) ||
+          (go && in_release && head_choice_late)) begin
+        pending_previous_reg <= 1'b0;
       end
 
       // owners of deferred builds
@@ -904,25 +934,31 @@ module dsc_ledger_control #(
         end
       end
 
+      if (passed_defer && bind_context_reg[0] == target_reg) begin
+        bind_valid_reg[0] <= 1'b0;
+      end
+
       if (late_step) begin
         bind_valid_reg[0]   <= 1'b1;
         bind_context_reg[0] <= head_late_build;
       end
 
       if (go && in_strobe) begin
-        current_reg         <= head_strobe_frame;
-        strobed_reg         <= 1'b1;
-        pending_reg         <= 1'b1;
-        close_flags_reg     <= close_flags_next;
-        bind_valid_reg      <= {bind_valid_reg[0], strobe_context_found};
-        bind_frame_reg[0]   <= head_strobe_frame;
-        bind_frame_reg[1]   <= bind_frame_reg[0];
-        bind_context_reg[0] <= strobe_context;
-        bind_context_reg[1] <= bind_context_reg[0];
-        bind_aged_reg       <= held_closed[2];
-        list_latest_reg     <= 1'b0;
-        chosen_latest_reg   <= 2'b00;
-        chosen_aged_reg     <= chosen_aged_reg | (chosen_valid_reg & held_closed[1:0]);
+        current_reg          <= head_strobe_frame;
+        strobed_reg          <= 1'b1;
+        pending_reg          <= 1'b1;
+        pending_previous_reg <= pending_reg;
+        close_flags_reg      <= close_flags_next;
+        bind_valid_reg       <= {bind_valid_reg[0], strobe_context_found};
+        bind_frame_reg[0]    <= head_strobe_frame;
+        bind_frame_reg[1]    <= bind_frame_reg[0];
+        bind_context_reg[0]  <= strobe_context;
+        bind_context_reg[1]  <= bind_context_reg[0];
+        bind_aged_reg        <= held_closed[2];
+        list_latest_reg      <= 1'b0;
+        chosen_latest_reg    <= 2'b00;
+        chosen_previous_reg  <= chosen_latest_reg;
+        chosen_aged_reg      <= chosen_aged_reg | (chosen_valid_reg & held_closed[1:0]);
       end
 
       if (close_step) begin
@@ -931,13 +967,14 @@ module dsc_ledger_control #(
 
       // a stop leaves no list, strobe or binding behind
       if (stop_step_go && stop_at_end) begin
-        list_open_reg    <= 1'b0;
-        list_latest_reg  <= 1'b0;
-        strobed_reg      <= 1'b0;
-        pending_reg      <= 1'b0;
-        close_flags_reg  <= {SLOTS{1'b0}};
-        bind_valid_reg   <= 2'b00;
-        chosen_valid_reg <= 2'b00;
+        list_open_reg        <= 1'b0;
+        list_latest_reg      <= 1'b0;
+        strobed_reg          <= 1'b0;
+        pending_reg          <= 1'b0;
+        pending_previous_reg <= 1'b0;
+        close_flags_reg      <= {SLOTS{1'b0}};
+        bind_valid_reg       <= 2'b00;
+        chosen_valid_reg     <= 2'b00;
       end
     end
   end

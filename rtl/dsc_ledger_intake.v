@@ -21,6 +21,7 @@ module dsc_ledger_intake #(
     input  wire [      `DSC_FRAME_W-1:0] list_frame,
     input  wire [`DSC_LIST_SOURCE_W-1:0] list_source,
     input  wire                          build_discard,
+    input  wire                          discard_passed,
     output wire                          sent_ready,
     input  wire                          strobe_event,
     input  wire [      `DSC_FRAME_W-1:0] strobe_frame,
@@ -53,6 +54,7 @@ module dsc_ledger_intake #(
     output wire [      `DSC_FRAME_W-1:0] head_sent_frame,
     output wire                          head_done,
     output wire                          head_discard,
+    output wire                          head_discard_passed,  // after a strobe it came before
     output wire [`DSC_LIST_SOURCE_W-1:0] head_source,
     output wire [      `DSC_FRAME_W-1:0] head_list_frame,
     output wire                          head_strobe,
@@ -104,7 +106,8 @@ module dsc_ledger_intake #(
   localparam integer E_CHOICE_CONTEXT_LSB = E_CHOICE + 5;
   localparam integer E_LATE = E_CHOICE_CONTEXT_LSB + CONTEXT_W;
   localparam integer E_LATE_CONTEXT_LSB = E_LATE + 1;
-  localparam integer ENTRY_BITS = E_LATE_CONTEXT_LSB + CONTEXT_W;
+  localparam integer E_DISCARD_PASSED = E_LATE_CONTEXT_LSB + CONTEXT_W;
+  localparam integer ENTRY_BITS = E_DISCARD_PASSED + 1;
 
   integer               a;
   integer               b;
@@ -223,6 +226,7 @@ module dsc_ledger_intake #(
       (ONE_ENTRY << sent_tag[TAG_SUB_W+FH_INDEX_W-1:TAG_SUB_W]) : {FH_ALLOCS{1'b0}};
 
   wire [ENTRY_BITS-1:0] queue_in = {
+    discard_taken & discard_passed,
     late_context_reg,
     late_reg,
     choice_context,
@@ -290,6 +294,7 @@ module dsc_ledger_intake #(
   assign head_sent_frame = head_reg[E_SENT_FRAME_LSB+:FRAME_W];
   assign head_done = head_valid & head_reg[E_DONE];
   assign head_discard = head_valid & head_reg[E_DISCARD];
+  assign head_discard_passed = head_reg[E_DISCARD_PASSED];
   assign head_source = head_reg[E_SOURCE_LSB+:LIST_SOURCE_W];
   assign head_list_frame = head_reg[E_LIST_FRAME_LSB+:FRAME_W];
   assign head_strobe = head_valid & head_reg[E_STROBE];

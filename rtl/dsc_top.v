@@ -299,6 +299,7 @@ module dsc_top #(
   wire [                 FRAME_W-1:0] list_frame;
   wire [                         1:0] list_source;
   wire                                build_discard;
+  wire                                discard_passed;
   wire                                sent_ready;
   wire                                reports_idle;
   wire                                ledger_settled;
@@ -806,6 +807,7 @@ module dsc_top #(
       .list_frame(list_frame),
       .list_source(list_source),
       .build_discard(build_discard),
+      .discard_passed(discard_passed),
       .sent_ready(sent_ready),
       .reports_idle(reports_idle),
       .list_choice_valid(list_choice_valid),
@@ -858,6 +860,7 @@ module dsc_top #(
       .list_frame(list_frame),
       .list_source(list_source),
       .build_discard(build_discard),
+      .discard_passed(discard_passed),
       .sent_ready(sent_ready),
       .list_choice_valid(list_choice_valid),
       .list_choice_frame(list_choice_frame),

@@ -37,6 +37,7 @@ module dsc_formal_emitter #(
   logic [31:0] list_frame;
   logic [ 1:0] list_source;
   logic        build_discard;
+  logic        discard_passed;
   logic        list_choice_valid;
   logic [31:0] list_choice_frame;
   logic [ 1:0] list_choice_source;
@@ -76,6 +77,7 @@ module dsc_formal_emitter #(
       .list_frame        (list_frame),
       .list_source       (list_source),
       .build_discard     (build_discard),
+      .discard_passed     (discard_passed),
       .sent_ready        (1'b1),
       .list_choice_valid (list_choice_valid),
       .list_choice_frame (list_choice_frame),

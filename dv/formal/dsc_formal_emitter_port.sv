@@ -39,6 +39,7 @@ module dsc_formal_emitter_port #(
   logic [31:0] list_frame;
   logic [ 1:0] list_source;
   logic        build_discard;
+  logic        discard_passed;
   logic        list_choice_valid;
   logic [31:0] list_choice_frame;
   logic [ 1:0] list_choice_source;
@@ -78,6 +79,7 @@ module dsc_formal_emitter_port #(
       .list_frame         (list_frame),
       .list_source        (list_source),
       .build_discard      (build_discard),
+      .discard_passed      (discard_passed),
       .sent_ready         (sent_ready),
       .list_choice_valid  (list_choice_valid),
       .list_choice_frame  (list_choice_frame),

@@ -4,7 +4,7 @@ module m14_control #(
     parameter integer STOP_W = 8,
     parameter integer QUEUE_DEPTH = 16,
     parameter integer CONTEXTS = 6,
-    parameter integer QUEUE_WIDTH = 119 + FH_ALLOCS + 2 * $clog2(CONTEXTS)
+    parameter integer QUEUE_WIDTH = 120 + FH_ALLOCS + 2 * $clog2(CONTEXTS)
 ) (
     input wire clk,
     input wire rst_n,

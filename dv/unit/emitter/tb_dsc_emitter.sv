@@ -73,6 +73,7 @@ module tb_dsc_emitter;
   wire  [ 31:0] list_frame;
   wire  [  1:0] list_source;
   wire          build_discard;
+  wire          discard_passed;
   wire          list_choice_valid;
   wire  [ 31:0] list_choice_frame;
   wire  [  1:0] list_choice_source;
@@ -114,6 +115,7 @@ module tb_dsc_emitter;
       .list_frame         (list_frame),
       .list_source        (list_source),
       .build_discard      (build_discard),
+      .discard_passed      (discard_passed),
       .sent_ready         (sent_ready),
       .list_choice_valid  (list_choice_valid),
       .list_choice_frame  (list_choice_frame),
