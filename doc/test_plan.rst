@@ -547,6 +547,14 @@ lists that the block sent.
        resync, strobe 103 has a deadline of 100 cycles, and the framer holds
        its repeat at the first beat until the advance hold after the strobe
        has ended
+   * - ``held_discard_before_strobe``
+     - default, small
+     - the build setup of ``held_discard_build``, with the second build of
+       103 ending in the cycle before ``frame_start`` of 103 and the held
+       list's last beat moving in the ``frame_start`` cycle, so the list end
+       holds the discard back past the strobe. The build was discarded
+       before strobe 103, so the repeat of 103 takes none of its bytes and
+       entry 0 has 2,044 words in the list of 104
    * - ``statistics_back_to_back``
      - default, small
      - outcomes and status reports of one Alloc-ID at distances of one, two
@@ -1046,8 +1054,10 @@ Unit tests
      - byte places, outcome matching by frame and tag, regrant, timeouts,
        and deferred builds and bindings tied to the list chosen for each
        strobe: lists of the same number held over a resync back, a strobe
-       with no list, a late repeat choice, a build started after its strobe
-       and a context reused under a held repeat
+       with no list, a late repeat choice, a build started after its strobe,
+       a context reused under a held repeat, and discards that a strobe
+       passed in the emitter, released at once or kept for the repeat of the
+       strobe before
    * - ``ledger_short_queue``
      - the ledger test with a queue of four events, so that the emitter's
        reports often wait for ``sent_ready``

@@ -558,15 +558,12 @@ $(eval $(call top_test,held_discard_repeat_small,small,held_discard,1,variant=1)
 
 # The second build of the current frame ends with no buffer in the cycle
 # before its strobe, and the held list's last beat moves with the strobe.
-TOP_TESTS += held_discard_before_strobe_small
+TOP_TESTS += \
+  held_discard_before_strobe_small \
+  held_discard_before_strobe
 
 $(eval $(call top_test,held_discard_before_strobe_small,small,held_discard,1,variant=2))
-
-# The list end in the strobe's cycle holds the discard back a cycle, so the
-# ledger takes the discard after the strobe, binds the build to the strobe
-# and defers it for the repeat. The repeat takes the bytes, and the build of
-# the next frame does not regrant them.
-KNOWN_FAILING += held_discard_before_strobe_small
+$(eval $(call top_test,held_discard_before_strobe,default,held_discard,1,variant=2))
 
 # The ledger ends the deferral of a discarded build of the current frame at
 # the end of any list of that number, here the older list held over the

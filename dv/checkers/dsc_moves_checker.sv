@@ -15,7 +15,9 @@ module dsc_moves_checker #(
     input logic       build_dropped,
     input logic       list_end,
     input logic [2:0] discard_pending,
+    input logic [2:0] discard_passed,   // a strobe came while the slot waited
     input logic       discard_shown,
+    input logic       shown_passed,
     input logic       list_end_held,
     input logic       queue_push,
     input logic       queue_stored,
@@ -94,6 +96,16 @@ module dsc_moves_checker #(
   assert property (request_go |-> !emitter_owes && !ledger_owes && ready_dropped == '0 &&
                    !build_dropped)
   else $error("build requested while the emitter or the ledger still owed byte moves");
+
+  // DISCARDS PASSED BY A STROBE
+  // The ledger judges a passed discard by the strobe before the latest, so
+  // no second strobe may pass a discard that still waits in the emitter.
+  assert_one_strobe_passes :
+  assert property (strobe_event |-> (discard_pending & discard_passed) == '0 &&
+                   !(discard_shown && shown_passed && !sent_ready))
+  else $error("a second strobe passed a discard waiting in the emitter");
+
+  cover property (discard_shown && shown_passed && sent_ready);
 
   // WAIT BOUND
   int wait_cycles;

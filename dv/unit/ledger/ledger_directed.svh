@@ -1092,6 +1092,82 @@ task automatic case_repeat_after_its_build_went();
   checkpoint("repeat after its build went");
 endtask
 
+// The build of frame n ends with no buffer before strobe n, and its discard
+// reaches the ledger after the strobe. The repeat of n takes none of its
+// bytes, and the next build regrants them.
+task automatic case_discard_passed_by_strobe();
+  logic [31:0] missed;
+  begin_case("discard passed by the strobe of its frame");
+  model_report_queue(0, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  end_build();
+  next_frame_with_list(tags_of(0, 0, 1));
+  send_outcome(frame_now, 0, 0, 1'b1, 125);
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 3000);
+  end_build();
+  missed = frame_now + 1;
+  strobe(missed);
+  emit_passed_discard(missed);
+  send_repeat_list(missed);
+  drain();
+  frame_now = missed;
+  build_next('0, 1'b0);
+  expect_value("regrant of the build discarded before its strobe", regrant_bytes[31:0], 3000);
+  end_build();
+  send_outcome(missed, 0, 0, 1'b1, 100000);
+  drain();
+  expect_counter("repeat without the discarded build", 0, D, 500);
+  checkpoint("discard passed by the strobe of its frame");
+endtask
+
+// The repeat of frame n holds the build of n, which ends while the repeat is
+// open. Its discard reaches the ledger after strobe n + 1, so it is kept for
+// the repeat, which takes entry 1 after that strobe.
+task automatic case_discard_passed_during_repeat();
+  logic [31:0] missed;
+  logic [ 7:0] repeat_flags;
+  if (FH_ALLOCS < 2) return;
+  begin_case("discard passed by the next strobe while the repeat is open");
+  repeat_flags = 8'((1 << F_PINNED) | (1 << F_REPEAT) | (1 << F_MISS));
+  model_report_queue(0, 20000);
+  model_report_queue(1, 20000);
+  build_next('0, 1'b0);
+  schedule(0, 0, 500);
+  schedule(1, 0, 600);
+  end_build();
+  next_frame_with_list(join_tags(tags_of(0, 0, 1), tags_of(1, 0, 1)));
+  send_outcome(frame_now, 0, 0, 1'b1, 125);
+  send_outcome(frame_now, 1, 0, 1'b1, 150);
+  drain();
+  build_next('0, 1'b0);
+  schedule(0, 0, 1000);
+  schedule(1, 0, 1100);
+  while (sched_queue.size() > 0) cycle();
+  missed = frame_now + 1;
+  strobe(missed);
+  choose_list(missed, SRC_REPEAT);
+  emit(EK_RECORD, missed, make_tag(0, 0), repeat_flags, SRC_REPEAT);
+  while (emit_queue.size() > 0) cycle();
+  end_build();
+  frame_now = missed + 1;
+  strobe(frame_now);
+  emit_passed_discard(missed);
+  emit(EK_RECORD_DONE, missed, make_tag(1, 0), repeat_flags, SRC_REPEAT);
+  send_empty_list(frame_now, 1'b1);
+  drain();
+  build_next('0, 1'b0);
+  expect_value("regrant of entry 1 kept for the repeat", regrant_bytes[63:32], 0);
+  end_build();
+  send_outcome(missed, 0, 0, 1'b1, 100000);
+  send_outcome(missed, 1, 0, 1'b1, 100000);
+  drain();
+  expect_counter("entry 1 of the repeat", 1, D, 600 + 600);
+  checkpoint("discard passed during the repeat");
+endtask
+
 task automatic model_report_queue(int index, longint bytes);
   bytes_t item;
   while (bytes > 0) begin
@@ -1137,4 +1213,6 @@ task automatic run_directed();
   case_late_build_start();
   case_late_repeat_after_discard();
   case_repeat_after_its_build_went();
+  case_discard_passed_by_strobe();
+  case_discard_passed_during_repeat();
 endtask

@@ -73,6 +73,8 @@ bit l_tag[FH_ALLOCS][MAX_SPLITS];
 logic [31:0] m_current;
 longint m_strobes;
 bit m_pending;  // the list chosen for the latest strobe has not ended
+logic [31:0] m_previous;  // frame of the strobe before the latest
+bit m_pending_previous;  // and its chosen list has not ended
 bit m_running;
 
 typedef struct {
@@ -132,6 +134,8 @@ function automatic void model_reset();
   m_current = '0;
   m_strobes = 0;
   m_pending = 1'b0;
+  m_previous = '0;
+  m_pending_previous = 1'b0;
   m_running = 1'b0;
   m_unchosen.delete();
   bind_build[0] = -1;
@@ -413,6 +417,7 @@ function automatic void model_choice(logic [31:0] frame, int source);
     $fatal(1, "model: choice for frame %0d, oldest strobe without one is %0d", frame, strobe.frame);
   if (source == SRC_NONE) begin
     release_owned(strobe.number);
+    if (strobe.number == m_strobes - 1) m_pending_previous = 1'b0;
     return;
   end
   chosen.frame = frame;
@@ -531,6 +536,7 @@ function automatic void model_list_done(logic [31:0] frame, int source);
   end
 
   if (strobe == m_strobes) m_pending = 1'b0;
+  if (strobe == m_strobes - 1) m_pending_previous = 1'b0;
   l_active = 1'b0;
 endfunction
 
@@ -549,6 +555,30 @@ function automatic void model_discard(logic [31:0] frame);
         break;
       end
     end
+    n_deferred++;
+  end else release_build(b);
+endfunction
+
+// A discard decided before the latest strobe and taken after it is judged
+// as it would have been before that strobe, by the frame and the list of the
+// strobe before. Either way the latest strobe never took the build, so its
+// binding and a repeated list chosen for it let the build go.
+function automatic void model_discard_passed(logic [31:0] frame);
+  int b;
+  b = find_build(frame, 1'b0, 1'b0, 1'b1);
+  if (b < 0) return;
+  if (frame == m_previous && m_pending_previous) begin
+    b_state[b] = B_DEFERRED;
+    b_owner[b] = m_strobes - 1;
+    foreach (m_chosen[n]) begin
+      if (m_chosen[n].repeated && m_chosen[n].build == b && m_chosen[n].strobe != m_strobes) begin
+        b_owner[b] = m_chosen[n].strobe;
+        break;
+      end
+    end
+    if (bind_strobe[0] == m_strobes && bind_build[0] == b) bind_build[0] = -1;
+    foreach (m_chosen[n]) if (m_chosen[n].strobe == m_strobes && m_chosen[n].build == b) m_chosen[n].build = -1;
+    if (l_strobe == m_strobes && l_build == b) l_build = -1;
     n_deferred++;
   end else release_build(b);
 endfunction
@@ -578,6 +608,7 @@ function automatic void model_stop();
   l_build = -1;
   l_strobe = -1;
   m_pending = 1'b0;
+  m_pending_previous = 1'b0;
   m_running = 1'b0;
 endfunction
 
@@ -592,6 +623,8 @@ function automatic void model_strobe(logic [31:0] frame);
   bind_strobe[1] = bind_strobe[0];
   bind_build[0] = find_build(frame, 1'b1);
   bind_strobe[0] = m_strobes;
+  m_previous = m_current;
+  m_pending_previous = m_pending;
   m_current = frame;
   m_pending = 1'b1;
   // a chosen list not yet under way closes at its end

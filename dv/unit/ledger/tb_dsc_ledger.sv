@@ -46,6 +46,7 @@ module tb_dsc_ledger;
     logic [7:0]  flags;
     int          source;
     bit          first;   // first record of a list
+    bit          passed;  // a discard that a strobe passed in the emitter
   } emit_t;
 
   typedef struct {
@@ -96,6 +97,7 @@ module tb_dsc_ledger;
   logic [            31:0] list_frame = '0;
   logic [             1:0] list_source = '0;
   logic                    build_discard = 1'b0;
+  logic                    discard_passed = 1'b0;
   wire                     sent_ready;
   logic                    list_choice_valid = 1'b0;
   logic [            31:0] list_choice_frame = '0;
@@ -163,6 +165,7 @@ module tb_dsc_ledger;
       .list_frame          (list_frame),
       .list_source         (list_source),
       .build_discard       (build_discard),
+      .discard_passed      (discard_passed),
       .sent_ready          (sent_ready),
       .list_choice_valid   (list_choice_valid),
       .list_choice_frame   (list_choice_frame),
@@ -440,11 +443,13 @@ module tb_dsc_ledger;
           model_choice(emit.frame, emit.source);
         end
         if (emit.kind == EK_DISCARD) begin
-          build_discard = 1'b1;
-          list_frame    = emit.frame;
+          build_discard  = 1'b1;
+          discard_passed = emit.passed;
+          list_frame     = emit.frame;
           last_end_cycle = cycle_count;
-          if (trace) $display("%0d discard %0d", cycle_count, emit.frame);
-          model_discard(emit.frame);
+          if (trace) $display("%0d discard %0d passed %0b", cycle_count, emit.frame, emit.passed);
+          if (emit.passed) model_discard_passed(emit.frame);
+          else model_discard(emit.frame);
         end
       end
     end
@@ -527,6 +532,7 @@ module tb_dsc_ledger;
     sent_valid          = 1'b0;
     list_done           = 1'b0;
     build_discard       = 1'b0;
+    discard_passed      = 1'b0;
     list_choice_valid   = 1'b0;
     strobe_event        = 1'b0;
     switch_grant        = 1'b0;
@@ -713,6 +719,7 @@ module tb_dsc_ledger;
     item.tag    = tag;
     item.flags  = flags;
     item.source = source;
+    item.passed = 1'b0;
     item.first  = (kind != EK_DISCARD) && (kind != EK_CHOICE) && !list_open_in_queue;
     if (item.first) begin
       lists_waiting++;
@@ -721,6 +728,12 @@ module tb_dsc_ledger;
     end
     if (kind != EK_DISCARD && kind != EK_CHOICE) list_open_in_queue = (kind == EK_RECORD);
     emit_queue.push_back(item);
+  endtask
+
+  // A discard decided before the latest strobe, which reached the ledger first
+  task automatic emit_passed_discard(logic [31:0] frame);
+    emit(EK_DISCARD, frame, '0, '0, 0);
+    emit_queue[$].passed = 1'b1;
   endtask
 
   // The emitter's choice of a list, ahead of its first record
