@@ -399,6 +399,10 @@ vectors per wavelength are flattened with wavelength 0 in the low bits. With
      - DBA, statistics
      - ``WAVELENGTHS x LOAD_W``, final four cycles after ``build_done`` and
        held until the DBA's next assured walk begins
+   * - ``discard_passed``
+     - emitter, ledger
+     - with ``build_discard``, a strobe reached the ledger while the discard
+       waited in the emitter
    * - ``sent_ready``
      - ledger, emitter
      - the ledger's event queue has room for a report; ``sent_valid``,
@@ -1235,6 +1239,13 @@ their own:
   taken. ``list_done`` and ``build_discard`` are therefore never high in one
   cycle, while a discard may go with the report of a record that does not end
   its list.
+* The ledger queues ``strobe_event`` at once, so a strobe that comes while a
+  discard waits in a slot or on ``build_discard`` reaches the ledger first.
+  Each slot and the output register keep a mark that such a strobe sets, and
+  ``discard_passed`` carries it with ``build_discard``. A strobe in the cycle
+  in which the ledger takes the discard shares its queue entry and comes
+  after it, so it sets no mark, and neither does a strobe in the cycle in
+  which the discard is raised.
 * At full speed the report is taken in the cycle after the beat moves, which
   is the cycle in which the next second beat loads, so the stream keeps one
   beat per cycle.
@@ -1443,6 +1454,26 @@ A list end releases the deferred build that its list owns, and a repeated
 list the deferred build of its choice. The choice of a strobe that gets no
 list releases the builds of its strobe. Only one build can be deferred for
 one list, and the bound checker asserts that a list end leaves none behind.
+
+A discard with ``discard_passed`` was decided before the latest strobe, and
+a list end in the strobe's cycle or a low ``sent_ready`` held it in the
+emitter until after the strobe. The control judges it as it would have
+before that strobe. It is deferred only if its frame is that of the strobe
+before and the list chosen for that strobe has not ended
+(``pending_previous_reg``), and its owner is then that list, or the strobe
+before while its choice is not queued. Otherwise it is released at once.
+Either way the latest strobe's binding, a repeated list chosen for that
+strobe and its open list let the build go, as a release does. The frame
+compare is registered at the lookup, as for other discards.
+
+At most one strobe can pass a waiting discard. A discard waits only behind
+a list end, two other discards and a low ``sent_ready``, which needs at
+least 11 events in the queue. The emitter adds no report while
+``sent_ready`` is low, so the queue drains at the head times of the table
+above, within a few hundred cycles, and strobes are at least
+``MIN_STROBE_SPACING`` (2,048) cycles apart. This is argued, not proved. The
+moves checker asserts that no strobe comes while a waiting discard already
+carries the mark.
 
 A build whose ``build_start`` comes after the strobe of its own frame was
 requested before that strobe, which arrived during its commit switch, so the
