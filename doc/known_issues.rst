@@ -25,42 +25,15 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
-* ``held_orphan_empty_late`` and ``held_orphan_empty_late_small`` (in
-  ``KNOWN_FAILING``). A build of n discarded after strobe n, before the
-  repeat chosen for strobe n has ended, while an older empty record of n
-  held over a resync back is still open, should keep its bytes for that
-  repeat. When the older record ends after the discard, the build of n + 2
-  regrants the 4,080 bytes while the repeat grants them too, and the
-  repeat's outcome then moves nothing.
-* ``held_orphan_strobe`` and ``held_orphan_strobe_small`` (in
-  ``KNOWN_FAILING``). Where strobe n gets no list because strobe n + 1 came
-  while an older list of n was still held, the bytes kept by the build of n
-  should reach the backlog at strobe n + 1 and the build of n + 2. The block
-  regrants them one build later, in n + 3.
 * ``held_orphan_empty_buffer`` and ``held_orphan_empty_buffer_small`` (in
   ``KNOWN_FAILING``). A build that starts while the empty record of a resync
   streams and another ended build waits has no buffer by the specification's
-  Emission section, but the block gives it one and sends its list. Either
-  the block or the specification, which does not say whether an empty
-  record or a repeat takes a buffer, must change.
-* ``repeat_binding_small`` and ``repeat_binding`` (in ``KNOWN_FAILING``).
-  When strobe n comes while the build of n, requested before it, waits for a
-  ``COMMIT`` access in its wait states, the repeat of n takes none of that
-  build's bytes. Its outcome credits nothing and a later build regrants the
-  bytes, against the Ledger section's rule (the weakness on the repeat's
-  binding below). On seed 1 every point with the strobe within the access's
-  wait states after the build request fails (12 of 20 points on the small
-  build, 13 of 22 on the default build), and every other point passes.
-* ``held_discard_build``, ``held_discard_build_small``,
-  ``held_discard_repeat`` and ``held_discard_repeat_small`` (in
-  ``KNOWN_FAILING``). The ledger defers the bytes of a discarded build of
-  the current frame only until the end of any list with the current frame
-  number. After a resync back, the end of an older list of that number,
-  held over the resync, clears the deferral, so the build of the current
-  frame discarded after its strobe moves its bytes to the backlog while
-  the repeat chosen for the strobe takes them too. Entry 0 then has 2,044
-  words in the list of 104 instead of 634, and on the default build entry
-  1, without a tag in the repeat, is regranted in 104 instead of 105.
+  Emission section, but the block gives it the free buffer and sends its
+  list. The block gives a build the same buffer while a repeat is being
+  sent. The specification does not say whether an empty record or a repeat
+  being sent holds a buffer, so either it or the block must change. The
+  scoreboard checks the rule only for a build that ended before its strobe,
+  so it accepts either reading elsewhere.
 * ``resync_back_dropped``, ``resync_back_dropped_small``,
   ``resync_back_held_random`` and ``resync_back_held_random_small`` (in
   ``KNOWN_FAILING``). While a list is held, strobe n is replaced by a resync
@@ -677,11 +650,22 @@ Weaknesses
   ended after it, for instance a repeat held by the framer from its first
   beat while a late build ends. No test reaches that order with bytes at
   stake.
-* The specification does not say whether a repeated list that is being
-  sent counts as a streaming list for the rule that a build started while
-  one list streams and another ended build waits has no buffer. The block
-  gives such a build a buffer. The scoreboard checks the rule only for a
-  build that ended before its strobe, so it accepts either reading.
+* One build can be bound to two repeats only if the build of n runs over
+  strobe n, a resync back and strobe n again, which needs a build of more
+  than 4,096 cycles (one that waits for a list choice). The block releases
+  it at the end of the older repeat, while the Ledger section could be read
+  as keeping it for the newer one. The newer repeat replaces the older
+  exposure of n either way, so no byte is granted twice, but the bytes the
+  build schedules later are flushed with the replaced exposure instead of
+  joining the newer one. No test reaches this case.
+* A discard that a strobe passed in the emitter is judged as one decided
+  before that strobe. That at most one strobe passes a waiting discard rests
+  on an argument (the queue drains in a few hundred cycles, against 2,048
+  between strobes), asserted in simulation by the moves checker. That no
+  record of the latest strobe's repeat takes bytes from such a build before
+  its discard arrives is argued, not asserted. The random part of the ledger
+  unit test drives no passed discard, and the formal ledger harness leaves
+  ``discard_passed`` free.
 * A discard or list end raised in the very cycle of a build request may or
   may not reach that build's regrant.
 * The build request waits at most 256 cycles for the byte moves owed to the
@@ -698,10 +682,6 @@ Weaknesses
   ledger classes an outcome without an exposure by its age, while the
   specification's Ledger section counts an outcome of a frame closed by the
   timeout as ``OUT_STALE``.
-* A repeated list binds the build of its strobe when the ledger handles the
-  strobe. A build whose ``build_start`` comes after that, because the strobe
-  arrived during the build's commit switch, is not bound, and the repeat
-  then exposes none of its bytes.
 * The random part of the ledger unit test never holds a list across a
   strobe. Only its directed cases and the top-level held-list and
   held-strobe tests do.

@@ -508,20 +508,11 @@ $(eval $(call top_test,held_orphan_early_small,small,held_orphan,1,variant=5))
 $(eval $(call top_test,held_orphan_empty_buffer,default,held_orphan,1,variant=6))
 $(eval $(call top_test,held_orphan_empty_buffer_small,small,held_orphan,1,variant=6))
 
-# On the present block: where the older empty record of n ends after the
-# discard, the build of n + 2 regrants the kept bytes while the repeat of n
-# grants them too and exposes none of them (held_orphan_empty_late). Where
-# strobe n gets no list, the build of n + 3 regrants them instead of the
-# build of n + 2 (held_orphan_strobe). With the older empty record of n
-# streaming and the build of n - 1 waiting, the build of n is given a buffer
-# and its list is sent (held_orphan_empty_buffer).
-KNOWN_FAILING += \
-  held_orphan_empty_late \
-  held_orphan_empty_late_small \
-  held_orphan_strobe \
-  held_orphan_strobe_small \
-  held_orphan_empty_buffer \
-  held_orphan_empty_buffer_small
+# With the older empty record of n streaming and the build of n - 1 waiting,
+# the block gives the build of n a buffer and sends its list, while the
+# Emission section gives it none. The specification does not say whether an
+# empty record or a repeat being sent holds a buffer.
+KNOWN_FAILING += held_orphan_empty_buffer held_orphan_empty_buffer_small
 
 # A build that overran strobe n - 1 ends near strobe n, and a COMMIT write is
 # in its wait states at strobe n. Strobe n, with deadline 0, is placed by a
@@ -532,11 +523,6 @@ KNOWN_FAILING += \
 TOP_TESTS += \
   repeat_binding_small \
   repeat_binding
-
-# Both fail on the present block. A build whose start waited for the COMMIT
-# past its strobe is not bound to the repeat, so the repeat's outcome credits
-# nothing and a later build regrants the bytes.
-KNOWN_FAILING += repeat_binding_small repeat_binding
 
 $(eval $(call top_test,repeat_binding_small,small,repeat_binding,1,))
 $(eval $(call top_test,repeat_binding,default,repeat_binding,1,variant=1))
@@ -564,12 +550,6 @@ TOP_TESTS += \
 
 $(eval $(call top_test,held_discard_before_strobe_small,small,held_discard,1,variant=2))
 $(eval $(call top_test,held_discard_before_strobe,default,held_discard,1,variant=2))
-
-# The ledger ends the deferral of a discarded build of the current frame at
-# the end of any list of that number, here the older list held over the
-# resync, so the discarded bytes are regranted while the repeat grants them.
-KNOWN_FAILING += held_discard_build held_discard_build_small held_discard_repeat \
-  held_discard_repeat_small
 
 # RESYNC BACK OVER A HELD LIST
 # The framer holds the list of 103 while strobes 104 and 105 are replaced
