@@ -1398,10 +1398,13 @@ checker reports. At the top level we need at most four:
 * The emitter has two record buffers. A build that starts while both are
   taken is discarded as soon as it ends, so apart from the build in progress
   at most two builds wait for a list, one streaming and one ready.
-* A discarded build is held only when it belongs to the current frame and
-  the list chosen for the latest strobe has not ended. That list is then a
-  repeat or the empty record, which holds no buffer, so the discarded build
-  takes the place of the streaming one.
+* A discarded build is held only until the end of the list that owns it,
+  and one list owns at most one. Such a list is a repeat or the empty
+  record, which holds no buffer, so each held discarded build takes the
+  place of a build that such a list would have streamed from. An owner can
+  be a repeat of an older strobe that the framer still holds, so a held
+  discarded build can outlive later strobes, but it still stands for a list
+  that holds no buffer.
 * The ledger frees a context when its queue reaches the list end or discard,
   which can lag the emitter. Outcomes never come during a build, so the queue
   of 16 events, a few cycles each, drains long before the build ends, because
