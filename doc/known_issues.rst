@@ -313,28 +313,27 @@ Timing and fan-out
 
 * ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
   layout estimate leaves less than 187 ps free on a path. The default build
-  meets this with 205 ps free. Its latest path by the estimate runs from
-  ``u_dba.placed.returned_words_reg[3][0]`` to
-  ``u_dba.load.lanes[3].unserved_reg[31]``, two plain adder chains that
-  synthesis kept small. Release 1.1 met the aim with 215 ps, and the runs
-  before and during the rework below gave 190 to 216 ps.
+  meets this with 196 ps free. Its latest path by the estimate runs from
+  ``u_packer.pinned.head_index_reg[1]`` to
+  ``u_packer.pinned.terms.loop_trim_reg``. Release 1.1 met the aim with 215
+  ps.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
-  -96.4 ps. All 50 worst endpoints start at
-  ``u_packer.pinned.head_index_reg[2]``, which drives the head selection of
-  the pinned engine through 22 cells with nets of up to 78 loads, into
-  ``u_packer.pinned.spill.head_spill_reg`` and the head's cap, words and end
-  word. The packer laid out alone meets both corners with this path. The
-  figure moves between paths from run to run of nearly the same RTL: earlier
-  runs gave -89.9, -155.5, -58.8 and -198.4 ps, the last on paths from the
-  port ``rst_n``, whose net synthesis leaves unbuffered for layout, and
-  release 1.1 gave -99.0 ps at the time base's next frame number. None of
-  these paths has been reworked.
+  -66.3 ps. The worst endpoints are the partial products of the time base's
+  wide multipliers (``u_timebase.u_frame.u_mult.partial_reg``, from its
+  ``a_reg``, and ``u_timebase.u_convert.u_scale`` and ``u_estimate``), with
+  the DBA's load report next at -23.2 ps. The figure moves between paths
+  from run to run of nearly the same RTL: runs of earlier trees gave -96.4
+  ps from the packer's pinned head index, and -89.9, -155.5, -58.8 and
+  -198.4 ps, the last on paths from the port ``rst_n``, whose net synthesis
+  leaves unbuffered for layout. None of these paths has been reworked, and
+  the time base laid out inside the small four-wavelength build meets both
+  corners.
 * The ledger synthesized alone misses with ideal clocks (see the table of
   units synthesized alone below). Its worst path runs from its port
   ``build_start`` (input delay 30% of the period) through the list steps'
-  wait into the exposure's remaining bytes, over nets of up to 63 loads. The
-  ledger laid out alone keeps +232.8 ps at the slow corner (``make
-  pnr-dsc_ledger``), and in the block ``build_start`` leaves a register.
+  wait into the exposure's remaining bytes. The ledger laid out alone keeps
+  +172.0 ps at the slow corner (``make pnr-dsc_ledger``), and in the block
+  ``build_start`` leaves a register.
 * Every path added for protection switching keeps more than the 187 ps with
   ideal clocks in the default build, but for the ingest port check below.
   The figures are the worst endpoint into or out of each group. They were
@@ -438,10 +437,11 @@ Timing and fan-out
        - 98.0 ps
        - ``u_carry.sum_a_reg``, a plain adder
      * - ``make synth-dsc_ledger``
-       - 132,830
-       - 193 ps
-       - -145.6 ps
-       - the exposure's remaining bytes, from the port ``build_start``
+       - 129,661
+       - 190 ps
+       - -88.8 ps
+       - ``u_exposure.exposure_slot[0].exposure_entry[0].remaining_reg[2]``,
+         from the port ``build_start``
      * - ``make synth-dsc_splitter`` (release 1.1)
        - 18,331
        - 194 ps
@@ -460,10 +460,10 @@ Timing and fan-out
        - ``walk.share_mult_low.partial_reg[19]``, from
          ``walk.share_mult_low.b_reg[2]``
      * - ``make synth-dsc_emitter``
-       - 6,368
-       - 303 ps
-       - 257.0 ps
-       - ``u_list.deadline_count_reg[10]``, from the port ``rst_n``
+       - 6,374
+       - 480 ps
+       - 370.2 ps
+       - ``u_reports.reports_idle_reg``, from the port ``strobe_frame[26]``
      * - ``make synth-dsc_stats``
        - 16,001
        - 197 ps
