@@ -121,7 +121,10 @@ Not built or not run
   port delays of the constraints, not against its neighbours' real paths.
 * Of the units laid out alone, only the ledger and the packer changed for
   release 1.2, so the predictor and the splitter were not laid out again and
-  their figures are those of release 1.1.
+  their figures are those of release 1.1. Since then only the ledger's RTL
+  has changed among them, and only the ledger and the small four-wavelength
+  build were laid out again. The packer's figures are those of the tree
+  before, whose packer RTL is the same.
 * ``make gls`` runs one top-level test (``protect_random_small4``, seed 1,
   60 frames with 3 fiber cuts and 7 switches) on the synthesized netlist of
   the small four-wavelength build. The routed netlists are proved equal to
