@@ -298,3 +298,36 @@ the release. Each finding was shown with a case or a run.
      - One simulator model per build shared by all tests of the build, Verilator models compiled through the job server with the test bodies unoptimized, the longest runs started first, each mutant stopped at its first killing seed and run against its own test, and the proofs and mutants run beside the tests.
      - ``.ci/run`` timed on 8 cores and under ``taskset -c 0,1`` (README)
 
+
+Review of the ledger's list binding
+===================================
+
+The ledger's rules for held lists, discards and repeats were changed to
+follow the list chosen for each strobe, and the change was read once more by
+a reviewer who had no part in it, working cases of resyncs back, held lists,
+stops and late build starts through the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - After a resync back, a list of the current frame's number held over the resync ended after the new strobe of that number and ended the deferral of a build discarded for the newest strobe's list, so the repeat of that strobe and the next build's regrant granted the same bytes. An older empty record released such a build at its end, and a strobe kept one beside an open list of the same number.
+     - serious
+     - Every list choice is queued, a strobe that gets no list with a source of its own, and each deferred build has an owner: the chosen repeat that takes it, or the list chosen for its strobe. Only that list's end, or the choice of a strobe with no list, releases it.
+     - ledger unit cases; top tests ``held_discard_build``, ``held_discard_repeat``, ``held_orphan_empty_late``, ``held_orphan_strobe`` (each on the default and small builds)
+   * - A build whose commit switch was requested before its strobe but which started inside the block after the strobe was handled was not bound to the strobe's repeat, which exposed none of its bytes while the backlog regranted them.
+     - serious
+     - A build start carrying the latest strobe's frame queues a late start, which binds the build to that strobe and its chosen repeat and links the entries the repeat has already sent.
+     - ledger unit case; top tests ``repeat_binding``, ``repeat_binding_small``
+   * - A build that ended with no buffer in the cycle before its strobe was discarded before that strobe, but the emitter held the discard behind a list end, so the ledger saw the strobe first, bound the build to it and let the strobe's repeat take its bytes.
+     - minor
+     - A discard that a strobe passed in the emitter carries a mark, and the ledger judges it by the strobe before.
+     - ledger unit cases; top tests ``held_discard_before_strobe``, ``held_discard_before_strobe_small``
+   * - The emitter checker paired a list end with the oldest open strobe of the list's frame number, so after a resync back to the number of a strobe that got no list it stopped a legal run.
+     - minor
+     - A list end answers the oldest open strobe whose list began; the frame, source and port of that strobe are checked.
+     - top tests ``resync_back_held``, ``resync_back_held_random`` (each on the default and small builds)
