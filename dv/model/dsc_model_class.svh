@@ -226,6 +226,7 @@ class dsc_model;
   extern function void flush_bytes(int index, longint bytes);
   extern function void to_backlog(int index, longint bytes, bit [3:0] from_generation);
   extern function void expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int]);
+  extern function bit exposure_room(bit [31:0] frame, bit [31:0] current);
   extern function void close_timeouts(bit [31:0] frame);
   extern function void apply_outcome(bit [31:0] frame, bit [15:0] tag, bit received, int used);
   extern function void apply_status(bit [31:0] frame, bit [15:0] tag, int occupancy);

@@ -174,8 +174,9 @@ function void dsc_model::send_built(dsc_build build);
       if (flags[FLAG_PINNED] && record[15:7] == i) tag_bytes[record[6:0]] = build.record_bytes[k];
     end
     bytes = build.scheduled[i];
-    if (tag_bytes.num() > 0) expose(i, build.frame, bytes, tag_bytes);
-    else if (bytes != 0) to_backlog(i, bytes, generation[i]);
+    if (tag_bytes.num() == 0) to_backlog(i, bytes, generation[i]);
+    else if (exposure_room(build.frame, build.frame)) expose(i, build.frame, bytes, tag_bytes);
+    else backlog_at_list_end(i, bytes);
   end
 endfunction
 
@@ -216,7 +217,7 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
         tag_bytes[record[6:0]] = schedule_copy.record_bytes[k];
     end
     bytes = (discarded != null) ? discarded.scheduled[i] : 0;
-    if (tag_bytes.num() > 0) expose(i, frame, bytes, tag_bytes);
+    if (tag_bytes.num() > 0 && exposure_room(frame, frame)) expose(i, frame, bytes, tag_bytes);
     else backlog_at_list_end(i, bytes);
   end
 endfunction

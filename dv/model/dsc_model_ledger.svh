@@ -31,6 +31,29 @@ function void dsc_model::expose(int index, bit [31:0] frame, longint bytes, long
   exposures[key] = exposure;
 endfunction
 
+// ROOM
+// The ledger holds exposures of outcome_frames + 1 frame numbers, closed ones
+// included, because they still tell a duplicate outcome. A list of a number
+// not held finds no room only after a resync back by more than outcome_frames,
+// and then flushes every exposure of a frame after the current one, without
+// OUT_TIMEOUT.
+function bit dsc_model::exposure_room(bit [31:0] frame, bit [31:0] current);
+  bit held[bit [31:0]];
+  bit [47:0] later[$];
+  foreach (exposures[key]) held[key[31:0]] = 1'b1;
+  if (held.exists(frame) || held.num() <= outcome_frames) return 1'b1;
+
+  foreach (exposures[key]) if (frame_gt(key[31:0], current)) later.push_back(key);
+  foreach (later[k]) begin
+    if (!exposures[later[k]].closed) flush_bytes(later[k][47:32], exposures[later[k]].remaining);
+    exposures.delete(later[k]);
+  end
+
+  held.delete();
+  foreach (exposures[key]) held[key[31:0]] = 1'b1;
+  return held.num() <= outcome_frames;
+endfunction
+
 function void dsc_model::close_timeouts(bit [31:0] frame);
   bit [47:0] expired[$];
   foreach (exposures[key])
