@@ -60,6 +60,9 @@ class dsc_model;
   longint late_backlog[];    // reaches the backlog once the waiting build has run
   bit [3:0] late_generation[];
   dsc_exposure exposures[bit [47:0]];
+  bit defer_exposures;       // exposures wait for record_sent
+  dsc_list_exposure waiting_exposures[$];
+  dsc_list_exposure last_exposure;  // of the list in last_list
   bit [31:0] reported[];
   bit [31:0] delivered[];
   bit [31:0] flushed[];
@@ -225,8 +228,19 @@ class dsc_model;
   // LEDGER
   extern function void flush_bytes(int index, longint bytes);
   extern function void to_backlog(int index, longint bytes, bit [3:0] from_generation);
-  extern function void expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int]);
+  extern function void expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int],
+                               bit [3:0] from_generation);
   extern function bit exposure_room(bit [31:0] frame, bit [31:0] current);
+  extern function void expose_in_room(int index, bit [31:0] frame, bit [31:0] current,
+                                      longint bytes, longint tag_bytes[int],
+                                      bit [3:0] from_generation);
+  extern function void list_expose(int index, bit [31:0] frame, longint bytes,
+                                   longint tag_bytes[int]);
+  extern function dsc_list_exposure take_list_exposure();
+  extern function void record_sent(dsc_list_exposure list, record_t record, bit [31:0] current);
+  extern function void list_sent(dsc_list_exposure list, bit [31:0] current);
+  extern function void flush_waiting_exposures();
+  extern function void strobe_over_list(dsc_list_exposure list, bit [31:0] frame);
   extern function void close_timeouts(bit [31:0] frame);
   extern function void apply_outcome(bit [31:0] frame, bit [15:0] tag, bit received, int used);
   extern function void apply_status(bit [31:0] frame, bit [15:0] tag, int occupancy);

@@ -3,6 +3,7 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
                                 build_timing_e timing, bit [1:0] fault = 2'b00);
   bit start_or_resync;
   last_list.delete();
+  last_exposure = null;
 
   if (build_waiting && build_skipped) build_waiting = 1'b0;
   else run_waiting_build();
@@ -175,8 +176,7 @@ function void dsc_model::send_built(dsc_build build);
     end
     bytes = build.scheduled[i];
     if (tag_bytes.num() == 0) to_backlog(i, bytes, generation[i]);
-    else if (exposure_room(build.frame, build.frame)) expose(i, build.frame, bytes, tag_bytes);
-    else backlog_at_list_end(i, bytes);
+    else list_expose(i, build.frame, bytes, tag_bytes);
   end
 endfunction
 
@@ -217,7 +217,7 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
         tag_bytes[record[6:0]] = schedule_copy.record_bytes[k];
     end
     bytes = (discarded != null) ? discarded.scheduled[i] : 0;
-    if (tag_bytes.num() > 0 && exposure_room(frame, frame)) expose(i, frame, bytes, tag_bytes);
+    if (tag_bytes.num() > 0) list_expose(i, frame, bytes, tag_bytes);
     else backlog_at_list_end(i, bytes);
   end
 endfunction
@@ -358,6 +358,7 @@ function void dsc_model::stop_running();
   foreach (exposures[key])
   if (!exposures[key].closed) flush_bytes(key[47:32], exposures[key].remaining);
   exposures.delete();
+  flush_waiting_exposures();
 
   for (int a = 0; a < allocs; a++) begin
     demand[a] = 0;

@@ -12,7 +12,8 @@ function void dsc_model::to_backlog(int index, longint bytes, bit [3:0] from_gen
 endfunction
 
 // EXPOSURE
-function void dsc_model::expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int]);
+function void dsc_model::expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int],
+                                bit [3:0] from_generation);
   dsc_exposure exposure;
   bit [47:0] key;
   key = {16'(index), frame};
@@ -22,7 +23,7 @@ function void dsc_model::expose(int index, bit [31:0] frame, longint bytes, long
 
   exposure = new;
   exposure.frame = frame;
-  exposure.generation = generation[index];
+  exposure.generation = from_generation;
   exposure.remaining = bytes;
   exposure.tag_bytes = tag_bytes;
   foreach (tag_bytes[j]) exposure.tag_received[j] = 1'b0;
@@ -52,6 +53,105 @@ function bit dsc_model::exposure_room(bit [31:0] frame, bit [31:0] current);
   held.delete();
   foreach (exposures[key]) held[key[31:0]] = 1'b1;
   return held.num() <= outcome_frames;
+endfunction
+
+function void dsc_model::expose_in_room(int index, bit [31:0] frame, bit [31:0] current,
+                                        longint bytes, longint tag_bytes[int],
+                                        bit [3:0] from_generation);
+  if (exposure_room(frame, current)) expose(index, frame, bytes, tag_bytes, from_generation);
+  else backlog_at_list_end(index, bytes);
+endfunction
+
+// SENT RECORDS
+// With defer_exposures set, an entry's exposure is made when its first pinned
+// record of the list is sent, so that outcomes of an older list of the same
+// number that come while this one is held still meet the older exposure.
+function void dsc_model::list_expose(int index, bit [31:0] frame, longint bytes,
+                                     longint tag_bytes[int]);
+  if (!defer_exposures) begin
+    expose_in_room(index, frame, frame, bytes, tag_bytes, generation[index]);
+    return;
+  end
+  if (last_exposure == null) begin
+    last_exposure = new;
+    last_exposure.frame = frame;
+    last_exposure.live = 1'b1;
+    waiting_exposures.push_back(last_exposure);
+  end
+  last_exposure.bytes[index] = bytes;
+  last_exposure.tag_bytes[index] = tag_bytes;
+  last_exposure.generation[index] = generation[index];
+endfunction
+
+function dsc_list_exposure dsc_model::take_list_exposure();
+  dsc_list_exposure list;
+  list = last_exposure;
+  last_exposure = null;
+  return list;
+endfunction
+
+function void dsc_model::record_sent(dsc_list_exposure list, record_t record, bit [31:0] current);
+  int index;
+  bit [7:0] flags;
+  if (list == null || !list.live) return;
+  flags = record[63:56];
+  index = record[15:7];
+  if (!flags[FLAG_PINNED] || !list.bytes.exists(index)) return;
+  expose_in_room(index, list.frame, current, list.bytes[index], list.tag_bytes[index],
+                 list.generation[index]);
+  list.exposed.push_back(index);
+  list.bytes.delete(index);
+  list.tag_bytes.delete(index);
+  list.generation.delete(index);
+endfunction
+
+function void dsc_model::list_sent(dsc_list_exposure list, bit [31:0] current);
+  int entries[$];
+  bit [47:0] key;
+  if (list == null || !list.live) return;
+  foreach (list.bytes[i]) entries.push_back(i);
+  foreach (entries[k]) begin
+    expose_in_room(entries[k], list.frame, current, list.bytes[entries[k]],
+                   list.tag_bytes[entries[k]], list.generation[entries[k]]);
+    list.exposed.push_back(entries[k]);
+  end
+  list.bytes.delete();
+  list.tag_bytes.delete();
+  list.live = 1'b0;
+
+  // Timeout held back to the list's end
+  if (list.timed_out)
+    foreach (list.exposed[k]) begin
+      key = {16'(list.exposed[k]), list.frame};
+      if (!exposures.exists(key)) continue;
+      if (!exposures[key].closed) begin
+        flush_bytes(list.exposed[k], exposures[key].remaining);
+        count(OUT_TIMEOUT);
+      end
+      exposures.delete(key);
+    end
+
+  foreach (waiting_exposures[k])
+    if (waiting_exposures[k] == list) begin
+      waiting_exposures.delete(k);
+      break;
+    end
+endfunction
+
+function void dsc_model::strobe_over_list(dsc_list_exposure list, bit [31:0] frame);
+  if (list != null && list.live && frame_diff(frame, list.frame) > outcome_frames)
+    list.timed_out = 1'b1;
+endfunction
+
+function void dsc_model::flush_waiting_exposures();
+  foreach (waiting_exposures[k]) begin
+    foreach (waiting_exposures[k].bytes[i]) flush_bytes(i, waiting_exposures[k].bytes[i]);
+    waiting_exposures[k].bytes.delete();
+    waiting_exposures[k].tag_bytes.delete();
+    waiting_exposures[k].live = 1'b0;
+  end
+  waiting_exposures.delete();
+  last_exposure = null;
 endfunction
 
 function void dsc_model::close_timeouts(bit [31:0] frame);
@@ -142,6 +242,8 @@ function longint dsc_model::outstanding_bytes(int index);
   if (unsent != null) total += unsent.scheduled[index];
   if (dropped_build != null) total += dropped_build.scheduled[index];
   foreach (exposures[key]) if (key[47:32] == index) total += exposures[key].remaining;
+  foreach (waiting_exposures[k])
+    if (waiting_exposures[k].bytes.exists(index)) total += waiting_exposures[k].bytes[index];
   return total;
 endfunction
 

@@ -54,6 +54,8 @@ function void dsc_model::reset();
   late_backlog = new[fh_allocs];
   late_generation = new[fh_allocs];
   exposures.delete();
+  waiting_exposures.delete();
+  last_exposure = null;
   reported = new[fh_allocs];
   delivered = new[fh_allocs];
   flushed = new[fh_allocs];

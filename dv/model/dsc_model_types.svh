@@ -69,6 +69,17 @@ class dsc_exposure;
   bit closed;
 endclass
 
+// EXPOSURES OF ONE LIST NOT YET SENT
+class dsc_list_exposure;
+  bit [31:0] frame;
+  longint bytes[int];
+  longint tag_bytes[int][int];
+  bit [3:0] generation[int];
+  int exposed[$];  // entries exposed so far
+  bit live;
+  bit timed_out;   // a strobe closed its frame while it was being sent
+endclass
+
 // ONE FRAME'S BUILD
 class dsc_build;
   bit [31:0] frame;

@@ -49,6 +49,7 @@ module dsc_scoreboard #(
   import dsc_tb_pkg::*;
   import dsc_model_pkg::dsc_model;
   import dsc_model_pkg::record_t;
+  import dsc_model_pkg::dsc_list_exposure;
   import dsc_model_pkg::BUILD_ON_TIME;
   import dsc_model_pkg::BUILD_MISSED;
   import dsc_model_pkg::BUILD_DROPPED;
@@ -60,6 +61,7 @@ module dsc_scoreboard #(
     bit         port;
     int         config_index;  // history entry that built the list, -1 if unknown
     int unsigned serial;       // strobe that chose it
+    dsc_list_exposure exposure;  // made as its records are sent
   } expected_t;
 
   // A message, access or early strobe that the model takes in port order
@@ -329,6 +331,7 @@ module dsc_scoreboard #(
   initial begin
     model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, MAX_RECORDS, REPORT_DEPTH,
                 OUTCOME_FRAMES, WAVELENGTHS);
+    model.defer_exposures = 1;
     errors = 0;
     lists_checked = 0;
     records_checked = 0;
@@ -849,6 +852,8 @@ module dsc_scoreboard #(
       running = 1;
       have_strobe = 1;
       previous_frame = frame_number;
+      if (list_begun && expected.size() != 0)
+        model.strobe_over_list(expected[0].exposure, frame_number);
       if (history.size() != 0) build_config[frame_number + 1] = history.size() - 1;
     end
     if (choice_open) begin
@@ -894,6 +899,7 @@ module dsc_scoreboard #(
     entry.port = model.list_port();
     entry.config_index = build_config.exists(frame) ? build_config[frame] : -1;
     entry.serial = latest_info.serial;
+    entry.exposure = model.take_list_exposure();
     expected.push_back(entry);
   endfunction
 
@@ -1102,6 +1108,7 @@ module dsc_scoreboard #(
       return;
     end
     entry = expected.pop_front();
+    model.list_sent(entry.exposure, previous_frame);
     list_end_cycles.push_back(cycle);
     keep_recent(rec_frame(rec_list[0]), rec_list, rec_port, entry.port);
     lists_checked++;
@@ -1517,6 +1524,8 @@ module dsc_scoreboard #(
           if (undecided && expected.size() == 0 && rec_list.size() == 0)
             decide(rec_tdata[56+FLAG_MISS], 0);
           rec_list.push_back({rec_beat0, rec_tdata});
+          if (expected.size() != 0)
+            model.record_sent(expected[0].exposure, {rec_beat0, rec_tdata}, previous_frame);
           rec_have_beat0 = 0;
           if (rec_list.size() > MAX_RECORDS)
             fail($sformatf("list longer than MAX_RECORDS (%0d)", MAX_RECORDS));
