@@ -63,23 +63,25 @@ Failing tests
   1, without a tag in the repeat, is regranted in 104 instead of 105.
 * ``resync_back_dropped``, ``resync_back_dropped_small``,
   ``resync_back_held_random`` and ``resync_back_held_random_small`` (in
-  ``KNOWN_FAILING``). While a list is held, strobe n is replaced by a resync
-  to n itself. The block keeps the bytes of the build of n until the
-  resync's empty record of n ends, so they are regranted in n + 2, and the
-  model moves them to the backlog at the resync, so they are regranted in
-  n + 1. The specification does not say which applies when the next strobe
-  carries the same number. The random run meets this case on seed 3 of the
-  default build, where the two differ only in ``COLLISION`` (16 against 17)
-  through a discarded build, and on all three seeds of the small build
-  under Verilator.
-* ``resync_back_far`` and ``resync_back_far_small`` (in ``KNOWN_FAILING``).
-  The list of 102 is held while a resync goes back to 96 and strobe 97
-  follows. After the outcomes of 91 to 101 the block has dropped outcomes
-  as ``OUT_UNKNOWN`` (1 on the small build, 63 on the default build) and
-  flushed their bytes, where the model drops none and credits the bytes as
-  delivered (small build: ``DELIVERED`` 3,265 against 5,464, ``FLUSHED``
-  3,593 against 1,394). Every list matches the model. The cause is not yet
-  traced to the block, the model or the scoreboard's order of held events.
+  ``KNOWN_FAILING``). While the list of 103 is held, strobe 104 is passed by
+  a resync to 104 itself, so strobe 104 gets no list and its build is
+  discarded at the resync. The model moves that build's bytes to the backlog
+  at the resync, because the strobe they were kept for gets no list, and the
+  build of 105 regrants them. The block keeps them until the resync's empty
+  record ends and regrants them in 106 (small build: entry 0 has 789 words
+  in the list of 105 instead of 1,007, and 222 instead of 4 in 106). We
+  read the Ledger section as the model does. The deferral exists so that a
+  repeat chosen for the build's own strobe can take the bytes, and the
+  empty record of a resync never takes any. The section names the strobe
+  only by its number, though, so a sentence such as "When strobe n gets no
+  list because a resync comes first, also a resync to n, the build of n
+  moves its bytes to the backlog at the resync" would settle it. On seed 3
+  of the default build the resync to 2191716774 also gets no list, and the
+  build of 2191716775, discarded unsent, holds the bytes and one pinned
+  collision in the model only (``COLLISION`` 16 against 17). The small
+  build's run meets the case on all three seeds under Verilator. Run by
+  hand on seeds 4 to 10, the default build fails on seeds 4, 6, 7, 8 and 9,
+  each first at this case, and the small build passes on every seed.
 
 Surviving mutants
 =================

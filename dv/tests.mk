@@ -589,24 +589,20 @@ TOP_TESTS += \
   resync_back_held_random \
   resync_back_held_random_small
 
-# A resync to the number of the strobe it passes: the block keeps the bytes
-# of that strobe's build until the resync's empty record ends, so the build
-# after the one started behind the resync regrants them, while the model
-# moves them to the backlog at the resync and the next build regrants them.
-# The specification does not say which applies when the next strobe carries
-# the same number. The random run on the default build meets the case on
-# seed 3, where the two differ in COLLISION through a discarded build, and
-# the small build's run meets it on all three seeds under Verilator, whose
+# A resync to the number of a strobe that is still waiting behind the held
+# list. That strobe gets no list and its build is discarded at the resync.
+# The block keeps the bytes until the resync's empty record ends, or until
+# the next strobe if the resync gets no list either, so the build after the
+# one started behind the resync regrants them. The model moves them to the
+# backlog at the resync, as for any strobe that gets no list, and the build
+# started behind the resync regrants them. The Ledger section reads for the
+# model but names the strobe only by its number. The random run on the
+# default build meets the case on seed 3, where the two differ only in
+# COLLISION through the build of 2191716775, which is discarded unsent.
+# The small build's run meets it on all three seeds under Verilator, whose
 # random draws differ from the simulator's.
 KNOWN_FAILING += resync_back_dropped resync_back_dropped_small
 KNOWN_FAILING += resync_back_held_random resync_back_held_random_small
-
-# A resync back by more than OUTCOME_FRAMES over a held list: after the
-# outcomes the block has dropped outcomes as OUT_UNKNOWN and flushed their
-# bytes, while the model credits them as delivered. Every list matches. Not
-# yet traced to the block, the model or the scoreboard's order of held
-# events.
-KNOWN_FAILING += resync_back_far resync_back_far_small
 
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))
