@@ -1240,6 +1240,10 @@ Corner cases of the ledger:
   strobe (see `Builds`_). Bytes that the build schedules after an entry's
   first repeated tag join that exposure while it is open; after it closes
   they follow the closure.
+* A strobe n replaced before its list began by a resync to n itself leaves
+  its build to the current frame n of the resync. The build is discarded at
+  the resync, or when it ends if it is still in progress, and keeps its
+  bytes until the resync's empty record ends.
 * After a resync to an earlier number two ended builds can share a frame number.
   A list takes the build it was chosen from (at its strobe, at the end of the
   list before it, at its build's end or at its deadline), however long the
