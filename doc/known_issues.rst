@@ -639,13 +639,6 @@ Weaknesses
   whose strobe comes while the build before is still running would get a
   model that runs that build. The ``held_orphan`` tests space such strobes
   after the advance hold that shows the build started.
-* The model moves the bytes of a missed build whose list is still being
-  sent when the next build starts at the strobe, and likewise applies the end
-  of a repeated list at its strobe. The block moves them when that list
-  ends, and a build requested before then regrants them only in the build
-  after it, as the specification's Builds section says. No test holds a
-  repeated or empty list across the next build's request with bytes at
-  stake, so this difference is not exercised.
 * The bytes of a discarded build that a missed list does not expose reach
   the backlog when that list ends, so a build started before then regrants
   them only in the build after it, as the specification's Builds section
@@ -678,10 +671,15 @@ Weaknesses
   from the per-event cycle counts of the ledger's phases; no test fills the
   event queue to its worst case, and the longest wait seen in the tests is 9
   cycles.
-* The model creates a list's exposure at its strobe, not at its first record
-  sent. An outcome for the older list of a frame number that arrives while
-  the newer list of that number is held would be matched differently by the
-  model and the block. The tests keep outcomes out of that window.
+* In the top-level tests the model creates an entry's exposure at its first
+  pinned record sent, as the scoreboard passes each record on, and closes a
+  frame whose list is still being sent at the list's end. The model's own
+  unit tests still create exposures at the strobe. An outcome held back
+  while a ``COMMIT`` decision is open can be applied after a record's
+  exposure, and a strobe over a list whose own strobe is still undecided is
+  not marked for the closure at the list's end. The model's rule for a list
+  that finds no room even after giving up later frames (its bytes to the
+  backlog at the list's end) is reached by no test.
 * An outcome for a frame closed by the timeout that arrives after a resync
   back to a number before that frame is counted ``OUT_UNKNOWN``, since the
   ledger classes an outcome without an exposure by its age, while the
