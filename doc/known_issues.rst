@@ -37,24 +37,17 @@ Failing tests
 * ``resync_back_dropped``, ``resync_back_dropped_small``,
   ``resync_back_held_random`` and ``resync_back_held_random_small`` (in
   ``KNOWN_FAILING``). While the list of 103 is held, strobe 104 is passed by
-  a resync to 104 itself, so strobe 104 gets no list and its build is
-  discarded at the resync. The model moves that build's bytes to the backlog
-  at the resync, because the strobe they were kept for gets no list, and the
-  build of 105 regrants them. The block keeps them until the resync's empty
-  record ends and regrants them in 106 (small build: entry 0 has 789 words
-  in the list of 105 instead of 1,007, and 222 instead of 4 in 106). We
-  read the Ledger section as the model does. The deferral exists so that a
-  repeat chosen for the build's own strobe can take the bytes, and the
-  empty record of a resync never takes any. The section names the strobe
-  only by its number, though, so a sentence such as "When strobe n gets no
-  list because a resync comes first, also a resync to n, the build of n
-  moves its bytes to the backlog at the resync" would settle it. On seed 3
-  of the default build the resync to 2191716774 also gets no list, and the
-  build of 2191716775, discarded unsent, holds the bytes and one pinned
-  collision in the model only (``COLLISION`` 16 against 17). The small
-  build's run meets the case on all three seeds under Verilator. Run by
-  hand on seeds 4 to 10, the default build fails on seeds 4, 6, 7, 8 and 9,
-  each first at this case, and the small build passes on every seed.
+  a resync to 104 itself. By the Ledger section's corner case the build of
+  the passed strobe keeps its bytes until the resync's empty record ends,
+  as the block does, so the build of 106 regrants them. The reference model
+  still moves them to the backlog at the resync and expects them in 105
+  (small build: entry 0 with 1,007 words in the list of 105 instead of 789,
+  and 4 instead of 222 in 106), so the model, not the block, is at fault
+  here. On seed 3 of the default build the model's reading also leaves one
+  more pinned collision in a build discarded unsent (``COLLISION`` 17
+  against 16). Run by hand on seeds 4 to 10, the default build fails on
+  seeds 4, 6, 7, 8 and 9, each first at this case, and the small build
+  passes on every seed.
 
 Surviving mutants
 =================

@@ -571,16 +571,10 @@ TOP_TESTS += \
 
 # A resync to the number of a strobe that is still waiting behind the held
 # list. That strobe gets no list and its build is discarded at the resync.
-# The block keeps the bytes until the resync's empty record ends, or until
-# the next strobe if the resync gets no list either, so the build after the
-# one started behind the resync regrants them. The model moves them to the
-# backlog at the resync, as for any strobe that gets no list, and the build
-# started behind the resync regrants them. The Ledger section reads for the
-# model but names the strobe only by its number. The random run on the
-# default build meets the case on seed 3, where the two differ only in
-# COLLISION through the build of 2191716775, which is discarded unsent.
-# The small build's run meets it on all three seeds under Verilator, whose
-# random draws differ from the simulator's.
+# The block keeps the bytes until the resync's empty record ends, as the
+# Ledger section's corner case says, and the model still moves them to the
+# backlog at the resync. The random run on the default build meets the case
+# on seed 3.
 KNOWN_FAILING += resync_back_dropped resync_back_dropped_small
 KNOWN_FAILING += resync_back_held_random resync_back_held_random_small
 
