@@ -46,6 +46,7 @@ class dsc_model;
   bit build_since_running;   // a build has started since the block began running
   dsc_build unsent;
   dsc_build dropped_build;   // of a strobe that got no list, discarded at the next strobe
+  bit dropped_past_resync;   // dropped_build outlived a resync to its frame that got no list
   bit list_after_build;      // the next strobe's list ends after the next build starts
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];

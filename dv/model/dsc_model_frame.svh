@@ -8,7 +8,13 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
   if (build_waiting && build_skipped) build_waiting = 1'b0;
   else run_waiting_build();
   release_late_backlog();
-  discard_dropped();
+
+  // A resync to the number of a strobe that got no list leaves that strobe's
+  // build to the list chosen for the resync, so send_list moves its bytes.
+  // Once such a resync got no list either, the next strobe takes them.
+  if (!(enable && running && dropped_build != null && dropped_build.frame == frame &&
+        !dropped_past_resync))
+    discard_dropped();
 
   if (!enable) return;
 
@@ -103,15 +109,21 @@ function void dsc_model::send_list(bit [31:0] frame, build_timing_e timing, bit 
   if (start_or_resync) begin
     if (build != null) discard_build(build);
     // The emitter keeps one strobe waiting, so the empty record of a resync
-    // that waits behind a held list is lost when the next strobe comes.
+    // that waits behind a held list is lost when the next strobe comes. A
+    // build kept for it from the replaced strobe then waits for that strobe.
     if (timing == BUILD_DROPPED) begin
       count(DEADLINE_MISS);
       drop_list(frame, null);
+      dropped_past_resync = dropped_build != null;
       return;
     end
     last_list.push_back(empty_record(frame, 1'b0));
     last_list_config = active;
     take_end_distance(frame, null, 1'b0);
+    if (dropped_build != null) begin
+      for (int i = 0; i < fh_allocs; i++) backlog_at_list_end(i, dropped_build.scheduled[i]);
+      dropped_build = null;
+    end
     return;
   end
 
@@ -228,6 +240,7 @@ function void dsc_model::discard_build(dsc_build build);
 endfunction
 
 function void dsc_model::discard_dropped();
+  dropped_past_resync = 1'b0;
   if (dropped_build == null) return;
   discard_build(dropped_build);
   dropped_build = null;
@@ -336,6 +349,7 @@ function void dsc_model::stop_running();
     for (int i = 0; i < fh_allocs; i++) flush_bytes(i, dropped_build.scheduled[i]);
     dropped_build = null;
   end
+  dropped_past_resync = 1'b0;
   for (int i = 0; i < fh_allocs; i++) begin
     flush_bytes(i, late_backlog[i]);
     late_backlog[i] = 0;

@@ -41,6 +41,7 @@ function void dsc_model::reset();
   build_since_running = 1'b0;
   unsent = null;
   dropped_build = null;
+  dropped_past_resync = 1'b0;
   list_after_build = 1'b0;
   schedule_copy = null;
   last_list.delete();

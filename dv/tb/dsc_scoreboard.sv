@@ -1084,10 +1084,10 @@ module dsc_scoreboard #(
                    undecided_fault);
       model_strobes++;
     end else begin
-      // A missed list that begins after the advance hold of its strobe has
-      // ended, and so after the next build has started, ends after that
-      // start as well.
-      model.list_after_build = missed && latest_info.released;
+      // A missed list, or the empty record of a resync, that begins after
+      // the advance hold of its strobe has ended, and so after the next build
+      // has started, ends after that start as well.
+      model.list_after_build = (missed || !latest_info.normal) && latest_info.released;
       model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle,
                    undecided_fault);
       model.list_after_build = 0;
