@@ -182,6 +182,55 @@ module test_resync_held;
   // strobe but the last, so the builds started during the hold hold bytes.
   typedef bit [31:0] numbers_t[$];
 
+  // With one fronthaul entry the reports of the dropped case are fixed, two
+  // after each strobe from 100 to 107 but the resync, as {frame, word, bytes}
+  bit fixed_reports = 0;
+  int fixed_table[7][2][3] = '{
+      '{'{103, 11633, 863}, '{103, 34157, 9}},
+      '{'{104, 26550, 932}, '{104, 23852, 166}},
+      '{'{105, 23758, 993}, '{105, 12268, 1048}},
+      '{'{106, 36713, 52}, '{107, 36592, 467}},
+      '{'{108, 29068, 50}, '{108, 19328, 997}},
+      '{'{109, 18376, 17}, '{109, 384, 764}},
+      '{'{110, 35755, 1093}, '{110, 33154, 885}}};
+  int fixed_row = 0;
+
+  task automatic reports_after_strobe(input bit held);
+    if (!fixed_reports) begin
+      if (held) tb_dsc_top.hold_traffic(2 * entries, entries);
+      else tb_dsc_top.random_reports(2 * entries);
+      return;
+    end
+    for (int k = 0; k < 2; k++)
+      tb_dsc_top.report_at(0, fixed_table[fixed_row][k][0], fixed_table[fixed_row][k][1],
+                           fixed_table[fixed_row][k][2]);
+    fixed_row++;
+  endtask
+
+  // Entry 0 has one slot, at word 16 with 4 fixed words, so the build of Y
+  // grants the carry of the bank of Y - 1 and the regrant. The build of 104
+  // schedules the 872 bytes carried from 103 and is discarded at the resync,
+  // where they wait for the empty record of 104. The build of 105 started
+  // before the resync is discarded too, and its 1,098 bytes carried from 104
+  // reach the backlog at once. So 105 grants the 2,041 bytes carried from its
+  // own bank with a regrant of 1,098, 106 the regrant of 872 alone, and 107
+  // the 52 bytes carried from 106.
+  function automatic void expect_fixed_sizes(int base);
+    int sizes[3] = '{789, 222, 17};
+    for (int k = 0; k < 3; k++) begin
+      int seen;
+      seen = -1;
+      if (base + 2 + k < lists.size())
+        foreach (lists[base+2+k].records[r])
+          if (rec_flags(lists[base+2+k].records[r])[FLAG_PINNED] &&
+              rec_entry(lists[base+2+k].records[r]) == 0)
+            seen = rec_size(lists[base+2+k].records[r]);
+      if (seen != sizes[k])
+        tb_dsc_top.tb_fail($sformatf("list of %0d: entry 0 has %0d words, the test expected %0d",
+                                     FIRST_FRAME + 5 + k, seen, sizes[k]));
+    end
+  endfunction
+
   task automatic held_resync_back(input numbers_t numbers);
     bit [31:0] misses_before, resyncs_before;
     int base;
@@ -190,10 +239,10 @@ module test_resync_held;
     tb_dsc_top.next_frame();
     best_effort_status();
     repeat (2) begin
-      tb_dsc_top.random_reports(2 * entries);
+      reports_after_strobe(0);
       tb_dsc_top.next_frame();
     end
-    tb_dsc_top.random_reports(2 * entries);
+    reports_after_strobe(0);
     tb_dsc_top.settle();
     tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses_before);
     tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
@@ -204,7 +253,7 @@ module test_resync_held;
       tb_dsc_top.tb_fail($sformatf("the held list is for strobe %0d", tb_dsc_top.current_frame));
     foreach (numbers[k]) begin
       held_strobe(numbers[k], k == 0);
-      if (k < numbers.size() - 1) tb_dsc_top.hold_traffic(2 * entries, entries);
+      if (k < numbers.size() - 1) reports_after_strobe(1);
     end
     wait_builds_ended();
     if (lists.size() != base)
@@ -215,7 +264,7 @@ module test_resync_held;
 
     for (int n = 0; n < 3; n++) begin
       tb_dsc_top.next_frame();
-      tb_dsc_top.random_reports(2 * entries);
+      reports_after_strobe(0);
       best_effort_arrivals();
     end
     tb_dsc_top.settle();
@@ -227,6 +276,7 @@ module test_resync_held;
     expect_empty(base + 1, FIRST_FRAME + 4);
     for (int k = 0; k < 3; k++) expect_built(base + 2 + k, FIRST_FRAME + 5 + k);
     expect_ports();
+    if (fixed_reports) expect_fixed_sizes(base);
 
     // Every held strobe but the resync was passed before its list began
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, misses_before + 32'(numbers.size() - 1));
@@ -408,7 +458,10 @@ module test_resync_held;
   initial if (tb_dsc_top.selected("resync_held")) begin
     case (tb_dsc_top.variant)
       1: random_holds();
-      2: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 4});
+      2: begin
+        fixed_reports = tb_dsc_top.FH_ALLOCS == 1;
+        held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 4});
+      end
       3: held_resync_far_back();
       default: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 5, FIRST_FRAME + 4});
     endcase
