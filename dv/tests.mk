@@ -569,20 +569,13 @@ TOP_TESTS += \
   resync_back_held_random \
   resync_back_held_random_small
 
-# A resync to the number of a strobe that is still waiting behind the held
-# list. That strobe gets no list and its build is discarded at the resync.
-# The block keeps the bytes until the resync's empty record ends, or until
-# the next strobe if the resync gets no list either, so the build after the
-# one started behind the resync regrants them. The model moves them to the
-# backlog at the resync, as for any strobe that gets no list, and the build
-# started behind the resync regrants them. The Ledger section reads for the
-# model but names the strobe only by its number. The random run on the
-# default build meets the case on seed 3, where the two differ only in
-# COLLISION through the build of 2191716775, which is discarded unsent.
-# The small build's run meets it on all three seeds under Verilator, whose
-# random draws differ from the simulator's.
-KNOWN_FAILING += resync_back_dropped resync_back_dropped_small
-KNOWN_FAILING += resync_back_held_random resync_back_held_random_small
+# Under Verilator, seed 2 of the small random run differs in the list of
+# 468036325, after a hold over strobes 468036317, a resync to 468036317,
+# 468036318, a resync to 468036322 and 468036323: entry 0 has 112 words
+# where the model gives 154. The model gave the same before it followed the
+# rule for a resync to the number of a replaced strobe, so the difference is
+# another one, not yet traced. Every seed passes in the simulator.
+KNOWN_FAILING += resync_back_held_random_small
 
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))
