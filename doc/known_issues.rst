@@ -34,20 +34,13 @@ Failing tests
   being sent holds a buffer, so either it or the block must change. The
   scoreboard checks the rule only for a build that ended before its strobe,
   so it accepts either reading elsewhere.
-* ``resync_back_dropped``, ``resync_back_dropped_small``,
-  ``resync_back_held_random`` and ``resync_back_held_random_small`` (in
-  ``KNOWN_FAILING``). While the list of 103 is held, strobe 104 is passed by
-  a resync to 104 itself. By the Ledger section's corner case the build of
-  the passed strobe keeps its bytes until the resync's empty record ends,
-  as the block does, so the build of 106 regrants them. The reference model
-  still moves them to the backlog at the resync and expects them in 105
-  (small build: entry 0 with 1,007 words in the list of 105 instead of 789,
-  and 4 instead of 222 in 106), so the model, not the block, is at fault
-  here. On seed 3 of the default build the model's reading also leaves one
-  more pinned collision in a build discarded unsent (``COLLISION`` 17
-  against 16). Run by hand on seeds 4 to 10, the default build fails on
-  seeds 4, 6, 7, 8 and 9, each first at this case, and the small build
-  passes on every seed.
+* ``resync_back_held_random_small`` (in ``KNOWN_FAILING``). Under
+  Verilator, seed 2 of the small random run differs from the model in the
+  list of 468036325, after a hold over strobes 468036317, a resync to
+  468036317, 468036318, a resync to 468036322 and 468036323: entry 0 has 112
+  words where the model gives 154. The cause is not yet traced to the block,
+  the model or the scoreboard. Seeds 1 to 10 pass in the simulator, and
+  seeds 1 and 3 under Verilator.
 
 Surviving mutants
 =================
