@@ -435,62 +435,67 @@ module test_held_discard;
         granted = 2 * FIXED + held_words;
       end
     endcase
-    expect_record(repeat_list, frame, held_words, 1);
-    if (entries > 1) expect_no_record(repeat_list, 1);
 
-    // The list of frame + 1 carries the carry alone
-    tb_dsc_top.next_frame();
-    tb_dsc_top.settle();
-    after = repeat_list + 1;
-    expect_record(after, frame + 1, carry_bytes / 4 + FIXED, 0);
-    if (entries > 1) expect_no_record(after, 1);
+    // The discard-before-strobe case has finished above. Verilator ends the
+    // run only at the end of the time step, so the checks below must not start.
+    if (tb_dsc_top.variant != 2) begin
+      expect_record(repeat_list, frame, held_words, 1);
+      if (entries > 1) expect_no_record(repeat_list, 1);
 
-    // The repeat's outcome credits the bytes of its tag, and the rest of its
-    // exposure goes to the backlog
-    outcome(0, frame, held_words, HELD_REPORTS * HELD_BYTES / 4);
-    outcome(0, frame + 1, carry_bytes / 4 + FIXED, carry_bytes / 4);
+      // The list of frame + 1 carries the carry alone
+      tb_dsc_top.next_frame();
+      tb_dsc_top.settle();
+      after = repeat_list + 1;
+      expect_record(after, frame + 1, carry_bytes / 4 + FIXED, 0);
+      if (entries > 1) expect_no_record(after, 1);
 
-    // Entry 1 had no tag in the repeat, so its bytes reached the backlog at
-    // the repeat's end and the build of frame + 2 regrants them
-    tb_dsc_top.next_frame();
-    tb_dsc_top.settle();
-    expect_record(after + 1, frame + 2, FIXED, 0);
-    if (entries > 1) begin
-      expect_record(after + 1, frame + 2, untagged_bytes / 4, 0, 1);
-      outcome(1, frame + 2, untagged_bytes / 4, untagged_bytes / 4);
+      // The repeat's outcome credits the bytes of its tag, and the rest of its
+      // exposure goes to the backlog
+      outcome(0, frame, held_words, HELD_REPORTS * HELD_BYTES / 4);
+      outcome(0, frame + 1, carry_bytes / 4 + FIXED, carry_bytes / 4);
+
+      // Entry 1 had no tag in the repeat, so its bytes reached the backlog at
+      // the repeat's end and the build of frame + 2 regrants them
+      tb_dsc_top.next_frame();
+      tb_dsc_top.settle();
+      expect_record(after + 1, frame + 2, FIXED, 0);
+      if (entries > 1) begin
+        expect_record(after + 1, frame + 2, untagged_bytes / 4, 0, 1);
+        outcome(1, frame + 2, untagged_bytes / 4, untagged_bytes / 4);
+      end
+
+      // The build after the next strobe regrants that rest
+      tb_dsc_top.next_frame();
+      tb_dsc_top.settle();
+      expect_record(after + 2, frame + 3, regrant_words, 0);
+      outcome(0, frame + 3, regrant_words, regrant_words - FIXED);
+      tb_dsc_top.next_frame();
+      tb_dsc_top.next_frame();
+      tb_dsc_top.settle();
+      expect_record(after + 3, frame + 4, FIXED, 0);
+      expect_record(after + 4, frame + 5, FIXED, 0);
+
+      // NO BYTE GRANTED TWICE
+      // Bytes granted are delivered by the outcomes once each. The held list's
+      // exposure is replaced by the repeat, or times out when the held list
+      // is a repeat of an earlier frame, so its bytes are flushed.
+      granted += held_words + (carry_bytes / 4 + FIXED) + FIXED + regrant_words + 2 * FIXED;
+      expect_ledger(0, HELD_REPORTS * HELD_BYTES + slot_bytes + carry_bytes,
+                    slot_bytes + carry_bytes, HELD_REPORTS * HELD_BYTES, 0);
+      expect_granted(0, granted);
+      if (entries > 1) begin
+        expect_ledger(1, untagged_bytes, untagged_bytes, 0, 0);
+        expect_granted(1, untagged_bytes / 4);
+      end
+      tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'(misses));
+      tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
+      tb_dsc_top.expect_counter(CNT_ADV_BANK_FULL, 32'd0);
+      tb_dsc_top.expect_counter(CNT_OUT_DUPLICATE, 32'd0);
+      tb_dsc_top.expect_counter(CNT_OUT_UNKNOWN, 32'd0);
+      tb_dsc_top.print_ledger_totals(entries);
+      tb_dsc_top.expect_queues_empty(entries);
+      tb_dsc_top.finish_test();
     end
-
-    // The build after the next strobe regrants that rest
-    tb_dsc_top.next_frame();
-    tb_dsc_top.settle();
-    expect_record(after + 2, frame + 3, regrant_words, 0);
-    outcome(0, frame + 3, regrant_words, regrant_words - FIXED);
-    tb_dsc_top.next_frame();
-    tb_dsc_top.next_frame();
-    tb_dsc_top.settle();
-    expect_record(after + 3, frame + 4, FIXED, 0);
-    expect_record(after + 4, frame + 5, FIXED, 0);
-
-    // NO BYTE GRANTED TWICE
-    // Bytes granted are delivered by the outcomes once each. The held list's
-    // exposure is replaced by the repeat, or times out when the held list
-    // is a repeat of an earlier frame, so its bytes are flushed.
-    granted += held_words + (carry_bytes / 4 + FIXED) + FIXED + regrant_words + 2 * FIXED;
-    expect_ledger(0, HELD_REPORTS * HELD_BYTES + slot_bytes + carry_bytes,
-                  slot_bytes + carry_bytes, HELD_REPORTS * HELD_BYTES, 0);
-    expect_granted(0, granted);
-    if (entries > 1) begin
-      expect_ledger(1, untagged_bytes, untagged_bytes, 0, 0);
-      expect_granted(1, untagged_bytes / 4);
-    end
-    tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'(misses));
-    tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
-    tb_dsc_top.expect_counter(CNT_ADV_BANK_FULL, 32'd0);
-    tb_dsc_top.expect_counter(CNT_OUT_DUPLICATE, 32'd0);
-    tb_dsc_top.expect_counter(CNT_OUT_UNKNOWN, 32'd0);
-    tb_dsc_top.print_ledger_totals(entries);
-    tb_dsc_top.expect_queues_empty(entries);
-    tb_dsc_top.finish_test();
   end
 
 endmodule
