@@ -46,6 +46,13 @@ The top-level testbench (``tb_dsc_top``) holds these models around ``dsc_top``:
      - the reference model, list comparison and the per-frame invariants
    * - ``dsc_cover``
      - the cover points below
+   * - ``dsc_list_capture``
+     - every list sent, in order, with its port and the cycles of its first
+       and last beats, for the tests that hold lists at the framer
+   * - ``dsc_hold_watch``
+     - for each interval between strobes, the first cycle with the advance
+       stream ready and the cycles in which the status stream was ready or
+       held a waiting beat
 
 A test is a module ``test_<name>`` in ``dv/tests`` that calls the
 testbench's tasks once ``+test=<name>`` selects it. Every test of a build is

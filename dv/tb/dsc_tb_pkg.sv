@@ -155,6 +155,14 @@ package dsc_tb_pkg;
 
   typedef bit [127:0] tb_record_t;
 
+  // A list as it left the record port
+  typedef struct {
+    tb_record_t records[$];
+    bit         port;
+    longint     first_beat_cycle;
+    longint     end_cycle;
+  } tb_list_t;
+
   function automatic string counter_name(int k);
     string names[COUNTERS] = '{
         "ADV_MALFORMED", "ADV_UNKNOWN", "ADV_ONU_MISMATCH", "ADV_ONU_INACTIVE",
@@ -207,6 +215,30 @@ package dsc_tb_pkg;
                      rec_frame(r), rec_start(r), rec_size(r), rec_flags(r), rec_onu(r),
                      rec_profile(r), rec_alloc_id(r), rec_entry(r), rec_slot(r),
                      rec_wavelength(r));
+  endfunction
+
+  // LISTS
+  function automatic tb_record_t empty_record(bit [31:0] frame);
+    tb_record_t record;
+    record = '0;
+    record[127:96] = frame;
+    record[56+FLAG_EMPTY] = 1'b1;
+    return record;
+  endfunction
+
+  // The first record of a list that is not a built record of `frame`, with
+  // another FRAME or with REPEAT, MISS or EMPTY, or -1
+  function automatic int stray_record(tb_list_t list, bit [31:0] frame);
+    foreach (list.records[r])
+      if (rec_frame(list.records[r]) != frame || rec_flags(list.records[r])[FLAG_REPEAT] ||
+          rec_flags(list.records[r])[FLAG_MISS] || rec_flags(list.records[r])[FLAG_EMPTY])
+        return r;
+    return -1;
+  endfunction
+
+  function automatic string list_summary(tb_list_t list);
+    if (list.records.size() == 0) return "no record";
+    return $sformatf("%0d records, first %s", list.records.size(), record_text(list.records[0]));
   endfunction
 
   // FRAME ARITHMETIC

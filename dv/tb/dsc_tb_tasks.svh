@@ -230,6 +230,18 @@ task automatic reset_dut(input int cycles = 10);
   @(posedge clk);
 endtask
 
+// Reset for the tests that steer the framer by hand: ledger checks, deadline
+// 0 at every strobe and the framer always ready
+task automatic reset_deadline_zero();
+  ledger_checks = 1;
+  deadline_mode = 1;
+  fixed_deadline = 16'd0;
+  framer.ready_mode = READY_RANDOM;
+  framer.ready_percent = 100;
+  reset_dut();
+  wait_init();
+endtask
+
 task automatic wait_init();
   bit [31:0] status;
   int polls;
@@ -617,6 +629,68 @@ task automatic hold_next_list();
   framer.ready_mode = READY_STALL;
   next_frame();
   while (rec_tvalid !== 1'b1) @(posedge clk);
+endtask
+
+task automatic hold_framer();
+  @(negedge clk);
+  framer.ready_mode = READY_STALL;
+endtask
+
+task automatic release_framer();
+  @(negedge clk);
+  framer.ready_mode = READY_RANDOM;
+  framer.ready_percent = 100;
+endtask
+
+// The framer takes the list being sent one beat at a time until only its
+// last beat waits
+task automatic take_all_but_last();
+  framer.ready_from = 0;
+  forever begin
+    while (rec_tvalid !== 1'b1) @(posedge clk);
+    if (rec_tlast === 1'b1) break;
+    framer.ready_beats = 1;
+    framer.ready_mode = READY_COUNT;
+    @(posedge clk);
+    while (framer.ready_beats != 0) @(posedge clk);
+    @(posedge clk);
+  end
+endtask
+
+// The first pinned record of an entry in list k of the lists sent, printed.
+// List k must be for `frame`.
+function automatic bit expect_sent_record(input int k, input bit [31:0] frame, input int entry,
+                                          output tb_record_t record);
+  bit [31:0] seen;
+  record = '0;
+  if (!sent.list_frame(k, seen) || seen != frame) begin
+    tb_fail($sformatf("list %0d is not for frame %0d: %s", k, frame, sent.list_text(k)));
+    return 0;
+  end
+  if (!sent.entry_record(k, entry, record)) begin
+    tb_fail($sformatf("list %0d of frame %0d has no record of entry %0d", k, frame, entry));
+    return 0;
+  end
+  $display("list %0d, frame %0d: %s", k, frame, record_text(record));
+  return 1;
+endfunction
+
+function automatic void expect_sent_empty(input int k, input bit [31:0] frame);
+  if (k >= sent.lists.size() || sent.lists[k].records.size() != 1 ||
+      sent.lists[k].records[0] != empty_record(frame))
+    tb_fail($sformatf("list %0d: the test expected the empty record of frame %0d, seen %s", k,
+                      frame, sent.list_text(k)));
+endfunction
+
+// The cycle by which every build started during a hold has surely ended
+function automatic longint held_builds_end();
+  return last_strobe_cycle + HOLD_BOUND + longint'(flush_allowance) + COPY_BOUND + BUILD_BOUND;
+endfunction
+
+task automatic wait_held_builds();
+  longint release_cycle;
+  release_cycle = held_builds_end();
+  while (now() < release_cycle) @(posedge clk);
 endtask
 
 // A strobe over a held list. strobe_frame first waits for the lists owed at
@@ -1287,6 +1361,20 @@ task automatic check_ledger(input bit all_reports_stored = 1);
       tb_fail($sformatf("entry %0d: DELIVERED %0d, the ONU sent %0d bytes", i, delivered,
                         receiver.onus.sent[i]));
   end
+endtask
+
+// An entry's ledger words, printed, against the test's DELIVERED, FLUSHED
+// and OUTSTANDING
+task automatic expect_ledger(input int entry, input int delivered, input int flushed,
+                             input int outstanding, input string when);
+  bit [31:0] value[4];
+  for (int k = 0; k < 4; k++) read(TABLE_LEDGER + 16'(16 * entry + 4 * k), value[k]);
+  $display("entry %0d %s: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d", entry, when,
+           value[0], value[1], value[2], value[3]);
+  if (value[1] != 32'(delivered) || value[2] != 32'(flushed) || value[3] != 32'(outstanding))
+    tb_fail($sformatf("entry %0d %s: DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d",
+                      entry, when, value[1], value[2], value[3], delivered, flushed,
+                      outstanding));
 endtask
 
 // Every entry's ledger words, each compared with the model by the

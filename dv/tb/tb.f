@@ -12,4 +12,6 @@ dv/tb/dsc_framer.sv
 dv/tb/dsc_tod_source.sv
 dv/tb/dsc_scoreboard.sv
 dv/tb/dsc_cover.sv
+dv/tb/dsc_list_capture.sv
+dv/tb/dsc_hold_watch.sv
 dv/tb/tb_dsc_top.sv

@@ -243,6 +243,25 @@ module tb_dsc_top #(
 
   dsc_cover #(.ONUS(ONUS), .FH_ALLOCS(FH_ALLOCS), .LOOKAHEAD(LOOKAHEAD)) cover_points (.*);
 
+  // LISTS AND HOLDS SEEN AT THE PORTS
+  dsc_list_capture sent (
+      .rst_n     (rst_n),
+      .rec_tvalid(rec_tvalid),
+      .rec_tready(rec_tready),
+      .rec_tdata (rec_tdata),
+      .rec_tlast (rec_tlast),
+      .rec_tdest (rec_tdest),
+      .cycle     (framer.cycle)
+  );
+
+  dsc_hold_watch holds (
+      .frame_start(frame_start),
+      .adv_tready (adv_tready),
+      .sts_tvalid (sts_tvalid),
+      .sts_tready (sts_tready),
+      .cycle      (framer.cycle)
+  );
+
   // TEST SELECTION
   // Every test module is a top of its own and runs only when +test=NAME names
   // it, so that one build holds all tests. A test reads its variant from

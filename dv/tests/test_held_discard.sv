@@ -21,85 +21,21 @@ module test_held_discard;
   int entries;
   int slot_word[2];
 
-  // LISTS SENT
-  typedef struct {tb_record_t records[$];} list_t;
+  // LISTS SENT AND HOLDS SEEN AT THE PORTS
+  bit watching = 0;
 
-  list_t      lists[$];
-  list_t      current;
-  bit         watching = 0;
-  bit         have_beat0 = 0;
-  bit  [63:0] beat0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (watching && tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
-      if (!have_beat0) begin
-        beat0 = tb_dsc_top.rec_tdata;
-        have_beat0 = 1;
-      end else begin
-        current.records.push_back({beat0, tb_dsc_top.rec_tdata});
-        have_beat0 = 0;
-      end
-      if (tb_dsc_top.rec_tlast) begin
-        lists.push_back(current);
-        current.records.delete();
-        have_beat0 = 0;
-      end
-    end
-  end
-
-  // STATUS HOLD
-  // Counts the cycles in which the status stream was ready, and those in
-  // which a status beat waited, from one strobe to the next
-  bit          watch_status = 0;
-  int unsigned status_ready_cycles;
-  int unsigned status_wait_cycles;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (watch_status) begin
-      if (tb_dsc_top.frame_start) begin
-        watch_status = 0;
-      end else begin
-        if (tb_dsc_top.sts_tready) status_ready_cycles++;
-        if (tb_dsc_top.sts_tvalid && !tb_dsc_top.sts_tready) status_wait_cycles++;
-      end
-    end
-  end
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.holds.sample();
 
   // RECORDS OF A LIST
-  function automatic bit entry_record(int k, int entry, output tb_record_t found);
-    found = '0;
-    if (k < 0 || k >= lists.size()) return 0;
-    foreach (lists[k].records[r])
-      if (rec_flags(lists[k].records[r])[FLAG_PINNED] &&
-          rec_entry(lists[k].records[r]) == entry) begin
-        found = lists[k].records[r];
-        return 1;
-      end
-    return 0;
-  endfunction
-
   // The entry's record in list k, which must be for `frame`, with `words`,
   // and with REPEAT and MISS as `repeated`
   function automatic void expect_record(int k, bit [31:0] frame, int words, bit repeated,
                                         int entry = 0);
     tb_record_t record;
     bit [7:0] flags;
-    if (k >= lists.size() || lists[k].records.size() == 0) begin
-      tb_dsc_top.tb_fail($sformatf("no list %0d, the test expected the list of frame %0d", k, frame));
-      return;
-    end
-    if (rec_frame(lists[k].records[0]) != frame) begin
-      tb_dsc_top.tb_fail($sformatf("list %0d is for frame %0d, the test expected %0d", k,
-                                   rec_frame(lists[k].records[0]), frame));
-      return;
-    end
-    if (!entry_record(k, entry, record)) begin
-      tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d has no record of entry %0d", k, frame,
-                                   entry));
-      return;
-    end
+    if (!tb_dsc_top.expect_sent_record(k, frame, entry, record)) return;
     flags = rec_flags(record);
-    $display("list %0d, frame %0d: %s", k, frame, record_text(record));
     if (int'(rec_size(record)) != words || flags[FLAG_REPEAT] != repeated ||
         flags[FLAG_MISS] != repeated)
       tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d: entry %0d has %0d words, REPEAT %b, MISS %b; the test expected %0d words, REPEAT and MISS %b",
@@ -109,7 +45,7 @@ module test_held_discard;
 
   function automatic void expect_no_record(int k, int entry);
     tb_record_t record;
-    if (entry_record(k, entry, record))
+    if (tb_dsc_top.sent.entry_record(k, entry, record))
       tb_dsc_top.tb_fail($sformatf("list %0d has a record of entry %0d, the test expected none: %s",
                                    k, entry, record_text(record)));
   endfunction
@@ -123,13 +59,7 @@ module test_held_discard;
   task automatic set_up(input bit [31:0] first, input bit quiet);
     int fl;
     entries = (tb_dsc_top.FH_ALLOCS > 1) ? 2 : 1;
-    tb_dsc_top.ledger_checks = 1;
-    tb_dsc_top.deadline_mode = 1;
-    tb_dsc_top.fixed_deadline = 16'd0;
-    tb_dsc_top.framer.ready_mode = READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
-    tb_dsc_top.reset_dut();
-    tb_dsc_top.wait_init();
+    tb_dsc_top.reset_deadline_zero();
     tb_dsc_top.default_config(entries, 1, first);
     fl = int'(tb_dsc_top.cfg.timing.fl);
     slot_word[0] = 3 * fl / 4;
@@ -170,6 +100,18 @@ module test_held_discard;
 
   task automatic held_reports(bit [31:0] frame);
     spread_reports(0, frame, HELD_REPORTS, HELD_BYTES, 64, slot_word[0] - 64);
+  endtask
+
+  // The list of `frame`, built with entry 0's bytes, waits at its first beat
+  task automatic hold_built_list(bit [31:0] frame, output int base);
+    set_up(frame - 3, 0);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    held_reports(frame);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    base = tb_dsc_top.sent.lists.size();
+    tb_dsc_top.hold_next_list();
   endtask
 
   // The advance hold after the latest strobe has ended
@@ -225,7 +167,8 @@ module test_held_discard;
   task automatic resync_back(bit [31:0] frame, int deadline, int held_beats,
                              output int repeat_list);
     int held_lists;
-    held_lists = lists.size();
+    int unsigned strobes;
+    held_lists = tb_dsc_top.sent.lists.size();
     tb_dsc_top.strobe_while_held(frame - 2, 0, MIN_STROBE_SPACING + 64, 0);
     fill_after_resync(frame);
     tb_dsc_top.strobe_while_held(frame - 1, 0,
@@ -236,31 +179,31 @@ module test_held_discard;
     // of `frame` has not ended by then
     @(posedge tb_dsc_top.clk);
     tb_dsc_top.receiver.send_status_report(16'(tb_dsc_top.FH_ALLOCS << 7), frame, 24'(OCCUPANCY));
-    status_ready_cycles = 0;
-    status_wait_cycles = 0;
-    watch_status = 1;
+    tb_dsc_top.holds.restart();
+    strobes = tb_dsc_top.holds.strobes;
     tb_dsc_top.strobe_while_held(frame, deadline, MIN_STROBE_SPACING, 0);
     tb_dsc_top.framer.ready_from = tb_dsc_top.last_strobe_cycle + READY_DELAY;
     tb_dsc_top.framer.ready_beats = (held_beats > 0) ? held_beats : 1 << 30;
     tb_dsc_top.framer.ready_mode = READY_COUNT;
     repeat (2) @(posedge tb_dsc_top.clk);
     $display("strobes %0d and %0d: status stream ready in %0d cycles, a status beat waiting in %0d",
-             frame - 1, frame, status_ready_cycles, status_wait_cycles);
-    if (watch_status || status_ready_cycles != 0 || status_wait_cycles < MIN_STROBE_SPACING - 64)
+             frame - 1, frame, tb_dsc_top.holds.previous_status_ready,
+             tb_dsc_top.holds.previous_status_waiting);
+    if (tb_dsc_top.holds.strobes == strobes || tb_dsc_top.holds.previous_status_ready != 0 ||
+        tb_dsc_top.holds.previous_status_waiting < MIN_STROBE_SPACING - 64)
       tb_dsc_top.tb_fail($sformatf("the status stream did not stay held with a beat waiting from strobe %0d to strobe %0d, so the second build of %0d ended before its strobe and the case was not reached",
                                    frame - 1, frame, frame));
-    watch_status = 0;
 
     if (held_beats > 0) begin
-      while (lists.size() == held_lists) @(posedge tb_dsc_top.clk);
+      while (tb_dsc_top.sent.lists.size() == held_lists) @(posedge tb_dsc_top.clk);
       wait_release();
-      if (lists.size() != held_lists + 1 || current.records.size() != 0 || have_beat0)
+      if (tb_dsc_top.sent.lists.size() != held_lists + 1 || tb_dsc_top.sent.begun())
         tb_dsc_top.tb_fail($sformatf("the list of strobe %0d moved before the build of %0d started",
                                      frame, frame + 1));
       tb_dsc_top.framer.ready_mode = READY_RANDOM;
       tb_dsc_top.framer.ready_percent = 100;
     end
-    while (lists.size() < held_lists + 2) @(posedge tb_dsc_top.clk);
+    while (tb_dsc_top.sent.lists.size() < held_lists + 2) @(posedge tb_dsc_top.clk);
     repeat_list = held_lists + 1;
     tb_dsc_top.framer.ready_mode = READY_RANDOM;
     tb_dsc_top.framer.ready_percent = 50;
@@ -367,7 +310,7 @@ module test_held_discard;
         held_reports(frame - 2);
         tb_dsc_top.next_frame();
         tb_dsc_top.settle();
-        base = lists.size();
+        base = tb_dsc_top.sent.lists.size();
         tb_dsc_top.hold_next_list();
         strobe_after_build(frame - 1, 1);
         strobe_after_build(frame, 0);
@@ -376,14 +319,16 @@ module test_held_discard;
         tb_dsc_top.framer.ready_mode = READY_COUNT;
         while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
         @(posedge tb_dsc_top.clk);
-        if (lists.size() != base + 1 || current.records.size() != 1 ||
-            tb_dsc_top.rec_tvalid !== 1'b1)
+        if (tb_dsc_top.sent.lists.size() != base + 1 ||
+            tb_dsc_top.sent.current.records.size() != 1 || tb_dsc_top.rec_tvalid !== 1'b1)
           tb_dsc_top.tb_fail($sformatf("the repeat of %0d is not held after its first record (%0d lists, %0d records)",
-                                       frame, lists.size() - base, current.records.size()));
-        else if (rec_frame(current.records[0]) != frame ||
-                 !rec_flags(current.records[0])[FLAG_REPEAT])
+                                       frame, tb_dsc_top.sent.lists.size() - base,
+                                       tb_dsc_top.sent.current.records.size()));
+        else if (rec_frame(tb_dsc_top.sent.current.records[0]) != frame ||
+                 !rec_flags(tb_dsc_top.sent.current.records[0])[FLAG_REPEAT])
           tb_dsc_top.tb_fail($sformatf("the list after %0d begins with %s, not the repeat of %0d",
-                                       frame - 2, record_text(current.records[0]), frame));
+                                       frame - 2, record_text(tb_dsc_top.sent.current.records[0]),
+                                       frame));
         tb_dsc_top.framer.ready_mode = READY_STALL;
         resync_back(frame, SHORT_DEADLINE, 2, repeat_list);
         expect_record(base, frame - 2, held_words, 0);
@@ -397,17 +342,9 @@ module test_held_discard;
       // repeat chosen for `frame` at its deadline takes none of the build's
       // bytes, which the build of frame + 1 regrants with the carry.
       2: begin
-        first = frame - 3;
-        set_up(first, 0);
-        tb_dsc_top.next_frame();
-        tb_dsc_top.next_frame();
-        held_reports(frame);
-        tb_dsc_top.next_frame();
-        tb_dsc_top.settle();
-        base = lists.size();
-        tb_dsc_top.hold_next_list();
+        hold_built_list(frame, base);
         discard_before_strobe(frame);
-        while (lists.size() < base + 3) @(posedge tb_dsc_top.clk);
+        while (tb_dsc_top.sent.lists.size() < base + 3) @(posedge tb_dsc_top.clk);
         expect_record(base, frame, held_words, 0);
         expect_record(base + 1, frame - 1, FIXED, 0);
         expect_record(base + 2, frame, FIXED, 1);
@@ -417,18 +354,9 @@ module test_held_discard;
         tb_dsc_top.finish_test();
       end
 
-      // The issue's case: the list of `frame`, built with entry 0's bytes, is
-      // held at its first beat over the resync
+      // The built list of `frame` is held at its first beat over the resync
       default: begin
-        first = frame - 3;
-        set_up(first, 0);
-        tb_dsc_top.next_frame();
-        tb_dsc_top.next_frame();
-        held_reports(frame);
-        tb_dsc_top.next_frame();
-        tb_dsc_top.settle();
-        base = lists.size();
-        tb_dsc_top.hold_next_list();
+        hold_built_list(frame, base);
         resync_back(frame, DEADLINE, 0, repeat_list);
         expect_record(base, frame, held_words, 0);
         misses = 3;

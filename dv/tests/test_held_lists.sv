@@ -11,58 +11,16 @@ module test_held_lists;
   localparam int WAITED_BYTES = 3000;
   localparam int DELAY_RISE = 500;
 
-  // LISTS AS SENT
-  // The scoreboard keeps one list per frame number, and a resync back sends
-  // two lists of one number, so the test keeps its own.
-  typedef struct {tb_record_t records[$];} list_t;
+  // LISTS SENT AND HOLDS SEEN AT THE PORTS
+  bit watching = 0;
 
-  list_t      lists[$];
-  list_t      current;
-  bit         watching = 0;
-  bit         have_beat0 = 0;
-  bit  [63:0] beat0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (watching && tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
-      if (!have_beat0) begin
-        beat0 = tb_dsc_top.rec_tdata;
-        have_beat0 = 1;
-      end else begin
-        current.records.push_back({beat0, tb_dsc_top.rec_tdata});
-        have_beat0 = 0;
-      end
-      if (tb_dsc_top.rec_tlast) begin
-        lists.push_back(current);
-        current.records.delete();
-        have_beat0 = 0;
-      end
-    end
-  end
-
-  // STATUS HOLD
-  // The status stream stays held through a build's wait for a list choice,
-  // so it shows at the port whether the build after a strobe waited until
-  // the next strobe
-  bit          watch_status = 0;
-  int unsigned status_ready_cycles;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (watch_status) begin
-      if (tb_dsc_top.frame_start) watch_status = 0;
-      else if (tb_dsc_top.sts_tready) status_ready_cycles++;
-    end
-  end
-
-  function automatic bit list_frame(int k, output bit [31:0] frame);
-    frame = 0;
-    if (k < 0 || k >= lists.size() || lists[k].records.size() == 0) return 0;
-    frame = rec_frame(lists[k].records[0]);
-    return 1;
-  endfunction
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.holds.sample();
 
   function automatic bit entry_in_current();
-    for (int r = 0; r < current.records.size(); r++)
-      if (rec_flags(current.records[r])[FLAG_PINNED] && rec_entry(current.records[r]) == 0)
+    foreach (tb_dsc_top.sent.current.records[r])
+      if (rec_flags(tb_dsc_top.sent.current.records[r])[FLAG_PINNED] &&
+          rec_entry(tb_dsc_top.sent.current.records[r]) == 0)
         return 1;
     return 0;
   endfunction
@@ -70,21 +28,9 @@ module test_held_lists;
   function automatic bit ends_with_entry(int k, bit [31:0] frame);
     tb_record_t last;
     bit [31:0] seen;
-    if (!list_frame(k, seen) || seen != frame) return 0;
-    last = lists[k].records[lists[k].records.size()-1];
+    if (!tb_dsc_top.sent.list_frame(k, seen) || seen != frame) return 0;
+    last = tb_dsc_top.sent.lists[k].records[tb_dsc_top.sent.lists[k].records.size()-1];
     return rec_flags(last)[FLAG_PINNED] && rec_entry(last) == 0;
-  endfunction
-
-  // Entry 0's record of list k
-  function automatic bit entry_record(int k, output tb_record_t found);
-    found = '0;
-    if (k < 0 || k >= lists.size()) return 0;
-    for (int r = 0; r < lists[k].records.size(); r++)
-      if (rec_flags(lists[k].records[r])[FLAG_PINNED] && rec_entry(lists[k].records[r]) == 0) begin
-        found = lists[k].records[r];
-        return 1;
-      end
-    return 0;
   endfunction
 
   // SET-UP
@@ -117,38 +63,27 @@ module test_held_lists;
   endtask
 
   // HELD FRAMER
-  task automatic hold_framer();
-    @(negedge tb_dsc_top.clk);
-    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_STALL;
-  endtask
-
-  task automatic release_framer();
-    @(negedge tb_dsc_top.clk);
-    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
-  endtask
-
   // Once the inputs are quiet, the list of the next strobe waits at its first
   // beat. `first_list` is the index it will take.
   task automatic hold_list(output int first_list);
     tb_dsc_top.settle();
-    hold_framer();
-    first_list = lists.size();
+    tb_dsc_top.hold_framer();
+    first_list = tb_dsc_top.sent.lists.size();
     tb_dsc_top.hold_next_list();
   endtask
 
   // The list that waits at the first beat must not have moved
   task automatic check_nothing_moved(input int lists_before, input string when);
-    if (lists.size() != lists_before || current.records.size() != 0 || have_beat0 ||
+    if (tb_dsc_top.sent.lists.size() != lists_before || tb_dsc_top.sent.begun() ||
         tb_dsc_top.rec_tvalid !== 1'b1)
       tb_dsc_top.tb_fail($sformatf("%s: the held list was not waiting at its first beat (%0d lists, %0d records moved, TVALID %b)",
-                                   when, lists.size() - lists_before, current.records.size(),
-                                   tb_dsc_top.rec_tvalid));
+                                   when, tb_dsc_top.sent.lists.size() - lists_before,
+                                   tb_dsc_top.sent.current.records.size(), tb_dsc_top.rec_tvalid));
   endtask
 
   task automatic release_list(input int first_list);
     check_nothing_moved(first_list, "before the release");
-    release_framer();
+    tb_dsc_top.release_framer();
     tb_dsc_top.settle();
   endtask
 
@@ -171,31 +106,10 @@ module test_held_lists;
   endtask
 
   // CHECKS
-  task automatic expect_ledger(input int delivered, input int flushed, input int outstanding,
-                               input string when);
-    bit [31:0] value[4];
-    for (int k = 0; k < 4; k++) tb_dsc_top.read(TABLE_LEDGER + 16'(4 * k), value[k]);
-    $display("entry 0 %s: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d", when, value[0],
-             value[1], value[2], value[3]);
-    if (value[1] != 32'(delivered) || value[2] != 32'(flushed) || value[3] != 32'(outstanding))
-      tb_dsc_top.tb_fail($sformatf("entry 0 %s: DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d",
-                                   when, value[1], value[2], value[3], delivered, flushed,
-                                   outstanding));
-  endtask
-
   function automatic void expect_record(input int k, input bit [31:0] frame, input int words,
                                         input bit [13:0] alloc_id);
     tb_record_t record;
-    bit [31:0] seen;
-    if (!list_frame(k, seen) || seen != frame) begin
-      tb_dsc_top.tb_fail($sformatf("list %0d is not for frame %0d", k, frame));
-      return;
-    end
-    if (!entry_record(k, record)) begin
-      tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d has no record of entry 0", k, frame));
-      return;
-    end
-    $display("list %0d, frame %0d: %s", k, frame, record_text(record));
+    if (!tb_dsc_top.expect_sent_record(k, frame, 0, record)) return;
     if (int'(rec_size(record)) != words || rec_alloc_id(record) != alloc_id)
       tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d: entry 0 has %0d words for Alloc-ID %0d, the test expected %0d for %0d",
                                    k, frame, rec_size(record), rec_alloc_id(record), words,
@@ -233,16 +147,16 @@ module test_held_lists;
     repeat (64) @(posedge tb_dsc_top.clk);
     release_list(first_list);
 
-    if (lists.size() != first_list + 2)
+    if (tb_dsc_top.sent.lists.size() != first_list + 2)
       tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected two of frame %0d",
-                                   lists.size() - first_list, first + 3));
+                                   tb_dsc_top.sent.lists.size() - first_list, first + 3));
     expect_record(first_list, first + 3, (HELD_BYTES + 3) / 4 + FIXED, old_alloc_id);
     expect_record(first_list + 1, first + 3, FIXED,
                   generation ? 14'(NEW_ALLOC_ID) : old_alloc_id);
-    expect_ledger(0, HELD_BYTES, 0, "after both lists");
+    tb_dsc_top.expect_ledger(0, 0, HELD_BYTES, 0, "after both lists");
 
     outcome_used(first + 3, (HELD_BYTES + 3) / 4 + FIXED);
-    expect_ledger(0, HELD_BYTES, 0, "after the outcome");
+    tb_dsc_top.expect_ledger(0, 0, HELD_BYTES, 0, "after the outcome");
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd1);
     tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
     tb_dsc_top.expect_counter(CNT_OUT_DUPLICATE, 32'd0);
@@ -279,15 +193,15 @@ module test_held_lists;
       @(posedge tb_dsc_top.clk);
       if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) beats++;
     end
-    hold_framer();
+    tb_dsc_top.hold_framer();
     repeat (HOLD_BOUND + BUILD_BOUND + 64) @(posedge tb_dsc_top.clk);
-    if (!tb_dsc_top.framer.list_open || current.records.size() == 0 ||
+    if (!tb_dsc_top.framer.list_open || tb_dsc_top.sent.current.records.size() == 0 ||
         entry_in_current())
       tb_dsc_top.tb_fail("list n was not held part-way with entry 0's record still to send");
 
     // The resync strobe is high exactly `gap` cycles after the last beat
     last_end = tb_dsc_top.framer.last_list_end_cycle;
-    release_framer();
+    tb_dsc_top.release_framer();
     while (tb_dsc_top.framer.last_list_end_cycle == last_end) @(negedge tb_dsc_top.clk);
     last_end = tb_dsc_top.framer.last_list_end_cycle;
     while (tb_dsc_top.framer.cycle < last_end + gap - 1) @(negedge tb_dsc_top.clk);
@@ -297,14 +211,14 @@ module test_held_lists;
              late, frame);
     if (late != gap)
       tb_dsc_top.tb_fail($sformatf("the resync came %0d cycles after the list, not %0d", late, gap));
-    if (!ends_with_entry(lists.size() - 1, frame))
+    if (!ends_with_entry(tb_dsc_top.sent.lists.size() - 1, frame))
       tb_dsc_top.tb_fail($sformatf("list %0d did not end with entry 0's record", frame));
 
     tb_dsc_top.settle();
     tb_dsc_top.next_frame();
     tb_dsc_top.settle();
-    expect_record(lists.size() - 1, frame + 11, (DISCARDED_BYTES + 3) / 4 + FIXED,
-                  tb_dsc_top.cfg.fh_alloc_id[0]);
+    expect_record(tb_dsc_top.sent.lists.size() - 1, frame + 11,
+                  (DISCARDED_BYTES + 3) / 4 + FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
     tb_dsc_top.run_frames(2, 0);
     tb_dsc_top.settle();
     tb_dsc_top.check_ledger();
@@ -329,13 +243,14 @@ module test_held_lists;
     repeat (64) @(posedge tb_dsc_top.clk);
     release_list(first_list);
 
-    if (lists.size() != first_list + 2)
+    if (tb_dsc_top.sent.lists.size() != first_list + 2)
       tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected frames %0d and %0d",
-                                   lists.size() - first_list, first + 3, first + 8));
+                                   tb_dsc_top.sent.lists.size() - first_list, first + 3,
+                                   first + 8));
     expect_record(first_list, first + 3, words, tb_dsc_top.cfg.fh_alloc_id[0]);
-    if (!list_frame(first_list + 1, frame) || frame != first + 8 ||
-        lists[first_list+1].records.size() != 1 ||
-        !rec_flags(lists[first_list+1].records[0])[FLAG_EMPTY])
+    if (!tb_dsc_top.sent.list_frame(first_list + 1, frame) || frame != first + 8 ||
+        tb_dsc_top.sent.lists[first_list+1].records.size() != 1 ||
+        !rec_flags(tb_dsc_top.sent.lists[first_list+1].records[0])[FLAG_EMPTY])
       tb_dsc_top.tb_fail($sformatf("the list after frame %0d is not the empty record of %0d",
                                    first + 3, first + 8));
 
@@ -344,7 +259,7 @@ module test_held_lists;
     tb_dsc_top.expect_counter(CNT_OUT_STALE, 32'd1);
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd1);
     tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
-    expect_ledger(0, TIMED_OUT_BYTES, 0, "after the outcome");
+    tb_dsc_top.expect_ledger(0, 0, TIMED_OUT_BYTES, 0, "after the outcome");
   endtask
 
   // A BUILD THAT WAITS FOR A CHOICE, DISCARDED AFTER ITS STROBE
@@ -361,7 +276,7 @@ module test_held_lists;
   task automatic choice_wait_discard();
     bit [31:0] first, frame;
     int first_list, onu, bytes;
-    longint release_cycle;
+    int unsigned strobes;
     tb_record_t record;
     first = 100;
     frame = first + 3;
@@ -380,23 +295,25 @@ module test_held_lists;
 
     hold_list(first_list);
     tb_dsc_top.strobe_while_held(frame + 1, -1, -1, 1);
-    status_ready_cycles = 0;
+
+    // The status stream stays held while a build waits for a list choice
     @(posedge tb_dsc_top.clk);
-    watch_status = 1;
+    tb_dsc_top.holds.restart();
+    strobes = tb_dsc_top.holds.strobes;
     tb_dsc_top.strobe_while_held(frame + 2, -1, -1, 0);
     repeat (2) @(posedge tb_dsc_top.clk);
-    if (watch_status) tb_dsc_top.tb_fail($sformatf("strobe %0d was not seen", frame + 2));
-    if (status_ready_cycles != 0)
+    if (tb_dsc_top.holds.strobes == strobes)
+      tb_dsc_top.tb_fail($sformatf("strobe %0d was not seen", frame + 2));
+    else if (tb_dsc_top.holds.previous_status_ready != 0)
       tb_dsc_top.tb_fail($sformatf("the status stream was ready in %0d cycles between strobes %0d and %0d, so the build of %0d did not wait for the choice of %0d",
-                                   status_ready_cycles, frame + 1, frame + 2, frame + 2, frame + 1));
-    watch_status = 0;
+                                   tb_dsc_top.holds.previous_status_ready, frame + 1, frame + 2,
+                                   frame + 2, frame + 1));
+
     // The build of n + 3 starts once the build of n + 2 has ended, so the
     // strobe of n + 3 waits for two builds and the hold
     tb_dsc_top.strobe_while_held(frame + 3, -1,
                                  2 * BUILD_BOUND + HOLD_BOUND + tb_dsc_top.COPY_BOUND + 64, 0);
-    release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
-        tb_dsc_top.COPY_BOUND + BUILD_BOUND;
-    while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
+    tb_dsc_top.wait_held_builds();
     release_list(first_list);
 
     // The model's build of n + 4 holds the bytes
@@ -413,18 +330,19 @@ module test_held_lists;
     tb_dsc_top.next_frame();
     tb_dsc_top.next_frame();
     tb_dsc_top.settle();
-    if (lists.size() != first_list + 4)
+    if (tb_dsc_top.sent.lists.size() != first_list + 4)
       tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected frames %0d, %0d, %0d and %0d",
-                                   lists.size() - first_list, frame, frame + 3, frame + 4,
-                                   frame + 5));
+                                   tb_dsc_top.sent.lists.size() - first_list, frame, frame + 3,
+                                   frame + 4, frame + 5));
     expect_record(first_list, frame, FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
     expect_record(first_list + 1, frame + 3, FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
     expect_record(first_list + 2, frame + 4, FIXED, tb_dsc_top.cfg.fh_alloc_id[0]);
-    if (entry_record(first_list + 2, record) && !rec_flags(record)[FLAG_REPEAT])
+    if (tb_dsc_top.sent.entry_record(first_list + 2, 0, record) &&
+        !rec_flags(record)[FLAG_REPEAT])
       tb_dsc_top.tb_fail($sformatf("the list of %0d is not the repeat of %0d", frame + 4, frame + 3));
     expect_record(first_list + 3, frame + 5, (WAITED_BYTES + 3) / 4 + FIXED,
                   tb_dsc_top.cfg.fh_alloc_id[0]);
-    expect_ledger(0, 0, WAITED_BYTES, "after the list of n + 5");
+    tb_dsc_top.expect_ledger(0, 0, 0, WAITED_BYTES, "after the list of n + 5");
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'd3);
     tb_dsc_top.expect_counter(CNT_RESYNC, 32'd0);
   endtask

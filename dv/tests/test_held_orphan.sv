@@ -17,68 +17,16 @@ module test_held_orphan;
   localparam int MARGIN = 64;
 
   bit [31:0] first;
+  bit [31:0] n;          // the frame number built twice
   int        reports;    // a full bank, less a few
+  int        bank_bytes; // in a full bank of NEW_BYTES reports
   int        slot_word;
 
-  // LISTS AS SENT
-  // A resync back sends two lists of one number, so the test keeps its own.
-  typedef struct {
-    tb_record_t records[$];
-    longint     first_beat_cycle;
-    longint     end_cycle;
-  } list_t;
+  // LISTS SENT AND HOLDS SEEN AT THE PORTS
+  bit watching = 0;
 
-  list_t      lists[$];
-  list_t      current;
-  bit         watching = 0;
-  bit         have_beat0 = 0;
-  bit  [63:0] beat0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (watching && tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
-      if (!have_beat0 && current.records.size() == 0)
-        current.first_beat_cycle = tb_dsc_top.framer.cycle;
-      if (!have_beat0) begin
-        beat0 = tb_dsc_top.rec_tdata;
-        have_beat0 = 1;
-      end else begin
-        current.records.push_back({beat0, tb_dsc_top.rec_tdata});
-        have_beat0 = 0;
-      end
-      if (tb_dsc_top.rec_tlast) begin
-        current.end_cycle = tb_dsc_top.framer.cycle;
-        lists.push_back(current);
-        current.records.delete();
-        have_beat0 = 0;
-      end
-    end
-  end
-
-  // HOLDS SEEN AT THE PORTS
-  // From the cycle after each strobe: the first cycle with the advance
-  // stream ready, and the cycles with the status stream ready. Each strobe
-  // keeps the figures of the interval before it. The status stream is
-  // released only once the build started after the strobe has ended, so an
-  // interval with the advance hold ended and no status cycle shows that
-  // build still running at the next strobe.
-  longint      advance_release = -1;
-  int unsigned status_ready = 0;
-  longint      previous_advance_release = -1;
-  int unsigned previous_status_ready = 0;
-  int unsigned strobes_counted = 0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (tb_dsc_top.frame_start) begin
-      strobes_counted++;
-      previous_advance_release = advance_release;
-      previous_status_ready = status_ready;
-      advance_release = -1;
-      status_ready = 0;
-    end else begin
-      if (tb_dsc_top.adv_tready && advance_release < 0) advance_release = tb_dsc_top.framer.cycle;
-      if (tb_dsc_top.sts_tready) status_ready++;
-    end
-  end
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.holds.sample();
 
   // SET-UP
   // One fronthaul entry with one slot in the last quarter of the frame,
@@ -88,16 +36,12 @@ module test_held_orphan;
   // strobe spacing. Outcomes are sent by the test alone.
   task automatic set_up();
     first = 100;
+    n = first + 4;
     reports = tb_dsc_top.REPORT_DEPTH - 4;
-    tb_dsc_top.ledger_checks = 1;
-    tb_dsc_top.deadline_mode = 1;
-    tb_dsc_top.fixed_deadline = 16'd0;
-    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
+    bank_bytes = reports * NEW_BYTES;
     tb_dsc_top.receiver.send_outcomes = 0;
     tb_dsc_top.receiver.send_status = 0;
-    tb_dsc_top.reset_dut();
-    tb_dsc_top.wait_init();
+    tb_dsc_top.reset_deadline_zero();
     tb_dsc_top.default_config(1, 1, first);
     slot_word = 3 * int'(tb_dsc_top.cfg.timing.fl) / 4;
     tb_dsc_top.cfg.fh_phase[0] = 16'(slot_word);
@@ -120,15 +64,16 @@ module test_held_orphan;
   endtask
 
   // Strobes from `first` to `last`, with the backlog reported after the
-  // second, and where `bytes` is not 0, HELD_REPORTS reports of `bytes`
-  // for frame `last` + 1 before strobe `last`
-  task automatic warm_up(input bit [31:0] last, input int bytes = 0);
+  // second, and where `held_bytes` is not 0, HELD_REPORTS reports of
+  // `held_bytes` for frame `last` + 1 before strobe `last`
+  task automatic warm_up(input bit [31:0] last, input int held_bytes = 0);
     tb_dsc_top.next_frame();
     tb_dsc_top.next_frame();
     tb_dsc_top.backlog_status();
     while (frame_diff(last, tb_dsc_top.current_frame) > 0) begin
-      if (bytes != 0 && tb_dsc_top.current_frame + 1 == last)
-        repeat (HELD_REPORTS) tb_dsc_top.report_at(0, last + 1, $urandom_range(slot_word - 16), bytes);
+      if (held_bytes != 0 && tb_dsc_top.current_frame + 1 == last)
+        repeat (HELD_REPORTS)
+          tb_dsc_top.report_at(0, last + 1, $urandom_range(slot_word - 16), held_bytes);
       tb_dsc_top.next_frame();
     end
     tb_dsc_top.settle();
@@ -141,17 +86,6 @@ module test_held_orphan;
   endtask
 
   // HELD FRAMER
-  task automatic hold_framer();
-    @(negedge tb_dsc_top.clk);
-    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_STALL;
-  endtask
-
-  task automatic release_framer();
-    @(negedge tb_dsc_top.clk);
-    tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
-  endtask
-
   // The framer takes `beats` beats and then holds the rest
   task automatic take_beats(input int beats);
     @(negedge tb_dsc_top.clk);
@@ -160,28 +94,14 @@ module test_held_orphan;
     tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_COUNT;
   endtask
 
-  // The list being sent, taken one beat at a time, waits at its last beat
-  task automatic take_all_but_last();
-    tb_dsc_top.framer.ready_from = 0;
-    forever begin
-      while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
-      if (tb_dsc_top.rec_tlast === 1'b1) break;
-      tb_dsc_top.framer.ready_beats = 1;
-      tb_dsc_top.framer.ready_mode = dsc_tb_pkg::READY_COUNT;
-      @(posedge tb_dsc_top.clk);
-      while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
-      @(posedge tb_dsc_top.clk);
-    end
-  endtask
-
   task automatic release_after_strobe(input int delay);
     while (tb_dsc_top.now() < tb_dsc_top.last_strobe_cycle + delay) @(posedge tb_dsc_top.clk);
-    release_framer();
+    tb_dsc_top.release_framer();
   endtask
 
   // STROBES
   task automatic wait_strobe_counted();
-    while (strobes_counted != tb_dsc_top.framer.strobes) @(posedge tb_dsc_top.clk);
+    while (tb_dsc_top.holds.strobes != tb_dsc_top.framer.strobes) @(posedge tb_dsc_top.clk);
   endtask
 
   // A strobe BUILD_BOUND after the advance hold before it has ended, so that
@@ -189,14 +109,17 @@ module test_held_orphan;
   task automatic strobe_after_build(input bit [31:0] number, input int deadline);
     longint target;
     wait_strobe_counted();
-    while (advance_release < 0) @(posedge tb_dsc_top.clk);
-    target = advance_release + BUILD_BOUND + MARGIN;
+    while (tb_dsc_top.holds.advance_release < 0) @(posedge tb_dsc_top.clk);
+    target = tb_dsc_top.holds.advance_release + BUILD_BOUND + MARGIN;
     tb_dsc_top.strobe_while_held(number, deadline, int'(target - tb_dsc_top.last_strobe_cycle), 0);
   endtask
 
   // Strobe n at MIN_STROBE_SPACING, while the build of n started after
   // strobe n - 1 is still running. The scoreboard cannot tell that from the
-  // bounds, so the test tells it and checks the holds.
+  // bounds, so the test tells it and checks the holds. The status stream is
+  // released only once the build started after a strobe has ended, so an
+  // interval with the advance hold ended and no status cycle shows that
+  // build still running at the next strobe.
   task automatic late_strobe(input bit [31:0] number, input int deadline);
     while (tb_dsc_top.scoreboard.strobes_seen != tb_dsc_top.framer.strobes)
       @(posedge tb_dsc_top.clk);
@@ -204,54 +127,32 @@ module test_held_orphan;
     tb_dsc_top.strobe_while_held(number, deadline, MIN_STROBE_SPACING, 0);
     wait_strobe_counted();
     $display("strobe %0d: advance hold ended %0d cycles after strobe %0d, status stream ready in %0d cycles before strobe %0d",
-             number, previous_advance_release - (tb_dsc_top.last_strobe_cycle - MIN_STROBE_SPACING),
-             number - 1, previous_status_ready, number);
-    if (previous_advance_release < 0)
+             number,
+             tb_dsc_top.holds.previous_advance_release -
+                 (tb_dsc_top.last_strobe_cycle - MIN_STROBE_SPACING),
+             number - 1, tb_dsc_top.holds.previous_status_ready, number);
+    if (tb_dsc_top.holds.previous_advance_release < 0)
       tb_dsc_top.tb_fail($sformatf("the advance hold after strobe %0d lasted to strobe %0d",
                                    number - 1, number));
-    if (previous_status_ready != 0)
+    if (tb_dsc_top.holds.previous_status_ready != 0)
       tb_dsc_top.tb_fail($sformatf("the status stream was ready in %0d cycles before strobe %0d, so the build of %0d ended before its strobe and the test needs a longer build",
-                                   previous_status_ready, number, number));
+                                   tb_dsc_top.holds.previous_status_ready, number, number));
   endtask
 
   // The build of n + 1 starts once the build of n has ended, so the advance
   // hold after strobe n ends after that
   task automatic wait_build_ended(input bit [31:0] number);
     wait_strobe_counted();
-    while (advance_release < 0) @(posedge tb_dsc_top.clk);
+    while (tb_dsc_top.holds.advance_release < 0) @(posedge tb_dsc_top.clk);
     $display("the build of %0d ended within %0d cycles of its strobe", number,
-             advance_release - tb_dsc_top.last_strobe_cycle);
+             tb_dsc_top.holds.advance_release - tb_dsc_top.last_strobe_cycle);
   endtask
 
   // CHECKS
-  function automatic string list_text(int k);
-    if (k < 0 || k >= lists.size()) return "no list";
-    if (lists[k].records.size() == 0) return "no record";
-    return $sformatf("%0d records, first %s", lists[k].records.size(),
-                     record_text(lists[k].records[0]));
-  endfunction
-
-  function automatic bit list_frame(int k, output bit [31:0] frame);
-    frame = 0;
-    if (k < 0 || k >= lists.size() || lists[k].records.size() == 0) return 0;
-    frame = rec_frame(lists[k].records[0]);
-    return 1;
-  endfunction
-
   function automatic void expect_count(int base, int count, string when);
-    if (lists.size() != base + count)
+    if (tb_dsc_top.sent.lists.size() != base + count)
       tb_dsc_top.tb_fail($sformatf("%s: %0d lists, the test expected %0d", when,
-                                   lists.size() - base, count));
-  endfunction
-
-  function automatic void expect_empty(int k, bit [31:0] frame);
-    tb_record_t record;
-    record = '0;
-    record[127:96] = frame;
-    record[56+FLAG_EMPTY] = 1'b1;
-    if (k >= lists.size() || lists[k].records.size() != 1 || lists[k].records[0] != record)
-      tb_dsc_top.tb_fail($sformatf("list %0d: the test expected the empty record of %0d, seen %s",
-                                   k, frame, list_text(k)));
+                                   tb_dsc_top.sent.lists.size() - base, count));
   endfunction
 
   // Entry 0's record of list k has `words` words and carries frame f, with
@@ -259,45 +160,17 @@ module test_held_orphan;
   // the quiet window's.
   function automatic void expect_entry(int k, bit [31:0] frame, int words, bit repeated);
     tb_record_t record;
-    bit [31:0] seen;
-    bit found;
-    if (!list_frame(k, seen) || seen != frame) begin
-      tb_dsc_top.tb_fail($sformatf("list %0d is not for frame %0d: %s", k, frame, list_text(k)));
-      return;
-    end
-    found = 0;
-    foreach (lists[k].records[r])
-      if (rec_flags(lists[k].records[r])[FLAG_PINNED] && rec_entry(lists[k].records[r]) == 0) begin
-        record = lists[k].records[r];
-        found = 1;
-      end
-    if (!found) begin
-      tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d has no record of entry 0", k, frame));
-      return;
-    end
-    $display("list %0d, frame %0d: %s", k, frame, record_text(record));
+    if (!tb_dsc_top.expect_sent_record(k, frame, 0, record)) return;
     if (int'(rec_size(record)) != words || rec_start(record) != slot_word ||
         rec_flags(record)[FLAG_REPEAT] != repeated || rec_flags(record)[FLAG_MISS] != repeated)
       tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d: entry 0 has %0d words at %0d%s, the test expected %0d words at %0d%s",
                                    k, frame, rec_size(record), rec_start(record),
                                    rec_flags(record)[FLAG_REPEAT] ? " repeated" : "", words,
                                    slot_word, repeated ? " repeated" : ""));
-    if (repeated && lists[k].records.size() != 2)
+    if (repeated && tb_dsc_top.sent.lists[k].records.size() != 2)
       tb_dsc_top.tb_fail($sformatf("list %0d of frame %0d: a repeat of %0d records, the test expected entry 0 and the quiet window",
-                                   k, frame, lists[k].records.size()));
+                                   k, frame, tb_dsc_top.sent.lists[k].records.size()));
   endfunction
-
-  task automatic expect_ledger(input int delivered, input int flushed, input int outstanding,
-                               input string when);
-    bit [31:0] value[4];
-    for (int k = 0; k < 4; k++) tb_dsc_top.read(TABLE_LEDGER + 16'(4 * k), value[k]);
-    $display("entry 0 %s: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d", when, value[0],
-             value[1], value[2], value[3]);
-    if (value[1] != 32'(delivered) || value[2] != 32'(flushed) || value[3] != 32'(outstanding))
-      tb_dsc_top.tb_fail($sformatf("entry 0 %s: DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d",
-                                   when, value[1], value[2], value[3], delivered, flushed,
-                                   outstanding));
-  endtask
 
   task automatic expect_misses(input int misses, input int resyncs);
     tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'(misses));
@@ -315,18 +188,18 @@ module test_held_orphan;
 
   // The backlog moved by that outcome is regranted once, by the build that
   // starts after the next strobe
-  task automatic regrant_after_outcome(input bit [31:0] frame, input int bytes);
+  task automatic regrant_after_outcome();
     int base;
-    outcome_of_repeat(frame);
-    base = lists.size();
+    outcome_of_repeat(n);
+    base = tb_dsc_top.sent.lists.size();
     repeat (3) begin
       tb_dsc_top.next_frame();
       tb_dsc_top.settle();
     end
     expect_count(base, 3, "after the outcome");
-    expect_entry(base, frame + 2, FIXED, 0);
-    expect_entry(base + 1, frame + 3, FIXED + (bytes + 3) / 4, 0);
-    expect_entry(base + 2, frame + 4, FIXED, 0);
+    expect_entry(base, n + 2, FIXED, 0);
+    expect_entry(base + 1, n + 3, FIXED + (bank_bytes + 3) / 4, 0);
+    expect_entry(base + 2, n + 4, FIXED, 0);
   endtask
 
   // THE NEW STROBE N OVER AN OLDER LIST OF N
@@ -337,15 +210,14 @@ module test_held_orphan;
   // its quiet window's record until the build of n has ended. That build is
   // discarded after strobe n and before the repeat has ended, so the repeat
   // takes its bytes.
-  task automatic repeat_over_late_build(input bit [31:0] n, input bit late_release,
-                                        output longint strobe_cycle);
+  task automatic repeat_over_late_build(input bit late_release, output longint strobe_cycle);
     late_strobe(n, SHORT_DEADLINE);
     strobe_cycle = tb_dsc_top.last_strobe_cycle;
     if (late_release) wait_build_ended(n);
     while (tb_dsc_top.now() < strobe_cycle + RELEASE_DELAY) @(posedge tb_dsc_top.clk);
     take_beats(4);
     wait_build_ended(n);
-    release_framer();
+    tb_dsc_top.release_framer();
     tb_dsc_top.settle();
     tb_dsc_top.next_frame();
     tb_dsc_top.settle();
@@ -353,7 +225,7 @@ module test_held_orphan;
 
   // The resync back to n - 2 over the held list, a full bank of NEW_BYTES
   // reports for n, and strobe n - 1 once the build of n - 1 has ended
-  task automatic resync_back(input bit [31:0] n);
+  task automatic resync_back();
     tb_dsc_top.strobe_while_held(n - 2, 0, -1, 0);
     fill_bank(n, reports, NEW_BYTES);
     tb_dsc_top.wait_reports_sent();
@@ -362,36 +234,33 @@ module test_held_orphan;
 
   // A resync to n sends the empty record of n, which the framer holds from
   // its first beat
-  task automatic hold_empty_record(input bit [31:0] n, output int base);
+  task automatic hold_empty_record(output int base);
     warm_up(first + 2);
-    base = lists.size();
-    hold_framer();
+    base = tb_dsc_top.sent.lists.size();
+    tb_dsc_top.hold_framer();
     tb_dsc_top.strobe_frame(n, 0);
     while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
   endtask
 
   // AN OLDER EMPTY RECORD OF N
-  task automatic empty_record(input bit late_release);
-    bit [31:0] n;
-    int base, bytes;
+  task automatic older_empty(input bit late_release);
+    int base;
     longint strobe_cycle;
     set_up();
-    n = first + 4;
-    bytes = reports * NEW_BYTES;
-    hold_empty_record(n, base);
-    resync_back(n);
-    repeat_over_late_build(n, late_release, strobe_cycle);
+    hold_empty_record(base);
+    resync_back();
+    repeat_over_late_build(late_release, strobe_cycle);
 
     expect_count(base, 3, "after strobe n + 1");
-    expect_empty(base, n);
+    tb_dsc_top.expect_sent_empty(base, n);
     expect_entry(base + 1, n, FIXED, 1);
     expect_entry(base + 2, n + 1, FIXED, 0);
     $display("the empty record of %0d ended %0d cycles after the new strobe %0d, the repeat began %0d cycles after it",
-             n, lists[base].end_cycle - strobe_cycle, n,
-             lists[base+1].first_beat_cycle - strobe_cycle);
-    expect_ledger(0, 0, bytes, "after the list of n + 1");
+             n, tb_dsc_top.sent.lists[base].end_cycle - strobe_cycle, n,
+             tb_dsc_top.sent.lists[base+1].first_beat_cycle - strobe_cycle);
+    tb_dsc_top.expect_ledger(0, 0, 0, bank_bytes, "after the list of n + 1");
     expect_misses(3, 2);
-    regrant_after_outcome(n, bytes);
+    regrant_after_outcome();
   endtask
 
   // AN OLDER REPEAT OF N
@@ -404,43 +273,40 @@ module test_held_orphan;
   // With `late_release` the older repeat ends only after the new build of n
   // has been discarded.
   task automatic older_repeat(input bit late_release);
-    bit [31:0] n;
-    int base, ended, old_bytes, bytes;
+    int base, ended, old_bytes;
     longint strobe_cycle;
     set_up();
-    n = first + 4;
     old_bytes = reports * OLD_BYTES;
-    bytes = reports * NEW_BYTES;
     warm_up(first + 2);
     fill_bank(n, reports, OLD_BYTES);
     tb_dsc_top.wait_reports_sent();
 
-    ended = lists.size();
+    ended = tb_dsc_top.sent.lists.size();
     tb_dsc_top.next_frame();
-    while (lists.size() == ended) @(posedge tb_dsc_top.clk);
-    base = lists.size();
+    while (tb_dsc_top.sent.lists.size() == ended) @(posedge tb_dsc_top.clk);
+    base = tb_dsc_top.sent.lists.size();
     take_beats(2);
     tb_dsc_top.strobe_frame(n, 0, MIN_STROBE_SPACING, 0, 1);
-    while (current.records.size() == 0) @(posedge tb_dsc_top.clk);
+    while (tb_dsc_top.sent.current.records.size() == 0) @(posedge tb_dsc_top.clk);
     repeat (4) @(posedge tb_dsc_top.clk);
-    if (!rec_flags(current.records[0])[FLAG_REPEAT] || tb_dsc_top.rec_tvalid !== 1'b1 ||
-        tb_dsc_top.rec_tlast !== 1'b0) begin
+    if (!rec_flags(tb_dsc_top.sent.current.records[0])[FLAG_REPEAT] ||
+        tb_dsc_top.rec_tvalid !== 1'b1 || tb_dsc_top.rec_tlast !== 1'b0) begin
       tb_dsc_top.tb_fail($sformatf("strobe %0d did not miss at MIN_STROBE_SPACING, its first record is %s; the test needs a longer build",
-                                   n, record_text(current.records[0])));
-      release_framer();
+                                   n, record_text(tb_dsc_top.sent.current.records[0])));
+      tb_dsc_top.release_framer();
       return;
     end
 
-    resync_back(n);
-    repeat_over_late_build(n, late_release, strobe_cycle);
+    resync_back();
+    repeat_over_late_build(late_release, strobe_cycle);
 
     expect_count(base, 3, "after strobe n + 1");
     expect_entry(base, n, FIXED, 1);
     expect_entry(base + 1, n, FIXED, 1);
     expect_entry(base + 2, n + 1, FIXED, 0);
-    expect_ledger(0, old_bytes, bytes, "after the list of n + 1");
+    tb_dsc_top.expect_ledger(0, 0, old_bytes, bank_bytes, "after the list of n + 1");
     expect_misses(4, 1);
-    regrant_after_outcome(n, bytes);
+    regrant_after_outcome();
   endtask
 
   // A BUILD OF N WITH NO BUFFER BEHIND AN EMPTY RECORD
@@ -450,13 +316,10 @@ module test_held_orphan;
   // is discarded when it ends, so strobe n gets the repeat at the deadline
   // and the repeat takes its bytes.
   task automatic empty_no_buffer();
-    bit [31:0] n;
-    int base, bytes;
+    int base;
     set_up();
-    n = first + 4;
-    bytes = reports * NEW_BYTES;
-    hold_empty_record(n, base);
-    resync_back(n);
+    hold_empty_record(base);
+    resync_back();
     late_strobe(n, LATE_DEADLINE);
     release_after_strobe(RELEASE_DELAY);
     tb_dsc_top.settle();
@@ -464,13 +327,14 @@ module test_held_orphan;
     tb_dsc_top.settle();
 
     expect_count(base, 3, "after strobe n + 1");
-    expect_empty(base, n);
-    if (base + 1 < lists.size() && lists[base+1].records.size() > 2)
+    tb_dsc_top.expect_sent_empty(base, n);
+    if (base + 1 < tb_dsc_top.sent.lists.size() &&
+        tb_dsc_top.sent.lists[base+1].records.size() > 2)
       tb_dsc_top.tb_fail($sformatf("strobe %0d got the list of its build, which started with the empty record of %0d streaming and the build of %0d waiting and so had no buffer",
                                    n, n, n - 1));
     expect_entry(base + 1, n, FIXED, 1);
     expect_entry(base + 2, n + 1, FIXED, 0);
-    expect_ledger(0, 0, bytes, "after the list of n + 1");
+    tb_dsc_top.expect_ledger(0, 0, 0, bank_bytes, "after the list of n + 1");
     expect_misses(3, 2);
   endtask
 
@@ -486,19 +350,16 @@ module test_held_orphan;
   // and its list regrants them, and neither the list of n + 1 nor that of
   // n + 3 does.
   task automatic no_list();
-    bit [31:0] n;
-    int base, bytes, next_bytes;
-    longint gap;
+    int base, next_bytes;
+    longint gap, next_start;
     set_up();
-    n = first + 4;
-    bytes = reports * NEW_BYTES;
     next_bytes = reports * NEXT_BYTES;
     warm_up(first + 3);
 
-    base = lists.size();
-    hold_framer();
+    base = tb_dsc_top.sent.lists.size();
+    tb_dsc_top.hold_framer();
     tb_dsc_top.next_frame();
-    take_all_but_last();
+    tb_dsc_top.take_all_but_last();
     tb_dsc_top.strobe_while_held(n - 2, 0, -1, 0);
     fill_bank(n, reports, NEW_BYTES);
     fill_bank(n + 1, reports, NEXT_BYTES);  // so that the build of n + 1 runs long
@@ -506,20 +367,21 @@ module test_held_orphan;
     strobe_after_build(n - 1, 0);
     late_strobe(n, 0);
     wait_build_ended(n);
-    gap = advance_release + MARGIN - tb_dsc_top.last_strobe_cycle;
+    gap = tb_dsc_top.holds.advance_release + MARGIN - tb_dsc_top.last_strobe_cycle;
     if (gap < MIN_STROBE_SPACING) gap = MIN_STROBE_SPACING;
     tb_dsc_top.strobe_while_held(n + 1, LATE_DEADLINE, int'(gap), 0);
     wait_strobe_counted();
-    if (previous_status_ready != 0)
+    if (tb_dsc_top.holds.previous_status_ready != 0)
       tb_dsc_top.tb_fail($sformatf("the status stream was ready in %0d cycles before strobe %0d, so the build of %0d had ended; the test needs a longer build",
-                                   previous_status_ready, n + 1, n + 1));
+                                   tb_dsc_top.holds.previous_status_ready, n + 1, n + 1));
     release_after_strobe(RELEASE_DELAY);
     tb_dsc_top.settle();
-    if (lists.size() == base + 2) begin
+    if (tb_dsc_top.sent.lists.size() == base + 2) begin
+      next_start = tb_dsc_top.sent.lists[base+1].first_beat_cycle - tb_dsc_top.sent.lists[base].end_cycle;
       $display("the held list of %0d ended %0d cycles after strobe %0d, the list of %0d began %0d cycles after it",
-               n, lists[base].end_cycle - tb_dsc_top.last_strobe_cycle, n + 1, n + 1,
-               lists[base+1].first_beat_cycle - lists[base].end_cycle);
-      if (lists[base+1].first_beat_cycle - lists[base].end_cycle <= FIRST_BEAT_BOUND)
+               n, tb_dsc_top.sent.lists[base].end_cycle - tb_dsc_top.last_strobe_cycle, n + 1,
+               n + 1, next_start);
+      if (next_start <= FIRST_BEAT_BOUND)
         tb_dsc_top.tb_fail($sformatf("the list of %0d began with the end of the held list, so the build of %0d had ended and the build of %0d had no buffer; the test needs a longer build of %0d",
                                      n + 1, n + 1, n + 2, n + 1));
     end
@@ -531,9 +393,9 @@ module test_held_orphan;
     expect_count(base, 4, "after strobe n + 3");
     expect_entry(base, n, FIXED, 0);
     expect_entry(base + 1, n + 1, FIXED + (next_bytes + 3) / 4, 0);
-    expect_entry(base + 2, n + 2, FIXED + (bytes + 3) / 4, 0);
+    expect_entry(base + 2, n + 2, FIXED + (bank_bytes + 3) / 4, 0);
     expect_entry(base + 3, n + 3, FIXED, 0);
-    expect_ledger(0, 0, bytes + next_bytes, "after the list of n + 3");
+    tb_dsc_top.expect_ledger(0, 0, 0, bank_bytes + next_bytes, "after the list of n + 3");
     expect_misses(3, 1);
   endtask
 
@@ -547,19 +409,16 @@ module test_held_orphan;
   // discarded before it. The build of n + 1 regrants the bytes, and the
   // repeat's exposure of 0 bytes replaces that of the held list.
   task automatic early_discard();
-    bit [31:0] n;
-    int base, bytes, held_bytes;
+    int base, held_bytes;
     set_up();
-    n = first + 4;
-    bytes = reports * NEW_BYTES;
     held_bytes = HELD_REPORTS * HELD_BYTES;
     warm_up(first + 3, HELD_BYTES);
 
-    base = lists.size();
-    hold_framer();
+    base = tb_dsc_top.sent.lists.size();
+    tb_dsc_top.hold_framer();
     tb_dsc_top.next_frame();
     while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
-    resync_back(n);
+    resync_back();
     strobe_after_build(n, 0);
     release_after_strobe(RELEASE_DELAY);
     tb_dsc_top.settle();
@@ -569,15 +428,15 @@ module test_held_orphan;
     expect_count(base, 3, "after strobe n + 1");
     expect_entry(base, n, FIXED + held_bytes / 4, 0);
     expect_entry(base + 1, n, FIXED + held_bytes / 4, 1);
-    expect_entry(base + 2, n + 1, FIXED + (bytes + 3) / 4, 0);
-    expect_ledger(0, held_bytes, bytes, "after the list of n + 1");
+    expect_entry(base + 2, n + 1, FIXED + (bank_bytes + 3) / 4, 0);
+    tb_dsc_top.expect_ledger(0, 0, held_bytes, bank_bytes, "after the list of n + 1");
     expect_misses(3, 1);
   endtask
 
   initial if (tb_dsc_top.selected("held_orphan")) begin
     case (tb_dsc_top.variant)
-      0: empty_record(0);
-      1: empty_record(1);
+      0: older_empty(0);
+      1: older_empty(1);
       2: older_repeat(0);
       3: older_repeat(1);
       4: no_list();

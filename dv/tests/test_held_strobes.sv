@@ -5,44 +5,9 @@ module test_held_strobes;
   int entries;
 
   // LISTS SENT
-  // Every list since reset, in the order it left, for the checks that do not
-  // go through the model
-  typedef struct {
-    tb_record_t records[$];
-    bit         port;
-    longint     first_beat_cycle;
-  } list_t;
+  bit watching = 0;
 
-  list_t      lists[$];
-  list_t      taking;
-  bit [63:0]  beat0;
-  bit         have_beat0;
-  bit         watching = 0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (!watching || !tb_dsc_top.rst_n) begin
-      lists.delete();
-      taking.records.delete();
-      have_beat0 = 0;
-    end else if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
-      if (!have_beat0 && taking.records.size() == 0) begin
-        taking.port = tb_dsc_top.rec_tdest;
-        taking.first_beat_cycle = tb_dsc_top.now();
-      end
-      if (!have_beat0) begin
-        beat0 = tb_dsc_top.rec_tdata;
-        have_beat0 = 1;
-      end else begin
-        taking.records.push_back({beat0, tb_dsc_top.rec_tdata});
-        have_beat0 = 0;
-      end
-      if (tb_dsc_top.rec_tlast) begin
-        lists.push_back(taking);
-        taking.records.delete();
-        have_beat0 = 0;
-      end
-    end
-  end
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
 
   // REPORTS
   // Reports for frames up to `last` only, each early enough in its frame to
@@ -75,28 +40,22 @@ module test_held_strobes;
   endtask
 
   // EXPECTED LISTS
-  function automatic string list_text(list_t list);
-    if (list.records.size() == 0) return "no record";
-    return $sformatf("%0d records, first %s", list.records.size(), record_text(list.records[0]));
-  endfunction
-
   // A list built for frame f: every record carries f and no REPEAT, MISS or
   // EMPTY
-  function automatic void expect_built(string what, list_t list, bit [31:0] frame);
-    foreach (list.records[r])
-      if (rec_frame(list.records[r]) != frame || rec_flags(list.records[r])[FLAG_REPEAT] ||
-          rec_flags(list.records[r])[FLAG_MISS] || rec_flags(list.records[r])[FLAG_EMPTY]) begin
-        tb_dsc_top.tb_fail($sformatf("%s: the test expected the built list of frame %0d, record %0d is %s",
-                                     what, frame, r, record_text(list.records[r])));
-        return;
-      end
-    if (list.records.size() == 0) tb_dsc_top.tb_fail($sformatf("%s: no record", what));
+  function automatic void expect_built(string what, tb_list_t list, bit [31:0] frame);
+    int stray;
+    stray = stray_record(list, frame);
+    if (stray >= 0)
+      tb_dsc_top.tb_fail($sformatf("%s: the test expected the built list of frame %0d, record %0d is %s",
+                                   what, frame, stray, record_text(list.records[stray])));
+    else if (list.records.size() == 0)
+      tb_dsc_top.tb_fail($sformatf("%s: no record", what));
   endfunction
 
   // The missed list of frame f: the pinned and quiet records of `source`
   // with FRAME f and REPEAT and MISS, or the empty record with EMPTY and
   // MISS if it has none
-  function automatic void expect_repeat(string what, list_t list, list_t source,
+  function automatic void expect_repeat(string what, tb_list_t list, tb_list_t source,
                                         bit [31:0] frame);
     tb_record_t want[$];
     tb_record_t record;
@@ -109,15 +68,14 @@ module test_held_strobes;
         want.push_back(record);
       end
     if (want.size() == 0) begin
-      record = '0;
-      record[127:96] = frame;
-      record[56+FLAG_EMPTY] = 1'b1;
+      record = empty_record(frame);
       record[56+FLAG_MISS] = 1'b1;
       want.push_back(record);
     end
     if (list.records.size() != want.size()) begin
       tb_dsc_top.tb_fail($sformatf("%s: %0d records, the test expected a repeat of %0d for frame %0d (%s)",
-                                   what, list.records.size(), want.size(), frame, list_text(list)));
+                                   what, list.records.size(), want.size(), frame,
+                                   list_summary(list)));
       return;
     end
     foreach (want[r])
@@ -128,25 +86,17 @@ module test_held_strobes;
       end
   endfunction
 
-  function automatic void expect_empty(string what, list_t list, bit [31:0] frame);
-    tb_record_t record;
-    record = '0;
-    record[127:96] = frame;
-    record[56+FLAG_EMPTY] = 1'b1;
-    if (list.records.size() != 1 || list.records[0] != record)
+  function automatic void expect_empty(string what, tb_list_t list, bit [31:0] frame);
+    if (list.records.size() != 1 || list.records[0] != empty_record(frame))
       tb_dsc_top.tb_fail($sformatf("%s: the test expected the empty record of frame %0d, seen %s",
-                                   what, frame, list_text(list)));
+                                   what, frame, list_summary(list)));
   endfunction
 
   // Words of entry 0 in every list sent, against its GRANTED statistics word
   task automatic check_granted();
     longint words;
     bit [31:0] low, high;
-    words = 0;
-    foreach (lists[l])
-      foreach (lists[l].records[r])
-        if (rec_entry(lists[l].records[r]) == 0 && !rec_flags(lists[l].records[r])[FLAG_QUIET])
-          words += longint'(rec_size(lists[l].records[r]));
+    words = tb_dsc_top.sent.granted_words(0);
     tb_dsc_top.read(TABLE_STATISTICS, low);
     tb_dsc_top.read(TABLE_STATISTICS + 16'd4, high);
     if ({high, low} != 64'(words))
@@ -163,8 +113,7 @@ module test_held_strobes;
     bit traffic, last_resync;
     bit [31:0] frame, last_held, misses_before, resyncs_before, resyncs;
     bit [31:0] numbers[$];
-    longint release_cycle;
-    list_t held_list;
+    tb_list_t held_list, next_list, last_list;
 
     // Variant 0: four normal strobes over the held list; 1: eight; 2: three
     // and a resync back to the held list's frame; 3: five; 4: five with
@@ -208,7 +157,7 @@ module test_held_strobes;
     last_resync = is_resync(numbers, numbers.size() - 1, frame);
 
     // The framer takes no beat of the list of `frame`
-    base = lists.size();
+    base = tb_dsc_top.sent.lists.size();
     tb_dsc_top.hold_next_list();
     foreach (numbers[k]) begin
       held_strobe(numbers[k], k == 0);
@@ -218,11 +167,10 @@ module test_held_strobes;
 
     // Every build after the held strobes has ended before the framer takes
     // the list
-    release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
-        tb_dsc_top.COPY_BOUND + BUILD_BOUND;
-    while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
-    if (lists.size() != base)
-      tb_dsc_top.tb_fail($sformatf("%0d lists moved while the framer held TREADY low", lists.size() - base));
+    tb_dsc_top.wait_held_builds();
+    if (tb_dsc_top.sent.lists.size() != base)
+      tb_dsc_top.tb_fail($sformatf("%0d lists moved while the framer held TREADY low",
+                                   tb_dsc_top.sent.lists.size() - base));
     tb_dsc_top.framer.ready_mode = READY_RANDOM;
 
     tb_dsc_top.next_frame();
@@ -240,28 +188,30 @@ module test_held_strobes;
     // held list streamed and another ended build waited had no buffer, so
     // the builds after the held strobe, or after a resync among the held
     // strobes, alternate between kept and discarded.
-    if (lists.size() < base + 3) begin
+    if (tb_dsc_top.sent.lists.size() < base + 3) begin
       tb_dsc_top.tb_fail($sformatf("%0d lists after the held strobes, the test expected at least 3",
-                                   lists.size() - base));
+                                   tb_dsc_top.sent.lists.size() - base));
     end else begin
-      held_list = lists[base];
+      held_list = tb_dsc_top.sent.lists[base];
+      next_list = tb_dsc_top.sent.lists[base+1];
+      last_list = tb_dsc_top.sent.lists[base+2];
       expect_built($sformatf("held list of frame %0d", frame), held_list, frame);
       if (last_resync) begin
-        expect_empty($sformatf("list after the hold, resync to %0d", last_held), lists[base+1],
+        expect_empty($sformatf("list after the hold, resync to %0d", last_held), next_list,
                      last_held);
-        expect_built($sformatf("list of strobe %0d", last_held + 1), lists[base+2], last_held + 1);
+        expect_built($sformatf("list of strobe %0d", last_held + 1), last_list, last_held + 1);
       end else if (trailing % 2 == 0) begin
-        expect_repeat($sformatf("list of strobe %0d", last_held), lists[base+1], held_list,
-                      last_held);
-        expect_built($sformatf("list of strobe %0d", last_held + 1), lists[base+2], last_held + 1);
+        expect_repeat($sformatf("list of strobe %0d", last_held), next_list, held_list, last_held);
+        expect_built($sformatf("list of strobe %0d", last_held + 1), last_list, last_held + 1);
       end else begin
-        expect_built($sformatf("list of strobe %0d", last_held), lists[base+1], last_held);
-        expect_repeat($sformatf("list of strobe %0d", last_held + 1), lists[base+2], lists[base+1],
+        expect_built($sformatf("list of strobe %0d", last_held), next_list, last_held);
+        expect_repeat($sformatf("list of strobe %0d", last_held + 1), last_list, next_list,
                       last_held + 1);
       end
-      foreach (lists[l])
-        if (l >= base && lists[l].port != 1'b0)
-          tb_dsc_top.tb_fail($sformatf("list %0d after the hold on port %0d", l - base, lists[l].port));
+      foreach (tb_dsc_top.sent.lists[l])
+        if (l >= base && tb_dsc_top.sent.lists[l].port != 1'b0)
+          tb_dsc_top.tb_fail($sformatf("list %0d after the hold on port %0d", l - base,
+                                       tb_dsc_top.sent.lists[l].port));
     end
 
     // Every strobe passed before its list began counts one miss, and so does
@@ -273,7 +223,7 @@ module test_held_strobes;
     check_granted();
     if (traffic) tb_dsc_top.print_ledger_totals(entries);
     $display("held list of frame %0d: %0d records, %0d strobes over it, %0d lists checked after it",
-             frame, held_list.records.size(), numbers.size(), lists.size() - base);
+             frame, held_list.records.size(), numbers.size(), tb_dsc_top.sent.lists.size() - base);
     tb_dsc_top.finish_test();
   end
 

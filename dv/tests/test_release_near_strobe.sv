@@ -5,54 +5,9 @@ module test_release_near_strobe;
   int entries;
 
   // LISTS SENT
-  typedef struct {
-    tb_record_t records[$];
-    longint     end_cycle;
-  } list_t;
+  bit watching = 0;
 
-  list_t      lists[$];
-  list_t      taking;
-  bit [63:0]  beat0;
-  bit         have_beat0;
-  bit         watching = 0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (!watching || !tb_dsc_top.rst_n) begin
-      lists.delete();
-      taking.records.delete();
-      have_beat0 = 0;
-    end else if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
-      if (!have_beat0) begin
-        beat0 = tb_dsc_top.rec_tdata;
-        have_beat0 = 1;
-      end else begin
-        taking.records.push_back({beat0, tb_dsc_top.rec_tdata});
-        have_beat0 = 0;
-      end
-      if (tb_dsc_top.rec_tlast) begin
-        taking.end_cycle = tb_dsc_top.now();
-        lists.push_back(taking);
-        taking.records.delete();
-        have_beat0 = 0;
-      end
-    end
-  end
-
-  // HELD LIST
-  // The framer takes the held list one beat at a time until only its last
-  // beat waits.
-  task automatic take_all_but_last();
-    tb_dsc_top.framer.ready_from = 0;
-    forever begin
-      while (tb_dsc_top.rec_tvalid !== 1'b1) @(posedge tb_dsc_top.clk);
-      if (tb_dsc_top.rec_tlast === 1'b1) break;
-      tb_dsc_top.framer.ready_beats = 1;
-      tb_dsc_top.framer.ready_mode = READY_COUNT;
-      @(posedge tb_dsc_top.clk);
-      while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
-      @(posedge tb_dsc_top.clk);
-    end
-  endtask
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
 
   // ONE ROUND
   // Strobe A's list is held from its first beat, strobe B comes over it, and
@@ -65,37 +20,36 @@ module test_release_near_strobe;
     int base;
     longint planned, strobe_cycle;
 
-    base = lists.size();
+    base = tb_dsc_top.sent.lists.size();
     tb_dsc_top.hold_next_list();
     held = tb_dsc_top.current_frame;
 
     // Strobe B over the held list
     tb_dsc_top.strobe_while_held(held + 1, 0, -1, 1);
     tb_dsc_top.hold_traffic(2 * entries, entries);
-    take_all_but_last();
+    tb_dsc_top.take_all_but_last();
 
     // Strobe C at a planned cycle, with the last beat's cycle fixed ahead of
     // it. C comes after the build started behind B has surely ended, so the
     // testbench knows that build was discarded before C.
-    planned = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
-        tb_dsc_top.COPY_BOUND + BUILD_BOUND + 16;
+    planned = tb_dsc_top.held_builds_end() + 16;
     if (planned < tb_dsc_top.now() + 64) planned = tb_dsc_top.now() + 64;
     tb_dsc_top.framer.ready_from = planned - lead;
     tb_dsc_top.framer.ready_beats = 1;
     tb_dsc_top.framer.ready_mode = READY_COUNT;
     fork
       begin
-        while (lists.size() == base) @(posedge tb_dsc_top.clk);
+        while (tb_dsc_top.sent.lists.size() == base) @(posedge tb_dsc_top.clk);
         tb_dsc_top.framer.ready_mode = READY_RANDOM;
       end
     join_none
     tb_dsc_top.strobe_while_held(held + 2, 0, int'(planned - tb_dsc_top.last_strobe_cycle), 0);
     strobe_cycle = tb_dsc_top.last_strobe_cycle;
-    while (lists.size() == base) @(posedge tb_dsc_top.clk);
-    seen_lead = int'(strobe_cycle - lists[base].end_cycle);
+    while (tb_dsc_top.sent.lists.size() == base) @(posedge tb_dsc_top.clk);
+    seen_lead = int'(strobe_cycle - tb_dsc_top.sent.lists[base].end_cycle);
 
-    while (lists.size() < base + 2) @(posedge tb_dsc_top.clk);
-    taker = rec_frame(lists[base+1].records[0]);
+    while (tb_dsc_top.sent.lists.size() < base + 2) @(posedge tb_dsc_top.clk);
+    taker = rec_frame(tb_dsc_top.sent.lists[base+1].records[0]);
     if (seen_lead > 0 && taker != held + 1)
       tb_dsc_top.tb_fail($sformatf("held list ended %0d cycles before strobe %0d, but the next list is for %0d, not for the waiting strobe %0d",
                                    seen_lead, held + 2, taker, held + 1));

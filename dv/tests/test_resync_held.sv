@@ -9,38 +9,9 @@ module test_resync_held;
   int first_best_effort;
 
   // LISTS SENT
-  typedef struct {
-    tb_record_t records[$];
-    bit         port;
-  } list_t;
+  bit watching = 0;
 
-  list_t      lists[$];
-  list_t      taking;
-  bit [63:0]  beat0;
-  bit         have_beat0;
-  bit         watching = 0;
-
-  always @(posedge tb_dsc_top.clk) begin
-    if (!watching || !tb_dsc_top.rst_n) begin
-      lists.delete();
-      taking.records.delete();
-      have_beat0 = 0;
-    end else if (tb_dsc_top.rec_tvalid && tb_dsc_top.rec_tready) begin
-      if (!have_beat0 && taking.records.size() == 0) taking.port = tb_dsc_top.rec_tdest;
-      if (!have_beat0) begin
-        beat0 = tb_dsc_top.rec_tdata;
-        have_beat0 = 1;
-      end else begin
-        taking.records.push_back({beat0, tb_dsc_top.rec_tdata});
-        have_beat0 = 0;
-      end
-      if (tb_dsc_top.rec_tlast) begin
-        lists.push_back(taking);
-        taking.records.delete();
-        have_beat0 = 0;
-      end
-    end
-  end
+  always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
 
   // SET-UP
   // Every fronthaul entry with two slots, 4 fixed words and a regrant bound,
@@ -50,13 +21,7 @@ module test_resync_held;
     entries = tb_dsc_top.FH_ALLOCS;
     first_best_effort = tb_dsc_top.FH_ALLOCS;
     watching = 1;
-    tb_dsc_top.ledger_checks = 1;
-    tb_dsc_top.deadline_mode = 1;
-    tb_dsc_top.fixed_deadline = 16'd0;
-    tb_dsc_top.framer.ready_mode = READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
-    tb_dsc_top.reset_dut();
-    tb_dsc_top.wait_init();
+    tb_dsc_top.reset_deadline_zero();
     tb_dsc_top.default_config(entries, 2, first);
     for (int i = 0; i < entries; i++) begin
       tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
@@ -96,47 +61,21 @@ module test_resync_held;
                                    number, tb_dsc_top.rec_tvalid, tb_dsc_top.rec_tready));
   endtask
 
-  // The framer takes the held list once every build started during the hold
-  // has surely ended
-  task automatic wait_builds_ended();
-    longint release_cycle;
-    release_cycle = tb_dsc_top.last_strobe_cycle + HOLD_BOUND + longint'(tb_dsc_top.flush_allowance) +
-        tb_dsc_top.COPY_BOUND + BUILD_BOUND;
-    while (tb_dsc_top.now() < release_cycle) @(posedge tb_dsc_top.clk);
-  endtask
-
   // EXPECTED LISTS
-  function automatic string list_text(list_t list);
-    if (list.records.size() == 0) return "no record";
-    return $sformatf("%0d records, first %s", list.records.size(), record_text(list.records[0]));
-  endfunction
-
   function automatic void expect_built(int k, bit [31:0] frame);
-    if (k >= lists.size()) begin
+    tb_list_t list;
+    int stray;
+    if (k >= tb_dsc_top.sent.lists.size()) begin
       tb_dsc_top.tb_fail($sformatf("no list %0d, the test expected the built list of frame %0d", k,
                                    frame));
       return;
     end
-    if (lists[k].records.size() == 0) tb_dsc_top.tb_fail($sformatf("list %0d has no record", k));
-    foreach (lists[k].records[r])
-      if (rec_frame(lists[k].records[r]) != frame ||
-          rec_flags(lists[k].records[r])[FLAG_REPEAT] ||
-          rec_flags(lists[k].records[r])[FLAG_MISS] ||
-          rec_flags(lists[k].records[r])[FLAG_EMPTY]) begin
-        tb_dsc_top.tb_fail($sformatf("list %0d: the test expected the built list of frame %0d, record %0d is %s",
-                                     k, frame, r, record_text(lists[k].records[r])));
-        return;
-      end
-  endfunction
-
-  function automatic void expect_empty(int k, bit [31:0] frame);
-    tb_record_t record;
-    record = '0;
-    record[127:96] = frame;
-    record[56+FLAG_EMPTY] = 1'b1;
-    if (k >= lists.size() || lists[k].records.size() != 1 || lists[k].records[0] != record)
-      tb_dsc_top.tb_fail($sformatf("list %0d: the test expected the empty record of frame %0d, seen %s",
-                                   k, frame, (k < lists.size()) ? list_text(lists[k]) : "none"));
+    list = tb_dsc_top.sent.lists[k];
+    stray = stray_record(list, frame);
+    if (list.records.size() == 0) tb_dsc_top.tb_fail($sformatf("list %0d has no record", k));
+    else if (stray >= 0)
+      tb_dsc_top.tb_fail($sformatf("list %0d: the test expected the built list of frame %0d, record %0d is %s",
+                                   k, frame, stray, record_text(list.records[stray])));
   endfunction
 
   // STATISTICS
@@ -145,32 +84,26 @@ module test_resync_held;
   // UNUSED are read too, and the scoreboard compares every word with the
   // model.
   task automatic check_statistics();
-    longint granted[int];
+    longint granted;
     bit [31:0] low, high;
     bit [15:0] base;
-    foreach (lists[l])
-      foreach (lists[l].records[r])
-        if (!rec_flags(lists[l].records[r])[FLAG_QUIET] &&
-            !rec_flags(lists[l].records[r])[FLAG_EMPTY]) begin
-          if (!granted.exists(rec_entry(lists[l].records[r])))
-            granted[rec_entry(lists[l].records[r])] = 0;
-          granted[rec_entry(lists[l].records[r])] += longint'(rec_size(lists[l].records[r]));
-        end
     for (int a = 0; a < first_best_effort + BEST_EFFORT; a++) begin
+      granted = tb_dsc_top.sent.granted_words(a);
       base = TABLE_STATISTICS + 16'(32 * a);
       tb_dsc_top.read(base, low);
       tb_dsc_top.read(base + 16'd4, high);
-      if ({high, low} != 64'(granted.exists(a) ? granted[a] : 0))
+      if ({high, low} != 64'(granted))
         tb_dsc_top.tb_fail($sformatf("index %0d: GRANTED %0d words, its records in the lists sent hold %0d",
-                                     a, {high, low}, granted.exists(a) ? granted[a] : 0));
+                                     a, {high, low}, granted));
       for (int k = 8; k < 24; k += 4) tb_dsc_top.read(base + 16'(k), low);
     end
   endtask
 
   function automatic void expect_ports();
-    foreach (lists[l])
-      if (lists[l].port != 1'b0)
-        tb_dsc_top.tb_fail($sformatf("list %0d (%s) on port 1", l, list_text(lists[l])));
+    foreach (tb_dsc_top.sent.lists[l])
+      if (tb_dsc_top.sent.lists[l].port != 1'b0)
+        tb_dsc_top.tb_fail($sformatf("list %0d (%s) on port 1", l,
+                                     list_summary(tb_dsc_top.sent.lists[l])));
   endfunction
 
   // STROBES OVER A HELD LIST, THEN A RESYNC BACK
@@ -220,11 +153,11 @@ module test_resync_held;
     for (int k = 0; k < 3; k++) begin
       int seen;
       seen = -1;
-      if (base + 2 + k < lists.size())
-        foreach (lists[base+2+k].records[r])
-          if (rec_flags(lists[base+2+k].records[r])[FLAG_PINNED] &&
-              rec_entry(lists[base+2+k].records[r]) == 0)
-            seen = rec_size(lists[base+2+k].records[r]);
+      if (base + 2 + k < tb_dsc_top.sent.lists.size())
+        foreach (tb_dsc_top.sent.lists[base+2+k].records[r])
+          if (rec_flags(tb_dsc_top.sent.lists[base+2+k].records[r])[FLAG_PINNED] &&
+              rec_entry(tb_dsc_top.sent.lists[base+2+k].records[r]) == 0)
+            seen = rec_size(tb_dsc_top.sent.lists[base+2+k].records[r]);
       if (seen != sizes[k])
         tb_dsc_top.tb_fail($sformatf("list of %0d: entry 0 has %0d words, the test expected %0d",
                                      FIRST_FRAME + 5 + k, seen, sizes[k]));
@@ -247,7 +180,7 @@ module test_resync_held;
     tb_dsc_top.read_counter(CNT_DEADLINE_MISS, misses_before);
     tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
 
-    base = lists.size();
+    base = tb_dsc_top.sent.lists.size();
     tb_dsc_top.hold_next_list();
     if (tb_dsc_top.current_frame != FIRST_FRAME + 3)
       tb_dsc_top.tb_fail($sformatf("the held list is for strobe %0d", tb_dsc_top.current_frame));
@@ -255,10 +188,10 @@ module test_resync_held;
       held_strobe(numbers[k], k == 0);
       if (k < numbers.size() - 1) reports_after_strobe(1);
     end
-    wait_builds_ended();
-    if (lists.size() != base)
+    tb_dsc_top.wait_held_builds();
+    if (tb_dsc_top.sent.lists.size() != base)
       tb_dsc_top.tb_fail($sformatf("%0d lists moved while the framer held TREADY low",
-                                   lists.size() - base));
+                                   tb_dsc_top.sent.lists.size() - base));
     tb_dsc_top.framer.ready_mode = READY_RANDOM;
     tb_dsc_top.framer.ready_percent = 100;
 
@@ -269,11 +202,11 @@ module test_resync_held;
     end
     tb_dsc_top.settle();
 
-    if (lists.size() != base + 5)
+    if (tb_dsc_top.sent.lists.size() != base + 5)
       tb_dsc_top.tb_fail($sformatf("%0d lists from strobe %0d on, the test expected 5",
-                                   lists.size() - base, FIRST_FRAME + 3));
+                                   tb_dsc_top.sent.lists.size() - base, FIRST_FRAME + 3));
     expect_built(base, FIRST_FRAME + 3);
-    expect_empty(base + 1, FIRST_FRAME + 4);
+    tb_dsc_top.expect_sent_empty(base + 1, FIRST_FRAME + 4);
     for (int k = 0; k < 3; k++) expect_built(base + 2 + k, FIRST_FRAME + 5 + k);
     expect_ports();
     if (fixed_reports) expect_fixed_sizes(base);
@@ -285,7 +218,8 @@ module test_resync_held;
     tb_dsc_top.print_ledger_totals(entries);
     check_statistics();
     $display("lists from strobe %0d on:", FIRST_FRAME + 3);
-    for (int k = base; k < lists.size(); k++) $display("  %s", list_text(lists[k]));
+    for (int k = base; k < tb_dsc_top.sent.lists.size(); k++)
+      $display("  %s", list_summary(tb_dsc_top.sent.lists[k]));
   endtask
 
   // RANDOM HOLDS
@@ -308,7 +242,7 @@ module test_resync_held;
       resyncs++;
     end
     if (held) kind = {kind, " over the held list"};
-    $display("strobe %0d%s, %0d lists so far", number, kind, lists.size());
+    $display("strobe %0d%s, %0d lists so far", number, kind, tb_dsc_top.sent.lists.size());
     if (held) begin
       tb_dsc_top.strobe_while_held(number, -1, -1, open_timing);
       tb_dsc_top.hold_traffic($urandom_range(2 * entries), entries);
@@ -373,7 +307,7 @@ module test_resync_held;
       strobe_number(number, 1, k == 0);
     end
 
-    wait_builds_ended();
+    tb_dsc_top.wait_held_builds();
     random_ready();
   endtask
 
@@ -416,7 +350,7 @@ module test_resync_held;
     check_statistics();
     expect_ports();
     $display("%0d holds with %0d resyncs back and %0d forward among the held strobes, %0d resyncs in all, %0d lists",
-             holds, held_resyncs_back, held_resyncs_forward, resyncs, lists.size());
+             holds, held_resyncs_back, held_resyncs_forward, resyncs, tb_dsc_top.sent.lists.size());
     if (held_resyncs_back == 0) tb_dsc_top.tb_fail("no resync back over a held list");
   endtask
 
@@ -433,26 +367,27 @@ module test_resync_held;
     while (tb_dsc_top.current_frame != FIRST_FRAME + 1)
       strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
     tb_dsc_top.settle();
-    base = lists.size();
+    base = tb_dsc_top.sent.lists.size();
     tb_dsc_top.hold_next_list();
     strobe_number(FIRST_FRAME - 4, 1, 1);
     strobe_number(FIRST_FRAME - 3, 1, 0);
-    wait_builds_ended();
+    tb_dsc_top.wait_held_builds();
     tb_dsc_top.framer.ready_mode = READY_RANDOM;
     tb_dsc_top.framer.ready_percent = 100;
     tb_dsc_top.settle();
     repeat (3) strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
     tb_dsc_top.settle();
 
-    if (lists.size() != base + 5)
+    if (tb_dsc_top.sent.lists.size() != base + 5)
       tb_dsc_top.tb_fail($sformatf("%0d lists from strobe %0d on, the test expected 5",
-                                   lists.size() - base, FIRST_FRAME + 2));
+                                   tb_dsc_top.sent.lists.size() - base, FIRST_FRAME + 2));
     expect_built(base, FIRST_FRAME + 2);
     expect_ports();
     tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
     tb_dsc_top.print_ledger_totals(entries);
     check_statistics();
-    for (int k = base; k < lists.size(); k++) $display("  %s", list_text(lists[k]));
+    for (int k = base; k < tb_dsc_top.sent.lists.size(); k++)
+      $display("  %s", list_summary(tb_dsc_top.sent.lists[k]));
   endtask
 
   initial if (tb_dsc_top.selected("resync_held")) begin
