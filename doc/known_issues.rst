@@ -278,18 +278,18 @@ these tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI on 8 cores takes 22 minutes against the aim of about 20. Measured with
+* CI on 8 cores takes 26 minutes against the aim of about 20. Measured with
   ``.ci/run`` from a clean clone with an empty HOME on an otherwise idle
-  machine, one run at a time: 22 minutes and 164 CPU-minutes on 8 cores, and
-  77 minutes and 151 CPU-minutes restricted to two cores (``taskset -c
-  0,1``), within the 90-minute budget with 13 minutes to spare. The same
-  target set took 336 CPU-minutes on an earlier tree with 22 fewer runs, on
-  the same kind of machine, and the difference is not explained, so the
-  two-core margin rests on this one pair of runs. What is left to try if it
-  shrinks: fewer Verilator models for the unit tests (most parameter sets
-  build a model of their own), the small builds' coverage models with less
-  optimization, and the runs of ``make test`` started longest first by their
-  measured seconds.
+  machine, one run at a time: 26 minutes and 190 CPU-minutes on 8 cores, and
+  83 minutes and 165 CPU-minutes restricted to two cores (``taskset -c
+  0,1``), within the 90-minute budget with 7 minutes to spare. The longest
+  coverage run is ``repeat_binding_small`` (about 220 s under Verilator),
+  ahead of ``release_near_strobe_small``. What is left to try if the margin
+  shrinks: fewer sweep points for ``repeat_binding_small`` in the coverage
+  run, fewer Verilator models for the unit tests (most parameter sets build
+  a model of their own), the small builds' coverage models with less
+  optimization, and the runs of ``make test`` started longest first by
+  their measured seconds.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
   before it (1,496 with ``CACHE_DEPTH=2``), against the architecture's

@@ -147,7 +147,7 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,344 of 6,361), 99.3% of branches (2,541 of 2,558); 108 of 108 cover points hit in 288 runs | 90%, every cover point | `make test coverage` (in `.ci/run`) |
+| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,445 of 6,466), 99.2% of branches (2,583 of 2,603); 108 of 108 cover points hit in 322 runs | 90%, every cover point | `make test coverage` (in `.ci/run`) |
 | formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST (the port of each list's strobe, held to its last beat) and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
@@ -174,13 +174,12 @@ small builds, and the cover points are counted from the simulator runs of
 `make test` on every build (the test plan's "Coverage runs" says which run
 measures what). The figures below were taken with `.ci/run` from a clean
 clone with an empty HOME, on an otherwise idle 8-core machine, one run at a
-time. During the first 6 minutes of the two-core run a gate-level run used
-other cores of the machine.
+time.
 
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
-| 8 cores | 12 min, 71 CPU-min; 282 passed, 6 known failures | 10 min, 76 CPU-min; 99.7% of lines (6,344 of 6,361), 99.3% of branches (2,541 of 2,558), 108 of 108 cover points in 288 runs | 6 min, 4 CPU-min | 5 min, 13 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 22 min, 164 CPU-min | about 20 min |
-| 2 cores (`taskset -c 0,1`, `nproc` 2) | 40 min, 63 CPU-min; the same results | 37 min, 73 CPU-min; the same figures | 6 min, 3 CPU-min | 11 min, 12 CPU-min; the same results | 77 min, 151 CPU-min | under 90 min |
+| 8 cores | 13 min, 77 CPU-min; 314 passed, 8 known failures | 14 min, 95 CPU-min; 99.7% of lines (6,445 of 6,466), 99.2% of branches (2,583 of 2,603), 108 of 108 cover points in 322 runs | 5 min, 4 CPU-min | 5 min, 14 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 26 min, 190 CPU-min | about 20 min |
+| 2 cores (`taskset -c 0,1`, `nproc` 2) | 43 min, 70 CPU-min; the same results | 41 min, 80 CPU-min; the same figures | 6 min, 3 CPU-min | 10 min, 12 CPU-min; the same results | 83 min, 165 CPU-min | under 90 min |
 
 ## Layout
 
