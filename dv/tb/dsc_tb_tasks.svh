@@ -1364,17 +1364,27 @@ task automatic check_ledger(input bit all_reports_stored = 1);
 endtask
 
 // An entry's ledger words, printed, against the test's DELIVERED, FLUSHED
-// and OUTSTANDING
+// and OUTSTANDING, and REPORTED where the test gives it
 task automatic expect_ledger(input int entry, input int delivered, input int flushed,
-                             input int outstanding, input string when);
+                             input int outstanding, input string when,
+                             input longint reported = -1);
   bit [31:0] value[4];
   for (int k = 0; k < 4; k++) read(TABLE_LEDGER + 16'(16 * entry + 4 * k), value[k]);
   $display("entry %0d %s: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d", entry, when,
            value[0], value[1], value[2], value[3]);
-  if (value[1] != 32'(delivered) || value[2] != 32'(flushed) || value[3] != 32'(outstanding))
-    tb_fail($sformatf("entry %0d %s: DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d",
-                      entry, when, value[1], value[2], value[3], delivered, flushed,
-                      outstanding));
+  if ((reported >= 0 && value[0] != 32'(reported)) || value[1] != 32'(delivered) ||
+      value[2] != 32'(flushed) || value[3] != 32'(outstanding))
+    tb_fail($sformatf("entry %0d %s: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d %0d",
+                      entry, when, value[0], value[1], value[2], value[3], reported, delivered,
+                      flushed, outstanding));
+endtask
+
+// An entry's GRANTED statistics word
+task automatic read_granted(input int entry, output longint words);
+  bit [31:0] low, high;
+  read(TABLE_STATISTICS + 16'(32 * entry), low);
+  read(TABLE_STATISTICS + 16'(32 * entry + 4), high);
+  words = longint'({high, low});
 endtask
 
 // Every entry's ledger words, each compared with the model by the

@@ -258,29 +258,15 @@ module test_held_discard;
     while (!tb_dsc_top.receiver.stream.idle()) @(posedge tb_dsc_top.clk);
   endtask
 
-  task automatic expect_ledger(int entry, int reported, int delivered, int flushed,
-                               int outstanding);
-    bit [31:0] value[4];
-    for (int k = 0; k < 4; k++) tb_dsc_top.read(TABLE_LEDGER + 16'(16 * entry + 4 * k), value[k]);
-    $display("entry %0d: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d", entry, value[0],
-             value[1], value[2], value[3]);
-    if (value[0] != 32'(reported) || value[1] != 32'(delivered) || value[2] != 32'(flushed) ||
-        value[3] != 32'(outstanding))
-      tb_dsc_top.tb_fail($sformatf("entry %0d: REPORTED %0d DELIVERED %0d FLUSHED %0d OUTSTANDING %0d, the test expected %0d %0d %0d %0d",
-                                   entry, value[0], value[1], value[2], value[3], reported,
-                                   delivered, flushed, outstanding));
-  endtask
-
   // GRANTED words of an entry, against the words the test expects, which
   // grant every reported byte once
   task automatic expect_granted(int entry, longint words);
-    bit [31:0] low, high;
-    tb_dsc_top.read(TABLE_STATISTICS + 16'(32 * entry), low);
-    tb_dsc_top.read(TABLE_STATISTICS + 16'(32 * entry + 4), high);
-    $display("entry %0d: GRANTED %0d words, the test expected %0d", entry, {high, low}, words);
-    if ({high, low} != 64'(words))
+    longint granted;
+    tb_dsc_top.read_granted(entry, granted);
+    $display("entry %0d: GRANTED %0d words, the test expected %0d", entry, granted, words);
+    if (granted != words)
       tb_dsc_top.tb_fail($sformatf("entry %0d: GRANTED %0d words, the test expected %0d, so a byte was granted twice or not at all",
-                                   entry, {high, low}, words));
+                                   entry, granted, words));
   endtask
 
   initial if (tb_dsc_top.selected("held_discard")) begin
@@ -408,11 +394,11 @@ module test_held_discard;
       // exposure is replaced by the repeat, or times out when the held list
       // is a repeat of an earlier frame, so its bytes are flushed.
       granted += held_words + (carry_bytes / 4 + FIXED) + FIXED + regrant_words + 2 * FIXED;
-      expect_ledger(0, HELD_REPORTS * HELD_BYTES + slot_bytes + carry_bytes,
-                    slot_bytes + carry_bytes, HELD_REPORTS * HELD_BYTES, 0);
+      tb_dsc_top.expect_ledger(0, slot_bytes + carry_bytes, HELD_REPORTS * HELD_BYTES, 0,
+                               "at the end", HELD_REPORTS * HELD_BYTES + slot_bytes + carry_bytes);
       expect_granted(0, granted);
       if (entries > 1) begin
-        expect_ledger(1, untagged_bytes, untagged_bytes, 0, 0);
+        tb_dsc_top.expect_ledger(1, untagged_bytes, 0, 0, "at the end", untagged_bytes);
         expect_granted(1, untagged_bytes / 4);
       end
       tb_dsc_top.expect_counter(CNT_DEADLINE_MISS, 32'(misses));

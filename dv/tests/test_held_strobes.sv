@@ -94,14 +94,12 @@ module test_held_strobes;
 
   // Words of entry 0 in every list sent, against its GRANTED statistics word
   task automatic check_granted();
-    longint words;
-    bit [31:0] low, high;
+    longint words, granted;
     words = tb_dsc_top.sent.granted_words(0);
-    tb_dsc_top.read(TABLE_STATISTICS, low);
-    tb_dsc_top.read(TABLE_STATISTICS + 16'd4, high);
-    if ({high, low} != 64'(words))
+    tb_dsc_top.read_granted(0, granted);
+    if (granted != words)
       tb_dsc_top.tb_fail($sformatf("entry 0: GRANTED %0d words, its records in the lists sent hold %0d",
-                                   {high, low}, words));
+                                   granted, words));
   endtask
 
   function automatic bit is_resync(bit [31:0] numbers[$], int k, bit [31:0] held_frame);
