@@ -368,7 +368,7 @@ States
 After reset the block runs its initialization walk and then is idle. Software
 writes the configuration, commits it and sets ``CTRL.ENABLE``. The block is
 running from the first strobe after ``ENABLE`` is set. While it is not running,
-strobes are ignored, no records are sent, and every message that arrives is
+strobes are ignored, no list is begun, and every message that arrives is
 accepted and dropped with the ``IDLE_DROP`` counter.
 
 Clearing ``ENABLE`` stops strobe acceptance at once. A list already begun is
@@ -481,7 +481,8 @@ Resync
 At a resync to frame n:
 
 * the empty record is sent for frame n and ``RESYNC`` is counted;
-* a build in progress or ended but not sent is discarded when it ends;
+* a build in progress is discarded when it ends, and an ended build not yet
+  sent is discarded at the resync;
 * every bank whose frame is not in n + 1 to n + L + 1 is flushed (its reports
   count as flushed bytes and in ``FLUSHED_REPORTS``), and the others are kept;
 * the exact time of frame n is computed before the advance stream is released,

@@ -72,10 +72,9 @@ fixes made beside protection switching.
 * ``m43`` to ``m54``: six rows in the register unit and six in the ingest,
   the only units with a mutable line that git blame puts on the protection
   commits. The unit tests kill all 12. ``m44`` (commit check, the active EQD1
-  of the tuning rise) survived its first run, because no test moved an ONU
-  whose smallest active delay was on port 1. The register unit test now has
-  two such moves, ranged on port 1 alone and on both ports with EQD1 below
-  EQD0, and kills it.
+  of the tuning rise) is killed by the register unit test's two moves of an
+  ONU whose smallest active delay is on port 1, ranged on port 1 alone and on
+  both ports with EQD1 below EQD0.
 * ``m55`` to ``m62``: two rows each in the register, ledger, DBA and emitter
   units, on lines that git blame puts on the registered APB read, one
   best-effort list item per Alloc-ID and the ledger and emitter splits. The
@@ -152,9 +151,10 @@ Not built or not run
   build has one slot per frame.
 * The cover point of a commit with eight predicted frames in flight needs a
   lookahead of 8, so only the default build hits it.
-* ``random_long``, ``wavelength_random_moves_long`` and ``protect_random_long``
-  (which needs ``SIM_TIMEOUT=8400``) run only by name,
-  outside CI.
+* ``random_long``, ``wavelength_random_moves_long``, ``protect_random_long``
+  (which needs ``SIM_TIMEOUT=8400``), ``protect_wait_load_automatic``,
+  ``protect_wait_load_no_rise`` and ``protect_wait_load_no_rise_small`` run
+  only by name, outside CI.
 
 Fronthaul wait after a delay rise
 =================================
@@ -278,17 +278,17 @@ these tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI on 8 cores takes 26 minutes against the aim of about 20. Measured with
-  ``.ci/run`` from a clean clone with an empty HOME on an otherwise idle
-  machine, one run at a time: 26 minutes and 190 CPU-minutes on 8 cores, and
-  83 minutes and 165 CPU-minutes restricted to two cores (``taskset -c
-  0,1``), within the 90-minute budget with 7 minutes to spare. The longest
-  coverage run is ``repeat_binding_small`` (about 220 s under Verilator),
-  ahead of ``release_near_strobe_small``. What is left to try if the margin
-  shrinks: fewer sweep points for ``repeat_binding_small`` in the coverage
-  run, fewer Verilator models for the unit tests (most parameter sets build
-  a model of their own), the small builds' coverage models with less
-  optimization, and the runs of ``make test`` started longest first by
+* CI on 8 cores takes 26 minutes and 190 CPU-minutes against the aim of
+  about 20 minutes. Restricted to two cores (``taskset -c 0,1``) it takes 83
+  minutes and 165 CPU-minutes, within the 90-minute budget with 7 minutes to
+  spare. Both were measured with ``.ci/run`` from a clean clone with an
+  empty HOME on an otherwise idle machine, one run at a time. The longest
+  run of ``make coverage`` is ``repeat_binding_small`` (about 220 s under
+  Verilator), ahead of ``release_near_strobe_small``. What is left to try if
+  the margin shrinks: fewer sweep points for ``repeat_binding_small`` in the
+  coverage run, fewer Verilator models for the unit tests (most parameter
+  sets build a model of their own), the small builds' coverage models with
+  less optimization, and the runs of ``make test`` started longest first by
   their measured seconds.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one
@@ -296,7 +296,8 @@ Missed targets and budgets
   530-cycle budget. The splitter needs about 1,018 cycles from the first slot
   to its end beat for 512 slots, against a 530-cycle merge budget. The
   worst-case build measured at the top level is 7,585 cycles with every ONU on
-  one wavelength and 6,256 with the ONUs spread over four, well inside
+  one wavelength (``make test-worst_case_build``) and 6,256 with the ONUs
+  spread over four (``make test-wavelength_build``), well inside
   ``BUILD_BOUND``, and the record deadline is met.
 
 Timing and fan-out
@@ -306,17 +307,15 @@ Timing and fan-out
   layout estimate leaves less than 187 ps free on a path. The default build
   meets this with 196 ps free. Its latest path by the estimate runs from
   ``u_packer.pinned.head_index_reg[1]`` to
-  ``u_packer.pinned.terms.loop_trim_reg``. Release 1.1 met the aim with 215
-  ps.
+  ``u_packer.pinned.terms.loop_trim_reg``.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
   -66.3 ps. The worst endpoints are the partial products of the time base's
   wide multipliers (``u_timebase.u_frame.u_mult.partial_reg``, from its
   ``a_reg``, and ``u_timebase.u_convert.u_scale`` and ``u_estimate``), with
-  the DBA's load report next at -23.2 ps. The figure moves between paths
-  from run to run of nearly the same RTL: runs of earlier trees gave -96.4
-  ps from the packer's pinned head index, and -89.9, -155.5, -58.8 and
-  -198.4 ps, the last on paths from the port ``rst_n``, whose net synthesis
-  leaves unbuffered for layout. None of these paths has been reworked, and
+  the DBA's load report next at -23.2 ps. The worst path and its figure move
+  between runs of nearly the same RTL, and the worst path has also fallen on
+  the packer's pinned head index and on paths from the port ``rst_n``, whose
+  net synthesis leaves unbuffered for layout. None of these paths has been reworked, and
   the time base laid out inside the small four-wavelength build meets both
   corners.
 * The ledger synthesized alone misses with ideal clocks (see the table of
@@ -387,11 +386,10 @@ Timing and fan-out
   been done.
 * The byte lanes of ``TOD_THRESHOLD`` and ``FORCE_FRAME`` in
   ``dsc_regs_control`` were merged into one function after the synthesis
-  runs below. ``make synth-dsc_regs_control`` gives 555 cells against 554
-  before, 209 ps free by the layout estimate against 192, and the new netlist
-  was proved equal to the old RTL with the equivalence script of ``tools/``
-  run by hand. ``make synth``, ``make synth-dsc_regs`` and the layouts were not
-  run again for it.
+  runs below. ``make synth-dsc_regs_control`` gives 555 cells and 209 ps free
+  by the layout estimate, and the new netlist was proved equal to the old RTL
+  with the equivalence script of ``tools/`` run by hand. ``make synth``,
+  ``make synth-dsc_regs`` and the layouts were not run again for it.
 * Every unit that changed for protection switching was synthesized alone at
   its default parameters, after the rework. A unit alone is timed against the
   port delays of the constraints, so its paths from ports (the emitter's
@@ -740,9 +738,10 @@ Weaknesses
   ``assert_list_for_strobe`` and ``assert_list_frame_of_strobe`` in the
   emitter checker and ``assert_flush_apart_from_start`` in the ledger
   checker).
-* The two queue entries that the ledger keeps for strobes and stops rest on
-  an argument (strobe spacing, and the head's service time with the status
-  stream held from each strobe), not on a proof. The bound checker asserts in
+* The five queue entries that the ledger keeps for strobes, list choices,
+  late build starts and stops rest on an argument (strobe spacing, and the
+  head's service time with the status stream held from each strobe), not on
+  a proof. The bound checker asserts in
   every simulation that no event is lost.
 * The ledger still has one adder per entry for the own-flush counts, the
   backlog, the regrant difference (in halves) and the released exposure
@@ -834,6 +833,6 @@ Weaknesses
 * ``dsc_regs.v`` and ``dsc_top.v`` count 658 and 805 lines without comments,
   past the 600-line guide, but hold only instances, port wiring and
   continuous assignments, so they were not split.
-* The register unit grew from about 89,000 cells in release 1.1 to about
-  142,000 with the second port's delay and ranged tables, their served-bit
-  and delay presentation and the switch control (``make synth-dsc_regs``).
+* The second port's delay and ranged tables, their served-bit and delay
+  presentation and the switch control make the register unit the largest
+  unit synthesized alone (see the table of units synthesized alone).

@@ -104,7 +104,7 @@ header is [sw/dsc_regs.h](sw/dsc_regs.h).
 |---|---|
 | 1.0 | One upstream wavelength: the ten units, the register header, the reference model and the testbench, with the targets of the requirements measured on the default build. |
 | 1.1 | Four upstream wavelengths with ONU tuning time (the four features above the protection ones). The RTL is reworked so that synthesis keeps 10% of the period free on every path, and the registers that drove the most loads are copied per group of loads. |
-| 1.2 | Protection switching to a standby port, with the port on every list and message (the first two features below the wavelength ones). The fixes of the release 1.1 code review: one DBA list item per Alloc-ID, which brings the four-wavelength efficiency to its target, a registered APB read, the largest files split by job, and cuts to the work of CI (which does not yet fit two cores, see the known issues). |
+| 1.2 | Protection switching to a standby port, with the port on every list and message (the first two features below the wavelength ones). The fixes of the release 1.1 code review: one DBA list item per Alloc-ID, which brings the four-wavelength efficiency to its target, a registered APB read, the largest files split by job, and cuts to the work of CI. |
 
 ## Measured results
 
@@ -154,16 +154,13 @@ the requirements.
 | mutants m43 to m54, lines written for protection switching | 12 of 12 killed | every survivor killed or proved | `make mutants` |
 | mutants m55 to m62, lines of the review fixes beside protection switching | 6 of 8 killed, 2 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
 
-`make synth` aims at 90% of the period, so a met clock leaves every path at
-least 187 ps free by the synthesis tool's estimate of the layout. The figure
-with ideal clocks is taken before layout buffers the nets. Its worst
-endpoints are in the time base's wide multipliers, whose RTL the ledger
-changes did not touch (see the known issues). The default build is about
-460,000 cells, so layout, equivalence and gate-level simulation run on the
-small four-wavelength build whole (8 ONUs, 1 fronthaul Alloc-ID, 1 split,
-lookahead 2, 4 wavelengths), and the predictor, ledger, splitter and packer,
-which that build shrinks most, are laid out alone at default parameters. All
-layouts take the same config and constraints.
+The timing weaknesses of synthesis are listed in the known issues. A layout
+of the whole default build takes too long here, so layout, equivalence and
+gate-level simulation run on the small four-wavelength build whole (8 ONUs,
+1 fronthaul Alloc-ID, 1 split, lookahead 2, 4 wavelengths), and the
+predictor, ledger, splitter and packer, which that build shrinks most, are
+laid out alone at default parameters. All layouts take the same config and
+constraints.
 
 `.ci/run` runs `make lint test elab` and then `coverage`, and beside them
 `formal` and then `mutants mutant-proofs`, and prints each one's result,
