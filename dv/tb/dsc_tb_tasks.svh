@@ -504,6 +504,23 @@ task automatic bring_up_held(input int fh_entries, input bit regrant);
   current_frame = cfg.timing.f0 - 1;
 endtask
 
+// Commit at `first_frame`, enable, and make it the frame of the next strobe
+task automatic start_from(input bit [31:0] first_frame);
+  commit(first_frame);
+  enable();
+  current_frame = first_frame - 1;
+endtask
+
+// Every best-effort Alloc-ID backlogged, with grants of 16 to 47 words and a
+// random weight
+task automatic backlog_best_effort();
+  for (int a = FH_ALLOCS; a < ALLOCS; a++) begin
+    write_alloc(a, 14'(3000 + a), 8'(a % ONUS), 2'(a % 4), 2'd2, 1, 16'd4, 16'(16 + a % 32),
+                8'($urandom_range(8, 1)));
+    receiver.onus.arrive_best_effort(a, 1000000);
+  end
+endtask
+
 // STROBES
 function automatic bit [15:0] pick_deadline();
   int choice;

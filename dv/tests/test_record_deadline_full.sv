@@ -24,14 +24,8 @@ module test_record_deadline_full;
       tb_dsc_top.cfg.fh_fixed[i] = 16'(width / 4);
     end
     tb_dsc_top.write_config(1);
-    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
-      tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd2, 1,
-                             16'd4, 16'(16 + a % 32), 8'($urandom_range(8, 1)));
-      tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
-    end
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.enable();
-    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.backlog_best_effort();
+    tb_dsc_top.start_from(tb_dsc_top.cfg.timing.f0);
     tb_dsc_top.measure_record_deadline("", "record_deadline_full", 1);
     tb_dsc_top.finish_test();
   end

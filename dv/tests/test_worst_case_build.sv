@@ -53,14 +53,8 @@ module test_worst_case_build;
     // Best-effort grants of 16 to 47 words, which take nearly every word of
     // the gaps and whose sizes do not tile a gap, so that most gap ends break
     // a grant
-    for (int a = tb_dsc_top.FH_ALLOCS; a < tb_dsc_top.ALLOCS; a++) begin
-      tb_dsc_top.write_alloc(a, 14'(3000 + a), 8'(a % tb_dsc_top.ONUS), 2'(a % 4), 2'd2, 1,
-                             16'd4, 16'(16 + a % 32), 8'($urandom_range(8, 1)));
-      tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
-    end
-    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
-    tb_dsc_top.enable();
-    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.backlog_best_effort();
+    tb_dsc_top.start_from(tb_dsc_top.cfg.timing.f0);
     bank_entries(bank);
     tb_dsc_top.measure_worst_case_build(bank, "", "", "worst_case_build");
     tb_dsc_top.finish_test();
