@@ -57,9 +57,7 @@ module test_held_orphan;
                              16'd16, 16'd64, 8'd1);
       tb_dsc_top.receiver.onus.arrive_best_effort(a, 1000000);
     end
-    tb_dsc_top.commit(first);
-    tb_dsc_top.enable();
-    tb_dsc_top.current_frame = first - 1;
+    tb_dsc_top.start_from(first);
     watching = 1;
   endtask
 
