@@ -573,6 +573,19 @@ lists that the block sent.
        ``OUTCOME_FRAMES``, and strobe 97 follows, with outcomes of 91 to 101
        coming in. Known failing: the block drops outcomes as
        ``OUT_UNKNOWN`` and flushes their bytes, and the model credits them
+   * - ``resync_back_settled``
+     - default, small
+     - entry 0 has one report of 800 bytes past its slots, for 104, and a
+       regrant bound of 0. The list of 103 is sent with the outcomes of
+       entry 0 kept back, a resync to 102 builds 103 again with the carry,
+       and the framer holds the second list of 103 once every record of
+       entry 0 has moved. The kept outcomes, each a missing burst, then
+       receive every tag of entry 0, and a resync to 108 over the held list
+       times 103 out. From before the resync to after the list's end, entry
+       0 keeps ``FLUSHED`` and ``OUTSTANDING``, and ``OUT_TIMEOUT`` rises by
+       the other entries with records in the list (31 on the default build,
+       0 on the small one). Known failing: the block flushes the 800 bytes
+       with ``OUT_TIMEOUT`` at the list's end
    * - ``resync_back_held_random``
      - default, small (three seeds each)
      - holds from the first beat or part-way over two to five strobes, each

@@ -569,12 +569,22 @@ TOP_TESTS += \
   resync_back_held_random \
   resync_back_held_random_small
 
-# Under Verilator, seed 2 of the small random run differs in the list of
-# 468036325, after a hold over strobes 468036317, a resync to 468036317,
-# 468036318, a resync to 468036322 and 468036323: entry 0 has 112 words
-# where the model gives 154. The model gave the same before it followed the
-# rule for a resync to the number of a replaced strobe, so the difference is
-# another one, not yet traced. Every seed passes in the simulator.
+# resync_back_settled holds the second list of 103, after a resync back, once
+# every record of entry 0 has moved. The outcomes of the first list of 103
+# then receive every tag of entry 0, and a resync to 108 over the held list
+# times 103 out. At the list's end the block flushes the remaining bytes of
+# entry 0 with OUT_TIMEOUT, although no tag of it is outstanding, where the
+# Ledger section moves them to the backlog.
+TOP_TESTS += \
+  resync_back_settled \
+  resync_back_settled_small
+
+KNOWN_FAILING += resync_back_settled resync_back_settled_small
+
+# Under Verilator, seed 2 of the small random run meets the case of
+# resync_back_settled: in the list of 468036325 entry 0 has 112 words where
+# the model gives 154, because the block flushed 168 bytes at the end of a
+# held list of 468036316. Every seed passes in the simulator.
 KNOWN_FAILING += resync_back_held_random_small
 
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
@@ -583,6 +593,8 @@ $(eval $(call top_test,resync_back_dropped,default,resync_held,1,variant=2))
 $(eval $(call top_test,resync_back_dropped_small,small,resync_held,1,variant=2))
 $(eval $(call top_test,resync_back_far,default,resync_held,1,variant=3))
 $(eval $(call top_test,resync_back_far_small,small,resync_held,1,variant=3))
+$(eval $(call top_test,resync_back_settled,default,resync_held,1,variant=4))
+$(eval $(call top_test,resync_back_settled_small,small,resync_held,1,variant=4))
 $(eval $(call top_test,resync_back_held_random,default,resync_held,1 2 3,variant=1))
 $(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,variant=1))
 resync_back_held_random_small_COVERAGE_SEEDS := 1

@@ -14,10 +14,11 @@ module test_resync_held;
   always @(posedge tb_dsc_top.clk) if (watching) tb_dsc_top.sent.sample();
 
   // SET-UP
-  // Every fronthaul entry with two slots, 4 fixed words and a regrant bound,
-  // and BEST_EFFORT backlogged best-effort entries after them, each with a
-  // status report. The deadline is 0 at every strobe.
-  task automatic set_up(input bit [31:0] first);
+  // Every fronthaul entry with two slots, 4 fixed words and a regrant bound
+  // (2,000 bytes unless given), and BEST_EFFORT backlogged best-effort
+  // entries after them, each with a status report. The deadline is 0 at
+  // every strobe.
+  task automatic set_up(input bit [31:0] first, input int regrant_bound = 2000);
     entries = tb_dsc_top.FH_ALLOCS;
     first_best_effort = tb_dsc_top.FH_ALLOCS;
     watching = 1;
@@ -25,7 +26,7 @@ module test_resync_held;
     tb_dsc_top.default_config(entries, 2, first);
     for (int i = 0; i < entries; i++) begin
       tb_dsc_top.cfg.fh_fixed[i] = 16'd4;
-      tb_dsc_top.cfg.fh_regrant[i] = 24'd2000;
+      tb_dsc_top.cfg.fh_regrant[i] = 24'(regrant_bound);
     end
     tb_dsc_top.write_config(1);
     for (int k = 0; k < BEST_EFFORT; k++) begin
@@ -390,6 +391,126 @@ module test_resync_held;
       $display("  %s", list_summary(tb_dsc_top.sent.lists[k]));
   endtask
 
+  // AN EXPOSURE SETTLED WHILE ITS LIST IS HELD, THEN TIMED OUT
+  // List L1 of 103 is sent and the outcomes of entry 0 are kept back, while
+  // those of the other entries close their exposures of L1. A resync to 102
+  // builds 103 again, with the carry of the discarded build of 104, and the
+  // list L2 of that build is held once every record of entry 0 has moved, so
+  // L2 replaces the exposure of entry 0 for 103. The outcomes of L1 for entry
+  // 0, each a missing burst, then meet L2's exposure, and every tag of entry
+  // 0 is received. A resync to 108 over the held list closes frame 103 by
+  // the timeout at L2's end, but entry 0 has no tag outstanding, so its
+  // remaining bytes move to the backlog: its FLUSHED and OUTSTANDING must not
+  // change from before the resync to after L2's end, and only the other
+  // entries of L2 count OUT_TIMEOUT. The regrant bound is 0 and entry 0 has
+  // one report alone, so no build takes the bytes and no bank is flushed.
+  task automatic held_exposure_settled();
+    bit [31:0] frame, timeout_frame;
+    int first_list, held_list, records, timed_out;
+    bit [31:0] flushed_before, outstanding_before, flushed_after, outstanding_after;
+    bit [31:0] timeouts_before, timeouts_after;
+    tb_record_t record;
+    frame = FIRST_FRAME + 3;
+    timeout_frame = frame + 32'(tb_dsc_top.OUTCOME_FRAMES + 1);
+    set_up(FIRST_FRAME, 0);
+
+    // L1, the outcomes of entry 0 kept back
+    tb_dsc_top.next_frame();
+    best_effort_status();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.report_at(0, frame + 1, 20000, 800);
+    tb_dsc_top.settle();
+    tb_dsc_top.receiver.send_outcomes = 0;
+    first_list = tb_dsc_top.sent.lists.size();
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    tb_dsc_top.receiver.send_outcomes = 1;
+    expect_built(first_list, frame);
+    if (first_list < tb_dsc_top.sent.lists.size())
+      foreach (tb_dsc_top.sent.lists[first_list].records[r]) begin
+        record = tb_dsc_top.sent.lists[first_list].records[r];
+        if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) != 0)
+          tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 0, rec_size(record), 16'd0);
+      end
+
+    // L2 held after the last record of entry 0
+    tb_dsc_top.strobe_frame(frame - 1);
+    tb_dsc_top.settle();
+    held_list = tb_dsc_top.sent.lists.size();
+    tb_dsc_top.hold_next_list();
+    records = 0;
+    if (tb_dsc_top.scoreboard.expected.size() != 0)
+      foreach (tb_dsc_top.scoreboard.expected[0].records[r])
+        if (rec_flags(tb_dsc_top.scoreboard.expected[0].records[r])[FLAG_PINNED] &&
+            rec_entry(tb_dsc_top.scoreboard.expected[0].records[r]) == 0)
+          records = r + 1;
+    if (records == 0) tb_dsc_top.tb_fail("the held list has no record of entry 0");
+    tb_dsc_top.framer.ready_from = 0;
+    tb_dsc_top.framer.ready_beats = 2 * records;
+    tb_dsc_top.framer.ready_mode = READY_COUNT;
+    while (tb_dsc_top.framer.ready_beats != 0) @(posedge tb_dsc_top.clk);
+    tb_dsc_top.framer.ready_mode = READY_STALL;
+    @(posedge tb_dsc_top.clk);
+    if (tb_dsc_top.sent.current.records.size() != records)
+      tb_dsc_top.tb_fail($sformatf("%0d records of the held list moved, the test expected %0d",
+                                   tb_dsc_top.sent.current.records.size(), records));
+    foreach (tb_dsc_top.sent.current.records[r]) begin
+      record = tb_dsc_top.sent.current.records[r];
+      if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0 && rec_slot(record) == 0 &&
+          rec_size(record) <= tb_dsc_top.cfg.fh_fixed[0])
+        tb_dsc_top.tb_fail($sformatf("entry 0 carries no bytes in the held list: %s",
+                                     record_text(record)));
+    end
+
+    // Outcomes of L1 for entry 0
+    if (first_list < tb_dsc_top.sent.lists.size())
+      foreach (tb_dsc_top.sent.lists[first_list].records[r]) begin
+        record = tb_dsc_top.sent.lists[first_list].records[r];
+        if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0)
+          tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 0, rec_size(record), 16'd0);
+      end
+    while (!tb_dsc_top.receiver.stream.idle()) @(posedge tb_dsc_top.clk);
+    tb_dsc_top.wait_cycles(16);
+    tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_before);
+    tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_before);
+    tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_before);
+
+    // Timeout of 103 while L2 is held
+    held_strobe(timeout_frame, 1);
+    tb_dsc_top.wait_held_builds();
+
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+    tb_dsc_top.quiet_inputs();
+    if (tb_dsc_top.sent.lists.size() != held_list + 2)
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected L2 and the empty record of %0d",
+                                   tb_dsc_top.sent.lists.size() - held_list, timeout_frame));
+    expect_built(held_list, frame);
+    tb_dsc_top.expect_sent_empty(held_list + 1, timeout_frame);
+    tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_after);
+    tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_after);
+    tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_after);
+    $display("entry 0 at the end of the held list: FLUSHED %0d -> %0d, OUTSTANDING %0d -> %0d",
+             flushed_before, flushed_after, outstanding_before, outstanding_after);
+    if (flushed_after != flushed_before || outstanding_after != outstanding_before)
+      tb_dsc_top.tb_fail("entry 0 had every tag received, but the end of the held list moved its bytes");
+
+    timed_out = 0;
+    if (held_list < tb_dsc_top.sent.lists.size())
+      for (int i = 1; i < entries; i++)
+        if (tb_dsc_top.sent.entry_record(held_list, i, record)) timed_out++;
+    if (timeouts_after != timeouts_before + 32'(timed_out))
+      tb_dsc_top.tb_fail($sformatf("OUT_TIMEOUT rose by %0d at the end of the held list, the test expected %0d",
+                                   timeouts_after - timeouts_before, timed_out));
+
+    repeat (3) tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    tb_dsc_top.print_ledger_totals(entries);
+    check_statistics();
+    expect_ports();
+  endtask
+
   initial if (tb_dsc_top.selected("resync_held")) begin
     case (tb_dsc_top.variant)
       1: random_holds();
@@ -398,6 +519,7 @@ module test_resync_held;
         held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 4});
       end
       3: held_resync_far_back();
+      4: held_exposure_settled();
       default: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 5, FIRST_FRAME + 4});
     endcase
     tb_dsc_top.finish_test();
