@@ -34,27 +34,6 @@ Failing tests
   being sent holds a buffer, so either it or the block must change. The
   scoreboard checks the rule only for a build that ended before its strobe,
   so it accepts either reading elsewhere.
-* ``resync_back_held_random_small`` (in ``KNOWN_FAILING``), and
-  ``resync_back_settled`` and ``resync_back_settled_small``, its directed
-  case (in ``KNOWN_FAILING``). Under Verilator, seed 2 of the small random
-  run differs from the model in the list of 468036325: entry 0 has 112 words
-  where the model gives 154. The list of 468036316, sent again after a
-  resync back, is held once the record of entry 0 has moved, and the
-  outcome of the older list of 468036316 then receives the only tag of
-  entry 0 in the new exposure. The block credits it but keeps the exposure
-  open until the list ends, and a resync to 468036322 over the held list
-  marks the frame for the timeout. At the list's end the block closes every
-  open entry of the frame as timed out, so it flushes the remaining 168
-  bytes of entry 0 with ``OUT_TIMEOUT``, although no tag of it is
-  outstanding. The Ledger section moves them to the backlog, so the model
-  regrants 597 bytes in 468036325 and the block 429. The mend is in the
-  ledger exposure, where a timeout at the list's end must close an entry
-  with every sent tag received as the end-of-list check does. It is not yet
-  applied. With it, seed 2 passes under Verilator, seeds 1 to 3 of both
-  random runs and both directed runs pass in the simulator, and so do the
-  ledger unit tests and the held-list and resync tests. Seeds 1 to 10 of
-  the small random run pass in the simulator, and seeds 1 and 3 under
-  Verilator.
 * The specification does not say when an exposure whose list is still
   being sent closes once every tag is received. The model closes it at the
   outcome, and the block at the list's end, so a build that starts in

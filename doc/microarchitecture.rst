@@ -1492,8 +1492,15 @@ own as it does the slot frames, and a strobe that closes the frame marks the
 list. A strobe between a choice's own strobe and its queueing marks it
 through the comparison it made with the strobe before. A list that opens
 with the mark gets its slot marked closing, so its frame closes at the
-list's end with ``OUT_TIMEOUT``, as a frame does that a strobe closes while
-its list is open.
+list's end, as a frame does that a strobe closes while its list is open.
+
+An entry of the slot whose list is being sent stays open after its last
+outcome, because a later record of the list can add a tag. When a timeout
+closes the slot at the list's end, an entry with every sent tag received
+closes as the end-of-list check closes it, to the backlog (or flushed if its
+generation changed) and with no ``OUT_TIMEOUT``. Only entries with tags
+outstanding are flushed and counted. An eviction or a stop flushes every open
+entry and counts nothing.
 
 The ledger needs a list's first record and its end at least two cycles
 after the report of its choice, so that the choice is queued first. The

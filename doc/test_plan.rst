@@ -565,14 +565,12 @@ lists that the block sent.
    * - ``resync_back_dropped``
      - default, small
      - the same with strobe 104 replaced by a resync to 104 itself
-       (``DEADLINE_MISS`` 1). Known failing: the block regrants the bytes
-       of the build of 104 in 106 and the model in 105
+       (``DEADLINE_MISS`` 1)
    * - ``resync_back_far``
      - default, small
      - the list of 102 held while a resync goes back to 96, more than
        ``OUTCOME_FRAMES``, and strobe 97 follows, with outcomes of 91 to 101
-       coming in. Known failing: the block drops outcomes as
-       ``OUT_UNKNOWN`` and flushes their bytes, and the model credits them
+       coming in
    * - ``resync_back_settled``
      - default, small
      - entry 0 has one report of 800 bytes past its slots, for 104, and a
@@ -584,17 +582,15 @@ lists that the block sent.
        times 103 out. From before the resync to after the list's end, entry
        0 keeps ``FLUSHED`` and ``OUTSTANDING``, and ``OUT_TIMEOUT`` rises by
        the other entries with records in the list (31 on the default build,
-       0 on the small one). Known failing: the block flushes the 800 bytes
-       with ``OUT_TIMEOUT`` at the list's end
+       0 on the small one)
    * - ``resync_back_held_random``
      - default, small (three seeds each)
      - holds from the first beat or part-way over two to five strobes, each
        the next number or a resync back or forward, between normal strobes
        and plain resyncs under random backpressure, with fronthaul and
        best-effort traffic. Every list, counter, ledger word and statistics
-       word is compared with the model. Known failing: default seed 3 in the
-       simulator and every small seed under Verilator meet the case of
-       ``resync_back_dropped``
+       word is compared with the model. Seed 2 of the small build under
+       Verilator reaches the case of ``resync_back_settled``
    * - ``held_discard_before_strobe``
      - default, small
      - the build setup of ``held_discard_build``, with the second build of

@@ -572,20 +572,11 @@ TOP_TESTS += \
 # resync_back_settled holds the second list of 103, after a resync back, once
 # every record of entry 0 has moved. The outcomes of the first list of 103
 # then receive every tag of entry 0, and a resync to 108 over the held list
-# times 103 out. At the list's end the block flushes the remaining bytes of
-# entry 0 with OUT_TIMEOUT, although no tag of it is outstanding, where the
-# Ledger section moves them to the backlog.
+# times 103 out. At the list's end entry 0 has no tag outstanding, so its
+# remaining bytes move to the backlog with no OUT_TIMEOUT.
 TOP_TESTS += \
   resync_back_settled \
   resync_back_settled_small
-
-KNOWN_FAILING += resync_back_settled resync_back_settled_small
-
-# Under Verilator, seed 2 of the small random run meets the case of
-# resync_back_settled: in the list of 468036325 entry 0 has 112 words where
-# the model gives 154, because the block flushed 168 bytes at the end of a
-# held list of 468036316. Every seed passes in the simulator.
-KNOWN_FAILING += resync_back_held_random_small
 
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))

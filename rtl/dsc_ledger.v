@@ -198,6 +198,7 @@ module dsc_ledger #(
   wire [                    SLOT_INDEX_W-1:0] check_slot;
   wire                                        close_valid;
   wire [                    SLOT_INDEX_W-1:0] close_slot;
+  wire                                        close_quiet;
   wire [                           SLOTS-1:0] slot_valid;
   wire [                   SLOTS*FRAME_W-1:0] slot_frame;
   wire [                           SLOTS-1:0] slot_closing;
@@ -366,6 +367,7 @@ module dsc_ledger #(
       .check_slot       (check_slot),
       .close_valid      (close_valid),
       .close_slot       (close_slot),
+      .close_quiet      (close_quiet),
       .slot_valid       (slot_valid),
       .slot_frame       (slot_frame),
       .slot_closing     (slot_closing),
@@ -480,7 +482,6 @@ module dsc_ledger #(
   // LIST SEQUENCING
   wire [FH_ALLOCS*FRAME_BYTES_W-1:0] control_backlog;
   wire [FH_ALLOCS*FRAME_BYTES_W-1:0] control_flush;
-  wire                               close_quiet;
   wire                               copy_record;
   wire                               copy_source_valid;
   wire                               copy_busy;

@@ -52,6 +52,7 @@ module dsc_ledger_exposure #(
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] check_slot,
     input wire close_valid,
     input wire [$clog2(OUTCOME_FRAMES+1)-1:0] close_slot,
+    input wire close_quiet,  // an eviction or a stop, which flushes every open entry
 
     // Slot table
     output wire [   OUTCOME_FRAMES:0] slot_valid,
@@ -523,6 +524,7 @@ module dsc_ledger_exposure #(
   reg                     take_first;
   reg                     take_check;
   reg                     take_close;
+  reg                     take_settled;
   reg                     take_add;
   reg [FRAME_BYTES_W-1:0] slot_bytes;
   reg [FRAME_BYTES_W-1:0] entry_backlog;
@@ -551,10 +553,19 @@ module dsc_ledger_exposure #(
         // closed slot: timeout, giving up or stop
         take_close = open_flat[s*FH_ALLOCS+i] && close_valid && close_slot == s[SLOT_INDEX_W-1:0];
 
-        if (take_first || take_close || (take_check && stale_flat[s*FH_ALLOCS+i])) begin
+        // An entry of the list's slot stays open after its last outcome until
+        // the list ends. If a timeout closes the slot then, an entry with every
+        // sent tag received has none outstanding, so it closes as a check does.
+        take_settled = take_close && !close_quiet &&
+            ~|(sent_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS] &
+               ~received_flat[(s*FH_ALLOCS+i)*MAX_SPLITS+:MAX_SPLITS]);
+        take_close = take_close && !take_settled;
+
+        if (take_first || take_close ||
+            ((take_check || take_settled) && stale_flat[s*FH_ALLOCS+i])) begin
           entry_flush = entry_flush | slot_bytes;
         end
-        if (take_check && !stale_flat[s*FH_ALLOCS+i]) begin
+        if ((take_check || take_settled) && !stale_flat[s*FH_ALLOCS+i]) begin
           entry_backlog = entry_backlog | slot_bytes;
         end
         if (take_close) begin
