@@ -39,7 +39,8 @@ module harness #(
     input wire check_valid,
     input wire [SLOT_W-1:0] check_slot,
     input wire close_valid,
-    input wire [SLOT_W-1:0] close_slot
+    input wire [SLOT_W-1:0] close_slot,
+    input wire close_quiet
 );
   localparam integer SLOTS = OUTCOME_FRAMES + 1;
   localparam integer SLOT_W = $clog2(OUTCOME_FRAMES + 1);
@@ -78,6 +79,7 @@ module harness #(
       .add_valid(add_valid), .add_select(add_select), .add_live(add_live), .add_mask(add_mask),
       .add_bytes(add_bytes), .add_stale(add_stale), .check_valid(check_valid),
       .check_slot(check_slot), .close_valid(close_valid), .close_slot(close_slot),
+      .close_quiet(close_quiet),
       .\received_flat_gold (received_gold), .\received_flat_gate (received_gate),
       .\sent_flat_gold (sent), .\open_flat_gold (open),
       .\outcome_slot_busy_gold (slot_busy), .\x2_valid_reg_gold (x2_valid),
