@@ -1234,6 +1234,11 @@ Corner cases of the ledger:
 * An entry's exposure is created at the entry's first pinned record in a sent
   list, replacing an older exposure of that frame. A strobe that closes a frame
   whose list is still being sent closes it at the list's end.
+* An exposure whose every tag is received while its list is still being sent
+  moves its remaining bytes to the backlog when that list ends, because later
+  records of the list can still add tags. This also holds when a timeout
+  closes its frame at that list's end, since only an exposure with tags
+  outstanding is timed out.
 * A repeated list of frame n takes the build of frame n that existed at strobe
   n and had not been discarded before it. A build whose commit switch was
   requested before the strobe existed then, also when it starts after the
