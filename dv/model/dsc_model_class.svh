@@ -48,6 +48,8 @@ class dsc_model;
   dsc_build dropped_build;   // of a strobe that got no list, discarded at the next strobe
   bit dropped_past_resync;   // dropped_build outlived a resync to its frame that got no list
   bit list_after_build;      // the next strobe's list ends after the next build starts
+  bit build_before_list_end; // the build after a strobe during the list has started
+  bit strobe_not_applied;    // and that strobe has not yet reached the model
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];
   dsc_config last_list_config;
@@ -60,6 +62,7 @@ class dsc_model;
   longint backlog[];
   longint late_backlog[];    // reaches the backlog once the waiting build has run
   bit [3:0] late_generation[];
+  longint settled_late[];    // reaches late_backlog at the next strobe
   dsc_exposure exposures[bit [47:0]];
   bit defer_exposures;       // exposures wait for record_sent
   dsc_list_exposure waiting_exposures[$];
@@ -229,6 +232,8 @@ class dsc_model;
   // LEDGER
   extern function void flush_bytes(int index, longint bytes);
   extern function void to_backlog(int index, longint bytes, bit [3:0] from_generation);
+  extern function void settle(int index, dsc_exposure exposure);
+  extern function void settle_at_list_end(int index, dsc_exposure exposure, bit strobed);
   extern function void expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int],
                                bit [3:0] from_generation);
   extern function bit exposure_room(bit [31:0] frame, bit [31:0] current);

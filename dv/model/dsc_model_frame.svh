@@ -8,6 +8,12 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
   if (build_waiting && build_skipped) build_waiting = 1'b0;
   else run_waiting_build();
   release_late_backlog();
+  for (int i = 0; i < fh_allocs; i++) begin
+    if (settled_late[i] == 0) continue;
+    late_backlog[i] += settled_late[i];
+    late_generation[i] = generation[i];
+    settled_late[i] = 0;
+  end
 
   // A resync to the number of a strobe that got no list leaves that strobe's
   // build to the list chosen for the resync, so send_list moves its bytes.
@@ -351,8 +357,9 @@ function void dsc_model::stop_running();
   end
   dropped_past_resync = 1'b0;
   for (int i = 0; i < fh_allocs; i++) begin
-    flush_bytes(i, late_backlog[i]);
+    flush_bytes(i, late_backlog[i] + settled_late[i]);
     late_backlog[i] = 0;
+    settled_late[i] = 0;
   end
 
   foreach (banks[f]) begin

@@ -11,6 +11,30 @@ function void dsc_model::to_backlog(int index, longint bytes, bit [3:0] from_gen
   else backlog[index] += bytes;
 endfunction
 
+function void dsc_model::settle(int index, dsc_exposure exposure);
+  to_backlog(index, exposure.remaining, exposure.generation);
+  exposure.remaining = 0;
+  exposure.closed = 1'b1;
+endfunction
+
+// A strobe that comes during a list can have its build started before the
+// list ends. That build must not regrant the bytes settled at the list's end,
+// so they wait until it has run, also when its strobe reaches the model later.
+function void dsc_model::settle_at_list_end(int index, dsc_exposure exposure, bit strobed);
+  if (!strobed || !build_before_list_end || exposure.generation != generation[index] ||
+      (!strobe_not_applied && !build_waiting)) begin
+    settle(index, exposure);
+    return;
+  end
+  if (strobe_not_applied) settled_late[index] += exposure.remaining;
+  else begin
+    late_backlog[index] += exposure.remaining;
+    late_generation[index] = generation[index];
+  end
+  exposure.remaining = 0;
+  exposure.closed = 1'b1;
+endfunction
+
 // EXPOSURE
 function void dsc_model::expose(int index, bit [31:0] frame, longint bytes, longint tag_bytes[int],
                                 bit [3:0] from_generation);
@@ -93,12 +117,15 @@ endfunction
 function void dsc_model::record_sent(dsc_list_exposure list, record_t record, bit [31:0] current);
   int index;
   bit [7:0] flags;
+  bit [47:0] key;
   if (list == null || !list.live) return;
   flags = record[63:56];
   index = record[15:7];
   if (!flags[FLAG_PINNED] || !list.bytes.exists(index)) return;
   expose_in_room(index, list.frame, current, list.bytes[index], list.tag_bytes[index],
                  list.generation[index]);
+  key = {16'(index), list.frame};
+  if (exposures.exists(key)) exposures[key].sending = 1'b1;
   list.exposed.push_back(index);
   list.bytes.delete(index);
   list.tag_bytes.delete(index);
@@ -118,6 +145,15 @@ function void dsc_model::list_sent(dsc_list_exposure list, bit [31:0] current);
   list.bytes.delete();
   list.tag_bytes.delete();
   list.live = 1'b0;
+
+  // Exposures settled while the list was sent
+  foreach (list.exposed[k]) begin
+    key = {16'(list.exposed[k]), list.frame};
+    if (!exposures.exists(key) || !exposures[key].sending) continue;
+    exposures[key].sending = 1'b0;
+    if (!exposures[key].closed && exposures[key].open_tags == 0)
+      settle_at_list_end(list.exposed[k], exposures[key], list.strobed);
+  end
 
   // Timeout held back to the list's end
   if (list.timed_out)
@@ -139,8 +175,9 @@ function void dsc_model::list_sent(dsc_list_exposure list, bit [31:0] current);
 endfunction
 
 function void dsc_model::strobe_over_list(dsc_list_exposure list, bit [31:0] frame);
-  if (list != null && list.live && frame_diff(frame, list.frame) > outcome_frames)
-    list.timed_out = 1'b1;
+  if (list == null || !list.live) return;
+  list.strobed = 1'b1;
+  if (frame_diff(frame, list.frame) > outcome_frames) list.timed_out = 1'b1;
 endfunction
 
 function void dsc_model::flush_waiting_exposures();
@@ -156,8 +193,10 @@ endfunction
 
 function void dsc_model::close_timeouts(bit [31:0] frame);
   bit [47:0] expired[$];
+  // An exposure whose list is still being sent times out at the list's end
   foreach (exposures[key])
-  if (frame_diff(frame, exposures[key].frame) > outcome_frames) expired.push_back(key);
+  if (!exposures[key].sending && frame_diff(frame, exposures[key].frame) > outcome_frames)
+    expired.push_back(key);
   foreach (expired[k]) begin
     if (!exposures[expired[k]].closed) begin
       flush_bytes(expired[k][47:32], exposures[expired[k]].remaining);
@@ -205,11 +244,10 @@ function void dsc_model::apply_outcome(bit [31:0] frame, bit [15:0] tag, bit rec
   exposure.remaining -= credit;
   exposure.tag_received[slot] = 1'b1;
   exposure.open_tags--;
-  if (exposure.open_tags == 0) begin
-    to_backlog(index, exposure.remaining, exposure.generation);
-    exposure.remaining = 0;
-    exposure.closed = 1'b1;
-  end
+
+  // Every tag of an exposure is known only once its list has ended, so one
+  // whose list is still being sent settles at the list's end.
+  if (exposure.open_tags == 0 && !exposure.sending) settle(index, exposure);
 endfunction
 
 // STATUS REPORTS
@@ -238,7 +276,8 @@ endfunction
 // ACCOUNTS
 function longint dsc_model::outstanding_bytes(int index);
   longint total;
-  total = bank_bytes[index] + carry[index] + backlog[index] + late_backlog[index];
+  total = bank_bytes[index] + carry[index] + backlog[index] + late_backlog[index] +
+      settled_late[index];
   if (unsent != null) total += unsent.scheduled[index];
   if (dropped_build != null) total += dropped_build.scheduled[index];
   foreach (exposures[key]) if (key[47:32] == index) total += exposures[key].remaining;

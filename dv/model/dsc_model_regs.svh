@@ -54,6 +54,7 @@ function void dsc_model::reset();
   backlog = new[fh_allocs];
   late_backlog = new[fh_allocs];
   late_generation = new[fh_allocs];
+  settled_late = new[fh_allocs];
   exposures.delete();
   waiting_exposures.delete();
   last_exposure = null;

@@ -67,6 +67,7 @@ class dsc_exposure;
   bit tag_received[int];
   int open_tags;
   bit closed;
+  bit sending;  // its list is still being sent
 endclass
 
 // EXPOSURES OF ONE LIST NOT YET SENT
@@ -78,6 +79,7 @@ class dsc_list_exposure;
   int exposed[$];  // entries exposed so far
   bit live;
   bit timed_out;   // a strobe closed its frame while it was being sent
+  bit strobed;     // a strobe came while it was being sent
 endclass
 
 // ONE FRAME'S BUILD

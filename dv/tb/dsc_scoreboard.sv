@@ -1108,7 +1108,11 @@ module dsc_scoreboard #(
       return;
     end
     entry = expected.pop_front();
+    model.build_before_list_end = adv_released;
+    model.strobe_not_applied = undecided || choice_open;
     model.list_sent(entry.exposure, previous_frame);
+    model.build_before_list_end = 0;
+    model.strobe_not_applied = 0;
     list_end_cycles.push_back(cycle);
     keep_recent(rec_frame(rec_list[0]), rec_list, rec_port, entry.port);
     lists_checked++;
