@@ -386,7 +386,55 @@ def run_environment():
     return environment
 
 
+# What a row keeps once its verdict is known: its run.log, the copy's sources
+# and the result, seconds and log of each test run. The rest of the copy's
+# build folder goes, the simulator's model cache included (about 100 MB a
+# row). A killed test can write a log of over a gigabyte, so a longer log
+# keeps only its first 256 KiB and its last 64 KiB.
+LOG_HEAD = 256 * 1024
+LOG_TAIL = 64 * 1024
+
+
+def trim_log(path):
+    size = os.path.getsize(path)
+    if size <= LOG_HEAD + LOG_TAIL:
+        return
+    with open(path, "rb") as handle:
+        head = handle.read(LOG_HEAD)
+        handle.seek(size - LOG_TAIL)
+        tail = handle.read()
+    head = head[:head.rfind(b"\n") + 1]
+    tail = tail[tail.find(b"\n") + 1:]
+    cut = size - len(head) - len(tail)
+    with open(path + ".trimmed", "wb") as handle:
+        handle.write(head + b"[mutants: %d bytes cut]\n" % cut + tail)
+    os.replace(path + ".trimmed", path)
+
+
+def prune(tree):
+    build = os.path.join(tree, "build")
+    if not os.path.isdir(build):
+        return
+    for name in os.listdir(build):
+        if name == "sim":
+            continue
+        path = os.path.join(build, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path)
+        else:
+            os.remove(path)
+    for folder, _, files in os.walk(os.path.join(build, "sim")):
+        if "run.log" in files:
+            trim_log(os.path.join(folder, "run.log"))
+
+
 def run_one(row, arguments):
+    outcome = judge_row(row, arguments)
+    prune(os.path.join(arguments.build, row["id"], "tree"))
+    return outcome
+
+
+def judge_row(row, arguments):
     folder = os.path.join(arguments.build, row["id"])
     tree = os.path.join(folder, "tree")
     shutil.rmtree(folder, ignore_errors=True)

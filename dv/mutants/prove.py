@@ -242,7 +242,25 @@ def prove(row, build):
     return status[:-1] + ", at %s)" % sizes
 
 
+# A passed proof keeps its scripts and logs, and its copies of the sources and
+# the solver's folders go. A failed one keeps them all, because the solver's
+# folder holds the counterexample.
+PROOF_OUTPUTS = ["gold", "gate", "proof.il", "proof", "guarantee"]
+
+
 def prove_one(row, proof, folder):
+    status = prove_copies(row, proof, folder)
+    if status.startswith("PASS"):
+        for name in PROOF_OUTPUTS:
+            path = os.path.join(folder, name)
+            if os.path.isdir(path):
+                shutil.rmtree(path)
+            elif os.path.exists(path):
+                os.remove(path)
+    return status
+
+
+def prove_copies(row, proof, folder):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     prepare(row, folder)
