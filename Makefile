@@ -399,8 +399,15 @@ coverage-models: $(foreach b,$(coverage_binaries),$(BUILD_DIR)/vcov-build/$(b)/b
 	@failed=0; for status in $^; do [ "$$(cat $$status)" = 0 ] || failed=$$((failed + 1)); done; \
 	echo "coverage models: $(words $^), $$failed failed to build"; [ $$failed -eq 0 ]
 
+# The runs need only the linked binary, so once a model is built its
+# generated C++, objects and precompiled headers are removed (the 53 models
+# took 4.0 GB with them and take 0.23 GB without). A later build of an
+# unchanged model then compiles it again, which VCOV_KEEP_OBJECTS=1 avoids.
+VCOV_KEEP_OBJECTS ?=
+
 $(BUILD_DIR)/vcov-build/%/build.status: $(if $(filter built,$(COVERAGE_MODELS)),,FORCE)
-	@$(call verilator_build,$*,$(VSIM_FLAGS) $(VCOV_FLAGS))
+	@$(call verilator_build,$*,$(VSIM_FLAGS) $(VCOV_FLAGS))$(if $(VCOV_KEEP_OBJECTS),,; \
+	if [ "$$(cat $@)" = 0 ]; then find $(@D)/obj -mindepth 1 -maxdepth 1 ! -name sim -exec rm -rf {} +; fi)
 
 $(BUILD_DIR)/vcov/%/result: $$(BUILD_DIR)/vcov-build/$$(call binary_of,$$(call stem_test,$$*))/build.status FORCE
 	@rm -f $(@D)/coverage.dat; \
