@@ -34,12 +34,6 @@ Failing tests
   being sent holds a buffer, so either it or the block must change. The
   scoreboard checks the rule only for a build that ended before its strobe,
   so it accepts either reading elsewhere.
-* The specification does not say when an exposure whose list is still
-  being sent closes once every tag is received. The model closes it at the
-  outcome, and the block at the list's end, so a build that starts in
-  between regrants different bytes. ``resync_back_settled`` sets a regrant
-  bound of 0 to stay clear of it. In seed 2 of the small random run under
-  Verilator only builds that were discarded differ in this way.
 
 Surviving mutants
 =================
@@ -579,6 +573,17 @@ Timing and fan-out
 Weaknesses
 ==========
 
+* An exposure whose every tag is received while its list is still being
+  sent reaches the backlog at that list's end, and a build that started
+  during the list leaves those bytes to the next one. No test now reaches
+  that close at a list's end; a print in the model found none in the
+  held-list, resync and fronthaul tests.
+* The model gives an exposure every tag that the list holds for its entry
+  at the entry's first pinned record, while the block marks each tag as its
+  record is sent. An outcome of an earlier list of the same number for a tag
+  not yet sent is matched by the model and dropped as ``OUT_UNKNOWN`` by
+  the block. It needs an entry with several slots and such an outcome while
+  the list is being sent, which no test makes.
 * The default build's top-level tests run in CI only in the simulator, which
   runs without its self-check of the compiled model. Before the coverage
   target left the default build, every one of them also ran under Verilator,
