@@ -111,7 +111,7 @@ Not built or not run
   the RTL but not simulated. The small build runs ``fronthaul_path_small`` at
   gate level only when named (``make gls-small``), and the default build does
   not run at gate level. The gate-level run of the small four-wavelength
-  build took 9 to 43 minutes on the shared 8-core machine, against the 60
+  build took 5 to 43 minutes on the shared 8-core machine, against the 60
   minutes that ``GLS_TIMEOUT`` allows, so a more heavily loaded machine can
   time it out.
 * The formal proofs of the ledger, the packer and the emitter's record order
@@ -299,13 +299,13 @@ Timing and fan-out
 * ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
   layout estimate leaves less than 187 ps free on a path. The default build
   meets this with 196 ps free. Its latest path by the estimate runs from
-  ``u_packer.pinned.head_index_reg[1]`` to
-  ``u_packer.pinned.terms.loop_trim_reg``.
+  ``u_predictor.u_slots.walk1_carry_reg[0]`` to
+  ``u_predictor.u_slots.walk2_extra_reg[28]``.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
-  -66.3 ps. The worst endpoints are the partial products of the time base's
+  -60.4 ps. The worst endpoints are the partial products of the time base's
   wide multipliers (``u_timebase.u_frame.u_mult.partial_reg``, from its
   ``a_reg``, and ``u_timebase.u_convert.u_scale`` and ``u_estimate``), with
-  the DBA's load report next at -23.2 ps. The worst path and its figure move
+  the splitter's merge FIFO next at -14.1 ps. The worst path and its figure move
   between runs of nearly the same RTL, and the worst path has also fallen on
   the packer's pinned head index and on paths from the port ``rst_n``, whose
   net synthesis leaves unbuffered for layout. None of these paths has been reworked, and
@@ -315,7 +315,7 @@ Timing and fan-out
   units synthesized alone below). Its worst path runs from its port
   ``build_start`` (input delay 30% of the period) through the list steps'
   wait into the exposure's remaining bytes. The ledger laid out alone keeps
-  +172.0 ps at the slow corner (``make pnr-dsc_ledger``), and in the block
+  +206.1 ps at the slow corner (``make pnr-dsc_ledger``), and in the block
   ``build_start`` leaves a register.
 * Every path added for protection switching keeps more than the 187 ps with
   ideal clocks in the default build, but for the ingest port check below.
@@ -419,9 +419,9 @@ Timing and fan-out
        - 98.0 ps
        - ``u_carry.sum_a_reg``, a plain adder
      * - ``make synth-dsc_ledger``
-       - 129,661
+       - 133,863
        - 190 ps
-       - -88.8 ps
+       - -62.8 ps
        - ``u_exposure.exposure_slot[0].exposure_entry[0].remaining_reg[2]``,
          from the port ``build_start``
      * - ``make synth-dsc_splitter`` (release 1.1)
