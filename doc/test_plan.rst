@@ -583,6 +583,24 @@ lists that the block sent.
        0 keeps ``FLUSHED`` and ``OUTSTANDING``, and ``OUT_TIMEOUT`` rises by
        the other entries with records in the list (31 on the default build,
        0 on the small one)
+   * - ``resync_back_settled_regrant``
+     - default, small
+     - the set-up of ``resync_back_settled`` with a ``REGRANT_BOUND`` of 500
+       bytes, and strobes 104 and 105 over the held list instead of the
+       resync. The builds started during the hold must not regrant the 800
+       settled bytes, so entry 0 has its 4 fixed words in slot 0 of the list
+       of 106. The first build after the list's end regrants 500 bytes and
+       the next one 300, so entry 0 has 129 words in the list of 107 and 79
+       in that of 108. Entry 0 keeps ``FLUSHED`` and ``OUTSTANDING`` across
+       the list's end and ``OUT_TIMEOUT`` does not rise
+   * - ``resync_back_settled_timeout``
+     - default, small
+     - the set-up of ``resync_back_settled`` with a ``REGRANT_BOUND`` of
+       0xFFFFFF, so the 800 bytes that reach the backlog when 103 times out
+       at the list's end are regranted. The build of 109, started during the
+       hold, leaves entry 0 its 4 fixed words, and entry 0 has 204 words in
+       the list of 110 and 4 in that of 111. ``FLUSHED``, ``OUTSTANDING``
+       and ``OUT_TIMEOUT`` are checked as in ``resync_back_settled``
    * - ``resync_back_held_random``
      - default, small (three seeds each)
      - holds from the first beat or part-way over two to five strobes, each

@@ -578,6 +578,17 @@ TOP_TESTS += \
   resync_back_settled \
   resync_back_settled_small
 
+# resync_back_settled_regrant repeats that set-up with a regrant bound of 500
+# bytes and holds the second list of 103 over strobes 104 and 105, so the
+# builds started during the hold must leave the settled bytes alone and the
+# first build after the list's end regrants them. resync_back_settled_timeout
+# holds it over the resync to 108 with a bound of 0xFFFFFF.
+TOP_TESTS += \
+  resync_back_settled_regrant \
+  resync_back_settled_regrant_small \
+  resync_back_settled_timeout \
+  resync_back_settled_timeout_small
+
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_dropped,default,resync_held,1,variant=2))
@@ -586,6 +597,10 @@ $(eval $(call top_test,resync_back_far,default,resync_held,1,variant=3))
 $(eval $(call top_test,resync_back_far_small,small,resync_held,1,variant=3))
 $(eval $(call top_test,resync_back_settled,default,resync_held,1,variant=4))
 $(eval $(call top_test,resync_back_settled_small,small,resync_held,1,variant=4))
+$(eval $(call top_test,resync_back_settled_regrant,default,resync_held,1,variant=5))
+$(eval $(call top_test,resync_back_settled_regrant_small,small,resync_held,1,variant=5))
+$(eval $(call top_test,resync_back_settled_timeout,default,resync_held,1,variant=6))
+$(eval $(call top_test,resync_back_settled_timeout_small,small,resync_held,1,variant=6))
 $(eval $(call top_test,resync_back_held_random,default,resync_held,1 2 3,variant=1))
 $(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,variant=1))
 resync_back_held_random_small_COVERAGE_SEEDS := 1

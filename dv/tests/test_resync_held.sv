@@ -391,35 +391,31 @@ module test_resync_held;
       $display("  %s", list_summary(tb_dsc_top.sent.lists[k]));
   endtask
 
-  // AN EXPOSURE SETTLED WHILE ITS LIST IS HELD, THEN TIMED OUT
+  // AN EXPOSURE SETTLED WHILE ITS LIST IS HELD
   // List L1 of 103 is sent and the outcomes of entry 0 are kept back, while
-  // those of the other entries close their exposures of L1. A resync to 102
-  // builds 103 again, with the carry of the discarded build of 104, and the
-  // list L2 of that build is held once every record of entry 0 has moved, so
-  // L2 replaces the exposure of entry 0 for 103. The outcomes of L1 for entry
+  // those of the other entries close their exposures of L1. Entry 0 has one
+  // report of SETTLED_BYTES past its slots, for 104. A resync to 102 builds
+  // 103 again, with the carry of the discarded build of 104, and the list L2
+  // of that build is held once every record of entry 0 has moved, so L2
+  // replaces the exposure of entry 0 for 103. The outcomes of L1 for entry
   // 0, each a missing burst, then meet L2's exposure, and every tag of entry
-  // 0 is received. A resync to 108 over the held list closes frame 103 by
-  // the timeout at L2's end, but entry 0 has no tag outstanding, so its
-  // remaining bytes move to the backlog: its FLUSHED and OUTSTANDING must not
-  // change from before the resync to after L2's end, and only the other
-  // entries of L2 count OUT_TIMEOUT. The regrant bound is 0 and entry 0 has
-  // one report alone, so no build takes the bytes and no bank is flushed.
-  task automatic held_exposure_settled();
-    bit [31:0] frame, timeout_frame;
-    int first_list, held_list, records, timed_out;
-    bit [31:0] flushed_before, outstanding_before, flushed_after, outstanding_after;
-    bit [31:0] timeouts_before, timeouts_after;
+  // 0 is received while L2 is still being sent.
+  localparam int SETTLED_BYTES = 800;
+
+  int held_list;
+  bit [31:0] flushed_before, outstanding_before, timeouts_before;
+
+  task automatic settle_in_held_list(input bit [31:0] frame, input int regrant_bound);
+    int first_list, records;
     tb_record_t record;
-    frame = FIRST_FRAME + 3;
-    timeout_frame = frame + 32'(tb_dsc_top.OUTCOME_FRAMES + 1);
-    set_up(FIRST_FRAME, 0);
+    set_up(FIRST_FRAME, regrant_bound);
 
     // L1, the outcomes of entry 0 kept back
     tb_dsc_top.next_frame();
     best_effort_status();
     tb_dsc_top.next_frame();
     tb_dsc_top.next_frame();
-    tb_dsc_top.report_at(0, frame + 1, 20000, 800);
+    tb_dsc_top.report_at(0, frame + 1, 20000, SETTLED_BYTES);
     tb_dsc_top.settle();
     tb_dsc_top.receiver.send_outcomes = 0;
     first_list = tb_dsc_top.sent.lists.size();
@@ -475,6 +471,41 @@ module test_resync_held;
     tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_before);
     tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_before);
     tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_before);
+  endtask
+
+  // FLUSHED and OUTSTANDING of entry 0 from before the held strobes to after
+  // L2's end, and the rise of OUT_TIMEOUT, one per other entry with records
+  // in L2 when it timed out
+  task automatic expect_settled_at_list_end(input bit timed_out);
+    bit [31:0] flushed_after, outstanding_after, timeouts_after;
+    int expected_timeouts;
+    tb_record_t record;
+    tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_after);
+    tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_after);
+    tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_after);
+    $display("entry 0 at the end of the held list: FLUSHED %0d -> %0d, OUTSTANDING %0d -> %0d",
+             flushed_before, flushed_after, outstanding_before, outstanding_after);
+    if (flushed_after != flushed_before || outstanding_after != outstanding_before)
+      tb_dsc_top.tb_fail("entry 0 had every tag received, but the end of the held list moved its bytes");
+
+    expected_timeouts = 0;
+    if (timed_out && held_list < tb_dsc_top.sent.lists.size())
+      for (int i = 1; i < entries; i++)
+        if (tb_dsc_top.sent.entry_record(held_list, i, record)) expected_timeouts++;
+    if (timeouts_after != timeouts_before + 32'(expected_timeouts))
+      tb_dsc_top.tb_fail($sformatf("OUT_TIMEOUT rose by %0d at the end of the held list, the test expected %0d",
+                                   timeouts_after - timeouts_before, expected_timeouts));
+  endtask
+
+  // A resync to 108 over the held list closes frame 103 by the timeout at
+  // L2's end, but entry 0 has no tag outstanding, so its remaining bytes move
+  // to the backlog with no OUT_TIMEOUT. The regrant bound is 0, so no build
+  // takes the bytes and no bank is flushed.
+  task automatic held_exposure_settled();
+    bit [31:0] frame, timeout_frame;
+    frame = FIRST_FRAME + 3;
+    timeout_frame = frame + 32'(tb_dsc_top.OUTCOME_FRAMES + 1);
+    settle_in_held_list(frame, 0);
 
     // Timeout of 103 while L2 is held
     held_strobe(timeout_frame, 1);
@@ -488,24 +519,71 @@ module test_resync_held;
                                    tb_dsc_top.sent.lists.size() - held_list, timeout_frame));
     expect_built(held_list, frame);
     tb_dsc_top.expect_sent_empty(held_list + 1, timeout_frame);
-    tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_after);
-    tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_after);
-    tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_after);
-    $display("entry 0 at the end of the held list: FLUSHED %0d -> %0d, OUTSTANDING %0d -> %0d",
-             flushed_before, flushed_after, outstanding_before, outstanding_after);
-    if (flushed_after != flushed_before || outstanding_after != outstanding_before)
-      tb_dsc_top.tb_fail("entry 0 had every tag received, but the end of the held list moved its bytes");
-
-    timed_out = 0;
-    if (held_list < tb_dsc_top.sent.lists.size())
-      for (int i = 1; i < entries; i++)
-        if (tb_dsc_top.sent.entry_record(held_list, i, record)) timed_out++;
-    if (timeouts_after != timeouts_before + 32'(timed_out))
-      tb_dsc_top.tb_fail($sformatf("OUT_TIMEOUT rose by %0d at the end of the held list, the test expected %0d",
-                                   timeouts_after - timeouts_before, timed_out));
+    expect_settled_at_list_end(1);
 
     repeat (3) tb_dsc_top.next_frame();
     tb_dsc_top.settle();
+    tb_dsc_top.print_ledger_totals(entries);
+    check_statistics();
+    expect_ports();
+  endtask
+
+  // Words of the first pinned record of entry 0 in list k, which must be
+  // slot 0 of frame `frame`
+  function automatic void expect_entry_zero_words(int k, bit [31:0] frame, int words, string why);
+    tb_record_t record;
+    if (!tb_dsc_top.expect_sent_record(k, frame, 0, record)) return;
+    if (rec_slot(record) != 0 || rec_size(record) != words)
+      tb_dsc_top.tb_fail($sformatf("list of %0d: entry 0 has %0d words in slot %0d, the test expected %0d in slot 0 (%s)",
+                                   frame, rec_size(record), rec_slot(record), words, why));
+  endfunction
+
+  // SETTLED BYTES REGRANTED AFTER THE HELD LIST
+  // The set-up above with a nonzero regrant bound. The strobes `numbers` come
+  // over L2, and the builds they start run while L2 is held, so none of them
+  // may regrant the settled bytes. Those reach the backlog at L2's end, and
+  // the first build started after it regrants min(SETTLED_BYTES, bound), the
+  // next one the rest within the bound. With a resync to 108 among the
+  // strobes, 103 is also timed out at L2's end.
+  task automatic held_exposure_regranted(input numbers_t numbers, input int regrant_bound);
+    bit [31:0] frame, last;
+    bit timed_out;
+    int fixed, first_regrant, second_regrant, base;
+    frame = FIRST_FRAME + 3;
+    last = numbers[numbers.size()-1];
+    timed_out = 0;
+    foreach (numbers[k])
+      if (frame_diff(numbers[k], frame) > tb_dsc_top.OUTCOME_FRAMES) timed_out = 1;
+    settle_in_held_list(frame, regrant_bound);
+    fixed = tb_dsc_top.cfg.fh_fixed[0];
+
+    foreach (numbers[k]) held_strobe(numbers[k], k == 0);
+    tb_dsc_top.wait_held_builds();
+
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+    tb_dsc_top.quiet_inputs();
+    if (tb_dsc_top.sent.lists.size() != held_list + 2)
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected L2 and the list of %0d",
+                                   tb_dsc_top.sent.lists.size() - held_list, last));
+    expect_built(held_list, frame);
+    expect_entry_zero_words(held_list, frame, (SETTLED_BYTES + 3) / 4 + fixed, "the carry in L2");
+    if (timed_out) tb_dsc_top.expect_sent_empty(held_list + 1, last);
+    expect_settled_at_list_end(timed_out);
+
+    // Lists of the build started during L2 and of the two after it
+    base = tb_dsc_top.sent.lists.size();
+    repeat (4) tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    first_regrant = SETTLED_BYTES < regrant_bound ? SETTLED_BYTES : regrant_bound;
+    second_regrant = SETTLED_BYTES - first_regrant;
+    if (second_regrant > regrant_bound) second_regrant = regrant_bound;
+    expect_entry_zero_words(base, last + 1, fixed, "built during the held list, no regrant");
+    expect_entry_zero_words(base + 1, last + 2, (first_regrant + 3) / 4 + fixed,
+                            $sformatf("regrant of %0d bytes", first_regrant));
+    expect_entry_zero_words(base + 2, last + 3, (second_regrant + 3) / 4 + fixed,
+                            $sformatf("regrant of %0d bytes", second_regrant));
+
     tb_dsc_top.print_ledger_totals(entries);
     check_statistics();
     expect_ports();
@@ -520,6 +598,8 @@ module test_resync_held;
       end
       3: held_resync_far_back();
       4: held_exposure_settled();
+      5: held_exposure_regranted('{FIRST_FRAME + 4, FIRST_FRAME + 5}, 500);
+      6: held_exposure_regranted('{FIRST_FRAME + 4 + 32'(tb_dsc_top.OUTCOME_FRAMES)}, 24'hFFFFFF);
       default: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 5, FIRST_FRAME + 4});
     endcase
     tb_dsc_top.finish_test();
