@@ -573,11 +573,6 @@ Timing and fan-out
 Weaknesses
 ==========
 
-* An exposure whose every tag is received while its list is still being
-  sent reaches the backlog at that list's end, and a build that started
-  during the list leaves those bytes to the next one. No test now reaches
-  that close at a list's end; a print in the model found none in the
-  held-list, resync and fronthaul tests.
 * The model gives an exposure every tag that the list holds for its entry
   at the entry's first pinned record, while the block marks each tag as its
   record is sent. An outcome of an earlier list of the same number for a tag
