@@ -497,6 +497,17 @@ module test_resync_held;
                                    timeouts_after - timeouts_before, expected_timeouts));
   endtask
 
+  // L2 released, then L2 and one more list sent
+  task automatic release_held_list(bit [31:0] frame, string next_list);
+    tb_dsc_top.framer.ready_mode = READY_RANDOM;
+    tb_dsc_top.framer.ready_percent = 100;
+    tb_dsc_top.quiet_inputs();
+    if (tb_dsc_top.sent.lists.size() != held_list + 2)
+      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected L2 and %s",
+                                   tb_dsc_top.sent.lists.size() - held_list, next_list));
+    expect_built(held_list, frame);
+  endtask
+
   // A resync to 108 over the held list closes frame 103 by the timeout at
   // L2's end, but entry 0 has no tag outstanding, so its remaining bytes move
   // to the backlog with no OUT_TIMEOUT. The regrant bound is 0, so no build
@@ -511,13 +522,7 @@ module test_resync_held;
     held_strobe(timeout_frame, 1);
     tb_dsc_top.wait_held_builds();
 
-    tb_dsc_top.framer.ready_mode = READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
-    tb_dsc_top.quiet_inputs();
-    if (tb_dsc_top.sent.lists.size() != held_list + 2)
-      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected L2 and the empty record of %0d",
-                                   tb_dsc_top.sent.lists.size() - held_list, timeout_frame));
-    expect_built(held_list, frame);
+    release_held_list(frame, $sformatf("the empty record of %0d", timeout_frame));
     tb_dsc_top.expect_sent_empty(held_list + 1, timeout_frame);
     expect_settled_at_list_end(1);
 
@@ -560,13 +565,7 @@ module test_resync_held;
     foreach (numbers[k]) held_strobe(numbers[k], k == 0);
     tb_dsc_top.wait_held_builds();
 
-    tb_dsc_top.framer.ready_mode = READY_RANDOM;
-    tb_dsc_top.framer.ready_percent = 100;
-    tb_dsc_top.quiet_inputs();
-    if (tb_dsc_top.sent.lists.size() != held_list + 2)
-      tb_dsc_top.tb_fail($sformatf("%0d lists after the release, the test expected L2 and the list of %0d",
-                                   tb_dsc_top.sent.lists.size() - held_list, last));
-    expect_built(held_list, frame);
+    release_held_list(frame, $sformatf("the list of %0d", last));
     expect_entry_zero_words(held_list, frame, (SETTLED_BYTES + 3) / 4 + fixed, "the carry in L2");
     if (timed_out) tb_dsc_top.expect_sent_empty(held_list + 1, last);
     expect_settled_at_list_end(timed_out);
