@@ -609,6 +609,10 @@ lists that the block sent.
        best-effort traffic. Every list, counter, ledger word and statistics
        word is compared with the model. Seed 2 of the small build under
        Verilator reaches the case of ``resync_back_settled``
+   * - ``resync_back_held_random_sweep``
+     - default (seeds 22, 29, 52 and 62)
+     - ``resync_back_held_random`` on the seeds of a sweep that differ from
+       the model. Known failing
    * - ``held_discard_before_strobe``
      - default, small
      - the build setup of ``held_discard_build``, with the second build of
