@@ -43,9 +43,11 @@ Failing tests
   400 with one record fewer). Seeds 22 and 29 match every list and ledger
   word but read ``OUT_TIMEOUT`` and ``OUT_UNKNOWN`` above the model (64
   against 62 and 62 against 60, 128 against 109 and 19 against 0). The
-  cause is not yet traced to the block, the model or the scoreboard. The
-  small build's run passes seeds 1 to 300 in the simulator but for one
-  stimulus check below.
+  cause is not yet traced to the block, the model or the scoreboard. In the
+  same sweep of the small build's run (seeds 1 to 300, before the close of
+  a settled exposure entry at a timeout was mended), five seeds differed and
+  one failed a stimulus check (below); the five pass on the present block.
+  The other seeds were not run again.
 
 Surviving mutants
 =================
