@@ -114,22 +114,38 @@ function dsc_list_exposure dsc_model::take_list_exposure();
   return list;
 endfunction
 
+// An entry's exposure holds the tags of its records sent so far. The first
+// pinned record of the entry makes it, and each later one adds its tag, so an
+// outcome for a tag whose record has not moved yet is unknown.
 function void dsc_model::record_sent(dsc_list_exposure list, record_t record, bit [31:0] current);
   int index;
+  int slot;
   bit [7:0] flags;
   bit [47:0] key;
+  longint sent_tags[int];
   if (list == null || !list.live) return;
   flags = record[63:56];
   index = record[15:7];
-  if (!flags[FLAG_PINNED] || !list.bytes.exists(index)) return;
-  expose_in_room(index, list.frame, current, list.bytes[index], list.tag_bytes[index],
-                 list.generation[index]);
+  slot = record[6:0];
+  if (!flags[FLAG_PINNED] || !list.tag_bytes.exists(index) || !list.tag_bytes[index].exists(slot))
+    return;
   key = {16'(index), list.frame};
-  if (exposures.exists(key)) exposures[key].sending = 1'b1;
-  list.exposed.push_back(index);
-  list.bytes.delete(index);
-  list.tag_bytes.delete(index);
-  list.generation.delete(index);
+
+  if (list.bytes.exists(index)) begin
+    sent_tags[slot] = list.tag_bytes[index][slot];
+    expose_in_room(index, list.frame, current, list.bytes[index], sent_tags,
+                   list.generation[index]);
+    if (exposures.exists(key)) exposures[key].sending = 1'b1;
+    list.exposed.push_back(index);
+    list.bytes.delete(index);
+    list.generation.delete(index);
+  end else if (exposures.exists(key) && exposures[key].sending) begin
+    exposures[key].tag_bytes[slot] = list.tag_bytes[index][slot];
+    exposures[key].tag_received[slot] = 1'b0;
+    exposures[key].open_tags++;
+  end
+  list.tag_bytes[index].delete(slot);
+  if (list.tag_bytes[index].num() == 0) list.tag_bytes.delete(index);
 endfunction
 
 function void dsc_model::list_sent(dsc_list_exposure list, bit [31:0] current);
