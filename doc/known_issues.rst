@@ -34,20 +34,6 @@ Failing tests
   being sent holds a buffer, so either it or the block must change. The
   scoreboard checks the rule only for a build that ended before its strobe,
   so it accepts either reading elsewhere.
-* ``resync_back_held_random_sweep`` (in ``KNOWN_FAILING``): seeds 22, 29,
-  52 and 62 of the default build's random run of held lists and resyncs,
-  from a sweep of seeds 1 to 70 in the simulator. Seeds 52 and 62 give entry
-  0 fewer words than the model in a list that follows a frame held twice
-  with a resync back between the holds and a strobe more than
-  ``OUTCOME_FRAMES`` past the held frame (4 words against 22, 297 against
-  400 with one record fewer). Seeds 22 and 29 match every list and ledger
-  word but read ``OUT_TIMEOUT`` and ``OUT_UNKNOWN`` above the model (64
-  against 62 and 62 against 60, 128 against 109 and 19 against 0). The
-  cause is not yet traced to the block, the model or the scoreboard. In the
-  same sweep of the small build's run (seeds 1 to 300, before the close of
-  a settled exposure entry at a timeout was mended), five seeds differed and
-  one failed a stimulus check (below); the five pass on the present block.
-  The other seeds were not run again.
 
 Surviving mutants
 =================
@@ -592,12 +578,6 @@ Weaknesses
   makes no resync back over a held list on seed 233 in the simulator and
   seed 18 under Verilator, and ``protect_random_small`` makes no switch on
   seeds 19 and 21 (of 300 and 30 seeds swept). The registered seeds pass.
-* The model gives an exposure every tag that the list holds for its entry
-  at the entry's first pinned record, while the block marks each tag as its
-  record is sent. An outcome of an earlier list of the same number for a tag
-  not yet sent is matched by the model and dropped as ``OUT_UNKNOWN`` by
-  the block. It needs an entry with several slots and such an outcome while
-  the list is being sent, which no test makes.
 * The default build's top-level tests run in CI only in the simulator, which
   runs without its self-check of the compiled model. Before the coverage
   target left the default build, every one of them also ran under Verilator,

@@ -611,8 +611,11 @@ lists that the block sent.
        Verilator reaches the case of ``resync_back_settled``
    * - ``resync_back_held_random_sweep``
      - default (seeds 22, 29, 52 and 62)
-     - ``resync_back_held_random`` on the seeds of a sweep that differ from
-       the model. Known failing
+     - ``resync_back_held_random`` on four seeds of a sweep of seeds 1 to
+       70. On seed 52 an outcome of an earlier list of a frame number arrives
+       while a list of the same number is held before the record of its tag,
+       so the outcome is dropped as ``OUT_UNKNOWN`` and the tag stays
+       outstanding until the timeout
    * - ``held_discard_before_strobe``
      - default, small
      - the build setup of ``held_discard_build``, with the second build of

@@ -604,11 +604,9 @@ $(eval $(call top_test,resync_back_settled_timeout_small,small,resync_held,1,var
 $(eval $(call top_test,resync_back_held_random,default,resync_held,1 2 3,variant=1))
 $(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,variant=1))
 
-# Seeds of the default build's random run that differ from the model, found
-# by a sweep of seeds 1 to 70: seeds 52 and 62 give entry 0 fewer words than
-# the model in a list after a frame held twice with a resync back between,
-# and seeds 22 and 29 differ only in OUT_TIMEOUT and OUT_UNKNOWN.
+# Seeds of the default build's random run from a sweep of seeds 1 to 70. On
+# seed 52 an outcome of an earlier list of a number meets a held list of the
+# same number before the record of its tag has moved.
 TOP_TESTS += resync_back_held_random_sweep
-KNOWN_FAILING += resync_back_held_random_sweep
 $(eval $(call top_test,resync_back_held_random_sweep,default,resync_held,22 29 52 62,variant=1))
 resync_back_held_random_small_COVERAGE_SEEDS := 1
