@@ -1233,8 +1233,10 @@ Corner cases of the ledger:
 * An outcome with no exposure is ``OUT_STALE`` if ``n - f > OUTCOME_FRAMES``
   (signed, n the current frame) and ``OUT_UNKNOWN`` otherwise.
 * An entry's exposure is created at the entry's first pinned record in a sent
-  list, replacing an older exposure of that frame. A strobe that closes a frame
-  whose list is still being sent closes it at the list's end.
+  list, replacing an older exposure of that frame, and each later pinned
+  record of the entry adds its tag as it is sent. An outcome for a tag whose
+  record has not been sent yet is ``OUT_UNKNOWN``. A strobe that closes a
+  frame whose list is still being sent closes it at the list's end.
 * An exposure whose every tag is received while its list is still being sent
   moves its remaining bytes to the backlog when that list ends, because later
   records of the list can still add tags. This also holds when a timeout
