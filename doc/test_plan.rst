@@ -578,8 +578,8 @@ lists that the block sent.
        entry 0 kept back, a resync to 102 builds 103 again with the carry,
        and the framer holds the second list of 103 once every record of
        entry 0 has moved. The kept outcomes, each a missing burst, then
-       receive every tag of entry 0, and a resync to 108 over the held list
-       times 103 out. From before the resync to after the list's end, entry
+       receive every tag of entry 0 with no ``OUT_UNKNOWN``, and a resync to
+       108 over the held list times 103 out. From before the resync to after the list's end, entry
        0 keeps ``FLUSHED`` and ``OUTSTANDING``, and ``OUT_TIMEOUT`` rises by
        the other entries with records in the list (31 on the default build,
        0 on the small one)
@@ -601,6 +601,16 @@ lists that the block sent.
        hold, leaves entry 0 its 4 fixed words, and entry 0 has 204 words in
        the list of 110 and 4 in that of 111. ``FLUSHED``, ``OUTSTANDING``
        and ``OUT_TIMEOUT`` are checked as in ``resync_back_settled``
+   * - ``resync_back_unsent_tag``
+     - default, small
+     - the set-up of ``resync_back_settled`` with the second list of 103
+       held after the first record of entry 0 (slot 0, 204 words). On the
+       default build the kept outcome for tag 1 of entry 0 comes before the
+       record of tag 1 in the held list, so it is ``OUT_UNKNOWN`` and tag 1
+       is outstanding at the list's end. The timeout then flushes the 800
+       bytes of entry 0, so ``FLUSHED`` rises and ``OUTSTANDING`` falls by
+       800, and ``OUT_TIMEOUT`` rises by 32. The small build has one tag per
+       entry and gives the results of ``resync_back_settled``
    * - ``resync_back_held_random``
      - default, small (three seeds each)
      - holds from the first beat or part-way over two to five strobes, each

@@ -589,6 +589,16 @@ TOP_TESTS += \
   resync_back_settled_timeout \
   resync_back_settled_timeout_small
 
+# resync_back_unsent_tag repeats resync_back_settled with the second list of
+# 103 held after the first record of entry 0. On the default build the
+# outcome of the first list for the second tag of entry 0 comes before that
+# tag's record is sent, so it is OUT_UNKNOWN, the tag is outstanding at the
+# list's end, and the timeout flushes the bytes of entry 0. The small build
+# has one tag per entry and settles as resync_back_settled does.
+TOP_TESTS += \
+  resync_back_unsent_tag \
+  resync_back_unsent_tag_small
+
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_dropped,default,resync_held,1,variant=2))
@@ -601,6 +611,8 @@ $(eval $(call top_test,resync_back_settled_regrant,default,resync_held,1,variant
 $(eval $(call top_test,resync_back_settled_regrant_small,small,resync_held,1,variant=5))
 $(eval $(call top_test,resync_back_settled_timeout,default,resync_held,1,variant=6))
 $(eval $(call top_test,resync_back_settled_timeout_small,small,resync_held,1,variant=6))
+$(eval $(call top_test,resync_back_unsent_tag,default,resync_held,1,variant=7))
+$(eval $(call top_test,resync_back_unsent_tag_small,small,resync_held,1,variant=7))
 $(eval $(call top_test,resync_back_held_random,default,resync_held,1 2 3,variant=1))
 $(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,variant=1))
 

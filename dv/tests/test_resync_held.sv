@@ -400,13 +400,22 @@ module test_resync_held;
   // replaces the exposure of entry 0 for 103. The outcomes of L1 for entry
   // 0, each a missing burst, then meet L2's exposure, and every tag of entry
   // 0 is received while L2 is still being sent.
+  //
+  // With hold_after_first set, L2 is held after the first record of entry 0
+  // instead. A tag of entry 0 whose record in L2 is still to come is not in
+  // the exposure yet, so the outcome of L1 for it is OUT_UNKNOWN and the tag
+  // stays outstanding once its record is sent.
   localparam int SETTLED_BYTES = 800;
 
   int held_list;
+  int unsent_tags;  // tags of entry 0 in L2 after the hold
   bit [31:0] flushed_before, outstanding_before, timeouts_before;
 
-  task automatic settle_in_held_list(input bit [31:0] frame, input int regrant_bound);
-    int first_list, records;
+  task automatic settle_in_held_list(input bit [31:0] frame, input int regrant_bound,
+                                     input bit hold_after_first = 0);
+    int first_list, records, expected_unknown;
+    bit sent_tags[int];
+    bit [31:0] unknown_before, unknown_after;
     tb_record_t record;
     set_up(FIRST_FRAME, regrant_bound);
 
@@ -436,11 +445,14 @@ module test_resync_held;
     held_list = tb_dsc_top.sent.lists.size();
     tb_dsc_top.hold_next_list();
     records = 0;
+    unsent_tags = 0;
     if (tb_dsc_top.scoreboard.expected.size() != 0)
-      foreach (tb_dsc_top.scoreboard.expected[0].records[r])
-        if (rec_flags(tb_dsc_top.scoreboard.expected[0].records[r])[FLAG_PINNED] &&
-            rec_entry(tb_dsc_top.scoreboard.expected[0].records[r]) == 0)
-          records = r + 1;
+      foreach (tb_dsc_top.scoreboard.expected[0].records[r]) begin
+        record = tb_dsc_top.scoreboard.expected[0].records[r];
+        if (!rec_flags(record)[FLAG_PINNED] || rec_entry(record) != 0) continue;
+        if (records == 0 || !hold_after_first) records = r + 1;
+        else unsent_tags++;
+      end
     if (records == 0) tb_dsc_top.tb_fail("the held list has no record of entry 0");
     tb_dsc_top.framer.ready_from = 0;
     tb_dsc_top.framer.ready_beats = 2 * records;
@@ -453,6 +465,7 @@ module test_resync_held;
                                    tb_dsc_top.sent.current.records.size(), records));
     foreach (tb_dsc_top.sent.current.records[r]) begin
       record = tb_dsc_top.sent.current.records[r];
+      if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0) sent_tags[rec_slot(record)] = 1;
       if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0 && rec_slot(record) == 0 &&
           rec_size(record) <= tb_dsc_top.cfg.fh_fixed[0])
         tb_dsc_top.tb_fail($sformatf("entry 0 carries no bytes in the held list: %s",
@@ -460,35 +473,48 @@ module test_resync_held;
     end
 
     // Outcomes of L1 for entry 0
+    tb_dsc_top.read_counter(CNT_OUT_UNKNOWN, unknown_before);
+    expected_unknown = 0;
     if (first_list < tb_dsc_top.sent.lists.size())
       foreach (tb_dsc_top.sent.lists[first_list].records[r]) begin
         record = tb_dsc_top.sent.lists[first_list].records[r];
-        if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0)
-          tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 0, rec_size(record), 16'd0);
+        if (!rec_flags(record)[FLAG_PINNED] || rec_entry(record) != 0) continue;
+        tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 0, rec_size(record), 16'd0);
+        if (!sent_tags.exists(rec_slot(record))) expected_unknown++;
       end
     while (!tb_dsc_top.receiver.stream.idle()) @(posedge tb_dsc_top.clk);
     tb_dsc_top.wait_cycles(16);
+    tb_dsc_top.read_counter(CNT_OUT_UNKNOWN, unknown_after);
+    if (unknown_after != unknown_before + 32'(expected_unknown))
+      tb_dsc_top.tb_fail($sformatf("OUT_UNKNOWN rose by %0d at the outcomes of L1 for entry 0, the test expected %0d",
+                                   unknown_after - unknown_before, expected_unknown));
     tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_before);
     tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_before);
     tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_before);
   endtask
 
   // FLUSHED and OUTSTANDING of entry 0 from before the held strobes to after
-  // L2's end, and the rise of OUT_TIMEOUT, one per other entry with records
-  // in L2 when it timed out
+  // L2's end, and the rise of OUT_TIMEOUT, one per entry with records in L2
+  // and a tag outstanding when it timed out. Entry 0 has a tag outstanding
+  // only if L2 was held ahead of some of its records, and then the timeout
+  // flushes its SETTLED_BYTES, since the outcomes of L1 credited nothing.
   task automatic expect_settled_at_list_end(input bit timed_out);
     bit [31:0] flushed_after, outstanding_after, timeouts_after;
-    int expected_timeouts;
+    int expected_timeouts, moved;
     tb_record_t record;
     tb_dsc_top.read(TABLE_LEDGER + 16'd8, flushed_after);
     tb_dsc_top.read(TABLE_LEDGER + 16'd12, outstanding_after);
     tb_dsc_top.read_counter(CNT_OUT_TIMEOUT, timeouts_after);
     $display("entry 0 at the end of the held list: FLUSHED %0d -> %0d, OUTSTANDING %0d -> %0d",
              flushed_before, flushed_after, outstanding_before, outstanding_after);
-    if (flushed_after != flushed_before || outstanding_after != outstanding_before)
-      tb_dsc_top.tb_fail("entry 0 had every tag received, but the end of the held list moved its bytes");
+    moved = (timed_out && unsent_tags != 0) ? SETTLED_BYTES : 0;
+    if (flushed_after != flushed_before + 32'(moved) ||
+        outstanding_after != outstanding_before - 32'(moved))
+      tb_dsc_top.tb_fail($sformatf("the end of the held list flushed %0d bytes of entry 0 and took %0d from OUTSTANDING, the test expected %0d",
+                                   flushed_after - flushed_before,
+                                   outstanding_before - outstanding_after, moved));
 
-    expected_timeouts = 0;
+    expected_timeouts = (moved != 0) ? 1 : 0;
     if (timed_out && held_list < tb_dsc_top.sent.lists.size())
       for (int i = 1; i < entries; i++)
         if (tb_dsc_top.sent.entry_record(held_list, i, record)) expected_timeouts++;
@@ -511,18 +537,24 @@ module test_resync_held;
   // A resync to 108 over the held list closes frame 103 by the timeout at
   // L2's end, but entry 0 has no tag outstanding, so its remaining bytes move
   // to the backlog with no OUT_TIMEOUT. The regrant bound is 0, so no build
-  // takes the bytes and no bank is flushed.
-  task automatic held_exposure_settled();
+  // takes the bytes and no bank is flushed. With hold_after_first set, the
+  // second tag of entry 0 is still outstanding at L2's end on the default
+  // build, so the timeout flushes the bytes of entry 0 with OUT_TIMEOUT.
+  task automatic held_exposure_settled(input bit hold_after_first = 0);
     bit [31:0] frame, timeout_frame;
     frame = FIRST_FRAME + 3;
     timeout_frame = frame + 32'(tb_dsc_top.OUTCOME_FRAMES + 1);
-    settle_in_held_list(frame, 0);
+    settle_in_held_list(frame, 0, hold_after_first);
+    if (hold_after_first && tb_dsc_top.MAX_SPLITS > 1 && unsent_tags == 0)
+      tb_dsc_top.tb_fail("no record of entry 0 in the held list after the hold");
 
     // Timeout of 103 while L2 is held
     held_strobe(timeout_frame, 1);
     tb_dsc_top.wait_held_builds();
 
     release_held_list(frame, $sformatf("the empty record of %0d", timeout_frame));
+    expect_entry_zero_words(held_list, frame,
+                            (SETTLED_BYTES + 3) / 4 + tb_dsc_top.cfg.fh_fixed[0], "the carry in L2");
     tb_dsc_top.expect_sent_empty(held_list + 1, timeout_frame);
     expect_settled_at_list_end(1);
 
@@ -599,6 +631,7 @@ module test_resync_held;
       4: held_exposure_settled();
       5: held_exposure_regranted('{FIRST_FRAME + 4, FIRST_FRAME + 5}, 500);
       6: held_exposure_regranted('{FIRST_FRAME + 4 + 32'(tb_dsc_top.OUTCOME_FRAMES)}, 24'hFFFFFF);
+      7: held_exposure_settled(1);
       default: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 5, FIRST_FRAME + 4});
     endcase
     tb_dsc_top.finish_test();
