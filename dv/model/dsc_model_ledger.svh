@@ -123,6 +123,7 @@ function void dsc_model::record_sent(dsc_list_exposure list, record_t record, bi
   bit [7:0] flags;
   bit [47:0] key;
   longint sent_tags[int];
+  longint unsent_tags[int];
   if (list == null || !list.live) return;
   flags = record[63:56];
   index = record[15:7];
@@ -144,8 +145,11 @@ function void dsc_model::record_sent(dsc_list_exposure list, record_t record, bi
     exposures[key].tag_received[slot] = 1'b0;
     exposures[key].open_tags++;
   end
-  list.tag_bytes[index].delete(slot);
-  if (list.tag_bytes[index].num() == 0) list.tag_bytes.delete(index);
+  // Through a copy, because Verilator cannot delete in a nested associative array
+  unsent_tags = list.tag_bytes[index];
+  unsent_tags.delete(slot);
+  if (unsent_tags.num() == 0) list.tag_bytes.delete(index);
+  else list.tag_bytes[index] = unsent_tags;
 endfunction
 
 function void dsc_model::list_sent(dsc_list_exposure list, bit [31:0] current);
