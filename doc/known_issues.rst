@@ -573,6 +573,11 @@ Timing and fan-out
 Weaknesses
 ==========
 
+* For an exposure settled at the end of a held list, the scoreboard tells
+  the model that the build of a strobe during the list has started once that
+  strobe's advance hold has ended. In the few cycles between the build's
+  start and the end of the hold the model would give the build the settled
+  bytes. Whether any test reaches that window was not checked.
 * The random runs end with a check that the stimulus made what they test,
   and some seeds fail it with no fault: ``resync_back_held_random_small``
   makes no resync back over a held list on seed 233 in the simulator and

@@ -175,7 +175,7 @@ time.
 
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
-| 8 cores | 13 min, 77 CPU-min; 314 passed, 8 known failures | 14 min, 95 CPU-min; 99.7% of lines (6,445 of 6,466), 99.2% of branches (2,583 of 2,603), 108 of 108 cover points in 322 runs | 5 min, 4 CPU-min | 5 min, 14 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 26 min, 190 CPU-min | about 20 min |
+| 8 cores | 17 min, 105 CPU-min; 326 passed, 8 known failures | 14 min, 97 CPU-min; 99.7% of lines (6,450 of 6,469), 99.3% of branches (2,584 of 2,603), 108 of 108 cover points in 334 runs | 6 min, 5 CPU-min | 5 min, 15 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 30 min, 223 CPU-min | about 20 min |
 | 2 cores (`taskset -c 0,1`, `nproc` 2) | 43 min, 70 CPU-min; the same results | 41 min, 80 CPU-min; the same figures | 6 min, 3 CPU-min | 10 min, 12 CPU-min; the same results | 83 min, 165 CPU-min | under 90 min |
 
 A full disk makes the Verilator builds and the simulator runs fail without
@@ -186,7 +186,7 @@ its long test logs once its verdict is known, a passed mutant proof removes
 its source copies and solver folders, and each coverage model keeps only its
 linked binary. We measured the peaks below in a build folder of its own on
 four jobs of a shared 8-core machine, sampling `du -s` of the folder every
-30 s for coverage, 10 s for the proofs and 2 s for the one-minute mutant run.
+30 s for coverage, 10 s for the proofs and 2 s for the mutants.
 
 | target | peak | left at the end |
 |---|---|---|
@@ -194,12 +194,8 @@ four jobs of a shared 8-core machine, sampling `du -s` of the folder every
 | `make mutant-proofs MUTANT_JOBS=4` | 0.1 GB | 1 MB |
 | `make -j4 coverage` | 1.4 GB, while the models compile | 0.7 GB, of which 0.23 GB models and 0.43 GB compiler cache |
 
-We did not measure `make test`. Its simulator model cache held 2.7 GB at
-the end of an earlier full CI run, and about 1 GB more of that run's build
-folder was neither models nor mutants. With eight mutant jobs the three long
-logs can be written at once beside eight model caches, about 4 GB. The two
-chains together then stay below 10 GB, and the threshold leaves 2 GB for
-other work on the same disk.
+A whole `.ci/run` from a clean clone on 8 cores peaked at 5.1 GB in its
+build folder (`du -s` every 20 s), and left 3.9 GB at its end.
 
 ## Layout
 
