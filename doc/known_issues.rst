@@ -271,14 +271,18 @@ these tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI on 8 cores takes 26 minutes and 190 CPU-minutes against the aim of
-  about 20 minutes. Restricted to two cores (``taskset -c 0,1``) it takes 83
-  minutes and 165 CPU-minutes, within the 90-minute budget with 7 minutes to
-  spare. Both were measured with ``.ci/run`` from a clean clone with an
-  empty HOME on an otherwise idle machine, one run at a time. The longest
-  run of ``make coverage`` is ``repeat_binding_small`` (about 220 s under
-  Verilator), ahead of ``release_near_strobe_small``. What is left to try if
-  the margin shrinks: fewer sweep points for ``repeat_binding_small`` in the
+* CI misses both of its time figures. On 8 cores it takes 30 minutes and
+  223 CPU-minutes against the aim of about 20 minutes. Restricted to two
+  cores (``taskset -c 0,1``) its ``make lint test elab`` alone took 60
+  minutes and 101 CPU-minutes, and coverage, which took 41 to 49 minutes on
+  two cores in earlier runs, follows it, so the run takes over 100 minutes
+  against the 90-minute budget (it stays within CI's cut-off). The two-core
+  run of the present tree was stopped before its coverage ended. Both were
+  measured with ``.ci/run`` from a clean clone with an empty HOME on an
+  otherwise idle machine, one run at a time. The longest run of ``make
+  coverage`` is ``repeat_binding_small`` (about 220 s under Verilator),
+  ahead of ``release_near_strobe_small``. What is left to try: fewer sweep
+  points for ``repeat_binding_small`` in the
   coverage run, fewer Verilator models for the unit tests (most parameter
   sets build a model of their own), the small builds' coverage models with
   less optimization, and the runs of ``make test`` started longest first by

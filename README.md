@@ -176,7 +176,7 @@ time.
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
 | 8 cores | 17 min, 105 CPU-min; 326 passed, 8 known failures | 14 min, 97 CPU-min; 99.7% of lines (6,450 of 6,469), 99.3% of branches (2,584 of 2,603), 108 of 108 cover points in 334 runs | 6 min, 5 CPU-min | 5 min, 15 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 30 min, 223 CPU-min | about 20 min |
-| 2 cores (`taskset -c 0,1`, `nproc` 2) | 43 min, 70 CPU-min; the same results | 41 min, 80 CPU-min; the same figures | 6 min, 3 CPU-min | 10 min, 12 CPU-min; the same results | 83 min, 165 CPU-min | under 90 min |
+| 2 cores (`taskset -c 0,1`, `nproc` 2) | 60 min, 101 CPU-min; the same results | started at minute 60, not finished when the measurement had to stop | 6 min, 4 CPU-min | 13 min, 15 CPU-min; the same results | over 100 min (60 + coverage, which took 41 to 49 min on two cores in earlier runs) | under 90 min |
 
 A full disk makes the Verilator builds and the simulator runs fail without
 saying why, so `.ci/run` prints the free space of the build folder's file
