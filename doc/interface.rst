@@ -465,9 +465,9 @@ A build is in time if it ends no more than ``record_deadline`` cycles after the
 cycle of ``frame_start``; a build ending in that cycle counts as 0 cycles. The
 emitter keeps one strobe waiting: if a strobe comes while an earlier one has not
 begun its list, the earlier one gets no list, ``DEADLINE_MISS`` is counted for
-it and its build is discarded. A build that starts while one list is streaming
-and another ended build waits for its list has no buffer, and is discarded when
-it ends.
+it and its build is discarded. A build that starts while a list from a build is
+being sent and another ended build waits for its list has no buffer, and is
+discarded when it ends. The empty record and a repeated list hold no buffer.
 
 A list once begun is finished under any backpressure. A build that ends after
 its frame's deadline has passed, or whose frame was passed by a resync, is
