@@ -1072,8 +1072,8 @@ slot, ``PINNED``, and ``FIRST`` and ``COLLISION`` as placed. A quiet window
 record has the window's ``ALLOC_ID``, ``START`` and ``LENGTH``, and ``QUIET``. When the gaps run out, the rest of the list is
 not placed. A list grant of 0 words is skipped. Pinned and quiet records are counted first; a fragment that would
 exceed ``MAX_RECORDS`` records is not placed, the rest of the list is not placed
-and ``RECORD_CAP`` is counted once for the frame. Words not placed return to the
-Alloc-ID's demand and deficit.
+and ``RECORD_CAP`` is counted once for the frame. Words not placed are returned
+to the entry part by part, as `Walks`_ gives.
 
 Best-effort DBA
 ===============
