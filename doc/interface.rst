@@ -926,10 +926,12 @@ Latency
 -------
 
 An automatic switch decided at strobe n sends its first list on the new port
-at strobe n + 1, ``HOLD_OFF + 2`` frames plus ``SYNC_DEPTH`` cycles after the
-fault at worst. A forced command written in frame n has S at least n + 2 and
-sends its first list on the new port at strobe S. If the build of S overruns
-its deadline, the first list on the new port is the empty record.
+at strobe n + 1. That strobe comes at worst ``HOLD_OFF + 2`` frames plus
+``SYNC_DEPTH + 2`` cycles after the fault level is set, when the first strobe
+after the change misses it (see `Fault inputs`_). A forced command written in
+frame n has S at least n + 2 and sends its first list on the new port at
+strobe S. If the build of S overruns its deadline, the first list on the new
+port is the empty record.
 
 Fronthaul path
 ==============
