@@ -697,9 +697,11 @@ whatever its ``ACTIVE`` and ``RANGED`` bits. Its tuning need at Y is::
     NEED_Y(o) = min(FL(Y), max(0, T + E_Y(o) - E_{Y-1}(o)))
 
 with ``T = TUNE_WORDS(o)`` of the new active copy when it moves and 0
-otherwise. The commit checks keep ``T + E_Y(o) - E_{Y-1}(o)`` within ``FL`` for
-every ONU served in Y, so the bound by ``FL(Y)`` only matters for an ONU that is
-not served.
+otherwise. The commit checks keep ``T + E_Y(o) - E_{Y-1}(o)`` within ``FL(Y)``
+for every ONU served in Y, except one that moves at Y and whose ``RANGED`` bit
+for the port and copy of ``E_{Y-1}(o)`` is clear, because the ``TUNING`` check
+takes ``Emin`` over ranged ports only. The bound by ``FL(Y)`` can take effect
+only for such an ONU and for one that is not served in Y.
 
 End distance
 ------------
