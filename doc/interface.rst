@@ -408,14 +408,27 @@ Builds
 ------
 
 A build computes the list of records of one frame. Builds run one at a time.
-After each accepted strobe with current frame n, the build of frame n + 1 starts
-as soon as the builder is idle, the advance hold below has done its switch
-work, and every discard and list end that came before has moved its bytes to
-the backlog, so that its regrant holds them. A list still being sent does not
-delay it. A build counts as started when its commit switch is requested, so a strobe
-that comes during the switch does not cancel it. If another strobe comes before
-the build of n + 1 has started, that build is never started and the next build
-is for the newer number plus one. At every accepted strobe n, each bank whose
+After each accepted strobe with current frame n, the build of frame n + 1 is
+requested as soon as the builder is idle, the advance hold below has done its
+switch work, and every discard and list end that came before has moved its
+bytes to the backlog, so that its regrant holds them. A list still being sent
+and APB traffic do not delay the request.
+
+The build starts in the first cycle after its request that is none of these:
+
+* a cycle of a ``COMMIT`` write, from its setup phase to the cycle in which it
+  completes;
+* a cycle of a ``FORCE`` write, from its setup phase to two cycles after it
+  completes;
+* the cycle after an accepted strobe;
+* a cycle of the switch of a commit accepted while the block was not running.
+
+Of a write that gets PSLVERR only the setup phase counts. Every rule
+of this specification that speaks of a build start or of the latest started
+build means this cycle. A strobe that comes between the request and the start
+does not cancel the build. If another strobe comes before the build of n + 1
+has been requested, that build is never started and the next build is for the
+newer number plus one. At every accepted strobe n, each bank whose
 frame is not in n + 1 to n + L + 1 is flushed, so the reports of a frame whose
 build never started are flushed at the next strobe. A build ends within
 ``BUILD_BOUND`` (16,384) cycles of its start, not counting a wait for a list
@@ -602,13 +615,13 @@ conversion of reports accepted after the hold, the build of Y and every later
 table reader. The flop tables switch in one cycle. Entries of the Alloc-ID table
 written since the last switch are copied to the active copy while the inputs
 and the build wait, in at most ``ALLOCS + 64`` cycles counted from the build's
-switch request (or from the end of a ``COMMIT`` access that holds it back). ``PENDING`` is cleared,
-``EPOCH`` is incremented and the ``COMMIT_DONE`` status bit is set. A port
-switch at the same build start increments ``EPOCH`` no further.
+start. ``PENDING`` is cleared, ``EPOCH`` is incremented and the
+``COMMIT_DONE`` status bit is set. A port switch at the same build start
+increments ``EPOCH`` no further.
 
-A commit write and a build start never overlap: a build start waits for a commit
-access in its wait states, so the ``PASSED`` check always compares against a
-build that has started before the access completes.
+Because a build start waits for a ``COMMIT`` write (see `Builds`_), the
+``PASSED`` check always compares against a build that started before the write
+began.
 
 Reports already stored keep the conversion they got. Binning, fixed words,
 profiles, quiet windows and everything after use the active configuration of the
@@ -876,9 +889,8 @@ including a build that follows a resync, and is then cleared. It asks for a
 switch if its port is not the active port at that start, and does nothing
 otherwise. A command stays pending while the block is not running.
 
-A write to ``FORCE`` and a build start never overlap: a build start waits for
-a ``FORCE`` write in progress, so the late check always compares against a
-build that started before the write completed.
+Because a build start waits for a ``FORCE`` write (see `Builds`_), the late
+check always compares against a build that started before the write began.
 
 The switch
 ----------
@@ -1247,11 +1259,10 @@ Corner cases of the ledger:
   closes its frame at that list's end, since only an exposure with tags
   outstanding is timed out.
 * A repeated list of frame n takes the build of frame n that existed at strobe
-  n and had not been discarded before it. A build whose commit switch was
-  requested before the strobe existed then, also when it starts after the
-  strobe (see `Builds`_). Bytes that the build schedules after an entry's
-  first repeated tag join that exposure while it is open; after it closes
-  they follow the closure.
+  n and had not been discarded before it. A build requested before the
+  strobe existed then, also when it starts after the strobe (see `Builds`_).
+  Bytes that the build schedules after an entry's first repeated tag join that
+  exposure while it is open; after it closes they follow the closure.
 * A strobe n replaced before its list began by a resync to n itself leaves
   its build to the current frame n of the resync. The build is discarded at
   the resync, or when it ends if it is still in progress, and keeps its
@@ -1331,7 +1342,7 @@ Control and status
    * - 0x0014
      - ``STATUS``
      - RO
-     - [0] ``INIT_DONE``, [1] ``RUNNING``, [2] ``BUILD_BUSY``
+     - [0] ``INIT_DONE``, [1] ``RUNNING``, [2] ``BUILD_BUSY``, set from the end of a build's switch (Alloc-ID copy included) to the end of the build, a wait for a list choice included
    * - 0x0018
      - ``COMMIT``
      - RW
@@ -1355,7 +1366,7 @@ Control and status
    * - 0x002C
      - ``BUILD_CYCLES``
      - RO
-     - [15:0] cycles from the start of the last build to its end, [31:16] most of any build since reset; both saturate at 65,535
+     - [15:0] length of the last build that ended, one less than the cycles for which ``BUILD_BUSY`` was set in it, [31:16] most of any build since reset; both saturate at 65,535
    * - 0x0030
      - ``IRQ_STATUS``
      - RW1C
@@ -1625,7 +1636,8 @@ Where other requests meet
   cycles of a strobe may be sampled either way.
 * An automatic request and a forced command at the same build start: the
   build switches once.
-* A ``FORCE`` write and a build start: the build start waits for the write.
+* A ``COMMIT`` or ``FORCE`` write and a build start: the build start waits for
+  the write (see `Builds`_).
 
 Reset
 =====

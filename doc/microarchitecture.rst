@@ -124,17 +124,18 @@ Commit switch
 
 The time base raises ``switch_request`` with ``switch_frame`` (the frame of the
 build about to start) and holds both until ``switch_grant``. The build starts
-in ``SW_LOW``, the cycle after the request is taken: ``dsc_regs_switch`` records
+in the cycle in which the request is taken: ``dsc_regs_switch`` pulses
+``decide`` to ``dsc_regs_protect`` and, from the next cycle (``SW_LOW``), holds
 ``switch_frame`` as the latest started build for the ``PASSED`` check and the
-forced command's late check, and pulses ``decide`` to ``dsc_regs_protect``,
-whose ``switch_port`` answers in the next cycle (``SW_COMPARE``). There the
-unit either grants at once, when neither a commit (``switch_frame >= C``) nor a
-port change is due, or runs the switch steps and grants at their end. No build
-is decided while a ``COMMIT`` access is in its setup phase or wait states, or
-while a ``FORCE`` write is in its setup or access phase or in the two cycles
-after it, so the late checks of both always compare against a build that
-started before the access. An access that begins after the decision can see
-the grant in its wait states.
+forced command's late check. ``switch_port`` answers in ``SW_COMPARE``. There
+the unit either grants at once, when neither a commit (``switch_frame >= C``)
+nor a port change is due, or runs the switch steps and grants at their end. No
+build is decided while a ``COMMIT`` access is in its setup phase or, when it
+is checked, in its wait states or the cycle that completes it
+(``commit_hold``), or while a ``FORCE`` write is in its setup or access phase
+or in the two cycles after it (``force_hold``). The late checks of both
+therefore compare against a build that started before the access. An access
+that begins after the decision can see the grant in its wait states.
 
 A switch made while the block is not running changes the ``cfg_*`` buses and
 pulses ``cfg_fh_flush`` with no ``switch_grant``. A ``switch_request`` that
