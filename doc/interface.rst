@@ -449,9 +449,12 @@ next build has started (with its commit switch and the Alloc-ID table copy
 done), and the exact time of the new current frame has been computed. The
 status stream is released when, in addition, the next build has ended, so it
 stays held through that build's wait for a list choice. With no overrunning
-build and no stored report flushed at the strobe, the advance hold
-ends within ``HOLD_BOUND`` (1,024) cycles of the strobe; each stored report
-flushed at the strobe adds one cycle.
+build, no stored report flushed at the strobe and no ``COMMIT`` or ``FORCE``
+write holding the build start (see `Builds`_), the advance hold ends within
+``HOLD_BOUND`` (1,024) cycles of the strobe. Each stored report flushed at the
+strobe adds one cycle. Each write that holds the start of a requested build
+adds at most the cycles for which it holds it, which are up to 66 for a
+``COMMIT`` write and 4 for a ``FORCE`` write.
 
 So every message accepted before strobe n is applied before the build of frame
 n + 1 reads any state, and every message accepted after strobe n is applied
@@ -1664,7 +1667,7 @@ Figures
      - value
    * - ``BUILD_BOUND``, longest build, a wait for a list choice not counted
      - 16,384 cycles
-   * - ``HOLD_BOUND``, advance hold with no overrunning build
+   * - ``HOLD_BOUND``, advance hold (see `Holds`_)
      - 1,024 cycles
    * - ``MIN_STROBE_SPACING``
      - 2,048 cycles
