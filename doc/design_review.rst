@@ -86,7 +86,7 @@ First review
      - ``packer`` unit test
    * - DBA words that the packer cannot place leak from demand.
      - minor
-     - Unplaced words return to demand and deficit; the status stream stays held until the fill ends.
+     - Unplaced words return to the entry by the parts of the item, as the Walks section gives; the status stream stays held until the fill ends.
      - ``dba`` unit test; top test ``best_effort_fill``
    * - The exact time of the first frame after a ratio or anchor switch must use the new values.
      - minor

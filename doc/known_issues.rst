@@ -767,8 +767,8 @@ Weaknesses
   reach the packer many cycles after a switch, so this is safe, but nothing
   checks it.
 * The packer counts a build as started once its ``build_start`` is at least
-  in the cycle of a list choice, while the specification counts it from its
-  switch request, a cycle or more earlier. An empty-record choice for frame X
+  in the cycle of a list choice, while the specification counts it from the
+  cycle in which its switch request is taken, a cycle or more earlier. An empty-record choice for frame X
   that the emitter made between the switch request of the build of X + 1 and
   the cycle before its ``build_start`` would take ``END`` as X's blackout end
   instead of 0. The emitter chooses at the strobe, at the end of the list
