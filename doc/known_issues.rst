@@ -696,6 +696,25 @@ Weaknesses
   blackout guarantees. A move after a gap of more than eight frames without a
   list, or after a resync, is not checked. The ONU model checks a wavelength
   change only against a burst in the frame before.
+* An ONU that is not ranged on its port for one frame loses the tuning gap
+  of a move in the frame after. For example, ONU o is served on port 0 with
+  ``EQD0`` 0 in frame Y - 2 with a burst ending at word ``FL``, a commit
+  clears ``RANGED0`` at Y - 1, and a commit at Y sets it again with ``EQD0``
+  3,000, a new ``WAVELENGTH`` and ``TUNE_WORDS`` of ``FL - 100``. The
+  ``TUNING`` check passes, the need is capped at ``FL``, and the first burst
+  of o in Y can start at word 0, which leaves the ONU ``FL - 3,000`` words
+  after its burst of Y - 2, 2,900 short of its tuning time. The block and
+  the model agree, and no test reaches the case. Found by reading the
+  specification's Moves and Blackout sections against the RTL.
+* Back-to-back ``FORCE`` writes (up to two idle cycles apart), or ``COMMIT``
+  writes that are each checked and refused, hold a requested build's start
+  for as long as they go on, and with it both input streams, so deadlines
+  are missed. The specification's Holds section bounds the hold by the
+  writes. Found by reading the RTL, not by a test.
+* The testbench compares the largest ``BUILD_CYCLES`` with ``BUILD_BOUND``,
+  but the two count different spans: ``BUILD_CYCLES`` includes a wait for a
+  list choice and leaves out the commit switch, while ``BUILD_BOUND``
+  includes the switch and leaves out the wait.
 * The model latches the load report when it runs a build, which is at the
   build's start, while the block latches it at the build's end. The
   testbench reads the load report only after the builds have settled, and a
