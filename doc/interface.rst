@@ -1226,9 +1226,11 @@ two.
 * An outcome for a tag already received is dropped as ``OUT_DUPLICATE``, also
   after its exposure closed because every tag arrived, while
   ``n - f <= OUTCOME_FRAMES`` (n the current frame). After that it is
-  ``OUT_STALE``. An outcome for a frame closed by the timeout is dropped as
-  ``OUT_STALE``. An outcome for a frame not sent to that entry, or a tag not in
-  it, is dropped as ``OUT_UNKNOWN``.
+  ``OUT_STALE``. A frame closed by the timeout keeps no exposure, so an outcome
+  for it is ``OUT_STALE`` unless a resync to an earlier number has brought
+  ``n - f`` back within ``OUTCOME_FRAMES`` (see the corner cases below). An
+  outcome for a frame not sent to that entry, or a tag not in it, is dropped as
+  ``OUT_UNKNOWN``.
 * An exposure of an older generation flushes its remaining bytes when it
   closes. An exposure for a frame number sent again (after a resync to an
   earlier number) replaces the older one, whose remaining bytes are flushed.
