@@ -137,6 +137,9 @@ or in the two cycles after it (``force_hold``). The late checks of both
 therefore compare against a build that started before the access. An access
 that begins after the decision can see the grant in its wait states.
 
+Every grant is followed by ``build_start`` in the next cycle, also when
+``ctrl_enable`` fell while the request was up (see `Frame sequencing`_).
+
 A switch made while the block is not running changes the ``cfg_*`` buses and
 pulses ``cfg_fh_flush`` with no ``switch_grant``. A ``switch_request`` that
 arrives during it waits for it and then starts with its own port decision.
@@ -522,7 +525,11 @@ The time base owns the frame sequence.
   cycle count goes to ``build_cycles_last`` and ``build_cycles_max``.
 * When ``ctrl_enable`` falls, after the build in progress, the time base pulses
   ``flush_request``, the predictor flushes every bank and carry, and answers
-  with ``flush_done``.
+  with ``flush_done``. A build whose ``switch_request`` is up at the fall
+  counts as in progress. It starts at its grant and ends as usual, with its
+  cycle count, and ``flush_request`` waits for its ``build_done``. Its frame
+  time is computed without the TOD step, as for a build still in its advance
+  hold at the fall, because that hold is not released again before the walk.
 * ``running`` and ``build_start`` leave the time base as vectors of copies
   (``keep``), all loaded in the same cycle from the same condition. Every unit
   sees the same cycle as with a single flop. The time base checker asserts

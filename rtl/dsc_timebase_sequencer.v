@@ -142,7 +142,8 @@ module dsc_timebase_sequencer #(
 
   // BUILD REQUEST AND SWITCH
   // A request commits the build: a strobe that comes while the switch is in
-  // progress leaves the build running, and the next build follows it.
+  // progress leaves the build running, and the next build follows it. A stop
+  // in the switch lets the build run too, and the disable walk follows it.
   // The request also waits until the emitter holds no list end or discard for
   // the ledger and the ledger has applied every event it took, so that the
   // regrant of the build holds every byte moved before the request. Both
@@ -151,8 +152,7 @@ module dsc_timebase_sequencer #(
   wire request_ready = running_reg & ~disabling_reg & ctrl_enable & await_build_reg &
       ~strobe_accept & ~build_busy_reg & ~switch_request_reg & ~engine_busy & inputs_quiet;
   wire request_go = request_ready & moves_applied;
-  wire grant = switch_request_reg & switch_grant;
-  wire launch = grant & ~disabling_reg & ~disable_begin;
+  wire launch = switch_request_reg & switch_grant;
   wire finish = build_busy_reg & build_done;
   wire stop_fresh = strobe_accept | disable_begin;
   wire fresh_now = run_fresh_reg & ~stop_fresh & ~disabling_reg;
@@ -177,7 +177,7 @@ module dsc_timebase_sequencer #(
       await_build_next = 1'b0;
     end
     if (launch) begin
-      run_fresh_next = ~await_build_reg;
+      run_fresh_next = ~await_build_reg & ~disabling_reg;
     end
     if (time_done & fresh_now) begin
       time_ok_next = 1'b1;
@@ -259,7 +259,7 @@ module dsc_timebase_sequencer #(
 
       if (request_go) begin
         switch_request_reg <= 1'b1;
-      end else if (grant) begin
+      end else if (launch) begin
         switch_request_reg <= 1'b0;
       end
 

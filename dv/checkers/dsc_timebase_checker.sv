@@ -159,6 +159,11 @@ module dsc_timebase_checker #(
   assert property (build_start |-> $past(switch_request && switch_grant) && build_busy)
   else $error("build start not one cycle after a grant");
 
+  // Every granted switch starts its build, a stop in the switch included
+  assert_grant_starts_build :
+  assert property (switch_request && switch_grant |=> build_start)
+  else $error("granted switch with no build start");
+
   assert_build_start_pulse :
   assert property (build_start |=> !build_start)
   else $error("build_start longer than one cycle");

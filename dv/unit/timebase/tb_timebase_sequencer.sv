@@ -72,6 +72,7 @@ module tb_timebase_sequencer;
   int                     builds = 0;
   int                     stale_builds = 0;
   int                     walks = 0;
+  int                     stop_builds = 0;  // builds started after a stop in their switch
   int                     hold_max = 0;
   int                     moves_held = 0;  // cycles a build waited only for owed byte moves
 
@@ -187,14 +188,15 @@ module tb_timebase_sequencer;
         if (!(p_request && p_grant)) fail("build start without a grant");
         if (build_frame !== p_switch_frame) fail("build frame is not the switch frame");
         if (!build_busy) fail("build_busy low at the build start");
-        if (m_disabling) fail("build started during the disable walk");
+        if (m_flush_sent) fail("build started after the flush request");
+        if (m_disabling) stop_builds++;
         m_busy = 1;
         m_build_start = cycle;
         m_fresh = m_candidate;
         m_fresh_done = 0;
         m_fresh_start = cycle;
-        if (!m_candidate) stale_builds++;
-      end else if (p_request && p_grant && !m_disabling && !p_disable_begin) begin
+        if (!m_candidate && !m_disabling) stale_builds++;
+      end else if (p_request && p_grant) begin
         fail("grant without a build start");
       end
       if (p_request && p_grant && switch_request) fail("switch request held after the grant");
@@ -216,6 +218,7 @@ module tb_timebase_sequencer;
         if (cycle - m_disable_cycle < SETTLE + 1) fail("flush request before the ingest settled");
         if (m_flush_sent) fail("second flush request");
         if (m_busy) fail("flush request while a build runs");
+        if (p_request) fail("flush request while a switch was requested");
         m_flush_sent = 1;
       end
 
@@ -414,8 +417,49 @@ module tb_timebase_sequencer;
     wait_cycles(100);
     ctrl_enable <= 1'b0;
     wait_cycles(1500);
-    grant_delay_min = 1;
-    grant_delay_max = 10;
+
+    // Disable in each cycle of a switch request, up to the build start. Every
+    // build starts at its grant and ends, and the walk follows it.
+    grant_delay_min  = 6;
+    grant_delay_max  = 6;
+    build_length_min = 300;
+    build_length_max = 300;
+    for (int offset = 0;; offset++) begin
+      automatic bit in_switch;
+      automatic int builds_before = builds;
+      automatic int stops_before = stop_builds;
+      automatic int walks_before = walks;
+      automatic longint unsigned stop_cycle;
+
+      @(negedge clk);
+      while (running) @(negedge clk);
+      ctrl_enable <= 1'b1;
+      strobe_after(5, next_number + 50);
+      @(negedge clk);
+      while (!switch_request) @(negedge clk);
+      repeat (offset) @(negedge clk);
+      in_switch   = switch_request;
+      ctrl_enable = 1'b0;
+      stop_cycle  = cycle;
+
+      while (running && cycle - stop_cycle < 2000) @(negedge clk);
+      if (running)
+        fail($sformatf("walk not ended after a stop %0d cycles into the switch", offset));
+      if (builds != builds_before + 1)
+        fail($sformatf(
+             "%0d builds after a stop %0d cycles into the switch, expected 1",
+             builds - builds_before,
+             offset
+             ));
+      if (in_switch && stop_builds != stops_before + 1)
+        fail($sformatf("stop %0d cycles into the switch left no build", offset));
+      if (walks != walks_before + 1) fail("disable walk not counted");
+      if (!in_switch) break;
+    end
+    grant_delay_min  = 1;
+    grant_delay_max  = 10;
+    build_length_min = 200;
+    build_length_max = 600;
 
     // Disable after the hold ended, enable again during the walk
     ctrl_enable <= 1'b1;
@@ -481,6 +525,7 @@ module tb_timebase_sequencer;
     $display(
         "strobes accepted %0d (resync %0d), early %0d, builds %0d (%0d started before a newer strobe), disable walks %0d",
         accepted, resyncs, early, builds, stale_builds, walks);
+    $display("builds started after a stop in their switch: %0d", stop_builds);
     $display("longest advance hold: %0d cycles", hold_max);
     $display("cycles a build waited only for owed byte moves: %0d", moves_held);
     $display("TEST PASSED");
