@@ -1106,7 +1106,9 @@ Unit tests
      - FIFO, register slice, multiplier, divider and RAM wrappers against plain
        models, with resets under traffic
    * - ``timebase_convert``, ``timebase_sequencer``
-     - the exact conversion against wide arithmetic, strobes, holds, resyncs
+     - the exact conversion against wide arithmetic, strobes, holds, resyncs,
+       and a stop in every cycle of a switch request, whose build must still
+       start, end and be counted before the disable walk
    * - ``ingest_*``
      - validation order and counters with a stub time base
    * - ``predictor_*``
