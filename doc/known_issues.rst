@@ -679,10 +679,6 @@ Weaknesses
 * The random part of the ledger unit test never holds a list across a
   strobe. Only its directed cases and the top-level held-list and
   held-strobe tests do.
-* A build still in its commit switch when ``ENABLE`` is cleared never runs,
-  while the specification's States section says that a build in progress
-  runs to its end. It leaves ``BUILD_CYCLES``, the load report and the DBA's
-  rotating start unchanged.
 * No top-level test clears ``ENABLE``, and no test checks the flush bounds
   after ``RUNNING`` falls that the specification's States section gives. The
   ledger's bound of 256 cycles rests on the per-event cycle counts of its
