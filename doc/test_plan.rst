@@ -446,6 +446,14 @@ lists that the block sent.
      - duplicate, stale, unknown and timed-out outcomes on an entry that has a
        grant in every frame, with exact counts, and a backlog above the
        regrant bound after missing bursts
+   * - ``outcome_timeout_resync``
+     - default, small
+     - entry 0 alone, with 8 fixed words and one report of 400 bytes for
+       frame f, whose outcomes are withheld. The strobe of f + 5 closes f by
+       the timeout (``OUT_TIMEOUT`` 1, ``FLUSHED`` 400, ``OUTSTANDING`` 0).
+       An outcome of f at that strobe and one after the next strobe are stale
+       (``OUT_STALE`` 2), and two after a resync back to f - 1 are unknown
+       (``OUT_UNKNOWN`` 2, ``OUT_DUPLICATE`` 0). ``DELIVERED`` stays 0
    * - ``held_list_resync_back``
      - default, small
      - the framer holds the list of frame n at its first beat while a resync

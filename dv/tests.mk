@@ -97,6 +97,8 @@ TOP_TESTS += \
   worst_case_build \
   outcome_drops \
   outcome_drops_small \
+  outcome_timeout_resync \
+  outcome_timeout_resync_small \
   ledger_queue_peak
 
 $(eval $(call top_test,fronthaul_path,default,fronthaul_path,1,))
@@ -179,6 +181,11 @@ $(eval $(call top_test,worst_case_build,default,worst_case_build,1,))
 # words give it a grant in every frame
 $(eval $(call top_test,outcome_drops,default,outcome_drops,1,))
 $(eval $(call top_test,outcome_drops_small,small,outcome_drops,1,))
+
+# Entry 0's frame f closed by the timeout, then outcomes of f at the closing
+# strobe, at the next one and after a resync back to f - 1
+$(eval $(call top_test,outcome_timeout_resync,default,outcome_drops,1,variant=1))
+$(eval $(call top_test,outcome_timeout_resync_small,small,outcome_drops,1,variant=1))
 
 # Every slot of all 32 entries granted in every frame with the framer always
 # ready, the fastest stream of sent records; prints the peak occupancy of the

@@ -25,7 +25,8 @@ module test_outcome_drops;
     while (!tb_dsc_top.receiver.stream.idle()) @(posedge tb_dsc_top.clk);
   endtask
 
-  initial if (tb_dsc_top.selected("outcome_drops")) begin
+  // MIXED DROPS
+  task automatic mixed_drops();
     int entries, duplicates, stale, unknown, timeouts;
     bit [31:0] frame;
     tb_record_t record;
@@ -92,6 +93,86 @@ module test_outcome_drops;
     tb_dsc_top.expect_counter(CNT_OUT_UNKNOWN, 32'(unknown));
     tb_dsc_top.expect_counter(CNT_OUT_TIMEOUT, 32'(timeouts));
     tb_dsc_top.check_ledger();
+  endtask
+
+  // TIMEOUT, THEN A RESYNC BACK
+  // Entry 0 is the only entry and has fixed words, so it has one grant in
+  // every frame. Frame f carries the bytes of one report and its outcomes are
+  // withheld, so strobe f + OUTCOME_FRAMES + 1 closes it by the timeout and
+  // flushes them. An outcome of f is then stale at that strobe and at the
+  // next, and unknown after a resync back to f - 1, where n - f is negative.
+  task automatic timeout_then_resync();
+    localparam int BYTES = 400;
+    bit [31:0] frame;
+    tb_record_t record;
+    tb_dsc_top.ledger_checks = 1;
+    tb_dsc_top.framer.ready_percent = 50;
+    tb_dsc_top.reset_dut();
+    tb_dsc_top.wait_init();
+    tb_dsc_top.default_config(1, 4, $urandom());
+    tb_dsc_top.cfg.fh_fixed[0] = 16'd8;
+    tb_dsc_top.write_config(1);
+    tb_dsc_top.commit(tb_dsc_top.cfg.timing.f0);
+    tb_dsc_top.enable();
+    tb_dsc_top.current_frame = tb_dsc_top.cfg.timing.f0 - 1;
+    tb_dsc_top.run_frames(2, 0);
+    tb_dsc_top.settle();
+
+    // Frame f sent with its outcomes withheld
+    frame = tb_dsc_top.current_frame + 2;
+    tb_dsc_top.report_at(0, frame, 0, BYTES);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    tb_dsc_top.receiver.send_outcomes = 0;
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    tb_dsc_top.receiver.send_outcomes = 1;
+    record = slot_zero(frame);
+    tb_dsc_top.expect_ledger(0, 0, 0, BYTES, "with f exposed", BYTES);
+
+    // Open for OUTCOME_FRAMES strobes, closed at the next
+    tb_dsc_top.run_frames(tb_dsc_top.OUTCOME_FRAMES, 0);
+    tb_dsc_top.settle();
+    tb_dsc_top.expect_counter(CNT_OUT_TIMEOUT, 32'd0);
+    tb_dsc_top.expect_ledger(0, 0, 0, BYTES, "before the timeout", BYTES);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    tb_dsc_top.expect_counter(CNT_OUT_TIMEOUT, 32'd1);
+    tb_dsc_top.expect_ledger(0, 0, BYTES, 0, "after the timeout", BYTES);
+
+    // Stale at the closing strobe and at a normal one after it
+    tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 1, rec_size(record), rec_size(record));
+    wait_outcomes_sent();
+    tb_dsc_top.settle();
+    tb_dsc_top.expect_counter(CNT_OUT_STALE, 32'd1);
+    tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 1, rec_size(record), rec_size(record));
+    wait_outcomes_sent();
+    tb_dsc_top.settle();
+    tb_dsc_top.expect_counter(CNT_OUT_STALE, 32'd2);
+
+    // Unknown after the resync back, twice, and never a duplicate
+    tb_dsc_top.strobe_frame(frame - 1);
+    tb_dsc_top.settle();
+    repeat (2)
+      tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 1, rec_size(record),
+                                       rec_size(record));
+    wait_outcomes_sent();
+    tb_dsc_top.settle();
+    tb_dsc_top.expect_counter(CNT_RESYNC, 32'd1);
+    tb_dsc_top.expect_counter(CNT_OUT_TIMEOUT, 32'd1);
+    tb_dsc_top.expect_counter(CNT_OUT_STALE, 32'd2);
+    tb_dsc_top.expect_counter(CNT_OUT_UNKNOWN, 32'd2);
+    tb_dsc_top.expect_counter(CNT_OUT_DUPLICATE, 32'd0);
+    tb_dsc_top.expect_ledger(0, 0, BYTES, 0, "after the resync", BYTES);
+  endtask
+
+  initial if (tb_dsc_top.selected("outcome_drops")) begin
+    case (tb_dsc_top.variant)
+      1: timeout_then_resync();
+      default: mixed_drops();
+    endcase
     tb_dsc_top.finish_test();
   end
 
