@@ -152,6 +152,20 @@ that uses them keeps every count small. ``OUTSTANDING`` rises and falls and
 the statistics high words come from the latch, so both are still compared
 exactly.
 
+The block latches the load report at the end of every build, and the ports
+show that end only by the status hold after the strobe, which lasts until the
+build has ended. The model makes each build's report when it runs the build
+and keeps it back until the scoreboard knows that the build has ended:
+
+* A load report read set up after the status hold of the latest strobe has
+  ended, with no strobe during the access, must return the report of the
+  latest build.
+* Any other read may return the report latched before or that of any build
+  started since. A read that shows a newer report latches it, so later reads
+  cannot go back.
+* A strobe whose status hold ended before the next strobe latches every
+  report built before that strobe.
+
 Wavelength helpers
 ------------------
 
@@ -180,7 +194,7 @@ that switches that commit in.
    * - ``read_load_report(wavelength, words)``, ``read_load_frame(frame)``
      - the load report over APB, after the builds have settled
    * - ``expected_load_report(wavelength, words)``, ``expected_load_frame()``
-     - the model's load report after the latest started build
+     - the model's load report of the latest build known to have ended
    * - ``expected_blackout_drops()``, ``expected_blackout_end(onu)``, ``expected_moving(onu)``
      - the model's ``BLACKOUT_DROP`` count, and the blackout end and move of
        an ONU in the latest started build
@@ -795,6 +809,17 @@ lists that the block sent.
      - default, small four-wavelength
      - the load report registers against the model and against the list of
        ``LOAD_FRAME``
+   * - ``load_report_during_build``
+     - default, small
+     - every best-effort Alloc-ID backlogged, so each build outlasts the
+       access guard after its strobe. After each of four strobes n,
+       ``LOAD_FRAME`` and the words of one wavelength are read over and over
+       until the status hold ends, and the whole report once right after it.
+       ``LOAD_FRAME`` must read n during the advance hold, n or n + 1 during
+       the build (never n once n + 1 was read) and n + 1 after the hold. The
+       report read after the hold is checked against the list of n + 1, and
+       every read against the model. The run fails if no read falls inside a
+       build
 
 Protection switching
 ====================
@@ -1568,7 +1593,7 @@ action blocks, so its runs count no cover point. A run started by hand with
        wavelength out of range)
    * - ``cp_load_report_read``
      - a load report register reads nonzero
-     - ``load_report``
+     - ``load_report``, ``load_report_during_build``
    * - ``cp_count_blackout_drop``
      - the counter reads back higher
      - ``protect_larger_delays``

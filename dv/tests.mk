@@ -369,7 +369,8 @@ $(eval $(call top_test,move_wait,default,moves,1,variant=11))
 $(eval $(call top_test,move_slow_list,default,moves,1,variant=12))
 
 # Quiet windows beside grants of another wavelength, the record cap over
-# two frames, the commit checks of the wavelength fields and the load report
+# two frames, the commit checks of the wavelength fields and the load report,
+# also read during each build
 TOP_TESTS += \
   wavelength_quiet \
   wavelength_quiet_small4 \
@@ -378,7 +379,9 @@ TOP_TESTS += \
   wavelength_commit_checks_small \
   wavelength_commit_checks_small4 \
   load_report \
-  load_report_small4
+  load_report_small4 \
+  load_report_during_build \
+  load_report_during_build_small
 
 $(eval $(call top_test,wavelength_quiet,default,wavelengths,1,variant=0))
 $(eval $(call top_test,wavelength_quiet_small4,small4,wavelengths,1,variant=0))
@@ -388,6 +391,8 @@ $(eval $(call top_test,wavelength_commit_checks_small,small,wavelengths,1,varian
 $(eval $(call top_test,wavelength_commit_checks_small4,small4,wavelengths,1,variant=2))
 $(eval $(call top_test,load_report,default,wavelengths,1,variant=3))
 $(eval $(call top_test,load_report_small4,small4,wavelengths,1,variant=3))
+$(eval $(call top_test,load_report_during_build,default,wavelengths,1,variant=4))
+$(eval $(call top_test,load_report_during_build_small,small,wavelengths,1,variant=4))
 
 # Long runs, outside make test
 LONG_TESTS += random_long wavelength_random_moves_long

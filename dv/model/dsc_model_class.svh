@@ -96,6 +96,8 @@ class dsc_model;
   bit [31:0] load_idle[MAX_WAVELENGTHS];
   bit [31:0] load_unserved[MAX_WAVELENGTHS];
   bit [31:0] load_frame;
+  load_report_t load_built[$];  // built, not yet known to have ended
+  bit load_at_build_end;        // load_built waits for load_builds_ended
 
   // PROTECTION SWITCHING
   bit active_port;           // port of the latest build started
@@ -164,6 +166,11 @@ class dsc_model;
   extern function longint outstanding_bytes(int index);
   extern function int blackout_end(int onu);
   extern function bit [31:0] load_word(int wavelength, int offset);
+  // The builds started so far have ended, so their load reports are latched
+  extern function void load_builds_ended();
+  // A load report word read while a build may still run: the latched value
+  // or that of a build not yet known to have ended, which is then latched
+  extern function bit load_read_open(bit [15:0] addr, bit [31:0] seen);
   // Synchronized fault levels that PROTECT_STATUS.FAULT reads show from now
   // on; masked from the reads while not known.
   extern function void fault_read_level(bit [1:0] level, bit known);
@@ -218,6 +225,7 @@ class dsc_model;
                                  ref int fragment_count[]);
   extern function void keep_history(bit [31:0] frame, ref int placed_words[]);
   extern function void latch_load(dsc_build build);
+  extern function void take_load(load_report_t report);
 
   // PROTECTION SWITCHING
   extern function void protect_reset();

@@ -208,33 +208,46 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
 endfunction
 
 // LOAD REPORT
-// Latched from the build's own list, also for a build that is discarded.
+// From the build's own list, also for a build that is discarded. The block
+// latches it at the build's end, which the ports show only by the status
+// hold, so with load_at_build_end set the report waits for the testbench.
 function void dsc_model::latch_load(dsc_build build);
+  load_report_t report;
   record_t record;
   bit [7:0] flags;
   int w;
   for (w = 0; w < MAX_WAVELENGTHS; w++) begin
-    load_pinned[w] = '0;
-    load_best_effort[w] = '0;
-    load_idle[w] = (w < wavelengths) ? 32'(build.config_used.fl) : '0;
-    load_unserved[w] = '0;
+    report.pinned[w] = '0;
+    report.best_effort[w] = '0;
+    report.idle[w] = (w < wavelengths) ? 32'(build.config_used.fl) : '0;
+    report.unserved[w] = '0;
   end
   foreach (build.records[k]) begin
     record = build.records[k];
     flags = record[63:56];
     w = record[17:16];
-    if (flags[FLAG_PINNED]) load_pinned[w] += 32'(record[79:64]);
-    else if (!flags[FLAG_QUIET]) load_best_effort[w] += 32'(record[79:64]);
-    load_idle[w] -= 32'(record[79:64]);
+    if (flags[FLAG_PINNED]) report.pinned[w] += 32'(record[79:64]);
+    else if (!flags[FLAG_QUIET]) report.best_effort[w] += 32'(record[79:64]);
+    report.idle[w] -= 32'(record[79:64]);
     if (flags[FLAG_FIRST] && !flags[FLAG_QUIET])
-      load_idle[w] -= 32'(build.config_used.profile_overhead[record[47:46]]);
+      report.idle[w] -= 32'(build.config_used.profile_overhead[record[47:46]]);
   end
   for (int a = fh_allocs; a < allocs; a++) begin
     if (!build.config_used.best_effort(a)) continue;
     w = build.config_used.wavelength(build.config_used.al_onu[a]);
-    load_unserved[w] += 32'(demand[a]);
+    report.unserved[w] += 32'(demand[a]);
   end
-  load_frame = build.frame;
+  report.frame = build.frame;
+  if (load_at_build_end) load_built.push_back(report);
+  else take_load(report);
+endfunction
+
+function void dsc_model::take_load(load_report_t report);
+  load_pinned = report.pinned;
+  load_best_effort = report.best_effort;
+  load_idle = report.idle;
+  load_unserved = report.unserved;
+  load_frame = report.frame;
 endfunction
 
 function int dsc_model::blackout_end(int onu);

@@ -87,6 +87,7 @@ function void dsc_model::reset();
     load_unserved[w] = '0;
   end
   load_frame = '0;
+  load_built.delete();
 
   collision_cuts = 0;
   collision_drops = 0;
@@ -509,6 +510,42 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
 endfunction
 
 // LOAD REPORT
+function automatic bit [31:0] load_report_word(load_report_t report, bit [15:0] addr,
+                                               int wavelengths);
+  int wavelength;
+  if (addr == 16'h1240) return report.frame;
+  wavelength = (addr - 16'h1200) / 16;
+  if (wavelength >= wavelengths) return '0;
+  case ((addr - 16'h1200) % 16)
+    0: return report.pinned[wavelength];
+    4: return report.best_effort[wavelength];
+    8: return report.idle[wavelength];
+    default: return report.unserved[wavelength];
+  endcase
+endfunction
+
+function void dsc_model::load_builds_ended();
+  run_waiting_build();
+  foreach (load_built[k]) take_load(load_built[k]);
+  load_built.delete();
+endfunction
+
+function bit dsc_model::load_read_open(bit [15:0] addr, bit [31:0] seen);
+  bit [31:0] care_mask;
+  bit error;
+  int match;
+  if (read_word({addr[15:2], 2'b00}, care_mask, error) == seen) return 1'b1;
+  match = -1;
+  foreach (load_built[k])
+    if (load_report_word(load_built[k], {addr[15:2], 2'b00}, wavelengths) == seen) begin
+      match = k;
+      break;
+    end
+  if (match < 0) return 1'b0;
+  for (int k = 0; k <= match; k++) take_load(load_built.pop_front());
+  return 1'b1;
+endfunction
+
 function bit [31:0] dsc_model::load_word(int wavelength, int offset);
   run_waiting_build();
   if (wavelength < 0 || wavelength >= wavelengths) return '0;

@@ -94,6 +94,15 @@ class dsc_build;
   int blackout[];  // blackout end of each ONU, 0 unless blacked out
 endclass
 
+// LOAD REPORT OF ONE BUILD
+typedef struct {
+  bit [31:0] pinned[MAX_WAVELENGTHS];
+  bit [31:0] best_effort[MAX_WAVELENGTHS];
+  bit [31:0] idle[MAX_WAVELENGTHS];
+  bit [31:0] unserved[MAX_WAVELENGTHS];
+  bit [31:0] frame;
+} load_report_t;
+
 // LAST PINNED SCHEDULE
 class dsc_schedule_copy;
   bit [15:0] epoch;

@@ -88,6 +88,7 @@ module dsc_scoreboard #(
     longint      done_cycle;    // cycle in which PREADY ended it
     longint      strobe_cycle;  // latest accepted strobe at its end
     bit          released;      // the advance hold after that strobe had ended by the setup
+    bit          status_released; // and so had the status hold, with no strobe during the access
     longint      release_cycle; // end of that hold, -1 while it lasts at the access's end
     bit [31:0]   floor;         // counter reads: the count that must be in by the setup
     bit          floor_known;
@@ -278,6 +279,15 @@ module dsc_scoreboard #(
   int unsigned loose_reads_moving;            // the count changed within the access
   int unsigned loose_reads_below;             // reads short of the model's count at their end
 
+  // LOAD REPORT READS
+  // The block latches the load report at a build's end, which the ports show
+  // only as the end of the status hold after the strobe. A read set up
+  // before that hold ends may return the report of the build before or that
+  // of any build started since, and a newer one seen is latched from then on.
+  bit          apb_setup_status_released;
+  int unsigned load_reads_open;               // read while a build may still run
+  int unsigned load_reads_newer;              // of them, showing a build not yet known to have ended
+
   // Tuning gaps, in ONU time from the start of the first frame of the run of
   // consecutive lists. The lists sent are checked, and so are the model's
   // own, as an independent check of its blackouts.
@@ -332,6 +342,7 @@ module dsc_scoreboard #(
     model = new(ONUS, ALLOCS, FH_ALLOCS, MAX_SPLITS, LOOKAHEAD, MAX_RECORDS, REPORT_DEPTH,
                 OUTCOME_FRAMES, WAVELENGTHS);
     model.defer_exposures = 1;
+    model.load_at_build_end = 1;
     errors = 0;
     lists_checked = 0;
     records_checked = 0;
@@ -368,6 +379,8 @@ module dsc_scoreboard #(
     loose_reads = 0;
     loose_reads_below = 0;
     loose_reads_moving = 0;
+    load_reads_open = 0;
+    load_reads_newer = 0;
     cycle = 0;
     in_reset = 0;
     reset_edges = 0;
@@ -425,6 +438,7 @@ module dsc_scoreboard #(
     adv_release_cycle = -1;
     apb_setup_cycle = 0;
     apb_setup_released = 0;
+    apb_setup_status_released = 0;
     commit_open = 0;
     commit_held.delete();
     strobe_counts.delete();
@@ -590,12 +604,15 @@ module dsc_scoreboard #(
         end
       end
     end else begin
+      if (is_load(addr) && access.status_released) model.load_builds_ended();
       expected_error = model.apb_read(addr, data, mask);
       if (access.slverr !== expected_error)
         fail($sformatf("APB read 0x%04h: PSLVERR %b, expected %b", addr, access.slverr,
                        expected_error));
       else if (!expected_error && loose_counter_reads && is_count(addr))
         check_loose_read(access, data);
+      else if (!expected_error && is_load(addr) && !access.status_released)
+        check_open_load_read(access, data);
       else if (!expected_error && ((access.rdata ^ data) & mask) != 0)
         fail($sformatf("APB read 0x%04h: 0x%08h, expected 0x%08h under mask 0x%08h", addr,
                        access.rdata, data, mask));
@@ -737,6 +754,26 @@ module dsc_scoreboard #(
     loose_reads++;
   endfunction
 
+  // LOAD REPORT READS
+  function automatic bit is_load(bit [15:0] addr);
+    return addr >= TABLE_LOAD && addr <= REG_LOAD_FRAME;
+  endfunction
+
+  function automatic void check_open_load_read(event_t access, bit [31:0] latched);
+    load_reads_open++;
+    if (access.rdata == latched) return;
+    if (model.load_read_open(access.addr, access.rdata)) load_reads_newer++;
+    else
+      fail($sformatf("APB read 0x%04h in cycles %0d to %0d, during a build: 0x%08h, expected 0x%08h or the report of a build started since",
+                     access.addr, access.setup_cycle, access.done_cycle, access.rdata, latched));
+  endfunction
+
+  // A strobe whose status hold has ended saw the build after it end, and with
+  // it every build before
+  function automatic void builds_ended_before(strobe_info_t s);
+    if (s.status_released) model.load_builds_ended();
+  endfunction
+
   // EVENTS
   function automatic void apply_event(event_t e);
     case (e.kind)
@@ -875,6 +912,7 @@ module dsc_scoreboard #(
       open_strobes++;
       return;
     end
+    builds_ended_before(enabled ? previous_info : latest_info);
     model_strobe(frame_number, record_deadline, tod, strobe_missed, cycle,
                  fault_history[SYNC_DEPTH]);
     latest_info.outcome = !normal ? OUTCOME_EMPTY : strobe_missed ? OUTCOME_MISSED : OUTCOME_BUILT;
@@ -1074,6 +1112,7 @@ module dsc_scoreboard #(
     undecided = 0;
     if (missed || dropped) open_misses++;
     decide_discard(missed, dropped);
+    builds_ended_before(previous_info);
     latest_info.outcome = dropped ? OUTCOME_DROPPED : !latest_info.normal ? OUTCOME_EMPTY :
         missed ? OUTCOME_MISSED : OUTCOME_BUILT;
     if (dropped) begin
@@ -1461,6 +1500,7 @@ module dsc_scoreboard #(
       if (apb_psel && !apb_penable) begin
         apb_setup_cycle = cycle;
         apb_setup_released = adv_released;
+        apb_setup_status_released = latest_info.status_released || last_accepted_strobe < 0;
         apb_setup_floor_known = released_counts.exists({apb_paddr[15:2], 2'b00});
         if (apb_setup_floor_known) apb_setup_floor = released_counts[{apb_paddr[15:2], 2'b00}];
         if (loose_counter_reads) void'(counter_word({apb_paddr[15:2], 2'b00}, apb_setup_count));
@@ -1484,6 +1524,8 @@ module dsc_scoreboard #(
         access.done_cycle = cycle;
         access.strobe_cycle = last_accepted_strobe;
         access.released = apb_setup_released;
+        access.status_released = apb_setup_status_released &&
+            (last_accepted_strobe < 0 || last_accepted_strobe < apb_setup_cycle);
         access.release_cycle = adv_release_cycle;
         access.floor = apb_setup_floor;
         access.floor_known = apb_setup_floor_known;
@@ -1571,6 +1613,9 @@ module dsc_scoreboard #(
     if (commits_before_build + commits_open != 0)
       $display("scoreboard: %0d COMMIT writes in their wait states at a build start, %0d set up before the build had surely started (%0d of them taken before it)",
                commits_before_build, commits_open, commits_open_before);
+    if (load_reads_open != 0)
+      $display("scoreboard: %0d load report reads during a build, %0d of them showing a build not yet known to have ended",
+               load_reads_open, load_reads_newer);
     if (loose_reads != 0)
       $display("scoreboard: %0d counter reads under traffic within their bounds, %0d met an update of their counter, %0d were below the model's count at their end",
                loose_reads, loose_reads_moving, loose_reads_below);

@@ -1169,12 +1169,20 @@ task automatic read_load_frame(output bit [31:0] frame, input bit settle_first =
   read(REG_LOAD_FRAME, frame);
 endtask
 
-// The model's side of the same values, after the latest started build
+// The model's side of the same values, latched by the latest build known to
+// have ended
+function automatic void load_builds_settled();
+  if (scoreboard.latest_info.status_released && !scoreboard.undecided && !scoreboard.choice_open)
+    scoreboard.model.load_builds_ended();
+endfunction
+
 function automatic void expected_load_report(input int wavelength, output bit [31:0] words[4]);
+  load_builds_settled();
   for (int k = 0; k < 4; k++) words[k] = scoreboard.model.load_word(wavelength, 4 * k);
 endfunction
 
 function automatic bit [31:0] expected_load_frame();
+  load_builds_settled();
   void'(scoreboard.model.load_word(0, 0));
   return scoreboard.model.load_frame;
 endfunction

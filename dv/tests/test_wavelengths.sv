@@ -329,6 +329,72 @@ module test_wavelengths;
     end
   endtask
 
+  // Load report read during the build after each strobe and right after the
+  // status hold, which ends only once that build has ended. Every
+  // best-effort Alloc-ID is backlogged, so the builds outlast the access
+  // guard after their strobe.
+  task automatic load_report_during_build();
+    bit [31:0] load[4][4], latest[4][4];
+    bit [31:0] word, frame, load_frame;
+    bit have_load, started, newer;
+    int w, in_build, in_hold;
+    set_up(8, 4);
+    tb_dsc_top.deadline_mode = 1;
+    tb_dsc_top.fixed_deadline = 16'd0;
+    tb_dsc_top.post_strobe_guard = 16;
+    tb_dsc_top.backlog_best_effort();
+    start();
+    tb_dsc_top.run_frames(2, 8);
+    report_backlogs(tb_dsc_top.ALLOCS - tb_dsc_top.FH_ALLOCS);
+    tb_dsc_top.run_frames(1, 8);
+    tb_dsc_top.settle();
+    have_load = 0;
+    in_build = 0;
+    in_hold = 0;
+    for (int n = 0; n < 4; n++) begin
+      tb_dsc_top.next_frame();
+      while (tb_dsc_top.scoreboard.strobes_seen != tb_dsc_top.framer.strobes)
+        @(posedge tb_dsc_top.clk);
+
+      // During the hold LOAD_FRAME moves from n to n + 1 once only
+      newer = 0;
+      for (int r = 0; !tb_dsc_top.scoreboard.latest_info.status_released; r++) begin
+        started = tb_dsc_top.scoreboard.adv_released;
+        tb_dsc_top.read(REG_LOAD_FRAME, frame);
+        if (tb_dsc_top.scoreboard.latest_info.status_released) break;
+        if (started) in_build++;
+        else in_hold++;
+        if (frame == tb_dsc_top.current_frame + 1) newer = 1;
+        else if (frame != tb_dsc_top.current_frame || newer)
+          tb_dsc_top.tb_fail($sformatf("LOAD_FRAME %0d during the build of frame %0d%s", frame,
+                                       tb_dsc_top.current_frame + 1,
+                                       newer ? ", after it read the new frame" : ""));
+        if (frame != tb_dsc_top.current_frame && !tb_dsc_top.scoreboard.adv_released)
+          tb_dsc_top.tb_fail($sformatf("LOAD_FRAME %0d before the build of frame %0d started",
+                                       frame, tb_dsc_top.current_frame + 1));
+        w = r % tb_dsc_top.WAVELENGTHS;
+        for (int k = 0; k < 4; k++) tb_dsc_top.read(TABLE_LOAD + 16'(16 * w + 4 * k), word);
+      end
+
+      // Right after the hold the report is that of n + 1, checked against
+      // its list once the next strobe has sent it
+      tb_dsc_top.read_load_frame(frame, 0);
+      for (w = 0; w < tb_dsc_top.WAVELENGTHS; w++) tb_dsc_top.read_load_report(w, latest[w], 0);
+      if (frame != tb_dsc_top.current_frame + 1)
+        tb_dsc_top.tb_fail($sformatf("LOAD_FRAME %0d after the build of frame %0d ended", frame,
+                                     tb_dsc_top.current_frame + 1));
+      tb_dsc_top.random_reports(8, 800);
+      tb_dsc_top.settle();
+      if (have_load) check_load(load_frame, load);
+      load_frame = frame;
+      load = latest;
+      have_load = 1;
+    end
+    $display("load report reads during the advance hold: %0d, during the build: %0d", in_hold,
+             in_build);
+    if (in_build == 0) tb_dsc_top.tb_fail("no load report read fell inside a build");
+  endtask
+
   function automatic void check_load(bit [31:0] frame, bit [31:0] load[4][4]);
     tb_record_t records[$];
     longint pinned[4], fill[4], idle[4];
@@ -364,6 +430,7 @@ module test_wavelengths;
       0: quiet_beside_grant();
       1: record_cap_rotation();
       2: commit_checks();
+      4: load_report_during_build();
       default: load_report();
     endcase
     tb_dsc_top.run_frames(2, 0);
