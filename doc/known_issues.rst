@@ -671,11 +671,6 @@ Weaknesses
   not marked for the closure at the list's end. The model's rule for a list
   that finds no room even after giving up later frames (its bytes to the
   backlog at the list's end) is reached by no test.
-* An outcome for a frame closed by the timeout that arrives after a resync
-  back to a number before that frame is counted ``OUT_UNKNOWN``, since the
-  ledger classes an outcome without an exposure by its age, while the
-  specification's Ledger section counts an outcome of a frame closed by the
-  timeout as ``OUT_STALE``.
 * The random part of the ledger unit test never holds a list across a
   strobe. Only its directed cases and the top-level held-list and
   held-strobe tests do.
@@ -711,10 +706,12 @@ Weaknesses
   but the two count different spans: ``BUILD_CYCLES`` includes a wait for a
   list choice and leaves out the commit switch, while ``BUILD_BOUND``
   includes the switch and leaves out the wait.
-* The model latches the load report when it runs a build, which is at the
-  build's start, while the block latches it at the build's end. The
-  testbench reads the load report only after the builds have settled, and a
-  test that reads it during a build will see a mismatch.
+* The ports show a build's end only as the end of the status hold after its
+  strobe, so the scoreboard accepts the earlier load report or that of a
+  newer build for any read set up before that hold ends, also one set up
+  before the build can have started. It expects the words and ``LOAD_FRAME``
+  of one build to latch together, which the specification's Load report
+  section implies but does not state.
 
 * The packer's spill entry copies and the fragment marks, cleared one cycle
   after the fill start, rest on invariants that the packer checker asserts
