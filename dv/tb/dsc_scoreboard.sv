@@ -61,6 +61,7 @@ module dsc_scoreboard #(
     bit         port;
     int         config_index;  // history entry that built the list, -1 if unknown
     int unsigned serial;       // strobe that chose it
+    bit         built;         // from a build, not a repeat or an empty record
     dsc_list_exposure exposure;  // made as its records are sent
   } expected_t;
 
@@ -133,6 +134,7 @@ module dsc_scoreboard #(
     bit [15:0]   deadline;
     bit          owed;             // a list was owed at the strobe
     int unsigned owed_lists;       // lists its own list waits for
+    fact_e       front_built;      // the list in front of its own is from a build
     int unsigned ends;             // lists ended by the strobe
     bit          released;         // the advance hold after the strobe has ended
     longint      release_cycle;
@@ -427,7 +429,8 @@ module dsc_scoreboard #(
     held_events.delete();
     list_owed_at_strobe = 0;
     late_build_due = 0;
-    previous_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO, ended_before: FACT_OPEN};
+    previous_info = '{default: 0, outcome: OUTCOME_NONE, front_built: FACT_OPEN, no_buffer: FACT_NO,
+                      ended_before: FACT_OPEN};
     latest_info = previous_info;
     older_info = previous_info;
     choice_open = 0;
@@ -866,8 +869,8 @@ module dsc_scoreboard #(
       adv_release_cycle = -1;
       older_info = previous_info;
       previous_info = latest_info;
-      latest_info = '{default: 0, outcome: OUTCOME_NONE, no_buffer: FACT_NO,
-                      ended_before: FACT_OPEN};
+      latest_info = '{default: 0, outcome: OUTCOME_NONE, front_built: FACT_OPEN,
+                      no_buffer: FACT_NO, ended_before: FACT_OPEN};
       latest_info.serial = ++strobe_serial;
       latest_info.frame = frame_number;
       latest_info.cycle = cycle;
@@ -875,6 +878,7 @@ module dsc_scoreboard #(
       latest_info.deadline = record_deadline;
       latest_info.owed = list_owed_at_strobe;
       latest_info.owed_lists = expected.size() + 32'(choice_open);
+      latest_info.front_built = list_in_front_built();
       latest_info.ends = list_end_cycles.size();
       latest_info.built_late = late_build_due && frame_number == late_build_frame;
       late_build_due = 0;
@@ -937,6 +941,7 @@ module dsc_scoreboard #(
     entry.port = model.list_port();
     entry.config_index = build_config.exists(frame) ? build_config[frame] : -1;
     entry.serial = latest_info.serial;
+    entry.built = latest_info.normal && !missed;
     entry.exposure = model.take_list_exposure();
     expected.push_back(entry);
   endfunction
@@ -948,12 +953,20 @@ module dsc_scoreboard #(
     return FACT_OPEN;
   endfunction
 
-  // The list of strobe s still waited behind a list being sent when the
+  // Whether the one list owed at the latest strobe is from a build. With
+  // an open choice, the next list settles it.
+  function automatic fact_e list_in_front_built();
+    if (choice_open || expected.size() != 1) return FACT_OPEN;
+    return expected[0].built ? FACT_YES : FACT_NO;
+  endfunction
+
+  // The list of strobe s still waited behind a list from a build when the
   // build after s started. That build starts before the advance hold after s
-  // ends, so a list that ended in between leaves it open.
+  // ends, so a list that ended in between leaves it open. An empty record or
+  // a repeat in front holds no buffer, whether or not it ended by then.
   function automatic fact_e waited_at_next_build(strobe_info_t s);
-    if (!s.normal || !s.owed) return FACT_NO;
-    if (s.released && s.ends_at_release == s.ends) return FACT_YES;
+    if (!s.normal || !s.owed || s.front_built == FACT_NO) return FACT_NO;
+    if (s.released && s.ends_at_release == s.ends) return s.front_built;
     return FACT_OPEN;
   endfunction
 
@@ -1013,11 +1026,12 @@ module dsc_scoreboard #(
     return bytes;
   endfunction
 
-  // A build that started with one list being sent and another ended build
-  // waiting has no buffer and is discarded when it ends. Before its own
-  // strobe its bytes go to the backlog at once, and the model hears of it
-  // ahead of the strobe. After the strobe they wait for the strobe's list,
-  // or for the next strobe if it gets none, as for a late build.
+  // A build that started while a list from a build was being sent and
+  // another ended build waited has no buffer and is discarded when it ends.
+  // Before its own strobe its bytes go to the backlog at once, and the model
+  // hears of it ahead of the strobe. After the strobe they wait for the
+  // strobe's list, or for the next strobe if it gets none, as for a late
+  // build.
   function automatic void decide_discard(bit missed, bit dropped);
     fact_e blackout, early;
     if (!latest_info.normal) return;
@@ -1087,10 +1101,12 @@ module dsc_scoreboard #(
       latest_info.choice_known = 1;
       latest_info.choice_cycle = next_cycle;
       decide(rec_tdata[56+FLAG_MISS], 0);
+      next_info.front_built = (latest_info.outcome == OUTCOME_BUILT) ? FACT_YES : FACT_NO;
     end else begin
       decide(0, 1);
       latest_info.choice_cycle = next_cycle;
       next_info.owed_lists--;
+      next_info.front_built = FACT_NO;
     end
     older_info = previous_info;
     previous_info = latest_info;
