@@ -63,12 +63,12 @@ unless a test asks for a miss or an open strobe, whose outcome the scoreboard
 reads from the list's ``MISS`` flag.
 
 A strobe is also open when a list was still owed at the strobe before it.
-The build of its frame may then have started with one list streaming and
-another ended build waiting, and such a build is discarded. The emitter then
-waits for the deadline, so the list is a missed one, or the next strobe comes
-first and the strobe gets no list. A resync while a list is still owed is
-open too, because its empty record waits behind that list and the next
-strobe may take its place. The scoreboard holds every message and
+The build of its frame may then have started while a list from a build was
+being sent and another ended build waited, and such a build is discarded.
+The emitter then waits for the deadline, so the list is a missed one, or the
+next strobe comes first and the strobe gets no list. A resync while a list
+is still owed is open too, because its empty record waits behind that list
+and the next strobe may take its place. The scoreboard holds every message and
 access after an open strobe until its list begins, or until the next strobe
 shows that it gets none, then tells the model which way the block went and
 hands it the held events in port order.
@@ -89,9 +89,11 @@ Where a discarded build's bytes go depends on when it was discarded, so the
 scoreboard tracks the emitter's buffers from what it sees at the ports:
 
 * The build after strobe s has no buffer when the list of s still waited
-  behind a list being sent at the end of the advance hold after s, and the
-  build of s was kept for its list (its list was later sent, or it got none
-  and had a buffer and ended before s).
+  at the end of the advance hold after s behind a list from a build, and
+  the build of s was kept for its list (its list was later sent, or it got
+  none and had a buffer and ended before s). An empty record or a repeat in
+  front of the list of s holds no buffer, so the build after s then has one.
+  Where the kind of the list in front is not known, the case is left open.
 * A build ended before its own strobe when that strobe came more than
   ``BUILD_BOUND`` cycles after the end of the advance hold before it, which
   the build's start precedes. If an ONU is blacked out in the model's build,
@@ -545,9 +547,26 @@ lists that the block sent.
    * - ``held_orphan_empty_buffer``
      - default, small
      - the empty-record hold with deadline 16,384: the build of n starts
-       with the empty record streaming and the build of n - 1 waiting, so it
-       has no buffer and n gets the repeat (``DEADLINE_MISS`` 3). Fails on
-       the present block, which sends the build's list
+       while the empty record is being sent and the build of n - 1 waits.
+       The empty record holds no buffer, so the build of n has one, runs
+       past strobe n and its list is sent when the empty record ends, with
+       1,024 words of entry 0. The resync to n - 2 and strobe n - 1 get no
+       list, and n + 1 carries the 4 fixed words (``DEADLINE_MISS`` 2,
+       ``RESYNC`` 2, ``OUTSTANDING`` 4,080)
+   * - ``held_orphan_repeat_buffer``
+     - default, small
+     - the same behind the older repeat of n held at its quiet record. The
+       built list of n follows the repeat with 1,024 words of entry 0 and
+       replaces its exposure (``DEADLINE_MISS`` 3, ``RESYNC`` 1,
+       ``FLUSHED`` 1,020, ``OUTSTANDING`` 4,080)
+   * - ``held_orphan_empty_buffer_early``
+     - default, small
+     - the empty-record hold with strobe n placed after the build of n has
+       surely ended, with deadline 0. The build had a buffer, so its list is
+       sent when the empty record ends. The scoreboard judges this case
+       itself, as it would fail a list sent from a build with no buffer that
+       ended before its strobe, or a miss of one with a buffer. Lists and
+       counters as in ``held_orphan_empty_buffer``
    * - ``held_discard_build``
      - default, small
      - entry 0 has one slot at word 29,160 and 4 fixed words, every

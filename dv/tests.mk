@@ -487,8 +487,9 @@ $(eval $(call top_test,held_list_choice_wait_small,small,held_lists,1,variant=5)
 # n: an empty record of a resync or a repeat, ending before that discard or
 # after it. A strobe n that gets no list while the older list of n is still
 # open at strobe n + 1. A build of n discarded before strobe n, whose strobe
-# then gets a repeat that takes no build. A build started with an empty
-# record streaming and another build waiting, which has no buffer.
+# then gets a repeat that takes no build. A build started while a held empty
+# record or repeat is being sent and another build waits, which gets the free
+# buffer and ends after its strobe or, behind the empty record, before it.
 TOP_TESTS += \
   held_orphan_empty \
   held_orphan_empty_small \
@@ -503,7 +504,11 @@ TOP_TESTS += \
   held_orphan_early \
   held_orphan_early_small \
   held_orphan_empty_buffer \
-  held_orphan_empty_buffer_small
+  held_orphan_empty_buffer_small \
+  held_orphan_repeat_buffer \
+  held_orphan_repeat_buffer_small \
+  held_orphan_empty_buffer_early \
+  held_orphan_empty_buffer_early_small
 
 $(eval $(call top_test,held_orphan_empty,default,held_orphan,1,variant=0))
 $(eval $(call top_test,held_orphan_empty_small,small,held_orphan,1,variant=0))
@@ -519,12 +524,10 @@ $(eval $(call top_test,held_orphan_early,default,held_orphan,1,variant=5))
 $(eval $(call top_test,held_orphan_early_small,small,held_orphan,1,variant=5))
 $(eval $(call top_test,held_orphan_empty_buffer,default,held_orphan,1,variant=6))
 $(eval $(call top_test,held_orphan_empty_buffer_small,small,held_orphan,1,variant=6))
-
-# With the older empty record of n streaming and the build of n - 1 waiting,
-# the block gives the build of n a buffer and sends its list, while the
-# Emission section gives it none. The specification does not say whether an
-# empty record or a repeat being sent holds a buffer.
-KNOWN_FAILING += held_orphan_empty_buffer held_orphan_empty_buffer_small
+$(eval $(call top_test,held_orphan_repeat_buffer,default,held_orphan,1,variant=7))
+$(eval $(call top_test,held_orphan_repeat_buffer_small,small,held_orphan,1,variant=7))
+$(eval $(call top_test,held_orphan_empty_buffer_early,default,held_orphan,1,variant=8))
+$(eval $(call top_test,held_orphan_empty_buffer_early_small,small,held_orphan,1,variant=8))
 
 # A build that overran strobe n - 1 ends near strobe n, and a COMMIT write is
 # in its wait states at strobe n. Strobe n, with deadline 0, is placed by a

@@ -265,16 +265,10 @@ module test_held_orphan;
   // The first strobe n comes at MIN_STROBE_SPACING with deadline 0 while
   // the first build of n, with a full bank of OLD_BYTES reports, still runs,
   // so it gets the repeat of n - 1. The framer takes entry 0's record of it
-  // and holds the quiet window's. The first build of n is discarded after
-  // its strobe and its bytes wait for that repeat, which takes them when it
-  // ends after the new strobe n. The new repeat's exposure replaces that one.
-  // With `late_release` the older repeat ends only after the new build of n
-  // has been discarded.
-  task automatic older_repeat(input bit late_release);
-    int base, ended, old_bytes;
-    longint strobe_cycle;
-    set_up();
-    old_bytes = reports * OLD_BYTES;
+  // and holds the quiet window's.
+  task automatic hold_repeat(output int base, output bit held);
+    int ended;
+    held = 0;
     warm_up(first + 2);
     fill_bank(n, reports, OLD_BYTES);
     tb_dsc_top.wait_reports_sent();
@@ -294,6 +288,21 @@ module test_held_orphan;
       tb_dsc_top.release_framer();
       return;
     end
+    held = 1;
+  endtask
+
+  // The first build of n is discarded after its strobe and its bytes wait
+  // for the held repeat, which takes them when it ends after the new strobe
+  // n. The new repeat's exposure replaces that one. With `late_release` the
+  // older repeat ends only after the new build of n has been discarded.
+  task automatic older_repeat(input bit late_release);
+    int base, old_bytes;
+    bit held;
+    longint strobe_cycle;
+    set_up();
+    old_bytes = reports * OLD_BYTES;
+    hold_repeat(base, held);
+    if (!held) return;
 
     resync_back();
     repeat_over_late_build(late_release, strobe_cycle);
@@ -307,33 +316,51 @@ module test_held_orphan;
     regrant_after_outcome();
   endtask
 
-  // A BUILD OF N WITH NO BUFFER BEHIND AN EMPTY RECORD
+  // A BUILD OF N WITH A BUFFER BEHIND A HELD EMPTY RECORD OR REPEAT
   // The build of n starts after strobe n - 1 while the held empty record of
-  // the older n streams and the build of n - 1 waits for its list, so it has
-  // no buffer. It runs past strobe n, whose deadline is LATE_DEADLINE, and
-  // is discarded when it ends, so strobe n gets the repeat at the deadline
-  // and the repeat takes its bytes.
-  task automatic empty_no_buffer();
+  // the older n, or with `repeat_held` the older repeat of n, is being sent
+  // and the build of n - 1 waits for its list. Neither list holds a buffer,
+  // so the build of n takes the free one. It runs past strobe n, whose
+  // deadline is LATE_DEADLINE, or with `ended_early` ends before it, and its
+  // list is sent when the held list has ended. Strobe n - 1 gets no list.
+  task automatic buffer_behind_held(input bit repeat_held, input bit ended_early);
     int base;
+    bit held;
     set_up();
-    hold_empty_record(base);
+    if (repeat_held) begin
+      hold_repeat(base, held);
+      if (!held) return;
+    end else begin
+      hold_empty_record(base);
+    end
     resync_back();
-    late_strobe(n, LATE_DEADLINE);
+
+    if (ended_early) begin
+      strobe_after_build(n, 0);
+      wait_strobe_counted();
+      if (tb_dsc_top.holds.previous_status_ready == 0)
+        tb_dsc_top.tb_fail($sformatf("the status stream was held from strobe %0d to strobe %0d, so the build of %0d may not have ended before its strobe",
+                                     n - 1, n, n));
+    end else begin
+      late_strobe(n, LATE_DEADLINE);
+    end
     release_after_strobe(RELEASE_DELAY);
     tb_dsc_top.settle();
     tb_dsc_top.next_frame();
     tb_dsc_top.settle();
 
     expect_count(base, 3, "after strobe n + 1");
-    tb_dsc_top.expect_sent_empty(base, n);
-    if (base + 1 < tb_dsc_top.sent.lists.size() &&
-        tb_dsc_top.sent.lists[base+1].records.size() > 2)
-      tb_dsc_top.tb_fail($sformatf("strobe %0d got the list of its build, which started with the empty record of %0d streaming and the build of %0d waiting and so had no buffer",
-                                   n, n, n - 1));
-    expect_entry(base + 1, n, FIXED, 1);
+    if (repeat_held) expect_entry(base, n, FIXED, 1);
+    else tb_dsc_top.expect_sent_empty(base, n);
+    expect_entry(base + 1, n, FIXED + (bank_bytes + 3) / 4, 0);
     expect_entry(base + 2, n + 1, FIXED, 0);
-    tb_dsc_top.expect_ledger(0, 0, 0, bank_bytes, "after the list of n + 1");
-    expect_misses(3, 2);
+    if (repeat_held) begin
+      tb_dsc_top.expect_ledger(0, 0, reports * OLD_BYTES, bank_bytes, "after the list of n + 1");
+      expect_misses(3, 1);
+    end else begin
+      tb_dsc_top.expect_ledger(0, 0, 0, bank_bytes, "after the list of n + 1");
+      expect_misses(2, 2);
+    end
   endtask
 
   // STROBE N WITHOUT A LIST, THE OLDER LIST OF N STILL OPEN
@@ -439,7 +466,9 @@ module test_held_orphan;
       3: older_repeat(1);
       4: no_list();
       5: early_discard();
-      default: empty_no_buffer();
+      6: buffer_behind_held(0, 0);
+      7: buffer_behind_held(1, 0);
+      default: buffer_behind_held(0, 1);
     endcase
     tb_dsc_top.finish_test();
   end
