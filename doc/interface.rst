@@ -483,7 +483,8 @@ emitter keeps one strobe waiting: if a strobe comes while an earlier one has not
 begun its list, the earlier one gets no list, ``DEADLINE_MISS`` is counted for
 it and its build is discarded. A build that starts while a list from a build is
 being sent and another ended build waits for its list has no buffer, and is
-discarded when it ends. The empty record and a repeated list hold no buffer.
+discarded when it ends. A repeated list and the empty record of a start strobe,
+a resync or a missed deadline hold no buffer.
 
 A list once begun is finished under any backpressure. A build that ends after
 its frame's deadline has passed, or whose frame was passed by a resync, is
