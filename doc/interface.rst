@@ -482,9 +482,9 @@ cycle of ``frame_start``; a build ending in that cycle counts as 0 cycles. The
 emitter keeps one strobe waiting: if a strobe comes while an earlier one has not
 begun its list, the earlier one gets no list, ``DEADLINE_MISS`` is counted for
 it and its build is discarded. A build takes a free buffer when its switch
-ends, as ``BUILD_BUSY`` is set. If a list from a build is being sent then and
-another ended build waits for its list, the build has no buffer and is
-discarded when it ends. A repeated list and the empty record of a start strobe,
+ends, as ``BUILD_BUSY`` is set. If a list from a build is being sent then
+(from its choice to its last beat) and another ended build waits for its list,
+the build has no buffer and is discarded when it ends. A repeated list and the empty record of a start strobe,
 a resync or a missed deadline hold no buffer.
 
 A list once begun is finished under any backpressure. A build that ends after

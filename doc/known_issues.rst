@@ -25,15 +25,6 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
-* ``held_orphan_empty_buffer`` and ``held_orphan_empty_buffer_small`` (in
-  ``KNOWN_FAILING``). A build that starts while the empty record of a resync
-  streams and another ended build waits has no buffer by the specification's
-  Emission section, but the block gives it the free buffer and sends its
-  list. The block gives a build the same buffer while a repeat is being
-  sent. The specification does not say whether an empty record or a repeat
-  being sent holds a buffer, so either it or the block must change. The
-  scoreboard checks the rule only for a build that ended before its strobe,
-  so it accepts either reading elsewhere.
 
 Surviving mutants
 =================
@@ -601,10 +592,12 @@ Weaknesses
 * A strobe that follows a strobe at which a list was still owed is open: its
   build may have been discarded for want of a buffer, which the ports do not
   show directly. The scoreboard infers the buffers from the list ends, the
-  advance holds and the list choices seen at the ports, and fails a run only
-  where it can decide. It leaves a build undecided when a list ends during
-  the advance hold or a strobe comes less than ``BUILD_BOUND`` cycles after
-  the hold, and then fails the run only if that build scheduled bytes. The
+  advance holds, the list choices seen at the ports and whether the list in
+  front is from a build, and fails a run only where it can decide. It leaves
+  a build undecided when a list ends during the advance hold, a strobe comes
+  less than ``BUILD_BOUND`` cycles after the hold, or the strobe before had
+  no single owed list of known kind, and then fails the run only if that
+  build scheduled bytes. The
   first-beat bound is not checked for an open strobe. Tests that stream long
   lists (ready half the time) have many such strobes.
 * Where the lists that an open strobe waits for end by the next strobe, the
@@ -614,14 +607,13 @@ Weaknesses
   the block gave the list to the waiting strobe also when the held list
   ended in the next strobe's own cycle, so the branch in which the next
   strobe takes it has not run.
-* The specification does not say whether a list that has been chosen but
-  has not yet put out its first beat counts as streaming for the rule that
-  a build started while one list streams and another waits has no buffer.
-  The scoreboard leaves that window undecided.
 * The scoreboard fails a list sent from a build that started with no
   buffer only where that build ended before its strobe. Such a list from a
-  build that ended after its strobe passes unless the test checks it, as
-  ``held_orphan_empty_buffer`` does. Whether a build ended after its strobe
+  build that ended after its strobe passes unless the test checks it, and
+  so does a missed list from a build that had a buffer, ended after its
+  strobe and ended within its deadline. ``held_orphan_empty_buffer`` and
+  ``held_orphan_repeat_buffer`` check that such a build with a buffer gets
+  its list. Whether a build ended after its strobe
   is told to the scoreboard by the ``held_orphan`` tests, which check it by
   the status hold (the status stream not ready between the end of the
   advance hold and the strobe), not by a bound.
