@@ -417,7 +417,7 @@ lists that the block sent.
        bytes carried from n - 1, which its repeat must take (capped at the
        copied record's bytes) and no later build may regrant. Entry 0's
        records in the next frames and its ledger words are checked against
-       the model and the test's own arithmetic. Fails on the present block
+       the model and the test's own arithmetic
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated
@@ -537,7 +537,7 @@ lists that the block sent.
        comes while the build of n + 1 runs, and strobe n gets no list. The
        list of n + 1 must begin more than 16 cycles after the held list
        ends. Entry 0 has 259, 1,024 and 4 words in n + 1 to n + 3
-       (``DEADLINE_MISS`` 3). Fails on the present block (regrant in n + 3)
+       (``DEADLINE_MISS`` 3)
    * - ``held_orphan_early``
      - default, small
      - the list of n with 2,000 bytes held at its first beat, and a build of
