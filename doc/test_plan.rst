@@ -134,6 +134,14 @@ shows which way the block went. Until the advance hold after a strobe has
 ended, the model's ledger conservation check after each list runs without
 the waiting build.
 
+A build start also waits for a ``FORCE`` write in progress. A ``FORCE`` write
+set up at or before the strobe goes to the model ahead of the build after it.
+One set up after the strobe, before the advance hold has ended, matters only
+when its S is the frame of that build, which the late check accepts before
+the build and refuses after it. The scoreboard then holds every later event
+until the next ``PROTECT_STATUS`` read, whose ``FORCE_REFUSED`` bit shows
+which way the block went.
+
 A test may set ``loose_counter_reads`` to read the error counters, the
 histogram bins, ``REPORTED``, ``DELIVERED`` and ``FLUSHED`` of the ledger and
 the low words of the statistics while they are updated. The specification
@@ -358,6 +366,18 @@ lists that the block sent.
    * - ``deadline_miss``
      - default
      - misses with the repeated schedule and, after a commit, the empty record
+   * - ``miss_after_commit``
+     - small; default by name
+     - every best-effort Alloc-ID backlogged, so every build outlasts
+       ``MIN_STROBE_SPACING``. The framer holds list n - 1 at its first beat,
+       strobe n comes ``MIN_STROBE_SPACING`` later with deadline 0 while the
+       build of n runs, and the build of n + 1 switches in a commit for
+       n + 1 before the framer takes list n - 1, as the end of the advance
+       hold after strobe n shows. Strobe n's list is chosen at that list's end
+       under the new ``EPOCH``, so it must be the empty record with ``MISS``
+       and not the repeat of list n - 1, with one ``DEADLINE_MISS`` and
+       ``EPOCH`` one step on. The block sends the empty record and the model
+       the repeat, so both runs fail
    * - ``miss_backlog``
      - default
      - bytes of an entry without a tag in the repeated list go to the backlog
@@ -418,6 +438,22 @@ lists that the block sent.
        copied record's bytes) and no later build may regrant. Entry 0's
        records in the next frames and its ledger words are checked against
        the model and the test's own arithmetic
+   * - ``switch_binding``
+     - small; default by name
+     - the set-up of ``repeat_binding`` with the port switched at the build of
+       n, by a forced command for n or by the automatic request of strobe
+       n - 1 (``HOLD_OFF`` 0) with the old port still faulted at strobe n.
+       After the boundary search, strobe n comes four cycles past the
+       boundary, where the ``COMMIT`` holds the build of n past the strobe,
+       and eight cycles past the ``COMMIT``'s lead, where it does not, each
+       with deadline 0 and with one that the build of n meets. One ONU without a fronthaul entry is ranged on
+       each port alone, and polls give it a grant in every build on its port.
+       The block must switch once, at n when its build started before the
+       strobe and at n + 1 otherwise. Strobe n's list must go to the port of
+       the latest build started at the strobe, as the empty record with
+       ``MISS`` or as the build's own list, and no list may grant an ONU that
+       its port does not serve. Both runs fail at the points whose build the
+       ``COMMIT`` held past the strobe
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated
@@ -698,6 +734,20 @@ lists that the block sent.
        access set up up to 10 cycles after the strobe before the build and
        refused every later one, and the advance hold ended 108 to 131 cycles
        after the strobe
+   * - ``force_at_build_start``
+     - small; default by name
+     - a ``FORCE`` for S = n + 1, the port alternating with each accepted
+       command, set up at every cycle from three before strobe n to 24 after
+       it, then at every twelfth until two in a row are set up after the
+       advance hold has ended. A command set up by the strobe cycle must be
+       accepted and switch at n + 1. One set up after the hold must be
+       refused with ``FORCE_REFUSED`` and ``COMMIT_REFUSED``. In between,
+       ``PROTECT_STATUS``, ``SWITCH_FRAME``, ``COMMIT_REFUSED`` and the port of
+       list n + 1 must agree with the outcome. In ``make
+       test-force_at_build_start_small`` and ``make test-force_at_build_start``
+       (seed 1) the block accepted every command set up up to 18 cycles after
+       the strobe and refused every later one, and the advance hold ended
+       about 120 cycles after the strobe
    * - ``counter_reads_in_flight``
      - small
      - every error counter, histogram bin, ledger count and statistics word

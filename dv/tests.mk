@@ -298,6 +298,14 @@ TOP_TESTS += \
 $(eval $(call top_test,commit_at_build_start_small,small,commit_at_build_start,1,))
 $(eval $(call top_test,counter_reads_in_flight_small,small,counter_reads_in_flight,1,))
 
+# A FORCE write for the frame of the next build, set up at each cycle around
+# the strobe that starts that build, as the COMMIT writes above. The default
+# build's run finds the same boundary and runs by name only.
+TOP_TESTS += force_at_build_start_small
+LONG_TESTS += force_at_build_start
+$(eval $(call top_test,force_at_build_start_small,small,commit_at_build_start,1,variant=1))
+$(eval $(call top_test,force_at_build_start,default,commit_at_build_start,1,variant=1))
+
 # FOUR WAVELENGTHS
 # The targets with the ONUs spread over the wavelengths and no ONU moving,
 # and random runs with moves committed in flight
@@ -541,6 +549,33 @@ TOP_TESTS += \
 
 $(eval $(call top_test,repeat_binding_small,small,repeat_binding,1,))
 $(eval $(call top_test,repeat_binding,default,repeat_binding,1,variant=1))
+
+# The same set-up with the port switched at the build of n, by a forced
+# command for n or by the automatic request of strobe n - 1 with the active
+# port still faulted at strobe n. Strobe n has deadline 0 or one that the
+# build of n meets. One ONU without a fronthaul entry is ranged on each port
+# alone, so every list shows the port it was built on. The default build's
+# run takes several minutes and runs by name only.
+TOP_TESTS += switch_binding_small
+LONG_TESTS += switch_binding
+
+$(eval $(call top_test,switch_binding_small,small,repeat_binding,1,variant=2))
+$(eval $(call top_test,switch_binding,default,repeat_binding,1,variant=3))
+# A build held past strobe n by a COMMIT sends strobe n's list to the old port.
+KNOWN_FAILING += switch_binding_small switch_binding
+
+# The framer holds list n - 1 past strobe n's deadline while the build of n
+# runs late and the build of n + 1 switches in a commit, so strobe n's list
+# is chosen under the new EPOCH. Every best-effort Alloc-ID is backlogged to
+# make the builds outlast MIN_STROBE_SPACING, as in repeat_binding. The
+# default build's run adds nothing to the small build's and runs by name only.
+TOP_TESTS += miss_after_commit_small
+LONG_TESTS += miss_after_commit
+
+$(eval $(call top_test,miss_after_commit_small,small,deadline_miss,1,variant=1))
+$(eval $(call top_test,miss_after_commit,default,deadline_miss,1,variant=1))
+# The model repeats under the EPOCH of the strobe, the block sends the empty record.
+KNOWN_FAILING += miss_after_commit_small miss_after_commit
 
 # A build of the current frame discarded after its strobe and before the
 # end of the repeat chosen for that strobe, just after an older list of the

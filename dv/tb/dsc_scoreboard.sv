@@ -246,11 +246,14 @@ module dsc_scoreboard #(
   int unsigned choices_at_strobe;  // settled by the FRAME of the next list
   int unsigned choices_kept;       // of them, lists of the undecided strobe
 
-  // COMMIT ACCESS AT A BUILD START
-  // A build start waits for a COMMIT access in its wait states. An access
-  // set up after the strobe, before the advance hold shows that the build
-  // has started, may fall on either side of the start. The PASSED bit of the
-  // next COMMIT_STATUS read shows which, and events wait in commit_held.
+  // COMMIT OR FORCE ACCESS AT A BUILD START
+  // A build start waits for a COMMIT access in its wait states and for a
+  // FORCE write in progress. An access set up after the strobe, before the
+  // advance hold shows that the build has started, may fall on either side
+  // of the start. The PASSED bit of the next COMMIT_STATUS read, or the
+  // FORCE_REFUSED bit of the next PROTECT_STATUS read, shows which, and
+  // events wait in commit_held. A FORCE write is open only when its S is
+  // the frame of that build, the one case in which the side decides.
   bit          adv_released;       // the advance hold after the latest accepted strobe has ended
   longint      adv_release_cycle;  // first cycle with TREADY high after it
   longint      apb_setup_cycle;
@@ -258,9 +261,13 @@ module dsc_scoreboard #(
   bit          commit_open;
   event_t      open_commit;
   event_t      commit_held[$];
+  bit [15:0]   open_decider;       // the status read that settles the open access
   int unsigned commits_before_build;
   int unsigned commits_open;
   int unsigned commits_open_before;
+  int unsigned forces_before_build;
+  int unsigned forces_open;
+  int unsigned forces_open_before;
 
   // COUNTER READS UNDER TRAFFIC
   // With loose_counter_reads set, a read of a counter word may return the
@@ -378,6 +385,9 @@ module dsc_scoreboard #(
     commits_before_build = 0;
     commits_open = 0;
     commits_open_before = 0;
+    forces_before_build = 0;
+    forces_open = 0;
+    forces_open_before = 0;
     loose_reads = 0;
     loose_reads_below = 0;
     loose_reads_moving = 0;
@@ -638,6 +648,7 @@ module dsc_scoreboard #(
   // latest strobe. The earliest start is in the cycle after the strobe.
   function automatic commit_order_e commit_order(event_t e);
     if (e.setup_cycle <= e.strobe_cycle && e.done_cycle >= e.strobe_cycle + 2) return ORDER_BEFORE;
+    if (e.addr == REG_FORCE && e.setup_cycle <= e.strobe_cycle) return ORDER_BEFORE;
     if (e.setup_cycle > e.strobe_cycle && e.released) return ORDER_AFTER;
     if (e.setup_cycle > e.strobe_cycle + HOLD_BOUND) return ORDER_AFTER;
     return ORDER_OPEN;
@@ -650,8 +661,9 @@ module dsc_scoreboard #(
   // access was in them therefore puts the build ahead of the access.
   function automatic void check_commit_before(event_t e);
     if (e.release_cycle > e.setup_cycle && e.release_cycle <= e.done_cycle)
-      fail($sformatf("COMMIT write in cycles %0d to %0d taken ahead of the build, but the advance hold ended in cycle %0d",
-                     e.setup_cycle, e.done_cycle, e.release_cycle));
+      fail($sformatf("%s write in cycles %0d to %0d taken ahead of the build, but the advance hold ended in cycle %0d",
+                     (e.addr == REG_FORCE) ? "FORCE" : "COMMIT", e.setup_cycle, e.done_cycle,
+                     e.release_cycle));
   endfunction
 
   function automatic void open_commit_write(event_t e);
@@ -665,6 +677,22 @@ module dsc_scoreboard #(
     end else begin
       commit_open = 1;
       open_commit = e;
+      open_decider = REG_COMMIT_STATUS;
+    end
+  endfunction
+
+  // Before the build the late check compares S with the latest started
+  // build's frame, after it with the frame of the build itself
+  function automatic void open_force_write(event_t e);
+    bit [31:0] first;
+    first = model.force_frame_reg;
+    if (model.build_since_running && frame_diff(first, model.waiting_frame) == 0) begin
+      forces_open++;
+      commit_open = 1;
+      open_commit = e;
+      open_decider = REG_PROTECT_STATUS;
+    end else begin
+      apb_done(e, 0);
     end
   endfunction
 
@@ -672,7 +700,8 @@ module dsc_scoreboard #(
     event_t later[$];
     commit_open = 0;
     if (before_build) begin
-      commits_open_before++;
+      if (open_commit.addr == REG_FORCE) forces_open_before++;
+      else commits_open_before++;
       check_commit_before(open_commit);
     end
     apb_done(open_commit, before_build);
@@ -684,8 +713,9 @@ module dsc_scoreboard #(
   function automatic void feed(event_t e);
     if (!commit_open) begin
       apply_event(e);
-    end else if (e.kind == EVENT_APB && !e.write && e.addr == REG_COMMIT_STATUS && !e.slverr) begin
-      decide_commit(!e.rdata[COMMIT_REASON_PASSED]);
+    end else if (e.kind == EVENT_APB && !e.write && e.addr == open_decider && !e.slverr) begin
+      decide_commit((open_decider == REG_COMMIT_STATUS) ? !e.rdata[COMMIT_REASON_PASSED] :
+                                                          !e.rdata[PROTECT_FORCE_REFUSED]);
       feed(e);
     end else begin
       commit_held.push_back(e);
@@ -794,14 +824,18 @@ module dsc_scoreboard #(
           read_known = e.fault_known;
           model.fault_read_level(read_level, read_known);
         end
-        if (e.write && e.addr == REG_COMMIT && model.running && model.build_waiting &&
-            !model.build_skipped)
+        if (e.write && (e.addr == REG_COMMIT || e.addr == REG_FORCE) && model.running &&
+            model.build_waiting && !model.build_skipped)
           case (commit_order(e))
             ORDER_BEFORE: begin
-              commits_before_build++;
+              if (e.addr == REG_FORCE) forces_before_build++;
+              else commits_before_build++;
               apb_done(e, 1);
             end
-            ORDER_OPEN: open_commit_write(e);
+            ORDER_OPEN: begin
+              if (e.addr == REG_FORCE) open_force_write(e);
+              else open_commit_write(e);
+            end
             default: apb_done(e, 0);
           endcase
         else apb_done(e, 0);
@@ -850,7 +884,8 @@ module dsc_scoreboard #(
       else decide(0, 1);
     end
     if (commit_open) begin
-      fail("no COMMIT_STATUS read between a COMMIT write at a build start and the next strobe");
+      fail($sformatf("no status read between a %s write at a build start and the next strobe",
+                     (open_commit.addr == REG_FORCE) ? "FORCE" : "COMMIT"));
       decide_commit(0);
     end
     normal = running && have_strobe && frame_number == previous_frame + 1;
@@ -1608,7 +1643,7 @@ module dsc_scoreboard #(
   function automatic void final_check();
     if (undecided) fail($sformatf("no list for the undecided strobe %0d", undecided_frame));
     if (choice_open) fail($sformatf("no list after strobe %0d to show which strobe took it", next_frame));
-    if (commit_open) fail("a COMMIT write at a build start was never followed by a COMMIT_STATUS read");
+    if (commit_open) fail("a COMMIT or FORCE write at a build start was never followed by its status read");
     if (expected.size() != 0)
       fail($sformatf("%0d expected lists never sent, the first for strobe %0d", expected.size(),
                      expected[0].frame));
@@ -1632,6 +1667,9 @@ module dsc_scoreboard #(
     if (load_reads_open != 0)
       $display("scoreboard: %0d load report reads during a build, %0d of them showing a build not yet known to have ended",
                load_reads_open, load_reads_newer);
+    if (forces_before_build + forces_open != 0)
+      $display("scoreboard: %0d FORCE writes set up by the strobe before a build start, %0d set up before the build had surely started with S its frame (%0d of them taken before it)",
+               forces_before_build, forces_open, forces_open_before);
     if (loose_reads != 0)
       $display("scoreboard: %0d counter reads under traffic within their bounds, %0d met an update of their counter, %0d were below the model's count at their end",
                loose_reads, loose_reads_moving, loose_reads_below);
