@@ -948,8 +948,9 @@ An automatic switch decided at strobe n sends its first list on the new port
 at strobe n + 1. That strobe comes at worst ``HOLD_OFF + 2`` frames plus
 ``SYNC_DEPTH + 2`` cycles after the fault level is set, when the first strobe
 after the change misses it (see `Fault inputs`_). A forced command written in
-frame n has S at least n + 2 and sends its first list on the new port at
-strobe S. If the build of S overruns its deadline, the first list on the new
+frame n has S at least n + 1 while the build of n + 1 has not started, and at
+least n + 2 after that (see `Forced switch`_). It sends its first list on the
+new port at strobe S. If the build of S overruns its deadline, the first list on the new
 port is the empty record.
 
 Fronthaul path
@@ -1184,9 +1185,9 @@ The emitter keeps a copy of the pinned and quiet records of the last list sent
 from a build, with the ``EPOCH`` it was built under. When the deadline is
 missed:
 
-* if the copy exists, holds at least one record and was built under the current
-  ``EPOCH``, its records are sent with ``FRAME`` set to the current frame and
-  ``REPEAT`` and ``MISS`` set;
+* if the copy exists, holds at least one record and was built under the
+  ``EPOCH`` current when the list is chosen, its records are sent with
+  ``FRAME`` set to the current frame and ``REPEAT`` and ``MISS`` set;
 * otherwise the empty record is sent with ``EMPTY`` and ``MISS``.
 
 A port switch changes ``EPOCH`` as a commit does, so a copy built on the old
