@@ -784,10 +784,16 @@ Weaknesses
 * The move cases check the blackout and the tuning gap at the ONU with their
   own arithmetic on the lists that were sent. The random runs with moves rely
   on the reference model alone for the blackout.
-* Apart from ``commit_at_build_start``, the testbench starts no APB access
-  from shortly before a strobe until the build after it has surely started.
-  That test runs on the small build only, and it sets up no other access, no
-  ``FORCE`` write and no resync around the build start.
+* Apart from ``commit_at_build_start``, ``force_at_build_start``,
+  ``repeat_binding`` and ``switch_binding``, the testbench starts no APB
+  access from shortly before a strobe until the build after it has surely
+  started. ``commit_at_build_start`` runs on the small build only and sets
+  up no other access and no resync around the build start.
+* A ``FORCE`` write for the next build's frame, set up during the advance
+  hold, takes its side of the build start from the next ``PROTECT_STATUS``
+  read, so ``FORCE_REFUSED`` cannot fail there (``force_at_build_start``).
+  Only the switch frame, ``COMMIT_REFUSED`` and the port of the next list
+  are checked against it.
 * A ``COMMIT`` write set up after a strobe and before the advance hold after
   it ends may fall on either side of the build start, which the ports do not
   show. For such a write the scoreboard takes the side from the block's own
