@@ -71,6 +71,19 @@ class dsc_model;
   bit [31:0] delivered[];
   bit [31:0] flushed[];
 
+  // STOP WALK
+  // A write that clears ENABLE applies the whole stop at once, while the
+  // block takes a bounded time over it. With stop_bounds set, reads of what
+  // the stop moves accept any value between the old and the new one until
+  // the testbench says that the bound has passed.
+  bit stop_bounds;
+  bit stop_running_open;     // STATUS.RUNNING may still read 1
+  bit stop_ledger_open;      // FLUSHED and OUTSTANDING may still hold the old bytes
+  int stop_reports;          // reports stored when the bank flush starts
+  bit [31:0] stop_flushed_before[];
+  bit [31:0] stop_outstanding_before[];
+  bit [31:0] stop_flushed_reports_before;
+
   // STATISTICS
   bit [47:0] granted_words[];
   bit [47:0] used_words[];
@@ -174,6 +187,11 @@ class dsc_model;
   // Synchronized fault levels that PROTECT_STATUS.FAULT reads show from now
   // on; masked from the reads while not known.
   extern function void fault_read_level(bit [1:0] level, bit known);
+  extern function void running_bound_passed();
+  extern function void ledger_bound_passed();
+  // Whether a read of addr falls in an open stop window, and the values it
+  // may return there
+  extern function bit stop_range(bit [15:0] addr, output bit [31:0] low, output bit [31:0] high);
 
   // REGISTERS
   extern function void count(int k);

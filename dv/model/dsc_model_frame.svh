@@ -347,6 +347,17 @@ function void dsc_model::stop_running();
   build_since_running = 1'b0;
   protect_stop();
 
+  // Old values of what the stop walk moves, for reads inside its bounds
+  stop_reports = 0;
+  foreach (banks[f]) stop_reports += banks[f].reports.size();
+  for (int i = 0; i < fh_allocs; i++) begin
+    stop_flushed_before[i] = flushed[i];
+    stop_outstanding_before[i] = 32'(outstanding_bytes(i));
+  end
+  stop_flushed_reports_before = counters[FLUSHED_REPORTS];
+  stop_running_open = stop_bounds;
+  stop_ledger_open = stop_bounds;
+
   if (unsent != null) begin
     for (int i = 0; i < fh_allocs; i++) flush_bytes(i, unsent.scheduled[i]);
     unsent = null;

@@ -61,6 +61,12 @@ function void dsc_model::reset();
   reported = new[fh_allocs];
   delivered = new[fh_allocs];
   flushed = new[fh_allocs];
+  stop_running_open = 1'b0;
+  stop_ledger_open = 1'b0;
+  stop_reports = 0;
+  stop_flushed_before = new[fh_allocs];
+  stop_outstanding_before = new[fh_allocs];
+  stop_flushed_reports_before = '0;
 
   granted_words = new[allocs];
   used_words = new[allocs];
@@ -409,7 +415,7 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
     16'h000C: return {16'(report_depth), 16'(max_records)};
     16'h0010: return {31'b0, enable};
     16'h0014: begin
-      care_mask = 32'h0000_0003;
+      care_mask = stop_running_open ? 32'h0000_0001 : 32'h0000_0003;
       return {30'b0, running, 1'b1};
     end
     16'h0018: return commit_frame;
@@ -439,7 +445,10 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
 
   if (addr >= 16'h0040 && addr <= 16'h0060) return shadow.scalar_word[(addr-16'h0040)/4];
 
-  if (addr >= 16'h0100 && addr < 16'h0100 + 4 * COUNTERS) return counters[(addr-16'h0100)/4];
+  if (addr >= 16'h0100 && addr < 16'h0100 + 4 * COUNTERS) begin
+    if (stop_running_open && (addr - 16'h0100) / 4 == FLUSHED_REPORTS) care_mask = '0;
+    return counters[(addr-16'h0100)/4];
+  end
 
   if (addr >= 16'h0400 && addr < 16'h0400 + 16 * fh_allocs)
     return shadow.fronthaul_word[(addr-16'h0400)/4];
@@ -455,6 +464,7 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
   if (addr >= 16'h0C00 && addr < 16'h0C00 + 16 * fh_allocs) begin
     index = (addr - 16'h0C00) / 16;
     ledger(index, unused_reported, unused_delivered, unused_flushed, unused_outstanding);
+    if (stop_ledger_open && (addr - 16'h0C00) % 16 >= 8) care_mask = '0;
     case ((addr - 16'h0C00) % 16)
       0: return unused_reported;
       4: return unused_delivered;
@@ -507,6 +517,45 @@ function bit [31:0] dsc_model::read_word(bit [15:0] addr, output bit [31:0] care
 
   error = 1'b1;
   return '0;
+endfunction
+
+// STOP WINDOWS
+function void dsc_model::running_bound_passed();
+  stop_running_open = 1'b0;
+endfunction
+
+function void dsc_model::ledger_bound_passed();
+  stop_running_open = 1'b0;
+  stop_ledger_open = 1'b0;
+endfunction
+
+function bit dsc_model::stop_range(bit [15:0] addr, output bit [31:0] low, output bit [31:0] high);
+  int index;
+  bit [31:0] unused_reported;
+  bit [31:0] unused_delivered;
+  bit [31:0] now_flushed;
+  bit [31:0] now_outstanding;
+  low = '0;
+  high = '0;
+  addr = {addr[15:2], 2'b00};
+  if (stop_running_open && addr == 16'h0100 + 16'(4 * FLUSHED_REPORTS)) begin
+    low = stop_flushed_reports_before;
+    high = counters[FLUSHED_REPORTS];
+    return 1'b1;
+  end
+  if (!stop_ledger_open || addr < 16'h0C00 || addr >= 16'h0C00 + 16 * fh_allocs ||
+      (addr - 16'h0C00) % 16 < 8)
+    return 1'b0;
+  index = (addr - 16'h0C00) / 16;
+  ledger(index, unused_reported, unused_delivered, now_flushed, now_outstanding);
+  if ((addr - 16'h0C00) % 16 == 8) begin
+    low = stop_flushed_before[index];
+    high = now_flushed;
+  end else begin
+    low = now_outstanding;
+    high = stop_outstanding_before[index];
+  end
+  return 1'b1;
 endfunction
 
 // LOAD REPORT

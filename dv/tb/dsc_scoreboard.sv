@@ -257,6 +257,7 @@ module dsc_scoreboard #(
   bit          adv_released;       // the advance hold after the latest accepted strobe has ended
   longint      adv_release_cycle;  // first cycle with TREADY high after it
   longint      apb_setup_cycle;
+  longint      apb_done_cycle;
   bit          apb_setup_released;
   bit          commit_open;
   event_t      open_commit;
@@ -296,6 +297,28 @@ module dsc_scoreboard #(
   bit          apb_setup_status_released;
   int unsigned load_reads_open;               // read while a build may still run
   int unsigned load_reads_newer;              // of them, showing a build not yet known to have ended
+  // STOP WALK
+  // After the write that clears ENABLE, RUNNING falls within the States
+  // section's bound, counted from the later of the write and the end of the
+  // build in progress, which the ports bound by BUILD_BOUND after the advance
+  // hold ends. The ledger's flush follows within STOP_LEDGER_BOUND of the
+  // fall and the best-effort state within ALLOCS + 4. Reads in between take
+  // any value that the model allows, and the inputs stay held while RUNNING
+  // reads 1. Cycles follow the read rule: a read set up in cycle s returns
+  // the state of cycle s + 1.
+  localparam int STOP_LEDGER_BOUND = 256;
+  localparam int STOP_FLUSH_BASE = 4 * FH_ALLOCS + 48;
+  localparam int STOP_BEST_EFFORT_BOUND = ALLOCS + 4;
+  bit          stop_active;
+  longint      stop_write_cycle;     // the write's last cycle
+  longint      stop_build_end;       // latest end of the build in progress, -1 if none
+  longint      stop_running_bound;   // reads set up from here on see RUNNING 0
+  longint      stop_fall_cycle;      // first cycle known to show RUNNING 0, -1 until seen
+  longint      stop_ledger_bound;
+  longint      stop_high_until;      // latest cycle seen with RUNNING 1
+  longint      stop_first_beat;      // first input beat after the write, -1 if none
+  int unsigned stop_walks;
+  int unsigned stop_window_reads;
 
   // Tuning gaps, in ONU time from the start of the first frame of the run of
   // consecutive lists. The lists sent are checked, and so are the model's
@@ -352,6 +375,9 @@ module dsc_scoreboard #(
                 OUTCOME_FRAMES, WAVELENGTHS);
     model.defer_exposures = 1;
     model.load_at_build_end = 1;
+    model.stop_bounds = 1;
+    stop_walks = 0;
+    stop_window_reads = 0;
     errors = 0;
     lists_checked = 0;
     records_checked = 0;
@@ -462,6 +488,9 @@ module dsc_scoreboard #(
     read_known = 0;
     clear_tuning(sent_tuning);
     clear_tuning(model_tuning);
+    stop_active = 0;
+    stop_fall_cycle = -1;
+    stop_first_beat = -1;
   endfunction
 
   function automatic void clear_tuning(ref tuning_state_t state);
@@ -585,14 +614,18 @@ module dsc_scoreboard #(
   // APB
   function automatic void apb_done(event_t access, bit before_build = 0);
     bit expected_error;
+    bit stopping;
     bit [31:0] data, mask;
     bit [15:0] addr;
     addr = access.addr;
     apb_checked++;
     if (access.write) begin
+      stopping = addr == REG_CTRL && access.strb[0] && !access.wdata[CTRL_ENABLE] && enabled &&
+          model.running;
       expected_error = before_build ?
           model.apb_write_before_build(addr, access.wdata, access.strb) :
           model.apb_write(addr, access.wdata, access.strb);
+      if (stopping && !expected_error) stop_begins(access.done_cycle);
       if (access.slverr !== expected_error)
         fail($sformatf("APB write 0x%04h = 0x%08h strobes %b: PSLVERR %b, expected %b", addr,
                        access.wdata, access.strb, access.slverr, expected_error));
@@ -618,10 +651,13 @@ module dsc_scoreboard #(
       end
     end else begin
       if (is_load(addr) && access.status_released) model.load_builds_ended();
+      if (stop_active) stop_read(access);
       expected_error = model.apb_read(addr, data, mask);
       if (access.slverr !== expected_error)
         fail($sformatf("APB read 0x%04h: PSLVERR %b, expected %b", addr, access.slverr,
                        expected_error));
+      else if (!expected_error && stop_active && stop_window_read(access))
+        ;
       else if (!expected_error && loose_counter_reads && is_count(addr))
         check_loose_read(access, data);
       else if (!expected_error && is_load(addr) && !access.status_released)
@@ -633,6 +669,65 @@ module dsc_scoreboard #(
         fail($sformatf("irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%08h", access.irq,
                        access.rdata, irq_enable));
     end
+  endfunction
+
+  // STOP WALK
+  function automatic void stop_begins(longint write_cycle);
+    if (latest_info.status_released || last_accepted_strobe < 0) stop_build_end = -1;
+    else if (adv_released) stop_build_end = adv_release_cycle + BUILD_BOUND;
+    else stop_build_end = last_accepted_strobe + HOLD_BOUND + REPORT_DEPTH * (LOOKAHEAD + 1) +
+        BUILD_BOUND;
+    stop_active = 1;
+    stop_walks++;
+    stop_write_cycle = write_cycle;
+    // The model counts the stored reports once its build has run, as the
+    // block does after the build in progress has ended.
+    stop_running_bound = (stop_build_end > write_cycle ? stop_build_end : write_cycle) +
+        STOP_FLUSH_BASE + longint'(model.stop_reports);
+    stop_fall_cycle = -1;
+    stop_ledger_bound = stop_running_bound + STOP_LEDGER_BOUND;
+    stop_high_until = write_cycle;
+    stop_first_beat = -1;
+  endfunction
+
+  function automatic void stop_beat_check();
+    if (stop_first_beat >= 0 && stop_first_beat <= stop_high_until)
+      fail($sformatf("input beat accepted in cycle %0d, %0d cycles after ENABLE was cleared, while RUNNING still read 1 in cycle %0d",
+                     stop_first_beat, stop_first_beat - stop_write_cycle, stop_high_until));
+  endfunction
+
+  // Bounds passed by the setup of a read, and what a STATUS read shows
+  function automatic void stop_read(event_t access);
+    longint setup;
+    setup = access.setup_cycle;
+    if (model.stop_running_open && setup >= stop_running_bound) begin
+      model.running_bound_passed();
+      stop_fall_cycle = stop_running_bound + 1;
+    end
+    if (model.stop_ledger_open && setup >= stop_ledger_bound) begin
+      model.ledger_bound_passed();
+      stop_active = 0;
+    end
+    if (access.addr != REG_STATUS || !model.stop_running_open || access.slverr) return;
+    if (access.rdata[STATUS_RUNNING]) begin
+      stop_high_until = setup + 1;
+      stop_beat_check();
+    end else begin
+      stop_fall_cycle = setup + 1;
+      stop_ledger_bound = setup + STOP_LEDGER_BOUND;
+      model.running_bound_passed();
+    end
+  endfunction
+
+  // A read inside an open window, checked against the model's range
+  function automatic bit stop_window_read(event_t access);
+    bit [31:0] low, high;
+    if (!model.stop_range(access.addr, low, high)) return 0;
+    stop_window_reads++;
+    if (access.rdata < low || access.rdata > high)
+      fail($sformatf("APB read 0x%04h %0d cycles after ENABLE was cleared: %0d, outside %0d to %0d",
+                     access.addr, access.setup_cycle - stop_write_cycle, access.rdata, low, high));
+    return 1;
   endfunction
 
   // The build after the latest strobe switches a commit that came before it
@@ -898,6 +993,10 @@ module dsc_scoreboard #(
     // The empty record of a resync waits behind a list still owed, and the
     // next strobe may come first and take its place.
     resync_waits = enabled && running && have_strobe && !normal && list_owed_at_strobe;
+    if (enabled && !running && stop_fall_cycle >= 0 &&
+        cycle < stop_fall_cycle + STOP_BEST_EFFORT_BOUND)
+      fail($sformatf("start strobe %0d cycles after RUNNING fell, before the best-effort state is surely cleared",
+                     cycle - stop_fall_cycle));
     if (enabled) begin
       last_accepted_strobe = cycle;
       adv_released = 0;
@@ -1517,6 +1616,11 @@ module dsc_scoreboard #(
       powered_up = 1'b1;
 
       // Messages before a strobe of the same cycle
+      if (stop_active && stop_first_beat < 0 && cycle > stop_write_cycle &&
+          ((adv_tvalid && adv_tready) || (sts_tvalid && sts_tready))) begin
+        stop_first_beat = cycle;
+        stop_beat_check();
+      end
       if (adv_tvalid && adv_tready) begin
         adv_beats.push_back(adv_tdata);
         if (adv_tlast) begin
@@ -1559,6 +1663,7 @@ module dsc_scoreboard #(
 
       if (apb_psel && apb_penable && apb_pready) begin
         event_t access;
+        apb_done_cycle = cycle;
         access.kind = EVENT_APB;
         access.addr = {apb_paddr[15:2], 2'b00};
         access.write = apb_pwrite;
@@ -1673,6 +1778,9 @@ module dsc_scoreboard #(
     if (loose_reads != 0)
       $display("scoreboard: %0d counter reads under traffic within their bounds, %0d met an update of their counter, %0d were below the model's count at their end",
                loose_reads, loose_reads_moving, loose_reads_below);
+    if (stop_walks != 0)
+      $display("scoreboard: %0d stops, %0d reads inside their flush bounds", stop_walks,
+               stop_window_reads);
     $display("scoreboard: %0d moves seen, %0d tuning gaps checked, %0d in the model's lists",
              moves_seen, tuning_checks, model_tuning.tuning_checks);
     $display("scoreboard: %0d lists on port 0 and %0d on port 1, %0d bursts checked at the ONUs (%0d in the model's lists), %0d model ledger checks",

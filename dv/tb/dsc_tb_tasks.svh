@@ -43,6 +43,7 @@ longint           tod_offset_ticks = 0; // added to the TOD of every strobe
 longint           watchdog_limit = 10000000; // cycles, +watchdog=N overrides
 int unsigned      frames_run;
 bit               strobe_beside_access = 0; // a test times an access across the strobe itself
+bit               apb_unheld = 0;      // the next accesses may start inside the window above
 bit               early_strobe_planned;
 longint           early_strobe_cycle;
 
@@ -105,8 +106,8 @@ always @(posedge clk) begin
     else if (scoreboard.list_end_cycles[lists_before_last_strobe-1] + post_strobe_guard > free)
       free = scoreboard.list_end_cycles[lists_before_last_strobe-1] + post_strobe_guard;
   end
-  apb_hold <= (framer.cycle + 1 < free) ||
-      (strobe_planned && framer.cycle + APB_GUARD >= planned_strobe_cycle);
+  apb_hold <= !apb_unheld && ((framer.cycle + 1 < free) ||
+      (strobe_planned && framer.cycle + APB_GUARD >= planned_strobe_cycle));
 end
 
 // FAULT DRIVER
@@ -471,6 +472,66 @@ endfunction
 
 task automatic enable();
   write(REG_CTRL, 32'h1);
+endtask
+
+// STOP
+// Clears ENABLE at once, also inside the window after a strobe, and returns
+// the write's last cycle as the scoreboard counts it. A commit still pending
+// is switched in at the stop.
+task automatic stop(output longint write_cycle);
+  apb_unheld = 1;
+  write_checked(REG_CTRL, 32'h0, 0);
+  apb_unheld = 0;
+  @(posedge clk);
+  write_cycle = scoreboard.apb_done_cycle;
+  running = 0;
+  have_frame = 0;
+  // The stop flushes every held byte, so the ONUs' data is never granted
+  for (int i = 0; i < FH_ALLOCS; i++) void'(receiver.onus.forget(i, current_frame - 32'h7FFF_FFFF));
+  if (commit_waiting) begin
+    built_config = waiting_commit.cfg;
+    built_config_valid = 1;
+    commit_waiting = 0;
+  end
+endtask
+
+// Polls STATUS back to back until RUNNING reads 0. Returns the setup cycles
+// of the last read that showed 1 and of the first that showed 0: RUNNING
+// fell after the cycle following the first and by the cycle following the
+// second.
+task automatic wait_stopped(output longint last_high, output longint first_low);
+  bit [31:0] status;
+  longint give_up;
+  give_up = scoreboard.stop_running_bound + 64;
+  last_high = -1;
+  first_low = -1;
+  apb_unheld = 1;
+  forever begin
+    read(REG_STATUS, status);
+    if (!status[STATUS_RUNNING]) begin
+      first_low = scoreboard.apb_setup_cycle;
+      break;
+    end
+    last_high = scoreboard.apb_setup_cycle;
+    if (scoreboard.cycle > give_up) begin
+      tb_fail($sformatf("RUNNING still reads 1 %0d cycles after ENABLE was cleared",
+                        scoreboard.cycle - scoreboard.stop_write_cycle));
+      break;
+    end
+  end
+  apb_unheld = 0;
+endtask
+
+// Enable again once RUNNING has fallen; the next strobe is the start strobe
+// of `first`. The build in progress at the stop has ended by the fall, so
+// neither the access nor the strobe waits for the bounds of earlier builds.
+task automatic restart(input bit [31:0] first);
+  build_end_bound = 0;
+  apb_free_cycle = 0;
+  apb_unheld = 1;
+  enable();
+  apb_unheld = 0;
+  current_frame = first - 1;
 endtask
 
 // Configure, commit at once and enable; the first strobe follows
