@@ -25,6 +25,15 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
+* ``stop_switch`` and ``stop_switch_small`` (in ``KNOWN_FAILING``). A build
+  stopped while it copies the Alloc-ID table in its commit switch never
+  runs, while the specification's States section says that a build in
+  progress runs to its end, and a build counts as started once its switch
+  is requested. On the small build every stop from 54 to 505 cycles after
+  the strobe (the copy ends about 532 cycles after it) leaves ``LOAD_FRAME``
+  at the frame before and the load report of that frame, and the stopped
+  build's bank is flushed, so ``FLUSHED_REPORTS`` counts its 400 reports. A
+  stop after the copy, in the rest of the advance hold, matches the model.
 
 Surviving mutants
 =================
@@ -666,14 +675,36 @@ Weaknesses
 * The random part of the ledger unit test never holds a list across a
   strobe. Only its directed cases and the top-level held-list and
   held-strobe tests do.
-* No top-level test clears ``ENABLE``, and no test checks the flush bounds
-  after ``RUNNING`` falls that the specification's States section gives. The
-  ledger's bound of 256 cycles rests on the per-event cycle counts of its
-  queue. Probe runs, not kept in the project, that cleared ``ENABLE`` under
-  traffic saw the ledger final 15 cycles and the DBA 516 cycles after the
-  fall. The reference model lowers ``RUNNING`` at the write that clears
-  ``ENABLE``, so a test that reads ``STATUS`` during the stop walk would fail
-  on the model's side until the model follows the States section.
+* The stop tests check the ledger's flush at its bound of 256 cycles after
+  the fall and the best-effort state only through the first build after a
+  start strobe placed ``ALLOCS + 4`` cycles after the fall. No register shows
+  the best-effort state, so a clear that ends later but before that build
+  reads it passes.
+* The tight check of ``RUNNING`` in ``stop_traffic`` takes the end of the
+  stopped build from the end of the advance hold plus ``BUILD_CYCLES``,
+  which the block reports itself. The scoreboard's own bound, from
+  ``BUILD_BOUND``, is about 16,000 cycles looser.
+* The model applies the counters, histogram bins and load report of the
+  build in progress at the stop, while the block updates them until that
+  build ends, before ``RUNNING`` falls. A read of them during the stop walk
+  would fail on the model's side, so the tests read them only after the
+  fall.
+* ``stop_switch`` shows that its build has started by the refusal of a
+  ``FORCE`` written just before the stop, set up 48 cycles or more after the
+  strobe. The specification bounds the switch request only through
+  ``HOLD_BOUND``, so a block that requests it later fails that test at its
+  ``PROTECT_STATUS`` read. ``STATUS.BUILD_BUSY`` is set only from the end of
+  the switch, after the Alloc-ID copy, so it does not show the start of a
+  build as the Builds section defines it.
+* The specification leaves three cases of a stop open: whether a strobe
+  whose advance hold the stop cuts short still takes its ``tod`` sample
+  (``TOD_OFFSET``, ``TOD_ALARM``), what becomes of a list chosen but not yet
+  begun when ``ENABLE`` is cleared, and a write that sets ``ENABLE`` again
+  before ``RUNNING`` has fallen. The stop tests keep clear of all three. They
+  set ``TOD_THRESHOLD`` to its largest value, so that no alarm is counted,
+  and never read ``TOD_OFFSET``. In ``stop_switch`` the block counts no
+  alarm for a strobe stopped before its advance hold ended, while the model
+  takes the sample as the build runs.
 * The tuning invariant counts a move's gap from the ONU's bursts and tuning
   in the frame before the move only, which is what the specification's
   blackout guarantees. A move after a gap of more than eight frames without a

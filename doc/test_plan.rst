@@ -176,6 +176,31 @@ and keeps it back until the scoreboard knows that the build has ended:
 * A strobe whose status hold ended before the next strobe latches every
   report built before that strobe.
 
+The model applies a stop at the write that clears ``ENABLE``: the build in
+progress runs and is discarded, and every held byte is flushed. The block
+takes bounded time over the same work, so the scoreboard keeps three bounds
+from that write, with the read rule that a read set up in cycle s returns the
+state of cycle s + 1:
+
+* ``RUNNING`` reads 0 from ``4 * FH_ALLOCS + 48`` cycles, plus one per report
+  that the model still holds in its banks, after the later of the write and
+  the end of the build in progress. The ports bound that end by
+  ``BUILD_BOUND`` after the advance hold, or after ``HOLD_BOUND`` and the
+  reports that the strobe may flush if the hold had not ended, and a status
+  stream that was ready since the strobe shows no build in progress. Until
+  then ``RUNNING`` and ``FLUSHED_REPORTS`` may show either value, but a
+  ``RUNNING`` read as 0 closes the window for every later read.
+* ``FLUSHED`` and ``OUTSTANDING`` of every entry lie between their values
+  before and after the stop until 256 cycles after the fall, counted from the
+  first read that showed 0, or from the bound above if none did.
+* A start strobe less than ``ALLOCS + 4`` cycles after the fall fails the
+  run, since the best-effort state may not yet be clear.
+
+No input beat may move after the write while ``RUNNING`` still reads 1. The
+model does not follow the counters, histogram bins and load report that the
+build in progress updates during the stop walk, so the tests read them only
+after ``RUNNING`` has fallen, which comes after that build's end.
+
 Wavelength helpers
 ------------------
 
@@ -471,6 +496,51 @@ lists that the block sent.
      - default, small, random start state
      - reset alone, during the walk, in mid-traffic and mid-list, one-cycle
        resets, and an access in the first cycle after each reset
+   * - ``stop_traffic``
+     - default, small, small four-wavelength
+     - ``ENABLE`` cleared 16 cycles after the advance hold of strobe n + 1,
+       with the list of n + 1 begun and held after three records, the build
+       of n + 2 draining a bank of 1,000 reports (the status stream still
+       held), reports in the other banks, exposures open, a backlog from a
+       regrant bound of 300 bytes and 20% missing bursts, and best-effort
+       demand. ``STATUS`` is polled back to back: ``RUNNING`` must fall
+       while the list is still held and within the specification's bound
+       from the later of the write and the build's end, taken from the end
+       of the advance hold plus ``BUILD_CYCLES``, and the scoreboard checks
+       the bound from ``BUILD_BOUND``. ``BUILD_CYCLES`` must cover the
+       stopped build's reports and slots. The ledger words are read inside
+       and at the ledger's bound, with ``OUTSTANDING`` 0 and delivered plus
+       flushed equal to reported. A strobe in the stop walk (early) and one
+       of the next number after the fall leave ``STROBE_EARLY``,
+       ``RESYNC``, ``DEADLINE_MISS`` and ``CURRENT_FRAME`` as they were and
+       get no list. Messages after the fall count ``IDLE_DROP``. The held
+       list is then finished under backpressure, and the start strobe comes
+       ``ALLOCS + 4`` cycles after the fall, so the first build after it
+       shows any best-effort state left over. Six frames of traffic after the
+       restart are compared with the model
+   * - ``stop_switch``
+     - default, small
+     - ``ENABLE`` cleared inside the commit switch of the build of n + 2,
+       whose commit rewrites the weight of every best-effort entry so that
+       the Alloc-ID copy takes about 500 cycles. A ``FORCE`` to the active
+       port for S = n + 2, written just before the stop, must be refused by
+       the ``PASSED`` rule, which shows that the build had started. The
+       write is swept from 48 cycles after the strobe through the copy
+       (until ``COMMIT_DONE`` raises ``irq``) and the rest of the advance
+       hold, every 41 cycles on the small build and every 160 on the default
+       build, until it lands after the hold. Each stop must leave the
+       stopped build's frame in ``LOAD_FRAME`` and its load report, and the
+       model's ``FLUSHED_REPORTS``. Fails on the present block (see the
+       known issues)
+   * - ``stop_edge``
+     - small
+     - stops with no build in progress and exactly 200 stored reports, so
+       that each takes the same walk: the first finds the fall of
+       ``RUNNING``, and the next place one ``STATUS`` read at each setup
+       from three before to two after it, each followed at once by reads of
+       ``FLUSHED_REPORTS``, exact from the fall on, and of entry 0's
+       ``FLUSHED``. One read must show 1 and the read set up a cycle later
+       0, so an access falls in the first cycle after ``RUNNING`` falls
    * - ``random_traffic``
      - default, small, random start state
      - random reports, outcomes and status with ratio, spacing and delay

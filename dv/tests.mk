@@ -672,3 +672,33 @@ $(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,var
 TOP_TESTS += resync_back_held_random_sweep
 $(eval $(call top_test,resync_back_held_random_sweep,default,resync_held,22 29 52 62,variant=1))
 resync_back_held_random_small_COVERAGE_SEEDS := 1
+
+# STOPS
+# ENABLE cleared while a list is held, the build of the next frame drains a
+# bank of 1,000 reports and the other banks, carries, exposures and the
+# backlog hold bytes; cleared at setups swept through the commit switch of a
+# build that copies the Alloc-ID table, every 41 cycles on the small build
+# and every 160 on the default build; and stops with no build in progress
+# around which STATUS is read at each setup near the fall of RUNNING. Each
+# stop is followed by a restart from clean state. The small build has the
+# default build's 512 Alloc-ID entries, so its copy is as long, and the
+# default build's sweep is coarser to keep CI short. The fall of RUNNING
+# needs no build of its own for the default build.
+TOP_TESTS += \
+  stop_traffic \
+  stop_traffic_small \
+  stop_traffic_small4 \
+  stop_switch \
+  stop_switch_small \
+  stop_edge_small
+
+$(eval $(call top_test,stop_traffic,default,stop,1,variant=0))
+$(eval $(call top_test,stop_traffic_small,small,stop,1,variant=0))
+$(eval $(call top_test,stop_traffic_small4,small4,stop,1,variant=0))
+$(eval $(call top_test,stop_switch,default,stop,1,variant=1 step=160))
+$(eval $(call top_test,stop_switch_small,small,stop,1,variant=1))
+$(eval $(call top_test,stop_edge_small,small,stop,1,variant=2))
+
+# A build stopped in its Alloc-ID copy never runs: LOAD_FRAME, the load
+# report and FLUSHED_REPORTS show a bank flushed instead of a build.
+KNOWN_FAILING += stop_switch stop_switch_small
