@@ -516,7 +516,7 @@ lists that the block sent.
        get no list. Messages after the fall count ``IDLE_DROP``. The held
        list is then finished under backpressure, and the start strobe comes
        ``ALLOCS + 4`` cycles after the fall, so the first build after it
-       shows any best-effort state left over. Six frames of traffic after the
+       shows any best-effort state left over. Five frames of traffic after the
        restart are compared with the model
    * - ``stop_switch``
      - default, small

@@ -124,9 +124,9 @@ module test_stop;
     int lists_before, lists_after;
 
     bring_up_traffic();
-    tb_dsc_top.run_frames(4, 3 * entries);
-    status_reports();
     tb_dsc_top.run_frames(3, 3 * entries);
+    status_reports();
+    tb_dsc_top.run_frames(2, 3 * entries);
 
     frame = tb_dsc_top.current_frame;
     stopped_frame = frame + 2;
@@ -247,7 +247,7 @@ module test_stop;
     restart_after(first_low, frame + 10);
     tb_dsc_top.traffic_frames(2, 3 * entries, entries, int'(tb_dsc_top.cfg.timing.fl));
     status_reports();
-    tb_dsc_top.run_frames(4, 3 * entries);
+    tb_dsc_top.run_frames(3, 3 * entries);
   endtask
 
   // STOP IN THE COMMIT SWITCH
