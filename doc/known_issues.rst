@@ -25,15 +25,6 @@ Failing tests
   ``protect_traffic_forced_small``, with a light load, meets the target on
   its seed 1 and misses it on seed 3. The figures of each build are in
   `Fronthaul wait after a delay rise`_.
-* ``stop_switch`` and ``stop_switch_small`` (in ``KNOWN_FAILING``). A build
-  stopped while it copies the Alloc-ID table in its commit switch never
-  runs, while the specification's States section says that a build in
-  progress runs to its end, and a build counts as started once its switch
-  is requested. On the small build every stop from 54 to 505 cycles after
-  the strobe (the copy ends about 532 cycles after it) leaves ``LOAD_FRAME``
-  at the frame before and the load report of that frame, and the stopped
-  build's bank is flushed, so ``FLUSHED_REPORTS`` counts its 400 reports. A
-  stop after the copy, in the rest of the advance hold, matches the model.
 
 Surviving mutants
 =================

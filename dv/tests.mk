@@ -699,5 +699,3 @@ $(eval $(call top_test,stop_switch,default,stop,1,variant=1 step=160))
 $(eval $(call top_test,stop_switch_small,small,stop,1,variant=1))
 $(eval $(call top_test,stop_edge_small,small,stop,1,variant=2))
 
-# A build stopped in its Alloc-ID copy never runs, while the States section says it runs to its end.
-KNOWN_FAILING += stop_switch stop_switch_small
