@@ -271,6 +271,7 @@ class dsc_model;
   extern function dsc_list_exposure take_list_exposure();
   extern function void record_sent(dsc_list_exposure list, record_t record, bit [31:0] current);
   extern function void list_sent(dsc_list_exposure list, bit [31:0] current);
+  extern function longint settling_bytes(dsc_list_exposure list);
   extern function void flush_waiting_exposures();
   extern function void strobe_over_list(dsc_list_exposure list, bit [31:0] frame);
   extern function void close_timeouts(bit [31:0] frame);

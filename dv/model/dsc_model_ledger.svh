@@ -194,6 +194,23 @@ function void dsc_model::list_sent(dsc_list_exposure list, bit [31:0] current);
     end
 endfunction
 
+// Bytes that the end of a list held over a strobe moves to the backlog from
+// exposures whose every tag was received while it was sent
+function longint dsc_model::settling_bytes(dsc_list_exposure list);
+  bit [47:0] key;
+  longint bytes;
+  bytes = 0;
+  if (list == null || !list.live || !list.strobed) return 0;
+  foreach (list.exposed[k]) begin
+    key = {16'(list.exposed[k]), list.frame};
+    if (!exposures.exists(key)) continue;
+    if (exposures[key].sending && !exposures[key].closed && exposures[key].open_tags == 0 &&
+        exposures[key].generation == generation[list.exposed[k]])
+      bytes += exposures[key].remaining;
+  end
+  return bytes;
+endfunction
+
 function void dsc_model::strobe_over_list(dsc_list_exposure list, bit [31:0] frame);
   if (list == null || !list.live) return;
   list.strobed = 1'b1;

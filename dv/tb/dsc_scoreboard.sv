@@ -270,6 +270,24 @@ module dsc_scoreboard #(
   int unsigned forces_open;
   int unsigned forces_open_before;
 
+  // BUILD START AT A HELD LIST'S END
+  // Bytes settled at the end of a list held over a strobe go to the build
+  // after that strobe only if it starts after the list's end. The ports show
+  // a start before it by the end of the advance hold, a ready status stream
+  // or a COMMIT for that build's frame refused with PASSED. They show a
+  // start after it by a COMMIT access set up by the strobe and still in its
+  // wait states. Any other such list end with bytes settled fails. These are
+  // read at the ports, because the model may hear of the strobe only after
+  // the list's end.
+  longint      build_shown_started;  // end of that refused COMMIT, -1 if none since the latest strobe
+  bit [31:0]   port_commit_frame;    // C as last written without PSLVERR
+  bit [31:0]   built_frame_high;     // latest frame of a build started before the latest strobe
+  bit          built_frame_known;
+  bit          start_commit_due;     // a COMMIT for the waiting build awaits its status read
+  longint      start_commit_done;
+  int unsigned settled_list_ends;
+  int unsigned settled_before_build;  // of them, list ends before the build started
+
   // COUNTER READS UNDER TRAFFIC
   // With loose_counter_reads set, a read of a counter word may return the
   // count of any cycle of its access. Every message accepted before a strobe
@@ -414,6 +432,8 @@ module dsc_scoreboard #(
     forces_before_build = 0;
     forces_open = 0;
     forces_open_before = 0;
+    settled_list_ends = 0;
+    settled_before_build = 0;
     loose_reads = 0;
     loose_reads_below = 0;
     loose_reads_moving = 0;
@@ -480,6 +500,10 @@ module dsc_scoreboard #(
     apb_setup_status_released = 0;
     commit_open = 0;
     commit_held.delete();
+    build_shown_started = -1;
+    port_commit_frame = 0;
+    built_frame_known = 0;
+    start_commit_due = 0;
     strobe_counts.delete();
     released_counts.delete();
     last_read.delete();
@@ -1001,6 +1025,13 @@ module dsc_scoreboard #(
       last_accepted_strobe = cycle;
       adv_released = 0;
       adv_release_cycle = -1;
+      build_shown_started = -1;
+      start_commit_due = 0;
+      if (have_strobe && running &&
+          (!built_frame_known || frame_diff(previous_frame + 1, built_frame_high) > 0)) begin
+        built_frame_high = previous_frame + 1;
+        built_frame_known = 1;
+      end
       older_info = previous_info;
       previous_info = latest_info;
       latest_info = '{default: 0, outcome: OUTCOME_NONE, front_built: FACT_OPEN,
@@ -1286,6 +1317,57 @@ module dsc_scoreboard #(
   endfunction
 
   // RECORDS
+  // A COMMIT for the frame of the build after the latest strobe, later than
+  // every build that may have started before that strobe, is refused with
+  // PASSED exactly when that build started before the access ended.
+  function automatic void watch_start_commit();
+    if (apb_pslverr) return;
+    if (apb_pwrite && {apb_paddr[15:2], 2'b00} == REG_COMMIT) begin
+      port_commit_frame = apply_strobes(port_commit_frame, apb_pwdata, apb_pstrb);
+      start_commit_due = running && have_strobe && apb_setup_cycle > last_accepted_strobe &&
+          port_commit_frame == previous_frame + 1 &&
+          (!built_frame_known || frame_diff(port_commit_frame, built_frame_high) > 0);
+      start_commit_done = cycle;
+    end else if (!apb_pwrite && {apb_paddr[15:2], 2'b00} == REG_COMMIT_STATUS && start_commit_due) begin
+      start_commit_due = 0;
+      if (apb_prdata[COMMIT_REASON_PASSED] && build_shown_started < 0)
+        build_shown_started = start_commit_done;
+    end
+  endfunction
+
+  // Whether the build after the latest strobe had started when the list
+  // ending in this cycle, held over that strobe, ended. The earliest start
+  // is in the cycle after the strobe, and a start waits for a COMMIT access
+  // in its wait states.
+  function automatic fact_e build_started_at_list_end();
+    if (adv_released || latest_info.status_released) return FACT_YES;
+    if (build_shown_started >= 0 && build_shown_started <= cycle) return FACT_YES;
+    if (cycle <= last_accepted_strobe) return FACT_NO;
+    if (apb_psel && apb_penable && apb_pwrite && {apb_paddr[15:2], 2'b00} == REG_COMMIT &&
+        apb_setup_cycle <= last_accepted_strobe && (!apb_pready || cycle >= last_accepted_strobe + 2))
+      return FACT_NO;
+    return FACT_OPEN;
+  endfunction
+
+  function automatic fact_e held_list_build_started(expected_t entry);
+    fact_e started;
+    longint bytes;
+    bit model_built;
+    started = build_started_at_list_end();
+    bytes = model.settling_bytes(entry.exposure);
+    if (bytes == 0) return started;
+    model_built = !undecided && !choice_open && !model.build_waiting;
+    settled_list_ends++;
+    if (started == FACT_NO) settled_before_build++;
+    if (started == FACT_OPEN)
+      fail($sformatf("cannot tell whether the build after strobe %0d had started when the held list of %0d ended, with %0d bytes settled at its end",
+                     previous_frame, entry.frame, bytes));
+    if (started == FACT_NO && model_built)
+      fail($sformatf("the model ran the build after strobe %0d before the held list of %0d ended, but that build starts after the list's end and must regrant its %0d settled bytes",
+                     previous_frame, entry.frame, bytes));
+    return started;
+  endfunction
+
   function automatic void list_done();
     expected_t entry;
     int newer_config;
@@ -1297,7 +1379,7 @@ module dsc_scoreboard #(
       return;
     end
     entry = expected.pop_front();
-    model.build_before_list_end = adv_released;
+    model.build_before_list_end = held_list_build_started(entry) == FACT_YES;
     model.strobe_not_applied = undecided || choice_open;
     model.list_sent(entry.exposure, previous_frame);
     model.build_before_list_end = 0;
@@ -1687,6 +1769,7 @@ module dsc_scoreboard #(
         access.floor_known = apb_setup_floor_known;
         access.setup_count = apb_setup_count;
         model_event(access);
+        watch_start_commit();
       end
       if (frame_start) strobe_seen();
 
@@ -1766,6 +1849,9 @@ module dsc_scoreboard #(
     if (choices_at_strobe != 0)
       $display("scoreboard: %0d lists chosen around the next strobe, %0d of them for the strobe before it",
                choices_at_strobe, choices_kept);
+    if (settled_list_ends != 0)
+      $display("scoreboard: %0d held lists ended with bytes settled, %0d of them before the build after their strobe started",
+               settled_list_ends, settled_before_build);
     if (commits_before_build + commits_open != 0)
       $display("scoreboard: %0d COMMIT writes in their wait states at a build start, %0d set up before the build had surely started (%0d of them taken before it)",
                commits_before_build, commits_open, commits_open_before);
