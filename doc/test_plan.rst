@@ -758,6 +758,24 @@ lists that the block sent.
        bytes of entry 0, so ``FLUSHED`` rises and ``OUTSTANDING`` falls by
        800, and ``OUT_TIMEOUT`` rises by 32. The small build has one tag per
        entry and gives the results of ``resync_back_settled``
+   * - ``resync_back_settled_started``
+     - default, small
+     - the set-up of ``resync_back_settled`` with a ``REGRANT_BOUND`` of
+       2,000. The framer takes the second list of 103 up to its last beat
+       and strobe 104 comes over it. A ``COMMIT`` for 105, set up 30 cycles
+       after the strobe, is refused with ``PASSED``, so the build of 105 has
+       started, and the last beat moves after the ``COMMIT_STATUS`` read and
+       before the advance hold ends. The build of 105 leaves the 800 settled
+       bytes alone, and since it started with the list of 104 waiting it has
+       no buffer, so the list of 105 is a miss. Entry 0 has 204 words in
+       slot 0 of the list of 106
+   * - ``resync_back_settled_started_timeout``
+     - default, small
+     - the same with a resync to 108 over the held list instead of strobe
+       104, and a ``COMMIT`` for 109. The resync discards the ended build of
+       104, so the build of 109 has a buffer and leaves entry 0 its 4 fixed
+       words, and 103 times out at the list's end as in
+       ``resync_back_settled``. Entry 0 has 204 words in the list of 110
    * - ``resync_back_held_random``
      - default, small (three seeds each)
      - holds from the first beat or part-way over two to five strobes, each

@@ -649,6 +649,19 @@ TOP_TESTS += \
   resync_back_unsent_tag \
   resync_back_unsent_tag_small
 
+# resync_back_settled_started takes the second list of 103 up to its last
+# beat, strobes 104 over it and lets that beat move after a COMMIT for 105
+# has been refused with PASSED, before the advance hold ends. The build of
+# 105 has then started, so the bytes settled at the list's end wait for the
+# build of 106. resync_back_settled_started_timeout does the same over a
+# resync to 108, which times 103 out at the list's end, and the bytes wait
+# for the build of 110.
+TOP_TESTS += \
+  resync_back_settled_started \
+  resync_back_settled_started_small \
+  resync_back_settled_started_timeout \
+  resync_back_settled_started_timeout_small
+
 $(eval $(call top_test,resync_back_held,default,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_held_small,small,resync_held,1,variant=0))
 $(eval $(call top_test,resync_back_dropped,default,resync_held,1,variant=2))
@@ -663,6 +676,10 @@ $(eval $(call top_test,resync_back_settled_timeout,default,resync_held,1,variant
 $(eval $(call top_test,resync_back_settled_timeout_small,small,resync_held,1,variant=6))
 $(eval $(call top_test,resync_back_unsent_tag,default,resync_held,1,variant=7))
 $(eval $(call top_test,resync_back_unsent_tag_small,small,resync_held,1,variant=7))
+$(eval $(call top_test,resync_back_settled_started,default,resync_held,1,variant=8))
+$(eval $(call top_test,resync_back_settled_started_small,small,resync_held,1,variant=8))
+$(eval $(call top_test,resync_back_settled_started_timeout,default,resync_held,1,variant=9))
+$(eval $(call top_test,resync_back_settled_started_timeout_small,small,resync_held,1,variant=9))
 $(eval $(call top_test,resync_back_held_random,default,resync_held,1 2 3,variant=1))
 $(eval $(call top_test,resync_back_held_random_small,small,resync_held,1 2 3,variant=1))
 

@@ -620,6 +620,87 @@ module test_resync_held;
     expect_ports();
   endtask
 
+  // SETTLED BYTES AT A LIST END AFTER THE BUILD START
+  // L2 is taken up to its last beat, and strobe `number` comes over it. A
+  // COMMIT for number + 1, set up WINDOW_COMMIT cycles after the strobe, is
+  // refused with PASSED, which shows at the ports that the build of
+  // number + 1 has started. L2's last beat then moves before the advance hold
+  // after the strobe ends, so that build leaves the settled bytes alone and
+  // the build after it regrants them in slot 0 of entry 0, within the bound
+  // of 2,000.
+  //
+  // Strobe 104 finds the build of 104 ended and waiting for its list, so the
+  // build of 105 has no buffer and strobe 105 misses. A resync to 108 times
+  // 103 out at L2's end and discards the build of 104, so the build of 109
+  // is sent with the fixed words of entry 0 alone.
+  localparam int WINDOW_COMMIT = 30;
+
+  task automatic settled_after_build_start(input bit [31:0] number);
+    bit [31:0] frame, status, unused;
+    longint strobe_at, commit_done, list_end, release_at;
+    bit write_error, read_error, resync;
+    tb_record_t record;
+    frame = FIRST_FRAME + 3;
+    resync = number != frame + 1;
+    settle_in_held_list(frame, 2000);
+    tb_dsc_top.take_all_but_last();
+    held_strobe(number, 0);
+    strobe_at = tb_dsc_top.last_strobe_cycle;
+
+    // COMMIT and its status during the advance hold, past the APB guard
+    while (tb_dsc_top.now() < strobe_at + WINDOW_COMMIT) @(negedge tb_dsc_top.clk);
+    tb_dsc_top.apb.access(1, REG_COMMIT, number + 1, 4'hF, unused, write_error, 1);
+    commit_done = tb_dsc_top.now();
+    @(negedge tb_dsc_top.clk);
+    tb_dsc_top.apb.access(0, REG_COMMIT_STATUS, 32'h0, 4'h0, status, read_error, 1);
+    tb_dsc_top.release_framer();
+    while (tb_dsc_top.sent.lists.size() <= held_list) @(posedge tb_dsc_top.clk);
+    list_end = tb_dsc_top.scoreboard.list_end_cycles[tb_dsc_top.scoreboard.list_end_cycles.size()-1];
+    release_at = tb_dsc_top.scoreboard.adv_release_cycle;
+    $display("strobe %0d in cycle %0d, COMMIT for %0d done in %0d (status 0x%08h), held list ended in %0d, advance hold ended in %0d",
+             number, strobe_at, number + 1, commit_done, status, list_end, release_at);
+    if (write_error || read_error)
+      tb_dsc_top.tb_fail($sformatf("PSLVERR on the COMMIT (%b) or its status read (%b)",
+                                   write_error, read_error));
+    if (!status[COMMIT_REFUSED] || !status[COMMIT_REASON_PASSED])
+      tb_dsc_top.tb_fail($sformatf("the COMMIT for %0d was not refused with PASSED (status 0x%08h), so the build of %0d had not started by cycle %0d",
+                                   number + 1, status, number + 1, commit_done));
+    if (release_at >= 0 && release_at <= list_end)
+      tb_dsc_top.tb_fail($sformatf("the advance hold ended in cycle %0d, before the held list's end in cycle %0d",
+                                   release_at, list_end));
+    expect_built(held_list, frame);
+    if (resync) begin
+      tb_dsc_top.quiet_inputs();
+      expect_settled_at_list_end(1);
+    end
+
+    // Lists of the strobe, of the build started during L2 and of the two after
+    repeat (3) tb_dsc_top.next_frame();
+    tb_dsc_top.settle();
+    if (tb_dsc_top.sent.lists.size() != held_list + 5)
+      tb_dsc_top.tb_fail($sformatf("%0d lists from L2 on, the test expected 5",
+                                   tb_dsc_top.sent.lists.size() - held_list));
+    if (resync) begin
+      tb_dsc_top.expect_sent_empty(held_list + 1, number);
+      expect_entry_zero_words(held_list + 2, number + 1, tb_dsc_top.cfg.fh_fixed[0],
+                              "built during the held list, no regrant");
+    end else begin
+      expect_built(held_list + 1, number);
+      if (held_list + 2 < tb_dsc_top.sent.lists.size()) begin
+        record = tb_dsc_top.sent.lists[held_list+2].records[0];
+        if (!rec_flags(record)[FLAG_MISS])
+          tb_dsc_top.tb_fail($sformatf("the list of %0d is not a miss: %s", number + 1,
+                                       tb_dsc_top.sent.list_text(held_list + 2)));
+      end
+    end
+    expect_entry_zero_words(held_list + 3, number + 2,
+                            (SETTLED_BYTES + 3) / 4 + tb_dsc_top.cfg.fh_fixed[0],
+                            "regrant of the settled bytes");
+    tb_dsc_top.print_ledger_totals(entries);
+    check_statistics();
+    expect_ports();
+  endtask
+
   initial if (tb_dsc_top.selected("resync_held")) begin
     case (tb_dsc_top.variant)
       1: random_holds();
@@ -632,6 +713,8 @@ module test_resync_held;
       5: held_exposure_regranted('{FIRST_FRAME + 4, FIRST_FRAME + 5}, 500);
       6: held_exposure_regranted('{FIRST_FRAME + 4 + 32'(tb_dsc_top.OUTCOME_FRAMES)}, 24'hFFFFFF);
       7: held_exposure_settled(1);
+      8: settled_after_build_start(FIRST_FRAME + 4);
+      9: settled_after_build_start(FIRST_FRAME + 4 + 32'(tb_dsc_top.OUTCOME_FRAMES));
       default: held_resync_back('{FIRST_FRAME + 4, FIRST_FRAME + 5, FIRST_FRAME + 4});
     endcase
     tb_dsc_top.finish_test();
