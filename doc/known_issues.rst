@@ -568,11 +568,18 @@ Timing and fan-out
 Weaknesses
 ==========
 
-* For an exposure settled at the end of a held list, the scoreboard tells
-  the model that the build of a strobe during the list has started once that
-  strobe's advance hold has ended. In the few cycles between the build's
-  start and the end of the hold the model would give the build the settled
-  bytes. Whether any test reaches that window was not checked.
+* Where a list held over a strobe ends with bytes settled at its end, the
+  scoreboard decides at the ports whether the build after that strobe had
+  started. It had if the advance or status hold of the strobe has ended, or
+  if a ``COMMIT`` for that build's frame, later than every build before the
+  strobe, was refused with ``PASSED``. It had not if the list ends in the
+  strobe's cycle or while a ``COMMIT`` set up by the strobe is in its wait
+  states. The specification bounds the start only by the strobe and the end
+  of the advance hold, so any other such list end fails the run.
+  ``resync_back_settled_started`` and ``resync_back_settled_started_timeout``
+  show the start by a refused ``COMMIT``. A probe of the build start in 89
+  of the tests found no other test in that window. The random tests of the
+  other families were not probed.
 * The random runs end with a check that the stimulus made what they test,
   and some seeds fail it with no fault: ``resync_back_held_random_small``
   makes no resync back over a held list on seed 233 in the simulator and

@@ -530,8 +530,7 @@ lists that the block sent.
        hold, every 41 cycles on the small build and every 160 on the default
        build, until it lands after the hold. Each stop must leave the
        stopped build's frame in ``LOAD_FRAME`` and its load report, and the
-       model's ``FLUSHED_REPORTS``. Fails on the present block (see the
-       known issues)
+       model's ``FLUSHED_REPORTS``
    * - ``stop_edge``
      - small
      - stops with no build in progress and exactly 200 stored reports, so
