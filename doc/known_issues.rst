@@ -702,7 +702,13 @@ Weaknesses
   set ``TOD_THRESHOLD`` to its largest value, so that no alarm is counted,
   and never read ``TOD_OFFSET``. In ``stop_switch`` the block counts no
   alarm for a strobe stopped before its advance hold ended, while the model
-  takes the sample as the build runs.
+  takes the sample as the build runs. By a reading of the RTL, not by a
+  test, the emitter still chooses lists while ``RUNNING`` reads 1, so a
+  strobe accepted before the stop whose build is still running gets that
+  build's list if it ends in time, or a repeat at its deadline, while the
+  States section says that the build is discarded. The block ignores every
+  strobe until ``RUNNING`` has fallen, also after ``ENABLE`` is set again,
+  and the model takes such a strobe as a start strobe.
 * The tuning invariant counts a move's gap from the ONU's bursts and tuning
   in the frame before the move only, which is what the specification's
   blackout guarantees. A move after a gap of more than eight frames without a
