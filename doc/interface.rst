@@ -819,8 +819,9 @@ and changes only at a switch, which happens at the start of a build. The port
 of frame n, ``port(n)``, is the active port at the accepted strobe of frame n.
 Every beat of every list chosen for strobe n, whether from a build, repeated
 or empty, carries ``m_axis_rec_tdest = port(n)``. The build of n + 1 starts
-after strobe n, so a list built for a port is always sent to that port, and
-a list once begun is finished on its port.
+after strobe n. If it starts after strobe n + 1 and before the next strobe, it
+does not switch (see `The switch`_). So a list built for a port is always sent
+to that port, and a list once begun is finished on its port.
 
 Served ONUs and delays
 ----------------------
@@ -868,8 +869,9 @@ at that strobe. If ``FAULT_COUNT[a]``, counted with strobe n, is at least
 ``HOLD_OFF + 1`` and the sample of port ``1 - a`` at strobe n is clear, the
 strobe makes an automatic request. Otherwise it makes none. The request of a
 strobe replaces that of the strobe before, and the first build that starts
-after the strobe takes it and clears it, so the switch normally happens at
-S = n + 1. A stop of the block clears a request that no build has taken.
+after the strobe and can take it (see `The switch`_) takes it and clears it,
+so the switch normally happens at S = n + 1. A stop of the block clears a
+request that no build has taken.
 
 With both faults set nothing switches. A port that recovers does not bring the
 block back by itself, but a later fault of the new active port does if the
@@ -889,10 +891,11 @@ one, sets ``FORCE_PENDING`` and clears ``FORCE_REFUSED``. Commands are
 accepted while a commit is pending.
 
 A pending command is taken at the start of the first build whose frame Y
-satisfies ``Y >= S`` (the signed 32-bit difference, as for a commit),
-including a build that follows a resync, and is then cleared. It asks for a
-switch if its port is not the active port at that start, and does nothing
-otherwise. A command stays pending while the block is not running.
+satisfies ``Y >= S`` (the signed 32-bit difference, as for a commit) and that
+can take it (see `The switch`_), including a build that follows a resync, and
+is then cleared. It asks for a switch if its port is not the active port at
+that start, and does nothing otherwise. A command stays pending while the
+block is not running.
 
 Because a build start waits for a ``FORCE`` write (see `Builds`_), the late
 check always compares against a build that started before the write began.
@@ -901,8 +904,14 @@ The switch
 ----------
 
 A build switches when its start takes an automatic request, a forced command
-that asks for a switch, or both. It switches once, to the port that is not
-active. At that start:
+that asks for a switch, or both. A build whose frame is already the current
+frame when it starts, because the strobe of that frame was accepted while its
+start was held (see `Builds`_), takes neither an automatic request nor a
+forced command, and both stay for the next build. That strobe has already
+sampled the active port as the port of the frame. A commit due at such a
+build is still switched in.
+
+A build switches once, to the port that is not active. At that start:
 
 * the active port changes, so the build and every later one use the new port,
   its served bits and its delays;
@@ -950,8 +959,9 @@ at strobe n + 1. That strobe comes at worst ``HOLD_OFF + 2`` frames plus
 after the change misses it (see `Fault inputs`_). A forced command written in
 frame n has S at least n + 1 while the build of n + 1 has not started, and at
 least n + 2 after that (see `Forced switch`_). It sends its first list on the
-new port at strobe S. If the build of S overruns its deadline, the first list on the new
-port is the empty record.
+new port at strobe S. If the build of S overruns its deadline, the first list
+on the new port is the empty record. Both latencies assume that the build that
+switches starts before the strobe of its own frame (see `The switch`_).
 
 Fronthaul path
 ==============
