@@ -135,7 +135,10 @@ is checked, in its wait states or the cycle that completes it
 (``commit_hold``), or while a ``FORCE`` write is in its setup or access phase
 or in the two cycles after it (``force_hold``). The late checks of both
 therefore compare against a build that started before the access. An access
-that begins after the decision can see the grant in its wait states.
+that begins after the decision can see the grant in its wait states. Such a
+hold can carry a build's start past the strobe of its own frame. The build
+still takes a due commit, and only its port decision changes (see `Switch
+control`_).
 
 Every grant is followed by ``build_start`` in the next cycle, also when
 ``ctrl_enable`` fell while the request was up (see `Frame sequencing`_).
@@ -233,7 +236,9 @@ commit alone.
 The register checker asserts that no build is decided in a ``COMMIT`` access's
 wait states or while an access holds the start, that ``EPOCH`` steps by one
 and only at a switch, that ``active_port`` changes only in the cycle after a
-decision while running, and that no tuning need is above ``FL``.
+decision while running, that a decision for the frame of the latest
+``strobe_event`` (its ``strobe_frame``) leaves ``active_port`` as it is, and
+that no tuning need is above ``FL``.
 
 Switch control
 --------------
@@ -269,6 +274,15 @@ steps of a started build to their end, and the served bits and delays must
 switch with the port. A ``COMMIT`` write holds build decisions from its setup
 phase through the cycle that completes it, so a build decided next to it
 always follows the status that the write leaves.
+
+A build whose frame is already the current frame takes neither the automatic
+request nor the forced command. ``own_strobe_reg`` registers
+``switch_request & (switch_frame == current_frame)`` every cycle, and a
+``decide`` with it set decides no port change and leaves the request and the
+command as they are. The register is exact in every decide cycle, because
+``current_frame`` moves only in a ``strobe_event`` cycle, in which no build is
+decided, and a request never begins with its own frame current. The 32-bit
+compare therefore stays off the decide path, which gains one gate.
 
 .. list-table::
    :header-rows: 1

@@ -458,6 +458,8 @@ module dsc_regs #(
       .force_frame(force_frame),
       .build_seen(latest_build_valid),
       .latest_build_frame(latest_build_frame),
+      .build_request(switch_request),
+      .current_frame(current_frame),
       .decide(decide),
       .decide_frame(decide_frame),
       .switch_port(switch_port),

@@ -25,6 +25,8 @@ module dsc_regs_protect #(
     input wire [`DSC_FRAME_W-1:0] latest_build_frame,
 
     // Build start
+    input  wire                    build_request,
+    input  wire [`DSC_FRAME_W-1:0] current_frame,
     input  wire                    decide,
     input  wire [`DSC_FRAME_W-1:0] decide_frame,
     output wire                    switch_port,
@@ -97,6 +99,7 @@ module dsc_regs_protect #(
   reg                               switch_event_reg;
   reg     [                    1:0] last_cause_reg;
   reg     [            FRAME_W-1:0] switch_frame_reg;
+  reg                               own_strobe_reg;  // the requested build's frame is current
 
   // FAULT COUNTS
   reg     [PORTS*FAULT_COUNT_W-1:0] count_next;
@@ -121,6 +124,22 @@ module dsc_regs_protect #(
   // to the new port.
   wire started_port = active_port_reg ^ switch_port_reg;
 
+  // BUILD AFTER ITS OWN STROBE
+  // A build whose strobe came while its start was held would be sent to the
+  // port sampled at that strobe, so it takes neither request. The compare is
+  // registered. Its inputs are still in a decide cycle, because a decide never
+  // falls in a strobe_event cycle and a request never begins with its own
+  // frame current.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_strobe_reg <= 1'b0;
+    end else begin
+      own_strobe_reg <= build_request & (decide_frame == current_frame);
+    end
+  end
+
+  wire takes_requests = ~own_strobe_reg;
+
   // FORCED COMMAND
   // Late unless S is after the latest build: S - F positive as a signed
   // 32-bit difference.
@@ -130,7 +149,7 @@ module dsc_regs_protect #(
 
   // Due when the build's frame is at or after S
   wire [FRAME_W-1:0] decide_lead = decide_frame - force_frame_reg;
-  wire force_due = force_pending_reg & ~decide_lead[FRAME_W-1];
+  wire force_due = force_pending_reg & ~decide_lead[FRAME_W-1] & takes_requests;
 
   // The write is applied after the decide, so a command accepted in a decide
   // cycle stays pending.
@@ -164,7 +183,8 @@ module dsc_regs_protect #(
   // the register unit runs the steps of a started build to their end and the
   // served bits and delays must switch with the port.
   wire forced_switch = force_due & (force_port_reg != started_port);
-  wire switch_now = forced_switch | auto_request_reg;
+  wire auto_taken = auto_request_reg & takes_requests;
+  wire switch_now = forced_switch | auto_taken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,7 +193,7 @@ module dsc_regs_protect #(
       decided_frame_reg <= {FRAME_W{1'b0}};
     end else if (decide) begin
       switch_port_reg   <= switch_now;
-      decided_cause_reg <= {forced_switch, auto_request_reg};
+      decided_cause_reg <= {forced_switch, auto_taken};
       decided_frame_reg <= decide_frame;
     end else if (apply_switch) begin
       switch_port_reg <= 1'b0;
@@ -203,7 +223,7 @@ module dsc_regs_protect #(
     end else if (!running) begin
       fault_count_reg  <= {PORTS * FAULT_COUNT_W{1'b0}};
       auto_request_reg <= 1'b0;
-    end else if (decide) begin
+    end else if (decide && takes_requests) begin
       auto_request_reg <= 1'b0;
     end
   end

@@ -19,7 +19,10 @@ module dsc_regs_checker #(
     input logic                                            init_done,
     input logic                                            running,
     input logic                                            switch_request,
+    input logic [                        `DSC_FRAME_W-1:0] switch_frame,
     input logic                                            switch_grant,
+    input logic                                            strobe_event,
+    input logic [                        `DSC_FRAME_W-1:0] strobe_frame,
     input logic                                            readout_request,
     input logic [                     `DSC_APB_ADDR_W-1:0] readout_address,
     input logic                                            readout_waiting,
@@ -128,6 +131,27 @@ module dsc_regs_checker #(
   assert_port_with_decide :
   assert property (running && $past(running) && active_port != $past(active_port) |-> $past(decide))
   else $error("regs active_port changed without a build decision");
+
+  // The latest accepted strobe, whose frame is the current frame
+  logic strobe_seen;
+  logic [`DSC_FRAME_W-1:0] latest_strobe_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_seen <= 1'b0;
+    end else if (strobe_event) begin
+      strobe_seen <= 1'b1;
+      latest_strobe_frame <= strobe_frame;
+    end
+  end
+
+  // A build of the current frame started after its own strobe, whose port is
+  // already sampled
+  wire late_decide = decide && strobe_seen && switch_frame == latest_strobe_frame;
+
+  assert_no_switch_after_own_strobe :
+  assert property (late_decide |=> $stable(active_port))
+  else $error("regs port switched by a build that started after the strobe of its frame");
 
   assert_switch_bound :
   assert property (switch_prepare |-> ##[1:SWITCH_BOUND] switch_apply)

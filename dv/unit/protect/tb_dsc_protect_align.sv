@@ -104,6 +104,8 @@ module tb_dsc_protect_align;
       .force_frame(32'd0),
       .build_seen(1'b0),
       .latest_build_frame(32'd0),
+      .build_request(1'b0),
+      .current_frame(32'd0),
       .decide(1'b0),
       .decide_frame(32'd0),
       .switch_port(),

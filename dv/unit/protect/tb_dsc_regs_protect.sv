@@ -30,6 +30,8 @@ module tb_dsc_regs_protect;
   logic [31:0] force_frame = '0;
   logic        build_seen = 1'b0;
   logic [31:0] latest_build_frame = '0;
+  logic        build_request = 1'b0;
+  logic [31:0] current_frame = '0;
   logic        decide = 1'b0;
   logic [31:0] decide_frame = '0;
   logic        switch_port;
@@ -58,6 +60,8 @@ module tb_dsc_regs_protect;
       .force_frame(force_frame),
       .build_seen(build_seen),
       .latest_build_frame(latest_build_frame),
+      .build_request(build_request),
+      .current_frame(current_frame),
       .decide(decide),
       .decide_frame(decide_frame),
       .switch_port(switch_port),
@@ -78,9 +82,11 @@ module tb_dsc_regs_protect;
   // Written from the rules of protection switching: per-port counts of
   // consecutive faulted strobes, one automatic request per strobe that the
   // next build takes, forced commands with the late check of a commit, and
-  // one switch per build to the port that is not active. The active port is
-  // the port of the latest build started (started_port), which the
-  // configuration follows at the build's switch edge (active).
+  // one switch per build to the port that is not active. A build of the
+  // current frame, whose strobe came while it was requested, takes neither
+  // request. The active port is the port of the latest build started
+  // (started_port), which the configuration follows at the build's switch
+  // edge (active).
   int unsigned        count                                                            [2];
   bit                 auto_request;
   bit                 pending;
@@ -97,6 +103,8 @@ module tb_dsc_regs_protect;
   bit                 refused_pulse;
   bit                 switch_pulse;
   bit                 check_switch_port;
+  logic        [31:0] model_current_frame;
+  bit                 model_strobe_seen;
   logic        [ 1:0] fault_history                                                    [$];
 
   int                 errors = 0;
@@ -106,6 +114,7 @@ module tb_dsc_regs_protect;
   int                 strobes = 0;
   int                 strobes_with_decide = 0;
   int                 strobes_in_switch = 0;
+  int                 late_decides = 0;
   int                 stops_in_switch = 0;
   int                 causes                                                           [4];
 
@@ -141,6 +150,8 @@ module tb_dsc_regs_protect;
     refused_pulse = 1'b0;
     switch_pulse = 1'b0;
     check_switch_port = 1'b0;
+    model_current_frame = '0;
+    model_strobe_seen = 1'b0;
   endtask
 
   // One clock edge with the inputs the DUT samples at it
@@ -149,6 +160,8 @@ module tb_dsc_regs_protect;
     bit due;
     bit forced;
     bit late;
+    bit own_strobe;
+    bit auto_taken;
 
     refused_pulse = 1'b0;
     switch_pulse = 1'b0;
@@ -156,14 +169,17 @@ module tb_dsc_regs_protect;
 
     // Build start: the port decision
     if (decide) begin
-      due = pending && frame_at_or_after(decide_frame, pending_frame);
+      own_strobe = model_strobe_seen && decide_frame == model_current_frame;
+      if (own_strobe) late_decides++;
+      due = !own_strobe && pending && frame_at_or_after(decide_frame, pending_frame);
       forced = due && pending_port != started_port;
-      decided = forced || auto_request;
+      auto_taken = !own_strobe && auto_request;
+      decided = forced || auto_taken;
       if (decided) started_port = !started_port;
-      decided_cause = {forced, auto_request};
+      decided_cause = {forced, auto_taken};
       decided_frame = decide_frame;
       if (due) pending = 1'b0;
-      auto_request = 1'b0;
+      if (auto_taken) auto_request = 1'b0;
       check_switch_port = 1'b1;
     end else if (apply_switch) begin
       if (decided) begin
@@ -189,6 +205,8 @@ module tb_dsc_regs_protect;
         else if (count[p] < COUNT_FULL) count[p]++;
       end
       auto_request = auto_enable && count[started_port] >= hold_off + 1 && !sample[!started_port];
+      model_current_frame = current_frame;
+      model_strobe_seen = 1'b1;
     end else if (!running) begin
       count = '{0, 0};
       auto_request = 1'b0;
@@ -265,23 +283,30 @@ module tb_dsc_regs_protect;
   // Inputs change at the falling edge. A build is the register unit's
   // sequence: decide with the build's frame, then apply_switch some cycles
   // later at the switch edge, after which the build counts for the late check.
+  // As from the time base, the current frame moves with strobe_event, and a
+  // request holds its frame from its first cycle, in which that frame is
+  // never current, and falls before the next request.
   logic [31:0] next_frame = 32'd100;
 
   task automatic idle(int cycles);
     repeat (cycles) @(negedge clk);
   endtask
 
-  task automatic strobe(int gap = 4);
-    strobe_event = 1'b1;
+  // A strobe of the frame before the next build by default
+  task automatic strobe(int gap = 4, logic [31:0] frame = next_frame - 1);
+    strobe_event  = 1'b1;
+    current_frame = frame;
     @(negedge clk);
     strobe_event = 1'b0;
     idle(gap);
   endtask
 
   task automatic build(logic [31:0] frame, int apply_delay = 2);
+    build_request = 1'b1;
     decide = 1'b1;
     decide_frame = frame;
     @(negedge clk);
+    build_request = 1'b0;
     decide = 1'b0;
     decide_frame = {$urandom};
     idle(apply_delay - 1);
@@ -334,6 +359,8 @@ module tb_dsc_regs_protect;
     force_write = 1'b0;
     build_seen = 1'b0;
     latest_build_frame = '0;
+    build_request = 1'b0;
+    current_frame = '0;
     decide = 1'b0;
     apply_switch = 1'b0;
     idle(2);
@@ -536,6 +563,48 @@ module tb_dsc_regs_protect;
     expect_port(1, "256 faulted strobes with a hold-off of 255");
   endtask
 
+  // A build requested before the strobe of its own frame and started after it
+  // takes neither request, and the next build switches.
+  task automatic own_strobe_case();
+    for (int forced = 0; forced < 2; forced++) begin
+      for (int gap = 0; gap < 3; gap++) begin
+        restart();
+        build(32'd10);
+        if (forced) begin
+          command(1'b1, 32'd11);
+        end else begin
+          auto_enable = 1'b1;
+          set_faults(2'b01);
+        end
+        build_request = 1'b1;
+        decide_frame  = 32'd11;
+        idle(1);
+        strobe(gap, 32'd11);
+        decide = 1'b1;
+        @(negedge clk);
+        build_request = 1'b0;
+        decide = 1'b0;
+        idle(2);
+        apply_switch = APPLY_ALWAYS ? 1'b1 : switch_port;
+        @(negedge clk);
+        apply_switch = 1'b0;
+        build_seen = 1'b1;
+        latest_build_frame = 32'd11;
+        next_frame = 32'd12;
+        idle(1);
+        expect_port(0, $sformatf("build after its own strobe, %0d cycles after it", gap));
+        if (forced && !force_pending) fail("forced command taken by a build after its strobe");
+        build(32'd12);
+        expect_port(1, "build after the one that started after its strobe");
+        if (last_cause !== (forced ? 2'd2 : 2'd1) || switch_frame !== 32'd12)
+          fail($sformatf(
+               "cause %0d at frame %0d after a build past its strobe", last_cause, switch_frame));
+        auto_enable = 1'b0;
+        set_faults(2'b00);
+      end
+    end
+  endtask
+
   // A stop between a build's decision and its switch edge, in every cycle
   // between them. The started build keeps its switch, which then moves the
   // active port at apply_switch.
@@ -566,17 +635,25 @@ module tb_dsc_regs_protect;
   endtask
 
   // RANDOM SEQUENCES
-  // Every input moves at random, with decide, apply and strobes in any
-  // order that the register unit and the time base can give.
+  // Every input moves at random, with requests, decide, apply and strobes in
+  // any order that the register unit and the time base can give. Some strobes
+  // carry the frame of the open request.
   task automatic random_case();
+    bit request_open = 1'b0;
     bit build_open = 1'b0;
+    int decide_in = 0;
     int apply_in = 0;
     logic [31:0] build_frame;
     restart();
     for (int step = 0; step < RANDOM_STEPS; step++) begin
       strobe_event = ($urandom_range(0, 5) == 0);
-      force_write  = ($urandom_range(0, 19) == 0);
-      force_port   = 1'($urandom);
+      if (strobe_event) begin
+        if (request_open && $urandom_range(0, 1)) current_frame = build_frame;
+        else if ($urandom_range(0, 9) == 0) current_frame = {$urandom};
+        else current_frame = next_frame - 1;
+      end
+      force_write = ($urandom_range(0, 19) == 0);
+      force_port  = 1'($urandom);
       case ($urandom_range(
           0, 3
       ))
@@ -602,7 +679,7 @@ module tb_dsc_regs_protect;
           apply_switch = APPLY_ALWAYS ? 1'b1 : switch_port;
           build_open   = 1'b0;
         end
-      end else if (running && !force_write && $urandom_range(0, 3) == 0) begin
+      end else if (!request_open && running && $urandom_range(0, 3) == 0) begin
         case ($urandom_range(
             0, 9
         ))
@@ -610,10 +687,21 @@ module tb_dsc_regs_protect;
           1: build_frame = next_frame - 32'($urandom_range(1, 40));
           default: build_frame = next_frame;
         endcase
-        decide = 1'b1;
+        while (build_frame == current_frame || build_frame == model_current_frame) build_frame++;
+        build_request = 1'b1;
         decide_frame = build_frame;
-        build_open = 1'b1;
-        apply_in = $urandom_range(1, 6);
+        request_open = 1'b1;
+        decide_in = $urandom_range(0, 3);
+      end
+      if (request_open && !build_open) begin
+        if (decide_in > 0) begin
+          decide_in--;
+        end else if (!force_write) begin
+          decide = 1'b1;
+          request_open = 1'b0;
+          build_open = 1'b1;
+          apply_in = $urandom_range(1, 6);
+        end
       end
       @(negedge clk);
       if (apply_switch) begin
@@ -621,10 +709,14 @@ module tb_dsc_regs_protect;
         latest_build_frame = build_frame;
         next_frame = build_frame + 1;
       end
-      if (!decide) decide_frame = {$urandom};
+      if (!request_open) begin
+        build_request = 1'b0;
+        decide_frame  = {$urandom};
+      end
     end
     strobe_event = 1'b0;
     force_write = 1'b0;
+    build_request = 1'b0;
     decide = 1'b0;
     apply_switch = 1'b0;
     running = 1'b1;
@@ -653,6 +745,7 @@ module tb_dsc_regs_protect;
     wrap_case();
     saturation_case();
     stop_in_switch_case();
+    own_strobe_case();
     for (int round = 0; round < 4; round++) random_case();
 
     $display("strobes %0d, switches %0d (automatic %0d, forced %0d, both %0d)", strobes, switches,
@@ -661,8 +754,9 @@ module tb_dsc_regs_protect;
     $display("strobes with a decide %0d, between a switching decide and its apply %0d",
              strobes_with_decide, strobes_in_switch);
     $display("stops between a decide and its apply %0d", stops_in_switch);
+    $display("builds started after the strobe of their frame %0d", late_decides);
     if (causes[1] == 0 || causes[2] == 0 || causes[3] == 0 || refusals == 0 ||
-        strobes_with_decide == 0 || strobes_in_switch == 0)
+        strobes_with_decide == 0 || strobes_in_switch == 0 || late_decides == 0)
       fail("a kind of switch, a refusal or a strobe case never happened");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -321,6 +321,9 @@ module tb_dsc_regs;
   logic [31:0] switch_frame_model;
   int fault_count_model[2];
   logic auto_request_model;
+  logic [31:0] strobe_frame_model;  // current frame, from the latest strobe
+  bit strobe_seen_model;
+  int late_decisions = 0;  // builds started after the strobe of their frame
   int switch_events_seen = 0;
   int forced_refusals = 0;
   logic [31:0] protect_read_snapshot;
@@ -381,6 +384,8 @@ module tb_dsc_regs;
     switch_frame_model = '0;
     fault_count_model = '{0, 0};
     auto_request_model = 1'b0;
+    strobe_frame_model = '0;
+    strobe_seen_model = 1'b0;
     protect_read_snapshot = '0;
     switch_frame_read_snapshot = '0;
     switch_in_progress = 1'b0;
@@ -915,23 +920,27 @@ module tb_dsc_regs;
     config_check_requested = 1'b1;
   endtask
 
-  // The port decision of a build start, from the rules of the switch control
+  // The port decision of a build start, from the rules of the switch control.
+  // A build of the current frame takes neither request.
   task automatic monitor_decision();
     logic [31:0] frame = dut.decide_frame;
-    bit forced_due = force_pending_model && frame_at_or_after(frame, force_s_model);
+    bit late = strobe_seen_model && frame == strobe_frame_model;
+    bit forced_due = !late && force_pending_model && frame_at_or_after(frame, force_s_model);
     bit forced_switch = forced_due && force_port_model != port_model;
+    bit auto_taken = !late && auto_request_model;
     decisions++;
+    if (late) late_decisions++;
     if (switch_in_progress || grant_expected_plain) fail("build decided while another starts");
     if (frame !== switch_frame) fail("decided frame differs from the request");
     latest_build_model = frame;
     latest_build_valid_model = 1'b1;
     switch_commit = pending_model &&
         (immediate_model || frame_at_or_after(frame, commit_frame_model));
-    switch_port_change = forced_switch || auto_request_model;
-    switch_cause = {forced_switch, auto_request_model};
+    switch_port_change = forced_switch || auto_taken;
+    switch_cause = {forced_switch, auto_taken};
     switch_build_frame = frame;
     if (forced_due) force_pending_model = 1'b0;
-    auto_request_model = 1'b0;
+    if (auto_taken) auto_request_model = 1'b0;
     if (switch_port_change) port_model = !port_model;
     switch_in_progress   = switch_commit || switch_port_change;
     grant_expected_plain = !switch_in_progress;
@@ -951,6 +960,8 @@ module tb_dsc_regs;
     end
     auto_request_model = auto_enable_model && fault_count_model[port_model] >= hold_off_model + 1 &&
         !port_fault_sync[!port_model];
+    strobe_frame_model = strobe_frame;
+    strobe_seen_model = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -1382,11 +1393,13 @@ module tb_dsc_regs;
     @(negedge clk);
   endtask
 
-  // An accepted strobe, with the fault levels held still on both sides
+  // An accepted strobe, with the fault levels held still on both sides. The
+  // time base moves its current frame in the cycle of strobe_event.
   task automatic strobe(input logic [31:0] frame);
     while (cycle - fault_change_cycle < 8) @(negedge clk);
-    strobe_event = 1'b1;
-    strobe_frame = frame;
+    strobe_event  = 1'b1;
+    strobe_frame  = frame;
+    current_frame = frame;
     @(negedge clk);
     strobe_event = 1'b0;
     strobe_frame = $urandom;
@@ -1451,6 +1464,7 @@ module tb_dsc_regs;
     rst_n = 1'b0;
     others_done = 1'b0;
     switch_request = 1'b0;
+    current_frame = '0;
     event_pulse = '0;
     alloc_rd_enable = 1'b0;
     repeat (length) @(negedge clk);
@@ -3183,6 +3197,99 @@ module tb_dsc_regs;
     set_running(1'b0);
   endtask
 
+  // A build requested just before the strobe of its own frame, with its start
+  // held past that strobe by a FORCE or a COMMIT write. The strobe sampled the
+  // old port, so the build keeps it and the automatic request or the forced
+  // command switches at the next build. A commit due at the held build is
+  // still switched in there. The strobe is swept over the cycles of the hold.
+  task automatic test_build_after_own_strobe();
+    write_valid_config();
+    commit_now();
+    set_running(1'b1);
+    for (int variant = 0; variant < 4; variant++) begin
+      bit by_commit = variant >= 2;
+      bit forced = variant % 2 == 1;
+      for (int offset = 0; offset < (by_commit ? 3 : 4); offset++) begin
+        logic [31:0] base = $urandom;
+        logic [31:0] frame = base + 1;
+        bit old_port;
+        int seen;
+        int late_before;
+
+        // No command pending and no automatic request
+        build(base - 1);
+        force_port(port_model, base);
+        build(base);
+        if (force_pending_model) fail("test setup: forced command still pending");
+        strobe(base);
+        old_port = port_model;
+        seen = port_switches_seen;
+
+        // The switch cause. A FORCE write for the latest build is refused and
+        // only holds the start.
+        if (forced) begin
+          apb_check(1'b1, A_FORCE_FRAME, frame, 4'hF);
+          if (by_commit) apb_check(1'b1, A_FORCE, {31'd0, !old_port}, 4'hF);
+        end else begin
+          apb_check(1'b1, A_PROTECT_CTRL, {16'd0, 8'd0, 7'd0, 1'b1}, 4'hF);
+          set_faults(2'b01 << old_port);
+          if (!by_commit) apb_check(1'b1, A_FORCE_FRAME, base, 4'hF);
+        end
+        if (by_commit) begin
+          write_valid_config(100);
+          if (expected_reasons(frame) != 0) fail("test setup: commit would be refused");
+        end
+        idle(8);
+
+        // Request, holding access and strobe
+        late_before = late_decisions;
+        fork
+          build(frame);
+          begin
+            if (by_commit) write_word(A_COMMIT, frame);
+            else apb_check(1'b1, A_FORCE, {31'd0, forced ? !old_port : old_port}, 4'hF);
+          end
+          begin
+            idle(offset);
+            strobe(frame);
+          end
+        join
+        if (late_decisions != late_before + 1)
+          fail($sformatf("build not held past its strobe (variant %0d, offset %0d)", variant, offset
+               ));
+        if (port_switches_seen != seen || port_model != old_port || strobe_port_seen !== old_port)
+          fail($sformatf(
+               "build started after its strobe switched (variant %0d, offset %0d)", variant, offset
+               ));
+        if (by_commit && pending_model) fail("commit due at a build after its strobe not switched");
+        if (forced && (!force_pending_model || force_s_model != frame))
+          fail("forced command taken by a build after its strobe");
+        read_word(A_PROTECT_STATUS);
+        check_config_now();
+
+        // The next build switches
+        build(frame + 1);
+        if (port_switches_seen != seen + 1 || port_model == old_port)
+          fail($sformatf("no switch at the build after (variant %0d, offset %0d)", variant, offset
+               ));
+        if (last_cause_model != (forced ? 2'd2 : 2'd1) || switch_frame_model != frame + 1)
+          fail($sformatf(
+               "switch cause %0d at frame %0d, expected %0d at %0d",
+               last_cause_model,
+               switch_frame_model - base,
+               forced ? 2 : 1,
+               2
+               ));
+        if (force_pending_model) fail("forced command left after the build after");
+        read_word(A_PROTECT_STATUS);
+        read_word(A_SWITCH_FRAME);
+        apb_check(1'b1, A_PROTECT_CTRL, 32'd0, 4'hF);
+        set_faults(2'b00);
+      end
+    end
+    set_running(1'b0);
+  endtask
+
   // A stop in every cycle of a port switch. The started build keeps its
   // decision, so the active port, the served bits and the delays all move
   // at its switch edge.
@@ -3272,6 +3379,8 @@ module tb_dsc_regs;
     test_auto_switch();
     $display("strobes next to a build start");
     test_strobe_at_build_start();
+    $display("builds started after their own strobe");
+    test_build_after_own_strobe();
     $display("stops during a port switch");
     test_stop_in_switch();
     $display("random");
