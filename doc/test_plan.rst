@@ -1341,7 +1341,11 @@ Unit tests
    * - ``regs``, ``regs_small``, ``regs_small4``, ``regs_two``, ``regs_header``
      - register map, commit checks and switch, moves and tuning need at
        ``switch_grant``, tuning rises from the smallest active delay on
-       either port, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths
+       either port, Alloc-ID copy, C header, with 4, 1 and 2 wavelengths. A
+       build requested before the strobe of its own frame and held past it
+       by a ``FORCE`` or a ``COMMIT`` write, with an automatic request and
+       with a forced command, keeps the port and takes a due commit, and the
+       next build switches
    * - ``stats``, ``stats_small``
      - per-Alloc-ID words, histogram, load report latches, readout under load
    * - ``model_directed``, ``model_random``, ``model_random_wavelengths``

@@ -25,7 +25,7 @@ module dsc_regs_protect #(
     input wire [`DSC_FRAME_W-1:0] latest_build_frame,
 
     // Build start
-    input  wire                    build_request,
+    input  wire                    build_request,  // decide_frame holds its frame
     input  wire [`DSC_FRAME_W-1:0] current_frame,
     input  wire                    decide,
     input  wire [`DSC_FRAME_W-1:0] decide_frame,
@@ -125,11 +125,11 @@ module dsc_regs_protect #(
   wire started_port = active_port_reg ^ switch_port_reg;
 
   // BUILD AFTER ITS OWN STROBE
-  // A build whose strobe came while its start was held would be sent to the
-  // port sampled at that strobe, so it takes neither request. The compare is
-  // registered. Its inputs are still in a decide cycle, because a decide never
-  // falls in a strobe_event cycle and a request never begins with its own
-  // frame current.
+  // A build whose strobe came while its start was held is sent to the port
+  // sampled at that strobe, so it takes neither request. The compare is
+  // registered to keep it off the decide path. Its inputs hold still into
+  // every decide cycle, because no decide falls in a strobe_event cycle and a
+  // request never begins with its own frame current.
   always @(posedge clk) begin
     if (!rst_n) begin
       own_strobe_reg <= 1'b0;
