@@ -331,3 +331,51 @@ stops and late build starts through the RTL.
      - minor
      - A list end answers the oldest open strobe whose list began; the frame, source and port of that strobe are checked.
      - top tests ``resync_back_held``, ``resync_back_held_random`` (each on the default and small builds)
+
+Reading of the specification against the RTL
+=============================================
+
+The specification and the microarchitecture note were read whole once more
+against each other, the RTL and the reference model, by a reviewer who had
+no part in them, looking for one case that two passages decide differently.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The build of n is requested just before strobe n, and a ``COMMIT`` in its wait states (or ``FORCE`` writes) holds its start past the strobe. Strobe n samples the old port, the build then takes a forced command for n or the automatic request and switches, and its list, built with the new port's served bits and delays, goes out with the old port's ``TDEST``.
+     - serious
+     - A build whose frame is already current at its start takes neither request, and both stay for the next build (The switch). Builds separates a build's request from its start.
+     - registers unit test; top tests ``switch_binding``, ``switch_binding_small``
+   * - ``ENABLE`` cleared while a build's commit switch is requested but not granted: the build never runs, its bank is flushed and ``LOAD_FRAME``, the load report and ``BUILD_CYCLES`` keep the frame before, while States says a build in progress runs to its end.
+     - minor
+     - The time base starts every granted build, and the disable walk waits for its end.
+     - time base unit test; top tests ``stop_switch``, ``stop_switch_small``
+   * - With the framer holding the empty record of a resync, the build of n - 1 ended and waiting and the build of n starting, Emission gave the build of n no buffer while the block, by the microarchitecture note, sends its list. A repeat being sent gives the same case.
+     - minor
+     - A repeated list and the empty record of a start strobe, a resync or a missed deadline hold no buffer, and a build takes its buffer when its switch ends (Emission).
+     - top tests ``held_orphan_empty_buffer``, ``held_orphan_repeat_buffer``, ``held_orphan_empty_buffer_early`` (each on the default and small builds)
+   * - An outcome for a frame closed by the timeout, sent after a resync back to a number before it, was ``OUT_STALE`` by one Ledger bullet and ``OUT_UNKNOWN`` by the corner case for an outcome with no exposure.
+     - minor
+     - A frame closed by the timeout keeps no exposure, so the corner case decides.
+     - top tests ``outcome_timeout_resync``, ``outcome_timeout_resync_small``
+   * - A missed strobe whose list is chosen at the end of a held list, after the next build has switched in a commit, is compared with the ``EPOCH`` at the strobe by the model and at the choice by the block.
+     - minor
+     - The copy is repeated only if it was built under the ``EPOCH`` current when the list is chosen (Deadline and repeat).
+     - top tests ``miss_after_commit``, ``miss_after_commit_small``
+   * - A ``FORCE`` for S = n + 1 written between strobe n and the start of the build of n + 1 is accepted by Forced switch, while Latency gave S at least n + 2.
+     - minor
+     - Latency gives the least S by the build start.
+     - top tests ``force_at_build_start``, ``force_at_build_start_small``
+   * - Back-to-back ``COMMIT`` or ``FORCE`` writes hold a requested build's start, and with it both input streams, past ``HOLD_BOUND``, which Holds gave with no condition on APB traffic.
+     - minor
+     - Holds adds each write's hold to the bound. The unbounded hold is listed in the known issues.
+     - none
+   * - Fill returned unplaced words to demand and deficit, Walks returned them by the parts of the item (an item of 10 assured words gives the deficit +10 or +0). The Latency of an automatic switch left out the fault sampling window, and Moves claimed a bound that the ``TUNING`` check does not give for an ONU unranged on its old port.
+     - minor
+     - Fill, Latency and Moves follow the rule that the RTL and the model already shared.
+     - ``dba`` unit test; top tests ``protect_automatic``, ``wavelength_moves``
