@@ -378,4 +378,4 @@ no part in them, looking for one case that two passages decide differently.
    * - Fill returned unplaced words to demand and deficit, Walks returned them by the parts of the item (an item of 10 assured words gives the deficit +10 or +0). The Latency of an automatic switch left out the fault sampling window, and Moves claimed a bound that the ``TUNING`` check does not give for an ONU unranged on its old port.
      - minor
      - Fill, Latency and Moves follow the rule that the RTL and the model already shared.
-     - ``dba`` unit test; top tests ``protect_automatic``, ``wavelength_moves``
+     - ``dba`` unit test for the fill; no test checks the two sentences
