@@ -293,14 +293,15 @@ Timing and fan-out
 
 * ``make synth`` aims at 90% of the period (``SYNTH_AIM``) and fails when the
   layout estimate leaves less than 187 ps free on a path. The default build
-  meets this with 196 ps free. Its latest path by the estimate runs from
-  ``u_predictor.u_slots.walk1_carry_reg[0]`` to
-  ``u_predictor.u_slots.walk2_extra_reg[28]``.
+  meets this with 200 ps free. Its latest path by the estimate runs from
+  ``u_timebase.u_frame.u_mult.a_reg[34]`` to
+  ``u_timebase.u_frame.u_mult.partial_reg[95]``.
 * With ideal clocks, before layout buffers the nets, ``make synth`` shows
-  -60.4 ps. The worst endpoints are the partial products of the time base's
-  wide multipliers (``u_timebase.u_frame.u_mult.partial_reg``, from its
-  ``a_reg``, and ``u_timebase.u_convert.u_scale`` and ``u_estimate``), with
-  the splitter's merge FIFO next at -14.1 ps. The worst path and its figure move
+  -123.4 ps. The worst endpoints are the partial products of the time base's
+  wide multipliers (``u_timebase.u_convert.u_estimate.partial_reg``, from its
+  ``b_reg``, and ``u_timebase.u_frame.u_mult``), with the ledger exposure's
+  remaining bytes next at -56.5 ps. The multipliers' RTL has not changed
+  since the run that showed -60.4 ps. The worst path and its figure move
   between runs of nearly the same RTL, and the worst path has also fallen on
   the packer's pinned head index and on paths from the port ``rst_n``, whose
   net synthesis leaves unbuffered for layout. None of these paths has been reworked, and
