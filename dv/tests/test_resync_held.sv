@@ -63,6 +63,10 @@ module test_resync_held;
   endtask
 
   // EXPECTED LISTS
+  function automatic bit pinned_of_entry_zero(input tb_record_t record);
+    return rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0;
+  endfunction
+
   function automatic void expect_built(int k, bit [31:0] frame);
     tb_list_t list;
     int stray;
@@ -156,8 +160,7 @@ module test_resync_held;
       seen = -1;
       if (base + 2 + k < tb_dsc_top.sent.lists.size())
         foreach (tb_dsc_top.sent.lists[base+2+k].records[r])
-          if (rec_flags(tb_dsc_top.sent.lists[base+2+k].records[r])[FLAG_PINNED] &&
-              rec_entry(tb_dsc_top.sent.lists[base+2+k].records[r]) == 0)
+          if (pinned_of_entry_zero(tb_dsc_top.sent.lists[base+2+k].records[r]))
             seen = rec_size(tb_dsc_top.sent.lists[base+2+k].records[r]);
       if (seen != sizes[k])
         tb_dsc_top.tb_fail($sformatf("list of %0d: entry 0 has %0d words, the test expected %0d",
@@ -449,7 +452,7 @@ module test_resync_held;
     if (tb_dsc_top.scoreboard.expected.size() != 0)
       foreach (tb_dsc_top.scoreboard.expected[0].records[r]) begin
         record = tb_dsc_top.scoreboard.expected[0].records[r];
-        if (!rec_flags(record)[FLAG_PINNED] || rec_entry(record) != 0) continue;
+        if (!pinned_of_entry_zero(record)) continue;
         if (records == 0 || !hold_after_first) records = r + 1;
         else unsent_tags++;
       end
@@ -465,9 +468,9 @@ module test_resync_held;
                                    tb_dsc_top.sent.current.records.size(), records));
     foreach (tb_dsc_top.sent.current.records[r]) begin
       record = tb_dsc_top.sent.current.records[r];
-      if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0) sent_tags[rec_slot(record)] = 1;
-      if (rec_flags(record)[FLAG_PINNED] && rec_entry(record) == 0 && rec_slot(record) == 0 &&
-          rec_size(record) <= tb_dsc_top.cfg.fh_fixed[0])
+      if (!pinned_of_entry_zero(record)) continue;
+      sent_tags[rec_slot(record)] = 1;
+      if (rec_slot(record) == 0 && rec_size(record) <= tb_dsc_top.cfg.fh_fixed[0])
         tb_dsc_top.tb_fail($sformatf("entry 0 carries no bytes in the held list: %s",
                                      record_text(record)));
     end
@@ -478,7 +481,7 @@ module test_resync_held;
     if (first_list < tb_dsc_top.sent.lists.size())
       foreach (tb_dsc_top.sent.lists[first_list].records[r]) begin
         record = tb_dsc_top.sent.lists[first_list].records[r];
-        if (!rec_flags(record)[FLAG_PINNED] || rec_entry(record) != 0) continue;
+        if (!pinned_of_entry_zero(record)) continue;
         tb_dsc_top.receiver.send_outcome(rec_tag(record), frame, 0, rec_size(record), 16'd0);
         if (!sent_tags.exists(rec_slot(record))) expected_unknown++;
       end
