@@ -781,7 +781,10 @@ lists that the block sent.
        the next number or a resync back or forward, between normal strobes
        and plain resyncs under random backpressure, with fronthaul and
        best-effort traffic. Every list, counter, ledger word and statistics
-       word is compared with the model. Seed 2 of the small build under
+       word is compared with the model. A run that has made no resync back
+       over a held list by half its frames makes one at a random place in
+       its next hold and runs past its frames until it has. The test still
+       fails if the run ends without one. Seed 2 of the small build under
        Verilator reaches the case of ``resync_back_settled``
    * - ``resync_back_held_random_sweep``
      - default (seeds 22, 29, 52 and 62)
@@ -1132,8 +1135,11 @@ Tests under traffic
        pulses without a cut, forced commands (some late, which must be
        refused), automatic settings changed in flight, skipped frame numbers
        and commits of ratio, layout, regrant bounds, delays, ranged bits and,
-       with four wavelengths, moves. Ledger registers and counters are
-       compared with the model at the end
+       with four wavelengths, moves. A run with no switch by the middle of
+       the event window forces one to the standby port in a frame drawn from
+       the rest of it, with no other event until that command's frame. The
+       test still fails if ``SWITCH`` reads 0 at the end. Ledger registers and
+       counters are compared with the model at the end
    * - ``protect_random_long``
      - default
      - the same for 2,000 frames, outside ``make test``. The run of seed 3

@@ -13,6 +13,9 @@ module test_protect_random;
   int commits;
   int moves;
   int resyncs;
+  int fallbacks;
+  int fallback_at;         // frame count of the fallback command, -1 when none is planned
+  longint fallback_frame;  // S of a pending fallback command, -1 when none is pending
   int cut_until[2];    // frame count at which a cut fiber is restored, -1 while whole
   int pulse_until[2];  // and at which a fault pulse without a cut ends
   bit auto_on;
@@ -97,6 +100,29 @@ module test_protect_random;
     end
   endtask
 
+  // FALLBACK SWITCH
+  // A run with no switch by the middle of the event window forces one to the
+  // standby port, in a frame drawn evenly from the rest of the window. Other
+  // events wait until frame S has been strobed, so that no later command can
+  // replace this one before a build takes it.
+  task automatic fallback_or_event(int n, int first_event, int last_event);
+    bit [31:0] first;
+    if (fallback_frame >= 0) begin
+      if (frame_diff(tb_dsc_top.current_frame, 32'(fallback_frame)) < 0) return;
+      fallback_frame = -1;
+    end
+    if (n == (first_event + last_event) / 2 && tb_dsc_top.scoreboard.model.switches == 0)
+      fallback_at = $urandom_range(last_event, n);
+    if (n == fallback_at && tb_dsc_top.scoreboard.model.switches == 0) begin
+      first = tb_dsc_top.current_frame + $urandom_range(tb_dsc_top.LOOKAHEAD + 1, 2);
+      tb_dsc_top.force_switch(!tb_dsc_top.expected_active_port(), first);
+      fallback_frame = longint'(first);
+      fallbacks++;
+      return;
+    end
+    protection_event(n);
+  endtask
+
   task automatic end_faults(int n);
     for (int p = 0; p < 2; p++) begin
       if (cut_until[p] >= 0 && n >= cut_until[p]) begin
@@ -126,6 +152,9 @@ module test_protect_random;
     commits = 0;
     moves = 0;
     resyncs = 0;
+    fallbacks = 0;
+    fallback_at = -1;
+    fallback_frame = -1;
     foreach (cut_until[p]) begin
       cut_until[p] = -1;
       pulse_until[p] = -1;
@@ -175,7 +204,7 @@ module test_protect_random;
                                                  tb_dsc_top.expected_active_port());
       if ($urandom_range(9) == 0) tb_dsc_top.framer.ready_percent = $urandom_range(100, 40);
       end_faults(n);
-      if (n > 2 && n + 8 < frames) protection_event(n);
+      if (n > 2 && n + 8 < frames) fallback_or_event(n, 3, frames - 9);
       // The next commit follows the switch of this one
       if (n == next_commit && n + tb_dsc_top.LOOKAHEAD + 2 < frames) begin
         bit [31:0] first;
@@ -190,10 +219,10 @@ module test_protect_random;
     repeat (tb_dsc_top.OUTCOME_FRAMES + 2) tb_dsc_top.next_frame();
     tb_dsc_top.read_counter(CNT_SWITCH, switches);
     tb_dsc_top.check_protect();
-    $display("protection random run (make %s): %0d frames, %0d switches, %0d fiber cuts, %0d fault pulses, %0d forced commands and %0d late ones, %0d commits in flight, %0d ONU moves, %0d skipped frame numbers",
+    $display("protection random run (make %s): %0d frames, %0d switches, %0d fiber cuts, %0d fault pulses, %0d forced commands and %0d late ones, %0d fallback commands, %0d commits in flight, %0d ONU moves, %0d skipped frame numbers",
              tb_dsc_top.make_target(frames > 500 ? "protect_random_long" : "protect_random"),
-             frames, switches, cuts, fault_pulses, commands, late_commands, commits, moves,
-             resyncs);
+             frames, switches, cuts, fault_pulses, commands, late_commands, fallbacks, commits,
+             moves, resyncs);
     if (switches == 0) tb_dsc_top.tb_fail("no switch happened");
     tb_dsc_top.finish_test();
   end

@@ -235,6 +235,7 @@ module test_resync_held;
   // and plain resyncs under random backpressure.
   int unsigned resyncs;
   int unsigned held_resyncs_back;
+  int unsigned forced_resyncs_back;
   int unsigned held_resyncs_forward;
   int unsigned holds;
 
@@ -275,9 +276,10 @@ module test_resync_held;
 
   // The strobe before the held one comes with no list owed, so that the
   // scoreboard knows the held list's strobe before its first record moves.
-  task automatic hold_episode();
+  // With back_due set, one held strobe at a random place is a resync back.
+  task automatic hold_episode(input bit back_due);
     bit [31:0] held_frame, number;
-    int strobes, choice, records;
+    int strobes, choice, records, forced_back;
     tb_dsc_top.settle();
     strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
     tb_dsc_top.settle();
@@ -297,8 +299,14 @@ module test_resync_held;
     holds++;
 
     strobes = $urandom_range(5, 2);
+    forced_back = back_due ? $urandom_range(strobes - 1) : -1;
     for (int k = 0; k < strobes; k++) begin
-      choice = $urandom_range(9);
+      if (k == forced_back) begin
+        choice = 5;  // resync back
+        forced_resyncs_back++;
+      end else begin
+        choice = $urandom_range(9);
+      end
       if (choice < 5) begin
         number = tb_dsc_top.current_frame + 1;
       end else if (choice < 8) begin
@@ -322,6 +330,7 @@ module test_resync_held;
     resyncs = 0;
     holds = 0;
     held_resyncs_back = 0;
+    forced_resyncs_back = 0;
     held_resyncs_forward = 0;
     set_up($urandom());
     tb_dsc_top.du.stream.gap_percent = 20;
@@ -333,14 +342,16 @@ module test_resync_held;
     tb_dsc_top.read_counter(CNT_RESYNC, resyncs_before);
     random_ready();
 
-    while (tb_dsc_top.frames_run < frames) begin
+    // A run with no resync back over a held list by half its frames makes
+    // one in its next hold, and runs on past its frames until it has.
+    while (tb_dsc_top.frames_run < frames || held_resyncs_back == 0) begin
       case ($urandom_range(9))
         0, 1, 2, 3: begin
           strobe_number(tb_dsc_top.current_frame + 1, 0, 0);
           if ($urandom_range(3) == 0) random_ready();
         end
         4: strobe_number(resync_number(tb_dsc_top.current_frame, $urandom_range(1)), 0, 0);
-        default: hold_episode();
+        default: hold_episode(held_resyncs_back == 0 && tb_dsc_top.frames_run >= frames / 2);
       endcase
     end
 
@@ -353,8 +364,9 @@ module test_resync_held;
     tb_dsc_top.print_ledger_totals(entries);
     check_statistics();
     expect_ports();
-    $display("%0d holds with %0d resyncs back and %0d forward among the held strobes, %0d resyncs in all, %0d lists",
-             holds, held_resyncs_back, held_resyncs_forward, resyncs, tb_dsc_top.sent.lists.size());
+    $display("%0d holds with %0d resyncs back (%0d of them forced) and %0d forward among the held strobes, %0d resyncs in all, %0d lists",
+             holds, held_resyncs_back, forced_resyncs_back, held_resyncs_forward, resyncs,
+             tb_dsc_top.sent.lists.size());
     if (held_resyncs_back == 0) tb_dsc_top.tb_fail("no resync back over a held list");
   endtask
 
