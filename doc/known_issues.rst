@@ -581,11 +581,13 @@ Weaknesses
   show the start by a refused ``COMMIT``. A probe of the build start in 89
   of the tests found no other test in that window. The random tests of the
   other families were not probed.
-* The random runs end with a check that the stimulus made what they test,
-  and some seeds fail it with no fault: ``resync_back_held_random_small``
-  makes no resync back over a held list on seed 233 in the simulator and
-  seed 18 under Verilator, and ``protect_random_small`` makes no switch on
-  seeds 19 and 21 (of 300 and 30 seeds swept). The registered seeds pass.
+* The held-list and protection random runs make a resync back over a held
+  list or a switch on purpose where the random stimulus has made none by
+  mid-run, so their closing checks hold on every seed swept (seeds 1 to 150
+  and 233 of ``resync_back_held_random_small`` in the simulator and 1 to 26
+  under Verilator, seeds 1 to 40 of ``protect_random_small``). The
+  protection fallback is a forced command, so on its seeds the automatic
+  switch is left to chance.
 * The default build's top-level tests run in CI only in the simulator, which
   runs without its self-check of the compiled model. Before the coverage
   target left the default build, every one of them also ran under Verilator,
