@@ -141,7 +141,7 @@ the requirements.
 | ledger event queue, 512 pinned records per list, framer always ready | peak 2 of 17 entries (queue and head) | no event lost | `make test-ledger_queue_peak` |
 | synthesis, default build (four wavelengths, protection switching), slow corner | met with 200 ps free by the layout estimate, against the 187 ps (10% of the period) that synthesis keeps free on every path; about 528 ps for a build for speed; -123.4 ps with ideal clocks, before layout buffers the nets, in the partial products of the time base's wide multipliers; 458,914 cells, 108,430 registers, 141,225 um2 | 1,876 ps, no path within 10% of it | `make synth` |
 | synthesis of every unit alone, default parameters, slow corner | slack by the layout estimate (187 ps kept free), slack with ideal clocks and cells: registers 201 ps (+149.7 ps from the port `switch_frame`), 141,868; time base 188 ps (+72.5 ps), 28,899; ingest 344 ps (+244.1 ps), 4,356; predictor 206 ps (+98.0 ps), 31,583 (release 1.1, unchanged); ledger 190 ps (-62.8 ps from the port `build_start`), 133,863; splitter 194 ps (+148.9 ps), 18,331 (release 1.1, unchanged); packer 252 ps (+78.4 ps), 63,157; DBA 205 ps (+46.1 ps), 20,624; emitter 480 ps (+370.2 ps), 6,374; statistics 197 ps (+135.4 ps), 16,001 | 1,876 ps, no path within 10% of it | `make synth-dsc_regs` and the like |
-| layout, small four-wavelength build whole | WC setup +138.9 ps, hold +34.5 ps; BC setup +501.2 ps, hold +16.6 ps; 192,883 cells and 82 RAM macros, 62,890 um2 with the macros, die 452.6 um square, 203,720 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
+| layout, small four-wavelength build whole | WC setup +143.5 ps, hold +36.8 ps; BC setup +469.1 ps, hold +15.0 ps; 188,708 cells and 82 RAM macros, 62,522 um2 with the macros, die 452.5 um square, 199,526 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | no negative slack, every net routed, no DRC, equivalent | `make pnr-small4` |
 | layout, `dsc_predictor` alone, default parameters | WC setup +96.4 ps, hold +47.0 ps; BC setup +509.7 ps, hold +16.6 ps; 47,474 cells and 46 RAM macros, 33,038 um2 with the macros, die 328.9 um square, 52,653 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL (release 1.1, unit unchanged since) | the same | `make pnr-dsc_predictor` |
 | layout, `dsc_ledger` alone, default parameters | WC setup +206.1 ps, hold +45.7 ps; BC setup +800.7 ps, hold +13.8 ps; 171,828 cells and 48 RAM macros, 36,481 um2 with the macros, die 335.8 um square, 180,481 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_ledger` |
 | layout, `dsc_splitter` alone, default parameters | WC setup +370.5 ps, hold +33.5 ps; BC setup +879.9 ps, hold +15.6 ps; 23,564 cells and 4 RAM macros, 4,179 um2 with the macros, die 115.9 um square, 26,533 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL (release 1.1, unit unchanged since) | the same | `make pnr-dsc_splitter` |
