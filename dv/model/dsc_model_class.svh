@@ -50,6 +50,9 @@ class dsc_model;
   bit list_after_build;      // the next strobe's list ends after the next build starts
   bit build_before_list_end; // the build after a strobe during the list has started
   bit strobe_not_applied;    // and that strobe has not yet reached the model
+  bit start_after_strobe;    // the waiting build starts after the strobe of its own frame
+  next_start_e next_start;   // against the choice of the next strobe's list
+  bit choice_epoch_open;     // the repeat of that list hangs on an open next_start
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];
   dsc_config last_list_config;
@@ -253,6 +256,8 @@ class dsc_model;
   extern function bit wrong_port(bit [31:0] frame, bit port);
   extern function void issue_force();
   extern function bit take_switch(bit [31:0] frame, output bit [1:0] cause);
+  extern function bit port_switch_due(bit [31:0] frame);
+  extern function bit build_switches(bit [31:0] frame);
   extern function bit [31:0] protect_status(output bit [31:0] care_mask);
 
   // LEDGER

@@ -7,6 +7,7 @@ function void dsc_model::strobe(bit [31:0] frame, bit [15:0] deadline, bit [63:0
 
   if (build_waiting && build_skipped) build_waiting = 1'b0;
   else run_waiting_build();
+  start_after_strobe = 1'b0;
   release_late_backlog();
   for (int i = 0; i < fh_allocs; i++) begin
     if (settled_late[i] == 0) continue;
@@ -203,9 +204,20 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
   longint bytes;
   record_t record;
   bit [7:0] flags;
+  bit [15:0] choice_epoch;
 
-  if (schedule_copy == null || schedule_copy.records.size() == 0 || schedule_copy.epoch != epoch)
-      begin
+  // The EPOCH is that of the choice. The next build may have switched by
+  // then, when the choice waited for a list in front or for the deadline.
+  choice_epoch = epoch;
+  if (next_start != NEXT_AFTER_CHOICE && build_switches(frame + 32'd1)) begin
+    if (next_start == NEXT_OPEN && schedule_copy != null && schedule_copy.records.size() != 0 &&
+        schedule_copy.epoch == epoch)
+      choice_epoch_open = 1'b1;
+    choice_epoch = epoch + 16'd1;
+  end
+
+  if (schedule_copy == null || schedule_copy.records.size() == 0 ||
+      schedule_copy.epoch != choice_epoch) begin
     last_list.push_back(empty_record(frame, 1'b1));
     last_list_config = active;
     take_end_distance(frame, null, 1'b0);

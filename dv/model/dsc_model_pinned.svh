@@ -97,9 +97,14 @@ function dsc_build dsc_model::run_build(bit [31:0] frame);
   longint need;
 
   // Commit and port switches
+  // A build that starts after the strobe of its own frame leaves the
+  // automatic request and the forced command to the next build, because
+  // that strobe has already taken the active port as the port of the frame.
   previous = active;
   switched = commit_pending && frame_ge(frame, commit_frame);
-  port_switch = take_switch(frame, cause);
+  cause = '0;
+  port_switch = start_after_strobe ? 1'b0 : take_switch(frame, cause);
+  start_after_strobe = 1'b0;
   if (switched || port_switch) switch_in(switched, active_port ^ port_switch);
   if (port_switch) begin
     count(SWITCH);

@@ -84,6 +84,17 @@ function bit dsc_model::take_switch(bit [31:0] frame, output bit [1:0] cause);
   return cause != 0;
 endfunction
 
+// Whether the build of a frame would switch the port, or switch anything,
+// if it started now
+function bit dsc_model::port_switch_due(bit [31:0] frame);
+  if (auto_request) return 1'b1;
+  return force_pending && frame_ge(frame, force_frame) && force_port != active_port;
+endfunction
+
+function bit dsc_model::build_switches(bit [31:0] frame);
+  return port_switch_due(frame) || (commit_pending && frame_ge(frame, commit_frame));
+endfunction
+
 // STATUS
 function bit [31:0] dsc_model::protect_status(output bit [31:0] care_mask);
   bit [31:0] word;

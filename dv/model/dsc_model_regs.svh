@@ -33,6 +33,9 @@ function void dsc_model::reset();
   foreach (counters[k]) counters[k] = '0;
 
   build_waiting = 1'b0;
+  start_after_strobe = 1'b0;
+  next_start = NEXT_AFTER_CHOICE;
+  choice_epoch_open = 1'b0;
   build_skipped = 1'b0;
   build_held = 1'b0;
   waiting_frame = '0;

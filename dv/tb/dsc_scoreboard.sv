@@ -53,6 +53,10 @@ module dsc_scoreboard #(
   import dsc_model_pkg::BUILD_ON_TIME;
   import dsc_model_pkg::BUILD_MISSED;
   import dsc_model_pkg::BUILD_DROPPED;
+  import dsc_model_pkg::next_start_e;
+  import dsc_model_pkg::NEXT_AFTER_CHOICE;
+  import dsc_model_pkg::NEXT_BEFORE_CHOICE;
+  import dsc_model_pkg::NEXT_OPEN;
 
   typedef struct {
     tb_record_t records[$];
@@ -147,6 +151,7 @@ module dsc_scoreboard #(
     bit          built_late;       // the test made its build end after the strobe
     bit          status_released;  // the status stream was ready after the strobe
     bit          status_held;      // the status hold of the strobe before lasted to this one
+    bit          start_open;       // its build may start after it and would switch the port
   } strobe_info_t;
 
   dsc_model    model;
@@ -287,6 +292,15 @@ module dsc_scoreboard #(
   longint      start_commit_done;
   int unsigned settled_list_ends;
   int unsigned settled_before_build;  // of them, list ends before the build started
+
+  // BUILD START AFTER ITS OWN STROBE
+  // A build requested before the strobe of its own frame may start after it
+  // and then takes no port request. The ports show the start only while the
+  // advance hold after the strobe before ends ahead of the strobe. Otherwise,
+  // when that build would switch the port, the strobe waits for its list,
+  // whose TDEST shows which way the block went.
+  int unsigned starts_open;
+  int unsigned starts_after;
 
   // COUNTER READS UNDER TRAFFIC
   // With loose_counter_reads set, a read of a counter word may return the
@@ -434,6 +448,8 @@ module dsc_scoreboard #(
     forces_open_before = 0;
     settled_list_ends = 0;
     settled_before_build = 0;
+    starts_open = 0;
+    starts_after = 0;
     loose_reads = 0;
     loose_reads_below = 0;
     loose_reads_moving = 0;
@@ -980,6 +996,7 @@ module dsc_scoreboard #(
     bit normal;
     bit build_unsure;
     bit resync_waits;
+    bit start_open;
     event_t early;
     // The model sees no cycle times, so the testbench tells it of early strobes
     if (running && last_accepted_strobe >= 0 &&
@@ -1008,6 +1025,14 @@ module dsc_scoreboard #(
       decide_commit(0);
     end
     normal = running && have_strobe && frame_number == previous_frame + 1;
+    start_open = normal && !choice_open && !adv_released && model.build_waiting &&
+        !model.build_skipped && model.waiting_frame == frame_number &&
+        model.port_switch_due(frame_number);
+    if (normal && !choice_open && !adv_released && !model.build_waiting &&
+        model.latest_build != null && model.latest_build.frame == frame_number &&
+        model.switch_frame == frame_number)
+      fail($sformatf("the model switched the port at the build of %0d before strobe %0d showed whether that build started ahead of it",
+                     frame_number, frame_number));
     // The build of this frame started after the previous strobe. If a list
     // was still owed then, it may have started with an ended build waiting
     // and no buffer left, and then it is discarded.
@@ -1049,6 +1074,8 @@ module dsc_scoreboard #(
       late_build_due = 0;
       latest_info.status_held = !previous_info.status_released &&
           status_waiting >= STATUS_WAIT_MARGIN;
+      latest_info.start_open = start_open;
+      if (start_open) starts_open++;
       if (loose_counter_reads) take_counts(strobe_counts);
       if (running && commit_pending && frame_diff(frame_number + 1, commit_frame) >= 0) begin
         pending_config.first = frame_number + 1;
@@ -1071,7 +1098,7 @@ module dsc_scoreboard #(
       open_strobes++;
       return;
     end
-    if (((strobe_open || build_unsure) && normal) || resync_waits) begin
+    if (((strobe_open || build_unsure || start_open) && normal) || resync_waits) begin
       undecided = 1;
       undecided_frame = frame_number;
       undecided_deadline = record_deadline;
@@ -1286,12 +1313,40 @@ module dsc_scoreboard #(
     choice_events.delete();
   endfunction
 
+  // A missed list is chosen at the deadline, or at the end of the lists in
+  // front if they end later. The advance hold after the strobe ends once the
+  // next build has started, which is never before the second cycle after
+  // the strobe.
+  function automatic next_start_e next_start_at_choice(bit missed);
+    longint choice;
+    int unsigned last;
+    if (!missed || !latest_info.normal) return NEXT_AFTER_CHOICE;
+    choice = latest_info.cycle + longint'(latest_info.deadline);
+    if (latest_info.owed_lists != 0) begin
+      last = latest_info.ends + latest_info.owed_lists - 1;
+      if (last < list_end_cycles.size() && list_end_cycles[last] > choice)
+        choice = list_end_cycles[last];
+    end
+    if (latest_info.released && latest_info.release_cycle <= choice) return NEXT_BEFORE_CHOICE;
+    if (choice <= latest_info.cycle + 1) return NEXT_AFTER_CHOICE;
+    return NEXT_OPEN;
+  endfunction
+
   // The first record of the undecided strobe's list carries MISS exactly when
   // the block missed the deadline. The held events follow the strobe.
   function automatic void decide(bit missed, bit dropped);
     record_t list[$];
     undecided = 0;
     if (missed || dropped) open_misses++;
+    if (latest_info.start_open) begin
+      if (dropped)
+        fail($sformatf("strobe %0d got no list, so its TDEST cannot show whether the build of %0d, which switches the port, started ahead of the strobe",
+                       undecided_frame, undecided_frame));
+      else if (rec_port == model.active_port) begin
+        model.start_after_strobe = 1;
+        starts_after++;
+      end
+    end
     decide_discard(missed, dropped);
     builds_ended_before(previous_info);
     latest_info.outcome = dropped ? OUTCOME_DROPPED : !latest_info.normal ? OUTCOME_EMPTY :
@@ -1308,9 +1363,15 @@ module dsc_scoreboard #(
       // the advance hold of its strobe has ended, and so after the next build
       // has started, ends after that start as well.
       model.list_after_build = (missed || !latest_info.normal) && latest_info.released;
+      model.next_start = next_start_at_choice(missed);
       model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle,
                    undecided_fault);
+      if (model.choice_epoch_open)
+        fail($sformatf("cannot tell whether the build of %0d switched before the list of strobe %0d was chosen, which decides between the repeat and the empty record",
+                       undecided_frame + 1, undecided_frame));
       model.list_after_build = 0;
+      model.next_start = NEXT_AFTER_CHOICE;
+      model.choice_epoch_open = 0;
     end
     foreach (held_events[k]) feed(held_events[k]);
     held_events.delete();
@@ -1861,6 +1922,9 @@ module dsc_scoreboard #(
     if (forces_before_build + forces_open != 0)
       $display("scoreboard: %0d FORCE writes set up by the strobe before a build start, %0d set up before the build had surely started with S its frame (%0d of them taken before it)",
                forces_before_build, forces_open, forces_open_before);
+    if (starts_open != 0)
+      $display("scoreboard: %0d switching builds that may have started after their own strobe, %0d of them did by TDEST",
+               starts_open, starts_after);
     if (loose_reads != 0)
       $display("scoreboard: %0d counter reads under traffic within their bounds, %0d met an update of their counter, %0d were below the model's count at their end",
                loose_reads, loose_reads_moving, loose_reads_below);
