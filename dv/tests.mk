@@ -550,18 +550,20 @@ TOP_TESTS += \
 $(eval $(call top_test,repeat_binding_small,small,repeat_binding,1,))
 $(eval $(call top_test,repeat_binding,default,repeat_binding,1,variant=1))
 
-# The same set-up with the port switched at the build of n, by a forced
+# The same set-up with a port switch due at the build of n, by a forced
 # command for n or by the automatic request of strobe n - 1 with the active
 # port still faulted at strobe n. Strobe n has deadline 0 or one that the
-# build of n meets. One ONU without a fronthaul entry is ranged on each port
-# alone, so every list shows the port it was built on. The default build's
-# run takes several minutes and runs by name only.
+# build of n meets. A build of n that starts before strobe n switches, and
+# one that the COMMIT holds past the strobe leaves the switch to the build of
+# n + 1. One ONU without a fronthaul entry is ranged on each port alone, so
+# every list shows the port it was built on. The default build's run takes
+# several minutes and runs by name only.
 TOP_TESTS += switch_binding_small
 LONG_TESTS += switch_binding
 
 $(eval $(call top_test,switch_binding_small,small,repeat_binding,1,variant=2))
 $(eval $(call top_test,switch_binding,default,repeat_binding,1,variant=3))
-# A build held past strobe n by a COMMIT sends strobe n's list to the old port.
+# The block switches at a build of n that the COMMIT held past strobe n.
 KNOWN_FAILING += switch_binding_small switch_binding
 
 # The framer holds list n - 1 past strobe n's deadline while the build of n
@@ -574,8 +576,6 @@ LONG_TESTS += miss_after_commit
 
 $(eval $(call top_test,miss_after_commit_small,small,deadline_miss,1,variant=1))
 $(eval $(call top_test,miss_after_commit,default,deadline_miss,1,variant=1))
-# The model repeats under the EPOCH of the strobe, the block sends the empty record.
-KNOWN_FAILING += miss_after_commit_small miss_after_commit
 
 # A build of the current frame discarded after its strobe and before the
 # end of the repeat chosen for that strobe, just after an older list of the

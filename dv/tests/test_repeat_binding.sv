@@ -10,7 +10,8 @@ module test_repeat_binding;
   typedef struct {
     int     offset;
     bit     missed_before;  // strobe n - 1 missed
-    bit     existed;        // the build of n was started before strobe n
+    bit     existed;        // the build of n was requested before strobe n
+    bit     held;           // and the COMMIT held its start past the strobe
     bit     repeated;       // strobe n got the repeat with MISS
     longint hold_end;       // end of the advance hold after strobe n, from the strobe
     longint carry;          // entry 0's bytes carried from the build of n - 1
@@ -28,6 +29,7 @@ module test_repeat_binding;
   int     port_only[2];
   int     switch_points;
   int     switch_existed;
+  int     switch_held;
 
   // REPORTS
   // `count` reports of entry 0 for frame f with `bytes` in all, at words
@@ -97,13 +99,15 @@ module test_repeat_binding;
   // With `cause` the build of n switches the port: a forced command for n,
   // or an automatic request of strobe n - 1 with the active port faulted
   // from strobe n - 1 to just after strobe n. Strobe n then has `deadline`.
+  // With `held` the strobe comes where the COMMIT holds a requested build
+  // of n past it, and that build leaves the switch to the build of n + 1.
   task automatic binding_point(bit calibrate, int offset, int cause = 0,
-                               bit [15:0] deadline = 0);
+                               bit [15:0] deadline = 0, bit held = 0);
     bit [31:0] n, unused, value[4];
     int unsigned errors_before;
     longint two_back, planned, setup, give_up, idle_by;
     int spacing, frames_after, expected_words;
-    bit missed, err, from_port, to_port, port;
+    bit missed, err, from_port, to_port, port, switched_at_n;
     bit [31:0] status, switches_before, switches_after;
     tb_record_t records[$], empty;
     point_t point;
@@ -187,6 +191,7 @@ module test_repeat_binding;
     idle_by = two_back + build_offset;
     if (idle_by < planned) idle_by = planned;
     point.existed = tb_dsc_top.scoreboard.adv_release_cycle > idle_by + HOLD_BOUND;
+    point.held = point.existed && held;
     if (cause == CAUSE_AUTOMATIC) tb_dsc_top.set_fault(from_port, 0);
 
     // Without a build of n its carry goes to the build of n + 1. The repeat's
@@ -209,15 +214,18 @@ module test_repeat_binding;
     // again, but a carry that no build of n took.
     // With a switch at n the build of n is sent (long deadline), or the miss
     // sends the empty record, whose end moves the carry to the backlog after
-    // the build of n + 1 has started, so n + 2 regrants it.
+    // the build of n + 1 has started, so n + 2 regrants it. A build of n
+    // held past its strobe keeps the old port, so its miss repeats as
+    // without a switch.
     frames_after = (point.carry > copy_bytes || cause != 0) ? 4 : 2;
     repeat (frames_after) tb_dsc_top.next_frame();
     tb_dsc_top.settle();
     for (bit [31:0] f = n + 1; f <= n + frames_after; f++) begin
       expected_words = 0;
-      if (cause != 0 && point.existed) begin
-        if (deadline == 0 && f == n + 2) expected_words = int'((point.carry + 3) / 4);
-      end else if (cause != 0 && deadline != 0) begin
+      if (cause != 0 && point.existed && (!point.held || deadline != 0)) begin
+        if (!point.held && deadline == 0 && f == n + 2)
+          expected_words = int'((point.carry + 3) / 4);
+      end else if (cause != 0 && !point.existed && deadline != 0) begin
         continue;
       end else begin
         if (!point.existed && f == n + 1) expected_words = int'((point.carry + 3) / 4);
@@ -246,22 +254,24 @@ module test_repeat_binding;
     // the build of n + 1, and once. Strobe n's list goes to the port of the
     // latest build started at the strobe.
     if (cause != 0) begin
+      switched_at_n = point.existed && !point.held;
       switch_points++;
-      if (point.existed) switch_existed++;
-      tb_dsc_top.check_protect(to_port, cause, point.existed ? n : n + 1);
+      if (switched_at_n) switch_existed++;
+      if (point.held) switch_held++;
+      tb_dsc_top.check_protect(to_port, cause, switched_at_n ? n : n + 1);
       tb_dsc_top.read_counter(CNT_SWITCH, switches_after);
       if (switches_after - switches_before != 1)
         tb_dsc_top.tb_fail($sformatf("offset %0d: %0d switches, the test expected one",
                                      offset, switches_after - switches_before));
-      if (!tb_dsc_top.sent_port(n, port) || port != (point.existed ? to_port : from_port))
+      if (!tb_dsc_top.sent_port(n, port) || port != (switched_at_n ? to_port : from_port))
         tb_dsc_top.tb_fail($sformatf("offset %0d: the list of frame %0d went to port %0d, the test expected %0d",
-                                     offset, n, port, point.existed ? to_port : from_port));
+                                     offset, n, port, switched_at_n ? to_port : from_port));
       if (!tb_dsc_top.sent_port(n + 1, port) || port != to_port)
         tb_dsc_top.tb_fail($sformatf("offset %0d: the list of frame %0d went to port %0d, the test expected %0d",
                                      offset, n + 1, port, to_port));
       empty = empty_record(n);
       empty[56+FLAG_MISS] = 1'b1;
-      if (point.existed && deadline == 0 && (records.size() != 1 || records[0] != empty))
+      if (switched_at_n && deadline == 0 && (records.size() != 1 || records[0] != empty))
         tb_dsc_top.tb_fail($sformatf("offset %0d: strobe %0d missed after the switch, the test expected the empty record with MISS, seen %0d records, the first %s",
                                      offset, n, records.size(),
                                      (records.size() != 0) ? record_text(records[0]) : "none"));
@@ -269,12 +279,16 @@ module test_repeat_binding;
           (records.size() == 0 || rec_flags(records[0])[FLAG_MISS]))
         tb_dsc_top.tb_fail($sformatf("offset %0d: strobe %0d did not get the list of its build",
                                      offset, n));
+      if (point.held && deadline == 0 && !point.repeated)
+        tb_dsc_top.tb_fail($sformatf("offset %0d: strobe %0d missed on the old port, the test expected the repeat with MISS",
+                                     offset, n));
       for (bit [31:0] f = n - 1; f <= n + frames_after; f++) check_served(f);
     end
 
     $display("offset %0d: strobe %0d %0d cycles after strobe %0d (%s), build of %0d %s, list %s, hold after strobe %0d ended %0d cycles later, %0d bytes of entry 0 carried into %0d%s",
              offset, n, planned - two_back, n - 2, point.missed_before ? "missed" : "built", n,
-             point.existed ? "started before the strobe" : "never started",
+             point.held ? "held past the strobe" :
+                 point.existed ? "started before the strobe" : "never started",
              point.repeated ? "repeated" : "not repeated", n, point.hold_end, point.carry, n,
              (cause == 0) ? "" : $sformatf(", %s switch to port %0d, deadline %0d, list of %0d on port %0d",
                                            (cause == CAUSE_FORCED) ? "forced" : "automatic",
@@ -396,15 +410,18 @@ module test_repeat_binding;
     if (protect) begin
       causes = '{CAUSE_FORCED, CAUSE_AUTOMATIC};
       deadlines = '{16'd0, LONG_DEADLINE};
+      switch_held = 0;
       foreach (causes[c])
         foreach (deadlines[d]) begin
-          binding_point(0, high + 4, causes[c], deadlines[d]);
-          binding_point(0, high + commit_lead + 8, causes[c], deadlines[d]);
+          binding_point(0, high + 4, causes[c], deadlines[d], 1);
+          binding_point(0, high + commit_lead + 8, causes[c], deadlines[d], 0);
         end
-      $display("%0d switch points, the build of n started before strobe n at %0d of them",
-               switch_points, switch_existed);
+      $display("%0d switch points, the build of n started before strobe n at %0d of them and was held past it at %0d",
+               switch_points, switch_existed, switch_held);
       if (switch_existed == 0)
         tb_dsc_top.tb_fail("no switching build of n started before its strobe, so the case this test needs did not happen");
+      if (switch_held == 0)
+        tb_dsc_top.tb_fail("no switching build of n was held past its strobe, so the case this test needs did not happen");
       tb_dsc_top.print_ledger_totals(tb_dsc_top.FH_ALLOCS);
       tb_dsc_top.finish_test();
     end
