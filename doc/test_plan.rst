@@ -142,6 +142,27 @@ the build and refuses after it. The scoreboard then holds every later event
 until the next ``PROTECT_STATUS`` read, whose ``FORCE_REFUSED`` bit shows
 which way the block went.
 
+A build requested before the strobe of its own frame can start after that
+strobe, held by a ``COMMIT`` or ``FORCE`` write or by the cycle after the
+strobe, and it then takes no port request. The ports show that the build of
+n started before strobe n only when the advance hold after strobe n - 1 ended
+before strobe n. Otherwise, if that build would switch the port, the
+scoreboard holds strobe n until its list begins. A ``TDEST`` of the old port
+tells the model that the build started after the strobe, and the model then
+builds it on the old port and keeps the request or command for the next
+build. A strobe that gets no list in this case fails, because nothing then
+shows the side.
+
+A missed list is repeated only under the ``EPOCH`` of its choice, which
+comes at the deadline or at the end of the lists in front, whichever is
+later. For a strobe held until its list begins, the scoreboard tells the
+model that the next build started before the choice when the advance hold
+after the strobe ended by then, and that it started after when the choice
+came by the cycle after the strobe. In between the order is open, and the
+scoreboard fails only if the next build switches and the copy would
+otherwise be repeated. A missed strobe that the model hears of at the strobe
+is taken to be chosen before the next build starts.
+
 A test may set ``loose_counter_reads`` to read the error counters, the
 histogram bins, ``REPORTED``, ``DELIVERED`` and ``FLUSHED`` of the ledger and
 the low words of the statistics while they are updated. The specification
@@ -401,8 +422,10 @@ lists that the block sent.
        hold after strobe n shows. Strobe n's list is chosen at that list's end
        under the new ``EPOCH``, so it must be the empty record with ``MISS``
        and not the repeat of list n - 1, with one ``DEADLINE_MISS`` and
-       ``EPOCH`` one step on. The block sends the empty record and the model
-       the repeat, so both runs fail
+       ``EPOCH`` one step on. The scoreboard tells the model that the build
+       of n + 1 started before the choice, because the advance hold after
+       strobe n ended before list n - 1 did. ``make
+       test-miss_after_commit_small`` passes
    * - ``miss_backlog``
      - default
      - bytes of an entry without a tag in the repeated list go to the backlog
@@ -471,14 +494,20 @@ lists that the block sent.
        After the boundary search, strobe n comes four cycles past the
        boundary, where the ``COMMIT`` holds the build of n past the strobe,
        and eight cycles past the ``COMMIT``'s lead, where it does not, each
-       with deadline 0 and with one that the build of n meets. One ONU without a fronthaul entry is ranged on
-       each port alone, and polls give it a grant in every build on its port.
-       The block must switch once, at n when its build started before the
-       strobe and at n + 1 otherwise. Strobe n's list must go to the port of
-       the latest build started at the strobe, as the empty record with
-       ``MISS`` or as the build's own list, and no list may grant an ONU that
-       its port does not serve. Both runs fail at the points whose build the
-       ``COMMIT`` held past the strobe
+       with deadline 0 and with one that the build of n meets. One ONU
+       without a fronthaul entry is ranged on each port alone, and polls give
+       it a grant in every build on its port. The block must switch once, at
+       n when the build of n started before the strobe. A build of n that the
+       ``COMMIT`` held past the strobe must be built and sent on the old port,
+       as the repeat with ``MISS`` at deadline 0, and the build of n + 1 must
+       switch, with strobe n + 1's list on the new port. Without a build of n
+       the build of n + 1 switches. No list may grant an ONU that its port
+       does not serve. The ports show the side of the strobe on which the
+       build of n started only when the advance hold after strobe n - 1 ends
+       before strobe n, so the scoreboard holds strobe n until its list
+       begins and follows its ``TDEST``. The test knows the side from the
+       strobe's place. Both runs fail at the held points until the block
+       leaves their switch to the build of n + 1
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated
