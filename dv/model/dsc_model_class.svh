@@ -51,8 +51,7 @@ class dsc_model;
   bit build_before_list_end; // the build after a strobe during the list has started
   bit strobe_not_applied;    // and that strobe has not yet reached the model
   bit start_after_strobe;    // the waiting build starts after the strobe of its own frame
-  next_start_e next_start;   // against the choice of the next strobe's list
-  bit choice_epoch_open;     // the repeat of that list hangs on an open next_start
+  bit next_before_choice;    // the next build starts before the next strobe's list is chosen
   dsc_schedule_copy schedule_copy;
   record_t last_list[$];
   dsc_config last_list_config;

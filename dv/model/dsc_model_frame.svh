@@ -209,12 +209,7 @@ function void dsc_model::send_repeat(bit [31:0] frame, dsc_build discarded);
   // The EPOCH is that of the choice. The next build may have switched by
   // then, when the choice waited for a list in front or for the deadline.
   choice_epoch = epoch;
-  if (next_start != NEXT_AFTER_CHOICE && build_switches(frame + 32'd1)) begin
-    if (next_start == NEXT_OPEN && schedule_copy != null && schedule_copy.records.size() != 0 &&
-        schedule_copy.epoch == epoch)
-      choice_epoch_open = 1'b1;
-    choice_epoch = epoch + 16'd1;
-  end
+  if (next_before_choice && build_switches(frame + 32'd1)) choice_epoch = epoch + 16'd1;
 
   if (schedule_copy == null || schedule_copy.records.size() == 0 ||
       schedule_copy.epoch != choice_epoch) begin

@@ -10,14 +10,6 @@ package dsc_model_pkg;
     BUILD_DROPPED
   } build_timing_e;
 
-  // Where the start of the build after a strobe falls against the choice of
-  // that strobe's list
-  typedef enum {
-    NEXT_AFTER_CHOICE,
-    NEXT_BEFORE_CHOICE,
-    NEXT_OPEN
-  } next_start_e;
-
   // ERROR COUNTERS
   localparam int ADV_MALFORMED = 0;
   localparam int ADV_UNKNOWN = 1;

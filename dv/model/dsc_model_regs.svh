@@ -34,8 +34,7 @@ function void dsc_model::reset();
 
   build_waiting = 1'b0;
   start_after_strobe = 1'b0;
-  next_start = NEXT_AFTER_CHOICE;
-  choice_epoch_open = 1'b0;
+  next_before_choice = 1'b0;
   build_skipped = 1'b0;
   build_held = 1'b0;
   waiting_frame = '0;

@@ -53,10 +53,6 @@ module dsc_scoreboard #(
   import dsc_model_pkg::BUILD_ON_TIME;
   import dsc_model_pkg::BUILD_MISSED;
   import dsc_model_pkg::BUILD_DROPPED;
-  import dsc_model_pkg::next_start_e;
-  import dsc_model_pkg::NEXT_AFTER_CHOICE;
-  import dsc_model_pkg::NEXT_BEFORE_CHOICE;
-  import dsc_model_pkg::NEXT_OPEN;
 
   typedef struct {
     tb_record_t records[$];
@@ -301,6 +297,7 @@ module dsc_scoreboard #(
   // whose TDEST shows which way the block went.
   int unsigned starts_open;
   int unsigned starts_after;
+  int unsigned choices_open;     // missed lists chosen while the next build may have started
 
   // COUNTER READS UNDER TRAFFIC
   // With loose_counter_reads set, a read of a counter word may return the
@@ -450,6 +447,7 @@ module dsc_scoreboard #(
     settled_before_build = 0;
     starts_open = 0;
     starts_after = 0;
+    choices_open = 0;
     loose_reads = 0;
     loose_reads_below = 0;
     loose_reads_moving = 0;
@@ -1316,20 +1314,23 @@ module dsc_scoreboard #(
   // A missed list is chosen at the deadline, or at the end of the lists in
   // front if they end later. The advance hold after the strobe ends once the
   // next build has started, which is never before the second cycle after
-  // the strobe.
-  function automatic next_start_e next_start_at_choice(bit missed);
+  // the strobe. In between the order is open, and the first record, called
+  // with this, shows it: the empty record where the copy would otherwise be
+  // repeated.
+  function automatic bit next_before_choice(bit missed);
     longint choice;
     int unsigned last;
-    if (!missed || !latest_info.normal) return NEXT_AFTER_CHOICE;
+    if (!missed || !latest_info.normal) return 0;
     choice = latest_info.cycle + longint'(latest_info.deadline);
     if (latest_info.owed_lists != 0) begin
       last = latest_info.ends + latest_info.owed_lists - 1;
       if (last < list_end_cycles.size() && list_end_cycles[last] > choice)
         choice = list_end_cycles[last];
     end
-    if (latest_info.released && latest_info.release_cycle <= choice) return NEXT_BEFORE_CHOICE;
-    if (choice <= latest_info.cycle + 1) return NEXT_AFTER_CHOICE;
-    return NEXT_OPEN;
+    if (latest_info.released && latest_info.release_cycle <= choice) return 1;
+    if (choice <= latest_info.cycle + 1) return 0;
+    choices_open++;
+    return rec_tdata[56+FLAG_EMPTY];
   endfunction
 
   // The first record of the undecided strobe's list carries MISS exactly when
@@ -1363,15 +1364,11 @@ module dsc_scoreboard #(
       // the advance hold of its strobe has ended, and so after the next build
       // has started, ends after that start as well.
       model.list_after_build = (missed || !latest_info.normal) && latest_info.released;
-      model.next_start = next_start_at_choice(missed);
+      model.next_before_choice = next_before_choice(missed);
       model_strobe(undecided_frame, undecided_deadline, undecided_tod, missed, undecided_cycle,
                    undecided_fault);
-      if (model.choice_epoch_open)
-        fail($sformatf("cannot tell whether the build of %0d switched before the list of strobe %0d was chosen, which decides between the repeat and the empty record",
-                       undecided_frame + 1, undecided_frame));
       model.list_after_build = 0;
-      model.next_start = NEXT_AFTER_CHOICE;
-      model.choice_epoch_open = 0;
+      model.next_before_choice = 0;
     end
     foreach (held_events[k]) feed(held_events[k]);
     held_events.delete();
@@ -1922,6 +1919,9 @@ module dsc_scoreboard #(
     if (forces_before_build + forces_open != 0)
       $display("scoreboard: %0d FORCE writes set up by the strobe before a build start, %0d set up before the build had surely started with S its frame (%0d of them taken before it)",
                forces_before_build, forces_open, forces_open_before);
+    if (choices_open != 0)
+      $display("scoreboard: %0d missed lists chosen while the next build may have started, taken from their first record",
+               choices_open);
     if (starts_open != 0)
       $display("scoreboard: %0d switching builds that may have started after their own strobe, %0d of them did by TDEST",
                starts_open, starts_after);
