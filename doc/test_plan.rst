@@ -158,10 +158,11 @@ comes at the deadline or at the end of the lists in front, whichever is
 later. For a strobe held until its list begins, the scoreboard tells the
 model that the next build started before the choice when the advance hold
 after the strobe ended by then, and that it started after when the choice
-came by the cycle after the strobe. In between the order is open, and the
-scoreboard fails only if the next build switches and the copy would
-otherwise be repeated. A missed strobe that the model hears of at the strobe
-is taken to be chosen before the next build starts.
+came by the cycle after the strobe. In between the order is open. The first
+record then shows which way the block went, because it is the empty record
+where the next build switched before the choice and the copy would otherwise
+be repeated. A missed strobe that the model hears of at the strobe is taken
+to be chosen before the next build starts.
 
 A test may set ``loose_counter_reads`` to read the error counters, the
 histogram bins, ``REPORTED``, ``DELIVERED`` and ``FLUSHED`` of the ledger and
