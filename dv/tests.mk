@@ -563,8 +563,6 @@ LONG_TESTS += switch_binding
 
 $(eval $(call top_test,switch_binding_small,small,repeat_binding,1,variant=2))
 $(eval $(call top_test,switch_binding,default,repeat_binding,1,variant=3))
-# The block switches at a build of n that the COMMIT held past strobe n.
-KNOWN_FAILING += switch_binding_small switch_binding
 
 # The framer holds list n - 1 past strobe n's deadline while the build of n
 # runs late and the build of n + 1 switches in a commit, so strobe n's list
