@@ -507,8 +507,7 @@ lists that the block sent.
        build of n started only when the advance hold after strobe n - 1 ends
        before strobe n, so the scoreboard holds strobe n until its list
        begins and follows its ``TDEST``. The test knows the side from the
-       strobe's place. Both runs fail at the held points until the block
-       leaves their switch to the build of n + 1
+       strobe's place
    * - ``onu_deactivate``
      - default, small
      - an ONU at the largest delay deactivated mid-frame and reactivated
