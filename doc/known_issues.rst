@@ -827,6 +827,26 @@ Weaknesses
   access from shortly before a strobe until the build after it has surely
   started. ``commit_at_build_start`` runs on the small build only and sets
   up no other access and no resync around the build start.
+* Whether the build of n started before or after strobe n, which decides
+  whether it takes a port request, shows at the ports only when the advance
+  hold after strobe n - 1 ends before strobe n. Otherwise, where that build
+  would switch, the scoreboard holds strobe n until its list begins and
+  follows its ``TDEST``. Only the place of the strobe in ``switch_binding``
+  checks the side on its own (all eight of its switch points were open), so
+  a random test would not catch a block that always took the wrong side. A
+  ``FORCE`` naming the active port that falls due at such a build is not
+  treated as open, so a ``PROTECT_STATUS`` read between that build and the
+  next could differ from the model in ``FORCE_PENDING``.
+* Where the ports leave open whether a missed strobe's list was chosen
+  before or after the next build switched in a commit, the scoreboard takes
+  it from the list's first record (the empty record means after). The
+  default build's ``switch_binding`` has 19 such choices. A missed strobe
+  that the model hears of at the strobe is taken as chosen before the next
+  build starts.
+* The simulator's compile cache once reused a model built from an older
+  testbench source in a build folder that had been used across edits; a run
+  printed a message that was no longer in the source. CI starts from a
+  clean clone and is not affected. Not reproduced.
 * A ``FORCE`` write for the next build's frame, set up during the advance
   hold, takes its side of the build start from the next ``PROTECT_STATUS``
   read, so ``FORCE_REFUSED`` cannot fail there (``force_at_build_start``).
