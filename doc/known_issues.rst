@@ -837,6 +837,12 @@ Weaknesses
   ``FORCE`` naming the active port that falls due at such a build is not
   treated as open, so a ``PROTECT_STATUS`` read between that build and the
   next could differ from the model in ``FORCE_PENDING``.
+* The register unit registers the compare of the requested build's frame
+  with the current frame one cycle ahead of the decision. That this is exact
+  rests on two facts that no top-level assertion checks: a build request
+  never begins with its own frame current, and the current frame moves only
+  at an accepted strobe, in which no decision falls. The registers' checker
+  asserts the outcome (no switch by a build of the current frame).
 * Where the ports leave open whether a missed strobe's list was chosen
   before or after the next build switched in a commit, the scoreboard takes
   it from the list's first record (the empty record means after). The
