@@ -43,19 +43,14 @@ module test_commit_at_build_start;
     tb_dsc_top.wait_reports_sent();
   endtask
 
-  // COMMIT of C = n + 2 set up `offset` cycles after strobe n + 1, which
-  // starts the build of n + 2. Before that build C is after the latest
-  // started build (n + 1) and is switched in at n + 2; after it the PASSED
-  // check refuses it.
-  task automatic commit_across_strobe(int step, int offset, output bit sure_after);
-    bit [31:0] first, status, unused;
-    longint strobe_at, setup_at, done_at;
-    int spacing, waits;
-    bit err, accepted, sure_before;
-
-    next_change(step);
-    tb_dsc_top.write_config();
-    first = tb_dsc_top.current_frame + 2;
+  // The next strobe at the least spacing, 160 cycles from now at the
+  // earliest, with one APB write set up `offset` cycles after it and the
+  // probe report sent after it
+  task automatic write_across_strobe(int offset, bit [15:0] addr, bit [31:0] data,
+                                     output longint strobe_at, output longint setup_at,
+                                     output bit err, output int waits);
+    bit [31:0] unused;
+    int spacing;
     spacing = int'(tb_dsc_top.now() - tb_dsc_top.last_strobe_cycle) + 160;
     if (spacing < MIN_STROBE_SPACING) spacing = MIN_STROBE_SPACING;
     strobe_at = tb_dsc_top.last_strobe_cycle + spacing;
@@ -65,7 +60,7 @@ module test_commit_at_build_start;
       tb_dsc_top.strobe_frame(tb_dsc_top.current_frame + 1, 16'hFFFF, spacing);
       begin
         while (tb_dsc_top.now() < setup_at) @(negedge tb_dsc_top.clk);
-        tb_dsc_top.apb.access(1, REG_COMMIT, first, 4'hF, unused, err, 1);
+        tb_dsc_top.apb.access(1, addr, data, 4'hF, unused, err, 1);
         waits = int'(tb_dsc_top.apb.last_wait_states);
       end
       begin
@@ -77,6 +72,22 @@ module test_commit_at_build_start;
       tb_dsc_top.tb_fail($sformatf("strobe %0d came in cycle %0d, planned for %0d",
                                    tb_dsc_top.current_frame, tb_dsc_top.last_strobe_cycle,
                                    strobe_at));
+  endtask
+
+  // COMMIT of C = n + 2 set up `offset` cycles after strobe n + 1, which
+  // starts the build of n + 2. Before that build C is after the latest
+  // started build (n + 1) and is switched in at n + 2; after it the PASSED
+  // check refuses it.
+  task automatic commit_across_strobe(int step, int offset, output bit sure_after);
+    bit [31:0] first, status;
+    longint strobe_at, setup_at, done_at;
+    int waits;
+    bit err, accepted, sure_before;
+
+    next_change(step);
+    tb_dsc_top.write_config();
+    first = tb_dsc_top.current_frame + 2;
+    write_across_strobe(offset, REG_COMMIT, first, strobe_at, setup_at, err, waits);
     if (err)
       tb_dsc_top.tb_fail($sformatf("COMMIT for frame %0d got PSLVERR with no commit pending",
                                    first));
@@ -126,9 +137,9 @@ module test_commit_at_build_start;
   // build (n) and the build of n + 1 switches; after it the late check
   // refuses the command.
   task automatic force_across_strobe(int offset, output bit sure_after);
-    bit [31:0] first, status, refused_before, refused_after, unused;
+    bit [31:0] first, status, refused_before, refused_after;
     longint strobe_at, setup_at;
-    int spacing;
+    int waits;
     bit err, accepted, sure_before, from_port, to_port;
 
     tb_dsc_top.read_protect_status(status);
@@ -137,26 +148,7 @@ module test_commit_at_build_start;
     first = tb_dsc_top.current_frame + 2;
     tb_dsc_top.write_checked(REG_FORCE_FRAME, first, 0);
     tb_dsc_top.read_counter(CNT_COMMIT_REFUSED, refused_before);
-    spacing = int'(tb_dsc_top.now() - tb_dsc_top.last_strobe_cycle) + 160;
-    if (spacing < MIN_STROBE_SPACING) spacing = MIN_STROBE_SPACING;
-    strobe_at = tb_dsc_top.last_strobe_cycle + spacing;
-    setup_at = strobe_at + offset;
-
-    fork
-      tb_dsc_top.strobe_frame(tb_dsc_top.current_frame + 1, 16'hFFFF, spacing);
-      begin
-        while (tb_dsc_top.now() < setup_at) @(negedge tb_dsc_top.clk);
-        tb_dsc_top.apb.access(1, REG_FORCE, {31'd0, to_port}, 4'hF, unused, err, 1);
-      end
-      begin
-        while (tb_dsc_top.now() <= strobe_at) @(negedge tb_dsc_top.clk);
-        probe_report();
-      end
-    join
-    if (tb_dsc_top.last_strobe_cycle != strobe_at)
-      tb_dsc_top.tb_fail($sformatf("strobe %0d came in cycle %0d, planned for %0d",
-                                   tb_dsc_top.current_frame, tb_dsc_top.last_strobe_cycle,
-                                   strobe_at));
+    write_across_strobe(offset, REG_FORCE, {31'd0, to_port}, strobe_at, setup_at, err, waits);
     if (err) tb_dsc_top.tb_fail("a FORCE write got PSLVERR");
 
     wait_build_started();
