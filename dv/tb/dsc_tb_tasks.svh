@@ -498,11 +498,13 @@ endtask
 // Polls STATUS back to back until RUNNING reads 0. Returns the setup cycles
 // of the last read that showed 1 and of the first that showed 0: RUNNING
 // fell after the cycle following the first and by the cycle following the
-// second.
-task automatic wait_stopped(output longint last_high, output longint first_low);
+// second. The scoreboard may hold the write that cleared ENABLE behind an
+// open decision, so until it has taken that write the watchdog is the
+// States section's bound with the longest build in progress.
+task automatic wait_stopped(input longint write_cycle, output longint last_high,
+                            output longint first_low);
   bit [31:0] status;
   longint give_up;
-  give_up = scoreboard.stop_running_bound + 64;
   last_high = -1;
   first_low = -1;
   apb_unheld = 1;
@@ -513,9 +515,14 @@ task automatic wait_stopped(output longint last_high, output longint first_low);
       break;
     end
     last_high = scoreboard.apb_setup_cycle;
+    if (scoreboard.stop_active && scoreboard.stop_write_cycle == write_cycle)
+      give_up = scoreboard.stop_running_bound + 64;
+    else
+      give_up = write_cycle + HOLD_BOUND + REPORT_DEPTH * (LOOKAHEAD + 2) + BUILD_BOUND +
+          4 * FH_ALLOCS + 48 + 64;
     if (scoreboard.cycle > give_up) begin
       tb_fail($sformatf("RUNNING still reads 1 %0d cycles after ENABLE was cleared",
-                        scoreboard.cycle - scoreboard.stop_write_cycle));
+                        scoreboard.cycle - write_cycle));
       break;
     end
   end

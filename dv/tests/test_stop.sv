@@ -171,7 +171,7 @@ module test_stop;
         tb_dsc_top.framer.strobe(stopped_frame, 16'hFFFF);
       else
         tb_dsc_top.tb_fail("the write came too late for an early strobe");
-      tb_dsc_top.wait_stopped(last_high, first_low);
+      tb_dsc_top.wait_stopped(write_cycle, last_high, first_low);
     join
     $display("stop: the write came %0d cycles after strobe %0d and %0d after the advance hold; RUNNING fell in cycles %0d to %0d after it, %0d reports stored",
              write_cycle - tb_dsc_top.last_strobe_cycle, frame + 1, write_cycle - release_cycle,
@@ -318,7 +318,7 @@ module test_stop;
       if (!after_hold && (irq_cycle < 0 || irq_cycle > write_cycle)) copying++;
       else if (!after_hold) switched++;
       points++;
-      tb_dsc_top.wait_stopped(last_high, first_low);
+      tb_dsc_top.wait_stopped(write_cycle, last_high, first_low);
 
       // The stopped build ran to its end, so its load report is latched
       tb_dsc_top.apb_unheld = 1;
@@ -370,14 +370,14 @@ module test_stop;
     bring_up_traffic();
     tb_dsc_top.run_frames(3, 2 * entries);
     stop_quiet(bank, write_cycle);
-    tb_dsc_top.wait_stopped(last_high, first_low);
+    tb_dsc_top.wait_stopped(write_cycle, last_high, first_low);
     check_flushed(first_low, "after a stop in traffic");
 
     // From here on every stop holds exactly `bank` reports
     restart_after(first_low, tb_dsc_top.current_frame + 10);
     tb_dsc_top.run_frames(2, 0);
     stop_quiet(bank, write_cycle);
-    tb_dsc_top.wait_stopped(last_high, first_low);
+    tb_dsc_top.wait_stopped(write_cycle, last_high, first_low);
     edge_offset = first_low - write_cycle;
     check_flushed(first_low, "after the first quiet stop");
     $display("edge: RUNNING fell %0d to %0d cycles after the write, %0d reports stored",
@@ -400,7 +400,7 @@ module test_stop;
         highest_high = int'(setup - write_cycle);
       if (!status[STATUS_RUNNING] && int'(setup - write_cycle) < lowest_low)
         lowest_low = int'(setup - write_cycle);
-      tb_dsc_top.wait_stopped(last_high, first_low);
+      tb_dsc_top.wait_stopped(write_cycle, last_high, first_low);
       check_flushed(first_low, "after a quiet stop");
     end
     $display("edge: STATUS set up %0d cycles after the write read RUNNING 1, %0d cycles after it read 0",
