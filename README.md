@@ -148,7 +148,7 @@ the requirements.
 | layout, `dsc_packer` alone, default parameters | WC setup +104.7 ps, hold +57.1 ps; BC setup +769.8 ps, hold +14.1 ps; 77,126 cells and 10 RAM macros, 13,261 um2 with the macros, die 204.5 um square, 82,208 nets, 0 unrouted, 0 DRC; routed netlist equivalent to the RTL | the same | `make pnr-dsc_packer` |
 | gate level, synthesized small four-wavelength build | `protect_random_small4` passes on seed 1, 60 frames with 3 fiber cuts and 7 switches, 66 lists matched against the model; every control output known after reset from X | pass | `make gls` |
 | gate level, synthesized small build | `fronthaul_path_small` passes, 12 lists matched against the model; every control output known after reset from X | pass | `make gls-small` |
-| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,445 of 6,466), 99.2% of branches (2,583 of 2,603); 108 of 108 cover points hit in 322 runs | 90%, every cover point | `make test coverage` (in `.ci/run`) |
+| line and branch coverage of the unit tests and the small builds under Verilator (some random and wait tests shorter, see the test plan); cover points counted from the simulator runs of `make test` on every build | 99.7% of lines (6,455 of 6,474), 99.3% of branches (2,586 of 2,605); 108 of 108 cover points hit in 355 runs | 90%, every cover point | `make test coverage` (in `.ci/run`) |
 | formal proofs | 11 of 11 pass: FIFO, register slice, emitter TDEST (the port of each list's strobe, held to its last beat) and ingest port check proved; packer, emitter order and progress, and ledger bounded (depths 8 to 23); every cover of the two port proofs reached | proved or bounded with depth | `make formal` |
 | mutants m01 to m30 | 26 killed, 2 proved equivalent, 2 waived | every survivor killed, proved or waived (at most 2) | `make mutants mutant-proofs` |
 | mutants m31 to m42, lines changed for the wavelengths | 9 of 12 killed, 3 proved equivalent | every survivor killed or proved | `make mutants mutant-proofs` |
@@ -176,7 +176,7 @@ time.
 
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
-| 8 cores | 17 min, 105 CPU-min; 326 passed, 8 known failures | 14 min, 97 CPU-min; 99.7% of lines (6,450 of 6,469), 99.3% of branches (2,584 of 2,603), 108 of 108 cover points in 334 runs | 6 min, 5 CPU-min | 5 min, 15 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 30 min, 223 CPU-min | about 20 min |
+| 8 cores | 21 min, 131 CPU-min; 349 passed, 6 known failures | 21 min, 143 CPU-min; 99.7% of lines (6,455 of 6,474), 99.3% of branches (2,586 of 2,605), 108 of 108 cover points in 355 runs | 6 min, 4 CPU-min | 6 min, 20 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 41 min, 298 CPU-min | about 20 min |
 | 2 cores (`taskset -c 0,1`, `nproc` 2) | 60 min, 101 CPU-min; the same results | started at minute 60, not finished when the measurement had to stop | 6 min, 4 CPU-min | 13 min, 15 CPU-min; the same results | over 100 min (60 + coverage, which took 41 to 49 min on two cores in earlier runs) | under 90 min |
 
 A full disk makes the Verilator builds and the simulator runs fail without
@@ -195,8 +195,9 @@ four jobs of a shared 8-core machine, sampling `du -s` of the folder every
 | `make mutant-proofs MUTANT_JOBS=4` | 0.1 GB | 1 MB |
 | `make -j4 coverage` | 1.4 GB, while the models compile | 0.7 GB, of which 0.23 GB models and 0.43 GB compiler cache |
 
-A whole `.ci/run` from a clean clone on 8 cores peaked at 5.1 GB in its
-build folder (`du -s` every 20 s), and left 3.9 GB at its end.
+A whole `.ci/run` of an earlier tree from a clean clone on 8 cores peaked at
+5.1 GB in its build folder (`du -s` every 20 s), and left 3.9 GB at its end.
+The run of the present tree left about 4 GB; its peak was not sampled.
 
 ## Layout
 
