@@ -262,21 +262,23 @@ these tests stay known failures.
 Missed targets and budgets
 ==========================
 
-* CI misses both of its time figures. On 8 cores it takes 30 minutes and
-  223 CPU-minutes against the aim of about 20 minutes. Restricted to two
-  cores (``taskset -c 0,1``) its ``make lint test elab`` alone took 60
-  minutes and 101 CPU-minutes, and coverage, which took 41 to 49 minutes on
-  two cores in earlier runs, follows it, so the run takes over 100 minutes
-  against the 90-minute budget (it stays within CI's cut-off). The two-core
-  run of the present tree was stopped before its coverage ended. Both were
-  measured with ``.ci/run`` from a clean clone with an empty HOME on an
-  otherwise idle machine, one run at a time. The longest run of ``make
-  coverage`` is ``repeat_binding_small`` (about 220 s under Verilator),
-  ahead of ``release_near_strobe_small``. What is left to try: fewer sweep
-  points for ``repeat_binding_small`` in the
-  coverage run, fewer Verilator models for the unit tests (most parameter
-  sets build a model of their own), the small builds' coverage models with
-  less optimization, and the runs of ``make test`` started longest first by
+* CI misses both of its time figures. On 8 cores it takes 41 minutes and
+  298 CPU-minutes against the aim of about 20 minutes. Restricted to two
+  cores (``taskset -c 0,1``) it passes in 141 minutes and 281 CPU-minutes
+  (``make lint test elab`` 72, coverage 69), against the 90-minute budget
+  and past the 120 minutes after which CI is cut off, so on a two-core
+  machine nothing would land. Both were measured with ``.ci/run`` from a
+  clean clone with an empty HOME on an otherwise idle machine, one run at a
+  time. The simulator runs of ``make test`` add up to 143 minutes, the
+  longest ``repeat_binding`` (191 s), ``random_traffic`` (130 s per seed)
+  and ``switch_binding_small`` (114 s). Coverage spends 83 minutes in its
+  Verilator runs, the longest ``switch_binding_small``,
+  ``release_near_strobe_small`` (two seeds) and ``repeat_binding_small``,
+  about 330 s each, and 12 minutes building the small build's model. What
+  is left to try: fewer sweep points for these four in the coverage run,
+  fewer Verilator models for the unit tests (most parameter sets build a
+  model of their own), the small builds' coverage models with less
+  optimization, and the runs of ``make test`` started longest first by
   their measured seconds.
 * The packer's pinned placement takes one cycle per item plus one per item it
   pops, up to about 1,022 cycles for 512 items when every item pops the one

@@ -177,7 +177,7 @@ time.
 | run | lint, test and elab | coverage | formal | mutants and proofs | total | aim |
 |---|---|---|---|---|---|---|
 | 8 cores | 21 min, 131 CPU-min; 349 passed, 6 known failures | 21 min, 143 CPU-min; 99.7% of lines (6,455 of 6,474), 99.3% of branches (2,586 of 2,605), 108 of 108 cover points in 355 runs | 6 min, 4 CPU-min | 6 min, 20 CPU-min; 53 of 62 killed, 7 proved, 2 waived | 41 min, 298 CPU-min | about 20 min |
-| 2 cores (`taskset -c 0,1`, `nproc` 2) | 60 min, 101 CPU-min; the same results | started at minute 60, not finished when the measurement had to stop | 6 min, 4 CPU-min | 13 min, 15 CPU-min; the same results | over 100 min (60 + coverage, which took 41 to 49 min on two cores in earlier runs) | under 90 min |
+| 2 cores (`taskset -c 0,1`, `nproc` 2) | 72 min, 127 CPU-min; the same results | 69 min, 137 CPU-min; the same results | 6 min, 4 CPU-min | 12 min, 13 CPU-min; the same results | 141 min, 281 CPU-min; over CI's cut-off of 120 min | under 90 min |
 
 A full disk makes the Verilator builds and the simulator runs fail without
 saying why, so `.ci/run` prints the free space of the build folder's file
