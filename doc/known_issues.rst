@@ -275,7 +275,7 @@ Missed targets and budgets
   Verilator runs, the longest ``switch_binding_small``,
   ``release_near_strobe_small`` (two seeds) and ``repeat_binding_small``,
   about 330 s each, and 12 minutes building the small build's model. What
-  is left to try: fewer sweep points for these four in the coverage run,
+  is left to try: fewer sweep points for these three tests in the coverage run,
   fewer Verilator models for the unit tests (most parameter sets build a
   model of their own), the small builds' coverage models with less
   optimization, and the runs of ``make test`` started longest first by
